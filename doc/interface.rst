@@ -1,0 +1,1108 @@
+tussah-RDMA interface specification
+===================================
+
+tussah-RDMA is a reliable RDMA write transport for 1,024 queue pairs (QPs) on one
+Ethernet port. Firmware posts write and write-with-immediate work requests (WRs) in
+send rings in host memory and rings a doorbell. The engine reads each WR, reads its
+payload from memory, and sends it in packets of the house transport over UDP. The
+partner engine places every packet straight into its memory, acknowledges it, and
+completes each write-with-immediate exactly once and in order. Lost packets are resent
+selectively, and a QP moves to another path when its active path stops answering.
+
+Everything in this document can be seen at the ports: the MAC streams, the memory
+master, the register slave, and the bytes on the wire. It is written so that a
+testbench and a reference model can be built from it alone.
+
+Clock and reset
+---------------
+
+The engine has one clock, ``i_clk`` (480 MHz in the target), and one synchronous
+active-low reset, ``i_rst_n``. Reset returns every register to its reset value,
+empties every queue and forgets every transfer in progress.
+
+No port accepts a transfer while the engine is in reset. ``o_rx_tready``,
+``o_axil_awready``, ``o_axil_wready`` and ``o_axil_arready`` are low during reset, and
+every valid output (``o_tx_tvalid``, ``o_mem_awvalid``, ``o_mem_wvalid``,
+``o_mem_arvalid``, ``o_axil_bvalid``, ``o_axil_rvalid``) is low. The register port
+accepts an access in the first cycle after reset ends.
+
+After reset the engine clears its context store, which takes 1,024 cycles. Register
+accesses are served during that time, but a qp_modify command or a doorbell waits
+until the clear is done. Every QP starts in RESET.
+
+The memory master is an AXI4 master, and AXI does not allow a master to be reset
+alone while it has transactions outstanding. The memory interconnect must therefore
+be reset together with the engine, unless firmware first sets ``CTRL.quiesce`` and
+waits for ``STATUS.idle``. While quiesce is set the engine starts no new work: no WQE
+or payload read and no placement write is issued, every received data frame is
+dropped (counted as buffer full), open write bursts are finished, and every
+outstanding read and write response is awaited. ``STATUS.idle`` then reads 1 and the
+engine can be reset alone. A partner engine sees a reset engine as a dead peer.
+
+Ports
+-----
+
+.. list-table:: Clock, reset and pause
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``i_clk``
+     - in
+     - 1
+     - Clock
+   * - ``i_rst_n``
+     - in
+     - 1
+     - Synchronous reset, active low
+   * - ``i_xoff``
+     - in
+     - 8
+     - Pause level per priority. No frame of a paused priority starts on MAC transmit
+       later than 4 cycles after its bit is sampled high. A frame already started
+       finishes.
+
+.. list-table:: MAC transmit (AXI4-Stream master)
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``o_tx_tvalid``
+     - out
+     - 1
+     - Beat valid. Once a frame has started, tvalid stays high until its last beat.
+   * - ``i_tx_tready``
+     - in
+     - 1
+     - MAC accepts the beat
+   * - ``o_tx_tdata``
+     - out
+     - 512
+     - Frame bytes, byte 0 of the beat in bits 7:0
+   * - ``o_tx_tkeep``
+     - out
+     - 64
+     - Byte enables. All ones except on the last beat, where they are contiguous from
+       lane 0.
+   * - ``o_tx_tlast``
+     - out
+     - 1
+     - Last beat of the frame
+
+The frame excludes the FCS, preamble and gap, which the MAC adds.
+
+.. list-table:: MAC receive (AXI4-Stream slave)
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``i_rx_tvalid``
+     - in
+     - 1
+     - Beat valid
+   * - ``o_rx_tready``
+     - out
+     - 1
+     - High whenever the engine is out of reset. Receive never back-pressures the MAC.
+   * - ``i_rx_tdata``
+     - in
+     - 512
+     - Frame bytes without FCS, byte 0 in bits 7:0
+   * - ``i_rx_tkeep``
+     - in
+     - 64
+     - Byte enables, contiguous from lane 0, only the last beat partial
+   * - ``i_rx_tlast``
+     - in
+     - 1
+     - Last beat
+   * - ``i_rx_tuser``
+     - in
+     - 1
+     - MAC frame error, sampled with tlast. The frame is dropped.
+   * - ``i_rx_ecn``
+     - in
+     - 1
+     - Congestion mark, sampled with tlast
+
+.. list-table:: Memory master (AXI4)
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``o_mem_aw*``
+     - out
+     - 
+     - awvalid, awid (2), awaddr (48), awlen (8), awsize (3, always 6), awburst (2, INCR)
+   * - ``i_mem_awready``
+     - in
+     - 1
+     - 
+   * - ``o_mem_w*``
+     - out
+     - 
+     - wvalid, wdata (512), wstrb (64), wlast
+   * - ``i_mem_wready``
+     - in
+     - 1
+     - 
+   * - ``i_mem_b*``
+     - in
+     - 
+     - bvalid, bid (2), bresp (2)
+   * - ``o_mem_bready``
+     - out
+     - 1
+     - High out of reset
+   * - ``o_mem_ar*``
+     - out
+     - 
+     - arvalid, arid (2), araddr (48), arlen (8), arsize (3, always 6), arburst (2, INCR)
+   * - ``i_mem_arready``
+     - in
+     - 1
+     - 
+   * - ``i_mem_r*``
+     - in
+     - 
+     - rvalid, rid (2), rdata (512), rresp (2), rlast
+   * - ``o_mem_rready``
+     - out
+     - 1
+     - May drop while staging is full
+
+Every beat is 64 bytes and every burst address is 64-byte aligned. Reads use ARID 0
+for WQE fetches (one beat each) and ARID 1 for payload. Every write uses AWID 0, so B
+responses return in issue order. A burst never crosses a 4 KB boundary and is at most
+64 beats. Write data beats follow the order of their AW. The engine keeps at most 8
+WQE reads, 16 payload reads and 32 placement write bursts outstanding. RRESP or BRESP
+other than OKAY is an error (see Errors).
+
+.. list-table:: Firmware register slave (AXI4-Lite)
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``i_axil_aw*``, ``o_axil_awready``
+     - 
+     - 
+     - awvalid, awaddr (20)
+   * - ``i_axil_w*``, ``o_axil_wready``
+     - 
+     - 
+     - wvalid, wdata (32), wstrb (4)
+   * - ``o_axil_b*``, ``i_axil_bready``
+     - 
+     - 
+     - bvalid, bresp (2)
+   * - ``i_axil_ar*``, ``o_axil_arready``
+     - 
+     - 
+     - arvalid, araddr (20)
+   * - ``o_axil_r*``, ``i_axil_rready``
+     - 
+     - 
+     - rvalid, rdata (32), rresp (2)
+
+The slave takes one write and one read at a time. Registers are 32 bits, word
+aligned and little-endian. Reads of an unmapped address return 0 with OKAY. Writes to
+an unmapped address are ignored and answered with SLVERR. Write strobes are ignored
+except on the staging registers of the context window.
+
+Queue pair states
+-----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Code
+     - Meaning
+   * - RESET
+     - 0
+     - Not in use. Frames to it are dropped and doorbells ignored.
+   * - INIT
+     - 1
+     - Configured. Receive posts accepted.
+   * - RTR
+     - 2
+     - Receives. Frames accepted, send doorbells ignored.
+   * - RTS
+     - 3
+     - Sends and receives
+   * - ERROR
+     - 4
+     - Failed. Outstanding work is flushed with error completions.
+
+Firmware moves a QP with the qp_modify command in the context window. The legal
+commands are:
+
+* RESET to INIT, RTR or RTS: writes the whole context from the staging registers.
+* INIT to RTR and RTR to RTS: change the state only.
+* Any state but RESET to ERROR.
+* ERROR to RESET, once the flush of the QP is done.
+
+The engine itself moves a QP to ERROR when it finds an error on it (see Errors).
+
+Register map
+------------
+
+Port registers
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - 0x000
+     - ID
+     - RO
+     - 0x54534831
+     - Block identifier
+   * - 0x004
+     - VERSION
+     - RO
+     - 0x00010000
+     - Interface version
+   * - 0x008
+     - CTRL
+     - RW
+     - 0x4
+     - [0] enable, [1] quiesce, [2] pacing base 200 Gb/s (1) or 100 Gb/s (0)
+   * - 0x00C
+     - STATUS
+     - RO
+     - 
+     - [0] idle (quiesce complete), [1] qp_modify command busy, [2] context store
+       clear done
+   * - 0x010
+     - SRC_MAC_LO
+     - RW
+     - 0
+     - Source MAC bits 31:0
+   * - 0x014
+     - SRC_MAC_HI
+     - RW
+     - 0
+     - [15:0] source MAC bits 47:32
+   * - 0x018
+     - SRC_IPV4
+     - RW
+     - 0
+     - Source IPv4 address
+   * - 0x020 to 0x02C
+     - SRC_IPV6_0 to 3
+     - RW
+     - 0
+     - Source IPv6 address. Word 0 holds the first four bytes on the wire, in its bits
+       31:24, 23:16, 15:8 and 7:0.
+   * - 0x030
+     - UDP_DPORT
+     - RW
+     - 0x4C54
+     - [15:0] UDP destination port of the house transport
+   * - 0x034
+     - VLAN
+     - RW
+     - 0
+     - [11:0] VLAN identifier of every frame sent
+   * - 0x038
+     - DSCP
+     - RW
+     - 0
+     - [5:0] DSCP of every frame sent
+   * - 0x040
+     - DRR_QUANTUM
+     - RW
+     - 16
+     - [7:0] packets a QP may send per scheduler turn
+   * - 0x044
+     - RTO_LEAD
+     - RW
+     - 24
+     - [15:0] ticks (125 ns) by which the retransmit timer fires before its deadline
+   * - 0x048
+     - RNR_DELAY
+     - RW
+     - 80
+     - [15:0] ticks a sender waits after an RNR NAK
+   * - 0x04C
+     - ACK_COUNT
+     - RW
+     - 8
+     - [3:0] packets per coalesced ACK
+   * - 0x050
+     - ACK_TIMER
+     - RW
+     - 16
+     - [15:0] ticks after which an unacknowledged packet is acknowledged
+   * - 0x054
+     - AIMD_DEC_SHIFT
+     - RW
+     - 1
+     - [3:0] rate cut on an ECN echo is rate >> shift
+   * - 0x058
+     - AIMD_INC_STEP
+     - RW
+     - 0x0400
+     - [15:0] rate increase per increase interval
+   * - 0x05C
+     - AIMD_DEC_INTERVAL
+     - RW
+     - 80
+     - [11:0] ticks, at most one cut per interval
+   * - 0x060
+     - AIMD_INC_INTERVAL
+     - RW
+     - 80
+     - [11:0] ticks, at most one increase per interval
+   * - 0x064
+     - RATE_MIN
+     - RW
+     - 0x0400
+     - [15:0] lowest rate AIMD may set
+   * - 0x080
+     - ERR_STICKY
+     - W1C
+     - 0
+     - [0] a CQE write got an error response, [1] an MSI write got an error response
+   * - 0x100 + 4n
+     - COUNTER n
+     - RO, write clears
+     - 0
+     - 32-bit saturating event counter n (table below)
+
+A tick is 125 ns, 60 cycles of the 480 MHz clock.
+
+.. list-table:: Event counters
+   :header-rows: 1
+
+   * - n
+     - Counts
+   * - 0
+     - frames received
+   * - 1
+     - data frames dropped because the receive buffer was full (or quiesce was set)
+   * - 2
+     - frames dropped for a MAC error
+   * - 3
+     - frames dropped for a bad Ethernet, IP, UDP or transport header or length
+   * - 4
+     - frames dropped for a bad CRC
+   * - 5
+     - frames dropped for a destination QP of 1,024 or more
+   * - 6
+     - data frames dropped because the QP was not in RTR or RTS
+   * - 7
+     - duplicate data packets
+   * - 8
+     - out-of-order packets dropped because no bitmap or held-immediate entry was free
+   * - 9
+     - ECN-marked frames received
+   * - 10
+     - frames sent
+   * - 11
+     - retransmitted packets sent
+   * - 12
+     - packets discarded before the wire (local loss)
+   * - 13
+     - ACK frames sent
+   * - 14
+     - NAK frames sent
+   * - 15
+     - retransmit timer expiries
+   * - 16
+     - path migrations
+   * - 17
+     - QPs moved to ERROR
+   * - 18
+     - doorbells ignored (QP not in a state that takes them)
+   * - 19
+     - doorbells and receive posts refused (CQ could not cover them)
+   * - 20
+     - CQEs written
+   * - 21
+     - MSI writes sent
+   * - 22
+     - ACK or NAK frames dropped because the control queue was full
+   * - 23
+     - RNR NAKs sent
+
+Context window and qp_modify
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Firmware configures a QP by writing the staging registers and then QP_CMD. The
+command locks the QP's context, applies the rules of the state table above and
+writes it back. STATUS[1] and QP_CMD_STATUS[0] read 1 while a command runs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Description
+   * - 0x1000
+     - QP_CFG0
+     - RW
+     - [1:0] MTU (0 = 1,024, 1 = 2,048, 2 = 4,096 bytes), [2] go-back-N (1) or
+       selective (0), [3] IPv6 (1) or IPv4 (0), [6:4] priority, [9:7] retry limit,
+       [11:10] number of paths minus one, [15:12] log2 of the send ring size (1 to 15),
+       [19:16] send CQ, [23:20] receive CQ
+   * - 0x1004
+     - QP_CFG1
+     - RW
+     - [15:0] destination QP at the partner, [27:16] RTO in microseconds (1 to 4,095)
+   * - 0x1008
+     - QP_CFG2
+     - RW
+     - Send ring base address bits 43:12 (the ring is 4 KB aligned)
+   * - 0x100C
+     - QP_CFG3
+     - RW
+     - [3:0] send ring base address bits 47:44
+   * - 0x1010 to 0x101C
+     - QP_CFG4 to 7
+     - RW
+     - Path 0 to 3: [15:0] UDP source port, [19:16] route table entry
+   * - 0x1020
+     - QP_SQ_PSN
+     - RW
+     - [23:0] first PSN the QP sends
+   * - 0x1024
+     - QP_RQ_PSN
+     - RW
+     - [23:0] first PSN the QP expects
+   * - 0x1028
+     - QP_RATE
+     - RW
+     - [15:0] initial rate as a fraction of the pacing base (0xFFFF is the full base)
+   * - 0x1040
+     - QP_CMD
+     - WO
+     - [9:0] QP, [18:16] new state, [31] 1 to modify, 0 to read the context
+   * - 0x1044
+     - QP_CMD_STATUS
+     - RO
+     - [0] busy, [7:4] result of the last command (table below)
+   * - 0x1080 to 0x10CC
+     - CTX_READ0 to 19
+     - RO
+     - The 80-byte context read by the last read command, word 0 holding bytes 0 to 3
+
+.. list-table:: qp_modify results
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Meaning
+   * - 0
+     - OK
+     - Done
+   * - 1
+     - BUSY
+     - A command was written while another ran. It was not executed.
+   * - 2
+     - BAD_STATE
+     - The transition is not legal from the QP's current state
+   * - 3
+     - FLUSH_PENDING
+     - ERROR to RESET before the QP's flush is done
+   * - 4
+     - BAD_QP
+     - Reserved
+   * - 5
+     - BAD_CONFIG
+     - MTU code 3, send ring size 0, or RTO 0
+   * - 6
+     - CQ_FULL
+     - Leaving RESET needs one entry on the receive CQ for the QP's error completion,
+       and none was free
+
+Leaving RESET writes the whole context: the configuration from QP_CFG0 to QP_CFG7,
+the send PSN counters from QP_SQ_PSN, the expected PSN and the acknowledgeable PSN
+from QP_RQ_PSN, the rate from QP_RATE, path 0 as the active path, and zero in every
+other field. ERROR to RESET clears the context and returns the CQ entries that the QP
+had reserved and not used.
+
+Route table
+~~~~~~~~~~~
+
+Entry e (0 to 15) is at 0x2000 + 32e. A QP's paths name route entries.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Description
+   * - +0x00
+     - Destination MAC bits 31:0
+   * - +0x04
+     - [15:0] destination MAC bits 47:32
+   * - +0x08 to +0x14
+     - Destination IP, word 0 holding the first four bytes on the wire. An IPv4
+       address is in word 3.
+
+CQ table
+~~~~~~~~
+
+CQ c (0 to 15) is at 0x4000 + 32c. A CQ is a ring of 2^n 32-byte entries in host
+memory. The engine writes the entries and the producer index (PI), and firmware
+writes the consumer index (CI) after it has read entries.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Description
+   * - +0x00
+     - BASE_LO
+     - Ring base address bits 31:0 (64-byte aligned)
+   * - +0x04
+     - BASE_HI
+     - [15:0] ring base address bits 47:32
+   * - +0x08
+     - SIZE
+     - [3:0] log2 of the entry count (1 to 15), [31] valid
+   * - +0x0C
+     - CI
+     - [15:0] consumer index, written by firmware
+   * - +0x10
+     - PI
+     - [15:0] producer index (read only)
+   * - +0x14
+     - ARM
+     - Write 1 to arm one MSI for the next CQE written
+   * - +0x18
+     - MSI_ADDR_LO
+     - MSI write address bits 31:0 (4-byte aligned)
+   * - +0x1C
+     - MSI_ADDR_HI
+     - [15:0] MSI write address bits 47:32
+
+Every CQE is reserved before the work that produces it starts, so the engine never
+waits for CQ space to write a completion and never overwrites an unread one. The
+engine counts, per CQ, the entries reserved or written and not yet consumed. A
+reservation of k entries succeeds only when that count plus k is at most the CQ size.
+Reservations are made as follows:
+
+* A send doorbell that adds k WRs reserves k entries on the QP's send CQ.
+* A receive post of k slots reserves k entries on the QP's receive CQ.
+* Leaving RESET reserves one entry on the receive CQ for the QP's error completion.
+
+A CI write that advances the consumer index by k returns k entries. A CI write that
+moves backwards or beyond PI is ignored.
+
+When a CQE's write response has returned and its CQ is armed, the engine clears the
+arm bit and writes the CQ number as a 32-bit MSI to the CQ's MSI address. An MSI is
+therefore sent for the first CQE written after each arm. Firmware must arm the CQ
+again after handling it, and should then read the ring once more, because a CQE
+written between the MSI and the arm raises no further interrupt.
+
+MR table
+~~~~~~~~
+
+Entry m (0 to 255) is at 0x8000 + 16m. A memory region (MR) grants the partner write
+access to a range of this engine's memory.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Description
+   * - +0x0
+     - Region base address bits 31:0
+   * - +0x4
+     - [15:0] region base address bits 47:32
+   * - +0x8
+     - Region length in bytes
+   * - +0xC
+     - [23:0] key tag, [30] write enable, [31] valid
+
+A key (rkey) is ``{tag[23:0], index[7:0]}``. A packet passes the check when entry
+``rkey[7:0]`` is valid and write-enabled, its tag equals ``rkey[31:8]``, and every
+byte of the packet lies in the region. The remote address in a packet is the
+physical address at the responder.
+
+An MR entry rewritten while traffic uses it takes effect for the packets checked
+after the register write completes. A packet checked before sees the old entry.
+Firmware revokes a region by clearing its valid bit, and after the write response
+no later packet is placed in it.
+
+Doorbells
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Description
+   * - 0x40000 + 4q
+     - SQ_DOORBELL q
+     - [15:0] new send ring producer index of QP q
+   * - 0x41000 + 4q
+     - RQ_DOORBELL q
+     - [11:0] number of receive slots posted on QP q
+
+A send doorbell is taken only when the QP is in RTS. Otherwise it is ignored (counted,
+OKAY response). The number of new WRs is the new producer index minus the old one,
+modulo 2^16. A doorbell is refused with SLVERR, and changes nothing, when that number
+exceeds the ring size or the send CQ cannot reserve an entry for each new WR. Firmware
+may then retry after consuming completions.
+
+A receive post is taken in INIT, RTR and RTS. It reserves one receive CQE per slot
+(refused with SLVERR otherwise), adds the count to the QP's posted total, and makes
+the engine send an ACK carrying the new total (a credit ACK).
+
+Doorbells and commands are executed in the order the register port accepts them, so
+two doorbells to one QP act in order, and a doorbell and a qp_modify on one QP never
+overlap.
+
+Memory structures
+-----------------
+
+Work queue entry
+~~~~~~~~~~~~~~~~
+
+The send ring of a QP is an array of 2^n 64-byte WQEs at the ring base. WR i of the
+QP is at ``base + 64 * (i mod 2^n)``. Fields are little-endian.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bytes
+     - Field
+   * - 0
+     - Opcode: 0 write, 1 write-with-immediate
+   * - 1 to 3
+     - Zero
+   * - 4 to 7
+     - Immediate
+   * - 8 to 15
+     - Local address of the payload (bits 63:48 zero)
+   * - 16 to 23
+     - Remote address at the partner
+   * - 24 to 27
+     - rkey
+   * - 28 to 31
+     - Length in bytes (0 to 2^31)
+   * - 32 to 63
+     - Zero
+
+A WQE with any other opcode, a nonzero reserved byte, a length over 2^31 or a local
+address above 48 bits is malformed. Firmware must not rewrite a WQE until its send
+completion has been written, because the engine may read it again to resend.
+
+Completion queue entry
+~~~~~~~~~~~~~~~~~~~~~~
+
+Entry j of a CQ is at ``base + 32 * (j mod size)``. Fields are little-endian.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bytes
+     - Field
+   * - 0 to 3
+     - Immediate (write-with-immediate received), else 0
+   * - 4 to 7
+     - Message length in bytes (write-with-immediate received), else 0
+   * - 8 to 9
+     - Send ring index of the WR (send completions), else 0
+   * - 10 to 11
+     - QP
+   * - 12
+     - Opcode: 0 write sent, 1 write-with-immediate sent, 2 write-with-immediate
+       received, 3 QP error
+   * - 13
+     - Status (table below)
+   * - 14 to 15
+     - Zero
+   * - 16 to 19
+     - PSN of the packet that completed it (receive), else 0
+   * - 20 to 30
+     - Zero
+   * - 31
+     - Bit 0: phase
+
+The phase bit is 1 in the entries written on the first pass through the ring, 0 on
+the second pass, and so on. Firmware starts with an expected phase of 1 and flips it
+each time its consumer index wraps. The engine writes a CQE as one 64-byte beat with
+32 byte strobes.
+
+.. list-table:: Completion status
+   :header-rows: 1
+
+   * - Code
+     - Meaning
+   * - 0
+     - Success
+   * - 1
+     - Local read error (error response to a WQE or payload read)
+   * - 2
+     - Malformed WQE
+   * - 3
+     - Remote access error (the partner refused the key, bounds or permission)
+   * - 4
+     - Remote operation error (the partner's memory write failed)
+   * - 5
+     - Retry limit exceeded on every path
+   * - 6
+     - Flushed (the QP went to ERROR before the WR completed)
+   * - 7
+     - Local write error (a placement write on this engine failed)
+   * - 8
+     - QP moved to ERROR by firmware
+
+Wire format
+-----------
+
+Every frame is Ethernet II with one 802.1Q tag, IPv4 or IPv6 (per QP), UDP, the
+32-byte transport header, the payload, and a 4-byte CRC. Multi-byte header fields are
+big-endian. The engine pads nothing, because every frame is at least 82 bytes.
+
+.. list-table:: Ethernet and IP headers
+   :header-rows: 1
+
+   * - Header
+     - Fields
+   * - Ethernet (18 bytes)
+     - destination MAC (route entry), source MAC (SRC_MAC), 0x8100, TCI = priority in
+       bits 15:13, DEI 0, VLAN in bits 11:0, EtherType 0x0800 or 0x86DD
+   * - IPv4 (20 bytes)
+     - 0x45, TOS = DSCP in bits 7:2 and ECN 10 (ECT(0)), total length, ID 0, flags
+       and fragment 0x4000 (DF), TTL 64, protocol 17, header checksum, source
+       (SRC_IPV4), destination (route entry word 3)
+   * - IPv6 (40 bytes)
+     - version 6, traffic class = DSCP in bits 7:2 and ECN 10, flow label 0, payload
+       length, next header 17, hop limit 64, source (SRC_IPV6), destination (route
+       entry)
+   * - UDP (8 bytes)
+     - source port (the path's port), destination port (UDP_DPORT), length,
+       checksum 0
+
+The UDP checksum is always 0 and is not checked on receipt, because the transport CRC
+covers the transport header and payload. A partner or capture tool that requires a
+UDP checksum on IPv6 must be told that this transport uses zero checksums.
+
+.. list-table:: Transport header of a data packet (32 bytes)
+   :header-rows: 1
+
+   * - Bytes
+     - Field
+   * - 0
+     - Opcode
+   * - 1
+     - Flags: [7:6] path index, [5] ECN echo (ACK only), [4] 0, [3:0] version 1
+   * - 2 to 3
+     - Payload length in bytes (0 to 4,096)
+   * - 4
+     - 0
+   * - 5 to 7
+     - Destination QP
+   * - 8
+     - 0
+   * - 9 to 11
+     - PSN
+   * - 12 to 19
+     - Remote address of the first payload byte
+   * - 20 to 23
+     - rkey
+   * - 24 to 27
+     - Message length (the WR's length)
+   * - 28 to 31
+     - Immediate on the last packet of a write-with-immediate, else 0
+
+.. list-table:: Opcodes
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Use
+   * - 0x00
+     - WRITE_FIRST
+     - First packet of a multi-packet write
+   * - 0x01
+     - WRITE_MIDDLE
+     - 
+   * - 0x02
+     - WRITE_LAST
+     - Last packet of a write
+   * - 0x03
+     - WRITE_ONLY
+     - Single-packet write
+   * - 0x04
+     - WRITE_LAST_IMM
+     - Last packet of a write-with-immediate
+   * - 0x05
+     - WRITE_ONLY_IMM
+     - Single-packet write-with-immediate
+   * - 0x10
+     - ACK
+     - Acknowledgment
+   * - 0x11
+     - NAK
+     - Negative acknowledgment
+   * - 0x12
+     - PROBE
+     - Credit probe, header only, PSN = the sender's next PSN
+
+A WR of n bytes is sent as ``max(1, ceil(n / MTU))`` packets with consecutive PSNs.
+Every packet but the last carries exactly MTU bytes. Packet k carries remote address
+``remote + k * MTU``, so every packet can be placed on its own. PSNs are 24 bits and
+wrap.
+
+.. list-table:: ACK and NAK (32-byte header, then a 32-byte bitmap)
+   :header-rows: 1
+
+   * - Bytes
+     - Field
+   * - 0
+     - 0x10 (ACK) or 0x11 (NAK)
+   * - 1
+     - Flags: [7:6] path index, [5] ECN echo, [3:0] version 1
+   * - 2 to 3
+     - 0
+   * - 4 to 7
+     - Destination QP
+   * - 8 to 11
+     - ackPSN (low 24 bits): every PSN before it is placed and written
+   * - 12 to 15
+     - ePSN (low 24 bits): the next PSN the responder expects
+   * - 16 to 19
+     - Credit limit: the responder's posted receive total (low 12 bits significant)
+   * - 20
+     - Syndrome: 0 none, 1 sequence error, 2 remote access error, 3 remote operation
+       error, 4 receiver not ready
+   * - 21 to 31
+     - 0
+   * - 32 to 63
+     - Bitmap: bit i (byte 32 + i/8, bit i mod 8) set means PSN ePSN + i was received
+
+The CRC is zlib's CRC-32 (reflected polynomial 0xEDB88320, initial value and final
+XOR all ones) over the transport header, the payload and, for ACK and NAK, the
+bitmap. It follows them as four bytes, least significant byte first.
+
+.. list-table:: Frame lengths (without FCS)
+   :header-rows: 1
+
+   * - Frame
+     - IPv4
+     - IPv6
+   * - Data with p payload bytes
+     - 82 + p
+     - 102 + p
+   * - ACK or NAK
+     - 114
+     - 134
+   * - Probe
+     - 82
+     - 102
+
+Receive checks
+~~~~~~~~~~~~~~
+
+A received frame is dropped whole, and counted by cause, when any of these fails:
+the MAC error flag, the destination MAC equal to SRC_MAC, the 802.1Q tag, the
+EtherType, for IPv4 the version, header length 5, no fragmentation, protocol 17, a
+valid header checksum, the destination address and the total length, for IPv6 the
+version, next header 17, the destination address and the payload length, the UDP
+destination port and length, the transport version and opcode, the payload length
+field (equal to the UDP length minus 44 and at most 4,096, or 64 bytes of header and
+bitmap for ACK and NAK), a destination QP below 1,024, the CRC, and room in the
+receive buffer. The frame's ECN mark is set when the IP ECN field is 11 or
+``i_rx_ecn`` is high with tlast.
+
+Sending
+-------
+
+When a send doorbell is taken, the engine reads the QP's WQEs in ring order and sends
+each WR's packets. A QP sends while all of these hold:
+
+* fewer than 256 PSNs are outstanding (next PSN minus the acknowledged PSN);
+* for a write-with-immediate that has not started, the count of write-with-immediates
+  started is below the partner's credit limit;
+* the QP's token bucket allows it (rate times the pacing base);
+* its priority is not paused.
+
+The scheduler serves ready QPs in deficit round robin, DRR_QUANTUM packets a turn,
+and resends lost packets ahead of new data. A send completion is written when the
+partner's ackPSN passes the WR's last PSN. Send completions of a QP are written in
+ring order.
+
+Receiving
+---------
+
+The responder keeps an expected PSN (ePSN) per QP. A packet with PSN equal to ePSN is
+accepted and advances ePSN. A packet before ePSN is a duplicate: it is dropped and
+acknowledged again. A packet up to 255 PSNs beyond ePSN is out of order. In selective
+mode it is placed and recorded in a bitmap, and in go-back-N mode it is dropped with
+a sequence NAK, sent once per gap. A packet further ahead is dropped with a sequence
+NAK. Placement writes the payload to the remote address in the packet.
+
+A write-with-immediate uses one posted receive slot when its last packet is accepted.
+With no slot posted the packet is dropped with an RNR NAK, and the sender resends it
+after RNR_DELAY without counting a retry.
+
+A receive completion is written exactly once per write-with-immediate, in PSN order
+per QP, and only after every earlier PSN of the QP has been placed and every one of
+those writes has had its write response. A receive CQE is therefore never visible
+before its own data and all earlier data of the QP.
+
+Acknowledgment
+~~~~~~~~~~~~~~
+
+ackPSN advances as writes complete in order. The responder sends an ACK after every
+8 packets (ACK_COUNT), at once when a packet opens a new gap, for a duplicate, for a
+probe and for the first ECN-marked packet since the last ACK, and otherwise within
+ACK_TIMER (2 us) of the last packet. While the last ackPSN sent is behind ePSN the
+timer keeps running, so a QP whose writes complete after its last packet is
+acknowledged within about 2 us of the last write response. A receive post sends a
+credit ACK. An ACK or NAK caused by a packet goes on that packet's path. Timer and
+credit ACKs go on the path of the latest CRC-good packet of the QP.
+
+Loss recovery and failover
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The sender keeps a retransmit timeout (RTO) per QP. Its deadline is the time of the
+last ACK that advanced the QP, or of the first packet sent with nothing outstanding,
+plus RTO. Each expiry moves the deadline by exactly RTO. The timer fires RTO_LEAD
+before the deadline so the resent packet can reach the wire by the deadline.
+
+On an ACK the sender frees every WR the ackPSN covers and, in selective mode, resends
+once the PSNs that the bitmap shows missing below the highest received PSN. On
+expiry it resends every outstanding PSN not known to be received and counts a retry,
+unless the QP's priority is paused. On a sequence NAK it resends from the NAK's ePSN.
+
+When the retry count passes the QP's retry limit, the QP moves to its next path and
+resends from the acknowledged PSN with the same PSNs. When every path has failed
+without an ACK advancing, the QP goes to ERROR with status 5. With RTO 40 us and
+retry limit 3, traffic resumes on the next path within 4 RTOs plus 1 us of the last
+ACK.
+
+A sender blocked on credit with nothing outstanding keeps its timer and sends a
+credit probe at each expiry. The responder answers a probe with an ACK. An
+unanswered probe counts as a retry.
+
+Errors
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Outcome
+   * - Bad frame (any receive check)
+     - Dropped and counted by cause
+   * - Duplicate PSN
+     - Dropped, ACK sent
+   * - PSN beyond the window, or out of order in go-back-N mode
+     - Dropped, sequence NAK carrying ePSN, once per gap
+   * - No bitmap or held-immediate entry free
+     - Dropped and counted, recovered by the sender
+   * - Bad key, out of bounds or no write permission
+     - NAK (remote access), responder QP to ERROR
+   * - Write-with-immediate with no posted slot
+     - Dropped, RNR NAK
+   * - Error response to a placement write
+     - NAK (remote operation), responder QP to ERROR. No later completion of the QP is
+       reported as successful.
+   * - Error response to a WQE or payload read, malformed WQE
+     - The packet is not sent, the QP goes to ERROR and the WR completes with status
+       1 or 2
+   * - NAK remote access or remote operation received
+     - The WR completes with status 3 or 4, QP to ERROR
+   * - Retry limit on the last path
+     - QP to ERROR, the WR completes with status 5
+   * - Error response to a CQE or MSI write
+     - Sticky bit in ERR_STICKY
+
+When a QP enters ERROR, the engine writes the failing WR's completion with its status
+and a flushed completion (status 6) for every later WR in ring order, and one QP error
+CQE on the receive CQ. Doorbells to the QP are ignored and counted. The flush returns
+every resource the QP holds, and ERROR to RESET is refused until it is done. An error
+on one QP changes no other QP's state or traffic.
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - Two doorbells to one QP
+     - Executed in the order the register port accepts them
+   * - A doorbell and a qp_modify on one QP
+     - Serialized. A doorbell after a move to ERROR is ignored.
+   * - qp_modify to ERROR with traffic in flight
+     - Packets already on the wire may still arrive at the partner. No new packet of
+       the QP starts after the flush begins, and every WR completes with an error or
+       flushed status, except those whose send completion was already written.
+   * - A CQ consumer write and a CQE write to the same CQ
+     - Independent. The consumer write returns space, the CQE write uses space already
+       reserved.
+   * - An MR rewrite under traffic
+     - Packets checked after the register write's response see the new entry
+   * - XOFF during a frame
+     - The frame finishes. No new frame of that priority starts more than 4 cycles
+       after XOFF is sampled.
+   * - An ACK and a retransmit timer expiry on one QP
+     - Serialized by the context lock. The later one sees the earlier one's result.
+
+Numbers
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Value
+   * - QPs
+     - 1,024
+   * - MTU
+     - 1,024, 2,048 or 4,096 bytes
+   * - Send window
+     - 256 PSNs
+   * - PSN width
+     - 24 bits
+   * - WQE slots
+     - 64, of which 8 are kept for resends
+   * - In-flight WRs
+     - 2,048 over all QPs
+   * - Out-of-order bitmaps
+     - 64 of 256 PSNs, 4 held immediates each
+   * - Memory regions
+     - 256
+   * - CQs
+     - 16
+   * - Routes
+     - 16
+   * - Paths per QP
+     - 4
+   * - Receive buffer
+     - 32 KB
+   * - ACK coalescing
+     - 8 packets (ACK_COUNT) or 2 us (ACK_TIMER)
+   * - RTO lead
+     - 3 us (RTO_LEAD)
+   * - RNR delay
+     - 10 us (RNR_DELAY)
+   * - Pause reaction
+     - 4 cycles
