@@ -1,0 +1,2 @@
+rtl/ctx/tsh_ctx_plru.sv
+rtl/ctx/tsh_ctx.sv

@@ -1,0 +1,609 @@
+// Context store: 1,024 contexts of 80 bytes in one-port SRAM behind a 32-line
+// fully associative write-back cache with per-QP locks. Accesses run down one
+// in-order pipeline (S0 takes a write-back first, else a request whose QP is
+// not locked, S1 compares the tags, S2 reads the line, S3 returns it or merges
+// the masked bytes), so a hit answers 3 cycles after it is taken. A miss holds
+// the pipeline while the SRAM is read and answers after 5 cycles; the victim is
+// the tree pseudo-LRU choice among unlocked lines, and a dirty victim waits in
+// a one-line eviction buffer until the next dirty victim displaces it or the
+// store goes idle. After reset all 1,024 contexts are written to zero (1,024
+// cycles) before the first request is taken.
+module tsh_ctx
+  import tsh_pkg::*;
+#(
+  parameter int LINES = 32,
+  parameter int LOCK_CYCLES = 8
+) (
+  input logic i_clk,
+  input logic i_rst_n,
+  input logic [NUM_CTX_PORTS-1:0] i_req_valid,
+  output logic [NUM_CTX_PORTS-1:0] o_req_ready,
+  input ctx_req_t [NUM_CTX_PORTS-1:0] i_req,
+  output logic [NUM_CTX_PORTS-1:0] o_rsp_valid,
+  output ctx_t o_rsp_data,
+  input logic [NUM_CTX_PORTS-1:0] i_wr_valid,
+  output logic [NUM_CTX_PORTS-1:0] o_wr_ready,
+  input ctx_wr_t [NUM_CTX_PORTS-1:0] i_wr
+);
+
+  localparam int WAY_W = $clog2(LINES);
+  localparam int PORT_W = $clog2(NUM_CTX_PORTS);
+  localparam int OUTSTANDING_W = 4;
+
+  typedef logic [WAY_W-1:0] way_t;
+  typedef logic [PORT_W-1:0] port_t;
+  typedef logic [QP_W-1:0] qp_t;
+  typedef logic [NUM_CTX_PORTS-1:0] port_vec_t;
+  typedef logic [LINES-1:0] line_vec_t;
+
+  // The path manager also writes the byte holding the QP state.
+  localparam ctx_mask_t PATH_STATE_MASK = CTX_MASK_PATH | ctx_group_mask(CTX_DB_LO, 1);
+  localparam ctx_mask_t [NUM_CTX_PORTS-1:0] PORT_MASK = {
+    CTX_MASK_ACK,
+    CTX_MASK_CMPL,
+    CTX_MASK_RESP,
+    PATH_STATE_MASK,
+    CTX_MASK_RETX,
+    CTX_MASK_INFLIGHT,
+    CTX_MASK_SCHED,
+    CTX_MASK_ALL
+  };
+
+  typedef enum logic [1:0] {
+    ST_SWEEP = 2'd0,
+    ST_IDLE = 2'd1,
+    ST_READ = 2'd2,
+    ST_FILL = 2'd3
+  } state_e;
+
+  typedef struct packed {
+    logic write;
+    logic lock;
+    port_t port;
+    qp_t qp;
+    ctx_mask_t mask;
+    ctx_t data;
+  } op_t;
+
+  typedef struct packed {
+    logic write;
+    logic lock;
+    port_t port;
+    qp_t qp;
+    way_t way;
+    ctx_mask_t mask;
+    ctx_t data;
+  } line_op_t;
+
+  function automatic port_vec_t rr_pick(input port_vec_t request, input port_t first);
+    port_vec_t grant;
+    logic found;
+    port_t index;
+    grant = '0;
+    found = 1'b0;
+    for (int i = 0; i < NUM_CTX_PORTS; i++) begin
+      index = first + port_t'(i);
+      if (!found && request[index]) begin
+        grant[index] = 1'b1;
+        found = 1'b1;
+      end
+    end
+    return grant;
+  endfunction
+
+  function automatic port_t port_index(input port_vec_t onehot);
+    port_t index;
+    index = '0;
+    for (int i = 0; i < NUM_CTX_PORTS; i++) begin
+      if (onehot[i]) begin
+        index = index | port_t'(i);
+      end
+    end
+    return index;
+  endfunction
+
+  state_e state_r;
+  state_e state_nxt;
+  qp_t sweep_qp_r;
+
+  // Locks and arbitration
+  port_vec_t lock_valid_r;
+  port_vec_t lock_valid_nxt;
+  qp_t [NUM_CTX_PORTS-1:0] lock_qp_r;
+  qp_t [NUM_CTX_PORTS-1:0] lock_qp_nxt;
+  port_vec_t req_blocked;
+  port_vec_t wr_grant;
+  port_vec_t req_grant;
+  port_t wr_first_r;
+  port_t req_first_r;
+  logic accept_en;
+  logic s0_valid;
+  op_t s0_op;
+
+  // Pipeline
+  logic s1_valid_r;
+  op_t s1_op_r;
+  line_vec_t s1_match;
+  logic s1_hit;
+  way_t s1_way;
+  logic s1_go;
+  logic s1_miss;
+  logic s2_valid_r;
+  logic s2_valid_nxt;
+  line_op_t s2_op_r;
+  line_op_t s2_op_nxt;
+  logic s3_valid_r;
+  line_op_t s3_op_r;
+  logic s3_fwd_r;
+  logic s3_line_write;
+  ctx_t s3_base;
+  ctx_t s3_merged;
+  ctx_t fwd_line_r;
+
+  // Miss
+  logic miss_lock_r;
+  port_t miss_port_r;
+  qp_t miss_qp_r;
+  way_t victim_r;
+  way_t plru_victim;
+  line_vec_t plru_avail;
+  line_vec_t usable;
+  logic victim_dirty;
+  qp_t victim_qp;
+  ctx_t fill_line;
+
+  // Tags
+  line_vec_t line_valid_r;
+  line_vec_t line_valid_nxt;
+  line_vec_t line_dirty_r;
+  line_vec_t line_dirty_nxt;
+  line_vec_t line_locked_r;
+  line_vec_t line_locked_nxt;
+  qp_t [LINES-1:0] line_qp_r;
+  qp_t [LINES-1:0] line_qp_nxt;
+
+  // Eviction buffer
+  logic evb_valid_r;
+  logic evb_valid_nxt;
+  qp_t evb_qp_r;
+  ctx_t evb_data_r;
+  logic evb_match;
+  logic evb_displace;
+  logic evb_drain;
+
+  // Memories
+  logic dram_ren;
+  way_t dram_raddr;
+  logic dram_wen;
+  way_t dram_waddr;
+  ctx_t dram_wdata;
+  ctx_t dram_rdata;
+  logic sram_en;
+  logic sram_we;
+  qp_t sram_addr;
+  ctx_t sram_wdata;
+  ctx_t sram_rdata;
+
+  // S0: lock check and arbitration
+  always_comb begin
+    for (int p = 0; p < NUM_CTX_PORTS; p++) begin
+      req_blocked[p] = 1'b0;
+      for (int q = 0; q < NUM_CTX_PORTS; q++) begin
+        if (lock_valid_r[q] && (lock_qp_r[q] == i_req[p].qp)) begin
+          req_blocked[p] = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign accept_en = (state_r != ST_SWEEP) && (!s1_valid_r || (state_r == ST_IDLE));
+  assign wr_grant = accept_en ? rr_pick(i_wr_valid, wr_first_r) : '0;
+  assign req_grant = (accept_en && !(|i_wr_valid)) ? rr_pick(i_req_valid & ~req_blocked, req_first_r) : '0;
+  assign s0_valid = (|wr_grant) || (|req_grant);
+  assign o_wr_ready = i_rst_n ? wr_grant : '0;
+  assign o_req_ready = i_rst_n ? req_grant : '0;
+
+  always_comb begin
+    s0_op = '0;
+    for (int p = 0; p < NUM_CTX_PORTS; p++) begin
+      if (wr_grant[p]) begin
+        s0_op.write = 1'b1;
+        s0_op.port = port_t'(p);
+        s0_op.qp = i_wr[p].qp;
+        s0_op.mask = i_wr[p].mask;
+        s0_op.data = i_wr[p].data;
+      end
+      if (req_grant[p]) begin
+        s0_op.lock = i_req[p].lock;
+        s0_op.port = port_t'(p);
+        s0_op.qp = i_req[p].qp;
+      end
+    end
+  end
+
+  // Lock table: set when a locked read is taken, cleared when its write is taken
+  always_comb begin
+    lock_valid_nxt = lock_valid_r;
+    lock_qp_nxt = lock_qp_r;
+    for (int p = 0; p < NUM_CTX_PORTS; p++) begin
+      if (wr_grant[p]) begin
+        lock_valid_nxt[p] = 1'b0;
+      end
+      if (req_grant[p] && i_req[p].lock) begin
+        lock_valid_nxt[p] = 1'b1;
+        lock_qp_nxt[p] = i_req[p].qp;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lock_valid_r <= '0;
+      lock_qp_r <= '0;
+      wr_first_r <= '0;
+      req_first_r <= '0;
+    end else begin
+      lock_valid_r <= lock_valid_nxt;
+      lock_qp_r <= lock_qp_nxt;
+      if (|wr_grant) begin
+        wr_first_r <= port_index(wr_grant) + port_t'(1);
+      end
+      if (|req_grant) begin
+        req_first_r <= port_index(req_grant) + port_t'(1);
+      end
+    end
+  end
+
+  // S1: tag compare
+  always_comb begin
+    s1_way = '0;
+    for (int w = 0; w < LINES; w++) begin
+      s1_match[w] = line_valid_r[w] && (line_qp_r[w] == s1_op_r.qp);
+      if (s1_match[w]) begin
+        s1_way = s1_way | way_t'(w);
+      end
+    end
+  end
+
+  assign s1_hit = |s1_match;
+  assign s1_go = s1_valid_r && (state_r == ST_IDLE) && s1_hit;
+  assign s1_miss = s1_valid_r && (state_r == ST_IDLE) && !s1_hit;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s1_valid_r <= 1'b0;
+    end else if (accept_en) begin
+      s1_valid_r <= s0_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (accept_en && s0_valid) begin
+      s1_op_r <= s0_op;
+    end
+  end
+
+  // Victim: an empty line if there is one, else the pseudo-LRU choice among
+  // lines that are not locked. The line in S2 is left out because a write
+  // there has already dropped its lock but not yet reached the data RAM.
+  always_comb begin
+    for (int w = 0; w < LINES; w++) begin
+      usable[w] = !line_locked_r[w] && !(s2_valid_r && (s2_op_r.way == way_t'(w)));
+    end
+  end
+
+  assign plru_avail = (&line_valid_r) ? usable : ~line_valid_r;
+
+  tsh_ctx_plru #(
+    .WAYS(LINES)
+  ) u_plru (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_touch_valid(s1_go || (state_r == ST_FILL)),
+    .i_touch_way((state_r == ST_FILL) ? victim_r : s1_way),
+    .i_avail(plru_avail),
+    .o_victim(plru_victim)
+  );
+
+  // Miss sequence
+  always_comb begin
+    state_nxt = state_r;
+    case (state_r)
+      ST_SWEEP: begin
+        if (sweep_qp_r == qp_t'(NUM_QP - 1)) begin
+          state_nxt = ST_IDLE;
+        end
+      end
+      ST_IDLE: begin
+        if (s1_miss) begin
+          state_nxt = ST_READ;
+        end
+      end
+      ST_READ: begin
+        state_nxt = ST_FILL;
+      end
+      default: begin
+        state_nxt = ST_IDLE;
+      end
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= ST_SWEEP;
+      sweep_qp_r <= '0;
+    end else begin
+      state_r <= state_nxt;
+      if (state_r == ST_SWEEP) begin
+        sweep_qp_r <= sweep_qp_r + qp_t'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (s1_miss) begin
+      miss_lock_r <= s1_op_r.lock;
+      miss_port_r <= s1_op_r.port;
+      miss_qp_r <= s1_op_r.qp;
+      victim_r <= plru_victim;
+    end
+  end
+
+  assign victim_dirty = line_valid_r[victim_r] && line_dirty_r[victim_r];
+  assign victim_qp = line_qp_r[victim_r];
+  assign evb_match = evb_valid_r && (evb_qp_r == miss_qp_r);
+  assign fill_line = evb_match ? evb_data_r : sram_rdata;
+
+  // S2: line read
+  always_comb begin
+    s2_valid_nxt = s1_go || (state_r == ST_FILL);
+    s2_op_nxt.write = s1_op_r.write;
+    s2_op_nxt.lock = s1_op_r.lock;
+    s2_op_nxt.port = s1_op_r.port;
+    s2_op_nxt.qp = s1_op_r.qp;
+    s2_op_nxt.way = s1_way;
+    s2_op_nxt.mask = s1_op_r.mask;
+    s2_op_nxt.data = s1_op_r.data;
+    if (state_r == ST_FILL) begin
+      s2_op_nxt.write = 1'b0;
+      s2_op_nxt.lock = miss_lock_r;
+      s2_op_nxt.port = miss_port_r;
+      s2_op_nxt.qp = miss_qp_r;
+      s2_op_nxt.way = victim_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s2_valid_r <= 1'b0;
+      s3_valid_r <= 1'b0;
+      s3_fwd_r <= 1'b0;
+    end else begin
+      s2_valid_r <= s2_valid_nxt;
+      s3_valid_r <= s2_valid_r;
+      s3_fwd_r <= s3_line_write && s2_valid_r && (s3_op_r.way == s2_op_r.way);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (s2_valid_nxt) begin
+      s2_op_r <= s2_op_nxt;
+    end
+    if (s2_valid_r) begin
+      s3_op_r <= s2_op_r;
+    end
+    if (s3_line_write) begin
+      fwd_line_r <= s3_merged;
+    end
+  end
+
+  // S3: answer or merge. A line written in the cycle its next reader read the
+  // data RAM comes from the forward register, because the RAM returns the
+  // old data then.
+  assign s3_base = s3_fwd_r ? fwd_line_r : dram_rdata;
+  assign s3_line_write = s3_valid_r && s3_op_r.write && (|s3_op_r.mask);
+
+  always_comb begin
+    for (int b = 0; b < CTX_BYTES; b++) begin
+      s3_merged[b*8+:8] = s3_op_r.mask[b] ? s3_op_r.data[b*8+:8] : s3_base[b*8+:8];
+    end
+  end
+
+  assign o_rsp_data = s3_base;
+
+  always_comb begin
+    for (int p = 0; p < NUM_CTX_PORTS; p++) begin
+      o_rsp_valid[p] = i_rst_n && s3_valid_r && !s3_op_r.write && (s3_op_r.port == port_t'(p));
+    end
+  end
+
+  // Tags, dirty and lock bits. Locks follow the accesses through S1 so that
+  // a write and the next locked read of the line apply in order.
+  always_comb begin
+    line_valid_nxt = line_valid_r;
+    line_dirty_nxt = line_dirty_r;
+    line_locked_nxt = line_locked_r;
+    line_qp_nxt = line_qp_r;
+    if (s1_go) begin
+      if (s1_op_r.write) begin
+        line_locked_nxt[s1_way] = 1'b0;
+      end else if (s1_op_r.lock) begin
+        line_locked_nxt[s1_way] = 1'b1;
+      end
+    end
+    if (state_r == ST_FILL) begin
+      line_valid_nxt[victim_r] = 1'b1;
+      line_qp_nxt[victim_r] = miss_qp_r;
+      line_dirty_nxt[victim_r] = evb_match;
+      line_locked_nxt[victim_r] = miss_lock_r;
+    end
+    if (s3_line_write) begin
+      line_dirty_nxt[s3_op_r.way] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      line_valid_r <= '0;
+      line_dirty_r <= '0;
+      line_locked_r <= '0;
+      line_qp_r <= '0;
+    end else begin
+      line_valid_r <= line_valid_nxt;
+      line_dirty_r <= line_dirty_nxt;
+      line_locked_r <= line_locked_nxt;
+      line_qp_r <= line_qp_nxt;
+    end
+  end
+
+  // Eviction buffer
+  assign evb_displace = (state_r == ST_FILL) && victim_dirty && evb_valid_r && !evb_match;
+  assign evb_drain = (state_r == ST_IDLE) && evb_valid_r && !s1_valid_r && !(|i_req_valid) && !(|i_wr_valid);
+
+  always_comb begin
+    evb_valid_nxt = evb_valid_r;
+    if (state_r == ST_FILL) begin
+      if (victim_dirty) begin
+        evb_valid_nxt = 1'b1;
+      end else if (evb_match) begin
+        evb_valid_nxt = 1'b0;
+      end
+    end else if (evb_drain) begin
+      evb_valid_nxt = 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      evb_valid_r <= 1'b0;
+    end else begin
+      evb_valid_r <= evb_valid_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if ((state_r == ST_FILL) && victim_dirty) begin
+      evb_qp_r <= victim_qp;
+      evb_data_r <= dram_rdata;
+    end
+  end
+
+  // Line data
+  // The RAM controls are held off in reset, when the state is not yet known.
+  assign dram_ren = i_rst_n && (s2_valid_r || (state_r == ST_READ));
+  assign dram_raddr = (state_r == ST_READ) ? victim_r : s2_op_r.way;
+  assign dram_wen = i_rst_n && (s3_line_write || (state_r == ST_FILL));
+  assign dram_waddr = (state_r == ST_FILL) ? victim_r : s3_op_r.way;
+  assign dram_wdata = (state_r == ST_FILL) ? fill_line : s3_merged;
+
+  tsh_ram_1r1w #(
+    .WIDTH(CTX_W),
+    .DEPTH(LINES)
+  ) u_line_ram (
+    .i_clk(i_clk),
+    .i_wen(dram_wen),
+    .i_waddr(dram_waddr),
+    .i_wdata(dram_wdata),
+    .i_ren(dram_ren),
+    .i_raddr(dram_raddr),
+    .o_rdata(dram_rdata)
+  );
+
+  // Context SRAM: sweep, miss read, buffer write-back
+  assign sram_en = i_rst_n && ((state_r == ST_SWEEP) || (state_r == ST_READ) || evb_displace || evb_drain);
+  assign sram_we = (state_r != ST_READ);
+  assign sram_addr = (state_r == ST_SWEEP) ? sweep_qp_r : ((state_r == ST_READ) ? miss_qp_r : evb_qp_r);
+  assign sram_wdata = (state_r == ST_SWEEP) ? '0 : evb_data_r;
+
+  tsh_ram_sp #(
+    .WIDTH(CTX_W),
+    .DEPTH(NUM_QP)
+  ) u_ctx_ram (
+    .i_clk(i_clk),
+    .i_en(sram_en),
+    .i_we(sram_we),
+    .i_addr(sram_addr),
+    .i_wdata(sram_wdata),
+    .o_rdata(sram_rdata)
+  );
+
+  // Checks
+  logic [NUM_CTX_PORTS-1:0][OUTSTANDING_W-1:0] outstanding_r;
+  logic duplicate_tag;
+  logic evb_also_cached;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      outstanding_r <= '0;
+    end else begin
+      for (int p = 0; p < NUM_CTX_PORTS; p++) begin
+        outstanding_r[p] <= outstanding_r[p] + OUTSTANDING_W'(req_grant[p]) - OUTSTANDING_W'(o_rsp_valid[p]);
+      end
+    end
+  end
+
+  always_comb begin
+    duplicate_tag = 1'b0;
+    evb_also_cached = 1'b0;
+    for (int a = 0; a < LINES; a++) begin
+      for (int b = a + 1; b < LINES; b++) begin
+        if (line_valid_r[a] && line_valid_r[b] && (line_qp_r[a] == line_qp_r[b])) begin
+          duplicate_tag = 1'b1;
+        end
+      end
+      if (evb_valid_r && line_valid_r[a] && (line_qp_r[a] == evb_qp_r)) begin
+        evb_also_cached = 1'b1;
+      end
+    end
+  end
+
+  for (genvar p = 0; p < NUM_CTX_PORTS; p++) begin : g_port_checks
+    for (genvar q = p + 1; q < NUM_CTX_PORTS; q++) begin : g_pair
+      a_one_lock_per_qp : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !(lock_valid_r[p] && lock_valid_r[q] && (lock_qp_r[p] == lock_qp_r[q])));
+    end
+
+    a_one_lock_per_port : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (req_grant[p] && i_req[p].lock) |-> !lock_valid_r[p]);
+
+    a_lock_returned : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_rsp_valid[p] && s3_op_r.lock) |-> ##[1:LOCK_CYCLES] i_wr_valid[p]);
+
+    a_write_holds_lock : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      wr_grant[p] |-> (lock_valid_r[p] && (lock_qp_r[p] == i_wr[p].qp)));
+
+    a_write_own_bytes : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      wr_grant[p] |-> ((i_wr[p].mask & ~PORT_MASK[p]) == '0));
+
+    a_response_requested : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_rsp_valid[p] |-> (outstanding_r[p] != '0));
+
+    a_outstanding_bounded : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      outstanding_r[p] <= OUTSTANDING_W'(4));
+
+    a_no_ready_in_sweep : assert property (@(posedge i_clk)
+      (!i_rst_n || (state_r == ST_SWEEP)) |-> (!o_req_ready[p] && !o_wr_ready[p]));
+  end
+
+  a_line_kept : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s3_valid_r |-> (line_valid_r[s3_op_r.way] && (line_qp_r[s3_op_r.way] == s3_op_r.qp)));
+
+  a_write_hits : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (s1_valid_r && s1_op_r.write && (state_r == ST_IDLE)) |-> s1_hit);
+
+  a_single_grant : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $onehot0({wr_grant, req_grant}));
+
+  a_unique_tags : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !duplicate_tag && !evb_also_cached);
+
+  a_victim_free : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == ST_READ) |-> (!line_locked_r[victim_r] && !s2_valid_r));
+
+  a_fill_alone : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == ST_FILL) |-> (!s2_valid_r && !s3_valid_r));
+
+  a_no_response_in_reset : assert property (@(posedge i_clk)
+    !i_rst_n |-> (o_rsp_valid == '0));
+
+endmodule

@@ -1,0 +1,1 @@
+rtl/mem/tsh_mem_mux.sv

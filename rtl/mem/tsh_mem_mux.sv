@@ -1,0 +1,418 @@
+// Memory port: shares the AXI4 master between two readers and three writers.
+// Reads are arbitrated round robin and their data is routed back by RID.
+// Writes all use one AWID, so an owner FIFO written at address time tells
+// which client the W channel serves next and which client each B response
+// (returned in issue order) belongs to.
+module tsh_mem_mux
+  import tsh_pkg::*;
+#(
+  parameter int W_ORDER_DEPTH = 8,
+  // Room for every write in flight (32 placement, 8 CQE, 4 MSI), rounded up
+  // to a power of two so that the FIFO pointers never index past the end
+  parameter int B_ORDER_DEPTH = 64
+) (
+  input logic i_clk,
+  input logic i_rst_n,
+
+  // WQE reads
+  input logic i_wqe_ar_valid,
+  output logic o_wqe_ar_ready,
+  input mem_a_t i_wqe_ar,
+  output logic o_wqe_r_valid,
+  input logic i_wqe_r_ready,
+  output mem_r_t o_wqe_r,
+
+  // Payload reads
+  input logic i_pay_ar_valid,
+  output logic o_pay_ar_ready,
+  input mem_a_t i_pay_ar,
+  output logic o_pay_r_valid,
+  input logic i_pay_r_ready,
+  output mem_r_t o_pay_r,
+
+  // Placement writes
+  input logic i_place_aw_valid,
+  output logic o_place_aw_ready,
+  input mem_a_t i_place_aw,
+  input logic i_place_w_valid,
+  output logic o_place_w_ready,
+  input mem_w_t i_place_w,
+  output logic o_place_b_valid,
+  output logic [1:0] o_place_b_resp,
+
+  // CQE writes
+  input logic i_cqe_aw_valid,
+  output logic o_cqe_aw_ready,
+  input mem_a_t i_cqe_aw,
+  input logic i_cqe_w_valid,
+  output logic o_cqe_w_ready,
+  input mem_w_t i_cqe_w,
+  output logic o_cqe_b_valid,
+  output logic [1:0] o_cqe_b_resp,
+
+  // MSI writes
+  input logic i_msi_aw_valid,
+  output logic o_msi_aw_ready,
+  input mem_a_t i_msi_aw,
+  input logic i_msi_w_valid,
+  output logic o_msi_w_ready,
+  input mem_w_t i_msi_w,
+  output logic o_msi_b_valid,
+  output logic [1:0] o_msi_b_resp,
+
+  // AXI4 master
+  output logic o_mem_awvalid,
+  input logic i_mem_awready,
+  output logic [AXI_ID_W-1:0] o_mem_awid,
+  output logic [ADDR_W-1:0] o_mem_awaddr,
+  output logic [7:0] o_mem_awlen,
+  output logic [2:0] o_mem_awsize,
+  output logic [1:0] o_mem_awburst,
+  output logic o_mem_wvalid,
+  input logic i_mem_wready,
+  output logic [DATA_W-1:0] o_mem_wdata,
+  output logic [KEEP_W-1:0] o_mem_wstrb,
+  output logic o_mem_wlast,
+  input logic i_mem_bvalid,
+  output logic o_mem_bready,
+  input logic [AXI_ID_W-1:0] i_mem_bid,
+  input logic [1:0] i_mem_bresp,
+  output logic o_mem_arvalid,
+  input logic i_mem_arready,
+  output logic [AXI_ID_W-1:0] o_mem_arid,
+  output logic [ADDR_W-1:0] o_mem_araddr,
+  output logic [7:0] o_mem_arlen,
+  output logic [2:0] o_mem_arsize,
+  output logic [1:0] o_mem_arburst,
+  input logic i_mem_rvalid,
+  output logic o_mem_rready,
+  input logic [AXI_ID_W-1:0] i_mem_rid,
+  input logic [DATA_W-1:0] i_mem_rdata,
+  input logic [1:0] i_mem_rresp,
+  input logic i_mem_rlast,
+
+  output logic o_idle
+);
+
+  localparam logic [2:0] AXI_SIZE_64B = 3'd6;
+  localparam logic [1:0] AXI_BURST_INCR = 2'b01;
+  localparam int WRITERS = 3;
+  localparam int READ_COUNT_W = 6;
+  localparam int W_COUNT_W = $clog2(W_ORDER_DEPTH + 1);
+  localparam int B_COUNT_W = $clog2(B_ORDER_DEPTH + 1);
+
+  typedef enum logic [1:0] {
+    OWNER_PLACE = 2'd0,
+    OWNER_CQE = 2'd1,
+    OWNER_MSI = 2'd2
+  } owner_e;
+
+  typedef struct packed {
+    owner_e owner;
+    logic [7:0] len;
+  } w_order_t;
+
+  typedef logic [READ_COUNT_W-1:0] read_count_t;
+
+  // Read address
+  logic ar_valid_r;
+  logic [AXI_ID_W-1:0] ar_id_r;
+  mem_a_t ar_r;
+  logic ar_open;
+  logic ar_last_pay_r;
+  logic ar_grant_wqe;
+  logic ar_grant_pay;
+  logic ar_fire;
+
+  // Read data
+  logic r_to_wqe;
+  logic r_to_pay;
+  logic r_fire;
+  read_count_t wqe_reads_r;
+  read_count_t pay_reads_r;
+
+  // Write address
+  logic aw_valid_r;
+  mem_a_t aw_r;
+  logic aw_open;
+  logic [WRITERS-1:0] aw_request;
+  logic [WRITERS-1:0] aw_grant;
+  owner_e aw_last_r;
+  owner_e aw_pick;
+  mem_a_t aw_pick_data;
+
+  // Owner FIFOs
+  logic w_order_ready;
+  logic w_order_valid;
+  w_order_t w_order_head;
+  w_order_t w_order_push;
+  logic [W_COUNT_W-1:0] w_order_count;
+  logic b_order_ready;
+  logic b_order_valid;
+  logic [1:0] b_order_head;
+  logic [B_COUNT_W-1:0] b_order_count;
+
+  // Write data
+  logic w_head_issued;
+  logic w_source_valid;
+  mem_w_t w_source;
+  logic w_fire;
+  logic [7:0] w_beat_r;
+
+  // Read address: round robin between WQE and payload reads
+  assign ar_open = !ar_valid_r || i_mem_arready;
+  assign ar_grant_wqe = i_rst_n && ar_open && i_wqe_ar_valid && (!i_pay_ar_valid || ar_last_pay_r);
+  assign ar_grant_pay = i_rst_n && ar_open && i_pay_ar_valid && !ar_grant_wqe;
+  assign o_wqe_ar_ready = ar_grant_wqe;
+  assign o_pay_ar_ready = ar_grant_pay;
+  assign ar_fire = ar_valid_r && i_mem_arready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ar_valid_r <= 1'b0;
+      ar_last_pay_r <= 1'b0;
+    end else begin
+      if (ar_grant_wqe || ar_grant_pay) begin
+        ar_valid_r <= 1'b1;
+        ar_last_pay_r <= ar_grant_pay;
+      end else if (i_mem_arready) begin
+        ar_valid_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (ar_grant_wqe) begin
+      ar_id_r <= ARID_WQE;
+      ar_r <= i_wqe_ar;
+    end else if (ar_grant_pay) begin
+      ar_id_r <= ARID_PAYLOAD;
+      ar_r <= i_pay_ar;
+    end
+  end
+
+  assign o_mem_arvalid = i_rst_n && ar_valid_r;
+  assign o_mem_arid = ar_id_r;
+  assign o_mem_araddr = ar_r.addr;
+  assign o_mem_arlen = ar_r.len;
+  assign o_mem_arsize = AXI_SIZE_64B;
+  assign o_mem_arburst = AXI_BURST_INCR;
+
+  // Read data: routed by RID, RREADY from the addressed client
+  assign r_to_wqe = (i_mem_rid == ARID_WQE);
+  assign r_to_pay = (i_mem_rid == ARID_PAYLOAD);
+  assign o_wqe_r_valid = i_rst_n && i_mem_rvalid && r_to_wqe;
+  assign o_pay_r_valid = i_rst_n && i_mem_rvalid && r_to_pay;
+  assign o_mem_rready = i_rst_n && ((r_to_wqe && i_wqe_r_ready) || (r_to_pay && i_pay_r_ready));
+  assign r_fire = i_mem_rvalid && o_mem_rready;
+
+  always_comb begin
+    o_wqe_r.data = i_mem_rdata;
+    o_wqe_r.resp = i_mem_rresp;
+    o_wqe_r.last = i_mem_rlast;
+    o_pay_r = o_wqe_r;
+  end
+
+  // Bursts outstanding per read ID
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wqe_reads_r <= '0;
+      pay_reads_r <= '0;
+    end else begin
+      wqe_reads_r <= wqe_reads_r + read_count_t'(ar_fire && (ar_id_r == ARID_WQE))
+                     - read_count_t'(r_fire && i_mem_rlast && r_to_wqe);
+      pay_reads_r <= pay_reads_r + read_count_t'(ar_fire && (ar_id_r == ARID_PAYLOAD))
+                     - read_count_t'(r_fire && i_mem_rlast && r_to_pay);
+    end
+  end
+
+  // Write address: round robin over placement, CQE, MSI. An address is taken
+  // only when both owner FIFOs have room, because they are written then.
+  assign aw_open = i_rst_n && (!aw_valid_r || i_mem_awready) && w_order_ready && b_order_ready;
+  assign aw_request = {i_msi_aw_valid, i_cqe_aw_valid, i_place_aw_valid};
+
+  always_comb begin
+    aw_pick = OWNER_PLACE;
+    aw_pick_data = i_place_aw;
+    case (aw_last_r)
+      OWNER_PLACE: begin
+        if (aw_request[OWNER_CQE]) aw_pick = OWNER_CQE;
+        else if (aw_request[OWNER_MSI]) aw_pick = OWNER_MSI;
+        else aw_pick = OWNER_PLACE;
+      end
+      OWNER_CQE: begin
+        if (aw_request[OWNER_MSI]) aw_pick = OWNER_MSI;
+        else if (aw_request[OWNER_PLACE]) aw_pick = OWNER_PLACE;
+        else aw_pick = OWNER_CQE;
+      end
+      default: begin
+        if (aw_request[OWNER_PLACE]) aw_pick = OWNER_PLACE;
+        else if (aw_request[OWNER_CQE]) aw_pick = OWNER_CQE;
+        else aw_pick = OWNER_MSI;
+      end
+    endcase
+    case (aw_pick)
+      OWNER_CQE: aw_pick_data = i_cqe_aw;
+      OWNER_MSI: aw_pick_data = i_msi_aw;
+      default: aw_pick_data = i_place_aw;
+    endcase
+  end
+
+  always_comb begin
+    aw_grant = '0;
+    if (aw_open && (|aw_request)) begin
+      aw_grant[aw_pick] = 1'b1;
+    end
+  end
+
+  assign o_place_aw_ready = aw_grant[OWNER_PLACE];
+  assign o_cqe_aw_ready = aw_grant[OWNER_CQE];
+  assign o_msi_aw_ready = aw_grant[OWNER_MSI];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      aw_valid_r <= 1'b0;
+      aw_last_r <= OWNER_MSI;
+    end else begin
+      if (|aw_grant) begin
+        aw_valid_r <= 1'b1;
+        aw_last_r <= aw_pick;
+      end else if (i_mem_awready) begin
+        aw_valid_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (|aw_grant) begin
+      aw_r <= aw_pick_data;
+    end
+  end
+
+  assign o_mem_awvalid = i_rst_n && aw_valid_r;
+  assign o_mem_awid = AWID_ALL;
+  assign o_mem_awaddr = aw_r.addr;
+  assign o_mem_awlen = aw_r.len;
+  assign o_mem_awsize = AXI_SIZE_64B;
+  assign o_mem_awburst = AXI_BURST_INCR;
+
+  // Owner FIFOs
+  assign w_order_push.owner = aw_pick;
+  assign w_order_push.len = aw_pick_data.len;
+
+  tsh_fifo #(
+    .WIDTH($bits(w_order_t)),
+    .DEPTH(W_ORDER_DEPTH)
+  ) u_w_order (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_push_valid(|aw_grant),
+    .o_push_ready(w_order_ready),
+    .i_push_data(w_order_push),
+    .o_pop_valid(w_order_valid),
+    .i_pop_ready(w_fire && o_mem_wlast),
+    .o_pop_data(w_order_head),
+    .o_count(w_order_count)
+  );
+
+  tsh_fifo #(
+    .WIDTH($bits(owner_e)),
+    .DEPTH(B_ORDER_DEPTH)
+  ) u_b_order (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_push_valid(|aw_grant),
+    .o_push_ready(b_order_ready),
+    .i_push_data(aw_pick),
+    .o_pop_valid(b_order_valid),
+    .i_pop_ready(i_mem_bvalid),
+    .o_pop_data(b_order_head),
+    .o_count(b_order_count)
+  );
+
+  // Write data: the head owner's beats, once its address has left. The
+  // newest FIFO entry belongs to the address register while that is valid.
+  assign w_head_issued = w_order_valid && (!aw_valid_r || (w_order_count > W_COUNT_W'(1)));
+
+  always_comb begin
+    case (w_order_head.owner)
+      OWNER_CQE: begin
+        w_source_valid = i_cqe_w_valid;
+        w_source = i_cqe_w;
+      end
+      OWNER_MSI: begin
+        w_source_valid = i_msi_w_valid;
+        w_source = i_msi_w;
+      end
+      default: begin
+        w_source_valid = i_place_w_valid;
+        w_source = i_place_w;
+      end
+    endcase
+  end
+
+  assign o_mem_wvalid = i_rst_n && w_head_issued && w_source_valid;
+  assign o_mem_wdata = w_source.data;
+  assign o_mem_wstrb = w_source.strb;
+  assign o_mem_wlast = w_source.last;
+  assign w_fire = o_mem_wvalid && i_mem_wready;
+  assign o_place_w_ready = i_rst_n && w_head_issued && (w_order_head.owner == OWNER_PLACE) && i_mem_wready;
+  assign o_cqe_w_ready = i_rst_n && w_head_issued && (w_order_head.owner == OWNER_CQE) && i_mem_wready;
+  assign o_msi_w_ready = i_rst_n && w_head_issued && (w_order_head.owner == OWNER_MSI) && i_mem_wready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      w_beat_r <= '0;
+    end else if (w_fire) begin
+      w_beat_r <= o_mem_wlast ? '0 : w_beat_r + 8'd1;
+    end
+  end
+
+  // Write responses, in issue order
+  assign o_mem_bready = i_rst_n;
+  assign o_place_b_valid = i_rst_n && i_mem_bvalid && (b_order_head == OWNER_PLACE);
+  assign o_cqe_b_valid = i_rst_n && i_mem_bvalid && (b_order_head == OWNER_CQE);
+  assign o_msi_b_valid = i_rst_n && i_mem_bvalid && (b_order_head == OWNER_MSI);
+  assign o_place_b_resp = i_mem_bresp;
+  assign o_cqe_b_resp = i_mem_bresp;
+  assign o_msi_b_resp = i_mem_bresp;
+
+  // A write in the address register already has its B owner entry.
+  assign o_idle = !ar_valid_r && (wqe_reads_r == '0) && (pay_reads_r == '0) && !b_order_valid;
+
+  // Checks
+  a_ar_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_mem_arvalid && !i_mem_arready) |=> (o_mem_arvalid && $stable({o_mem_arid, o_mem_araddr, o_mem_arlen})));
+
+  a_aw_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_mem_awvalid && !i_mem_awready) |=> (o_mem_awvalid && $stable({o_mem_awaddr, o_mem_awlen})));
+
+  a_w_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_mem_wvalid && !i_mem_wready) |=> (o_mem_wvalid && $stable({o_mem_wdata, o_mem_wstrb, o_mem_wlast})));
+
+  a_w_beats : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_mem_wvalid |-> (o_mem_wlast == (w_beat_r == w_order_head.len)));
+
+  a_b_after_aw : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_mem_bvalid |-> (b_order_valid && (i_mem_bid == AWID_ALL)
+                      && (b_order_count > B_COUNT_W'(aw_valid_r))));
+
+  a_r_known_id : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_mem_rvalid |-> ((r_to_wqe && (wqe_reads_r != '0)) || (r_to_pay && (pay_reads_r != '0))));
+
+  a_r_routed : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_mem_rvalid |-> ($onehot({o_wqe_r_valid, o_pay_r_valid})
+                      && (o_mem_rready == ((o_wqe_r_valid && i_wqe_r_ready) || (o_pay_r_valid && i_pay_r_ready)))));
+
+  a_reads_bounded : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(&wqe_reads_r) && !(&pay_reads_r));
+
+  a_w_order_room : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    B_COUNT_W'(w_order_count) <= b_order_count);
+
+  a_quiet_in_reset : assert property (@(posedge i_clk)
+    !i_rst_n |-> !(o_wqe_ar_ready || o_pay_ar_ready || o_place_aw_ready || o_cqe_aw_ready || o_msi_aw_ready
+                   || o_place_w_ready || o_cqe_w_ready || o_msi_w_ready || o_mem_bready || o_mem_rready
+                   || o_wqe_r_valid || o_pay_r_valid || o_place_b_valid || o_cqe_b_valid || o_msi_b_valid));
+
+endmodule
