@@ -8,7 +8,7 @@ BUILD_DIR ?= build
 DESIGN_F  ?= rtl/tsh_rdma.f
 TOP       ?= tsh_rdma
 MACROS_F  := rtl/macros.f
-WAIVERS   := rtl/lint_waivers.vlt
+WAIVERS   := $(wildcard rtl/lint_waivers.vlt rtl/*/lint_waivers.vlt)
 NPROC     ?= $(shell nproc)
 
 # Lint builds as FILELIST:TOP[:NAME=VALUE,...]

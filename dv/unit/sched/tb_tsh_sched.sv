@@ -1,0 +1,752 @@
+// Scheduler test: doorbells, fetches, DRR jobs, window, credit, pacing, XOFF and retransmit pieces
+module tb_tsh_sched;
+  import tsh_pkg::*;
+
+  localparam int TEST_QPS = 6;
+  localparam int WRS_PER_QP = 24;
+  localparam int WATCHDOG_CYCLES = 600000;
+  localparam int QUANTUM = 4;
+  localparam int NEW_SLOTS = WQE_SLOTS - WQE_SLOTS_RETX;
+  localparam int SLOW_QP = 1;
+  localparam int CREDIT_QP = 2;
+  localparam int PACED_QP = 3;
+  localparam int PAUSE_QP = 4;
+
+  logic i_clk;
+  logic i_rst_n;
+  port_cfg_t cfg;
+  logic tick;
+  logic [TIME_W-1:0] now;
+  logic [NUM_PRIO-1:0] xoff;
+
+  logic ctx_req_valid;
+  logic ctx_req_ready;
+  ctx_req_t ctx_req;
+  logic ctx_rsp_valid;
+  ctx_t ctx_rsp_data;
+  logic ctx_wr_valid;
+  logic ctx_wr_ready;
+  ctx_wr_t ctx_wr;
+  logic wake_valid;
+  logic wake_ready;
+  logic [QP_W-1:0] wake_qp;
+  logic ack_wake_valid;
+  logic ack_wake_ready;
+  logic [QP_W-1:0] ack_wake_qp;
+  logic piece_valid;
+  logic piece_ready;
+  retx_piece_t piece;
+  logic fetch_valid;
+  logic fetch_ready;
+  fetch_req_t fetch;
+  logic fetched_valid;
+  logic fetched_ready;
+  fetch_done_t fetched;
+  logic slot_rd_valid;
+  logic [SLOT_W-1:0] slot_rd_slot;
+  wqe_t slot_rd_data;
+  logic slot_free_valid;
+  logic [SLOT_W-1:0] slot_free_slot;
+  logic append_valid;
+  logic append_ready;
+  append_req_t append;
+  logic arm_valid;
+  logic arm_ready;
+  logic [QP_W-1:0] arm_qp;
+  logic job_valid;
+  logic job_ready;
+  tx_job_t job;
+  cnt_vec_t cnt;
+
+  tsh_sched u_dut (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_cfg(cfg),
+    .i_tick(tick),
+    .i_time(now),
+    .i_xoff(xoff),
+    .o_ctx_req_valid(ctx_req_valid),
+    .i_ctx_req_ready(ctx_req_ready),
+    .o_ctx_req(ctx_req),
+    .i_ctx_rsp_valid(ctx_rsp_valid),
+    .i_ctx_rsp_data(ctx_rsp_data),
+    .o_ctx_wr_valid(ctx_wr_valid),
+    .i_ctx_wr_ready(ctx_wr_ready),
+    .o_ctx_wr(ctx_wr),
+    .i_wake_valid(wake_valid),
+    .o_wake_ready(wake_ready),
+    .i_wake_qp(wake_qp),
+    .i_ack_wake_valid(ack_wake_valid),
+    .o_ack_wake_ready(ack_wake_ready),
+    .i_ack_wake_qp(ack_wake_qp),
+    .i_piece_valid(piece_valid),
+    .o_piece_ready(piece_ready),
+    .i_piece(piece),
+    .o_fetch_valid(fetch_valid),
+    .i_fetch_ready(fetch_ready),
+    .o_fetch(fetch),
+    .i_fetched_valid(fetched_valid),
+    .o_fetched_ready(fetched_ready),
+    .i_fetched(fetched),
+    .o_slot_rd_valid(slot_rd_valid),
+    .o_slot_rd_slot(slot_rd_slot),
+    .i_slot_rd_data(slot_rd_data),
+    .o_slot_free_valid(slot_free_valid),
+    .o_slot_free_slot(slot_free_slot),
+    .o_append_valid(append_valid),
+    .i_append_ready(append_ready),
+    .o_append(append),
+    .o_arm_valid(arm_valid),
+    .i_arm_ready(arm_ready),
+    .o_arm_qp(arm_qp),
+    .o_job_valid(job_valid),
+    .i_job_ready(job_ready),
+    .o_job(job),
+    .o_cnt(cnt)
+  );
+
+  int cycle;
+  int errors;
+  int checks;
+
+  initial begin
+    i_clk = 1'b0;
+    forever #1 i_clk = !i_clk;
+  end
+
+  // Time base: a tick every 60 cycles
+  always @(posedge i_clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $fatal(1, "watchdog: no finish after %0d cycles", WATCHDOG_CYCLES);
+    end
+    tick <= (cycle % CYCLES_PER_TICK == CYCLES_PER_TICK - 1);
+    if (tick) now <= now + 1;
+  end
+
+  task automatic check(input bit ok, input string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      $error("check failed at cycle %0d: %s", cycle, what);
+    end
+  endtask
+
+  function automatic logic [QP_W-1:0] qp_of(input int q);
+    return QP_W'(100 + q * 53);
+  endfunction
+
+  function automatic int qp_index(input logic [QP_W-1:0] qp);
+    return (int'(qp) - 100) / 53;
+  endfunction
+
+  // Context model: behavioral array, one port, random latency
+  ctx_t ctx_mem [NUM_QP];
+  bit locked [NUM_QP];
+  int locked_qp;
+  int lock_cycle;
+  int wr_wait;
+  typedef struct {
+    ctx_req_t req;
+    int due;
+  } ctx_pending_t;
+  ctx_pending_t ctx_q[$];
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ctx_req_ready <= 1'b0;
+      ctx_rsp_valid <= 1'b0;
+      ctx_wr_ready <= 1'b0;
+      ctx_q.delete();
+      locked_qp = -1;
+    end else begin
+      ctx_rsp_valid <= 1'b0;
+      if (ctx_req_valid && ctx_req_ready) begin
+        ctx_pending_t p;
+        p.req = ctx_req;
+        p.due = cycle + $urandom_range(2, 7);
+        ctx_q.push_back(p);
+      end
+      ctx_req_ready <= ($urandom_range(0, 3) != 0);
+      if (ctx_q.size() > 0 && ctx_q[0].due <= cycle && !ctx_rsp_valid) begin
+        ctx_pending_t p;
+        p = ctx_q.pop_front();
+        ctx_rsp_valid <= 1'b1;
+        ctx_rsp_data <= ctx_mem[p.req.qp];
+        if (p.req.lock) begin
+          check(locked_qp < 0, "one lock at a time");
+          locked[p.req.qp] = 1'b1;
+          locked_qp = int'(p.req.qp);
+          lock_cycle = cycle;
+        end
+      end
+      if (ctx_wr_valid && ctx_wr_ready) begin
+        check(locked_qp == int'(ctx_wr.qp), "write-back of the locked QP");
+        check((ctx_wr.mask & ~CTX_MASK_SCHED) == '0, "write-back touches the scheduler group only");
+        check(cycle - lock_cycle <= 9, "lock returned within 8 cycles");
+        for (int b = 0; b < CTX_BYTES; b++) begin
+          if (ctx_wr.mask[b]) begin
+            ctx_mem[ctx_wr.qp][8*b+:8] = ctx_wr.data[8*b+:8];
+          end
+        end
+        locked[ctx_wr.qp] = 1'b0;
+        locked_qp = -1;
+      end
+      // The store takes a write-back within two cycles of the request
+      wr_wait = ctx_wr_ready ? 0 : wr_wait + 1;
+      ctx_wr_ready <= (wr_wait >= 2) || ($urandom_range(0, 4) != 0);
+    end
+  end
+
+  task automatic wait_unlocked(input int qp);
+    @(negedge i_clk);
+    while (locked[qp]) @(negedge i_clk);
+  endtask
+
+  // Send rings and the reference of each QP
+  typedef struct {
+    wqe_t wqe;
+    int total;
+  } wr_t;
+
+  wr_t ring [TEST_QPS][int];
+  int ref_idx [TEST_QPS];
+  int ref_sent [TEST_QPS];
+  logic [PSN_W-1:0] ref_next [TEST_QPS];
+  logic [PSN_W-1:0] acked [TEST_QPS];
+  logic [PSN_W-1:0] acked_hist [TEST_QPS][$];
+  int posted [TEST_QPS];
+  int fetch_idx [TEST_QPS];
+  int imm_started [TEST_QPS];
+  int new_jobs [TEST_QPS];
+  int retx_jobs;
+  int window_jobs;
+  int probe_jobs;
+  bit armed [TEST_QPS];
+
+  function automatic int mtu_of(input int q);
+    return 1024 << int'(ctx_mem[qp_of(q)].cfg.mtu);
+  endfunction
+
+  function automatic logic [ADDR_W-1:0] ring_addr(input int q, input int idx);
+    ctx_cfg_t c;
+    c = ctx_mem[qp_of(q)].cfg;
+    return {c.sq_base, 12'b0} + ADDR_W'((idx % (1 << int'(c.sq_log_size))) * WQE_BYTES);
+  endfunction
+
+  // WQE fetch model
+  typedef struct {
+    fetch_done_t done;
+    int due;
+  } fetch_pending_t;
+
+  fetch_pending_t fetch_q[$];
+  wqe_t slot_mem [WQE_SLOTS];
+  bit slot_used [WQE_SLOTS];
+  int retx_fetches;
+
+  function automatic int free_slot(input bit retx);
+    for (int s = (retx ? NEW_SLOTS : 0); s < (retx ? WQE_SLOTS : NEW_SLOTS); s++) begin
+      if (!slot_used[s]) return s;
+    end
+    return -1;
+  endfunction
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fetch_ready <= 1'b0;
+      fetched_valid <= 1'b0;
+      fetch_q.delete();
+      for (int s = 0; s < WQE_SLOTS; s++) slot_used[s] = 1'b0;
+    end else begin
+      if (fetch_valid && fetch_ready) begin
+        int q;
+        int s;
+        fetch_pending_t p;
+        q = qp_index(fetch.qp);
+        s = free_slot(fetch.retx);
+        check(q >= 0 && q < TEST_QPS, "fetch for a test QP");
+        check(s >= 0, "a slot is free for the fetch");
+        check(fetch.addr == ring_addr(q, int'(fetch.sq_idx)), "fetch address from the send ring");
+        if (!fetch.retx) begin
+          check(int'(fetch.sq_idx) == fetch_idx[q], $sformatf("qp %0d fetches sq %0d, expected %0d",
+                fetch.qp, fetch.sq_idx, fetch_idx[q]));
+          fetch_idx[q]++;
+        end else begin
+          retx_fetches++;
+        end
+        slot_used[s] = 1'b1;
+        slot_mem[s] = ring[q][int'(fetch.sq_idx)].wqe;
+        p.done.qp = fetch.qp;
+        p.done.slot = SLOT_W'(s);
+        p.done.sq_idx = fetch.sq_idx;
+        p.done.retx = fetch.retx;
+        p.done.status = ST_OK;
+        p.due = cycle + $urandom_range(4, 40);
+        fetch_q.push_back(p);
+      end
+      fetch_ready <= ($urandom_range(0, 3) != 0);
+      if (fetched_valid && fetched_ready) begin
+        void'(fetch_q.pop_front());
+        fetched_valid <= 1'b0;
+      end
+      if ((!fetched_valid || fetched_ready) && fetch_q.size() > 0) begin
+        if (fetch_q[0].due <= cycle) begin
+          fetched_valid <= 1'b1;
+          fetched <= fetch_q[0].done;
+        end
+      end
+      if (slot_rd_valid) begin
+        check(slot_used[slot_rd_slot], "slot read of a held slot");
+        slot_rd_data <= slot_mem[slot_rd_slot];
+      end
+      if (slot_free_valid) begin
+        check(slot_used[slot_free_slot], "slot freed once");
+        slot_used[slot_free_slot] = 1'b0;
+      end
+    end
+  end
+
+  // Appends and arms
+  append_req_t append_seen[$];
+  append_req_t append_exp[$];
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      append_ready <= 1'b0;
+      arm_ready <= 1'b0;
+    end else begin
+      if (append_valid && append_ready) append_seen.push_back(append);
+      if (arm_valid && arm_ready) begin
+        int q;
+        q = qp_index(arm_qp);
+        check(q >= 0 && q < TEST_QPS, "arm for a test QP");
+        armed[q] = 1'b1;
+      end
+      append_ready <= ($urandom_range(0, 2) != 0);
+      arm_ready <= ($urandom_range(0, 2) != 0);
+    end
+  end
+
+  // Retransmit expectations
+  typedef struct {
+    int q;
+    int idx;
+    logic [PSN_W-1:0] wr_psn;
+    logic [PSN_W-1:0] psn;
+    int npkts;
+  } retx_exp_t;
+  retx_exp_t retx_exp[$];
+  logic [PSN_W-1:0] probe_exp[$];
+
+  // Job checker
+  logic [NUM_PRIO-1:0] xoff_prev;
+  logic job_new;
+
+  task automatic check_fields(input int q, input wr_t w, input int sent);
+    ctx_t c;
+    logic [31:0] offset;
+    c = ctx_mem[qp_of(q)];
+    offset = 32'(sent * mtu_of(q));
+    check(job.wr_opcode == w.wqe.opcode && job.imm == w.wqe.imm && job.rkey == w.wqe.rkey
+          && job.msg_length == w.wqe.length, "WR fields of the job");
+    check(job.local_addr == w.wqe.local_addr + ADDR_W'(offset), "local address advanced by the offset");
+    check(job.remote_addr == w.wqe.remote_addr + 64'(offset), "remote address advanced by the offset");
+    check(job.bytes_left == w.wqe.length - offset, "bytes left after the offset");
+    check(job.wr_first == (sent == 0), "first-packet flag");
+    check(job.mtu == c.cfg.mtu && job.ipv6 == c.cfg.ipv6 && job.prio == c.cfg.prio
+          && job.dest_qp == c.cfg.dest_qp, "QP configuration in the job");
+    check(job.path_idx == c.path.path_idx && job.route == c.cfg.paths[c.path.path_idx].route
+          && job.sport == c.cfg.paths[c.path.path_idx].sport, "path of the job");
+  endtask
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      job_ready <= 1'b0;
+      job_new = 1'b1;
+    end else begin
+      if (job_valid && job_new) begin
+        check(!xoff_prev[job.prio], $sformatf("job issued for paused priority %0d", job.prio));
+      end
+      job_new = 1'b0;
+      if (job_valid && job_ready) begin
+        int q;
+        q = qp_index(job.qp);
+        job_new = 1'b1;
+        if (q < 0 || q >= TEST_QPS) begin
+          check(1'b0, "job for a test QP");
+        end else if (job.probe) begin
+          probe_jobs++;
+          check(probe_exp.size() > 0 && job.psn == probe_exp[0] && job.npkts == 8'd1 && !job.retx,
+                "probe job at the next PSN");
+          if (probe_exp.size() > 0) void'(probe_exp.pop_front());
+        end else if (job.retx) begin
+          retx_exp_t e;
+          int n;
+          retx_jobs++;
+          if (retx_exp.size() == 0) begin
+            check(1'b0, "retransmit job not expected");
+          end else begin
+            e = retx_exp[0];
+            n = (e.npkts < QUANTUM) ? e.npkts : QUANTUM;
+            check(job.qp == qp_of(e.q) && job.psn == e.psn && int'(job.npkts) == n
+                  && int'(job.sq_idx) == e.idx,
+                  $sformatf("retransmit job psn %h n %0d, expected psn %h n %0d", job.psn, job.npkts, e.psn, n));
+            check_fields(e.q, ring[e.q][e.idx], int'(job.psn - e.wr_psn));
+            retx_exp[0].psn = e.psn + PSN_W'(n);
+            retx_exp[0].npkts = e.npkts - n;
+            if (retx_exp[0].npkts == 0) void'(retx_exp.pop_front());
+          end
+        end else begin
+          wr_t w;
+          int remaining;
+          int expect_n;
+          bit window_full;
+          w = ring[q][ref_idx[q]];
+          remaining = w.total - ref_sent[q];
+          expect_n = (remaining < QUANTUM) ? remaining : QUANTUM;
+          if (q == PACED_QP && expect_n > 8) expect_n = 8;
+          new_jobs[q]++;
+          check(job.psn == ref_next[q] && int'(job.sq_idx) == ref_idx[q],
+                $sformatf("qp %0d job psn %h sq %0d, expected psn %h sq %0d", job.qp, job.psn,
+                          job.sq_idx, ref_next[q], ref_idx[q]));
+          window_full = 1'b0;
+          foreach (acked_hist[q][i]) begin
+            if (job.psn + PSN_W'(job.npkts) - acked_hist[q][i] == PSN_W'(WINDOW)) window_full = 1'b1;
+          end
+          if (window_full) window_jobs++;
+          check(int'(job.npkts) == expect_n || (window_full && int'(job.npkts) < expect_n),
+                $sformatf("qp %0d job of %0d packets, expected %0d", job.qp, job.npkts, expect_n));
+          check((job.psn + PSN_W'(job.npkts) - acked[q]) <= PSN_W'(WINDOW), "window kept");
+          check_fields(q, w, ref_sent[q]);
+          if (ref_sent[q] == 0) begin
+            append_req_t a;
+            a.qp = job.qp;
+            a.psn = job.psn;
+            a.imm = (w.wqe.opcode == WR_WRITE_IMM);
+            append_exp.push_back(a);
+            if (a.imm) begin
+              check(imm_started[q] < int'(ctx_mem[qp_of(q)].retx.credit_limit),
+                    "write-with-immediate started within credit");
+              imm_started[q]++;
+            end
+          end
+          ref_sent[q] += int'(job.npkts);
+          ref_next[q] = ref_next[q] + PSN_W'(job.npkts);
+          if (ref_sent[q] == w.total) begin
+            ref_idx[q]++;
+            ref_sent[q] = 0;
+          end
+        end
+      end
+      job_ready <= ($urandom_range(0, 9) < 8);
+      xoff_prev <= xoff;
+    end
+  end
+
+  // Firmware and peer models
+  logic [QP_W-1:0] wake_q[$];
+  logic [QP_W-1:0] ack_wake_q[$];
+  retx_piece_t piece_q[$];
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wake_valid <= 1'b0;
+      ack_wake_valid <= 1'b0;
+      piece_valid <= 1'b0;
+    end else begin
+      if (wake_valid && wake_ready) begin
+        void'(wake_q.pop_front());
+        wake_valid <= 1'b0;
+      end
+      if ((!wake_valid || wake_ready) && wake_q.size() > 0 && $urandom_range(0, 1) == 0) begin
+        wake_valid <= 1'b1;
+        wake_qp <= wake_q[0];
+      end
+      if (ack_wake_valid && ack_wake_ready) begin
+        void'(ack_wake_q.pop_front());
+        ack_wake_valid <= 1'b0;
+      end
+      if ((!ack_wake_valid || ack_wake_ready) && ack_wake_q.size() > 0) begin
+        ack_wake_valid <= 1'b1;
+        ack_wake_qp <= ack_wake_q[0];
+      end
+      if (piece_valid && piece_ready) begin
+        void'(piece_q.pop_front());
+        piece_valid <= 1'b0;
+      end
+      if ((!piece_valid || piece_ready) && piece_q.size() > 0) begin
+        piece_valid <= 1'b1;
+        piece <= piece_q[0];
+      end
+    end
+  end
+
+  task automatic post_wrs(input int q, input int count);
+    for (int n = 0; n < count; n++) begin
+      wr_t w;
+      int len;
+      int kind;
+      kind = $urandom_range(0, 9);
+      if (kind == 0) len = 0;
+      else if (kind < 4) len = $urandom_range(1, mtu_of(q));
+      else len = $urandom_range(1, 12 * mtu_of(q));
+      if (q == SLOW_QP) len = $urandom_range(20 * mtu_of(q), 40 * mtu_of(q));
+      w.wqe.opcode = ($urandom_range(0, 2) == 0) ? WR_WRITE_IMM : WR_WRITE;
+      if (q == CREDIT_QP) w.wqe.opcode = WR_WRITE_IMM;
+      w.wqe.imm = $urandom;
+      w.wqe.local_addr = {16'($urandom), 32'($urandom)};
+      w.wqe.remote_addr = {32'($urandom), 32'($urandom)};
+      w.wqe.rkey = $urandom;
+      w.wqe.length = 32'(len);
+      w.total = (len == 0) ? 1 : (len + mtu_of(q) - 1) / mtu_of(q);
+      ring[q][posted[q]] = w;
+      posted[q]++;
+    end
+    wait_unlocked(int'(qp_of(q)));
+    ctx_mem[qp_of(q)].db.sq_pi = SQ_IDX_W'(posted[q]);
+    wake_q.push_back(qp_of(q));
+  endtask
+
+  // Peer: acknowledges sent PSNs with some lag and wakes the QP
+  task automatic ack_to(input int q, input logic [PSN_W-1:0] psn);
+    wait_unlocked(int'(qp_of(q)));
+    acked[q] = psn;
+    acked_hist[q].push_back(psn);
+    ctx_mem[qp_of(q)].retx.acked_psn = psn;
+    ack_wake_q.push_back(qp_of(q));
+  endtask
+
+  bit acks_on;
+
+  task automatic peer(input int q);
+    while (acks_on) begin
+      repeat ((q == SLOW_QP) ? $urandom_range(10000, 14000) : $urandom_range(20, 200)) @(posedge i_clk);
+      if (ref_next[q] != acked[q]) begin
+        logic [PSN_W-1:0] span;
+        span = ref_next[q] - acked[q];
+        ack_to(q, acked[q] + PSN_W'($urandom_range(1, int'(span))));
+      end
+    end
+  endtask
+
+  function automatic bit qp_done(input int q);
+    return ref_idx[q] == posted[q];
+  endfunction
+
+  task automatic wait_all_sent(input int limit);
+    int waited;
+    bit all_done;
+    waited = 0;
+    all_done = 1'b0;
+    while (!all_done && waited < limit) begin
+      @(posedge i_clk);
+      waited++;
+      all_done = 1'b1;
+      for (int q = 0; q < TEST_QPS; q++) if (!qp_done(q)) all_done = 1'b0;
+    end
+  endtask
+
+  initial begin
+    cycle = 0;
+    errors = 0;
+    checks = 0;
+    retx_jobs = 0;
+    window_jobs = 0;
+    probe_jobs = 0;
+    retx_fetches = 0;
+    now = 32'd5000;
+    tick = 1'b0;
+    xoff = '0;
+    xoff_prev = '0;
+    i_rst_n = 1'b0;
+    cfg = '0;
+    cfg.enable = 1'b1;
+    cfg.pace_200g = 1'b1;
+    cfg.drr_quantum = 8'(QUANTUM);
+    wake_valid = 1'b0;
+    ack_wake_valid = 1'b0;
+    piece_valid = 1'b0;
+    fetched_valid = 1'b0;
+    fetch_ready = 1'b0;
+    append_ready = 1'b0;
+    arm_ready = 1'b0;
+    job_ready = 1'b0;
+    ctx_req_ready = 1'b0;
+    ctx_rsp_valid = 1'b0;
+    ctx_wr_ready = 1'b0;
+    wake_qp = '0;
+    ack_wake_qp = '0;
+    piece = '0;
+    fetched = '0;
+    for (int i = 0; i < NUM_QP; i++) begin
+      ctx_mem[i] = '0;
+      locked[i] = 1'b0;
+    end
+    for (int q = 0; q < TEST_QPS; q++) begin
+      ctx_t c;
+      logic [PSN_W-1:0] init_psn;
+      c = '0;
+      init_psn = (q % 2 == 0) ? 24'hFFFFC0 + 24'(q) : 24'($urandom);
+      c.db.state = QPS_RTS;
+      c.cfg.mtu = mtu_e'(q % 3);
+      c.cfg.ipv6 = q[0];
+      c.cfg.prio = 3'(q + 1);
+      c.cfg.sq_log_size = 4'd8;
+      c.cfg.sq_base = {4'h0, 32'($urandom)};
+      c.cfg.dest_qp = 16'($urandom);
+      for (int p = 0; p < NUM_PATH; p++) begin
+        c.cfg.paths[p].route = 4'($urandom);
+        c.cfg.paths[p].sport = 16'($urandom);
+      end
+      c.path.path_idx = 2'($urandom);
+      c.path.rate = (q == PACED_QP) ? 16'h4000 : 16'hFFFF;
+      c.sched.next_psn = init_psn;
+      c.retx.acked_psn = init_psn;
+      c.retx.credit_limit = (q == CREDIT_QP) ? 12'd3 : 12'd2000;
+      ctx_mem[qp_of(q)] = c;
+      ref_idx[q] = 0;
+      ref_sent[q] = 0;
+      ref_next[q] = init_psn;
+      acked[q] = init_psn;
+      acked_hist[q].push_back(init_psn);
+      posted[q] = 0;
+      fetch_idx[q] = 0;
+      imm_started[q] = 0;
+      new_jobs[q] = 0;
+      armed[q] = 1'b0;
+    end
+    repeat (5) @(posedge i_clk);
+    check(!job_valid && !fetch_valid && !append_valid && !arm_valid && !ctx_req_valid
+          && !wake_ready && !ack_wake_ready && !piece_ready && !fetched_ready && !slot_free_valid,
+          "outputs idle in reset");
+    i_rst_n <= 1'b1;
+
+    // New data on every QP, with slow acknowledgment on one and a low credit limit on another
+    acks_on = 1'b1;
+    for (int q = 0; q < TEST_QPS; q++) begin
+      fork
+        automatic int qq = q;
+        peer(qq);
+      join_none
+    end
+    for (int round = 0; round < 3; round++) begin
+      for (int q = 0; q < TEST_QPS; q++) post_wrs(q, WRS_PER_QP / 3);
+      repeat (3000) @(posedge i_clk);
+    end
+
+    // Pause one priority for a while; the other QPs must keep sending
+    begin
+      int jobs_before [TEST_QPS];
+      int others;
+      for (int q = 0; q < TEST_QPS; q++) post_wrs(q, 2);
+      @(negedge i_clk);
+      xoff[ctx_mem[qp_of(PAUSE_QP)].cfg.prio] = 1'b1;
+      for (int q = 0; q < TEST_QPS; q++) jobs_before[q] = new_jobs[q];
+      repeat (4000) @(posedge i_clk);
+      others = 0;
+      for (int q = 0; q < TEST_QPS; q++) if (q != PAUSE_QP) others += new_jobs[q] - jobs_before[q];
+      check(new_jobs[PAUSE_QP] - jobs_before[PAUSE_QP] <= 1, "paused QP holds back");
+      check(others > 0 || (qp_done(0) && qp_done(5)), "other QPs keep sending during the pause");
+      @(negedge i_clk);
+      xoff = '0;
+    end
+
+    // The credit-limited QP stops at its limit until credit is raised
+    repeat (4000) @(posedge i_clk);
+    check(imm_started[CREDIT_QP] == 3, $sformatf("credit-limited QP started %0d of 3", imm_started[CREDIT_QP]));
+    wait_unlocked(int'(qp_of(CREDIT_QP)));
+    ctx_mem[qp_of(CREDIT_QP)].retx.credit_limit = 12'd2000;
+    ack_wake_q.push_back(qp_of(CREDIT_QP));
+
+    wait_all_sent(200000);
+    for (int q = 0; q < TEST_QPS; q++) begin
+      check(qp_done(q), $sformatf("qp %0d sent %0d of %0d WRs", qp_of(q), ref_idx[q], posted[q]));
+      check(armed[q], "arm on the first job");
+    end
+    acks_on = 1'b0;
+    repeat (1500) @(posedge i_clk);
+    for (int q = 0; q < TEST_QPS; q++) begin
+      if (acked[q] != ref_next[q]) ack_to(q, ref_next[q]);
+    end
+    repeat (500) @(posedge i_clk);
+
+    // Retransmit pieces of WRs already sent, one partly acknowledged, and a probe
+    for (int q = 0; q < TEST_QPS; q++) begin
+      int idx;
+      logic [PSN_W-1:0] wr_psn;
+      retx_piece_t p;
+      retx_exp_t e;
+      // Walk back to the start PSN of a WR a few from the end
+      idx = posted[q] - 3;
+      wr_psn = ref_next[q];
+      for (int i = posted[q] - 1; i >= idx; i--) wr_psn = wr_psn - PSN_W'(ring[q][i].total);
+      p = '0;
+      p.qp = qp_of(q);
+      p.sq_idx = SQ_IDX_W'(idx);
+      p.wr_psn = wr_psn;
+      p.psn = wr_psn;
+      p.npkts = 16'(ring[q][idx].total);
+      // Rewind the acknowledged PSN so the piece is still outstanding
+      wait_unlocked(int'(qp_of(q)));
+      ctx_mem[qp_of(q)].retx.acked_psn = wr_psn;
+      acked[q] = wr_psn;
+      e.q = q;
+      e.idx = idx;
+      e.wr_psn = wr_psn;
+      e.psn = wr_psn;
+      e.npkts = ring[q][idx].total;
+      retx_exp.push_back(e);
+      piece_q.push_back(p);
+    end
+    begin
+      retx_piece_t p;
+      p = '0;
+      p.qp = qp_of(0);
+      p.probe = 1'b1;
+      piece_q.push_back(p);
+      probe_exp.push_back(ref_next[0]);
+    end
+    repeat (6000) @(posedge i_clk);
+    check(retx_exp.size() == 0, $sformatf("%0d retransmit pieces not served", retx_exp.size()));
+    check(probe_exp.size() == 0, "probe served");
+
+    // Pieces wholly below the acknowledged PSN give no job and return their slot
+    for (int q = 0; q < 2; q++) begin
+      retx_piece_t p;
+      wait_unlocked(int'(qp_of(q)));
+      ctx_mem[qp_of(q)].retx.acked_psn = ref_next[q];
+      acked[q] = ref_next[q];
+      p = '0;
+      p.qp = qp_of(q);
+      p.sq_idx = SQ_IDX_W'(posted[q] - 1);
+      p.wr_psn = ref_next[q] - PSN_W'(ring[q][posted[q] - 1].total);
+      p.psn = p.wr_psn;
+      p.npkts = 16'(ring[q][posted[q] - 1].total);
+      piece_q.push_back(p);
+    end
+    repeat (3000) @(posedge i_clk);
+
+    // Final state
+    for (int s = 0; s < WQE_SLOTS; s++) check(!slot_used[s], $sformatf("slot %0d returned", s));
+    check(append_seen.size() == append_exp.size(), "one append per started WR");
+    for (int i = 0; i < append_seen.size() && i < append_exp.size(); i++) begin
+      check(append_seen[i] == append_exp[i], "append matches the WR start");
+    end
+    check(retx_fetches == TEST_QPS + 2, "one retransmit fetch per piece");
+    for (int q = 0; q < TEST_QPS; q++) begin
+      check(ctx_mem[qp_of(q)].sched.list == 2'd0, "QP idle at the end");
+      check(ctx_mem[qp_of(q)].sched.sq_ci == SQ_IDX_W'(posted[q]), "consumer index at the end");
+    end
+
+    check(window_jobs > 0, "the window was filled at least once");
+    if (errors == 0 && checks > 1000) begin
+      $display("TEST PASSED (%0d checks, %0d retransmit jobs, %0d probes, %0d jobs at a full window)",
+               checks, retx_jobs, probe_jobs, window_jobs);
+    end else begin
+      $error("TEST FAILED: %0d errors in %0d checks", errors, checks);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,1 @@
+rtl/inflight/tsh_inflight.sv

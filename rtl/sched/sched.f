@@ -1,0 +1,1 @@
+rtl/sched/tsh_sched.sv

@@ -1,0 +1,1141 @@
+// Scheduler. QPs wait in one of three lists threaded through a single link
+// RAM: the fetch queue (no WQE slot yet), the DRR ready list and the pacing
+// wheel; the context's list field says which, so a stale link is skipped when
+// reached. One sequencer serves wakes, fetch results, fetches, picks and
+// retransmit pieces, each under its own context access, and a pick or a
+// retransmit piece runs through a short pipeline that computes the job before
+// the context is written back.
+module tsh_sched
+  import tsh_pkg::*;
+(
+  input  logic              i_clk,
+  input  logic              i_rst_n,
+  input  port_cfg_t         i_cfg,
+  input  logic              i_tick,
+  input  logic [TIME_W-1:0] i_time,
+  input  logic [NUM_PRIO-1:0] i_xoff,
+
+  output logic              o_ctx_req_valid,
+  input  logic              i_ctx_req_ready,
+  output ctx_req_t          o_ctx_req,
+  input  logic              i_ctx_rsp_valid,
+  input  ctx_t              i_ctx_rsp_data,
+  output logic              o_ctx_wr_valid,
+  input  logic              i_ctx_wr_ready,
+  output ctx_wr_t           o_ctx_wr,
+
+  input  logic              i_wake_valid,
+  output logic              o_wake_ready,
+  input  logic [QP_W-1:0]   i_wake_qp,
+
+  input  logic              i_ack_wake_valid,
+  output logic              o_ack_wake_ready,
+  input  logic [QP_W-1:0]   i_ack_wake_qp,
+
+  input  logic              i_piece_valid,
+  output logic              o_piece_ready,
+  input  retx_piece_t       i_piece,
+
+  output logic              o_fetch_valid,
+  input  logic              i_fetch_ready,
+  output fetch_req_t        o_fetch,
+
+  input  logic              i_fetched_valid,
+  output logic              o_fetched_ready,
+  input  fetch_done_t       i_fetched,
+
+  output logic              o_slot_rd_valid,
+  output logic [SLOT_W-1:0] o_slot_rd_slot,
+  input  wqe_t              i_slot_rd_data,
+
+  output logic              o_slot_free_valid,
+  output logic [SLOT_W-1:0] o_slot_free_slot,
+
+  output logic              o_append_valid,
+  input  logic              i_append_ready,
+  output append_req_t       o_append,
+
+  output logic              o_arm_valid,
+  input  logic              i_arm_ready,
+  output logic [QP_W-1:0]   o_arm_qp,
+
+  output logic              o_job_valid,
+  input  logic              i_job_ready,
+  output tx_job_t           o_job,
+
+  output cnt_vec_t          o_cnt
+);
+
+  // List membership codes of ctx.sched.list
+  localparam logic [1:0] LIST_NONE = 2'd0;
+  localparam logic [1:0] LIST_FETCH = 2'd1;
+  localparam logic [1:0] LIST_READY = 2'd2;
+  localparam logic [1:0] LIST_WHEEL = 2'd3;
+
+  localparam int RETX_DEPTH = WQE_SLOTS_RETX;
+  localparam int OUT_DEPTH = 2;
+  localparam int JOB_STAGES = 4;
+  localparam int CTRL_STAGES = 2;
+  localparam int LOCK_CYCLES = 8;
+  localparam logic [15:0] RATE_FULL = 16'hFFFF;
+  localparam int TOKEN_W = 12;
+  localparam int TOKEN_CAP = 1023;
+  localparam logic [7:0] PACED_MAX_PKTS = 8'd8;
+  localparam int LEN_PKTS_W = 22;
+
+  typedef logic [LEN_PKTS_W-1:0] pkts_t;
+  typedef logic signed [TOKEN_W+1:0] balance_t;
+
+  typedef enum logic [2:0] {
+    OP_WAKE,
+    OP_FETCHED,
+    OP_FETCH,
+    OP_PICK,
+    OP_PIECE,
+    OP_RETX
+  } op_e;
+
+  typedef enum logic [2:0] {
+    S_IDLE,
+    S_REQ,
+    S_RSP,
+    S_STAGE,
+    S_DECIDE,
+    S_CTX_WR,
+    S_PUSH
+  } state_e;
+
+  typedef enum logic [1:0] {
+    PUSH_NONE,
+    PUSH_FETCH,
+    PUSH_READY,
+    PUSH_WHEEL
+  } push_e;
+
+  typedef struct packed {
+    logic [QP_W-1:0] head;
+    logic [QP_W-1:0] tail;
+    logic nonempty;
+  } list_t;
+
+  // Retransmit piece waiting for its WQE, then for its jobs
+  typedef struct packed {
+    logic [QP_W-1:0] qp;
+    logic probe;
+    logic [SQ_IDX_W-1:0] sq_idx;
+    logic [PSN_W-1:0] wr_psn;
+    logic [PSN_W-1:0] psn;
+    logic [PSN_W-1:0] psn_end;
+  } retx_entry_t;
+
+  typedef struct packed {
+    retx_entry_t piece;
+    logic [SLOT_W-1:0] slot;
+  } retx_ready_t;
+
+  // Sequencer
+  state_e state_r;
+  state_e state_nxt;
+  op_e op_r;
+  logic [QP_W-1:0] qp_r;
+  logic lock_r;
+  logic [2:0] stage_r;
+  logic pick_turn_r;
+  logic tick_pending_r;
+  logic retx_paused_r;
+  logic run_r;
+
+  // Lists
+  list_t fetch_list_r;
+  list_t ready_list_r;
+  list_t wheel_new_r;
+  list_t wheel_old_r;
+  logic pop_apply_r;
+  logic pop_ready_r;
+
+  // Link RAM
+  logic link_en;
+  logic link_we;
+  logic [QP_W-1:0] link_addr;
+  logic [QP_W-1:0] link_wdata;
+  logic [QP_W-1:0] link_rdata;
+
+  // Op starts
+  logic start_splice;
+  logic start_fetched;
+  logic start_retx;
+  logic start_piece;
+  logic start_probe;
+  logic start_wake;
+  logic start_ack_wake;
+  logic start_fetch;
+  logic start_pick;
+  logic work_enable;
+  logic can_pick;
+  logic can_fetch;
+  logic fetched_retx_fire;
+
+  // Captured request
+  fetch_done_t fetched_r;
+  retx_entry_t piece_r;
+
+  // Context capture
+  logic c_rts;
+  ctx_sched_t c_sched;
+  logic [SQ_IDX_W-1:0] c_sq_pi;
+  logic [PSN_W-1:0] c_acked;
+  logic [15:0] c_rate;
+  logic [PATH_W-1:0] c_path_idx;
+  mtu_e c_mtu;
+  logic c_ipv6;
+  logic [2:0] c_prio;
+  logic [15:0] c_dest_qp;
+  logic [ROUTE_W-1:0] c_route;
+  logic [15:0] c_sport;
+  logic [35:0] c_sq_base;
+  logic [3:0] c_sq_log_size;
+  logic [PSN_W-1:0] c_win_used;
+  logic [11:0] c_elapsed;
+  logic c_credit_ok;
+  logic c_idle;
+  logic c_has_work;
+  logic c_retx_behind;
+  logic c_paced;
+  logic [11:0] c_now;
+
+  // Job pipeline
+  wqe_t j_wqe_r;
+  pkts_t j_floor_r;
+  logic j_rem_r;
+  logic [PSN_W-1:0] j_start_r;
+  logic [PSN_W-1:0] j_base_r;
+  logic j_window_ok_r;
+  logic [8:0] j_room_r;
+  logic [27:0] j_refill_prod_r;
+  logic [7:0] j_lim_r;
+  logic [7:0] j_lim_room_r;
+  logic [15:0] j_local_hi_inc_r;
+  logic [31:0] j_remote_hi_inc_r;
+  logic [SQ_IDX_W-1:0] j_sq_ci_inc_r;
+  logic [SQ_IDX_W-1:0] j_ring_idx_r;
+  pkts_t j_total_r;
+  logic [PSN_W-1:0] j_sent_r;
+  logic [PSN_W-1:0] j_retx_avail_r;
+  logic j_retx_done_r;
+  logic [TOKEN_W-1:0] j_refill_r;
+  logic j_more_work_r;
+  logic [ADDR_W-1:0] j_addr_r;
+  pkts_t j_left_r;
+  logic [LEN_W-1:0] j_offset_r;
+  balance_t j_balance_sum_r;
+  logic j_fits_r;
+  logic [7:0] j_count_r;
+  logic [LEN_W-1:0] j_bytes_left_r;
+  logic [32:0] j_local_lo_r;
+  logic [32:0] j_remote_lo_r;
+  balance_t j_balance_r;
+  logic j_tokens_ok_r;
+  logic [7:0] npkts;
+  logic [15:0] local_hi;
+  logic [31:0] remote_hi;
+
+  // Decision
+  ctx_mask_t dec_mask;
+  ctx_sched_t dec_sched;
+  push_e dec_push;
+  logic dec_job;
+  tx_job_t dec_job_data;
+  logic dec_append;
+  logic dec_arm;
+  logic dec_slot_free;
+  logic [SLOT_W-1:0] dec_slot_free_slot;
+  logic dec_fetch;
+  fetch_req_t dec_fetch_data;
+  logic dec_retx_pop;
+  logic dec_retx_advance;
+  logic dec_pending_push;
+  logic dec_paused;
+
+  ctx_mask_t wr_mask_r;
+  ctx_sched_t wr_sched_r;
+  push_e push_r;
+
+  // Outputs
+  logic job_valid_r;
+  tx_job_t job_r;
+  logic fetch_valid_r;
+  fetch_req_t fetch_r;
+  logic slot_free_valid_r;
+  logic [SLOT_W-1:0] slot_free_slot_r;
+  logic append_push_ready;
+  logic arm_push_ready;
+  append_req_t append_data;
+  logic [$clog2(OUT_DEPTH+1)-1:0] append_count;
+  logic [$clog2(OUT_DEPTH+1)-1:0] arm_count;
+
+  // Retransmit queues
+  logic pending_push_ready;
+  logic pending_valid;
+  retx_entry_t pending_head;
+  logic [$clog2(RETX_DEPTH+1)-1:0] pending_count;
+  logic rready_push;
+  logic rready_push_ready;
+  retx_ready_t rready_push_data;
+  logic rready_valid;
+  retx_ready_t rready_head;
+  logic [$clog2(RETX_DEPTH+1)-1:0] rready_count;
+  logic retx_cur_valid_r;
+  logic [PSN_W-1:0] retx_cur_psn_r;
+  logic [PSN_W-1:0] retx_psn;
+
+  logic ctx_wr_fire;
+
+  // Op selection
+  assign work_enable = run_r && i_cfg.enable && !i_cfg.quiesce;
+  assign can_pick = work_enable && ready_list_r.nonempty && !job_valid_r
+                 && append_push_ready && arm_push_ready;
+  assign can_fetch = work_enable && fetch_list_r.nonempty && !fetch_valid_r;
+  assign fetched_retx_fire = i_fetched_valid && i_fetched.retx && pending_valid && rready_push_ready;
+
+  always_comb begin
+    start_splice = 1'b0;
+    start_fetched = 1'b0;
+    start_retx = 1'b0;
+    start_piece = 1'b0;
+    start_probe = 1'b0;
+    start_wake = 1'b0;
+    start_ack_wake = 1'b0;
+    start_fetch = 1'b0;
+    start_pick = 1'b0;
+    if (run_r && state_r == S_IDLE) begin
+      if (tick_pending_r) begin
+        start_splice = 1'b1;
+      end else if (i_fetched_valid && !i_fetched.retx) begin
+        start_fetched = 1'b1;
+      end else if (work_enable && rready_valid && !job_valid_r && !retx_paused_r) begin
+        start_retx = 1'b1;
+      end else if (work_enable && i_piece_valid && i_piece.probe && !fetched_retx_fire
+                   && rready_push_ready) begin
+        start_probe = 1'b1;
+      end else if (work_enable && i_piece_valid && !i_piece.probe && !fetch_valid_r
+                   && pending_push_ready) begin
+        start_piece = 1'b1;
+      end else if (pick_turn_r && can_pick) begin
+        start_pick = 1'b1;
+      end else if (i_wake_valid) begin
+        start_wake = 1'b1;
+      end else if (i_ack_wake_valid) begin
+        start_ack_wake = 1'b1;
+      end else if (can_fetch) begin
+        start_fetch = 1'b1;
+      end else if (can_pick) begin
+        start_pick = 1'b1;
+      end
+    end
+  end
+
+  // A paused retransmit piece stays at the head, so new data gets the next turn.
+  assign o_wake_ready = start_wake;
+  assign o_ack_wake_ready = start_ack_wake;
+  assign o_piece_ready = start_piece || start_probe;
+  assign o_fetched_ready = start_fetched || fetched_retx_fire;
+
+  // Sequencer
+  always_comb begin
+    state_nxt = state_r;
+    case (state_r)
+      S_IDLE: begin
+        if (start_fetched || start_retx || start_piece || start_wake || start_ack_wake
+            || start_fetch || start_pick) begin
+          state_nxt = S_REQ;
+        end
+      end
+      S_REQ: begin
+        if (i_ctx_req_ready) begin
+          state_nxt = S_RSP;
+        end
+      end
+      S_RSP: begin
+        if (i_ctx_rsp_valid) begin
+          state_nxt = S_STAGE;
+        end
+      end
+      S_STAGE: begin
+        if ((op_r == OP_PICK || op_r == OP_RETX) ? (stage_r == 3'(JOB_STAGES))
+                                                 : (stage_r == 3'(CTRL_STAGES))) begin
+          state_nxt = S_DECIDE;
+        end
+      end
+      S_DECIDE: begin
+        if (lock_r && !i_ctx_wr_ready) begin
+          state_nxt = S_CTX_WR;
+        end else begin
+          state_nxt = (dec_push != PUSH_NONE) ? S_PUSH : S_IDLE;
+        end
+      end
+      S_CTX_WR: begin
+        if (i_ctx_wr_ready) begin
+          state_nxt = (push_r != PUSH_NONE) ? S_PUSH : S_IDLE;
+        end
+      end
+      S_PUSH: state_nxt = S_IDLE;
+      default: state_nxt = S_IDLE;
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= S_IDLE;
+      op_r <= OP_WAKE;
+      lock_r <= 1'b0;
+      stage_r <= '0;
+      pick_turn_r <= 1'b1;
+      tick_pending_r <= 1'b0;
+      retx_paused_r <= 1'b0;
+      run_r <= 1'b0;
+    end else begin
+      if (state_r == S_DECIDE && op_r == OP_RETX && dec_paused && !dec_retx_pop) begin
+        retx_paused_r <= 1'b1;
+      end else if (start_splice || start_pick || start_wake || start_ack_wake || start_fetch
+                   || start_fetched || start_piece || start_probe) begin
+        retx_paused_r <= 1'b0;
+      end
+      run_r <= 1'b1;
+      state_r <= state_nxt;
+      if (i_tick) begin
+        tick_pending_r <= 1'b1;
+      end else if (start_splice) begin
+        tick_pending_r <= 1'b0;
+      end
+      if (state_r == S_RSP) begin
+        stage_r <= 3'd1;
+      end else if (state_r == S_STAGE) begin
+        stage_r <= stage_r + 3'd1;
+      end
+      if (start_fetched) begin
+        op_r <= OP_FETCHED;
+        lock_r <= 1'b1;
+      end else if (start_retx) begin
+        op_r <= OP_RETX;
+        lock_r <= 1'b0;
+      end else if (start_piece) begin
+        op_r <= OP_PIECE;
+        lock_r <= 1'b0;
+      end else if (start_wake || start_ack_wake) begin
+        op_r <= OP_WAKE;
+        lock_r <= 1'b1;
+      end else if (start_fetch) begin
+        op_r <= OP_FETCH;
+        lock_r <= 1'b1;
+      end else if (start_pick) begin
+        op_r <= OP_PICK;
+        lock_r <= 1'b1;
+      end
+      if (start_pick) begin
+        pick_turn_r <= 1'b0;
+      end else if (start_wake || start_ack_wake || start_fetch || start_fetched || start_retx) begin
+        pick_turn_r <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (start_fetched) begin
+      qp_r <= i_fetched.qp;
+      fetched_r <= i_fetched;
+    end
+    if (start_retx) begin
+      qp_r <= rready_head.piece.qp;
+    end
+    if (start_piece) begin
+      qp_r <= i_piece.qp;
+      piece_r.qp <= i_piece.qp;
+      piece_r.probe <= 1'b0;
+      piece_r.sq_idx <= i_piece.sq_idx;
+      piece_r.wr_psn <= i_piece.wr_psn;
+      piece_r.psn <= i_piece.psn;
+      piece_r.psn_end <= i_piece.psn + PSN_W'(i_piece.npkts);
+    end
+    if (start_wake) begin
+      qp_r <= i_wake_qp;
+    end
+    if (start_ack_wake) begin
+      qp_r <= i_ack_wake_qp;
+    end
+    if (start_fetch) begin
+      qp_r <= fetch_list_r.head;
+    end
+    if (start_pick) begin
+      qp_r <= ready_list_r.head;
+    end
+  end
+
+  // Lists and the link RAM. A pop reads the successor at the start of the op
+  // and moves the head one cycle later; a push links at the tail last.
+  always_comb begin
+    link_en = 1'b0;
+    link_we = 1'b0;
+    link_addr = '0;
+    link_wdata = '0;
+    if (start_pick) begin
+      link_en = 1'b1;
+      link_addr = ready_list_r.head;
+    end else if (start_fetch) begin
+      link_en = 1'b1;
+      link_addr = fetch_list_r.head;
+    end else if (start_splice) begin
+      link_en = wheel_old_r.nonempty && ready_list_r.nonempty;
+      link_we = 1'b1;
+      link_addr = ready_list_r.tail;
+      link_wdata = wheel_old_r.head;
+    end else if (state_r == S_PUSH) begin
+      link_we = 1'b1;
+      link_wdata = qp_r;
+      case (push_r)
+        PUSH_FETCH: begin
+          link_en = fetch_list_r.nonempty;
+          link_addr = fetch_list_r.tail;
+        end
+        PUSH_READY: begin
+          link_en = ready_list_r.nonempty;
+          link_addr = ready_list_r.tail;
+        end
+        PUSH_WHEEL: begin
+          link_en = wheel_new_r.nonempty;
+          link_addr = wheel_new_r.tail;
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  tsh_ram_sp #(
+    .WIDTH(QP_W),
+    .DEPTH(NUM_QP)
+  ) u_links (
+    .i_clk(i_clk),
+    .i_en(link_en && i_rst_n),
+    .i_we(link_we),
+    .i_addr(link_addr),
+    .i_wdata(link_wdata),
+    .o_rdata(link_rdata)
+  );
+
+  function automatic list_t list_pushed(list_t list, logic [QP_W-1:0] qp);
+    list_t result;
+    result = list;
+    result.tail = qp;
+    result.nonempty = 1'b1;
+    if (!list.nonempty) begin
+      result.head = qp;
+    end
+    return result;
+  endfunction
+
+  function automatic list_t list_popped(list_t list, logic [QP_W-1:0] next);
+    list_t result;
+    result = list;
+    result.head = next;
+    result.nonempty = (list.head != list.tail);
+    return result;
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fetch_list_r <= '0;
+      ready_list_r <= '0;
+      wheel_new_r <= '0;
+      wheel_old_r <= '0;
+      pop_apply_r <= 1'b0;
+      pop_ready_r <= 1'b0;
+    end else begin
+      pop_apply_r <= start_pick || start_fetch;
+      pop_ready_r <= start_pick;
+      if (pop_apply_r) begin
+        if (pop_ready_r) begin
+          ready_list_r <= list_popped(ready_list_r, link_rdata);
+        end else begin
+          fetch_list_r <= list_popped(fetch_list_r, link_rdata);
+        end
+      end
+      if (start_splice) begin
+        if (wheel_old_r.nonempty) begin
+          ready_list_r.tail <= wheel_old_r.tail;
+          ready_list_r.nonempty <= 1'b1;
+          if (!ready_list_r.nonempty) begin
+            ready_list_r.head <= wheel_old_r.head;
+          end
+        end
+        wheel_old_r <= wheel_new_r;
+        wheel_new_r <= '0;
+      end
+      if (state_r == S_PUSH) begin
+        case (push_r)
+          PUSH_FETCH: fetch_list_r <= list_pushed(fetch_list_r, qp_r);
+          PUSH_READY: ready_list_r <= list_pushed(ready_list_r, qp_r);
+          PUSH_WHEEL: wheel_new_r <= list_pushed(wheel_new_r, qp_r);
+          default: begin
+          end
+        endcase
+      end
+    end
+  end
+
+  // Context request and slot read
+  assign o_ctx_req_valid = (state_r == S_REQ);
+  assign o_ctx_req.qp = qp_r;
+  assign o_ctx_req.lock = lock_r;
+
+  assign o_slot_rd_valid = (state_r == S_RSP) && i_ctx_rsp_valid
+                        && ((op_r == OP_PICK) || (op_r == OP_RETX && !rready_head.piece.probe));
+  assign o_slot_rd_slot = (op_r == OP_RETX) ? rready_head.slot : i_ctx_rsp_data.sched.slot;
+
+  assign retx_psn = retx_cur_valid_r ? retx_cur_psn_r : rready_head.piece.psn;
+
+  // Stage 0: context capture
+  always_ff @(posedge i_clk) begin
+    if (state_r == S_RSP && i_ctx_rsp_valid) begin
+      c_rts <= (i_ctx_rsp_data.db.state == QPS_RTS);
+      c_sched <= i_ctx_rsp_data.sched;
+      c_sq_pi <= i_ctx_rsp_data.db.sq_pi;
+      c_acked <= i_ctx_rsp_data.retx.acked_psn;
+      c_rate <= i_ctx_rsp_data.path.rate;
+      c_path_idx <= i_ctx_rsp_data.path.path_idx;
+      c_mtu <= i_ctx_rsp_data.cfg.mtu;
+      c_ipv6 <= i_ctx_rsp_data.cfg.ipv6;
+      c_prio <= i_ctx_rsp_data.cfg.prio;
+      c_dest_qp <= i_ctx_rsp_data.cfg.dest_qp;
+      c_route <= i_ctx_rsp_data.cfg.paths[i_ctx_rsp_data.path.path_idx].route;
+      c_sport <= i_ctx_rsp_data.cfg.paths[i_ctx_rsp_data.path.path_idx].sport;
+      c_sq_base <= i_ctx_rsp_data.cfg.sq_base;
+      c_sq_log_size <= i_ctx_rsp_data.cfg.sq_log_size;
+      c_win_used <= i_ctx_rsp_data.sched.next_psn - i_ctx_rsp_data.retx.acked_psn;
+      c_elapsed <= i_time[11:0] - i_ctx_rsp_data.sched.token_time;
+      c_now <= i_time[11:0];
+      c_credit_ok <= i_ctx_rsp_data.sched.wr_active
+                  || (i_ctx_rsp_data.sched.imm_started - i_ctx_rsp_data.retx.credit_limit) >= 12'h800;
+      c_idle <= (i_ctx_rsp_data.sched.next_psn == i_ctx_rsp_data.retx.acked_psn);
+      c_has_work <= i_ctx_rsp_data.sched.wr_active
+                 || (i_ctx_rsp_data.sched.sq_ci != i_ctx_rsp_data.db.sq_pi);
+      c_retx_behind <= psn_lt(retx_psn, i_ctx_rsp_data.retx.acked_psn);
+      c_paced <= (i_ctx_rsp_data.path.rate != RATE_FULL);
+    end
+  end
+
+  // Stage 1: WQE in, first subtractions done, product alone in its stage
+  logic [7:0] quantum;
+  logic [SQ_IDX_W-1:0] ring_mask;
+  logic [SQ_IDX_W-1:0] ring_src;
+  logic [LEN_W-1:0] len_low_mask;
+
+  assign quantum = (i_cfg.drr_quantum == '0) ? 8'd1 : i_cfg.drr_quantum;
+  assign ring_mask = SQ_IDX_W'((17'd1 << c_sq_log_size) - 17'd1);
+  assign ring_src = (op_r == OP_PIECE) ? piece_r.sq_idx : c_sched.sq_ci;
+  assign len_low_mask = LEN_W'((33'd1 << (10 + int'(c_mtu))) - 33'd1);
+
+  always_ff @(posedge i_clk) begin
+    j_wqe_r <= i_slot_rd_data;
+    j_floor_r <= pkts_t'(i_slot_rd_data.length >> (10 + int'(c_mtu)));
+    j_rem_r <= ((i_slot_rd_data.length & len_low_mask) != '0) || (i_slot_rd_data.length == '0);
+    if (op_r == OP_PICK) begin
+      j_start_r <= c_sched.next_psn;
+      j_base_r <= c_sched.wr_active ? c_sched.wr_psn : c_sched.next_psn;
+    end else begin
+      j_start_r <= c_retx_behind ? c_acked : retx_psn;
+      j_base_r <= rready_head.piece.wr_psn;
+    end
+    j_window_ok_r <= (c_win_used[PSN_W-1:8] == '0);
+    j_room_r <= 9'd256 - {1'b0, c_win_used[7:0]};
+    j_refill_prod_r <= c_rate * c_elapsed;
+    j_lim_r <= (c_paced && op_r == OP_PICK && quantum > PACED_MAX_PKTS) ? PACED_MAX_PKTS : quantum;
+    j_sq_ci_inc_r <= c_sched.sq_ci + SQ_IDX_W'(1);
+    j_local_hi_inc_r <= i_slot_rd_data.local_addr[47:32] + 16'd1;
+    j_remote_hi_inc_r <= i_slot_rd_data.remote_addr[63:32] + 32'd1;
+    j_ring_idx_r <= ring_src & ring_mask;
+  end
+
+  // Stage 2
+  always_ff @(posedge i_clk) begin
+    j_total_r <= j_floor_r + pkts_t'(j_rem_r);
+    j_sent_r <= j_start_r - j_base_r;
+    j_retx_avail_r <= rready_head.piece.psn_end - j_start_r;
+    j_retx_done_r <= !psn_lt(j_start_r, rready_head.piece.psn_end);
+    if (i_cfg.pace_200g) begin
+      j_refill_r <= (j_refill_prod_r[27:10] > 18'(TOKEN_CAP)) ? TOKEN_W'(TOKEN_CAP)
+                                                              : j_refill_prod_r[10+:TOKEN_W];
+    end else begin
+      j_refill_r <= (j_refill_prod_r[27:11] > 17'(TOKEN_CAP)) ? TOKEN_W'(TOKEN_CAP)
+                                                              : j_refill_prod_r[11+:TOKEN_W];
+    end
+    j_more_work_r <= (j_sq_ci_inc_r != c_sq_pi);
+    j_lim_room_r <= (op_r == OP_PICK && j_room_r < {1'b0, j_lim_r}) ? j_room_r[7:0] : j_lim_r;
+    j_addr_r <= {c_sq_base + 36'(j_ring_idx_r[SQ_IDX_W-1:6]), j_ring_idx_r[5:0], 6'b0};
+  end
+
+  // Stage 3
+  always_ff @(posedge i_clk) begin
+    j_left_r <= j_total_r - j_sent_r[LEN_PKTS_W-1:0];
+    j_offset_r <= LEN_W'(j_sent_r) << (10 + int'(c_mtu));
+    j_balance_sum_r <= balance_t'(signed'(c_sched.tokens)) + balance_t'(j_refill_r);
+  end
+
+  // Stage 4
+  logic [PSN_W-1:0] avail;
+
+  assign avail = (op_r == OP_RETX) ? j_retx_avail_r : PSN_W'(j_left_r);
+
+  always_ff @(posedge i_clk) begin
+    j_fits_r <= (avail[PSN_W-1:8] == '0) && (avail[7:0] <= j_lim_room_r);
+    j_count_r <= ((avail[PSN_W-1:8] == '0) && (avail[7:0] <= j_lim_room_r)) ? avail[7:0] : j_lim_room_r;
+    j_bytes_left_r <= j_wqe_r.length - j_offset_r;
+    j_local_lo_r <= {1'b0, j_wqe_r.local_addr[31:0]} + {1'b0, j_offset_r};
+    j_remote_lo_r <= {1'b0, j_wqe_r.remote_addr[31:0]} + {1'b0, j_offset_r};
+    j_balance_r <= (j_balance_sum_r > balance_t'(TOKEN_CAP)) ? balance_t'(TOKEN_CAP) : j_balance_sum_r;
+    j_tokens_ok_r <= (j_balance_sum_r >= 0);
+  end
+
+  // Stage 4 results used directly; the high address halves pick their carry
+  assign npkts = j_count_r;
+  assign local_hi = j_local_lo_r[32] ? j_local_hi_inc_r : j_wqe_r.local_addr[47:32];
+  assign remote_hi = j_remote_lo_r[32] ? j_remote_hi_inc_r : j_wqe_r.remote_addr[63:32];
+
+  // Decision
+  logic [7:0] cost_per_pkt;
+  balance_t cost;
+  logic [1:0] list_now;
+
+  always_comb begin
+    case (c_mtu)
+      MTU_1024: cost_per_pkt = 8'd21;
+      MTU_2048: cost_per_pkt = 8'd42;
+      default: cost_per_pkt = 8'd84;
+    endcase
+  end
+
+  assign cost = balance_t'(14'(npkts[3:0]) * 14'(cost_per_pkt));
+  assign list_now = c_sched.list;
+  assign dec_paused = i_xoff[c_prio];
+
+  always_comb begin
+    dec_mask = '0;
+    dec_sched = c_sched;
+    dec_push = PUSH_NONE;
+    dec_job = 1'b0;
+    dec_append = 1'b0;
+    dec_arm = 1'b0;
+    dec_slot_free = 1'b0;
+    dec_slot_free_slot = c_sched.slot;
+    dec_fetch = 1'b0;
+    dec_fetch_data.qp = qp_r;
+    dec_fetch_data.addr = j_addr_r;
+    dec_fetch_data.sq_idx = c_sched.sq_ci;
+    dec_fetch_data.retx = 1'b0;
+    dec_retx_pop = 1'b0;
+    dec_retx_advance = 1'b0;
+    dec_pending_push = 1'b0;
+
+    // Job fields
+    dec_job_data.qp = qp_r;
+    dec_job_data.retx = (op_r == OP_RETX);
+    dec_job_data.probe = 1'b0;
+    dec_job_data.psn = j_start_r;
+    dec_job_data.npkts = npkts;
+    dec_job_data.wr_first = (j_sent_r == '0);
+    dec_job_data.wr_opcode = j_wqe_r.opcode;
+    dec_job_data.local_addr = {local_hi, j_local_lo_r[31:0]};
+    dec_job_data.remote_addr = {remote_hi, j_remote_lo_r[31:0]};
+    dec_job_data.rkey = j_wqe_r.rkey;
+    dec_job_data.imm = j_wqe_r.imm;
+    dec_job_data.msg_length = j_wqe_r.length;
+    dec_job_data.bytes_left = j_bytes_left_r;
+    dec_job_data.sq_idx = (op_r == OP_RETX) ? rready_head.piece.sq_idx : c_sched.sq_ci;
+    dec_job_data.mtu = c_mtu;
+    dec_job_data.ipv6 = c_ipv6;
+    dec_job_data.prio = c_prio;
+    dec_job_data.path_idx = c_path_idx;
+    dec_job_data.route = c_route;
+    dec_job_data.sport = c_sport;
+    dec_job_data.dest_qp = c_dest_qp;
+
+    case (op_r)
+      OP_WAKE: begin
+        if (c_rts && list_now == LIST_NONE && c_has_work) begin
+          dec_mask = CTX_MASK_SCHED;
+          if (c_sched.slot_valid) begin
+            dec_sched.list = LIST_READY;
+            dec_push = PUSH_READY;
+          end else begin
+            dec_sched.list = LIST_FETCH;
+            dec_push = PUSH_FETCH;
+          end
+        end
+      end
+
+      OP_FETCHED: begin
+        dec_slot_free_slot = fetched_r.slot;
+        if (fetched_r.status == ST_OK && c_rts && list_now == LIST_FETCH && !c_sched.slot_valid
+            && fetched_r.sq_idx == c_sched.sq_ci) begin
+          dec_mask = CTX_MASK_SCHED;
+          dec_sched.slot_valid = 1'b1;
+          dec_sched.slot = fetched_r.slot;
+          dec_sched.list = LIST_READY;
+          dec_push = PUSH_READY;
+        end else begin
+          dec_slot_free = (fetched_r.status == ST_OK);
+          if (list_now == LIST_FETCH) begin
+            dec_mask = CTX_MASK_SCHED;
+            dec_sched.list = LIST_NONE;
+          end
+        end
+      end
+
+      OP_FETCH: begin
+        if (list_now == LIST_FETCH) begin
+          dec_mask = CTX_MASK_SCHED;
+          if (!c_rts) begin
+            dec_sched.list = LIST_NONE;
+          end else if (c_sched.slot_valid) begin
+            dec_sched.list = LIST_READY;
+            dec_push = PUSH_READY;
+          end else if (c_has_work) begin
+            dec_fetch = 1'b1;
+          end else begin
+            dec_sched.list = LIST_NONE;
+          end
+        end
+      end
+
+      OP_PIECE: begin
+        if (c_rts) begin
+          dec_fetch = 1'b1;
+          dec_fetch_data.sq_idx = piece_r.sq_idx;
+          dec_fetch_data.retx = 1'b1;
+          dec_pending_push = 1'b1;
+        end
+      end
+
+      OP_RETX: begin
+        dec_slot_free_slot = rready_head.slot;
+        if (rready_head.piece.probe) begin
+          dec_job_data.probe = 1'b1;
+          dec_job_data.retx = 1'b0;
+          dec_job_data.psn = c_sched.next_psn;
+          dec_job_data.npkts = 8'd1;
+          dec_job_data.wr_first = 1'b0;
+          dec_job_data.bytes_left = '0;
+          dec_job_data.msg_length = '0;
+          dec_job_data.sq_idx = '0;
+          if (!c_rts) begin
+            dec_retx_pop = 1'b1;
+          end else if (!dec_paused) begin
+            dec_job = 1'b1;
+            dec_retx_pop = 1'b1;
+          end
+        end else if (!c_rts || j_retx_done_r) begin
+          dec_retx_pop = 1'b1;
+          dec_slot_free = 1'b1;
+        end else if (!dec_paused) begin
+          dec_job = 1'b1;
+          if (j_fits_r) begin
+            dec_retx_pop = 1'b1;
+            dec_slot_free = 1'b1;
+          end else begin
+            dec_retx_advance = 1'b1;
+          end
+        end
+      end
+
+      OP_PICK: begin
+        if (list_now == LIST_READY || list_now == LIST_WHEEL) begin
+          dec_mask = CTX_MASK_SCHED;
+          if (!c_rts || !c_sched.slot_valid) begin
+            dec_sched.list = LIST_NONE;
+            dec_sched.wr_active = 1'b0;
+            dec_sched.slot_valid = 1'b0;
+            dec_slot_free = c_sched.slot_valid;
+          end else if (dec_paused) begin
+            dec_sched.list = LIST_READY;
+            dec_push = PUSH_READY;
+          end else if (!j_window_ok_r) begin
+            dec_sched.list = LIST_NONE;
+          end else if (j_wqe_r.opcode == WR_WRITE_IMM && !c_credit_ok) begin
+            dec_sched.list = LIST_NONE;
+            dec_arm = c_idle;
+          end else if (c_paced && !j_tokens_ok_r) begin
+            dec_sched.list = LIST_WHEEL;
+            dec_sched.tokens = j_balance_r[TOKEN_W-1:0];
+            dec_sched.token_time = c_now;
+            dec_push = PUSH_WHEEL;
+          end else begin
+            dec_job = 1'b1;
+            dec_arm = c_idle;
+            dec_sched.next_psn = c_sched.next_psn + PSN_W'(npkts);
+            dec_sched.token_time = c_now;
+            dec_sched.tokens = c_paced ? TOKEN_W'(j_balance_r - cost) : TOKEN_W'(TOKEN_CAP);
+            if (!c_sched.wr_active) begin
+              dec_append = 1'b1;
+              dec_sched.wr_active = 1'b1;
+              dec_sched.wr_psn = c_sched.next_psn;
+              if (j_wqe_r.opcode == WR_WRITE_IMM) begin
+                dec_sched.imm_started = c_sched.imm_started + RQ_CNT_W'(1);
+              end
+            end
+            if (j_fits_r) begin
+              dec_sched.wr_active = 1'b0;
+              dec_sched.slot_valid = 1'b0;
+              dec_sched.sq_ci = j_sq_ci_inc_r;
+              dec_slot_free = 1'b1;
+              if (j_more_work_r) begin
+                dec_sched.list = LIST_FETCH;
+                dec_push = PUSH_FETCH;
+              end else begin
+                dec_sched.list = LIST_NONE;
+              end
+            end else begin
+              dec_sched.list = LIST_READY;
+              dec_push = PUSH_READY;
+            end
+          end
+        end
+      end
+
+      default: begin
+      end
+    endcase
+  end
+
+  // Decision apply
+  always_ff @(posedge i_clk) begin
+    if (state_r == S_DECIDE) begin
+      wr_mask_r <= dec_mask;
+      wr_sched_r <= dec_sched;
+      push_r <= dec_push;
+    end
+  end
+
+  // The write-back leaves straight from the decision to keep the lock short,
+  // and from the registered copy if the cache does not take it at once.
+  assign ctx_wr_fire = o_ctx_wr_valid && i_ctx_wr_ready;
+  assign o_ctx_wr_valid = (state_r == S_CTX_WR) || (state_r == S_DECIDE && lock_r);
+
+  always_comb begin
+    o_ctx_wr.qp = qp_r;
+    o_ctx_wr.data = '0;
+    if (state_r == S_DECIDE) begin
+      o_ctx_wr.mask = dec_mask;
+      o_ctx_wr.data.sched = dec_sched;
+    end else begin
+      o_ctx_wr.mask = wr_mask_r;
+      o_ctx_wr.data.sched = wr_sched_r;
+    end
+  end
+
+  // Job, fetch, slot free
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      job_valid_r <= 1'b0;
+      fetch_valid_r <= 1'b0;
+      slot_free_valid_r <= 1'b0;
+      retx_cur_valid_r <= 1'b0;
+    end else begin
+      if (state_r == S_DECIDE && dec_job) begin
+        job_valid_r <= 1'b1;
+      end else if (i_job_ready) begin
+        job_valid_r <= 1'b0;
+      end
+      if (state_r == S_DECIDE && dec_fetch) begin
+        fetch_valid_r <= 1'b1;
+      end else if (i_fetch_ready) begin
+        fetch_valid_r <= 1'b0;
+      end
+      slot_free_valid_r <= (state_r == S_DECIDE) && dec_slot_free;
+      if (state_r == S_DECIDE && dec_retx_pop) begin
+        retx_cur_valid_r <= 1'b0;
+      end else if (state_r == S_DECIDE && dec_retx_advance) begin
+        retx_cur_valid_r <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == S_DECIDE) begin
+      if (dec_job) begin
+        job_r <= dec_job_data;
+      end
+      if (dec_fetch) begin
+        fetch_r <= dec_fetch_data;
+      end
+      slot_free_slot_r <= dec_slot_free_slot;
+      if (dec_retx_advance) begin
+        retx_cur_psn_r <= j_start_r + PSN_W'(npkts);
+      end
+    end
+  end
+
+  assign o_job_valid = job_valid_r;
+  assign o_job = job_r;
+  assign o_fetch_valid = fetch_valid_r;
+  assign o_fetch = fetch_r;
+  assign o_slot_free_valid = slot_free_valid_r;
+  assign o_slot_free_slot = slot_free_slot_r;
+
+  // Append and arm queues, space reserved when the pick starts
+  assign append_data.qp = qp_r;
+  assign append_data.psn = c_sched.next_psn;
+  assign append_data.imm = (j_wqe_r.opcode == WR_WRITE_IMM);
+
+  tsh_fifo #(
+    .WIDTH($bits(append_req_t)),
+    .DEPTH(OUT_DEPTH)
+  ) u_append (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_push_valid(state_r == S_DECIDE && dec_append),
+    .o_push_ready(append_push_ready),
+    .i_push_data(append_data),
+    .o_pop_valid(o_append_valid),
+    .i_pop_ready(i_append_ready),
+    .o_pop_data(o_append),
+    .o_count(append_count)
+  );
+
+  tsh_fifo #(
+    .WIDTH(QP_W),
+    .DEPTH(OUT_DEPTH)
+  ) u_arm (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_push_valid(state_r == S_DECIDE && dec_arm),
+    .o_push_ready(arm_push_ready),
+    .i_push_data(qp_r),
+    .o_pop_valid(o_arm_valid),
+    .i_pop_ready(i_arm_ready),
+    .o_pop_data(o_arm_qp),
+    .o_count(arm_count)
+  );
+
+  // Retransmit pieces: waiting for the WQE, then ready for jobs
+  tsh_fifo #(
+    .WIDTH($bits(retx_entry_t)),
+    .DEPTH(RETX_DEPTH)
+  ) u_pending (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_push_valid(state_r == S_DECIDE && dec_pending_push),
+    .o_push_ready(pending_push_ready),
+    .i_push_data(piece_r),
+    .o_pop_valid(pending_valid),
+    .i_pop_ready(i_fetched_valid && i_fetched.retx && rready_push_ready),
+    .o_pop_data(pending_head),
+    .o_count(pending_count)
+  );
+
+  always_comb begin
+    rready_push = 1'b0;
+    rready_push_data = '0;
+    if (fetched_retx_fire) begin
+      rready_push = (i_fetched.status == ST_OK);
+      rready_push_data.piece = pending_head;
+      rready_push_data.slot = i_fetched.slot;
+    end else if (start_probe) begin
+      rready_push = 1'b1;
+      rready_push_data.piece.qp = i_piece.qp;
+      rready_push_data.piece.probe = 1'b1;
+      rready_push_data.piece.psn = i_piece.psn;
+      rready_push_data.piece.psn_end = i_piece.psn + PSN_W'(1);
+    end
+  end
+
+  tsh_fifo #(
+    .WIDTH($bits(retx_ready_t)),
+    .DEPTH(RETX_DEPTH)
+  ) u_retx_ready (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_push_valid(rready_push),
+    .o_push_ready(rready_push_ready),
+    .i_push_data(rready_push_data),
+    .o_pop_valid(rready_valid),
+    .i_pop_ready(state_r == S_DECIDE && op_r == OP_RETX && dec_retx_pop),
+    .o_pop_data(rready_head),
+    .o_count(rready_count)
+  );
+
+  assign o_cnt = '0;
+
+  // Lock age
+  logic [3:0] lock_age_r;
+  logic lock_held_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lock_held_r <= 1'b0;
+      lock_age_r <= '0;
+    end else begin
+      if (i_ctx_rsp_valid && lock_r) begin
+        lock_held_r <= 1'b1;
+        lock_age_r <= '0;
+      end else if (ctx_wr_fire) begin
+        lock_held_r <= 1'b0;
+      end else if (lock_held_r) begin
+        lock_age_r <= lock_age_r + 4'd1;
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  // Shadow membership of every QP, for the list check below
+  logic [NUM_QP-1:0] linked_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      linked_r <= '0;
+    end else begin
+      if (start_pick) begin
+        linked_r[ready_list_r.head] <= 1'b0;
+      end
+      if (start_fetch) begin
+        linked_r[fetch_list_r.head] <= 1'b0;
+      end
+      if (state_r == S_PUSH && push_r != PUSH_NONE) begin
+        linked_r[qp_r] <= 1'b1;
+      end
+    end
+  end
+
+  a_one_list : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == S_PUSH && push_r != PUSH_NONE) |-> !linked_r[qp_r]);
+
+  a_popped_linked : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (start_pick |-> linked_r[ready_list_r.head]) and (start_fetch |-> linked_r[fetch_list_r.head]));
+`endif
+
+  a_window : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == S_DECIDE && dec_job && op_r == OP_PICK)
+    |-> ((c_win_used + PSN_W'(npkts)) <= PSN_W'(WINDOW)));
+
+  a_no_paused_job : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == S_DECIDE && dec_job) |-> !i_xoff[dec_job_data.prio]);
+
+  a_job_nonzero : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == S_DECIDE && dec_job) |-> (dec_job_data.npkts != '0));
+
+  a_lock_returned : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    lock_held_r |-> (lock_age_r < 4'(LOCK_CYCLES)));
+
+  a_job_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_job_valid && !i_job_ready) |=> (o_job_valid && $stable(o_job)));
+
+  a_fetch_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_fetch_valid && !i_fetch_ready) |=> (o_fetch_valid && $stable(o_fetch)));
+
+  a_one_start : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $onehot0({start_splice, start_fetched, start_retx, start_piece, start_probe, start_wake,
+              start_ack_wake, start_fetch, start_pick}));
+
+  a_retx_credits : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (int'(pending_count) + int'(rready_count) <= 2 * RETX_DEPTH)
+    && (int'(append_count) <= OUT_DEPTH) && (int'(arm_count) <= OUT_DEPTH));
+
+endmodule

@@ -1,0 +1,358 @@
+// WQE fetch. A fetch request takes a free slot of its kind (56 for new data,
+// 8 for retransmission) and one of 8 read tags, and reads the 64-byte WQE as
+// one beat. Reads return in order, so a FIFO of pending requests pairs each R
+// beat with its slot. The beat is parsed and checked, the slot written, and the
+// result returned to the scheduler; a failed read or a malformed WQE frees the
+// slot and is also reported to the path manager.
+module tsh_wqe
+  import tsh_pkg::*;
+(
+  input  logic              i_clk,
+  input  logic              i_rst_n,
+  input  port_cfg_t         i_cfg,
+
+  input  logic              i_fetch_valid,
+  output logic              o_fetch_ready,
+  input  fetch_req_t        i_fetch,
+
+  output logic              o_fetched_valid,
+  input  logic              i_fetched_ready,
+  output fetch_done_t       o_fetched,
+
+  input  logic              i_slot_rd_valid,
+  input  logic [SLOT_W-1:0] i_slot_rd_slot,
+  output wqe_t              o_slot_rd_data,
+
+  input  logic              i_slot_free_valid,
+  input  logic [SLOT_W-1:0] i_slot_free_slot,
+
+  output logic              o_ar_valid,
+  input  logic              i_ar_ready,
+  output mem_a_t            o_ar,
+
+  input  logic              i_r_valid,
+  output logic              o_r_ready,
+  input  mem_r_t            i_r,
+
+  output logic              o_err_valid,
+  input  logic              i_err_ready,
+  output err_req_t          o_err,
+
+  output cnt_vec_t          o_cnt
+);
+
+  localparam int NEW_SLOTS = WQE_SLOTS - WQE_SLOTS_RETX;
+  localparam int WQE_W = $bits(wqe_t);
+  localparam int OUT_DEPTH = 2;
+  localparam logic [LEN_W-1:0] MAX_LENGTH = 32'h8000_0000;
+
+  typedef logic [WQE_SLOTS-1:0] slot_vec_t;
+
+  typedef struct packed {
+    logic [QP_W-1:0] qp;
+    logic [SLOT_W-1:0] slot;
+    logic [SQ_IDX_W-1:0] sq_idx;
+    logic retx;
+  } pending_t;
+
+  // Slot pools
+  slot_vec_t free_r;
+  slot_vec_t free_nxt;
+  slot_vec_t fetching_r;
+  slot_vec_t fetching_nxt;
+  slot_vec_t occupied_r;
+  slot_vec_t occupied_nxt;
+  logic run_r;
+
+  logic new_found;
+  logic [SLOT_W-1:0] new_slot;
+  logic retx_found;
+  logic [SLOT_W-1:0] retx_slot;
+  logic kind_found;
+  logic [SLOT_W-1:0] alloc_slot;
+
+  // Read issue
+  logic ar_valid_r;
+  mem_a_t ar_r;
+  logic fetch_fire;
+  logic ar_fire;
+
+  // Pending reads
+  logic pend_push_ready;
+  logic pend_pop_valid;
+  logic pend_pop;
+  pending_t pend_push_data;
+  pending_t pend_head;
+  logic [$clog2(WQE_READS+1)-1:0] pend_count;
+
+  // Parse stage
+  logic r_fire;
+  logic parse_valid_r;
+  pending_t parse_req_r;
+  wqe_t parse_wqe_r;
+  status_e parse_status_r;
+  wqe_t beat_wqe;
+  logic beat_malformed;
+  status_e beat_status;
+  logic parse_advance;
+  logic parse_ok;
+
+  // Slot RAM
+  logic ram_en;
+  logic ram_we;
+  logic [SLOT_W-1:0] ram_addr;
+  logic [WQE_W-1:0] ram_rdata;
+
+  // Outputs
+  logic done_push_ready;
+  logic err_push_ready;
+  fetch_done_t done_push_data;
+  err_req_t err_push_data;
+  logic [$clog2(OUT_DEPTH+1)-1:0] done_count;
+  logic [$clog2(OUT_DEPTH+1)-1:0] err_count;
+
+  // Free slot search, lowest index first
+  always_comb begin
+    new_found = 1'b0;
+    new_slot = '0;
+    for (int i = NEW_SLOTS - 1; i >= 0; i--) begin
+      if (free_r[i]) begin
+        new_found = 1'b1;
+        new_slot = SLOT_W'(i);
+      end
+    end
+    retx_found = 1'b0;
+    retx_slot = '0;
+    for (int i = WQE_SLOTS - 1; i >= NEW_SLOTS; i--) begin
+      if (free_r[i]) begin
+        retx_found = 1'b1;
+        retx_slot = SLOT_W'(i);
+      end
+    end
+  end
+
+  assign kind_found = i_fetch.retx ? retx_found : new_found;
+  assign alloc_slot = i_fetch.retx ? retx_slot : new_slot;
+
+  // Fetch accept: a slot of the kind, a read tag and an empty AR register
+  assign o_fetch_ready = run_r && !i_cfg.quiesce && kind_found && pend_push_ready
+                      && (!ar_valid_r || i_ar_ready);
+  assign fetch_fire = i_fetch_valid && o_fetch_ready;
+  assign ar_fire = ar_valid_r && i_ar_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ar_valid_r <= 1'b0;
+    end else if (fetch_fire) begin
+      ar_valid_r <= 1'b1;
+    end else if (ar_fire) begin
+      ar_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (fetch_fire) begin
+      ar_r.addr <= {i_fetch.addr[ADDR_W-1:6], 6'b0};
+      ar_r.len <= 8'd0;
+    end
+  end
+
+  assign o_ar_valid = ar_valid_r;
+  assign o_ar = ar_r;
+
+  assign pend_push_data.qp = i_fetch.qp;
+  assign pend_push_data.slot = alloc_slot;
+  assign pend_push_data.sq_idx = i_fetch.sq_idx;
+  assign pend_push_data.retx = i_fetch.retx;
+
+  tsh_fifo #(
+    .WIDTH($bits(pending_t)),
+    .DEPTH(WQE_READS)
+  ) u_pending (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_push_valid(fetch_fire),
+    .o_push_ready(pend_push_ready),
+    .i_push_data(pend_push_data),
+    .o_pop_valid(pend_pop_valid),
+    .i_pop_ready(pend_pop),
+    .o_pop_data(pend_head),
+    .o_count(pend_count)
+  );
+
+  // WQE parse and check
+  always_comb begin
+    beat_wqe.opcode = wr_opcode_e'(i_r.data[7:0]);
+    beat_wqe.imm = i_r.data[63:32];
+    beat_wqe.local_addr = i_r.data[64+:ADDR_W];
+    beat_wqe.remote_addr = i_r.data[191:128];
+    beat_wqe.rkey = i_r.data[223:192];
+    beat_wqe.length = i_r.data[255:224];
+
+    beat_malformed = (i_r.data[7:1] != '0)
+                  || (i_r.data[31:8] != '0)
+                  || (i_r.data[127:112] != '0)
+                  || (i_r.data[511:256] != '0)
+                  || (i_r.data[255:224] > MAX_LENGTH);
+
+    if (i_r.resp != AXI_OKAY) begin
+      beat_status = ST_LOCAL_READ_ERR;
+    end else if (beat_malformed) begin
+      beat_status = ST_MALFORMED_WQE;
+    end else begin
+      beat_status = ST_OK;
+    end
+  end
+
+  assign o_r_ready = run_r && pend_pop_valid && (!parse_valid_r || parse_advance);
+  assign r_fire = i_r_valid && o_r_ready;
+  assign pend_pop = r_fire;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      parse_valid_r <= 1'b0;
+    end else if (r_fire) begin
+      parse_valid_r <= 1'b1;
+    end else if (parse_advance) begin
+      parse_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (r_fire) begin
+      parse_req_r <= pend_head;
+      parse_wqe_r <= beat_wqe;
+      parse_status_r <= beat_status;
+    end
+  end
+
+  // Slot write waits for a cycle without a slot read, because the scheduler
+  // expects read data exactly one cycle after its request.
+  assign parse_ok = (parse_status_r == ST_OK);
+  assign parse_advance = parse_valid_r && done_push_ready
+                      && (parse_ok ? !i_slot_rd_valid : err_push_ready);
+
+  assign ram_en = i_rst_n && (i_slot_rd_valid || (parse_advance && parse_ok));
+  assign ram_we = !i_slot_rd_valid;
+  assign ram_addr = i_slot_rd_valid ? i_slot_rd_slot : parse_req_r.slot;
+
+  tsh_ram_sp #(
+    .WIDTH(WQE_W),
+    .DEPTH(WQE_SLOTS)
+  ) u_slots (
+    .i_clk(i_clk),
+    .i_en(ram_en),
+    .i_we(ram_we),
+    .i_addr(ram_addr),
+    .i_wdata(parse_wqe_r),
+    .o_rdata(ram_rdata)
+  );
+
+  assign o_slot_rd_data = ram_rdata;
+
+  // Results
+  assign done_push_data.qp = parse_req_r.qp;
+  assign done_push_data.slot = parse_req_r.slot;
+  assign done_push_data.sq_idx = parse_req_r.sq_idx;
+  assign done_push_data.retx = parse_req_r.retx;
+  assign done_push_data.status = parse_status_r;
+
+  assign err_push_data.qp = parse_req_r.qp;
+  assign err_push_data.status = parse_status_r;
+
+  tsh_fifo #(
+    .WIDTH($bits(fetch_done_t)),
+    .DEPTH(OUT_DEPTH)
+  ) u_done (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_push_valid(parse_advance),
+    .o_push_ready(done_push_ready),
+    .i_push_data(done_push_data),
+    .o_pop_valid(o_fetched_valid),
+    .i_pop_ready(i_fetched_ready),
+    .o_pop_data(o_fetched),
+    .o_count(done_count)
+  );
+
+  tsh_fifo #(
+    .WIDTH($bits(err_req_t)),
+    .DEPTH(OUT_DEPTH)
+  ) u_err (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_push_valid(parse_advance && !parse_ok),
+    .o_push_ready(err_push_ready),
+    .i_push_data(err_push_data),
+    .o_pop_valid(o_err_valid),
+    .i_pop_ready(i_err_ready),
+    .o_pop_data(o_err),
+    .o_count(err_count)
+  );
+
+  // Slot state: free, fetching or occupied
+  always_comb begin
+    free_nxt = free_r;
+    fetching_nxt = fetching_r;
+    occupied_nxt = occupied_r;
+    if (fetch_fire) begin
+      free_nxt[alloc_slot] = 1'b0;
+      fetching_nxt[alloc_slot] = 1'b1;
+    end
+    if (parse_advance) begin
+      fetching_nxt[parse_req_r.slot] = 1'b0;
+      if (parse_ok) begin
+        occupied_nxt[parse_req_r.slot] = 1'b1;
+      end else begin
+        free_nxt[parse_req_r.slot] = 1'b1;
+      end
+    end
+    if (i_slot_free_valid && occupied_r[i_slot_free_slot]) begin
+      occupied_nxt[i_slot_free_slot] = 1'b0;
+      free_nxt[i_slot_free_slot] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      run_r <= 1'b0;
+      free_r <= '1;
+      fetching_r <= '0;
+      occupied_r <= '0;
+    end else begin
+      run_r <= 1'b1;
+      free_r <= free_nxt;
+      fetching_r <= fetching_nxt;
+      occupied_r <= occupied_nxt;
+    end
+  end
+
+  assign o_cnt = '0;
+
+  // Slot credit loop: every slot is in exactly one of the three states
+  a_slot_partition : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((free_r | fetching_r | occupied_r) == '1)
+    && ((free_r & fetching_r) == '0)
+    && ((free_r & occupied_r) == '0)
+    && ((fetching_r & occupied_r) == '0));
+
+  a_slot_kind : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    fetch_fire |-> ((int'(alloc_slot) >= NEW_SLOTS) == i_fetch.retx) && free_r[alloc_slot]);
+
+  a_free_occupied : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_slot_free_valid |-> occupied_r[i_slot_free_slot]);
+
+  a_read_tags : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (int'(pend_count) <= WQE_READS)
+    && (int'(pend_count) + int'(parse_valid_r) == $countones(fetching_r)));
+
+  a_r_expected : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_r_valid && o_r_ready) |-> i_r.last);
+
+  a_ar_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_ar_valid && !i_ar_ready) |=> (o_ar_valid && $stable(o_ar)));
+
+  a_out_counts : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (int'(done_count) <= OUT_DEPTH) && (int'(err_count) <= OUT_DEPTH));
+
+endmodule

@@ -1,0 +1,1 @@
+rtl/wqe/tsh_wqe.sv
