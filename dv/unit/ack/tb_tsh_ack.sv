@@ -1,0 +1,483 @@
+// Acknowledgment unit test: ACK every 8 packets, timer ACKs on the ACK path,
+// immediate NAKs and ACKs, ECN echo, credit ACKs, bitmap reads and the
+// ackPSN advance after the last packet.
+module tb_tsh_ack;
+  import tsh_pkg::*;
+
+  localparam int WATCHDOG_CYCLES = 100000;
+  localparam int TICK_CYCLES = 6;
+  localparam int ACK_TIMER_TICKS = 40;
+  localparam int PROMPT_CYCLES = 40;
+
+  logic clk;
+  logic rst_n;
+  int   cycle;
+  int   errors;
+  int   checks;
+  int unsigned rng;
+
+  port_cfg_t               cfg;
+  logic                    tick;
+  logic [TIME_W-1:0]       now;
+  logic                    report_valid;
+  logic                    report_ready;
+  ack_report_t             report;
+  logic                    nak_valid;
+  logic                    nak_ready;
+  ack_report_t             nak;
+  logic                    ackpsn_valid;
+  logic                    ackpsn_ready;
+  ackpsn_update_t          ackpsn;
+  logic                    credit_valid;
+  logic                    credit_ready;
+  logic [QP_W-1:0]         credit_qp;
+  logic                    ctx_req_valid;
+  logic                    ctx_req_ready;
+  ctx_req_t                ctx_req;
+  logic                    ctx_rsp_valid;
+  ctx_t                    ctx_rsp_data;
+  logic                    ctx_wr_valid;
+  logic                    ctx_wr_ready;
+  ctx_wr_t                 ctx_wr;
+  logic                    bm_rd_valid;
+  logic                    bm_rd_ready;
+  logic [BITMAP_IDX_W-1:0] bm_rd_idx;
+  logic [BITMAP_W-1:0]     bm_rd_data;
+  logic                    frame_valid;
+  logic                    frame_ready;
+  ack_frame_t              frame;
+  cnt_vec_t                cnt;
+  int                      ctx_errors;
+
+  tsh_ack u_dut (
+    .i_clk(clk),
+    .i_rst_n(rst_n),
+    .i_cfg(cfg),
+    .i_tick(tick),
+    .i_time(now),
+    .i_report_valid(report_valid),
+    .o_report_ready(report_ready),
+    .i_report(report),
+    .i_nak_valid(nak_valid),
+    .o_nak_ready(nak_ready),
+    .i_nak(nak),
+    .i_ackpsn_valid(ackpsn_valid),
+    .o_ackpsn_ready(ackpsn_ready),
+    .i_ackpsn(ackpsn),
+    .i_credit_valid(credit_valid),
+    .o_credit_ready(credit_ready),
+    .i_credit_qp(credit_qp),
+    .o_ctx_req_valid(ctx_req_valid),
+    .i_ctx_req_ready(ctx_req_ready),
+    .o_ctx_req(ctx_req),
+    .i_ctx_rsp_valid(ctx_rsp_valid),
+    .i_ctx_rsp_data(ctx_rsp_data),
+    .o_ctx_wr_valid(ctx_wr_valid),
+    .i_ctx_wr_ready(ctx_wr_ready),
+    .o_ctx_wr(ctx_wr),
+    .o_bm_rd_valid(bm_rd_valid),
+    .i_bm_rd_ready(bm_rd_ready),
+    .o_bm_rd_idx(bm_rd_idx),
+    .i_bm_rd_data(bm_rd_data),
+    .o_frame_valid(frame_valid),
+    .i_frame_ready(frame_ready),
+    .o_frame(frame),
+    .o_cnt(cnt)
+  );
+
+  tb_ctx_model #(
+    .ALLOWED_MASK(CTX_MASK_ACK),
+    .SEED(11)
+  ) u_ctx (
+    .i_clk(clk),
+    .i_rst_n(rst_n),
+    .i_req_valid(ctx_req_valid),
+    .o_req_ready(ctx_req_ready),
+    .i_req(ctx_req),
+    .o_rsp_valid(ctx_rsp_valid),
+    .o_rsp_data(ctx_rsp_data),
+    .i_wr_valid(ctx_wr_valid),
+    .o_wr_ready(ctx_wr_ready),
+    .i_wr(ctx_wr),
+    .o_errors(ctx_errors)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  function automatic int unsigned urand();
+    rng = rng * 1664525 + 1013904223;
+    return rng >> 8;
+  endfunction
+
+  task automatic check(input logic ok, input string msg);
+    checks++;
+    if (!ok) begin
+      $error("%s", msg);
+      errors++;
+    end
+  endtask
+
+  // Fake time base, one tick every TICK_CYCLES
+  int div;
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (!rst_n) begin
+      div <= 0;
+      now <= 32'hFFFF_FFC0;
+      tick <= 1'b0;
+    end else begin
+      tick <= (div == TICK_CYCLES - 1);
+      div <= (div == TICK_CYCLES - 1) ? 0 : div + 1;
+      if (div == TICK_CYCLES - 1) begin
+        now <= now + 1;
+      end
+    end
+    if (cycle > WATCHDOG_CYCLES) begin
+      $fatal(1, "watchdog: no finish after %0d cycles", WATCHDOG_CYCLES);
+    end
+  end
+
+  // Bitmap port: data the cycle after the handshake
+  function automatic logic [BITMAP_W-1:0] bitmap_of(input logic [BITMAP_IDX_W-1:0] idx);
+    return {8{32'hB175_0000 | 32'(idx) | (32'(idx) << 20)}};
+  endfunction
+
+  int bm_reads;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      bm_rd_ready <= 1'b0;
+    end else begin
+      bm_rd_ready <= (urand() % 3) != 0;
+      if (bm_rd_valid && bm_rd_ready) begin
+        bm_rd_data <= bitmap_of(bm_rd_idx);
+        bm_reads++;
+      end else begin
+        bm_rd_data <= 'x;
+      end
+    end
+  end
+
+  // Frame capture with backpressure
+  ack_frame_t frames [$];
+  int         frame_cycle [$];
+  int         ack_pulses;
+  int         nak_pulses;
+  int         rnr_pulses;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      frame_ready <= 1'b0;
+    end else begin
+      frame_ready <= (urand() % 4) != 0;
+      if (frame_valid && frame_ready) begin
+        frames.push_back(frame);
+        frame_cycle.push_back(cycle);
+      end
+      ack_pulses += int'(cnt[CNT_ACK_SENT]);
+      nak_pulses += int'(cnt[CNT_NAK_SENT]);
+      rnr_pulses += int'(cnt[CNT_RNR_NAK_SENT]);
+    end
+  end
+
+  // Outputs stay quiet in reset
+  always @(posedge clk) begin
+    if (!rst_n && cycle > 1) begin
+      check(!(frame_valid || ctx_req_valid || ctx_wr_valid || bm_rd_valid || report_ready || nak_ready
+              || ackpsn_ready || credit_ready), "an output is active in reset");
+    end
+  end
+
+  // QP set-up: paths get distinct routes and ports
+  task automatic set_qp(input logic [QP_W-1:0] qp, input qp_state_e state, input logic [PSN_W-1:0] epsn,
+                        input logic [PSN_W-1:0] ack_psn, input logic [PATH_W-1:0] ack_path);
+    ctx_t c;
+    c = '0;
+    c.db.state = state;
+    c.db.rq_posted = 12'd40 + 12'(qp);
+    c.cfg.dest_qp = 16'h0100 + 16'(qp);
+    c.cfg.ipv6 = qp[0];
+    c.cfg.prio = qp[2:0];
+    for (int p = 0; p < NUM_PATH; p++) begin
+      c.cfg.paths[p].route = 4'(p + 4);
+      c.cfg.paths[p].sport = 16'hC100 + 16'(p) + (16'(qp) << 4);
+    end
+    c.resp.epsn = epsn;
+    c.resp.ack_path = ack_path;
+    c.cmpl.ack_psn = ack_psn;
+    c.ack.ack_psn_sent = ack_psn;
+    u_ctx.mem[qp] = c;
+  endtask
+
+  task automatic set_progress(input logic [QP_W-1:0] qp, input logic [PSN_W-1:0] epsn,
+                              input logic [PSN_W-1:0] ack_psn);
+    ctx_t c;
+    c = u_ctx.mem[qp];
+    c.resp.epsn = epsn;
+    c.cmpl.ack_psn = ack_psn;
+    u_ctx.mem[qp] = c;
+  endtask
+
+  task automatic send_report(input logic [QP_W-1:0] qp, input report_kind_e kind, input logic [PATH_W-1:0] path,
+                             input logic ecn);
+    @(negedge clk);
+    report = '0;
+    report.qp = qp;
+    report.kind = kind;
+    report.psn = u_ctx.mem[qp].resp.epsn;
+    report.epsn = u_ctx.mem[qp].resp.epsn;
+    report.path_idx = path;
+    report.ecn = ecn;
+    report_valid = 1'b1;
+    #1;
+    while (!report_ready) begin
+      @(negedge clk);
+      #1;
+    end
+    @(posedge clk);
+    #1;
+    report_valid = 1'b0;
+  endtask
+
+  task automatic send_nak(input logic [QP_W-1:0] qp);
+    @(negedge clk);
+    nak = '0;
+    nak.qp = qp;
+    nak.kind = RPT_NAK_REMOTE_OP;
+    nak_valid = 1'b1;
+    #1;
+    while (!nak_ready) begin
+      @(negedge clk);
+      #1;
+    end
+    @(posedge clk);
+    #1;
+    nak_valid = 1'b0;
+  endtask
+
+  task automatic send_ackpsn(input logic [QP_W-1:0] qp, input logic [PSN_W-1:0] psn);
+    @(negedge clk);
+    ackpsn.qp = qp;
+    ackpsn.ack_psn = psn;
+    ackpsn_valid = 1'b1;
+    #1;
+    while (!ackpsn_ready) begin
+      @(negedge clk);
+      #1;
+    end
+    @(posedge clk);
+    #1;
+    ackpsn_valid = 1'b0;
+  endtask
+
+  task automatic send_credit(input logic [QP_W-1:0] qp);
+    @(negedge clk);
+    credit_qp = qp;
+    credit_valid = 1'b1;
+    #1;
+    while (!credit_ready) begin
+      @(negedge clk);
+      #1;
+    end
+    @(posedge clk);
+    #1;
+    credit_valid = 1'b0;
+  endtask
+
+  // Wait for the next frame, then compare it with the context as the TB set it
+  task automatic expect_frame(input string what, input logic [QP_W-1:0] qp, input opcode_e opcode,
+                              input syndrome_e syndrome, input logic [PSN_W-1:0] ack_psn,
+                              input logic [PSN_W-1:0] epsn, input logic [PATH_W-1:0] path, input logic ecn,
+                              input logic with_bitmap, input logic [BITMAP_IDX_W-1:0] bm_idx,
+                              input int within_cycles, output int at_cycle);
+    int waited;
+    ack_frame_t f;
+    ctx_t c;
+    waited = 0;
+    while (frames.size() == 0 && waited < within_cycles) begin
+      @(posedge clk);
+      waited++;
+    end
+    at_cycle = -1;
+    if (frames.size() == 0) begin
+      check(1'b0, $sformatf("%s: no frame within %0d cycles", what, within_cycles));
+      return;
+    end
+    f = frames.pop_front();
+    at_cycle = frame_cycle.pop_front();
+    c = u_ctx.mem[qp];
+    check(f.qp == qp && f.opcode == opcode && f.syndrome == syndrome,
+          $sformatf("%s: frame qp %0d opcode %h syndrome %h", what, f.qp, f.opcode, f.syndrome));
+    check(f.ack_psn == ack_psn && f.epsn == epsn,
+          $sformatf("%s: ackPSN %0d ePSN %0d, expected %0d %0d", what, f.ack_psn, f.epsn, ack_psn, epsn));
+    check(f.path_idx == path && f.route == 4'(path + 4) && f.sport == 16'hC100 + 16'(path) + (16'(qp) << 4),
+          $sformatf("%s: path %0d route %0d sport %h, expected path %0d", what, f.path_idx, f.route, f.sport, path));
+    check(f.credit_limit == 16'(12'd40 + 12'(qp)) && f.dest_qp == 16'h0100 + 16'(qp) && f.ipv6 == qp[0]
+          && f.prio == qp[2:0], $sformatf("%s: credit, destination or class fields", what));
+    check(f.ecn_echo == ecn, $sformatf("%s: ECN echo %0d, expected %0d", what, f.ecn_echo, ecn));
+    check(f.bitmap == (with_bitmap ? bitmap_of(bm_idx) : '0), $sformatf("%s: bitmap %h", what, f.bitmap));
+    check(c.ack.ack_psn_sent == ack_psn, $sformatf("%s: ack_psn_sent %0d", what, c.ack.ack_psn_sent));
+  endtask
+
+  task automatic expect_no_frame(input string what, input int cycles);
+    repeat (cycles) @(posedge clk);
+    check(frames.size() == 0, $sformatf("%s: %0d unexpected frames", what, frames.size()));
+    while (frames.size() > 0) begin
+      ack_frame_t f;
+      f = frames.pop_front();
+      void'(frame_cycle.pop_front());
+      $display("  unexpected frame qp %0d opcode %h ackPSN %0d ePSN %0d", f.qp, f.opcode, f.ack_psn, f.epsn);
+    end
+  endtask
+
+  localparam int TIMER_CYCLES = ACK_TIMER_TICKS * TICK_CYCLES;
+
+  initial begin
+    int t0;
+    int t1;
+    ctx_t c;
+    rng = 32'h0BAD_F00D;
+    cycle = 0;
+    errors = 0;
+    checks = 0;
+    bm_reads = 0;
+    ack_pulses = 0;
+    nak_pulses = 0;
+    rnr_pulses = 0;
+    rst_n = 1'b0;
+    report_valid = 1'b0;
+    nak_valid = 1'b0;
+    ackpsn_valid = 1'b0;
+    credit_valid = 1'b0;
+    report = '0;
+    nak = '0;
+    ackpsn = '0;
+    credit_qp = '0;
+    cfg = '0;
+    cfg.ack_count = 4'd8;
+    cfg.ack_timer_ticks = 16'(ACK_TIMER_TICKS);
+    repeat (8) @(posedge clk);
+    set_qp(10'd3, QPS_RTS, 24'hFFFFFE, 24'hFFFFFE, 2'd0);
+    set_qp(10'd4, QPS_RTS, 24'd500, 24'd500, 2'd2);
+    set_qp(10'd5, QPS_RTR, 24'd77, 24'd77, 2'd1);
+    set_qp(10'd6, QPS_RTS, 24'd100, 24'd100, 2'd0);
+    set_qp(10'd7, QPS_RTS, 24'd9, 24'd9, 2'd3);
+    set_qp(10'd8, QPS_RTS, 24'd300, 24'd300, 2'd1);
+    set_qp(10'd9, QPS_RESET, 24'd0, 24'd0, 2'd0);
+    rst_n = 1'b1;
+    repeat (4) @(posedge clk);
+
+    // One ACK per 8 packets, across the PSN wrap; none at the following timer expiry
+    for (int i = 1; i <= 8; i++) begin
+      set_progress(10'd3, 24'(24'hFFFFFE + i), 24'(24'hFFFFFE + i));
+      send_report(10'd3, RPT_ACCEPT, 2'd1, 1'b0);
+      if (i == 7) begin
+        expect_no_frame("seven packets", 10);
+      end
+    end
+    expect_frame("eighth packet", 10'd3, OP_ACK, SYN_NONE, 24'd6, 24'd6, 2'd1, 1'b0, 1'b0, '0, PROMPT_CYCLES, t0);
+    expect_no_frame("timer after a full ACK", 3 * TIMER_CYCLES);
+    check(!u_ctx.mem[10'd3].ack.timer_queued && u_ctx.mem[10'd3].ack.pkt_count == 3'd0, "QP 3 ACK state idle");
+
+    // A programmed count of 3
+    cfg.ack_count = 4'd3;
+    set_qp(10'd10, QPS_RTS, 24'd50, 24'd50, 2'd0);
+    for (int i = 1; i <= 3; i++) begin
+      set_progress(10'd10, 24'(50 + i), 24'(50 + i));
+      send_report(10'd10, RPT_ACCEPT, 2'd2, 1'b0);
+      if (i == 2) begin
+        expect_no_frame("two packets", 10);
+      end
+    end
+    expect_frame("third packet", 10'd10, OP_ACK, SYN_NONE, 24'd53, 24'd53, 2'd2, 1'b0, 1'b0, '0, PROMPT_CYCLES, t0);
+    cfg.ack_count = 4'd8;
+
+    // Three packets, then the timer ACK on the QP's ACK path
+    t0 = cycle;
+    for (int i = 1; i <= 3; i++) begin
+      set_progress(10'd4, 24'(500 + i), 24'(500 + i));
+      send_report(10'd4, RPT_ACCEPT, 2'd1, 1'b0);
+    end
+    expect_frame("timer", 10'd4, OP_ACK, SYN_NONE, 24'd503, 24'd503, 2'd2, 1'b0, 1'b0, '0,
+                 TIMER_CYCLES + 4 * TICK_CYCLES + PROMPT_CYCLES, t1);
+    check(t1 - t0 >= TIMER_CYCLES - 2 * TICK_CYCLES, $sformatf("timer ACK after only %0d cycles", t1 - t0));
+    check(t1 - t0 <= TIMER_CYCLES + 2 * TICK_CYCLES + PROMPT_CYCLES, $sformatf("timer ACK after %0d cycles", t1 - t0));
+    expect_no_frame("nothing left to acknowledge", 2 * TIMER_CYCLES);
+
+    // Immediate NAKs on the packet's path, completion NAK on the ACK path
+    send_report(10'd5, RPT_NAK_SEQUENCE, 2'd3, 1'b0);
+    expect_frame("sequence NAK", 10'd5, OP_NAK, SYN_SEQUENCE, 24'd77, 24'd77, 2'd3, 1'b0, 1'b0, '0, PROMPT_CYCLES, t0);
+    send_report(10'd5, RPT_NAK_RNR, 2'd2, 1'b0);
+    expect_frame("RNR NAK", 10'd5, OP_NAK, SYN_RNR, 24'd77, 24'd77, 2'd2, 1'b0, 1'b0, '0, PROMPT_CYCLES, t0);
+    send_report(10'd5, RPT_NAK_ACCESS, 2'd0, 1'b0);
+    expect_frame("access NAK", 10'd5, OP_NAK, SYN_REMOTE_ACCESS, 24'd77, 24'd77, 2'd0, 1'b0, 1'b0, '0, PROMPT_CYCLES, t0);
+    send_nak(10'd5);
+    expect_frame("remote-op NAK", 10'd5, OP_NAK, SYN_REMOTE_OP, 24'd77, 24'd77, 2'd1, 1'b0, 1'b0, '0, PROMPT_CYCLES, t0);
+
+    // Duplicate: ACK at once on the duplicate's own path
+    send_report(10'd5, RPT_DUPLICATE, 2'd3, 1'b0);
+    expect_frame("duplicate", 10'd5, OP_ACK, SYN_NONE, 24'd77, 24'd77, 2'd3, 1'b0, 1'b0, '0, PROMPT_CYCLES, t0);
+
+    // ackPSN lags ePSN at the eighth packet; its advance is acknowledged by the timer
+    for (int i = 1; i <= 8; i++) begin
+      set_progress(10'd6, 24'(100 + i), 24'(100 + (i > 4 ? 4 : i)));
+      send_report(10'd6, RPT_ACCEPT, 2'd2, 1'b0);
+    end
+    expect_frame("eighth packet, writes pending", 10'd6, OP_ACK, SYN_NONE, 24'd104, 24'd108, 2'd2, 1'b0, 1'b0, '0,
+                 PROMPT_CYCLES, t0);
+    repeat (20) @(posedge clk);
+    set_progress(10'd6, 24'd108, 24'd108);
+    t0 = cycle;
+    send_ackpsn(10'd6, 24'd108);
+    expect_frame("ackPSN advance", 10'd6, OP_ACK, SYN_NONE, 24'd108, 24'd108, 2'd0, 1'b0, 1'b0, '0,
+                 TIMER_CYCLES + 4 * TICK_CYCLES + PROMPT_CYCLES, t1);
+    check(t1 - t0 <= TIMER_CYCLES + 2 * TICK_CYCLES + PROMPT_CYCLES, $sformatf("ackPSN ACK after %0d cycles", t1 - t0));
+    expect_no_frame("after the ackPSN ACK", 2 * TIMER_CYCLES);
+
+    // ECN: the first mark is echoed at once, the next one rides on the next ACK
+    set_progress(10'd7, 24'd10, 24'd10);
+    send_report(10'd7, RPT_ACCEPT, 2'd1, 1'b1);
+    expect_frame("ECN echo", 10'd7, OP_ACK, SYN_NONE, 24'd10, 24'd10, 2'd1, 1'b1, 1'b0, '0, PROMPT_CYCLES, t0);
+    set_progress(10'd7, 24'd11, 24'd11);
+    send_report(10'd7, RPT_ACCEPT, 2'd1, 1'b1);
+    expect_no_frame("second mark", 10);
+    expect_frame("echo on the timer ACK", 10'd7, OP_ACK, SYN_NONE, 24'd11, 24'd11, 2'd3, 1'b1, 1'b0, '0,
+                 TIMER_CYCLES + 4 * TICK_CYCLES + PROMPT_CYCLES, t0);
+
+    // Credit ACK on the ACK path
+    send_credit(10'd7);
+    expect_frame("credit", 10'd7, OP_ACK, SYN_NONE, 24'd11, 24'd11, 2'd3, 1'b0, 1'b0, '0, PROMPT_CYCLES, t0);
+
+    // New gap with a bitmap: read through the responder's port
+    c = u_ctx.mem[10'd8];
+    c.resp.bitmap_valid = 1'b1;
+    c.resp.bitmap_idx = 6'd13;
+    u_ctx.mem[10'd8] = c;
+    send_report(10'd8, RPT_NEW_GAP, 2'd0, 1'b0);
+    expect_frame("new gap", 10'd8, OP_ACK, SYN_NONE, 24'd300, 24'd300, 2'd0, 1'b0, 1'b1, 6'd13, PROMPT_CYCLES, t0);
+    send_report(10'd8, RPT_PROBE, 2'd2, 1'b0);
+    expect_frame("probe", 10'd8, OP_ACK, SYN_NONE, 24'd300, 24'd300, 2'd2, 1'b0, 1'b1, 6'd13, PROMPT_CYCLES, t0);
+
+    // A QP in RESET is left alone
+    c = u_ctx.mem[10'd9];
+    send_report(10'd9, RPT_NEW_GAP, 2'd0, 1'b0);
+    send_credit(10'd9);
+    expect_no_frame("QP in RESET", 2 * TIMER_CYCLES);
+    check(u_ctx.mem[10'd9] == c, "context of a QP in RESET changed");
+
+    // Totals
+    check(ack_pulses == 11 && nak_pulses == 4 && rnr_pulses == 1,
+          $sformatf("counters: %0d ACKs, %0d NAKs, %0d RNR NAKs", ack_pulses, nak_pulses, rnr_pulses));
+    check(bm_reads == 2, $sformatf("%0d bitmap reads", bm_reads));
+    errors += ctx_errors;
+    if (errors == 0 && checks > 50) begin
+      $display("TEST PASSED (%0d checks)", checks);
+    end else begin
+      $error("TEST FAILED: %0d errors in %0d checks", errors, checks);
+    end
+    $finish;
+  end
+
+endmodule

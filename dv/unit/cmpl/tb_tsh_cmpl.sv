@@ -1,0 +1,644 @@
+// Completion unit test: release against B counts, SLVERR attribution, CQE
+// bytes, ring index and phase, QP-error CQE and flush-done.
+module tb_tsh_cmpl;
+  import tsh_pkg::*;
+
+  localparam int WATCHDOG_CYCLES = 200000;
+  localparam int QUIET_CYCLES = 200;
+  localparam int CQE_ERROR_WRITE = 6;
+
+  localparam logic [QP_W-1:0] QP_A = 10'd5;
+  localparam logic [QP_W-1:0] QP_B = 10'd9;
+  localparam logic [QP_W-1:0] QP_C = 10'd700;
+  localparam logic [CQ_W-1:0] CQ_RECV = 4'd1;
+  localparam logic [CQ_W-1:0] CQ_SEND = 4'd2;
+  localparam logic [CQ_W-1:0] CQ_OTHER = 4'd3;
+
+  typedef logic [7:0] cqe_bytes_t [CQE_BYTES];
+
+  typedef struct {
+    logic [ADDR_W-1:0] addr;
+    cqe_bytes_t        bytes;
+  } cqe_exp_t;
+
+  typedef struct {
+    logic [QP_W-1:0]  qp;
+    logic [PSN_W-1:0] psn;
+    logic [15:0]      stamp;
+  } ackpsn_exp_t;
+
+  logic clk;
+  logic rst_n;
+  int   cycle;
+  int   errors;
+  int   checks;
+  int unsigned rng;
+
+  // DUT signals
+  port_cfg_t               cfg;
+  cq_cfg_t [NUM_CQ-1:0]    cq_cfg;
+  logic [NUM_CQ-1:0][15:0] cq_pi;
+  logic                    event_valid;
+  logic                    event_ready;
+  stamped_event_t          ev;
+  logic                    b_valid;
+  logic [1:0]              b_resp;
+  logic                    send_valid;
+  logic                    send_ready;
+  send_cmpl_t              send;
+  logic                    ctx_req_valid;
+  logic                    ctx_req_ready;
+  ctx_req_t                ctx_req;
+  logic                    ctx_rsp_valid;
+  ctx_t                    ctx_rsp_data;
+  logic                    ctx_wr_valid;
+  logic                    ctx_wr_ready;
+  ctx_wr_t                 ctx_wr;
+  logic                    aw_valid;
+  logic                    aw_ready;
+  mem_a_t                  aw;
+  logic                    w_valid;
+  logic                    w_ready;
+  mem_w_t                  w;
+  logic                    cqe_b_valid;
+  logic [1:0]              cqe_b_resp;
+  logic                    cqe_done_valid;
+  cqe_done_t               cqe_done;
+  logic                    ackpsn_valid;
+  logic                    ackpsn_ready;
+  ackpsn_update_t          ackpsn;
+  logic                    nak_valid;
+  logic                    nak_ready;
+  ack_report_t             nak;
+  logic                    err_valid;
+  logic                    err_ready;
+  err_req_t                err;
+  logic                    flush_valid;
+  logic                    flush_ready;
+  err_req_t                flush;
+  cnt_vec_t                cnt;
+  int                      ctx_errors;
+
+  tsh_cmpl u_dut (
+    .i_clk(clk),
+    .i_rst_n(rst_n),
+    .i_cfg(cfg),
+    .i_cq_cfg(cq_cfg),
+    .o_cq_pi(cq_pi),
+    .i_event_valid(event_valid),
+    .o_event_ready(event_ready),
+    .i_event(ev),
+    .i_b_valid(b_valid),
+    .i_b_resp(b_resp),
+    .i_send_cmpl_valid(send_valid),
+    .o_send_cmpl_ready(send_ready),
+    .i_send_cmpl(send),
+    .o_ctx_req_valid(ctx_req_valid),
+    .i_ctx_req_ready(ctx_req_ready),
+    .o_ctx_req(ctx_req),
+    .i_ctx_rsp_valid(ctx_rsp_valid),
+    .i_ctx_rsp_data(ctx_rsp_data),
+    .o_ctx_wr_valid(ctx_wr_valid),
+    .i_ctx_wr_ready(ctx_wr_ready),
+    .o_ctx_wr(ctx_wr),
+    .o_aw_valid(aw_valid),
+    .i_aw_ready(aw_ready),
+    .o_aw(aw),
+    .o_w_valid(w_valid),
+    .i_w_ready(w_ready),
+    .o_w(w),
+    .i_cqe_b_valid(cqe_b_valid),
+    .i_cqe_b_resp(cqe_b_resp),
+    .o_cqe_done_valid(cqe_done_valid),
+    .o_cqe_done(cqe_done),
+    .o_ackpsn_valid(ackpsn_valid),
+    .i_ackpsn_ready(ackpsn_ready),
+    .o_ackpsn(ackpsn),
+    .o_nak_valid(nak_valid),
+    .i_nak_ready(nak_ready),
+    .o_nak(nak),
+    .o_err_valid(err_valid),
+    .i_err_ready(err_ready),
+    .o_err(err),
+    .i_flush_valid(flush_valid),
+    .o_flush_ready(flush_ready),
+    .i_flush(flush),
+    .o_cnt(cnt)
+  );
+
+  tb_ctx_model #(
+    .ALLOWED_MASK(CTX_MASK_CMPL),
+    .SEED(7)
+  ) u_ctx (
+    .i_clk(clk),
+    .i_rst_n(rst_n),
+    .i_req_valid(ctx_req_valid),
+    .o_req_ready(ctx_req_ready),
+    .i_req(ctx_req),
+    .o_rsp_valid(ctx_rsp_valid),
+    .o_rsp_data(ctx_rsp_data),
+    .i_wr_valid(ctx_wr_valid),
+    .o_wr_ready(ctx_wr_ready),
+    .i_wr(ctx_wr),
+    .o_errors(ctx_errors)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  function automatic int unsigned urand();
+    rng = rng * 1664525 + 1013904223;
+    return rng >> 8;
+  endfunction
+
+  task automatic fail(input string msg);
+    $error("%s", msg);
+    errors++;
+  endtask
+
+  task automatic check(input logic ok, input string msg);
+    checks++;
+    if (!ok) begin
+      fail(msg);
+    end
+  endtask
+
+  // Reference state
+  logic [ADDR_W-1:0] cq_base_addr [NUM_CQ];
+  int                cq_log [NUM_CQ];
+  int                exp_pi [NUM_CQ];
+  cqe_exp_t          exp_cqe [NUM_CQ][$];
+  ackpsn_exp_t       exp_ackpsn [$];
+  err_req_t          exp_err [$];
+  int                b_sent;
+  int                activity;
+
+  function automatic cqe_bytes_t make_cqe(input logic [31:0] imm, input logic [31:0] length,
+                                          input logic [15:0] sq_idx, input logic [QP_W-1:0] qp,
+                                          input logic [7:0] opcode, input logic [7:0] status,
+                                          input logic [PSN_W-1:0] psn, input logic phase);
+    cqe_bytes_t bytes;
+    for (int i = 0; i < CQE_BYTES; i++) begin
+      bytes[i] = 8'h00;
+    end
+    for (int i = 0; i < 4; i++) begin
+      bytes[i]     = imm[8*i+:8];
+      bytes[4 + i] = length[8*i+:8];
+    end
+    bytes[8]  = sq_idx[7:0];
+    bytes[9]  = sq_idx[15:8];
+    bytes[10] = qp[7:0];
+    bytes[11] = {6'b0, qp[9:8]};
+    bytes[12] = opcode;
+    bytes[13] = status;
+    bytes[16] = psn[7:0];
+    bytes[17] = psn[15:8];
+    bytes[18] = psn[23:16];
+    bytes[31] = {7'b0, phase};
+    return bytes;
+  endfunction
+
+  // Predict one CQE on a CQ: slot = pi mod size, phase flips every pass
+  task automatic expect_cqe(input logic [CQ_W-1:0] cq, input logic [31:0] imm, input logic [31:0] length,
+                            input logic [15:0] sq_idx, input logic [QP_W-1:0] qp, input logic [7:0] opcode,
+                            input logic [7:0] status, input logic [PSN_W-1:0] psn);
+    cqe_exp_t e;
+    int slot;
+    int pass;
+    slot = exp_pi[cq] % (1 << cq_log[cq]);
+    pass = exp_pi[cq] / (1 << cq_log[cq]);
+    e.addr = cq_base_addr[cq] + ADDR_W'(slot * CQE_BYTES);
+    e.bytes = make_cqe(imm, length, sq_idx, qp, opcode, status, psn, (pass % 2) == 0);
+    exp_cqe[cq].push_back(e);
+    exp_pi[cq]++;
+  endtask
+
+  // Stimulus drivers
+  task automatic push_event(input event_kind_e kind, input logic [QP_W-1:0] qp, input logic [PSN_W-1:0] psn,
+                            input logic [31:0] imm, input logic [31:0] length, input status_e status,
+                            input logic [15:0] stamp);
+    @(negedge clk);
+    ev.stamp = stamp;
+    ev.event_data.kind = kind;
+    ev.event_data.qp = qp;
+    ev.event_data.psn = psn;
+    ev.event_data.imm = imm;
+    ev.event_data.msg_length = length;
+    ev.event_data.status = status;
+    event_valid = 1'b1;
+    #1;
+    while (!event_ready) begin
+      @(negedge clk);
+      #1;
+    end
+    @(posedge clk);
+    #1;
+    event_valid = 1'b0;
+  endtask
+
+  task automatic send_bs(input int count, input int slverr_at);
+    for (int i = 0; i < count; i++) begin
+      repeat (1 + urand() % 6) @(negedge clk);
+      b_valid = 1'b1;
+      b_resp = ((b_sent + 1) == slverr_at) ? AXI_SLVERR : AXI_OKAY;
+      @(negedge clk);
+      b_sent++;
+      b_valid = 1'b0;
+      b_resp = AXI_OKAY;
+    end
+  endtask
+
+  task automatic push_send(input logic [QP_W-1:0] qp, input logic [15:0] sq_idx, input logic imm,
+                           input status_e status);
+    @(negedge clk);
+    send.qp = qp;
+    send.sq_idx = sq_idx;
+    send.imm = imm;
+    send.status = status;
+    send_valid = 1'b1;
+    #1;
+    while (!send_ready) begin
+      @(negedge clk);
+      #1;
+    end
+    @(posedge clk);
+    #1;
+    send_valid = 1'b0;
+  endtask
+
+  task automatic push_flush(input logic [QP_W-1:0] qp, input status_e status);
+    @(negedge clk);
+    flush.qp = qp;
+    flush.status = status;
+    flush_valid = 1'b1;
+    #1;
+    while (!flush_ready) begin
+      @(negedge clk);
+      #1;
+    end
+    @(posedge clk);
+    #1;
+    flush_valid = 1'b0;
+  endtask
+
+  task automatic wait_quiet();
+    int idle;
+    idle = 0;
+    while (idle < QUIET_CYCLES) begin
+      @(posedge clk);
+      idle = (activity == 0) ? idle + 1 : 0;
+    end
+  endtask
+
+  task automatic check_drained(input string phase);
+    for (int c = 0; c < NUM_CQ; c++) begin
+      check(exp_cqe[c].size() == 0, $sformatf("%s: %0d CQEs missing on CQ %0d", phase, exp_cqe[c].size(), c));
+      exp_cqe[c].delete();
+    end
+    check(exp_ackpsn.size() == 0, $sformatf("%s: %0d ackPSN updates missing", phase, exp_ackpsn.size()));
+    exp_ackpsn.delete();
+    check(exp_err.size() == 0, $sformatf("%s: %0d error reports missing", phase, exp_err.size()));
+    exp_err.delete();
+  endtask
+
+  task automatic set_qp(input logic [QP_W-1:0] qp, input qp_state_e state, input logic [CQ_W-1:0] recv_cq,
+                        input logic [CQ_W-1:0] send_cq);
+    ctx_t c;
+    c = '0;
+    c.db.state = state;
+    c.db.err_cqe_reserved = 1'b1;
+    c.cfg.recv_cq = recv_cq;
+    c.cfg.send_cq = send_cq;
+    u_ctx.mem[qp] = c;
+  endtask
+
+  // Memory side of CQE writes
+  mem_a_t  aw_q [$];
+  mem_w_t  w_q [$];
+  int      bresp_due [$];
+  logic [1:0] bresp_val [$];
+  logic [CQ_W-1:0] written_cq [$];
+  logic    written_err [$];
+  int      cqe_writes;
+  int      done_seen;
+  int      cnt_seen;
+
+  function automatic int cq_of_addr(input logic [ADDR_W-1:0] addr);
+    for (int c = 0; c < NUM_CQ; c++) begin
+      if (cq_log[c] > 0 && addr >= cq_base_addr[c]
+          && addr < cq_base_addr[c] + ADDR_W'(CQE_BYTES << cq_log[c])) begin
+        return c;
+      end
+    end
+    return -1;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      aw_ready <= 1'b0;
+      w_ready <= 1'b0;
+      cqe_b_valid <= 1'b0;
+    end else begin
+      aw_ready <= (urand() % 3) != 0;
+      w_ready <= (urand() % 3) != 0;
+      if (aw_valid && aw_ready) aw_q.push_back(aw);
+      if (w_valid && w_ready) w_q.push_back(w);
+
+      // Pair address and data, check the beat and the bytes
+      if (aw_q.size() > 0 && w_q.size() > 0) begin
+        mem_a_t a;
+        mem_w_t d;
+        int c;
+        int lane;
+        logic [KEEP_W-1:0] strb_exp;
+        a = aw_q.pop_front();
+        d = w_q.pop_front();
+        cqe_writes++;
+        lane = a.addr[5] ? CQE_BYTES : 0;
+        strb_exp = a.addr[5] ? {{CQE_BYTES{1'b1}}, {CQE_BYTES{1'b0}}} : {{CQE_BYTES{1'b0}}, {CQE_BYTES{1'b1}}};
+        check(a.len == 8'd0 && d.last, "CQE write is not one beat");
+        check(d.strb == strb_exp, $sformatf("CQE strobes %h at address %h", d.strb, a.addr));
+        c = cq_of_addr(a.addr);
+        if (c < 0) begin
+          fail($sformatf("CQE written outside every CQ at %h", a.addr));
+        end else if (exp_cqe[c].size() == 0) begin
+          fail($sformatf("unexpected CQE on CQ %0d at %h", c, a.addr));
+        end else begin
+          cqe_exp_t e;
+          e = exp_cqe[c].pop_front();
+          check(a.addr == e.addr, $sformatf("CQ %0d: CQE address %h, expected %h", c, a.addr, e.addr));
+          for (int i = 0; i < CQE_BYTES; i++) begin
+            check(d.data[8*(lane+i)+:8] == e.bytes[i],
+                  $sformatf("CQ %0d: CQE byte %0d is %h, expected %h", c, i, d.data[8*(lane+i)+:8], e.bytes[i]));
+          end
+        end
+        written_cq.push_back(4'(c));
+        written_err.push_back(cqe_writes == CQE_ERROR_WRITE);
+        bresp_due.push_back(cycle + 3 + int'(urand() % 20));
+        bresp_val.push_back((cqe_writes == CQE_ERROR_WRITE) ? AXI_SLVERR : AXI_OKAY);
+      end
+
+      // B responses in order
+      cqe_b_valid <= 1'b0;
+      if (bresp_due.size() > 0 && bresp_due[0] <= cycle) begin
+        void'(bresp_due.pop_front());
+        cqe_b_valid <= 1'b1;
+        cqe_b_resp <= bresp_val.pop_front();
+      end
+    end
+  end
+
+  // Completion reports
+  always @(posedge clk) begin
+    if (rst_n && cqe_done_valid) begin
+      done_seen++;
+      if (written_cq.size() == 0) begin
+        fail("CQE done with no write outstanding");
+      end else begin
+        logic [CQ_W-1:0] c;
+        logic e;
+        c = written_cq.pop_front();
+        e = written_err.pop_front();
+        check(cqe_done.cq == c && cqe_done.error == e,
+              $sformatf("CQE done {cq %0d, error %0d}, expected {%0d, %0d}", cqe_done.cq, cqe_done.error, c, e));
+      end
+    end
+    if (rst_n && cnt[CNT_CQE_WRITTEN]) begin
+      cnt_seen++;
+    end
+  end
+
+  // ackPSN, NAK and error outputs with random backpressure
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ackpsn_ready <= 1'b0;
+      nak_ready <= 1'b0;
+      err_ready <= 1'b0;
+    end else begin
+      if (ackpsn_valid && ackpsn_ready) begin
+        if (exp_ackpsn.size() == 0) begin
+          fail($sformatf("unexpected ackPSN update qp %0d psn %0d", ackpsn.qp, ackpsn.ack_psn));
+        end else begin
+          ackpsn_exp_t e;
+          e = exp_ackpsn.pop_front();
+          check(ackpsn.qp == e.qp && ackpsn.ack_psn == e.psn,
+                $sformatf("ackPSN update {%0d, %0d}, expected {%0d, %0d}", ackpsn.qp, ackpsn.ack_psn, e.qp, e.psn));
+          check(b_sent >= int'(e.stamp), $sformatf("ackPSN %0d released with %0d B responses, stamp %0d",
+                                                    e.psn, b_sent, e.stamp));
+        end
+      end
+      if (nak_valid && nak_ready) begin
+        check(nak.kind == RPT_NAK_REMOTE_OP && nak.qp == QP_B,
+              $sformatf("NAK kind %0d qp %0d", nak.kind, nak.qp));
+      end
+      if (err_valid && err_ready) begin
+        if (exp_err.size() == 0) begin
+          fail($sformatf("unexpected error request qp %0d", err.qp));
+        end else begin
+          err_req_t e;
+          e = exp_err.pop_front();
+          check(err == e, $sformatf("error request {%0d, %0d}, expected {%0d, %0d}", err.qp, err.status, e.qp, e.status));
+        end
+      end
+      ackpsn_ready <= (urand() % 4) != 0;
+      nak_ready <= (urand() % 2) != 0;
+      err_ready <= (urand() % 2) != 0;
+    end
+  end
+
+  int nak_count;
+  always @(posedge clk) begin
+    if (rst_n && nak_valid && nak_ready) nak_count++;
+  end
+
+  // Any handshake or open work counts as activity
+  always_comb begin
+    activity = int'(aw_valid) + int'(w_valid) + int'(ackpsn_valid) + int'(nak_valid) + int'(err_valid)
+             + int'(ctx_req_valid) + int'(ctx_wr_valid) + aw_q.size() + w_q.size() + bresp_due.size();
+  end
+
+  // Outputs stay quiet in reset
+  always @(posedge clk) begin
+    if (!rst_n && cycle > 1) begin
+      check(!(aw_valid || w_valid || ackpsn_valid || nak_valid || err_valid || ctx_req_valid || ctx_wr_valid
+              || cqe_done_valid || event_ready || send_ready || flush_ready),
+            "an output is active in reset");
+    end
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $fatal(1, "watchdog: no finish after %0d cycles", WATCHDOG_CYCLES);
+    end
+  end
+
+  task automatic expect_progress(input logic [QP_W-1:0] qp, input logic [PSN_W-1:0] psn, input logic [15:0] stamp);
+    ackpsn_exp_t e;
+    e.qp = qp;
+    e.psn = psn;
+    e.stamp = stamp;
+    exp_ackpsn.push_back(e);
+  endtask
+
+  initial begin
+    ctx_t c;
+    rng = 32'h1234_5678;
+    cycle = 0;
+    errors = 0;
+    checks = 0;
+    b_sent = 0;
+    cqe_writes = 0;
+    done_seen = 0;
+    cnt_seen = 0;
+    nak_count = 0;
+    rst_n = 1'b0;
+    event_valid = 1'b0;
+    b_valid = 1'b0;
+    b_resp = AXI_OKAY;
+    send_valid = 1'b0;
+    flush_valid = 1'b0;
+    ev = '0;
+    send = '0;
+    flush = '0;
+    cfg = '0;
+    cq_cfg = '0;
+
+    // CQs: 4 receive entries (the ring wraps in the test), 8 send entries
+    for (int q = 0; q < NUM_CQ; q++) begin
+      cq_log[q] = 0;
+      exp_pi[q] = 0;
+    end
+    cq_base_addr[CQ_RECV] = 48'h12_3456_7840;
+    cq_log[CQ_RECV] = 2;
+    cq_base_addr[CQ_SEND] = 48'h00_FFFF_FF80;
+    cq_log[CQ_SEND] = 3;
+    cq_base_addr[CQ_OTHER] = 48'h7F_0000_0000;
+    cq_log[CQ_OTHER] = 4;
+    for (int q = 1; q <= 3; q++) begin
+      cq_cfg[q].base = cq_base_addr[q][47:6];
+      cq_cfg[q].log_size = 4'(cq_log[q]);
+      cq_cfg[q].valid = 1'b1;
+    end
+
+    repeat (8) @(posedge clk);
+    set_qp(QP_A, QPS_RTS, CQ_RECV, CQ_SEND);
+    set_qp(QP_B, QPS_RTS, CQ_OTHER, CQ_SEND);
+    set_qp(QP_C, QPS_RTR, CQ_OTHER, CQ_SEND);
+    rst_n = 1'b1;
+    @(posedge clk);
+
+    // Phase 1: release waits for the B count
+    push_event(EV_PROGRESS, QP_A, 24'd100, 32'd0, 32'd0, ST_OK, 16'd2);
+    push_event(EV_PROGRESS, QP_A, 24'd101, 32'd0, 32'd0, ST_OK, 16'd3);
+    push_event(EV_RECV_CQE, QP_A, 24'd101, 32'hA5A5_0001, 32'd8192, ST_OK, 16'd3);
+    push_event(EV_PROGRESS, QP_A, 24'd102, 32'd0, 32'd0, ST_OK, 16'd6);
+    repeat (100) @(posedge clk);
+    check(exp_ackpsn.size() == 0 && exp_cqe[CQ_RECV].size() == 0, "setup");
+    check(u_ctx.reads == 0, "an event was released before any B response");
+    expect_progress(QP_A, 24'd100, 16'd2);
+    expect_progress(QP_A, 24'd101, 16'd3);
+    expect_cqe(CQ_RECV, 32'hA5A5_0001, 32'd8192, 16'd0, QP_A, CQE_WRITE_IMM_RECV, ST_OK, 24'd101);
+    expect_progress(QP_A, 24'd102, 16'd6);
+    send_bs(6, 0);
+    wait_quiet();
+    check_drained("in-order release");
+    check(u_ctx.mem[QP_A].cmpl.ack_psn == 24'd102, "ackPSN in the context");
+
+    // Phase 2: SLVERR on B 9 belongs to the first event stamped 9 or later (QP B)
+    push_event(EV_PROGRESS, QP_A, 24'd103, 32'd0, 32'd0, ST_OK, 16'd8);
+    push_event(EV_PROGRESS, QP_B, 24'd500, 32'd0, 32'd0, ST_OK, 16'd10);
+    push_event(EV_RECV_CQE, QP_B, 24'd500, 32'h0000_0B0B, 32'd100, ST_OK, 16'd10);
+    push_event(EV_PROGRESS, QP_A, 24'd104, 32'd0, 32'd0, ST_OK, 16'd11);
+    push_event(EV_PROGRESS, QP_B, 24'd501, 32'd0, 32'd0, ST_OK, 16'd12);
+    push_event(EV_RECV_CQE, QP_A, 24'd104, 32'h5A01_0002, 32'd4096, ST_OK, 16'd12);
+    expect_progress(QP_A, 24'd103, 16'd8);
+    expect_progress(QP_A, 24'd104, 16'd11);
+    expect_cqe(CQ_RECV, 32'h5A01_0002, 32'd4096, 16'd0, QP_A, CQE_WRITE_IMM_RECV, ST_OK, 24'd104);
+    exp_err.push_back('{qp: QP_B, status: ST_REMOTE_OP_ERR});
+    // B 10 also fails: same write, so no second report
+    send_bs(2, 0);
+    send_bs(1, 9);
+    send_bs(1, 10);
+    send_bs(2, 0);
+    wait_quiet();
+    check_drained("SLVERR");
+    check(nak_count == 1, $sformatf("%0d NAKs for one failed write", nak_count));
+    check(u_ctx.mem[QP_B].cmpl.ack_psn == 24'd0, "failed QP's progress was applied");
+
+    // Phase 3: send completions
+    expect_cqe(CQ_SEND, 32'd0, 32'd0, 16'd0, QP_A, CQE_WRITE_SENT, ST_OK, 24'd0);
+    expect_cqe(CQ_SEND, 32'd0, 32'd0, 16'd1, QP_A, CQE_WRITE_IMM_SENT, ST_OK, 24'd0);
+    expect_cqe(CQ_SEND, 32'd0, 32'd0, 16'hFFFF, QP_A, CQE_WRITE_SENT, ST_LOCAL_READ_ERR, 24'd0);
+    push_send(QP_A, 16'd0, 1'b0, ST_OK);
+    push_send(QP_A, 16'd1, 1'b1, ST_OK);
+    push_send(QP_A, 16'hFFFF, 1'b0, ST_LOCAL_READ_ERR);
+    wait_quiet();
+    check_drained("send completions");
+
+    // Phase 4: the receive ring wraps and the phase flips
+    for (int i = 0; i < 5; i++) begin
+      expect_cqe(CQ_RECV, 32'(i + 1), 32'(1000 * i), 16'd0, QP_A, CQE_WRITE_IMM_RECV, ST_OK, 24'(200 + i));
+      push_event(EV_RECV_CQE, QP_A, 24'(200 + i), 32'(i + 1), 32'(1000 * i), ST_OK, 16'(b_sent));
+    end
+    wait_quiet();
+    check_drained("ring wrap");
+    check(cq_pi[CQ_RECV] == 16'(exp_pi[CQ_RECV]), "receive CQ producer index");
+
+    // Phase 5: responder error then flush, one QP-error CQE
+    c = u_ctx.mem[QP_C];
+    c.db.state = QPS_ERROR;
+    u_ctx.mem[QP_C] = c;
+    expect_cqe(CQ_OTHER, 32'd0, 32'd0, 16'd0, QP_C, CQE_QP_ERROR, ST_REMOTE_ACCESS_ERR, 24'd0);
+    push_event(EV_QP_ERROR, QP_C, 24'd0, 32'd0, 32'd0, ST_REMOTE_ACCESS_ERR, 16'(b_sent));
+    wait_quiet();
+    push_flush(QP_C, ST_REMOTE_ACCESS_ERR);
+    wait_quiet();
+    check_drained("responder error");
+    check(u_ctx.mem[QP_C].cmpl.flush_done && u_ctx.mem[QP_C].cmpl.err_cqe_used, "flush done after error CQE");
+
+    // Phase 6: flush waits for the in-flight list to drain
+    c = u_ctx.mem[QP_B];
+    c.db.state = QPS_ERROR;
+    c.inflight.nonempty = 1'b1;
+    u_ctx.mem[QP_B] = c;
+    expect_cqe(CQ_OTHER, 32'd0, 32'd0, 16'd0, QP_B, CQE_QP_ERROR, ST_REMOTE_OP_ERR, 24'd0);
+    push_flush(QP_B, ST_REMOTE_OP_ERR);
+    wait_quiet();
+    check(!u_ctx.mem[QP_B].cmpl.flush_done, "flush done with WRs still in flight");
+    expect_cqe(CQ_SEND, 32'd0, 32'd0, 16'd7, QP_B, CQE_WRITE_IMM_SENT, ST_FLUSHED, 24'd0);
+    push_send(QP_B, 16'd7, 1'b1, ST_FLUSHED);
+    wait_quiet();
+    check(!u_ctx.mem[QP_B].cmpl.flush_done, "flush done before the in-flight list emptied");
+    c = u_ctx.mem[QP_B];
+    c.inflight.nonempty = 1'b0;
+    u_ctx.mem[QP_B] = c;
+    expect_cqe(CQ_SEND, 32'd0, 32'd0, 16'd8, QP_B, CQE_WRITE_SENT, ST_FLUSHED, 24'd0);
+    push_send(QP_B, 16'd8, 1'b0, ST_FLUSHED);
+    wait_quiet();
+    check_drained("flush");
+    check(u_ctx.mem[QP_B].cmpl.flush_done, "flush not done after the last send completion");
+
+    // Phase 7: a QP in RESET is left alone
+    c = '0;
+    u_ctx.mem[10'd33] = c;
+    push_event(EV_PROGRESS, 10'd33, 24'd77, 32'd0, 32'd0, ST_OK, 16'(b_sent));
+    wait_quiet();
+    check(u_ctx.mem[10'd33] == c, "context of a QP in RESET changed");
+
+    // Totals
+    check(cqe_writes >= CQE_ERROR_WRITE, "the CQE write error was never injected");
+    check(done_seen == cqe_writes && cnt_seen == cqe_writes,
+          $sformatf("%0d writes, %0d done reports, %0d counter pulses", cqe_writes, done_seen, cnt_seen));
+    errors += ctx_errors;
+    if (errors == 0 && checks > 100) begin
+      $display("TEST PASSED (%0d checks)", checks);
+    end else begin
+      $error("TEST FAILED: %0d errors in %0d checks", errors, checks);
+    end
+    $finish;
+  end
+
+endmodule

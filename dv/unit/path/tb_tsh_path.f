@@ -1,0 +1,4 @@
+rtl/tsh_pkg.sv
+-f rtl/path/path.f
+dv/unit/cmpl/tb_ctx_model.sv
+dv/unit/path/tb_tsh_path.sv

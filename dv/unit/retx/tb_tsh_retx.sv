@@ -1,0 +1,477 @@
+// Retransmit manager test: ACK advance, RTO expiry times on a fast time
+// base, retry limit, sequence and error NAKs, SACK ranges above the mark,
+// credit probes, RNR resend and local loss.
+module tb_tsh_retx;
+  import tsh_pkg::*;
+
+  localparam int WATCHDOG_CYCLES = 400000;
+  localparam int TICK_CYCLES = 2;
+  localparam int US_CYCLES = 8 * TICK_CYCLES;
+  localparam int RTO_US = 40;
+  localparam int LEAD_TICKS = 24;
+  localparam int LEAD_US = LEAD_TICKS / 8;
+  localparam int PROMPT_CYCLES = 60;
+
+  logic clk;
+  logic rst_n;
+  int   cycle;
+  int   errors;
+  int   checks;
+  int unsigned rng;
+
+  port_cfg_t         cfg;
+  logic              tick;
+  logic [TIME_W-1:0] now;
+  logic              ctrl_valid;
+  logic              ctrl_ready;
+  rx_ctrl_t          ctrl;
+  logic              arm_valid;
+  logic              arm_ready;
+  logic [QP_W-1:0]   arm_qp;
+  logic              loss_valid;
+  logic              loss_ready;
+  local_loss_t       loss;
+  logic              ctx_req_valid;
+  logic              ctx_req_ready;
+  ctx_req_t          ctx_req;
+  logic              ctx_rsp_valid;
+  ctx_t              ctx_rsp_data;
+  logic              ctx_wr_valid;
+  logic              ctx_wr_ready;
+  ctx_wr_t           ctx_wr;
+  logic              free_valid;
+  logic              free_ready;
+  free_req_t         free;
+  logic              range_valid;
+  logic              range_ready;
+  loss_range_t       range;
+  logic              wake_valid;
+  logic              wake_ready;
+  logic [QP_W-1:0]   wake_qp;
+  logic              path_valid;
+  logic              path_ready;
+  path_event_t       path;
+  logic              err_valid;
+  logic              err_ready;
+  err_req_t          err;
+  cnt_vec_t          cnt;
+  int                ctx_errors;
+
+  tsh_retx u_dut (
+    .i_clk(clk),
+    .i_rst_n(rst_n),
+    .i_cfg(cfg),
+    .i_tick(tick),
+    .i_time(now),
+    .i_ctrl_valid(ctrl_valid),
+    .o_ctrl_ready(ctrl_ready),
+    .i_ctrl(ctrl),
+    .i_arm_valid(arm_valid),
+    .o_arm_ready(arm_ready),
+    .i_arm_qp(arm_qp),
+    .i_loss_valid(loss_valid),
+    .o_loss_ready(loss_ready),
+    .i_loss(loss),
+    .o_ctx_req_valid(ctx_req_valid),
+    .i_ctx_req_ready(ctx_req_ready),
+    .o_ctx_req(ctx_req),
+    .i_ctx_rsp_valid(ctx_rsp_valid),
+    .i_ctx_rsp_data(ctx_rsp_data),
+    .o_ctx_wr_valid(ctx_wr_valid),
+    .i_ctx_wr_ready(ctx_wr_ready),
+    .o_ctx_wr(ctx_wr),
+    .o_free_valid(free_valid),
+    .i_free_ready(free_ready),
+    .o_free(free),
+    .o_range_valid(range_valid),
+    .i_range_ready(range_ready),
+    .o_range(range),
+    .o_wake_valid(wake_valid),
+    .i_wake_ready(wake_ready),
+    .o_wake_qp(wake_qp),
+    .o_path_valid(path_valid),
+    .i_path_ready(path_ready),
+    .o_path(path),
+    .o_err_valid(err_valid),
+    .i_err_ready(err_ready),
+    .o_err(err),
+    .o_cnt(cnt)
+  );
+
+  tb_ctx_model #(
+    .ALLOWED_MASK(CTX_MASK_RETX),
+    .SEED(23)
+  ) u_ctx (
+    .i_clk(clk),
+    .i_rst_n(rst_n),
+    .i_req_valid(ctx_req_valid),
+    .o_req_ready(ctx_req_ready),
+    .i_req(ctx_req),
+    .o_rsp_valid(ctx_rsp_valid),
+    .o_rsp_data(ctx_rsp_data),
+    .i_wr_valid(ctx_wr_valid),
+    .o_wr_ready(ctx_wr_ready),
+    .i_wr(ctx_wr),
+    .o_errors(ctx_errors)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  function automatic int unsigned urand();
+    rng = rng * 1664525 + 1013904223;
+    return rng >> 8;
+  endfunction
+
+  task automatic check(input logic ok, input string msg);
+    checks++;
+    if (!ok) begin
+      $error("%s", msg);
+      errors++;
+    end
+  endtask
+
+  // Fake time base
+  int div;
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (!rst_n) begin
+      div <= 0;
+      now <= 32'd5000;
+      tick <= 1'b0;
+    end else begin
+      tick <= (div == TICK_CYCLES - 1);
+      div <= (div == TICK_CYCLES - 1) ? 0 : div + 1;
+      if (div == TICK_CYCLES - 1) begin
+        now <= now + 1;
+      end
+    end
+    if (cycle > WATCHDOG_CYCLES) begin
+      $fatal(1, "watchdog: no finish after %0d cycles", WATCHDOG_CYCLES);
+    end
+  end
+
+  function automatic int now_us();
+    return int'(now >> 3);
+  endfunction
+
+  // Output capture with backpressure
+  loss_range_t ranges [$];
+  int          range_us [$];
+  free_req_t   frees [$];
+  logic [QP_W-1:0] wakes [$];
+  path_event_t paths [$];
+  err_req_t    errs [$];
+  int          expiries;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      free_ready <= 1'b0;
+      range_ready <= 1'b0;
+      wake_ready <= 1'b0;
+      path_ready <= 1'b0;
+      err_ready <= 1'b0;
+    end else begin
+      if (range_valid && range_ready) begin
+        ranges.push_back(range);
+        range_us.push_back(now_us());
+      end
+      if (free_valid && free_ready) frees.push_back(free);
+      if (wake_valid && wake_ready) wakes.push_back(wake_qp);
+      if (path_valid && path_ready) paths.push_back(path);
+      if (err_valid && err_ready) errs.push_back(err);
+      expiries += int'(cnt[CNT_RTO_EXPIRY]);
+      free_ready <= (urand() % 3) != 0;
+      range_ready <= (urand() % 3) != 0;
+      wake_ready <= (urand() % 3) != 0;
+      path_ready <= (urand() % 3) != 0;
+      err_ready <= (urand() % 3) != 0;
+    end
+  end
+
+  // Outputs stay quiet in reset
+  always @(posedge clk) begin
+    if (!rst_n && cycle > 1) begin
+      check(!(free_valid || range_valid || wake_valid || path_valid || err_valid || ctx_req_valid || ctx_wr_valid
+              || ctrl_ready || arm_ready || loss_ready), "an output is active in reset");
+    end
+  end
+
+  task automatic set_qp(input logic [QP_W-1:0] qp, input logic gbn, input logic [PSN_W-1:0] acked,
+                        input logic [PSN_W-1:0] next);
+    ctx_t c;
+    c = '0;
+    c.db.state = QPS_RTS;
+    c.cfg.gbn = gbn;
+    c.cfg.rto_us = 12'(RTO_US);
+    c.cfg.retry_limit = 3'd3;
+    c.retx.acked_psn = acked;
+    c.retx.credit_limit = 12'd100;
+    c.sched.next_psn = next;
+    u_ctx.mem[qp] = c;
+  endtask
+
+  task automatic send_ctrl(input logic [QP_W-1:0] qp, input opcode_e opcode, input syndrome_e syndrome,
+                           input logic [PSN_W-1:0] ack_psn, input logic [PSN_W-1:0] epsn,
+                           input logic [15:0] credit, input logic ecn, input logic [BITMAP_W-1:0] bitmap);
+    @(negedge clk);
+    ctrl = '0;
+    ctrl.qp = qp;
+    ctrl.opcode = opcode;
+    ctrl.syndrome = syndrome;
+    ctrl.ack_psn = ack_psn;
+    ctrl.epsn = epsn;
+    ctrl.credit_limit = credit;
+    ctrl.ecn_echo = ecn;
+    ctrl.bitmap = bitmap;
+    ctrl_valid = 1'b1;
+    #1;
+    while (!ctrl_ready) begin
+      @(negedge clk);
+      #1;
+    end
+    @(posedge clk);
+    #1;
+    ctrl_valid = 1'b0;
+  endtask
+
+  task automatic send_arm(input logic [QP_W-1:0] qp);
+    @(negedge clk);
+    arm_qp = qp;
+    arm_valid = 1'b1;
+    #1;
+    while (!arm_ready) begin
+      @(negedge clk);
+      #1;
+    end
+    @(posedge clk);
+    #1;
+    arm_valid = 1'b0;
+  endtask
+
+  task automatic expect_range(input string what, input logic [QP_W-1:0] qp, input logic probe, input logic go_back,
+                              input logic [PSN_W-1:0] lo, input logic [PSN_W-1:0] hi, input int within_cycles,
+                              output int at_us);
+    int waited;
+    loss_range_t r;
+    waited = 0;
+    at_us = -1;
+    while (ranges.size() == 0 && waited < within_cycles) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (ranges.size() == 0) begin
+      check(1'b0, $sformatf("%s: no range within %0d cycles", what, within_cycles));
+      return;
+    end
+    r = ranges.pop_front();
+    at_us = range_us.pop_front();
+    check(r.qp == qp && r.probe == probe && r.go_back == go_back && r.psn_lo == lo && r.psn_hi == hi,
+          $sformatf("%s: range qp %0d probe %0d go_back %0d [%0d, %0d], expected qp %0d probe %0d go_back %0d [%0d, %0d]",
+                    what, r.qp, r.probe, r.go_back, r.psn_lo, r.psn_hi, qp, probe, go_back, lo, hi));
+  endtask
+
+  task automatic settle(input int cycles);
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  initial begin
+    int t_ack;
+    int t_exp;
+    int t_prev;
+    ctx_t c;
+    free_req_t f;
+    path_event_t p;
+    err_req_t e;
+    logic [BITMAP_W-1:0] bm;
+    rng = 32'h5EED_0001;
+    cycle = 0;
+    errors = 0;
+    checks = 0;
+    expiries = 0;
+    rst_n = 1'b0;
+    ctrl_valid = 1'b0;
+    arm_valid = 1'b0;
+    loss_valid = 1'b0;
+    ctrl = '0;
+    arm_qp = '0;
+    loss = '0;
+    cfg = '0;
+    cfg.rto_lead_ticks = 16'(LEAD_TICKS);
+    cfg.rnr_delay_ticks = 16'd80;
+    repeat (8) @(posedge clk);
+    rst_n = 1'b1;
+    settle(300);
+
+    // ACK advance, then expiries every RTO until the retry limit
+    set_qp(10'd12, 1'b0, 24'd1000, 24'd1010);
+    send_arm(10'd12);
+    settle(5 * US_CYCLES);
+    t_ack = now_us();
+    send_ctrl(10'd12, OP_ACK, SYN_NONE, 24'd1005, 24'd1005, 16'd20, 1'b0, '0);
+    settle(PROMPT_CYCLES);
+    check(frees.size() == 1 && wakes.size() == 1 && paths.size() == 1, "ACK outputs");
+    if (frees.size() > 0) begin
+      f = frees.pop_front();
+      check(f.qp == 10'd12 && f.acked_psn == 24'd1005, $sformatf("free {%0d, %0d}", f.qp, f.acked_psn));
+    end
+    if (wakes.size() > 0) check(wakes.pop_front() == 10'd12, "wake QP");
+    if (paths.size() > 0) begin
+      p = paths.pop_front();
+      check(p.qp == 10'd12 && p.progress && !p.ecn_echo && !p.retry_exceeded, "path event of an advancing ACK");
+    end
+    c = u_ctx.mem[10'd12];
+    check(c.retx.acked_psn == 24'd1005 && c.retx.credit_limit == 12'd20 && c.retx.on_wheel,
+          "retransmit fields after the ACK");
+    check(ranges.size() == 0, "range before any expiry");
+
+    t_prev = t_ack;
+    for (int k = 1; k <= 4; k++) begin
+      expect_range($sformatf("expiry %0d", k), 10'd12, 1'b0, (k == 4), 24'd1005, 24'd1009,
+                   (RTO_US + 4) * US_CYCLES, t_exp);
+      check(t_exp >= t_ack + k * RTO_US - LEAD_US && t_exp <= t_ack + k * RTO_US - LEAD_US + 2,
+            $sformatf("expiry %0d at %0d us, ACK at %0d us", k, t_exp, t_ack));
+      settle(PROMPT_CYCLES);
+      c = u_ctx.mem[10'd12];
+      check(c.retx.retry_count == 3'((k == 4) ? 0 : k), $sformatf("retry count %0d after expiry %0d", c.retx.retry_count, k));
+      if (k == 4) begin
+        check(paths.size() == 1, "retry limit event");
+        if (paths.size() > 0) begin
+          p = paths.pop_front();
+          check(p.qp == 10'd12 && p.retry_exceeded, "retry_exceeded on the fourth expiry");
+        end
+      end else begin
+        check(paths.size() == 0, "path event before the retry limit");
+      end
+    end
+    check(expiries == 4, $sformatf("%0d expiries counted", expiries));
+
+    // A cumulative ACK for everything takes the QP off the wheel at its next visit
+    send_ctrl(10'd12, OP_ACK, SYN_NONE, 24'd1010, 24'd1010, 16'd20, 1'b1, '0);
+    settle(PROMPT_CYCLES);
+    if (paths.size() > 0) begin
+      p = paths.pop_front();
+      check(p.ecn_echo && p.progress, "ECN echo passed to rate control");
+    end
+    void'(frees.pop_front());
+    void'(wakes.pop_front());
+    settle((RTO_US + 4) * US_CYCLES);
+    check(ranges.size() == 0 && !u_ctx.mem[10'd12].retx.on_wheel, "idle QP left the wheel");
+
+    // Go-back-N sequence NAK, then an access NAK
+    set_qp(10'd13, 1'b1, 24'd1990, 24'd2000);
+    send_ctrl(10'd13, OP_NAK, SYN_SEQUENCE, 24'd1993, 24'd1993, 16'd100, 1'b0, '0);
+    expect_range("sequence NAK", 10'd13, 1'b0, 1'b1, 24'd1993, 24'd1999, PROMPT_CYCLES, t_exp);
+    send_ctrl(10'd13, OP_NAK, SYN_REMOTE_ACCESS, 24'd1993, 24'd1993, 16'd100, 1'b0, '0);
+    settle(PROMPT_CYCLES);
+    check(errs.size() == 1, "access NAK error request");
+    if (errs.size() > 0) begin
+      e = errs.pop_front();
+      check(e.qp == 10'd13 && e.status == ST_REMOTE_ACCESS_ERR, "access NAK status");
+    end
+    frees.delete();
+    wakes.delete();
+
+    // SACK: lost runs between ePSN and the highest SACKed PSN, once per episode
+    set_qp(10'd14, 1'b0, 24'd3000, 24'd3020);
+    bm = '0;
+    bm[2] = 1'b1;
+    bm[3] = 1'b1;
+    bm[6] = 1'b1;
+    send_ctrl(10'd14, OP_ACK, SYN_NONE, 24'd3002, 24'd3004, 16'd100, 1'b0, bm);
+    expect_range("SACK run 1", 10'd14, 1'b0, 1'b0, 24'd3004, 24'd3005, PROMPT_CYCLES, t_exp);
+    expect_range("SACK run 2", 10'd14, 1'b0, 1'b0, 24'd3008, 24'd3009, PROMPT_CYCLES, t_exp);
+    settle(PROMPT_CYCLES);
+    check(ranges.size() == 0, "extra SACK range");
+    check(u_ctx.mem[10'd14].retx.mark_offset == 9'd9, $sformatf("mark offset %0d", u_ctx.mem[10'd14].retx.mark_offset));
+    bm[9] = 1'b1;
+    send_ctrl(10'd14, OP_ACK, SYN_NONE, 24'd3002, 24'd3004, 16'd100, 1'b0, bm);
+    expect_range("SACK above the mark", 10'd14, 1'b0, 1'b0, 24'd3011, 24'd3012, PROMPT_CYCLES, t_exp);
+    settle(PROMPT_CYCLES);
+    check(ranges.size() == 0, "SACK range below the mark");
+
+    // Everything acknowledged on QPs 13 and 14, so their wheel places lapse quietly
+    send_ctrl(10'd13, OP_ACK, SYN_NONE, 24'd2000, 24'd2000, 16'd100, 1'b0, '0);
+    send_ctrl(10'd14, OP_ACK, SYN_NONE, 24'd3020, 24'd3020, 16'd100, 1'b0, '0);
+    settle(PROMPT_CYCLES);
+    check(ranges.size() == 0, "range after the full ACKs");
+    frees.delete();
+    wakes.delete();
+    paths.delete();
+
+    // Credit-blocked QP: probes at expiry, leaves the wheel once credit arrives
+    set_qp(10'd15, 1'b0, 24'd400, 24'd400);
+    c = u_ctx.mem[10'd15];
+    c.db.sq_pi = 16'd3;
+    c.sched.sq_ci = 16'd2;
+    c.sched.imm_started = 12'd100;
+    u_ctx.mem[10'd15] = c;
+    t_ack = now_us();
+    send_ctrl(10'd15, OP_ACK, SYN_NONE, 24'd400, 24'd400, 16'd100, 1'b0, '0);
+    expect_range("credit probe", 10'd15, 1'b1, 1'b0, 24'd400, 24'd400, (RTO_US + 4) * US_CYCLES, t_exp);
+    check(t_exp >= t_ack + RTO_US - LEAD_US && t_exp <= t_ack + RTO_US - LEAD_US + 2,
+          $sformatf("probe at %0d us, ACK at %0d us", t_exp, t_ack));
+    settle(PROMPT_CYCLES);
+    check(u_ctx.mem[10'd15].retx.retry_count == 3'd1, "an unanswered probe counts as a retry");
+    wakes.delete();
+    paths.delete();
+    send_ctrl(10'd15, OP_ACK, SYN_NONE, 24'd400, 24'd400, 16'd101, 1'b0, '0);
+    settle(PROMPT_CYCLES);
+    check(wakes.size() == 1 && u_ctx.mem[10'd15].retx.retry_count == 3'd0, "credit rise wakes the QP");
+    wakes.delete();
+    c = u_ctx.mem[10'd15];
+    c.sched.imm_started = 12'd100;
+    c.sched.sq_ci = 16'd3;
+    u_ctx.mem[10'd15] = c;
+    settle((RTO_US + 4) * US_CYCLES);
+    check(ranges.size() == 0 && !u_ctx.mem[10'd15].retx.on_wheel, "unblocked QP left the wheel");
+    paths.delete();
+
+    // Local loss goes straight to a range
+    @(negedge clk);
+    loss.qp = 10'd16;
+    loss.psn = 24'hFFFFFF;
+    loss.npkts = 8'd3;
+    loss_valid = 1'b1;
+    #1;
+    while (!loss_ready) begin
+      @(negedge clk);
+      #1;
+    end
+    @(posedge clk);
+    #1;
+    loss_valid = 1'b0;
+    expect_range("local loss", 10'd16, 1'b0, 1'b0, 24'hFFFFFF, 24'd1, PROMPT_CYCLES, t_exp);
+
+    // RNR NAK: resend from the NAK's ePSN without a retry
+    set_qp(10'd17, 1'b0, 24'd690, 24'd700);
+    send_arm(10'd17);
+    send_ctrl(10'd17, OP_NAK, SYN_RNR, 24'd690, 24'd695, 16'd100, 1'b0, '0);
+    expect_range("RNR resend", 10'd17, 1'b0, 1'b1, 24'd695, 24'd699, (RTO_US + 4) * US_CYCLES, t_exp);
+    settle(PROMPT_CYCLES);
+    c = u_ctx.mem[10'd17];
+    check(c.retx.retry_count == 3'd0 && !c.retx.rnr_wait, "RNR resend counted as a retry");
+
+    // A QP out of RTS is not touched
+    c = '0;
+    c.db.state = QPS_RESET;
+    u_ctx.mem[10'd18] = c;
+    send_ctrl(10'd18, OP_ACK, SYN_NONE, 24'd5, 24'd5, 16'd1, 1'b0, '0);
+    send_arm(10'd18);
+    settle(PROMPT_CYCLES);
+    check(u_ctx.mem[10'd18] == c, "context of a QP in RESET changed");
+
+    settle(PROMPT_CYCLES);
+    check(ranges.size() == 0 && errs.size() == 0, "unexpected outputs at the end");
+    errors += ctx_errors;
+    if (errors == 0 && checks > 40) begin
+      $display("TEST PASSED (%0d checks)", checks);
+    end else begin
+      $error("TEST FAILED: %0d errors in %0d checks", errors, checks);
+    end
+    $finish;
+  end
+
+endmodule

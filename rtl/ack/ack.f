@@ -1,0 +1,2 @@
+rtl/ack/tsh_ack_timer.sv
+rtl/ack/tsh_ack.sv

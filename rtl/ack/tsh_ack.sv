@@ -1,0 +1,450 @@
+// Acknowledgment. Every responder report, completion NAK, ackPSN advance,
+// credit doorbell and timer expiry is one locked operation on the QP's ACK
+// fields. The operation decides whether an ACK or NAK goes out now; if not,
+// the QP is put on the ACK timer queue so coalesced ACKs still leave within
+// the timer delay. The bitmap is read while the lock is held, so it matches
+// the ePSN sent with it.
+module tsh_ack
+  import tsh_pkg::*;
+(
+  input  logic                   i_clk,
+  input  logic                   i_rst_n,
+  input  port_cfg_t              i_cfg,
+  input  logic                   i_tick,
+  input  logic [TIME_W-1:0]      i_time,
+
+  input  logic                   i_report_valid,
+  output logic                   o_report_ready,
+  input  ack_report_t            i_report,
+  input  logic                   i_nak_valid,
+  output logic                   o_nak_ready,
+  input  ack_report_t            i_nak,
+  input  logic                   i_ackpsn_valid,
+  output logic                   o_ackpsn_ready,
+  input  ackpsn_update_t         i_ackpsn,
+  input  logic                   i_credit_valid,
+  output logic                   o_credit_ready,
+  input  logic [QP_W-1:0]        i_credit_qp,
+
+  output logic                   o_ctx_req_valid,
+  input  logic                   i_ctx_req_ready,
+  output ctx_req_t               o_ctx_req,
+  input  logic                   i_ctx_rsp_valid,
+  input  ctx_t                   i_ctx_rsp_data,
+  output logic                   o_ctx_wr_valid,
+  input  logic                   i_ctx_wr_ready,
+  output ctx_wr_t                o_ctx_wr,
+
+  output logic                   o_bm_rd_valid,
+  input  logic                   i_bm_rd_ready,
+  output logic [BITMAP_IDX_W-1:0] o_bm_rd_idx,
+  input  logic [BITMAP_W-1:0]    i_bm_rd_data,
+
+  output logic                   o_frame_valid,
+  input  logic                   i_frame_ready,
+  output ack_frame_t             o_frame,
+  output cnt_vec_t               o_cnt
+);
+
+  localparam int TIMER_DEPTH = 256;
+  localparam int DUE_W = 16;
+  localparam int FRAME_QUEUE_DEPTH = 2;
+  localparam int LOCK_LIMIT = 8;
+
+  typedef enum logic [2:0] {
+    ST_IDLE,
+    ST_REQ,
+    ST_WAIT,
+    ST_BM_REQ,
+    ST_BM_DATA,
+    ST_WRITE
+  } fsm_e;
+
+  typedef enum logic [2:0] {
+    DO_REPORT,
+    DO_NAK,
+    DO_CREDIT,
+    DO_ACKPSN,
+    DO_TIMER
+  } op_e;
+
+  fsm_e              state_r;
+  fsm_e              state_nxt;
+  op_e               op_r;
+  ack_report_t       op_report_r;
+  logic [QP_W-1:0]   op_qp_r;
+  logic [3:0]        lock_age_r;
+
+  ctx_wr_t           wr_r;
+  ack_frame_t        frame_r;
+  logic              send_r;
+  logic [BITMAP_IDX_W-1:0] bm_idx_r;
+  logic              queue_timer_r;
+
+  // Timer queue
+  logic              timer_room;
+  logic              timer_head_valid;
+  logic [QP_W-1:0]   timer_head_qp;
+  logic [DUE_W-1:0]  timer_head_due;
+  logic              timer_pop;
+  logic              timer_push;
+  logic [DUE_W-1:0]  now_due;
+  logic              timer_expired;
+
+  logic              frame_push_ready;
+  logic              frame_q_valid;
+  logic              space_ok;
+  logic              take_nak;
+  logic              take_report;
+  logic              take_credit;
+  logic              take_ackpsn;
+  logic              take_timer;
+  logic              take_any;
+  logic              req_fire;
+  logic              wr_fire;
+  logic              bm_fire;
+
+  // Decision on the locked context
+  ctx_t              new_ctx;
+  logic              live;
+  logic              send;
+  logic              is_nak;
+  syndrome_e         syndrome;
+  logic [PATH_W-1:0] path;
+  logic              count_packet;
+  logic [3:0]        count_next;
+  logic              ecn_now;
+  logic              ecn_trigger;
+  logic              behind_epsn;
+  logic              behind_ackpsn;
+  logic              queue_timer;
+  ack_frame_t        frame_nxt;
+
+  // a is at or after b in 16-bit serial order
+  function automatic logic serial16_ge(input logic [15:0] a, input logic [15:0] b);
+    return ((a - b) & 16'h8000) == 16'h0000;
+  endfunction
+
+  // Timer queue
+  assign now_due       = i_time[DUE_W-1:0];
+  assign timer_expired = timer_head_valid && serial16_ge(now_due, timer_head_due);
+
+  tsh_ack_timer #(
+    .DEPTH(TIMER_DEPTH),
+    .DUE_W(DUE_W)
+  ) u_timer (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_push_valid(timer_push),
+    .i_push_qp(op_qp_r),
+    .i_push_due(now_due + i_cfg.ack_timer_ticks),
+    .o_room(timer_room),
+    .o_head_valid(timer_head_valid),
+    .o_head_qp(timer_head_qp),
+    .o_head_due(timer_head_due),
+    .i_pop(timer_pop)
+  );
+
+  assign timer_push = wr_fire && queue_timer_r;
+
+  // Operation select: completion NAKs, then reports, credits, ackPSN, timer
+  assign space_ok    = (state_r == ST_IDLE) && i_rst_n && frame_push_ready;
+  assign take_nak    = space_ok && i_nak_valid;
+  assign take_report = space_ok && !i_nak_valid && i_report_valid;
+  assign take_credit = space_ok && !i_nak_valid && !i_report_valid && i_credit_valid;
+  assign take_ackpsn = space_ok && !i_nak_valid && !i_report_valid && !i_credit_valid && i_ackpsn_valid;
+  assign take_timer  = space_ok && !i_nak_valid && !i_report_valid && !i_credit_valid && !i_ackpsn_valid
+                       && timer_expired;
+  assign take_any    = take_nak || take_report || take_credit || take_ackpsn || take_timer;
+  assign timer_pop   = take_timer;
+
+  assign o_nak_ready    = take_nak;
+  assign o_report_ready = take_report;
+  assign o_credit_ready = take_credit;
+  assign o_ackpsn_ready = take_ackpsn;
+
+  always_ff @(posedge i_clk) begin
+    if (take_nak) begin
+      op_r        <= DO_NAK;
+      op_report_r <= i_nak;
+      op_qp_r     <= i_nak.qp;
+    end else if (take_report) begin
+      op_r        <= DO_REPORT;
+      op_report_r <= i_report;
+      op_qp_r     <= i_report.qp;
+    end else if (take_credit) begin
+      op_r        <= DO_CREDIT;
+      op_report_r <= '0;
+      op_qp_r     <= i_credit_qp;
+    end else if (take_ackpsn) begin
+      op_r        <= DO_ACKPSN;
+      op_report_r <= '0;
+      op_qp_r     <= i_ackpsn.qp;
+    end else if (take_timer) begin
+      op_r        <= DO_TIMER;
+      op_report_r <= '0;
+      op_qp_r     <= timer_head_qp;
+    end
+  end
+
+  // Lock sequence
+  assign req_fire = o_ctx_req_valid && i_ctx_req_ready;
+  assign wr_fire  = o_ctx_wr_valid && i_ctx_wr_ready;
+  assign bm_fire  = o_bm_rd_valid && i_bm_rd_ready;
+
+  always_comb begin
+    state_nxt = state_r;
+    case (state_r)
+      ST_IDLE: begin
+        if (take_any) begin
+          state_nxt = ST_REQ;
+        end
+      end
+      ST_REQ: begin
+        if (req_fire) begin
+          state_nxt = ST_WAIT;
+        end
+      end
+      ST_WAIT: begin
+        if (i_ctx_rsp_valid) begin
+          state_nxt = (live && send && i_ctx_rsp_data.resp.bitmap_valid) ? ST_BM_REQ : ST_WRITE;
+        end
+      end
+      ST_BM_REQ: begin
+        if (bm_fire) begin
+          state_nxt = ST_BM_DATA;
+        end
+      end
+      ST_BM_DATA: begin
+        state_nxt = ST_WRITE;
+      end
+      ST_WRITE: begin
+        if (wr_fire) begin
+          state_nxt = ST_IDLE;
+        end
+      end
+      default: state_nxt = ST_IDLE;
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= ST_IDLE;
+    end else begin
+      state_r <= state_nxt;
+    end
+  end
+
+  assign o_ctx_req_valid = (state_r == ST_REQ);
+  assign o_ctx_req.qp    = op_qp_r;
+  assign o_ctx_req.lock  = 1'b1;
+  assign o_ctx_wr_valid  = (state_r == ST_WRITE);
+  assign o_ctx_wr        = wr_r;
+  assign o_bm_rd_valid   = (state_r == ST_BM_REQ);
+  assign o_bm_rd_idx     = bm_idx_r;
+
+  // Decision
+  always_comb begin
+    ctx_t c;
+    c            = i_ctx_rsp_data;
+    new_ctx      = i_ctx_rsp_data;
+    live         = (c.db.state != QPS_RESET);
+    send         = 1'b0;
+    is_nak       = 1'b0;
+    syndrome     = SYN_NONE;
+    path         = c.resp.ack_path;
+    count_packet = 1'b0;
+    ecn_now      = 1'b0;
+    ecn_trigger  = 1'b0;
+
+    case (op_r)
+      DO_REPORT: begin
+        path    = op_report_r.path_idx;
+        ecn_now = op_report_r.ecn;
+        case (op_report_r.kind)
+          RPT_ACCEPT: begin
+            count_packet = 1'b1;
+          end
+          RPT_DUPLICATE, RPT_NEW_GAP, RPT_PROBE: begin
+            count_packet = 1'b1;
+            send = 1'b1;
+          end
+          RPT_NAK_SEQUENCE: begin
+            send = 1'b1;
+            is_nak = 1'b1;
+            syndrome = SYN_SEQUENCE;
+          end
+          RPT_NAK_ACCESS: begin
+            send = 1'b1;
+            is_nak = 1'b1;
+            syndrome = SYN_REMOTE_ACCESS;
+          end
+          RPT_NAK_RNR: begin
+            send = 1'b1;
+            is_nak = 1'b1;
+            syndrome = SYN_RNR;
+          end
+          RPT_NAK_REMOTE_OP: begin
+            send = 1'b1;
+            is_nak = 1'b1;
+            syndrome = SYN_REMOTE_OP;
+          end
+          default: ;
+        endcase
+      end
+      DO_NAK: begin
+        send = 1'b1;
+        is_nak = 1'b1;
+        syndrome = SYN_REMOTE_OP;
+      end
+      DO_CREDIT: begin
+        send = 1'b1;
+      end
+      DO_TIMER: begin
+        send = (c.ack.ack_psn_sent != c.cmpl.ack_psn) || psn_lt(c.ack.ack_psn_sent, c.resp.epsn);
+      end
+      default: ;
+    endcase
+
+    // Packet count and ECN echo
+    count_next = {1'b0, c.ack.pkt_count} + 4'(count_packet);
+    if (count_packet && ((count_next >= i_cfg.ack_count) || count_next[3])) begin
+      send = 1'b1;
+    end
+    if (ecn_now && !c.ack.ecn_pending) begin
+      send = 1'b1;
+      ecn_trigger = 1'b1;
+    end
+
+    if (op_r == DO_TIMER) begin
+      new_ctx.ack.timer_queued = 1'b0;
+    end
+
+    if (send) begin
+      new_ctx.ack.pkt_count    = '0;
+      new_ctx.ack.ack_psn_sent = c.cmpl.ack_psn;
+      new_ctx.ack.ecn_pending  = ecn_trigger;
+    end else begin
+      new_ctx.ack.pkt_count   = count_next[2:0];
+      new_ctx.ack.ecn_pending = c.ack.ecn_pending || ecn_now;
+    end
+
+    // Keep a timer while anything received is not yet acknowledged
+    behind_epsn   = psn_lt(new_ctx.ack.ack_psn_sent, c.resp.epsn);
+    behind_ackpsn = (new_ctx.ack.ack_psn_sent != c.cmpl.ack_psn);
+    queue_timer   = !new_ctx.ack.timer_queued
+                    && (behind_epsn || behind_ackpsn || (new_ctx.ack.pkt_count != '0));
+
+    // A full timer queue sends the ACK at once instead.
+    if (queue_timer && !timer_room && !send) begin
+      send                     = 1'b1;
+      new_ctx.ack.pkt_count    = '0;
+      new_ctx.ack.ack_psn_sent = c.cmpl.ack_psn;
+      new_ctx.ack.ecn_pending  = 1'b0;
+      queue_timer              = !new_ctx.ack.timer_queued && psn_lt(c.cmpl.ack_psn, c.resp.epsn);
+    end
+    queue_timer = queue_timer && timer_room;
+    if (queue_timer) begin
+      new_ctx.ack.timer_queued = 1'b1;
+    end
+
+    // Frame
+    frame_nxt              = '0;
+    frame_nxt.qp           = op_qp_r;
+    frame_nxt.opcode       = is_nak ? OP_NAK : OP_ACK;
+    frame_nxt.syndrome     = syndrome;
+    frame_nxt.ack_psn      = c.cmpl.ack_psn;
+    frame_nxt.epsn         = c.resp.epsn;
+    frame_nxt.credit_limit = 16'(c.db.rq_posted);
+    frame_nxt.ecn_echo     = c.ack.ecn_pending || ecn_now;
+    frame_nxt.bitmap       = '0;
+    frame_nxt.ipv6         = c.cfg.ipv6;
+    frame_nxt.prio         = c.cfg.prio;
+    frame_nxt.path_idx     = path;
+    frame_nxt.route        = c.cfg.paths[path].route;
+    frame_nxt.sport        = c.cfg.paths[path].sport;
+    frame_nxt.dest_qp      = c.cfg.dest_qp;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if ((state_r == ST_WAIT) && i_ctx_rsp_valid) begin
+      wr_r.qp   <= op_qp_r;
+      wr_r.mask <= live ? CTX_MASK_ACK : '0;
+      wr_r.data <= new_ctx;
+      frame_r   <= frame_nxt;
+      bm_idx_r  <= i_ctx_rsp_data.resp.bitmap_idx;
+    end else if (state_r == ST_BM_DATA) begin
+      frame_r.bitmap <= i_bm_rd_data;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      send_r        <= 1'b0;
+      queue_timer_r <= 1'b0;
+    end else if ((state_r == ST_WAIT) && i_ctx_rsp_valid) begin
+      send_r        <= live && send;
+      queue_timer_r <= live && queue_timer;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lock_age_r <= '0;
+    end else if ((state_r == ST_WAIT) && i_ctx_rsp_valid) begin
+      lock_age_r <= 4'd1;
+    end else if (state_r != ST_IDLE) begin
+      lock_age_r <= lock_age_r + 4'd1;
+    end
+  end
+
+  // Frames to the transmit builder
+  logic frame_push;
+
+  assign frame_push = wr_fire && send_r;
+
+  tsh_fifo #(
+    .WIDTH($bits(ack_frame_t)),
+    .DEPTH(FRAME_QUEUE_DEPTH)
+  ) u_frames (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_push_valid(frame_push),
+    .o_push_ready(frame_push_ready),
+    .i_push_data(frame_r),
+    .o_pop_valid(frame_q_valid),
+    .i_pop_ready(i_frame_ready),
+    .o_pop_data(o_frame),
+    .o_count()
+  );
+
+  assign o_frame_valid = frame_q_valid;
+
+  // Counters
+  always_comb begin
+    o_cnt = '0;
+    o_cnt[CNT_ACK_SENT]     = frame_push && (frame_r.opcode == OP_ACK);
+    o_cnt[CNT_NAK_SENT]     = frame_push && (frame_r.opcode == OP_NAK);
+    o_cnt[CNT_RNR_NAK_SENT] = frame_push && (frame_r.syndrome == SYN_RNR);
+  end
+
+  // Assertions
+  a_lock_returned : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r inside {ST_BM_REQ, ST_BM_DATA, ST_WRITE}) |-> (lock_age_r <= 4'(LOCK_LIMIT)));
+
+  a_frame_room : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    frame_push |-> frame_push_ready);
+
+  a_req_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_ctx_req_valid && !i_ctx_req_ready) |=> (o_ctx_req_valid && $stable(o_ctx_req)));
+
+  a_wr_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_ctx_wr_valid && !i_ctx_wr_ready) |=> (o_ctx_wr_valid && $stable(o_ctx_wr)));
+
+  a_frame_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_frame_valid && !i_frame_ready) |=> (o_frame_valid && $stable(o_frame)));
+
+  a_rsp_expected : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_ctx_rsp_valid |-> (state_r == ST_WAIT));
+
+endmodule

@@ -1,0 +1,2 @@
+rtl/cmpl/tsh_cmpl_cqe.sv
+rtl/cmpl/tsh_cmpl.sv

@@ -1,0 +1,6 @@
+`verilator_config
+
+// The completion unit takes the port configuration for uniformity with the other units but needs none of it.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/cmpl/tsh_cmpl.sv" -match "*'i_cfg'*"
+// FIFO occupancy is not needed where the queue's own ready flag gives the space.
+lint_off -rule PINCONNECTEMPTY -file "*rtl/cmpl/tsh_cmpl.sv"

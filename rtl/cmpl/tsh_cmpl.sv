@@ -1,0 +1,619 @@
+// Completion and ordering. Stamped events from placement wait in order until
+// the placement B count reaches their stamp, then update the QP's ackPSN or
+// become receive CQEs. Send completions and QP flushes are turned into CQEs
+// under the same context lock, one operation at a time. A placement SLVERR is
+// charged to the first event stamped at or beyond the failing B, and that
+// QP's later events are discarded.
+module tsh_cmpl
+  import tsh_pkg::*;
+(
+  input  logic                    i_clk,
+  input  logic                    i_rst_n,
+  input  port_cfg_t               i_cfg,
+  input  cq_cfg_t [NUM_CQ-1:0]    i_cq_cfg,
+  output logic [NUM_CQ-1:0][15:0] o_cq_pi,
+
+  input  logic                    i_event_valid,
+  output logic                    o_event_ready,
+  input  stamped_event_t          i_event,
+  input  logic                    i_b_valid,
+  input  logic [1:0]              i_b_resp,
+
+  input  logic                    i_send_cmpl_valid,
+  output logic                    o_send_cmpl_ready,
+  input  send_cmpl_t              i_send_cmpl,
+
+  output logic                    o_ctx_req_valid,
+  input  logic                    i_ctx_req_ready,
+  output ctx_req_t                o_ctx_req,
+  input  logic                    i_ctx_rsp_valid,
+  input  ctx_t                    i_ctx_rsp_data,
+  output logic                    o_ctx_wr_valid,
+  input  logic                    i_ctx_wr_ready,
+  output ctx_wr_t                 o_ctx_wr,
+
+  output logic                    o_aw_valid,
+  input  logic                    i_aw_ready,
+  output mem_a_t                  o_aw,
+  output logic                    o_w_valid,
+  input  logic                    i_w_ready,
+  output mem_w_t                  o_w,
+  input  logic                    i_cqe_b_valid,
+  input  logic [1:0]              i_cqe_b_resp,
+  output logic                    o_cqe_done_valid,
+  output cqe_done_t               o_cqe_done,
+
+  output logic                    o_ackpsn_valid,
+  input  logic                    i_ackpsn_ready,
+  output ackpsn_update_t          o_ackpsn,
+  output logic                    o_nak_valid,
+  input  logic                    i_nak_ready,
+  output ack_report_t             o_nak,
+  output logic                    o_err_valid,
+  input  logic                    i_err_ready,
+  output err_req_t                o_err,
+
+  input  logic                    i_flush_valid,
+  output logic                    o_flush_ready,
+  input  err_req_t                i_flush,
+  output cnt_vec_t                o_cnt
+);
+
+  localparam int EVENT_DEPTH = 16;
+  localparam int FAIL_PENDING_DEPTH = 8;
+  localparam int FAILED_QPS = 8;
+  localparam int FAILED_PTR_W = $clog2(FAILED_QPS);
+  localparam int CQE_QUEUE_DEPTH = 4;
+  localparam int OUT_QUEUE_DEPTH = 2;
+  localparam int CQE_OUTSTANDING = 8;
+  localparam int LOCK_LIMIT = 8;
+  localparam int ENTRY_W = CQE_BYTES * 8;
+  localparam int EVENT_W = $bits(stamped_event_t);
+  localparam int CQE_REQ_W = CQ_W + ENTRY_W;
+
+  typedef enum logic [1:0] {
+    ST_IDLE,
+    ST_REQ,
+    ST_WAIT,
+    ST_WRITE
+  } fsm_e;
+
+  typedef enum logic [1:0] {
+    OP_EVENT,
+    OP_SEND,
+    OP_FLUSH
+  } op_e;
+
+  // a is at or after b in 16-bit serial order
+  function automatic logic serial16_ge(input logic [15:0] a, input logic [15:0] b);
+    return ((a - b) & 16'h8000) == 16'h0000;
+  endfunction
+
+  // CQE layout, little-endian byte fields
+  function automatic logic [ENTRY_W-1:0] cqe_entry(
+    input logic [31:0] imm,
+    input logic [31:0] length,
+    input logic [15:0] sq_idx,
+    input logic [QP_W-1:0] qp,
+    input cqe_opcode_e opcode,
+    input status_e status,
+    input logic [PSN_W-1:0] psn
+  );
+    logic [ENTRY_W-1:0] entry;
+    entry = '0;
+    entry[31:0] = imm;
+    entry[63:32] = length;
+    entry[79:64] = sq_idx;
+    entry[95:80] = 16'(qp);
+    entry[103:96] = opcode;
+    entry[111:104] = status;
+    entry[151:128] = psn;
+    return entry;
+  endfunction
+
+  fsm_e                 state_r;
+  fsm_e                 state_nxt;
+  op_e                  op_r;
+  resp_event_t          op_event_r;
+  send_cmpl_t           op_send_r;
+  status_e              op_flush_status_r;
+  logic [QP_W-1:0]      op_qp_r;
+  logic [3:0]           lock_age_r;
+
+  // Write-back and the outputs it releases
+  ctx_wr_t              wr_r;
+  logic                 push_cqe_r;
+  logic [CQ_W-1:0]      push_cqe_cq_r;
+  logic [ENTRY_W-1:0]   push_cqe_entry_r;
+  logic                 push_ackpsn_r;
+  ackpsn_update_t       push_ackpsn_data_r;
+
+  // Event queue and B counting
+  logic                 ev_push_ready;
+  logic                 ev_valid;
+  stamped_event_t       ev_head;
+  logic                 ev_pop;
+  logic [15:0]          b_count_r;
+  logic [15:0]          push_seq_r;
+  logic [15:0]          pop_seq_r;
+  logic                 head_due;
+
+  // SLVERR attribution
+  logic                 fail_push_ready;
+  logic                 fail_valid;
+  logic [15:0]          fail_stamp;
+  logic                 fail_pop;
+  logic                 head_at_fail;
+  logic                 attribute;
+  logic                 attribute_new;
+  logic                 fail_already_popped;
+  logic [15:0]          last_pop_stamp_r;
+  logic                 last_pop_valid_r;
+
+  logic [FAILED_QPS-1:0]                 failed_valid_r;
+  logic [FAILED_QPS-1:0][QP_W-1:0]       failed_qp_r;
+  logic [FAILED_QPS-1:0]                 failed_flushed_r;
+  logic [FAILED_QPS-1:0][15:0]           failed_until_r;
+  logic [FAILED_PTR_W-1:0]               failed_ptr_r;
+  logic [FAILED_QPS-1:0]                 head_failed_hit;
+  logic [FAILED_QPS-1:0]                 failed_clear;
+  logic                                  head_failed;
+  logic                                  drop_head;
+
+  // Output queues
+  logic                 cqe_q_push_ready;
+  logic                 cqe_q_valid;
+  logic [CQE_REQ_W-1:0] cqe_q_data;
+  logic                 cqe_q_ready;
+  logic                 ackpsn_push_ready;
+  logic                 nak_push_ready;
+  logic                 err_push_ready;
+  ack_report_t          nak_data;
+  err_req_t             err_data;
+  logic                 ackpsn_q_valid;
+  logic                 nak_q_valid;
+  logic                 err_q_valid;
+  logic [$clog2(CQE_OUTSTANDING+1)-1:0] cqe_outstanding;
+
+  logic                 space_ok;
+  logic                 take_flush;
+  logic                 take_event;
+  logic                 take_send;
+  logic                 req_fire;
+  logic                 wr_fire;
+
+  // Results of the locked read
+  ctx_t                 new_ctx;
+  logic                 rsp_live;
+  logic                 res_cqe;
+  logic [CQ_W-1:0]      res_cqe_cq;
+  logic [ENTRY_W-1:0]   res_cqe_entry;
+  logic                 res_ackpsn;
+  logic                 err_cqe_due;
+  status_e              err_status;
+
+  // Event queue
+  tsh_fifo #(
+    .WIDTH(EVENT_W),
+    .DEPTH(EVENT_DEPTH)
+  ) u_events (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_push_valid(i_event_valid && o_event_ready),
+    .o_push_ready(ev_push_ready),
+    .i_push_data(i_event),
+    .o_pop_valid(ev_valid),
+    .i_pop_ready(ev_pop),
+    .o_pop_data(ev_head),
+    .o_count()
+  );
+
+  assign o_event_ready = i_rst_n && ev_push_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      b_count_r  <= '0;
+      push_seq_r <= '0;
+      pop_seq_r  <= '0;
+    end else begin
+      if (i_b_valid) begin
+        b_count_r <= b_count_r + 16'd1;
+      end
+      if (i_event_valid && o_event_ready) begin
+        push_seq_r <= push_seq_r + 16'd1;
+      end
+      if (ev_pop) begin
+        pop_seq_r <= pop_seq_r + 16'd1;
+      end
+    end
+  end
+
+  assign head_due = serial16_ge(b_count_r, ev_head.stamp);
+
+  // Failing B numbers, waiting for the event they belong to
+  tsh_fifo #(
+    .WIDTH(16),
+    .DEPTH(FAIL_PENDING_DEPTH)
+  ) u_fail_pending (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_push_valid(i_b_valid && (i_b_resp != AXI_OKAY)),
+    .o_push_ready(fail_push_ready),
+    .i_push_data(b_count_r + 16'd1),
+    .o_pop_valid(fail_valid),
+    .i_pop_ready(fail_pop),
+    .o_pop_data(fail_stamp),
+    .o_count()
+  );
+
+  assign head_at_fail = fail_valid && ev_valid && serial16_ge(ev_head.stamp, fail_stamp);
+
+  // Failed QP table
+  always_comb begin
+    for (int i = 0; i < FAILED_QPS; i++) begin
+      head_failed_hit[i] = failed_valid_r[i] && (failed_qp_r[i] == ev_head.event_data.qp);
+      failed_clear[i] = failed_valid_r[i] && failed_flushed_r[i]
+                        && serial16_ge(pop_seq_r, failed_until_r[i]);
+    end
+    head_failed = ev_valid && (|head_failed_hit);
+  end
+
+  // A failing B at or below the stamp of an event already popped belongs to a
+  // write whose QP was failed and dropped before, so it is only discarded.
+  assign fail_already_popped = fail_valid && last_pop_valid_r && serial16_ge(last_pop_stamp_r, fail_stamp);
+  assign attribute     = !fail_already_popped && head_at_fail
+                         && (head_failed || (nak_push_ready && err_push_ready));
+  assign attribute_new = attribute && !head_failed;
+  assign fail_pop      = attribute || fail_already_popped;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      last_pop_valid_r <= 1'b0;
+      last_pop_stamp_r <= '0;
+    end else if (ev_pop) begin
+      last_pop_valid_r <= 1'b1;
+      last_pop_stamp_r <= ev_head.stamp;
+    end
+  end
+  assign drop_head     = head_failed;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      failed_valid_r   <= '0;
+      failed_flushed_r <= '0;
+      failed_ptr_r     <= '0;
+    end else begin
+      for (int i = 0; i < FAILED_QPS; i++) begin
+        if (failed_clear[i]) begin
+          failed_valid_r[i] <= 1'b0;
+        end
+        if (wr_fire && (op_r == OP_FLUSH) && failed_valid_r[i] && (failed_qp_r[i] == op_qp_r)) begin
+          failed_flushed_r[i] <= 1'b1;
+          failed_until_r[i]   <= push_seq_r;
+        end
+      end
+      // With more than eight QPs failed at once the oldest entry is reused.
+      if (attribute_new) begin
+        failed_valid_r[failed_ptr_r]   <= 1'b1;
+        failed_flushed_r[failed_ptr_r] <= 1'b0;
+        failed_qp_r[failed_ptr_r]      <= ev_head.event_data.qp;
+        failed_ptr_r                   <= failed_ptr_r + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    nak_data        = '0;
+    nak_data.qp     = ev_head.event_data.qp;
+    nak_data.kind   = RPT_NAK_REMOTE_OP;
+    nak_data.psn    = ev_head.event_data.psn;
+    err_data        = '0;
+    err_data.qp     = ev_head.event_data.qp;
+    err_data.status = ST_REMOTE_OP_ERR;
+  end
+
+  // Operation select
+  assign space_ok    = cqe_q_push_ready && ackpsn_push_ready;
+  assign take_flush  = (state_r == ST_IDLE) && i_rst_n && space_ok && i_flush_valid;
+  assign take_event  = (state_r == ST_IDLE) && i_rst_n && space_ok && !i_flush_valid
+                       && ev_valid && head_due && !head_failed && !head_at_fail && !fail_already_popped;
+  assign take_send   = (state_r == ST_IDLE) && i_rst_n && space_ok && !i_flush_valid
+                       && !take_event && i_send_cmpl_valid;
+  assign ev_pop      = take_event || drop_head;
+
+  assign o_flush_ready     = take_flush;
+  assign o_send_cmpl_ready = take_send;
+
+  always_ff @(posedge i_clk) begin
+    if (take_flush) begin
+      op_r       <= OP_FLUSH;
+      op_flush_status_r <= i_flush.status;
+      op_qp_r    <= i_flush.qp;
+    end else if (take_event) begin
+      op_r       <= OP_EVENT;
+      op_event_r <= ev_head.event_data;
+      op_qp_r    <= ev_head.event_data.qp;
+    end else if (take_send) begin
+      op_r      <= OP_SEND;
+      op_send_r <= i_send_cmpl;
+      op_qp_r   <= i_send_cmpl.qp;
+    end
+  end
+
+  // Context lock sequence
+  assign req_fire = o_ctx_req_valid && i_ctx_req_ready;
+  assign wr_fire  = o_ctx_wr_valid && i_ctx_wr_ready;
+
+  always_comb begin
+    state_nxt = state_r;
+    case (state_r)
+      ST_IDLE: begin
+        if (take_flush || take_event || take_send) begin
+          state_nxt = ST_REQ;
+        end
+      end
+      ST_REQ: begin
+        if (req_fire) begin
+          state_nxt = ST_WAIT;
+        end
+      end
+      ST_WAIT: begin
+        if (i_ctx_rsp_valid) begin
+          state_nxt = ST_WRITE;
+        end
+      end
+      ST_WRITE: begin
+        if (wr_fire) begin
+          state_nxt = ST_IDLE;
+        end
+      end
+      default: state_nxt = ST_IDLE;
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= ST_IDLE;
+    end else begin
+      state_r <= state_nxt;
+    end
+  end
+
+  assign o_ctx_req_valid = (state_r == ST_REQ);
+  assign o_ctx_req.qp    = op_qp_r;
+  assign o_ctx_req.lock  = 1'b1;
+  assign o_ctx_wr_valid  = (state_r == ST_WRITE);
+  assign o_ctx_wr        = wr_r;
+
+  // Operation on the locked context
+  always_comb begin
+    new_ctx       = i_ctx_rsp_data;
+    rsp_live      = (i_ctx_rsp_data.db.state != QPS_RESET);
+    res_cqe       = 1'b0;
+    res_cqe_cq    = i_ctx_rsp_data.cfg.recv_cq;
+    res_cqe_entry = '0;
+    res_ackpsn    = 1'b0;
+    err_cqe_due   = 1'b0;
+    err_status    = op_flush_status_r;
+
+    case (op_r)
+      OP_EVENT: begin
+        case (op_event_r.kind)
+          EV_PROGRESS: begin
+            new_ctx.cmpl.ack_psn = op_event_r.psn;
+            res_ackpsn = 1'b1;
+          end
+          EV_RECV_CQE: begin
+            res_cqe       = 1'b1;
+            res_cqe_entry = cqe_entry(op_event_r.imm, op_event_r.msg_length, 16'd0, op_event_r.qp,
+                                      CQE_WRITE_IMM_RECV, ST_OK, op_event_r.psn);
+          end
+          EV_QP_ERROR: begin
+            err_cqe_due = 1'b1;
+            err_status  = op_event_r.status;
+          end
+          default: ;
+        endcase
+      end
+      OP_SEND: begin
+        res_cqe       = 1'b1;
+        res_cqe_cq    = i_ctx_rsp_data.cfg.send_cq;
+        res_cqe_entry = cqe_entry(32'd0, 32'd0, op_send_r.sq_idx, op_send_r.qp,
+                                  op_send_r.imm ? CQE_WRITE_IMM_SENT : CQE_WRITE_SENT,
+                                  op_send_r.status, '0);
+      end
+      OP_FLUSH: begin
+        err_cqe_due = 1'b1;
+      end
+      default: ;
+    endcase
+
+    // One QP-error CQE per QP, whichever of flush and responder comes first
+    if (err_cqe_due && i_ctx_rsp_data.db.err_cqe_reserved && !i_ctx_rsp_data.cmpl.err_cqe_used) begin
+      res_cqe       = 1'b1;
+      res_cqe_cq    = i_ctx_rsp_data.cfg.recv_cq;
+      res_cqe_entry = cqe_entry(32'd0, 32'd0, 16'd0, op_qp_r, CQE_QP_ERROR, err_status, '0);
+      new_ctx.cmpl.err_cqe_used = 1'b1;
+    end
+
+    // Flush is done once the error CQE is out and the in-flight list is empty
+    if ((i_ctx_rsp_data.db.state == QPS_ERROR)
+        && (new_ctx.cmpl.err_cqe_used || !i_ctx_rsp_data.db.err_cqe_reserved)
+        && !i_ctx_rsp_data.inflight.nonempty) begin
+      new_ctx.cmpl.flush_done = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      push_cqe_r    <= 1'b0;
+      push_ackpsn_r <= 1'b0;
+    end else if ((state_r == ST_WAIT) && i_ctx_rsp_valid) begin
+      push_cqe_r    <= rsp_live && res_cqe;
+      push_ackpsn_r <= rsp_live && res_ackpsn;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if ((state_r == ST_WAIT) && i_ctx_rsp_valid) begin
+      wr_r.qp                    <= op_qp_r;
+      wr_r.mask                  <= rsp_live ? CTX_MASK_CMPL : '0;
+      wr_r.data                  <= new_ctx;
+      push_cqe_cq_r              <= res_cqe_cq;
+      push_cqe_entry_r           <= res_cqe_entry;
+      push_ackpsn_data_r.qp      <= op_qp_r;
+      push_ackpsn_data_r.ack_psn <= op_event_r.psn;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lock_age_r <= '0;
+    end else if ((state_r == ST_WAIT) && i_ctx_rsp_valid) begin
+      lock_age_r <= 4'd1;
+    end else if (state_r == ST_WRITE) begin
+      lock_age_r <= lock_age_r + 4'd1;
+    end
+  end
+
+  // CQE requests and writer
+  tsh_fifo #(
+    .WIDTH(CQE_REQ_W),
+    .DEPTH(CQE_QUEUE_DEPTH)
+  ) u_cqe_queue (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_push_valid(wr_fire && push_cqe_r),
+    .o_push_ready(cqe_q_push_ready),
+    .i_push_data({push_cqe_cq_r, push_cqe_entry_r}),
+    .o_pop_valid(cqe_q_valid),
+    .i_pop_ready(cqe_q_ready),
+    .o_pop_data(cqe_q_data),
+    .o_count()
+  );
+
+  tsh_cmpl_cqe #(
+    .MAX_OUTSTANDING(CQE_OUTSTANDING)
+  ) u_cqe (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_cq_cfg(i_cq_cfg),
+    .o_cq_pi(o_cq_pi),
+    .i_req_valid(cqe_q_valid),
+    .o_req_ready(cqe_q_ready),
+    .i_req_cq(cqe_q_data[CQE_REQ_W-1:ENTRY_W]),
+    .i_req_entry(cqe_q_data[ENTRY_W-1:0]),
+    .o_aw_valid(o_aw_valid),
+    .i_aw_ready(i_aw_ready),
+    .o_aw(o_aw),
+    .o_w_valid(o_w_valid),
+    .i_w_ready(i_w_ready),
+    .o_w(o_w),
+    .i_b_valid(i_cqe_b_valid),
+    .i_b_resp(i_cqe_b_resp),
+    .o_done_valid(o_cqe_done_valid),
+    .o_done(o_cqe_done),
+    .o_outstanding(cqe_outstanding)
+  );
+
+  // ackPSN, NAK and error outputs
+  tsh_fifo #(
+    .WIDTH($bits(ackpsn_update_t)),
+    .DEPTH(OUT_QUEUE_DEPTH)
+  ) u_ackpsn_queue (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_push_valid(wr_fire && push_ackpsn_r),
+    .o_push_ready(ackpsn_push_ready),
+    .i_push_data(push_ackpsn_data_r),
+    .o_pop_valid(ackpsn_q_valid),
+    .i_pop_ready(i_ackpsn_ready),
+    .o_pop_data(o_ackpsn),
+    .o_count()
+  );
+
+  tsh_fifo #(
+    .WIDTH($bits(ack_report_t)),
+    .DEPTH(OUT_QUEUE_DEPTH)
+  ) u_nak_queue (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_push_valid(attribute_new),
+    .o_push_ready(nak_push_ready),
+    .i_push_data(nak_data),
+    .o_pop_valid(nak_q_valid),
+    .i_pop_ready(i_nak_ready),
+    .o_pop_data(o_nak),
+    .o_count()
+  );
+
+  tsh_fifo #(
+    .WIDTH($bits(err_req_t)),
+    .DEPTH(OUT_QUEUE_DEPTH)
+  ) u_err_queue (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_push_valid(attribute_new),
+    .o_push_ready(err_push_ready),
+    .i_push_data(err_data),
+    .o_pop_valid(err_q_valid),
+    .i_pop_ready(i_err_ready),
+    .o_pop_data(o_err),
+    .o_count()
+  );
+
+  assign o_ackpsn_valid = ackpsn_q_valid;
+  assign o_nak_valid    = nak_q_valid;
+  assign o_err_valid    = err_q_valid;
+
+  // Counters
+  always_comb begin
+    o_cnt = '0;
+    o_cnt[CNT_CQE_WRITTEN] = o_cqe_done_valid;
+  end
+
+  // Assertions
+  logic [15:0] last_stamp_r;
+  logic        released_any_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      released_any_r <= 1'b0;
+      last_stamp_r   <= '0;
+    end else if (take_event) begin
+      released_any_r <= 1'b1;
+      last_stamp_r   <= ev_head.stamp;
+    end
+  end
+
+  a_release_in_order : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (take_event && released_any_r) |-> serial16_ge(ev_head.stamp, last_stamp_r));
+
+  a_release_after_b : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    take_event |-> head_due);
+
+  a_no_release_of_failed : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    take_event |-> !head_failed);
+
+  a_fail_pending_room : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_b_valid && (i_b_resp != AXI_OKAY)) |-> fail_push_ready);
+
+  a_cqe_outstanding : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    cqe_outstanding <= ($clog2(CQE_OUTSTANDING+1))'(CQE_OUTSTANDING));
+
+  a_lock_returned : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == ST_WRITE) |-> (lock_age_r <= 4'(LOCK_LIMIT)));
+
+  a_req_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_ctx_req_valid && !i_ctx_req_ready) |=> (o_ctx_req_valid && $stable(o_ctx_req)));
+
+  a_wr_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_ctx_wr_valid && !i_ctx_wr_ready) |=> (o_ctx_wr_valid && $stable(o_ctx_wr)));
+
+  a_rsp_expected : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_ctx_rsp_valid |-> (state_r == ST_WAIT));
+
+  a_event_room : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_event_valid && !o_event_ready) |=> (i_event_valid && $stable(i_event)));
+
+endmodule

@@ -1,0 +1,1 @@
+rtl/path/tsh_path.sv

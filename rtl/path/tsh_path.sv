@@ -1,0 +1,350 @@
+// Path manager and rate control. Error requests from every unit (round
+// robin) and path events from the retransmit manager are locked operations
+// on the QP's state byte and path fields. A QP that enters ERROR here gets
+// one flush request, forked to every flush consumer and held until each has
+// taken it. Path events migrate a QP at the retry limit, send it to ERROR
+// when every path has failed, and run its AIMD rate.
+module tsh_path
+  import tsh_pkg::*;
+(
+  input  logic                            i_clk,
+  input  logic                            i_rst_n,
+  input  port_cfg_t                       i_cfg,
+  input  logic [TIME_W-1:0]               i_time,
+
+  input  logic [NUM_ERR_SRC-1:0]          i_err_valid,
+  output logic [NUM_ERR_SRC-1:0]          o_err_ready,
+  input  err_req_t [NUM_ERR_SRC-1:0]      i_err,
+  input  logic                            i_event_valid,
+  output logic                            o_event_ready,
+  input  path_event_t                     i_event,
+
+  output logic                            o_ctx_req_valid,
+  input  logic                            i_ctx_req_ready,
+  output ctx_req_t                        o_ctx_req,
+  input  logic                            i_ctx_rsp_valid,
+  input  ctx_t                            i_ctx_rsp_data,
+  output logic                            o_ctx_wr_valid,
+  input  logic                            i_ctx_wr_ready,
+  output ctx_wr_t                         o_ctx_wr,
+
+  output logic [NUM_FLUSH_DST-1:0]        o_flush_valid,
+  input  logic [NUM_FLUSH_DST-1:0]        i_flush_ready,
+  output err_req_t                        o_flush,
+  output cnt_vec_t                        o_cnt
+);
+
+  localparam int SRC_W = $clog2(NUM_ERR_SRC);
+  localparam int LOCK_LIMIT = 8;
+  localparam int STAMP_W = 12;
+  localparam logic [15:0] RATE_MAX = 16'hFFFF;
+
+  // Only the byte that holds the QP state is written in the doorbell group.
+  localparam ctx_mask_t STATE_MASK = ctx_mask_t'(1) << CTX_DB_LO;
+
+  typedef enum logic [1:0] {
+    ST_IDLE,
+    ST_REQ,
+    ST_WAIT,
+    ST_WRITE
+  } fsm_e;
+
+  fsm_e              state_r;
+  fsm_e              state_nxt;
+  logic              op_is_err_r;
+  err_req_t          op_err_r;
+  path_event_t       op_event_r;
+  logic [QP_W-1:0]   op_qp_r;
+  logic [3:0]        lock_age_r;
+
+  ctx_wr_t           wr_r;
+  logic              flush_r;
+  err_req_t          flush_data_r;
+  logic              cnt_error_r;
+  logic              cnt_migration_r;
+
+  // Flush fork
+  logic [NUM_FLUSH_DST-1:0] pending_r;
+  err_req_t          pending_data_r;
+  logic              fork_free;
+
+  // Round-robin pick over the error sources
+  logic [SRC_W-1:0]  rr_r;
+  logic              err_any;
+  logic [SRC_W-1:0]  err_pick;
+  err_req_t          err_sel;
+  logic              take_err;
+  logic              take_event;
+  logic              req_fire;
+  logic              wr_fire;
+  logic [STAMP_W-1:0] now_stamp;
+
+  // a is at least b later in 12-bit serial time
+  function automatic logic elapsed12(input logic [STAMP_W-1:0] now, input logic [STAMP_W-1:0] last,
+                                     input logic [STAMP_W-1:0] interval);
+    logic [STAMP_W-1:0] since;
+    since = now - last;
+    return since >= interval;
+  endfunction
+
+  assign now_stamp = i_time[STAMP_W-1:0];
+
+  // First requester at or after the pointer, else the first one at all
+  always_comb begin
+    logic             upper_any;
+    logic [SRC_W-1:0] upper_pick;
+    logic [SRC_W-1:0] lower_pick;
+    err_any    = 1'b0;
+    upper_any  = 1'b0;
+    upper_pick = '0;
+    lower_pick = '0;
+    err_sel    = '0;
+    for (int s = NUM_ERR_SRC - 1; s >= 0; s--) begin
+      if (i_err_valid[s]) begin
+        err_any    = 1'b1;
+        lower_pick = SRC_W'(s);
+        if (SRC_W'(s) >= rr_r) begin
+          upper_any  = 1'b1;
+          upper_pick = SRC_W'(s);
+        end
+      end
+    end
+    err_pick = upper_any ? upper_pick : lower_pick;
+    for (int s = 0; s < NUM_ERR_SRC; s++) begin
+      if (err_pick == SRC_W'(s)) begin
+        err_sel = i_err[s];
+      end
+    end
+  end
+
+  assign fork_free  = (pending_r == '0);
+  assign take_err   = (state_r == ST_IDLE) && i_rst_n && fork_free && err_any;
+  assign take_event = (state_r == ST_IDLE) && i_rst_n && fork_free && !err_any && i_event_valid;
+
+  always_comb begin
+    o_err_ready = '0;
+    for (int s = 0; s < NUM_ERR_SRC; s++) begin
+      o_err_ready[s] = take_err && (err_pick == SRC_W'(s));
+    end
+  end
+
+  assign o_event_ready = take_event;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rr_r <= '0;
+    end else if (take_err) begin
+      rr_r <= (err_pick == SRC_W'(NUM_ERR_SRC - 1)) ? '0 : err_pick + SRC_W'(1);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (take_err) begin
+      op_is_err_r <= 1'b1;
+      op_err_r    <= err_sel;
+      op_qp_r     <= err_sel.qp;
+    end else if (take_event) begin
+      op_is_err_r <= 1'b0;
+      op_event_r  <= i_event;
+      op_qp_r     <= i_event.qp;
+    end
+  end
+
+  // Lock sequence
+  assign req_fire = o_ctx_req_valid && i_ctx_req_ready;
+  assign wr_fire  = o_ctx_wr_valid && i_ctx_wr_ready;
+
+  always_comb begin
+    state_nxt = state_r;
+    case (state_r)
+      ST_IDLE: begin
+        if (take_err || take_event) begin
+          state_nxt = ST_REQ;
+        end
+      end
+      ST_REQ: begin
+        if (req_fire) begin
+          state_nxt = ST_WAIT;
+        end
+      end
+      ST_WAIT: begin
+        if (i_ctx_rsp_valid) begin
+          state_nxt = ST_WRITE;
+        end
+      end
+      ST_WRITE: begin
+        if (wr_fire) begin
+          state_nxt = ST_IDLE;
+        end
+      end
+      default: state_nxt = ST_IDLE;
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= ST_IDLE;
+    end else begin
+      state_r <= state_nxt;
+    end
+  end
+
+  assign o_ctx_req_valid = (state_r == ST_REQ);
+  assign o_ctx_req.qp    = op_qp_r;
+  assign o_ctx_req.lock  = 1'b1;
+  assign o_ctx_wr_valid  = (state_r == ST_WRITE);
+  assign o_ctx_wr        = wr_r;
+
+  // Decision on the locked context
+  ctx_t       new_ctx;
+  ctx_mask_t  res_mask;
+  logic       res_flush;
+  err_req_t   res_flush_data;
+  logic       res_migration;
+
+  always_comb begin
+    ctx_t        c;
+    logic        can_fail;
+    logic [2:0]  tried_next;
+    logic [16:0] raised;
+    logic [15:0] cut;
+
+    c              = i_ctx_rsp_data;
+    new_ctx        = i_ctx_rsp_data;
+    can_fail       = (c.db.state == QPS_INIT) || (c.db.state == QPS_RTR) || (c.db.state == QPS_RTS);
+    res_mask       = '0;
+    res_flush      = 1'b0;
+    res_flush_data = '0;
+    res_flush_data.qp = op_qp_r;
+    res_migration  = 1'b0;
+    tried_next     = c.path.paths_tried + 3'd1;
+    raised         = {1'b0, c.path.rate} + {1'b0, i_cfg.aimd_inc_step};
+    cut            = c.path.rate >> i_cfg.aimd_dec_shift;
+
+    if (op_is_err_r) begin
+      if (can_fail) begin
+        new_ctx.db.state      = QPS_ERROR;
+        res_mask              = STATE_MASK;
+        res_flush             = 1'b1;
+        res_flush_data.status = op_err_r.status;
+      end
+    end else if (c.db.state == QPS_RTS) begin
+      res_mask = CTX_MASK_PATH;
+
+      // Migration and exhaustion
+      if (op_event_r.retry_exceeded) begin
+        if (tried_next > {1'b0, c.cfg.path_count_m1}) begin
+          new_ctx.db.state      = QPS_ERROR;
+          new_ctx.path.paths_tried = '0;
+          res_mask              = CTX_MASK_PATH | STATE_MASK;
+          res_flush             = 1'b1;
+          res_flush_data.status = ST_RETRY_EXCEEDED;
+        end else begin
+          new_ctx.path.paths_tried = tried_next;
+          new_ctx.path.path_idx    = (c.path.path_idx == c.cfg.path_count_m1) ? '0 : c.path.path_idx + 1'b1;
+          res_migration = 1'b1;
+        end
+      end
+      if (op_event_r.progress) begin
+        new_ctx.path.paths_tried = '0;
+      end
+
+      // AIMD on ACKs
+      if (!op_event_r.retry_exceeded) begin
+        if (op_event_r.ecn_echo) begin
+          if (elapsed12(now_stamp, c.path.last_decrease, i_cfg.aimd_dec_interval)) begin
+            new_ctx.path.rate          = (cut < i_cfg.rate_min) ? i_cfg.rate_min : cut;
+            new_ctx.path.last_decrease = now_stamp;
+          end
+        end else if (elapsed12(now_stamp, c.path.last_increase, i_cfg.aimd_inc_interval)) begin
+          new_ctx.path.rate          = raised[16] ? RATE_MAX : raised[15:0];
+          new_ctx.path.last_increase = now_stamp;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if ((state_r == ST_WAIT) && i_ctx_rsp_valid) begin
+      wr_r.qp      <= op_qp_r;
+      wr_r.mask    <= res_mask;
+      wr_r.data    <= new_ctx;
+      flush_data_r <= res_flush_data;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      flush_r         <= 1'b0;
+      cnt_error_r     <= 1'b0;
+      cnt_migration_r <= 1'b0;
+    end else if ((state_r == ST_WAIT) && i_ctx_rsp_valid) begin
+      flush_r         <= res_flush;
+      cnt_error_r     <= res_flush;
+      cnt_migration_r <= res_migration;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lock_age_r <= '0;
+    end else if ((state_r == ST_WAIT) && i_ctx_rsp_valid) begin
+      lock_age_r <= 4'd1;
+    end else if (state_r == ST_WRITE) begin
+      lock_age_r <= lock_age_r + 4'd1;
+    end
+  end
+
+  // Flush fork: each destination takes the request on its own handshake
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pending_r <= '0;
+    end else if (wr_fire && flush_r) begin
+      pending_r <= '1;
+    end else begin
+      pending_r <= pending_r & ~i_flush_ready;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (wr_fire && flush_r) begin
+      pending_data_r <= flush_data_r;
+    end
+  end
+
+  assign o_flush_valid = pending_r;
+  assign o_flush       = pending_data_r;
+
+  // Counters
+  always_comb begin
+    o_cnt = '0;
+    o_cnt[CNT_QP_ERROR]  = wr_fire && cnt_error_r;
+    o_cnt[CNT_MIGRATION] = wr_fire && cnt_migration_r;
+  end
+
+  // Assertions
+  a_lock_returned : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == ST_WRITE) |-> (lock_age_r <= 4'(LOCK_LIMIT)));
+
+  a_fork_idle_on_new_flush : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (wr_fire && flush_r) |-> (pending_r == '0));
+
+  a_flush_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((pending_r != '0) && !(wr_fire && flush_r)) |=> $stable(o_flush));
+
+  a_state_only_to_error : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_ctx_wr_valid && (o_ctx_wr.mask[CTX_DB_LO])) |-> (o_ctx_wr.data.db.state == QPS_ERROR));
+
+  a_one_err_grant : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $onehot0(o_err_ready));
+
+  a_req_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_ctx_req_valid && !i_ctx_req_ready) |=> (o_ctx_req_valid && $stable(o_ctx_req)));
+
+  a_wr_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_ctx_wr_valid && !i_ctx_wr_ready) |=> (o_ctx_wr_valid && $stable(o_ctx_wr)));
+
+  a_rsp_expected : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_ctx_rsp_valid |-> (state_r == ST_WAIT));
+
+endmodule

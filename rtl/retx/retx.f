@@ -1,0 +1,2 @@
+rtl/retx/tsh_retx_sack.sv
+rtl/retx/tsh_retx.sv

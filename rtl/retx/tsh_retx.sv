@@ -1,0 +1,893 @@
+// Retransmit manager. ACKs and NAKs from the receive parser, arm requests
+// from the scheduler and RTO wheel visits are each one locked operation on
+// the QP's retransmit fields, run one at a time so the wheel RAMs have a
+// single user. The wheel has 256 buckets of 1 us linked through a 1,024-entry
+// RAM; a bucket is detached when its time comes and each QP on it either
+// expires or is linked again at its deadline. Outputs leave through FIFOs
+// whose slots are checked before the lock is taken.
+module tsh_retx
+  import tsh_pkg::*;
+(
+  input  logic              i_clk,
+  input  logic              i_rst_n,
+  input  port_cfg_t         i_cfg,
+  input  logic              i_tick,
+  input  logic [TIME_W-1:0] i_time,
+
+  input  logic              i_ctrl_valid,
+  output logic              o_ctrl_ready,
+  input  rx_ctrl_t          i_ctrl,
+  input  logic              i_arm_valid,
+  output logic              o_arm_ready,
+  input  logic [QP_W-1:0]   i_arm_qp,
+  input  logic              i_loss_valid,
+  output logic              o_loss_ready,
+  input  local_loss_t       i_loss,
+
+  output logic              o_ctx_req_valid,
+  input  logic              i_ctx_req_ready,
+  output ctx_req_t          o_ctx_req,
+  input  logic              i_ctx_rsp_valid,
+  input  ctx_t              i_ctx_rsp_data,
+  output logic              o_ctx_wr_valid,
+  input  logic              i_ctx_wr_ready,
+  output ctx_wr_t           o_ctx_wr,
+
+  output logic              o_free_valid,
+  input  logic              i_free_ready,
+  output free_req_t         o_free,
+  output logic              o_range_valid,
+  input  logic              i_range_ready,
+  output loss_range_t       o_range,
+  output logic              o_wake_valid,
+  input  logic              i_wake_ready,
+  output logic [QP_W-1:0]   o_wake_qp,
+  output logic              o_path_valid,
+  input  logic              i_path_ready,
+  output path_event_t       o_path,
+  output logic              o_err_valid,
+  input  logic              i_err_ready,
+  output err_req_t          o_err,
+  output cnt_vec_t          o_cnt
+);
+
+  localparam int BUCKETS = 256;
+  localparam int BUCKET_W = 8;
+  localparam int US_W = 16;
+  localparam int OUT_DEPTH = 2;
+  localparam int RANGE_DEPTH = 4;
+  localparam int LOCK_LIMIT = 8;
+  localparam int HEAD_W = QP_W + 1;
+
+  typedef logic [US_W-1:0] us_t;
+
+  typedef enum logic [3:0] {
+    ST_IDLE,
+    ST_PREP_1,
+    ST_PREP_2,
+    ST_REQ,
+    ST_WAIT,
+    ST_WRITE,
+    ST_LINK_READ,
+    ST_LINK_DATA,
+    ST_LINK_NEXT,
+    ST_LINK_HEAD,
+    ST_WALK_READ,
+    ST_WALK_DATA,
+    ST_NEXT_READ,
+    ST_NEXT_DATA
+  } fsm_e;
+
+  typedef enum logic [1:0] {
+    DO_CTRL,
+    DO_ARM,
+    DO_VISIT
+  } op_e;
+
+  // a is at or after b in 16-bit serial order
+  function automatic logic serial16_ge(input us_t a, input us_t b);
+    return ((a - b) & 16'h8000) == 16'h0000;
+  endfunction
+
+  // a is before b in 12-bit serial order
+  function automatic logic serial12_lt(input logic [RQ_CNT_W-1:0] a, input logic [RQ_CNT_W-1:0] b);
+    return (a != b) && (((b - a) & 12'h800) == 12'h000);
+  endfunction
+
+  fsm_e              state_r;
+  fsm_e              state_nxt;
+  op_e               op_r;
+  rx_ctrl_t          ctrl_r;
+  logic [QP_W-1:0]   op_qp_r;
+  logic [3:0]        lock_age_r;
+
+  // Time in microseconds and the wheel position
+  us_t               now_us;
+  us_t               lead_us;
+  us_t               rnr_us;
+  us_t               visit_us_r;
+  logic              started_r;
+  logic              bucket_due;
+
+  // Walk state
+  logic              walk_has_cur_r;
+  logic [QP_W-1:0]   walk_cur_r;
+  logic [QP_W-1:0]   walk_next_r;
+  logic              walk_last_r;
+  logic [BUCKET_W-1:0] walk_bucket_r;
+
+  // Link request after the write-back
+  logic              link_r;
+  logic [BUCKET_W-1:0] link_bucket_r;
+  logic [HEAD_W-1:0] link_head_r;
+
+  // Wheel RAMs
+  logic              clearing_r;
+  logic [BUCKET_W-1:0] clear_idx_r;
+  logic              head_en;
+  logic              head_we;
+  logic [BUCKET_W-1:0] head_addr;
+  logic [HEAD_W-1:0] head_wdata;
+  logic [HEAD_W-1:0] head_rdata;
+  logic              next_en;
+  logic              next_we;
+  logic [QP_W-1:0]   next_addr;
+  logic [QP_W-1:0]   next_wdata;
+  logic [QP_W-1:0]   next_rdata;
+
+  // Write-back and outputs
+  ctx_wr_t           wr_r;
+  logic              push_free_r;
+  logic              push_range_r;
+  logic              push_wake_r;
+  logic              push_path_r;
+  logic              push_err_r;
+  logic              expiry_r;
+  logic              sack_r;
+  free_req_t         free_r;
+  loss_range_t       range_r;
+  path_event_t       path_r;
+  err_req_t          err_r;
+  logic [8:0]        sack_start_r;
+  logic [7:0]        sack_end_r;
+
+  logic              free_push_ready;
+  logic              range_push_ready;
+  logic              wake_push_ready;
+  logic              path_push_ready;
+  logic              err_push_ready;
+  logic              space_ok;
+  logic              take_ctrl;
+  logic              take_arm;
+  logic              take_walk_next;
+  logic              take_walk_bucket;
+  logic              idle_free;
+  logic              req_fire;
+  logic              wr_fire;
+
+  // SACK
+  logic              high_any;
+  logic [7:0]        high;
+  logic              sack_busy;
+  logic              sack_valid;
+  loss_range_t       sack_range;
+  logic              sack_ready;
+  logic              loss_push;
+  logic              range_push;
+  loss_range_t       range_push_data;
+  loss_range_t       loss_range;
+
+  // Time
+  assign now_us  = i_time[US_W+2:3];
+  assign lead_us = us_t'(i_cfg.rto_lead_ticks >> 3);
+  assign rnr_us  = us_t'(i_cfg.rnr_delay_ticks >> 3);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      started_r  <= 1'b0;
+      visit_us_r <= '0;
+    end else if (!started_r) begin
+      started_r  <= 1'b1;
+      visit_us_r <= now_us;
+    end else if (take_walk_bucket) begin
+      visit_us_r <= visit_us_r + us_t'(1);
+    end
+  end
+
+  assign bucket_due = started_r && serial16_ge(now_us, visit_us_r);
+
+  // Operation select: ACK/NAK, arm, then the wheel
+  assign space_ok         = (state_r == ST_IDLE) && i_rst_n && !clearing_r && free_push_ready && range_push_ready
+                            && wake_push_ready && path_push_ready && err_push_ready;
+  assign take_ctrl        = space_ok && i_ctrl_valid && !sack_busy;
+  assign take_arm         = space_ok && !take_ctrl && i_arm_valid;
+  assign take_walk_next   = space_ok && !take_ctrl && !take_arm && walk_has_cur_r;
+  assign take_walk_bucket = space_ok && !take_ctrl && !take_arm && !walk_has_cur_r && bucket_due;
+  assign idle_free        = (state_r == ST_IDLE) && i_rst_n && !clearing_r && !take_ctrl && !take_arm && !take_walk_next
+                            && !take_walk_bucket;
+
+  assign o_ctrl_ready = take_ctrl;
+  assign o_arm_ready  = take_arm;
+
+  always_ff @(posedge i_clk) begin
+    if (take_ctrl) begin
+      op_r    <= DO_CTRL;
+      ctrl_r  <= i_ctrl;
+      op_qp_r <= i_ctrl.qp;
+    end else if (take_arm) begin
+      op_r    <= DO_ARM;
+      op_qp_r <= i_arm_qp;
+    end else if ((state_r == ST_NEXT_DATA)) begin
+      op_r    <= DO_VISIT;
+      op_qp_r <= walk_cur_r;
+    end
+  end
+
+  // Sequence
+  assign req_fire = o_ctx_req_valid && i_ctx_req_ready;
+  assign wr_fire  = o_ctx_wr_valid && i_ctx_wr_ready;
+
+  always_comb begin
+    state_nxt = state_r;
+    case (state_r)
+      ST_IDLE: begin
+        if (take_ctrl) begin
+          state_nxt = ST_PREP_1;
+        end else if (take_arm) begin
+          state_nxt = ST_REQ;
+        end else if (take_walk_next) begin
+          state_nxt = ST_NEXT_READ;
+        end else if (take_walk_bucket) begin
+          state_nxt = ST_WALK_READ;
+        end
+      end
+      ST_PREP_1: state_nxt = ST_PREP_2;
+      ST_PREP_2: state_nxt = ST_REQ;
+      ST_REQ: begin
+        if (req_fire) begin
+          state_nxt = ST_WAIT;
+        end
+      end
+      ST_WAIT: begin
+        if (i_ctx_rsp_valid) begin
+          state_nxt = ST_WRITE;
+        end
+      end
+      ST_WRITE: begin
+        if (wr_fire) begin
+          state_nxt = link_r ? ST_LINK_READ : ST_IDLE;
+        end
+      end
+      ST_LINK_READ: state_nxt = ST_LINK_DATA;
+      ST_LINK_DATA: state_nxt = ST_LINK_NEXT;
+      ST_LINK_NEXT: state_nxt = ST_LINK_HEAD;
+      ST_LINK_HEAD: state_nxt = ST_IDLE;
+      ST_WALK_READ: state_nxt = ST_WALK_DATA;
+      ST_WALK_DATA: state_nxt = ST_IDLE;
+      ST_NEXT_READ: state_nxt = ST_NEXT_DATA;
+      ST_NEXT_DATA: state_nxt = ST_REQ;
+      default: state_nxt = ST_IDLE;
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= ST_IDLE;
+    end else begin
+      state_r <= state_nxt;
+    end
+  end
+
+  assign o_ctx_req_valid = (state_r == ST_REQ);
+  assign o_ctx_req.qp    = op_qp_r;
+  assign o_ctx_req.lock  = 1'b1;
+  assign o_ctx_wr_valid  = (state_r == ST_WRITE);
+  assign o_ctx_wr        = wr_r;
+
+  // Wheel RAMs. A bucket head is {valid, qp}; a link that points to its own
+  // QP ends the list.
+  always_comb begin
+    head_en    = 1'b0;
+    head_we    = 1'b0;
+    head_addr  = link_bucket_r;
+    head_wdata = '0;
+    next_en    = 1'b0;
+    next_we    = 1'b0;
+    next_addr  = walk_cur_r;
+    next_wdata = '0;
+    case (state_r)
+      ST_IDLE: begin
+        if (clearing_r) begin
+          head_en   = 1'b1;
+          head_we   = 1'b1;
+          head_addr = clear_idx_r;
+        end
+      end
+      ST_LINK_READ: begin
+        head_en = 1'b1;
+      end
+      ST_LINK_NEXT: begin
+        next_en    = 1'b1;
+        next_we    = 1'b1;
+        next_addr  = op_qp_r;
+        next_wdata = link_head_r[QP_W] ? link_head_r[QP_W-1:0] : op_qp_r;
+      end
+      ST_LINK_HEAD: begin
+        head_en    = 1'b1;
+        head_we    = 1'b1;
+        head_wdata = {1'b1, op_qp_r};
+      end
+      ST_WALK_READ: begin
+        head_en   = 1'b1;
+        head_addr = walk_bucket_r;
+      end
+      ST_WALK_DATA: begin
+        head_en    = 1'b1;
+        head_we    = 1'b1;
+        head_addr  = walk_bucket_r;
+        head_wdata = '0;
+      end
+      ST_NEXT_READ: begin
+        next_en = 1'b1;
+      end
+      default: ;
+    endcase
+  end
+
+  tsh_ram_sp #(
+    .WIDTH(HEAD_W),
+    .DEPTH(BUCKETS)
+  ) u_heads (
+    .i_clk(i_clk),
+    .i_en(i_rst_n && head_en),
+    .i_we(head_we),
+    .i_addr(head_addr),
+    .i_wdata(head_wdata),
+    .o_rdata(head_rdata)
+  );
+
+  tsh_ram_sp #(
+    .WIDTH(QP_W),
+    .DEPTH(NUM_QP)
+  ) u_links (
+    .i_clk(i_clk),
+    .i_en(i_rst_n && next_en),
+    .i_we(next_we),
+    .i_addr(next_addr),
+    .i_wdata(next_wdata),
+    .o_rdata(next_rdata)
+  );
+
+  // The bucket heads are not reset, so they are cleared once after reset
+  // before the wheel is used.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      clearing_r  <= 1'b1;
+      clear_idx_r <= '0;
+    end else if (clearing_r) begin
+      clear_idx_r <= clear_idx_r + 1'b1;
+      if (clear_idx_r == BUCKET_W'(BUCKETS - 1)) begin
+        clearing_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      walk_has_cur_r <= 1'b0;
+      walk_last_r    <= 1'b0;
+    end else begin
+      if (take_walk_bucket) begin
+        walk_bucket_r <= visit_us_r[BUCKET_W-1:0];
+      end
+      if (state_r == ST_WALK_DATA) begin
+        walk_has_cur_r <= head_rdata[QP_W];
+        walk_cur_r     <= head_rdata[QP_W-1:0];
+      end
+      if (state_r == ST_NEXT_DATA) begin
+        walk_next_r <= next_rdata;
+        walk_last_r <= (next_rdata == walk_cur_r);
+      end
+      // The visited QP leaves the detached list once its operation is done.
+      if ((op_r == DO_VISIT)
+          && (((state_r == ST_WRITE) && wr_fire && !link_r) || (state_r == ST_LINK_HEAD))) begin
+        walk_has_cur_r <= !walk_last_r;
+        walk_cur_r     <= walk_next_r;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == ST_LINK_DATA) begin
+      link_head_r <= head_rdata;
+    end
+  end
+
+  // Decision on the locked context
+  ctx_t            new_ctx;
+  logic            live;
+  logic            res_free;
+  logic            res_range;
+  logic            res_wake;
+  logic            res_path;
+  logic            res_err;
+  logic            res_link;
+  logic            res_expiry;
+  logic            res_sack;
+  loss_range_t     res_range_data;
+  path_event_t     res_path_data;
+  err_req_t        res_err_data;
+  us_t             res_target;
+  logic [8:0]      res_sack_start;
+  logic [7:0]      res_sack_end;
+
+  always_comb begin
+    ctx_t c;
+    logic [PSN_W-1:0] acked;
+    logic [PSN_W-1:0] next;
+    logic [PSN_W-1:0] acked_new;
+    logic [PSN_W-1:0] outstanding_new;
+    logic [PSN_W-1:0] mark_abs;
+    logic [PSN_W-1:0] mark_rel;
+    logic [PSN_W-1:0] epsn_rel;
+    logic [PSN_W-1:0] sack_hi_rel;
+    logic [PSN_W-1:0] start_rel;
+    logic [PSN_W-1:0] resend_lo;
+    logic [3:0]       retry_next;
+    logic             advanced;
+    logic             blocked;
+    logic             has_work;
+    us_t              rto;
+    us_t              deadline;
+
+    c         = i_ctx_rsp_data;
+    new_ctx   = i_ctx_rsp_data;
+    live      = (c.db.state == QPS_RTS);
+    acked     = c.retx.acked_psn;
+    next      = c.sched.next_psn;
+    rto       = us_t'(c.cfg.rto_us);
+    deadline  = c.retx.rto_deadline;
+    has_work  = (c.sched.sq_ci != c.db.sq_pi) || c.sched.wr_active;
+    advanced  = 1'b0;
+    acked_new = acked;
+
+    res_free       = 1'b0;
+    res_range      = 1'b0;
+    res_wake       = 1'b0;
+    res_path       = 1'b0;
+    res_err        = 1'b0;
+    res_link       = 1'b0;
+    res_expiry     = 1'b0;
+    res_sack       = 1'b0;
+    res_range_data = '0;
+    res_range_data.qp = op_qp_r;
+    res_path_data  = '0;
+    res_path_data.qp = op_qp_r;
+    res_err_data   = '0;
+    res_err_data.qp = op_qp_r;
+    res_sack_start = '0;
+    res_sack_end   = high;
+    retry_next     = {1'b0, c.retx.retry_count} + 4'd1;
+    mark_abs       = acked + PSN_W'(c.retx.mark_offset);
+    resend_lo      = acked + PSN_W'(c.retx.peer_epsn_offset);
+    sack_hi_rel    = '0;
+    start_rel      = '0;
+    epsn_rel       = '0;
+    mark_rel       = '0;
+    outstanding_new = next - acked;
+
+    case (op_r)
+      DO_CTRL: begin
+        // Cumulative part, carried by ACKs and NAKs alike
+        if (psn_lt(acked, ctrl_r.ack_psn) && !psn_lt(next, ctrl_r.ack_psn)) begin
+          advanced  = 1'b1;
+          acked_new = ctrl_r.ack_psn;
+          new_ctx.retx.acked_psn   = acked_new;
+          new_ctx.retx.retry_count = '0;
+          new_ctx.retx.rnr_wait    = 1'b0;
+          deadline = now_us + rto;
+          res_free = 1'b1;
+          res_wake = 1'b1;
+        end
+        outstanding_new = next - acked_new;
+        // An ACK with nothing outstanding answers a probe.
+        if (outstanding_new == '0) begin
+          new_ctx.retx.retry_count = '0;
+        end
+
+        // Credit limit
+        new_ctx.retx.credit_limit = ctrl_r.credit_limit[RQ_CNT_W-1:0];
+        if (serial12_lt(c.retx.credit_limit, ctrl_r.credit_limit[RQ_CNT_W-1:0])) begin
+          res_wake = 1'b1;
+        end
+
+        // Peer ePSN and retransmit mark, both kept relative to the acknowledged PSN
+        epsn_rel = ctrl_r.epsn - acked_new;
+        if (epsn_rel[PSN_W-1]) begin
+          epsn_rel = '0;
+        end else if (epsn_rel > outstanding_new) begin
+          epsn_rel = outstanding_new;
+        end
+        new_ctx.retx.peer_epsn_offset = 9'(epsn_rel);
+
+        mark_rel = mark_abs - acked_new;
+        if (mark_rel[PSN_W-1]) begin
+          mark_rel = '0;
+        end
+
+        if ((ctrl_r.opcode == OP_ACK) && !c.cfg.gbn && high_any) begin
+          sack_hi_rel = epsn_rel + PSN_W'(high) + PSN_W'(1);
+          start_rel   = mark_abs - ctrl_r.epsn;
+          if (start_rel[PSN_W-1]) begin
+            start_rel = '0;
+          end
+          if ((start_rel < PSN_W'(high)) && (sack_hi_rel <= outstanding_new)) begin
+            res_sack       = 1'b1;
+            res_sack_start = 9'(start_rel);
+          end
+          if (sack_hi_rel > mark_rel) begin
+            mark_rel = sack_hi_rel;
+          end
+        end
+
+        res_path = (ctrl_r.opcode == OP_ACK);
+        res_path_data.ecn_echo = ctrl_r.ecn_echo;
+        res_path_data.progress = advanced;
+
+        if (ctrl_r.opcode == OP_NAK) begin
+          case (ctrl_r.syndrome)
+            SYN_SEQUENCE: begin
+              if (!psn_lt(ctrl_r.epsn, acked_new) && psn_lt(ctrl_r.epsn, next)) begin
+                res_range = 1'b1;
+                res_range_data.go_back = 1'b1;
+                res_range_data.psn_lo  = ctrl_r.epsn;
+                res_range_data.psn_hi  = next - PSN_W'(1);
+                mark_rel = outstanding_new;
+              end
+            end
+            SYN_RNR: begin
+              new_ctx.retx.rnr_wait = 1'b1;
+              deadline = now_us + rnr_us;
+            end
+            SYN_REMOTE_ACCESS: begin
+              res_err = 1'b1;
+              res_err_data.status = ST_REMOTE_ACCESS_ERR;
+            end
+            SYN_REMOTE_OP: begin
+              res_err = 1'b1;
+              res_err_data.status = ST_REMOTE_OP_ERR;
+            end
+            default: ;
+          endcase
+        end
+
+        if (mark_rel > outstanding_new) begin
+          mark_rel = outstanding_new;
+        end
+        new_ctx.retx.mark_offset = 9'(mark_rel);
+
+        // Blocked on credit with nothing outstanding: stays on the wheel for probes
+        blocked = has_work && !serial12_lt(c.sched.imm_started, new_ctx.retx.credit_limit);
+        if (!c.retx.on_wheel && ((outstanding_new != '0) || blocked || new_ctx.retx.rnr_wait)) begin
+          new_ctx.retx.on_wheel = 1'b1;
+          res_link = 1'b1;
+          if (!advanced && !new_ctx.retx.rnr_wait) begin
+            deadline = now_us + rto;
+          end
+        end
+      end
+
+      DO_ARM: begin
+        deadline = now_us + rto;
+        if (!c.retx.on_wheel) begin
+          new_ctx.retx.on_wheel = 1'b1;
+          res_link = 1'b1;
+        end
+      end
+
+      DO_VISIT: begin
+        blocked = has_work && !serial12_lt(c.sched.imm_started, c.retx.credit_limit);
+        if (!c.retx.on_wheel) begin
+          // Stale link: nothing to do
+        end else if (!live) begin
+          new_ctx.retx.on_wheel = 1'b0;
+        end else if (!serial16_ge(now_us + lead_us, deadline)) begin
+          res_link = 1'b1;
+        end else if (c.retx.rnr_wait) begin
+          new_ctx.retx.rnr_wait = 1'b0;
+          if (resend_lo != next) begin
+            res_range = 1'b1;
+            res_range_data.go_back = 1'b1;
+            res_range_data.psn_lo  = resend_lo;
+            res_range_data.psn_hi  = next - PSN_W'(1);
+          end
+          deadline = now_us + rto;
+          res_link = 1'b1;
+        end else if ((outstanding_new != '0) || blocked) begin
+          res_expiry = 1'b1;
+          res_link   = 1'b1;
+          deadline   = deadline + rto;
+          new_ctx.retx.retry_count = retry_next[2:0];
+          if (outstanding_new == '0) begin
+            res_range = 1'b1;
+            res_range_data.probe  = 1'b1;
+            res_range_data.psn_lo = next;
+            res_range_data.psn_hi = next;
+          end else begin
+            res_range = 1'b1;
+            res_range_data.go_back = c.cfg.gbn;
+            res_range_data.psn_lo  = c.cfg.gbn ? acked : resend_lo;
+            res_range_data.psn_hi  = next - PSN_W'(1);
+            if (!c.cfg.gbn && (resend_lo == next)) begin
+              res_range = 1'b0;
+            end
+            new_ctx.retx.mark_offset = 9'(outstanding_new);
+          end
+          if (retry_next > {1'b0, c.cfg.retry_limit}) begin
+            new_ctx.retx.retry_count = '0;
+            res_path = 1'b1;
+            res_path_data.retry_exceeded = 1'b1;
+            if (outstanding_new != '0) begin
+              res_range = 1'b1;
+              res_range_data.go_back = 1'b1;
+              res_range_data.psn_lo  = acked;
+            end
+          end
+        end else begin
+          new_ctx.retx.on_wheel = 1'b0;
+        end
+      end
+
+      default: ;
+    endcase
+
+    new_ctx.retx.rto_deadline = deadline;
+
+    // Bucket: the deadline less the lead, but never one already passed
+    res_target = deadline - lead_us;
+    if (!serial16_ge(res_target, visit_us_r)) begin
+      res_target = visit_us_r;
+    end
+
+    // The retransmit fields are written for every live QP; a stale or
+    // dead visit still clears on_wheel so the QP is not linked twice.
+    if (c.db.state == QPS_RESET) begin
+      res_free  = 1'b0;
+      res_range = 1'b0;
+      res_wake  = 1'b0;
+      res_path  = 1'b0;
+      res_err   = 1'b0;
+      res_link  = 1'b0;
+      res_expiry = 1'b0;
+      res_sack  = 1'b0;
+    end else if (!live && (op_r != DO_VISIT)) begin
+      res_free  = 1'b0;
+      res_range = 1'b0;
+      res_wake  = 1'b0;
+      res_path  = 1'b0;
+      res_err   = 1'b0;
+      res_link  = 1'b0;
+      res_sack  = 1'b0;
+    end
+
+    res_sack_end = high;
+  end
+
+  logic write_enable;
+
+  assign write_enable = (i_ctx_rsp_data.db.state != QPS_RESET)
+                        && ((i_ctx_rsp_data.db.state == QPS_RTS) || (op_r == DO_VISIT));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      push_free_r  <= 1'b0;
+      push_range_r <= 1'b0;
+      push_wake_r  <= 1'b0;
+      push_path_r  <= 1'b0;
+      push_err_r   <= 1'b0;
+      expiry_r     <= 1'b0;
+      sack_r       <= 1'b0;
+      link_r       <= 1'b0;
+    end else if ((state_r == ST_WAIT) && i_ctx_rsp_valid) begin
+      push_free_r  <= res_free;
+      push_range_r <= res_range;
+      push_wake_r  <= res_wake;
+      push_path_r  <= res_path;
+      push_err_r   <= res_err;
+      expiry_r     <= res_expiry;
+      sack_r       <= res_sack;
+      link_r       <= res_link;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if ((state_r == ST_WAIT) && i_ctx_rsp_valid) begin
+      wr_r.qp        <= op_qp_r;
+      wr_r.mask      <= write_enable ? CTX_MASK_RETX : '0;
+      wr_r.data      <= new_ctx;
+      free_r.qp      <= op_qp_r;
+      free_r.acked_psn <= new_ctx.retx.acked_psn;
+      range_r        <= res_range_data;
+      path_r         <= res_path_data;
+      err_r          <= res_err_data;
+      link_bucket_r  <= res_target[BUCKET_W-1:0];
+      sack_start_r   <= res_sack_start;
+      sack_end_r     <= res_sack_end;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lock_age_r <= '0;
+    end else if ((state_r == ST_WAIT) && i_ctx_rsp_valid) begin
+      lock_age_r <= 4'd1;
+    end else if (state_r == ST_WRITE) begin
+      lock_age_r <= lock_age_r + 4'd1;
+    end
+  end
+
+  // SACK ranges
+  tsh_retx_sack u_sack (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_high_bitmap(ctrl_r.bitmap),
+    .o_high_any(high_any),
+    .o_high(high),
+    .i_load(wr_fire && sack_r),
+    .i_load_qp(op_qp_r),
+    .i_load_bitmap(ctrl_r.bitmap),
+    .i_load_base(ctrl_r.epsn),
+    .i_load_start(sack_start_r),
+    .i_load_end(sack_end_r),
+    .o_busy(sack_busy),
+    .o_range_valid(sack_valid),
+    .i_range_ready(sack_ready),
+    .o_range(sack_range)
+  );
+
+  // Range queue: the locked operation has its slot reserved; SACK ranges and
+  // local losses use the queue only while no operation is running.
+  always_comb begin
+    loss_range         = '0;
+    loss_range.qp      = i_loss.qp;
+    loss_range.psn_lo  = i_loss.psn;
+    loss_range.psn_hi  = i_loss.psn + PSN_W'(i_loss.npkts) - PSN_W'(1);
+  end
+
+  assign sack_ready   = idle_free && range_push_ready;
+  assign loss_push    = idle_free && range_push_ready && !sack_valid && i_loss_valid;
+  assign o_loss_ready = loss_push;
+
+  always_comb begin
+    range_push      = 1'b0;
+    range_push_data = range_r;
+    if (wr_fire && push_range_r) begin
+      range_push = 1'b1;
+    end else if (sack_valid && sack_ready) begin
+      range_push      = 1'b1;
+      range_push_data = sack_range;
+    end else if (loss_push) begin
+      range_push      = 1'b1;
+      range_push_data = loss_range;
+    end
+  end
+
+  tsh_fifo #(
+    .WIDTH($bits(loss_range_t)),
+    .DEPTH(RANGE_DEPTH)
+  ) u_ranges (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_push_valid(range_push),
+    .o_push_ready(range_push_ready),
+    .i_push_data(range_push_data),
+    .o_pop_valid(o_range_valid),
+    .i_pop_ready(i_range_ready),
+    .o_pop_data(o_range),
+    .o_count()
+  );
+
+  tsh_fifo #(
+    .WIDTH($bits(free_req_t)),
+    .DEPTH(OUT_DEPTH)
+  ) u_frees (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_push_valid(wr_fire && push_free_r),
+    .o_push_ready(free_push_ready),
+    .i_push_data(free_r),
+    .o_pop_valid(o_free_valid),
+    .i_pop_ready(i_free_ready),
+    .o_pop_data(o_free),
+    .o_count()
+  );
+
+  tsh_fifo #(
+    .WIDTH(QP_W),
+    .DEPTH(OUT_DEPTH)
+  ) u_wakes (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_push_valid(wr_fire && push_wake_r),
+    .o_push_ready(wake_push_ready),
+    .i_push_data(op_qp_r),
+    .o_pop_valid(o_wake_valid),
+    .i_pop_ready(i_wake_ready),
+    .o_pop_data(o_wake_qp),
+    .o_count()
+  );
+
+  tsh_fifo #(
+    .WIDTH($bits(path_event_t)),
+    .DEPTH(OUT_DEPTH)
+  ) u_paths (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_push_valid(wr_fire && push_path_r),
+    .o_push_ready(path_push_ready),
+    .i_push_data(path_r),
+    .o_pop_valid(o_path_valid),
+    .i_pop_ready(i_path_ready),
+    .o_pop_data(o_path),
+    .o_count()
+  );
+
+  tsh_fifo #(
+    .WIDTH($bits(err_req_t)),
+    .DEPTH(OUT_DEPTH)
+  ) u_errs (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_push_valid(wr_fire && push_err_r),
+    .o_push_ready(err_push_ready),
+    .i_push_data(err_r),
+    .o_pop_valid(o_err_valid),
+    .i_pop_ready(i_err_ready),
+    .o_pop_data(o_err),
+    .o_count()
+  );
+
+  // Counters
+  always_comb begin
+    o_cnt = '0;
+    o_cnt[CNT_RTO_EXPIRY] = wr_fire && expiry_r;
+  end
+
+  // Assertions
+  logic [NUM_QP-1:0] linked_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      linked_r <= '0;
+    end else begin
+      if (state_r == ST_LINK_HEAD) begin
+        linked_r[op_qp_r] <= 1'b1;
+      end
+      if (state_r == ST_NEXT_DATA) begin
+        linked_r[walk_cur_r] <= 1'b0;
+      end
+    end
+  end
+
+  a_linked_once : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == ST_LINK_HEAD) |-> !linked_r[op_qp_r]);
+
+  a_lock_returned : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == ST_WRITE) |-> (lock_age_r <= 4'(LOCK_LIMIT)));
+
+  a_req_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_ctx_req_valid && !i_ctx_req_ready) |=> (o_ctx_req_valid && $stable(o_ctx_req)));
+
+  a_wr_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_ctx_wr_valid && !i_ctx_wr_ready) |=> (o_ctx_wr_valid && $stable(o_ctx_wr)));
+
+  a_rsp_expected : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_ctx_rsp_valid |-> (state_r == ST_WAIT));
+
+  a_range_room : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    range_push |-> range_push_ready);
+
+  a_one_range_source : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (wr_fire && push_range_r) |-> !(sack_valid && sack_ready) && !loss_push);
+
+endmodule
