@@ -46,10 +46,11 @@ package tsh_pkg;
   localparam logic [AXI_ID_W-1:0] ARID_WQE = 2'd0;
   localparam logic [AXI_ID_W-1:0] ARID_PAYLOAD = 2'd1;
   localparam logic [AXI_ID_W-1:0] AWID_ALL = 2'd0;
-  localparam int NUM_FLUSH_DST = 3;
+  localparam int NUM_FLUSH_DST = 4;
   localparam int FLUSH_DST_CMPL = 0;
   localparam int FLUSH_DST_INFLIGHT = 1;
   localparam int FLUSH_DST_RESP = 2;
+  localparam int FLUSH_DST_SCHED = 3;
 
   // Context
   localparam int CTX_BYTES = 80;

@@ -449,6 +449,7 @@ module tsh_retx
     deadline  = c.retx.rto_deadline;
     has_work  = (c.sched.sq_ci != c.db.sq_pi) || c.sched.wr_active;
     advanced  = 1'b0;
+    blocked   = 1'b0;
     acked_new = acked;
 
     res_free       = 1'b0;

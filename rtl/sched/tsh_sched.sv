@@ -31,6 +31,9 @@ module tsh_sched
   input  logic              i_ack_wake_valid,
   output logic              o_ack_wake_ready,
   input  logic [QP_W-1:0]   i_ack_wake_qp,
+  input  logic              i_flush_valid,
+  output logic              o_flush_ready,
+  input  err_req_t          i_flush,
 
   input  logic              i_piece_valid,
   output logic              o_piece_ready,
@@ -168,6 +171,7 @@ module tsh_sched
   logic start_probe;
   logic start_wake;
   logic start_ack_wake;
+  logic start_flush;
   logic start_fetch;
   logic start_pick;
   logic work_enable;
@@ -305,6 +309,7 @@ module tsh_sched
     start_probe = 1'b0;
     start_wake = 1'b0;
     start_ack_wake = 1'b0;
+    start_flush = 1'b0;
     start_fetch = 1'b0;
     start_pick = 1'b0;
     if (run_r && state_r == S_IDLE) begin
@@ -326,6 +331,9 @@ module tsh_sched
         start_wake = 1'b1;
       end else if (i_ack_wake_valid) begin
         start_ack_wake = 1'b1;
+      end else if (i_flush_valid) begin
+        start_flush = 1'b1;
+        start_ack_wake = 1'b1;
       end else if (can_fetch) begin
         start_fetch = 1'b1;
       end else if (can_pick) begin
@@ -336,7 +344,8 @@ module tsh_sched
 
   // A paused retransmit piece stays at the head, so new data gets the next turn.
   assign o_wake_ready = start_wake;
-  assign o_ack_wake_ready = start_ack_wake;
+  assign o_ack_wake_ready = start_ack_wake && !start_flush;
+  assign o_flush_ready = start_flush;
   assign o_piece_ready = start_piece || start_probe;
   assign o_fetched_ready = start_fetched || fetched_retx_fire;
 
@@ -460,7 +469,7 @@ module tsh_sched
       qp_r <= i_wake_qp;
     end
     if (start_ack_wake) begin
-      qp_r <= i_ack_wake_qp;
+      qp_r <= start_flush ? i_flush.qp : i_ack_wake_qp;
     end
     if (start_fetch) begin
       qp_r <= fetch_list_r.head;
@@ -760,7 +769,13 @@ module tsh_sched
 
     case (op_r)
       OP_WAKE: begin
-        if (c_rts && list_now == LIST_NONE && c_has_work) begin
+        // A QP that left RTS while parked returns its slot here
+        if (!c_rts && list_now == LIST_NONE && c_sched.slot_valid) begin
+          dec_mask = CTX_MASK_SCHED;
+          dec_sched.slot_valid = 1'b0;
+          dec_sched.wr_active = 1'b0;
+          dec_slot_free = 1'b1;
+        end else if (c_rts && list_now == LIST_NONE && c_has_work) begin
           dec_mask = CTX_MASK_SCHED;
           if (c_sched.slot_valid) begin
             dec_sched.list = LIST_READY;

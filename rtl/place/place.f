@@ -1,0 +1,1 @@
+rtl/place/tsh_place.sv

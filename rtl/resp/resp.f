@@ -1,0 +1,1 @@
+rtl/resp/tsh_resp.sv

@@ -1,0 +1,1 @@
+rtl/rx/tsh_rx.sv
