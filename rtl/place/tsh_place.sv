@@ -122,7 +122,7 @@ module tsh_place
       dest_beats_r <= beats_t'((14'(item_r.addr[LANE_W-1:0]) + 14'(item_r.length)
                                 + 14'(BEAT_BYTES - 1)) >> LANE_W);
       to_page_r    <= 7'(PAGE_BEATS) - 7'(item_r.addr[11:LANE_W]);
-      last_lane_r  <= LANE_W'(item_r.addr[LANE_W-1:0]) + LANE_W'(item_r.length) - LANE_W'(1);
+      last_lane_r  <= item_r.addr[LANE_W-1:0] + LANE_W'(item_r.length) - LANE_W'(1);
     end
   end
 

@@ -361,7 +361,7 @@ module tsh_resp
       s1_meta_r     <= meta;
       s1_held_r     <= held_rdata;
       s1_dist_r     <= desc_r.psn - ctx_r.resp.epsn;
-      s1_dist_m1_r  <= BIT_IDX_W'(desc_r.psn[BIT_IDX_W-1:0] + ~ctx_r.resp.epsn[BIT_IDX_W-1:0]);
+      s1_dist_m1_r  <= desc_r.psn[BIT_IDX_W-1:0] + ~ctx_r.resp.epsn[BIT_IDX_W-1:0];
       s1_state_ok_r <= (ctx_r.db.state == QPS_RTR) || (ctx_r.db.state == QPS_RTS);
       s1_rq_ok_r    <= (ctx_r.resp.rq_consumed != ctx_r.db.rq_posted);
       s1_imm_last_r <= (desc_r.opcode == OP_WRITE_LAST_IMM) || (desc_r.opcode == OP_WRITE_ONLY_IMM);

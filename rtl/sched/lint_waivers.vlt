@@ -10,3 +10,5 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/sched/tsh_sched.sv" -match "*'i_ctx_rsp_
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sched/tsh_sched.sv" -match "*'fetched_r'*"
 // Refill keeps whole tokens; the fraction below one token is dropped.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sched/tsh_sched.sv" -match "*'j_refill_prod_r'*"
+// A flush only wakes the QP so it can return its slot; its status is not needed here.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sched/tsh_sched.sv" -match "*'i_flush'*"

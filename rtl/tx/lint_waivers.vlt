@@ -1,0 +1,12 @@
+`verilator_config
+
+// A job's WQE fields other than those cut into packets (slot index, path of the context) are not needed here.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/tx/tsh_tx_seg.sv" -match "*'job_r'*"
+// The realigner keeps only the low beat of its double-width window.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/tx/tsh_tx_fill.sv" -match "*'rot_window'*"
+// The output window is cut at two fixed shifts, so its outer bytes are never selected.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/tx/tsh_tx_out.sv" -match "*'window'*"
+// Header builders take whole structures and use only the fields that go on the wire.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/tx/tsh_tx_pkg.sv" -match "*'desc'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/tx/tsh_tx_pkg.sv" -match "*'ack'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/tx/tsh_tx_pkg.sv" -match "*'cfg'*"

@@ -1,0 +1,600 @@
+// Transmit builder. Jobs are cut into packets that each hold one of 16 frame
+// slots from segmentation until the frame leaves; payload is staged in 1 KB
+// pages and a frame becomes eligible only when all of it is staged and its CRC
+// is known. The output sends ACK and NAK frames first, then the oldest complete
+// data frame of an unpaused priority; when staging is full with paused frames
+// only, the newest of them is discarded and reported as a local loss.
+module tsh_tx
+  import tsh_pkg::*;
+  import tsh_tx_pkg::*;
+(
+  input  logic                   i_clk,
+  input  logic                   i_rst_n,
+  input  port_cfg_t              i_cfg,
+  input  route_t [NUM_ROUTE-1:0] i_routes,
+  input  logic [NUM_PRIO-1:0]    i_xoff,
+  input  logic                   i_job_valid,
+  output logic                   o_job_ready,
+  input  tx_job_t                i_job,
+  input  logic                   i_ack_valid,
+  output logic                   o_ack_ready,
+  input  ack_frame_t             i_ack,
+  output logic                   o_ar_valid,
+  input  logic                   i_ar_ready,
+  output mem_a_t                 o_ar,
+  input  logic                   i_r_valid,
+  output logic                   o_r_ready,
+  input  mem_r_t                 i_r,
+  output logic                   o_tx_tvalid,
+  input  logic                   i_tx_tready,
+  output logic [DATA_W-1:0]      o_tx_tdata,
+  output logic [KEEP_W-1:0]      o_tx_tkeep,
+  output logic                   o_tx_tlast,
+  output logic                   o_loss_valid,
+  input  logic                   i_loss_ready,
+  output local_loss_t            o_loss,
+  output logic                   o_err_valid,
+  input  logic                   i_err_ready,
+  output err_req_t               o_err,
+  output logic                   o_idle,
+  output cnt_vec_t               o_cnt
+);
+
+  localparam int ERR_DEPTH = 8;
+  localparam int LOSS_DEPTH = 2;
+  localparam int PAGE_CNT_W = 5;
+  localparam int XOFF_AGE_W = 3;
+  localparam int XOFF_START_LIMIT = 4;
+
+  // Pause input, and no transfer is accepted before the first cycle out of reset
+  logic [NUM_PRIO-1:0] xoff_r;
+  logic                running_r;
+  logic                seg_job_ready;
+  logic                ackq_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      xoff_r    <= '0;
+      running_r <= 1'b0;
+    end else begin
+      xoff_r    <= i_xoff;
+      running_r <= 1'b1;
+    end
+  end
+
+  // Frame slots. Descriptors are kept in two halves so that neither array
+  // passes the 4,096-bit limit for flop arrays.
+  localparam int DESC_W = $bits(pkt_desc_t);
+  localparam int DESC_LO_W = DESC_W / 2;
+  localparam int DESC_HI_W = DESC_W - DESC_LO_W;
+
+  logic [DESC_LO_W-1:0]    desc_lo_r [SLOTS];
+  logic [DESC_HI_W-1:0]    desc_hi_r [SLOTS];
+  pkt_desc_t               desc [SLOTS];
+  page_list_t              pages_r [SLOTS];
+  logic [2:0]              npages_r [SLOTS];
+  logic [31:0]             crc_r [SLOTS];
+  logic [SLOTS-1:0]        used_r;
+  logic [SLOTS-1:0]        complete_r;
+  logic [SLOTS-1:0]        selected_r;
+  logic [SLOTS-1:0][SLOTS-1:0] older_r;
+
+  logic                    slot_avail;
+  logic [SLOT_IDX_W-1:0]   slot_free;
+  logic [SLOTS-1:0]        eligible;
+  logic [SLOTS-1:0]        paused_staged;
+  logic [SLOTS-1:0]        paused_any;
+  logic [SLOTS-1:0]        discard_pick;
+  logic                    stuck_pages;
+  logic                    stuck_slots;
+  logic                    data_avail;
+  logic [SLOT_IDX_W-1:0]   data_slot;
+  logic                    discard;
+  logic [SLOT_IDX_W-1:0]   discard_slot;
+
+  // Staging pages
+  logic [PAGES-1:0]        page_free_r;
+  logic [PAGES-1:0]        page_free_nxt;
+  logic                    page_avail;
+  logic [PAGE_W-1:0]       page_next;
+  logic [PAGE_CNT_W-1:0]   pages_filling_r;
+  logic [PAGE_CNT_W-1:0]   pages_staged_r;
+  logic [PAGE_CNT_W-1:0]   pages_filling_nxt;
+  logic [PAGE_CNT_W-1:0]   pages_staged_nxt;
+  logic                    wr_phase_r;
+
+  // Segmenter
+  logic                    pkt_valid;
+  logic [SLOT_IDX_W-1:0]   pkt_slot;
+  pkt_desc_t               pkt;
+  logic                    read_done;
+  logic [COMMIT_W-1:0]     uncommit;
+  logic                    seg_busy;
+  logic                    seg_slot_wait;
+  logic [TAG_CNT_W-1:0]    reads_out;
+  logic [COMMIT_W-1:0]     committed;
+
+  // Filler
+  logic                    fq_valid;
+  logic                    fq_pop;
+  logic [SLOT_IDX_W-1:0]   fq_slot;
+  logic [$clog2(SLOTS+1)-1:0] fq_count;
+  logic                    fq_ready;
+  logic                    fill_hold;
+  logic                    page_take;
+  logic                    wait_page;
+  logic                    fill_wr_en;
+  logic [LINE_ADDR_W-1:0]  fill_wr_addr;
+  logic [LINE_W-1:0]       fill_wr_data;
+  logic                    done_valid;
+  fill_done_t              done;
+  logic                    fill_busy;
+  logic                    done_killed;
+  logic                    done_drop;
+  logic                    done_report;
+
+  // Output
+  logic                    data_take;
+  logic                    data_cancel;
+  logic [SLOT_IDX_W-1:0]   prep_slot;
+  logic                    ack_head_valid;
+  ack_entry_t              ack_head;
+  logic                    ack_pop;
+  logic [2:0]              ack_pop_prio;
+  logic                    ackq_empty;
+  logic                    out_rd_en;
+  logic [LINE_ADDR_W-1:0]  out_rd_addr;
+  logic [LINE_W-1:0]       stage_rdata;
+  logic                    stage_en;
+  logic                    sent_valid;
+  logic                    sent_ack;
+  logic [SLOT_IDX_W-1:0]   sent_slot;
+  opcode_e                 sent_opcode;
+  logic                    sent_retx;
+  logic                    sent_data;
+  logic                    frame_start;
+  logic [2:0]              frame_start_prio;
+  logic                    out_busy;
+
+  // Kill of a job after a read error
+  logic                    kill_valid_r;
+  logic [JOB_TAG_W-1:0]    kill_tag_r;
+
+  // Reports
+  logic                    err_push;
+  err_req_t                err_push_data;
+  logic                    err_push_ready;
+  logic [$clog2(ERR_DEPTH+1)-1:0] err_count;
+  logic                    loss_push_ready;
+  local_loss_t             loss_push_data;
+  logic [$clog2(LOSS_DEPTH+1)-1:0] loss_count;
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      desc[s] = pkt_desc_t'({desc_hi_r[s], desc_lo_r[s]});
+    end
+  end
+
+  // Lowest free slot and page
+  always_comb begin
+    slot_avail = 1'b0;
+    slot_free  = '0;
+    for (int s = SLOTS - 1; s >= 0; s--) begin
+      if (!used_r[s]) begin
+        slot_avail = 1'b1;
+        slot_free  = SLOT_IDX_W'(s);
+      end
+    end
+    page_avail = 1'b0;
+    page_next  = '0;
+    for (int p = PAGES - 1; p >= 0; p--) begin
+      if (page_free_r[p]) begin
+        page_avail = 1'b1;
+        page_next  = PAGE_W'(p);
+      end
+    end
+  end
+
+  // Oldest eligible frame and newest paused frame holding pages
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      eligible[s]      = complete_r[s] && !selected_r[s] && !xoff_r[desc[s].prio];
+      paused_any[s]    = complete_r[s] && !selected_r[s] && xoff_r[desc[s].prio];
+      paused_staged[s] = paused_any[s] && (npages_r[s] != '0);
+    end
+    data_avail   = |eligible;
+    data_slot    = '0;
+    discard_slot = '0;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (eligible[s] && ((older_r[s] | ~eligible | (SLOTS'(1) << s)) == '1)) begin
+        data_slot = SLOT_IDX_W'(s);
+      end
+      if (discard_pick[s] && ((older_r[s] & discard_pick) == '0)) begin
+        discard_slot = SLOT_IDX_W'(s);
+      end
+    end
+  end
+
+  // Discard when R waits for a page (or the segmenter for a slot), nothing
+  // can drain, and a paused frame holds what is missing.
+  assign stuck_pages  = wait_page && !page_avail && (paused_staged != '0);
+  assign stuck_slots  = seg_slot_wait && !slot_avail && (paused_any != '0);
+  assign discard_pick = stuck_pages ? paused_staged : paused_any;
+  assign discard      = (stuck_pages || stuck_slots) && (selected_r == '0) && !data_avail
+                        && loss_push_ready;
+
+  // Fill completions
+  assign done_killed = kill_valid_r && (desc[done.slot].job_tag == kill_tag_r);
+  assign done_drop   = done_valid && (done.err || done_killed);
+  assign done_report = done_valid && done.err && !done_killed;
+  assign sent_data   = sent_valid && !sent_ack;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      kill_valid_r <= 1'b0;
+      kill_tag_r   <= '0;
+    end else if (done_report) begin
+      kill_valid_r <= 1'b1;
+      kill_tag_r   <= desc[done.slot].job_tag;
+    end else if (done_valid && !done_killed) begin
+      kill_valid_r <= 1'b0;
+    end
+  end
+
+  // Slot state
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      used_r     <= '0;
+      complete_r <= '0;
+      selected_r <= '0;
+    end else begin
+      if (pkt_valid) begin
+        used_r[pkt_slot] <= 1'b1;
+      end
+      if (done_valid && !done_drop) begin
+        complete_r[done.slot] <= 1'b1;
+      end
+      if (done_drop) begin
+        used_r[done.slot] <= 1'b0;
+      end
+      if (data_take) begin
+        selected_r[data_slot] <= 1'b1;
+      end
+      if (data_cancel) begin
+        selected_r[prep_slot] <= 1'b0;
+      end
+      if (sent_data) begin
+        used_r[sent_slot]     <= 1'b0;
+        complete_r[sent_slot] <= 1'b0;
+        selected_r[sent_slot] <= 1'b0;
+      end
+      if (discard) begin
+        used_r[discard_slot]     <= 1'b0;
+        complete_r[discard_slot] <= 1'b0;
+      end
+    end
+  end
+
+  // Slot contents and age
+  always_ff @(posedge i_clk) begin
+    if (pkt_valid) begin
+      desc_lo_r[pkt_slot] <= pkt[DESC_LO_W-1:0];
+      desc_hi_r[pkt_slot] <= pkt[DESC_W-1:DESC_LO_W];
+    end
+    if (done_valid) begin
+      pages_r[done.slot]  <= done.pages;
+      npages_r[done.slot] <= done.npages;
+      crc_r[done.slot]    <= done.crc;
+    end
+    if (done_valid && !done_drop) begin
+      for (int s = 0; s < SLOTS; s++) begin
+        older_r[done.slot][s] <= 1'b0;
+        older_r[s][done.slot] <= complete_r[s];
+      end
+    end
+  end
+
+  // Page free list
+  always_comb begin
+    page_free_nxt     = page_free_r;
+    pages_filling_nxt = pages_filling_r;
+    pages_staged_nxt  = pages_staged_r;
+    if (page_take) begin
+      page_free_nxt[page_next] = 1'b0;
+      pages_filling_nxt = pages_filling_nxt + PAGE_CNT_W'(1);
+    end
+    if (done_valid) begin
+      pages_filling_nxt = pages_filling_nxt - PAGE_CNT_W'(done.npages);
+      if (done_drop) begin
+        for (int i = 0; i < PKT_PAGES; i++) begin
+          if (3'(i) < done.npages) begin
+            page_free_nxt[done.pages[i]] = 1'b1;
+          end
+        end
+      end else begin
+        pages_staged_nxt = pages_staged_nxt + PAGE_CNT_W'(done.npages);
+      end
+    end
+    if (sent_data) begin
+      pages_staged_nxt = pages_staged_nxt - PAGE_CNT_W'(npages_r[sent_slot]);
+      for (int i = 0; i < PKT_PAGES; i++) begin
+        if (3'(i) < npages_r[sent_slot]) begin
+          page_free_nxt[pages_r[sent_slot][i]] = 1'b1;
+        end
+      end
+    end
+    if (discard) begin
+      pages_staged_nxt = pages_staged_nxt - PAGE_CNT_W'(npages_r[discard_slot]);
+      for (int i = 0; i < PKT_PAGES; i++) begin
+        if (3'(i) < npages_r[discard_slot]) begin
+          page_free_nxt[pages_r[discard_slot][i]] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      page_free_r     <= '1;
+      pages_filling_r <= '0;
+      pages_staged_r  <= '0;
+      wr_phase_r      <= 1'b0;
+    end else begin
+      page_free_r     <= page_free_nxt;
+      pages_filling_r <= pages_filling_nxt;
+      pages_staged_r  <= pages_staged_nxt;
+      wr_phase_r      <= !wr_phase_r;
+    end
+  end
+
+  // Bytes no longer committed, returned a cycle late to keep the sum off the segmenter's adder
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      uncommit <= '0;
+    end else begin
+      uncommit <= (sent_data ? COMMIT_W'(desc[sent_slot].len) : '0)
+                  + (done_drop ? COMMIT_W'(desc[done.slot].len) : '0)
+                  + (discard ? COMMIT_W'(desc[discard_slot].len) : '0);
+    end
+  end
+
+  tsh_tx_seg u_seg (
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_job_valid (i_job_valid && running_r),
+    .o_job_ready (seg_job_ready),
+    .i_job       (i_job),
+    .i_slot_avail(slot_avail && fq_ready),
+    .i_slot      (slot_free),
+    .o_pkt_valid (pkt_valid),
+    .o_pkt_slot  (pkt_slot),
+    .o_pkt       (pkt),
+    .o_ar_valid  (o_ar_valid),
+    .i_ar_ready  (i_ar_ready),
+    .o_ar        (o_ar),
+    .i_read_done (read_done),
+    .i_uncommit  (uncommit),
+    .i_kill_valid(kill_valid_r),
+    .i_kill_tag  (kill_tag_r),
+    .o_slot_wait (seg_slot_wait),
+    .o_busy      (seg_busy),
+    .o_reads_out (reads_out),
+    .o_committed (committed)
+  );
+
+  // Packets in issue order, waiting for their payload
+  tsh_fifo #(
+    .WIDTH(SLOT_IDX_W),
+    .DEPTH(SLOTS)
+  ) u_fill_queue (
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_push_valid(pkt_valid),
+    .o_push_ready(fq_ready),
+    .i_push_data (pkt_slot),
+    .o_pop_valid (fq_valid),
+    .i_pop_ready (fq_pop),
+    .o_pop_data  (fq_slot),
+    .o_count     (fq_count)
+  );
+
+  assign o_job_ready = seg_job_ready && running_r;
+  assign o_ack_ready = ackq_ready && running_r;
+  assign fill_hold   = (err_count != '0);
+
+  tsh_tx_fill u_fill (
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_pkt_valid (fq_valid),
+    .o_pkt_pop   (fq_pop),
+    .i_pkt_slot  (fq_slot),
+    .i_pkt       (desc[fq_slot]),
+    .i_hold      (fill_hold),
+    .i_r_valid   (i_r_valid),
+    .o_r_ready   (o_r_ready),
+    .i_r         (i_r),
+    .o_read_done (read_done),
+    .i_page_avail(page_avail),
+    .i_page      (page_next),
+    .o_page_take (page_take),
+    .o_wait_page (wait_page),
+    .i_wr_phase  (wr_phase_r),
+    .o_wr_en     (fill_wr_en),
+    .o_wr_addr   (fill_wr_addr),
+    .o_wr_data   (fill_wr_data),
+    .o_done_valid(done_valid),
+    .o_done      (done),
+    .o_busy      (fill_busy)
+  );
+
+  // Staging: write and read cycles alternate, and the RAM is idle in reset
+  assign stage_en = i_rst_n && (fill_wr_en || out_rd_en);
+
+  tsh_ram_sp #(
+    .WIDTH(LINE_W),
+    .DEPTH(STAGE_LINES)
+  ) u_stage (
+    .i_clk  (i_clk),
+    .i_en   (stage_en),
+    .i_we   (fill_wr_en),
+    .i_addr (fill_wr_en ? fill_wr_addr : out_rd_addr),
+    .i_wdata(fill_wr_data),
+    .o_rdata(stage_rdata)
+  );
+
+  tsh_tx_ackq u_ackq (
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_paused    (xoff_r),
+    .i_ack_valid (i_ack_valid && running_r),
+    .o_ack_ready (ackq_ready),
+    .i_ack       (i_ack),
+    .o_head_valid(ack_head_valid),
+    .o_head      (ack_head),
+    .i_pop       (ack_pop),
+    .i_pop_prio  (ack_pop_prio),
+    .o_empty     (ackq_empty)
+  );
+
+  tsh_tx_out u_out (
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_cfg         (i_cfg),
+    .i_routes      (i_routes),
+    .i_paused      (xoff_r),
+    .i_data_avail  (data_avail),
+    .i_data_slot   (data_slot),
+    .o_data_take   (data_take),
+    .o_data_cancel (data_cancel),
+    .o_prep_slot   (prep_slot),
+    .i_prep_desc   (desc[prep_slot]),
+    .i_prep_pages  (pages_r[prep_slot]),
+    .i_prep_crc    (crc_r[prep_slot]),
+    .i_ack_avail   (ack_head_valid),
+    .i_ack         (ack_head),
+    .o_ack_pop     (ack_pop),
+    .o_ack_pop_prio(ack_pop_prio),
+    .i_rd_phase    (!wr_phase_r),
+    .o_rd_en       (out_rd_en),
+    .o_rd_addr     (out_rd_addr),
+    .i_rd_data     (stage_rdata),
+    .o_tx_tvalid   (o_tx_tvalid),
+    .i_tx_tready   (i_tx_tready),
+    .o_tx_tdata    (o_tx_tdata),
+    .o_tx_tkeep    (o_tx_tkeep),
+    .o_tx_tlast    (o_tx_tlast),
+    .o_sent_valid  (sent_valid),
+    .o_sent_ack    (sent_ack),
+    .o_sent_slot   (sent_slot),
+    .o_sent_opcode (sent_opcode),
+    .o_sent_retx   (sent_retx),
+    .o_start       (frame_start),
+    .o_start_prio  (frame_start_prio),
+    .o_busy        (out_busy)
+  );
+
+  // Read errors and local losses
+  assign err_push          = done_report;
+  assign err_push_data.qp  = desc[done.slot].qp;
+  assign err_push_data.status = ST_LOCAL_READ_ERR;
+
+  tsh_fifo #(
+    .WIDTH($bits(err_req_t)),
+    .DEPTH(ERR_DEPTH)
+  ) u_err_fifo (
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_push_valid(err_push),
+    .o_push_ready(err_push_ready),
+    .i_push_data (err_push_data),
+    .o_pop_valid (o_err_valid),
+    .i_pop_ready (i_err_ready),
+    .o_pop_data  (o_err),
+    .o_count     (err_count)
+  );
+
+  assign loss_push_data.qp    = desc[discard_slot].qp;
+  assign loss_push_data.psn   = desc[discard_slot].psn;
+  assign loss_push_data.npkts = 8'd1;
+
+  tsh_fifo #(
+    .WIDTH($bits(local_loss_t)),
+    .DEPTH(LOSS_DEPTH)
+  ) u_loss_fifo (
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_push_valid(discard),
+    .o_push_ready(loss_push_ready),
+    .i_push_data (loss_push_data),
+    .o_pop_valid (o_loss_valid),
+    .i_pop_ready (i_loss_ready),
+    .o_pop_data  (o_loss),
+    .o_count     (loss_count)
+  );
+
+  // Counters and idle
+  always_comb begin
+    o_cnt                     = '0;
+    o_cnt[CNT_TX_FRAMES]      = sent_valid;
+    o_cnt[CNT_TX_RETX_PKTS]   = sent_data && sent_retx;
+    o_cnt[CNT_TX_LOCAL_LOSS]  = discard;
+    o_cnt[CNT_ACK_SENT]       = sent_valid && sent_ack && (sent_opcode == OP_ACK);
+    o_cnt[CNT_NAK_SENT]       = sent_valid && sent_ack && (sent_opcode == OP_NAK);
+  end
+
+  assign o_idle = (used_r == '0) && !seg_busy && (reads_out == '0) && !fill_busy && !out_busy
+                  && ackq_empty && (err_count == '0) && (loss_count == '0) && (fq_count == '0);
+
+  // XOFF age per priority, for the start rule
+  logic [NUM_PRIO-1:0][XOFF_AGE_W-1:0] xoff_age_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      xoff_age_r <= '0;
+    end else begin
+      for (int p = 0; p < NUM_PRIO; p++) begin
+        if (!i_xoff[p]) begin
+          xoff_age_r[p] <= '0;
+        end else if (xoff_age_r[p] != '1) begin
+          xoff_age_r[p] <= xoff_age_r[p] + XOFF_AGE_W'(1);
+        end
+      end
+    end
+  end
+
+  // Assertions
+  a_staging_credit : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (PAGE_CNT_W'($countones(page_free_r)) + pages_filling_r + pages_staged_r) == PAGE_CNT_W'(PAGES));
+
+  a_read_tags : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    reads_out <= TAG_CNT_W'(PAYLOAD_READS));
+
+  a_commit_cap : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    committed <= COMMIT_W'(COMMIT_CAP_BYTES));
+
+  a_tx_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_tx_tvalid && !i_tx_tready) |=> (o_tx_tvalid && $stable(o_tx_tdata) && $stable(o_tx_tkeep)
+                                        && $stable(o_tx_tlast)));
+
+  a_xoff_start : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    frame_start |-> (xoff_age_r[frame_start_prio] <= XOFF_AGE_W'(XOFF_START_LIMIT)));
+
+  a_page_take_free : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    page_take |-> page_free_r[page_next]);
+
+  a_slot_alloc_free : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    pkt_valid |-> !used_r[pkt_slot]);
+
+  a_select_complete : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    data_take |-> complete_r[data_slot] && !selected_r[data_slot]);
+
+  a_sent_selected : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    sent_data |-> selected_r[sent_slot] && complete_r[sent_slot]);
+
+  a_err_room : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    err_push |-> err_push_ready);
+
+  a_idle_outputs_quiet : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_idle |-> !o_ar_valid && !o_tx_tvalid);
+
+endmodule
