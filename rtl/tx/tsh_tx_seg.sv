@@ -202,7 +202,7 @@ module tsh_tx_seg
           opcode_nxt = OP_WRITE_MIDDLE;
         end
         beats_nxt       = BEAT_IDX_W'((14'(local_r[5:0]) + 14'(payload_r) + 14'd63) >> 6);
-        beats_to_4k_nxt = BEAT_IDX_W'(7'd64 - 7'(local_r[11:6]));
+        beats_to_4k_nxt = 7'd64 - 7'(local_r[11:6]);
         read2_addr_nxt  = {local_r[ADDR_W-1:12] + (ADDR_W - 12)'(1), 12'h000};
         state_nxt       = killed ? S_IDLE : S_CALC3;
       end
