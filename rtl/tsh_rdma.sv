@@ -92,6 +92,7 @@ module tsh_rdma
   logic [NUM_CTX_PORTS-1:0] ctx_wr_valid;
   logic [NUM_CTX_PORTS-1:0] ctx_wr_ready;
   ctx_wr_t [NUM_CTX_PORTS-1:0] ctx_wr;
+  logic ctx_init_done;
 
   // Errors to the path manager
   logic [NUM_ERR_SRC-1:0] err_valid;
@@ -335,6 +336,7 @@ module tsh_rdma
     .i_msi_b_resp(msi_b_resp),
     .i_cnt(cnt_all),
     .i_idle(mem_idle & tx_idle & place_idle),
+    .i_ctx_init_done(ctx_init_done),
     .o_cnt(cnt_regs)
   );
 
@@ -349,7 +351,8 @@ module tsh_rdma
     .o_rsp_data(ctx_rsp_data),
     .i_wr_valid(ctx_wr_valid),
     .o_wr_ready(ctx_wr_ready),
-    .i_wr(ctx_wr)
+    .i_wr(ctx_wr),
+    .o_init_done(ctx_init_done)
   );
 
   // Scheduler

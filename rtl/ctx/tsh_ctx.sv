@@ -23,7 +23,8 @@ module tsh_ctx
   output ctx_t o_rsp_data,
   input logic [NUM_CTX_PORTS-1:0] i_wr_valid,
   output logic [NUM_CTX_PORTS-1:0] o_wr_ready,
-  input ctx_wr_t [NUM_CTX_PORTS-1:0] i_wr
+  input ctx_wr_t [NUM_CTX_PORTS-1:0] i_wr,
+  output logic o_init_done
 );
 
   localparam int WAY_W = $clog2(LINES);
@@ -196,6 +197,7 @@ module tsh_ctx
     end
   end
 
+  assign o_init_done = (state_r != ST_SWEEP);
   assign accept_en = (state_r != ST_SWEEP) && (!s1_valid_r || (state_r == ST_IDLE));
   assign wr_grant = accept_en ? rr_pick(i_wr_valid, wr_first_r) : '0;
   assign req_grant = (accept_en && !(|i_wr_valid)) ? rr_pick(i_req_valid & ~req_blocked, req_first_r) : '0;

@@ -75,6 +75,7 @@ module tsh_regs
   // Counters and status
   input cnt_vec_t i_cnt,
   input logic i_idle,
+  input logic i_ctx_init_done,
   output cnt_vec_t o_cnt
 );
 
@@ -174,6 +175,7 @@ module tsh_regs
     .o_rsp(port_rsp),
     .i_cnt(i_cnt),
     .i_idle(i_idle),
+    .i_ctx_init_done(i_ctx_init_done),
     .i_modify_busy(modify_busy),
     .i_sticky_set(sticky_set),
     .o_cfg(o_cfg),

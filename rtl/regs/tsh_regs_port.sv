@@ -16,6 +16,7 @@ module tsh_regs_port
   // Status and events
   input cnt_vec_t i_cnt,
   input logic i_idle,
+  input logic i_ctx_init_done,
   input logic i_modify_busy,
   input logic [STICKY_W-1:0] i_sticky_set,
 
@@ -119,7 +120,7 @@ module tsh_regs_port
         PORT_ID: port_rsp.rdata = ID_VALUE;
         PORT_VERSION: port_rsp.rdata = VERSION_VALUE;
         PORT_CTRL: port_rsp.rdata = 32'({cfg_r.pace_200g, cfg_r.quiesce, cfg_r.enable});
-        PORT_STATUS: port_rsp.rdata = 32'({i_modify_busy, i_idle && cfg_r.quiesce});
+        PORT_STATUS: port_rsp.rdata = 32'({i_ctx_init_done, i_modify_busy, i_idle && cfg_r.quiesce});
         PORT_SRC_MAC_LO: port_rsp.rdata = cfg_r.src_mac[31:0];
         PORT_SRC_MAC_HI: port_rsp.rdata = 32'(cfg_r.src_mac[47:32]);
         PORT_SRC_IPV4: port_rsp.rdata = cfg_r.src_ipv4;

@@ -45,7 +45,8 @@ module tb_ctx;
     .o_rsp_data(rsp_data),
     .i_wr_valid(wr_valid),
     .o_wr_ready(wr_ready),
-    .i_wr(wr)
+    .i_wr(wr),
+    .o_init_done()
   );
 
   initial begin

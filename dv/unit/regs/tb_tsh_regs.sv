@@ -68,7 +68,7 @@ module tb_tsh_regs;
     '{20'h060, 32'h0000_0FFF, 32'd80},
     '{20'h064, 32'h0000_FFFF, 32'h0000_0400},
     '{20'h080, 32'h0000_0000, 32'h0},
-    '{20'h00C, 32'h0000_0000, 32'h0}
+    '{20'h00C, 32'h0000_0000, 32'h4}
   };
 
   // Clock, reset, verdict
@@ -210,6 +210,7 @@ module tb_tsh_regs;
     .i_msi_b_resp(msi_b_resp),
     .i_cnt(tb_cnt | dut_cnt),
     .i_idle(idle),
+    .i_ctx_init_done(1'b1),
     .o_cnt(dut_cnt)
   );
 
@@ -951,12 +952,12 @@ module tb_tsh_regs;
     // STATUS.idle needs quiesce
     write_ok(A_CTRL, 32'h2, "quiesce");
     idle <= 1'b1;
-    read_expect(A_STATUS, 32'h1, "idle while quiesced");
+    read_expect(A_STATUS, 32'h5, "idle while quiesced, clear done");
     idle <= 1'b0;
-    read_expect(A_STATUS, 32'h0, "not idle");
+    read_expect(A_STATUS, 32'h4, "not idle");
     write_ok(A_CTRL, 32'h4, "CTRL back");
     idle <= 1'b1;
-    read_expect(A_STATUS, 32'h0, "idle shows only while quiesced");
+    read_expect(A_STATUS, 32'h4, "idle shows only while quiesced");
     idle <= 1'b0;
 
     // Unmapped addresses
@@ -1093,7 +1094,7 @@ module tb_tsh_regs;
     repeat (30) @(posedge i_clk);
     read_expect(A_QP_CMD_STATUS, {24'h0, 4'(MOD_BAD_QP), 4'h1},
                 "busy until the error request is taken, last status kept");
-    read_expect(A_STATUS, 32'h2, "STATUS shows the modify busy");
+    read_expect(A_STATUS, 32'h6, "STATUS shows the modify busy");
     qp_command(31, QPS_RTR, 1'b1);
     read_expect(A_QP_CMD_STATUS, {24'h0, 4'(MOD_BUSY), 4'h1}, "second command refused busy");
     send_doorbell(40, 1, OKAY, 1'b0, "doorbell while a modify waits");
