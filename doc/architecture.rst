@@ -1,0 +1,604 @@
+Microarchitecture
+=================
+
+tussah-RDMA is built as eleven units around one context store. Every per-QP field lives
+in an 80-byte context, and every unit that acts on a QP reads and writes that context
+through one cache with per-QP locks. Units talk to each other through valid/ready
+streams of the structs in ``tsh_pkg``, and the top, ``tsh_rdma``, only wires them
+together. This document describes the RTL as it stands. What firmware and the wire see
+is fixed in the tussah-RDMA interface specification and is not repeated here.
+
+Block diagram
+-------------
+
+::
+
+     firmware AXI4-Lite                                  memory AXI4 master
+            |                                                    |
+     +------+-------+     +------------------+           +-------+-------+
+     | tsh_regs     |     | tsh_ctx          |           | tsh_mem_mux   |
+     | MR, CQ, MSI, |     | 1,024 x 80 B     |<-- all    | reads: WQE,   |
+     | doorbells    |     | 32-line cache    |    units  | payload       |
+     +------+-------+     +------------------+           | writes: place,|
+            | wake                                       | CQE, MSI      |
+            v                                            +---------------+
+     +------+-------+  fetch   +--------------+
+     | tsh_sched    |<-------->| tsh_wqe      |
+     |              |  append  +--------------+  send cmpl
+     |              |--------->| tsh_inflight |------------------+
+     |              |<---------|              |                  |
+     +------+-------+  pieces  +------+-------+                  |
+            | jobs                    ^ free, ranges             |
+            v                  +------+-------+                  |
+     +------+-------+          | tsh_retx     |---> tsh_path     |
+     | tsh_tx       |          | RTO wheel    |                  |
+     +--+--------+--+          +------+-------+                  |
+        |        ^                    ^ ACK, NAK                 |
+     MAC TX      | ACK, NAK    +------+-------+                  |
+                 | frames      | tsh_rx       |<--- MAC RX       |
+     +-----------+--+          +------+-------+                  |
+     | tsh_ack      |                 | descriptors              |
+     |              |  reports +------+-------+                  |
+     |              |<---------| tsh_resp     |                  |
+     |              |          +------+-------+                  |
+     |              |                 | items                    |
+     |              |          +------+-------+                  |
+     |              |          | tsh_place    |                  |
+     |              |          +------+-------+                  |
+     |              |                 | stamped events           |
+     |              |  ackPSN  +------+-------+                  |
+     |              |<---------| tsh_cmpl     |<-----------------+
+     +--------------+          +--------------+
+
+Not drawn are the credit requests from the register port to ``tsh_ack``, the wakes from
+``tsh_retx`` to the scheduler and the local losses from ``tsh_tx`` to ``tsh_retx``.
+Every error request goes to ``tsh_path``, which alone moves a QP to ERROR and forks the
+flush to the scheduler, the in-flight tracker, the responder and the completion unit.
+
+Units
+-----
+
+=============================  =====================================================
+Unit and modules               Job
+=============================  =====================================================
+Register and doorbell port     AXI4-Lite decode, port registers and counters, route
+(``tsh_regs``, ``_axil``,      table, MR table, CQ table with CQE reservation
+``_port``, ``_qp``, ``_cq``,   counts, qp_modify, send and receive-post doorbells,
+``_mr``)                       MSI writes
+Context store (``tsh_ctx``,    1,024 contexts in one-port SRAM behind a 32-line
+``tsh_ctx_plru``)              write-back cache with locks
+WQE fetch (``tsh_wqe``)        64 WQE slots (56 new data, 8 retransmit), 8
+                               outstanding 64-byte reads, WQE checks
+In-flight tracker              2,048-entry WR table kept as per-QP lists, frees on
+(``tsh_inflight``)             cumulative ACK, splits loss ranges at WR boundaries
+Scheduler (``tsh_sched``)      Fetch queue, ready list and pacing list in one link
+                               RAM, retransmit pieces first, round robin with a
+                               packet quantum, token buckets, pause gating
+Transmit builder (``tsh_tx``,  Segmentation, payload reads, paged staging, CRC-32,
+``_seg``, ``_fill``,           header build, ACK queues, frame output
+``_out``, ``_ackq``)
+Receive parser (``tsh_rx``)    Header, length and CRC checks, 32 KB receive buffer,
+                               8-entry control FIFO
+Responder (``tsh_resp``)       PSN window, bitmap pool, held immediates, MR check,
+                               receive slots
+Placement (``tsh_place``)      AXI write bursts from the receive buffer, B-count
+                               stamps on events
+Completion (``tsh_cmpl``,      In-order release of events, ackPSN, CQE writes,
+``tsh_cmpl_cqe``)              placement error handling
+Acknowledgment (``tsh_ack``,   ACK and NAK decisions, coalescing, ACK timer queue
+``tsh_ack_timer``)
+Retransmit manager             ACK and NAK processing, RTO wheel, SACK loss ranges,
+(``tsh_retx``,                 retry counts
+``tsh_retx_sack``)
+Path manager (``tsh_path``)    QP to ERROR, flush fork, path migration, AIMD rate
+Shared                         Memory port sharing (``tsh_mem_mux``), FIFOs, RAM
+                               wrappers, CRC-32, time base (``tsh_time``)
+=============================  =====================================================
+
+Clock, reset and time
+---------------------
+
+Everything runs on ``i_clk`` and resets synchronously on ``i_rst_n`` low. ``tsh_time``
+pulses a tick every 60 cycles (125 ns at 480 MHz) and counts ticks in a 32-bit word,
+which every unit reads for its timers. The retransmit manager works in microseconds
+(tick count divided by 8), the scheduler and the path manager in 12-bit tick stamps.
+
+RAM contents are never reset, so three stores are swept after reset before their owner
+takes work. The cache and every other control register are reset directly.
+
+======================  =================================================  ======
+Store                   Sweep                                              Cycles
+======================  =================================================  ======
+Context SRAM            Every context written to zero, which puts every    1,024
+                        QP in RESET. The cache takes no request until
+                        the sweep is done.
+In-flight table         Entry *n* gets next pointer *n* + 1, which         2,048
+                        threads all entries into the free stack
+RTO wheel bucket heads  Every bucket marked empty                          256
+======================  =================================================  ======
+
+Context store
+-------------
+
+Layout
+~~~~~~
+
+The context is the packed struct ``ctx_t`` (640 bits). Each group belongs to exactly one
+writing unit, and the cache asserts that a write-back sets mask bytes of its own group
+only. The byte ranges below come from the ``CTX_*_LO`` offsets and ``$bits`` of each
+group, counted from the least significant byte.
+
+========  ========  ==================================================  ==============
+Group     Bytes     Fields                                              Writer
+========  ========  ==================================================  ==============
+ack       0 to 3    ack_psn_sent, pkt_count, ecn_pending, timer_queued  acknowledgment
+cmpl      4 to 7    ack_psn, flush_done, err_cqe_used                   completion
+resp      8 to 13   epsn, bitmap_valid, bitmap_idx, rq_consumed,        responder
+                    ack_path, nak_gap
+path      14 to 19  path_idx, paths_tried, rate, last_decrease,         path manager
+                    last_increase
+retx      20 to 29  acked_psn, credit_limit, retry_count, mark_offset,  retransmit
+                    peer_epsn_offset, rto_deadline, on_wheel, rnr_wait  manager
+inflight  30 to 38  head, tail, nonempty, cursor, cursor_valid,         in-flight
+                    cursor_idx, sq_done                                 tracker
+sched     39 to 53  next_psn, sq_ci, wr_psn, wr_active, slot_valid,     scheduler
+                    slot, imm_started, list, tokens, token_time,
+                    deficit
+db        54 to 57  state, err_cqe_reserved, rq_posted, sq_pi           register port,
+                                                                        path manager
+                                                                        (byte 54)
+cfg       58 to 78  mtu, gbn, ipv6, prio, retry_limit, path_count_m1,   register port
+                    sq_log_size, send_cq, recv_cq, dest_qp, rto_us,
+                    sq_base, four paths of {route, sport}
+spare     79        unused                                              none
+========  ========  ==================================================  ==============
+
+The QP state is the one field with two writers. The register port writes it for
+RESET to INIT, RTR or RTS, for INIT to RTR, for RTR to RTS, and for ERROR to RESET once
+the flush is done. Every move to ERROR, including one that firmware asks for, goes
+through the path manager, whose mask covers byte 54. Note that byte 54 also holds
+err_cqe_reserved and the low four bits of rq_posted, and the path manager writes them
+back as it read them under its lock. While a QP is in RESET the register port writes
+the whole context, and every other unit writes nothing (mask 0) and acts on nothing.
+
+Cache and locks
+~~~~~~~~~~~~~~~
+
+Eight client ports (register port, scheduler, in-flight tracker, retransmit manager,
+path manager, responder, completion, acknowledgment) share one pipeline. S0 arbitrates,
+S1 compares all 32 tags, S2 reads the line RAM, and S3 answers or merges a write. A hit
+answers 3 cycles after it is taken and one access is taken a cycle. A miss holds the
+pipeline, reads the SRAM and answers after about 5 cycles. The line RAM is 1R1W and the
+context SRAM is one-port, and the SRAM only ever sees whole-context reads and writes,
+because byte masks are merged into the line.
+
+A request is either a plain read or a locked read-modify-write. A locked read sets the
+port's lock entry for that QP, and the same port must send back a write, with a byte
+mask of its own group, that clears it. A mask of 0 only releases the lock. The rules
+are:
+
+* Write-backs win arbitration over new requests, round robin among ports, and always hit
+  because locked lines are never chosen as victims.
+* A request for a QP that any port holds locked is not accepted. It waits at its port
+  while the other ports go on, and once the write is taken it reads the written data.
+* A line written in S3 in the same cycle that the next access to it reads the line RAM
+  is taken from a forward register, because the 1R1W RAM returns the old data then.
+* The victim is an empty line, else the pseudo-LRU choice among lines that are neither
+  locked nor in S2. A dirty victim goes to a one-line eviction buffer, which is written
+  to the SRAM when the next dirty victim displaces it or when the store is idle. A miss
+  for the QP in the buffer fills from the buffer.
+
+Locks cannot deadlock because every port holds at most one lock, returns it within 8
+cycles of the response, and never waits on another unit while holding it. Each unit
+reserves room in its output FIFOs before it locks, computes, writes back, and only then
+pushes its outputs. So every lock is released within a bounded time whatever the other
+units do, and a waiting request waits at most for one write-back. With 8 ports at most
+8 lines are locked, so a miss always finds a victim among the 32. ``tsh_ctx`` asserts
+one lock per port, one port per locked QP, the 8-cycle return, own-group masks and
+unique tags.
+
+Send path
+---------
+
+A doorbell write reaches ``tsh_regs_qp``, which locks the context, checks that the QP is
+in RTS and that the new producer index is at most one ring ahead, reserves one send CQE
+per new WR on the QP's send CQ in ``tsh_regs_cq``, writes sq_pi and sends a wake to the
+scheduler. A doorbell to a QP not in RTS is ignored and counted, and one that the send
+CQ cannot cover is refused with SLVERR.
+
+The scheduler keeps each QP in at most one of three lists threaded through a 1,024-entry
+link RAM: the fetch queue, the ready list and the pacing list. The list code in the
+context says where the QP is, so a stale link is skipped when reached. One sequencer
+serves ticks, fetch results, retransmit pieces, picks, wakes and flushes, each as its own
+context access. A QP with work and no WQE slot is fetched by ``tsh_wqe`` into one of the
+56 new-data slots. A QP holds at most one new-data slot, so its next WQE is fetched only
+after the current WR has been fully issued.
+
+A pick locks the context, reads the WQE slot and runs a four-stage job pipeline. The QP
+gets a job when its window has room (next_psn minus acked_psn below 256), a
+write-with-immediate that has not started has credit (imm_started before credit_limit
+in 12-bit serial order), its priority is not paused, and a paced QP has tokens. A job is
+at most DRR_QUANTUM packets (8 for a paced QP) and stops at the window and at the end
+of the WR. When the job starts a WR
+the scheduler appends {QP, first PSN, imm} to the in-flight tracker, and when nothing
+was outstanding it asks the retransmit manager to arm the RTO. A QP short of window or
+credit leaves the lists until an ACK wakes it. A QP that still has work goes back to
+the tail of the ready list or to the fetch queue.
+
+The transmit builder cuts a job into MTU packets. Each packet takes one of 16 frame
+slots and one or two payload reads (split at 4 KB) out of 16 read tags, and is issued
+only while committed payload stays under 40 KB. R beats are realigned, written into 1 KB
+staging pages and fed to the CRC. A frame becomes eligible when all its payload is staged
+and its CRC is known, so a read error stops the packet before its first byte. The output
+sends ACK and NAK frames first, then the oldest complete data frame whose priority is
+not paused. If staging is full of paused frames and nothing can drain, the newest paused
+frame is discarded and its PSNs are reported to the retransmit manager as a local loss.
+
+*Example.* QP 17 has next PSN 0x000200, MTU 4,096 and DRR_QUANTUM 16. Firmware posts one
+10,000-byte write-with-immediate (imm 0x5A01) and writes producer index 1. The register
+port reserves one CQE on the send CQ and wakes the scheduler, which puts QP 17 on the
+fetch queue. The WQE read returns into slot 5, and QP 17 joins the ready list. Its pick
+finds credit (the partner had posted slots), issues one job {PSN 0x000200, 3 packets},
+appends the WR to the in-flight list, arms the RTO, moves next_psn to 0x000203, frees
+slot 5 and advances sq_ci to 1. The builder sends WRITE_FIRST (4,096 bytes),
+WRITE_MIDDLE (4,096 bytes) and WRITE_LAST_IMM (1,808 bytes with the immediate).
+
+Receive path
+------------
+
+``tsh_rx`` takes a beat every cycle and keeps ``o_rx_tready`` high out of reset. The header pipeline
+decodes the first two beats and reserves receive-buffer space, payload is realigned to
+lane 0 and written into the buffer as 1,024-bit rows (two 512-bit banks), and the
+verdict comes five cycles after the last beat. A dropped frame returns its reservation,
+and its bytes are overwritten because the write pointer advances only for good frames.
+ACK and NAK frames go to the 8-entry control FIFO instead of the buffer, so a full
+buffer never costs an acknowledgment. Good data frames and probes become descriptors
+(16 deep) in arrival order.
+
+The responder serves one descriptor at a time. It locks the context and reads the MR
+entry together, then decides in four short stages. The PSN distance from ePSN selects
+one of these actions:
+
+=================================  ====================================================
+Case                               Action
+=================================  ====================================================
+In order                           Accepted. ePSN moves past the packet and every set
+                                   bit above it, and the bitmap is shifted or freed.
+Within 256 above ePSN, selective   A bitmap is taken from the pool of 64 if the QP has
+                                   none, and the bit is set. A last packet of a
+                                   write-with-immediate also takes one of the bitmap's
+                                   4 held immediates.
+Duplicate, or its bit already set  Dropped and reported, which sends an ACK at once
+Out of order in go-back-N, or      Dropped, one sequence NAK per gap (nak_gap)
+beyond the window
+No bitmap or held immediate free   Dropped and counted
+MR check fails                     Remote access NAK, QP error
+Last packet of a write-with-       Dropped, RNR NAK
+immediate, rq_consumed equal to
+rq_posted
+=================================  ====================================================
+
+Every packet that passes the state check sets the QP's ack_path to its own path index,
+duplicates included. The responder writes the context back and only then emits, from
+FIFOs reserved up front, one placement item for the packet, the events it releases and
+one report to the acknowledgment unit. Events go out in PSN order: the packet's own
+receive completion, then held completions that the new ePSN passes, then one EV_PROGRESS
+with the new ePSN.
+
+``tsh_place`` takes items in order. The front stage issues each packet's AW bursts
+(split at 4 KB and at 64 beats, so at most two for one packet) and stamps every event
+with the count of bursts issued so far. Behind it a read engine fetches buffer rows and
+a write engine rotates payload to the destination byte offset, sets strobes and frees
+each buffer beat as it leaves. Drop items free their beats in the same order, so the
+buffer is always freed from its oldest beat. At most 32 bursts are outstanding.
+
+*Example.* At the partner, the three packets of QP 17 arrive in order with ePSN
+0x000200. The first two are accepted and each emits a write item and EV_PROGRESS
+(0x000201, then 0x000202). The third finds rq_consumed below rq_posted, increments
+rq_consumed, and emits its write item, EV_RECV_CQE {PSN 0x000202, imm 0x5A01, length
+10,000} and EV_PROGRESS (0x000203).
+
+Completion ordering
+-------------------
+
+Every memory write uses one AWID, so B responses come back in issue order and one
+16-bit counter of placement B responses tells how many bursts are done. The completion
+unit holds stamped events in a 16-entry queue and releases the head once the B count
+has reached its stamp in 16-bit serial order. EV_PROGRESS sets the QP's ackPSN and tells
+the acknowledgment unit. EV_RECV_CQE becomes a receive CQE. A completion is therefore
+written exactly once, in PSN order, and only after its own data and every earlier
+burst are in memory. Send completions arrive from the in-flight tracker and take the
+same locked path, and ``tsh_cmpl_cqe`` writes each 32-byte entry as one 64-byte beat with
+32 strobes. CQEs were reserved before their work started, so a CQE write never waits for
+ring space. Once the CQE's B response is back, the register port sends an MSI if the CQ
+is armed.
+
+A placement SLVERR is charged to the first event stamped at or beyond the failing B. The
+QP is entered in a table of 8 failed QPs, its later events are discarded, and a remote
+operation NAK and an error request go out.
+
+*Example.* Suppose placement had issued 40 bursts before QP 17's packets. The three
+packets are one burst each (4,096 bytes on a 4 KB boundary, then 4,096, then 1,808), so
+the first EV_PROGRESS is stamped 41, the second 42, and EV_RECV_CQE and the last
+EV_PROGRESS are stamped 43. If B responses 41 and 42 are back but 43 is not, ackPSN
+stands at 0x000202 and no CQE is written. When B 43 returns, the receive CQE {QP 17,
+WRITE_IMM received, imm 0x5A01, ok} is written and ackPSN becomes 0x000203.
+
+Acknowledgment
+--------------
+
+Each responder report, completion NAK, ackPSN change, credit request and timer expiry is
+one locked operation on the QP's ack group. An ACK goes out at once after ACK_COUNT
+packets, for a duplicate, a new gap or a probe, on the first ECN-marked packet since the
+last ACK, and for a credit request. A NAK goes out at once. Otherwise the QP is put on
+the ACK timer queue, a 256-entry FIFO of {QP, due time} that stays in time order because
+every QP waits ACK_TIMER. At expiry an ACK is sent if ackPSN or ePSN has moved past what
+was last sent, and the timer is queued again while anything received is unacknowledged.
+When the queue is full the ACK is sent at once instead.
+
+An ACK carries ackPSN as the cumulative PSN, ePSN with the 256-bit bitmap above it (read
+from the responder while the lock is held, so they match), rq_posted as the credit
+limit, and the ECN echo. A packet-caused ACK or NAK goes on that packet's path, and a
+timer or credit ACK goes on ack_path. Frames wait in 2-entry queues per priority, where
+the builder computes their CRC on the way in.
+
+On the sender, ``tsh_retx`` takes each ACK under the lock. An ACK that advances acked_psn
+resets the retry count, re-arms the RTO at now plus rto_us, frees WRs through the
+in-flight tracker and wakes the scheduler. The credit limit is stored and a rise wakes
+the scheduler too. ECN echo and progress go to the path manager. The tracker pops one
+WR per lock whose end is covered, and each pop becomes a send completion in SQ order.
+
+*Example.* The partner's three reports leave pkt_count at 3, so QP 17 goes on the timer
+queue at the first packet. At expiry 2 us later ackPSN is 0x000203, and one ACK
+{ackPSN 0x000203, ePSN 0x000203, empty bitmap, credit limit} goes out on the path of the
+last packet. On the sender, acked_psn moves to 0x000203, the WR is popped and the send
+CQE {QP 17, WRITE_IMM sent, ok} is written. The QP leaves the RTO wheel at its next visit.
+
+Loss recovery and failover
+--------------------------
+
+The RTO wheel has 256 buckets of 1 us linked through a 1,024-entry link RAM. The
+retransmit manager detaches a bucket when its time comes and visits each QP on it under
+the lock. A QP is linked at its deadline less RTO_LEAD (3 us by default), so the resend
+has time for a WQE fetch and the payload re-read. A QP whose deadline is further out is
+linked again, and each expiry moves the deadline by exactly rto_us, so expiries do not
+drift.
+
+Selective recovery runs on ACKs. The highest set bit of the bitmap is found in two stages
+while the context is fetched, and after the write-back the range engine walks the zero
+runs below it, starting at the retransmit mark, and emits each run as one loss range.
+The mark (kept relative to acked_psn) then moves to the highest SACKed PSN, so a later ACK
+does not resend the same run. The in-flight tracker splits each range at WR boundaries
+outside any lock, stepping from the per-QP cursor, and emits one piece per WR. The
+scheduler fetches the WQE again into one of the 8 retransmit slots and issues retransmit
+jobs ahead of new data. Any part of a piece that acked_psn already covers is skipped when
+the job is built.
+
+An expiry resends from the partner's last reported ePSN to next_psn and counts a retry.
+In go-back-N mode it resends from acked_psn, and a sequence NAK resends from the PSN in
+the NAK. An RNR NAK sets rnr_wait and re-arms the QP at RNR_DELAY without counting a retry.
+A QP that is blocked on credit with nothing outstanding stays on the wheel and sends a
+header-only probe at each expiry, which the partner answers with an ACK. An unanswered
+probe counts as a retry.
+
+When the retry count passes retry_limit, the retransmit manager sends a go-back range
+from acked_psn and a retry-exceeded event. The path manager then moves path_idx to the
+next path and counts it in paths_tried, and the resent packets keep their PSNs. Progress
+clears paths_tried. When paths_tried would pass path_count_m1, the QP goes to ERROR with
+status 5.
+
+*Example.* QP 17 sends PSNs 100 to 107 and 102 and 103 are lost. PSN 104 arrives as a new
+gap, so the partner takes a bitmap, sets bit 2 and ACKs at once with ePSN 102. The sender
+finds the zero run 102 to 103 below the highest set bit, raises the mark to 105 and emits
+the range {102, 103}. Both lie in one WR, so one piece becomes one retransmit job of 2
+packets. At the partner 102 moves ePSN to 103, and 103 moves it past the set bits 104
+to 107 to 108 and frees the bitmap.
+
+*Example.* With rto_us 40, retry_limit 3 and two paths, path 0 dies right after the last
+ACK at time 0. Visits come at 37, 77 and 117 us (the lead is 3 us) for expiries 1 to 3,
+and the fourth at 157 us passes the limit and migrates to path 1. The first packet on
+path 1 then leaves after one WQE fetch and payload read. The specification's bound is
+4 x RTO + 1 us, and this case has not been measured.
+
+Errors and flush
+----------------
+
+Every unit that finds an error sends {QP, status} to the path manager, which takes
+requests round robin. For a QP in INIT, RTR or RTS it writes ERROR and sends one flush
+request, held until the scheduler, the in-flight tracker, the responder and the
+completion unit have each taken it.
+
+=====================  ==============================================================
+Unit                   Flush action
+=====================  ==============================================================
+In-flight tracker      Pops every started WR, one per lock. The first completes with
+                       the error status and the rest with FLUSHED.
+Responder              Frees the QP's bitmap and held immediates
+Scheduler              Frees the QP's WQE slot and drops it from its lists.
+                       Retransmit pieces of a QP not in RTS are dropped when reached.
+Completion             Writes one QP-error CQE on the receive CQ, and sets flush_done
+                       once that CQE is out and the in-flight list is empty
+Retransmit manager     Clears on_wheel at the QP's next visit
+=====================  ==============================================================
+
+ERROR to RESET is refused with MOD_FLUSH_PENDING until flush_done is set and the QP is
+off every list, off the wheel and holds no slot. The register port then zeroes the
+context and releases CQE reservations that were never used.
+
+*Example.* A packet of QP 17 carries an rkey whose tag does not match MR 0x31. The
+partner's responder NAKs it (remote access), emits EV_QP_ERROR and sends an error
+request, and its QP-error CQE is written when the event is released in order. On the
+sender the NAK makes the retransmit manager request ERROR with status 3, the head WR
+completes with status 3 and every later started WR with status 6.
+
+Credit loops
+------------
+
+Every buffer keeps the invariant of "NoC credit flow control: how an on-chip network
+keeps router buffers from ever overflowing", section 2 (The credit flow-control loop: one
+ticket per flit): in flight plus occupied plus credits held equals depth. Its section 3
+(Turnaround time: where the lower bound on buffer depth comes from) sizes each loop as
+turnaround times rate, and the background is "Chapter 2: Routing Algorithms and Flow
+Control", section 2.5.1 (Credit-Based Flow Control). Most loops carry the invariant as a
+concurrent assertion in the owning module.
+
+==================  ==========  ============  ===================  ============================
+Loop                Depth       Holder        Returned when        Turnaround that sizes it
+==================  ==========  ============  ===================  ============================
+Frame slots         16          segmenter     frame leaves or is   packets between issue and
+                                              discarded            last beat out
+Staging pages       16 of 1 KB  filler        frame leaves or is   first R beat to last
+                                              discarded            transmit beat, about 150
+                                                                   cycles a frame
+Committed payload   40 KB       segmenter     byte leaves on MAC   1 us read latency at line
+                                              transmit             rate plus frames filling
+                                                                   and draining, about 32 KB
+Payload reads       16 tags     segmenter     last R beat          40 KB in reads of up to 4 KB
+WQE reads           8 tags      WQE fetch     beat lands in its    about 1.2 us a fetch, 6.7
+                                              slot                 million WQEs a second
+                                                                   against 5.8 million for
+                                                                   4 KB WRs
+WQE slots           56 + 8      WQE fetch     WR fully issued,     one per active QP, 64 QPs
+                                              piece done, fetch    at full rate
+                                              error, flush
+In-flight table     2,048       in-flight     cumulative ACK pops  WRs started and not yet
+                                tracker       the WR, or flush     acknowledged, all QPs
+Receive buffer      512 beats   receive       placement reads the  placement waiting on AW
+                    (32 KB)     parser        beat, or a drop      and W ready
+Control FIFO        8 frames    receive       retransmit manager   one locked operation per
+                                parser        takes the ACK        ACK
+Placement writes    32 bursts   placement     B response           1 us write latency at line
+                                                                   rate in 1 KB packets,
+                                                                   about 24 bursts
+Bitmaps, held       64, 4 each  responder     ePSN passes the      QPs with a gap open at once
+immediates                                    last set bit, or
+                                              flush
+Receive slots       posted      sender        the next ACK         one fabric round trip
+(end to end)        total       (credit       carries the raised
+                                limit)        total
+CQ ring             2^log_size  register      firmware writes the  set by firmware
+                                port          consumer index
+ACK frame queues    8 x 2       ACK unit      ACK frame leaves     one frame on the wire
+ACK timer queue     256         ACK unit      expiry, or an ACK    QPs with unacknowledged
+                                              at once when full    packets within 2 us
+Memory write        64          memory port   B response           32 placement, 8 CQE and
+owners                                                             4 MSI writes in flight
+==================  ==========  ============  ===================  ============================
+
+Receive is the one place that drops rather than holds credit. Pausing the partner would
+need on/off flow control, and section 5 of the same document (Comparison with on/off
+flow control: the price of saving wires) shows that the XOFF high-water mark must leave
+room for a full loop delay at line rate. Over a 10 us fabric round trip at 200 Gb/s that
+is 250 KB for each paused priority, more than the whole RAM budget. So the parser keeps
+``o_rx_tready`` high, drops whole frames when the buffer is full, counts them, and lets
+the sender's SACK and RTO recover them. Only receive slots are end-to-end credits, and
+they cost no buffer.
+
+Scheduling and rate control
+---------------------------
+
+The scheduler is round robin over ready QPs with a fixed quantum of DRR_QUANTUM packets a
+turn, in the spirit of deficit round robin in "Chapter 2: Routing Algorithms and Flow
+Control", section 2.6.2 (Scheduling Algorithms). Because every packet but the last of a
+WR is a full MTU, a packet quantum is close to a byte quantum, and the deficit field of
+the context is not used yet. Retransmit pieces go ahead of picks, and a paused retransmit
+piece stays at the head while new data gets the next turn.
+
+Pacing uses a 12-bit token bucket per QP (cap 1,023). A packet costs 21, 42 or 84
+tokens for MTU 1,024, 2,048 or 4,096, and tokens are refilled from elapsed ticks times
+rate, a 16-by-12-bit product alone in its stage, scaled by the 100 or 200 Gb/s pacing
+base. A QP with rate 0xFFFF is not paced. A QP short of tokens goes to the pacing list,
+which is spliced onto the ready list at every tick, so it is looked at again after one
+to two ticks.
+
+The path manager runs AIMD on every ACK event, following the ECN with AIMD material of
+section 2.6.4 (Congestion Management) of the same chapter. An ECN echo cuts the rate by
+AIMD_DEC_SHIFT, at most once per AIMD_DEC_INTERVAL and not below RATE_MIN. An ACK
+without echo adds AIMD_INC_STEP at most once per AIMD_INC_INTERVAL.
+
+RAM budget
+----------
+
+``tsh_ram_sp`` and ``tsh_ram_1r1w`` build arrays of up to 4,096 bits in flops and tile
+larger ones from the PDK's macros. The one-port plan picks the macro depth (2,048 for
+widths up to 39, 512 for widths up to 16, else 256, 128, 64 or 32), fills the width with
+main columns and one narrower remainder macro, and stacks rows for the depth. The 1R1W
+plan uses the 32 x 46, 64 x 64 or 128 x 64 register files. The macros have no write
+mask, so every write is a whole word.
+
+==================  ======================  ==============================  ======
+Store               Organization            Macros                          KB
+==================  ======================  ==============================  ======
+Context SRAM        1,024 x 640             4 rows of 2 x (256 x 256) and   80.00
+                                            1 x (256 x 128)
+Receive buffer      2 banks of 256 x 512    4 x (256 x 256)                 32.00
+Transmit staging    128 x 1,024             16 x (128 x 64)                 16.00
+In-flight table     2,048 x 39              1 x (2,048 x 39)                9.75
+MR table            256 x 128               1 x (256 x 128)                 4.00
+Cache lines (1R1W)  32 x 640                14 x (32 x 46), 644 bits wide   2.52
+WQE slots           64 x 216                1 x (64 x 256)                  2.00
+Bitmaps             64 x 256                1 x (64 x 256)                  2.00
+Held immediates     64 x 4 x {imm, length}  1 x (64 x 256)                  2.00
+Scheduler links     1,024 x 10              2 rows of 2 x (512 x 8)         2.00
+RTO wheel links     1,024 x 10              2 rows of 2 x (512 x 8)         2.00
+ACK timer queue     256 x 26                1 x (256 x 32)                  1.00
+Total                                       60 macros                       155.27
+==================  ======================  ==============================  ======
+
+The requirement is 160 KB or less, which leaves 4.73 KB, so any new array above 4,096
+bits needs a line here first. The figures are counted from the wrapper's tiling at the
+macros' physical size (1 KB = 1,024 bytes) and stand as a budget until ``make synth``
+measures them. Small arrays sit in flops and are not counted here: the held-immediate
+tags (64 x 36), the RTO bucket heads (256 x 11), the cache tags, the frame slot
+descriptors and the FIFOs.
+
+Timing rules
+------------
+
+The clock period is 2.08 ns. The RTL follows these rules so that every stage fits:
+
+* A stage holds at most one 32-bit add or compare, or one 24-bit PSN compare. Wider
+  sums (48-bit addresses, 64-bit remote addresses) add the low 32 bits and pick a
+  precomputed high half by the carry.
+* The 32-way tag compare has a stage of its own (S1 of the cache).
+* Searches over 256 bits take two stages: 16 groups of 16 bits, then the group select
+  (SACK ranges, responder bitmaps).
+* CRC-32 over a 512-bit beat takes three stages.
+* Multiplies are 16 bits or narrower and alone in their stage. There is no divide, and
+  pacing needs no reciprocal table because parked QPs are revisited by tick.
+* No loop searches a RAM. Free entries come from stacks, lists and flop bitmaps, and
+  long walks (frees, flushes) are re-queued one step per lock.
+* A unit returns a locked context within 8 cycles of the response.
+* RAM read data arrives the cycle after the read. The macro output is held in flops
+  because it is undefined after a write.
+
+None of this has been timed yet. ``make synth`` and ``make pnr`` report the paths at
+480 MHz.
+
+Not built yet
+-------------
+
+The RTL differs from the plan, or stops short of the specification, in these points.
+
+* The plan's time-ordered pacing wheel with a reciprocal table is not built. A parked QP
+  is re-examined at every tick.
+* The DRR deficit is not carried between turns (the deficit field is unused).
+* The plan's rule that an RTO expiry during a pause of the QP's priority only re-arms
+  is not built, so such an expiry counts a retry.
+* An expiry is not capped at the oldest lost range and one quantum. It resends
+  everything from the partner's ePSN to next_psn.
+* Migration does not drop retransmit jobs already queued for the QP. The first resend
+  after migration is not ordered against the path manager's write of the new path
+  index, and which path it takes is not verified.
+* Retransmitted packets that a cumulative ACK covers are trimmed only when the job is
+  built. Packets already cut by the transmit builder still go out.
+* WRs that were posted but never started get no FLUSHED completion. Their CQE
+  reservations are released at ERROR to RESET.
+* Quiesce stops scheduling and WQE fetches only. Dropping received data frames and
+  holding placement writes while quiesce is set are not built.
+* The completion unit remembers 8 QPs failed by placement errors. With more at once the
+  oldest entry is reused, and what then happens to that QP's later events is not
+  verified.
+* No figure in this document has been measured. The test list holds unit testbenches
+  only, and the targets for throughput, retransmit ratio, failover time, RAM and clock
+  are still to be measured by ``make test`` and ``make synth``.
