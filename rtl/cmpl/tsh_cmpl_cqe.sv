@@ -143,7 +143,8 @@ module tsh_cmpl_cqe
 
   always_ff @(posedge i_clk) begin
     if (s1_advance) begin
-      aw_r.addr <= {s1_base_hi_r + HI_W'(s1_lo_sum_r[LO_W]), s1_lo_sum_r[LO_W-1:0]};
+      // The beat address is 64-byte aligned; an odd entry sits in the upper half
+      aw_r.addr <= {s1_base_hi_r + HI_W'(s1_lo_sum_r[LO_W]), s1_lo_sum_r[LO_W-1:6], 6'b0};
       aw_r.len  <= 8'd0;
       w_r.last  <= 1'b1;
       if (s1_upper_r) begin

@@ -367,7 +367,8 @@ module tsh_regs_cq
     end
   end
 
-  assign o_msi_aw.addr = msi_addr_out_r;
+  // Beat-aligned address; the strobes pick the MSI word inside the beat
+  assign o_msi_aw.addr = {msi_addr_out_r[ADDR_W-1:6], 6'b0};
   assign o_msi_aw.len = 8'd0;
   assign o_msi_aw_valid = msi_aw_valid_r;
   assign o_msi_w_valid = msi_w_valid_r;

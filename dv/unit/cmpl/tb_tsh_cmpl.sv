@@ -10,6 +10,7 @@ module tb_tsh_cmpl;
   localparam logic [QP_W-1:0] QP_A = 10'd5;
   localparam logic [QP_W-1:0] QP_B = 10'd9;
   localparam logic [QP_W-1:0] QP_C = 10'd700;
+  localparam logic [QP_W-1:0] QP_D = 10'd300;
   localparam logic [CQ_W-1:0] CQ_RECV = 4'd1;
   localparam logic [CQ_W-1:0] CQ_SEND = 4'd2;
   localparam logic [CQ_W-1:0] CQ_OTHER = 4'd3;
@@ -171,6 +172,7 @@ module tb_tsh_cmpl;
   int                exp_pi [NUM_CQ];
   cqe_exp_t          exp_cqe [NUM_CQ][$];
   ackpsn_exp_t       exp_ackpsn [$];
+  logic [QP_W-1:0]   nak_qp_exp = QP_B;
   err_req_t          exp_err [$];
   int                b_sent;
   int                activity;
@@ -356,10 +358,8 @@ module tb_tsh_cmpl;
         a = aw_q.pop_front();
         d = w_q.pop_front();
         cqe_writes++;
-        lane = a.addr[5] ? CQE_BYTES : 0;
-        strb_exp = a.addr[5] ? {{CQE_BYTES{1'b1}}, {CQE_BYTES{1'b0}}} : {{CQE_BYTES{1'b0}}, {CQE_BYTES{1'b1}}};
         check(a.len == 8'd0 && d.last, "CQE write is not one beat");
-        check(d.strb == strb_exp, $sformatf("CQE strobes %h at address %h", d.strb, a.addr));
+        check(a.addr[5:0] == 6'd0, $sformatf("CQE beat address %h is not 64-byte aligned", a.addr));
         c = cq_of_addr(a.addr);
         if (c < 0) begin
           fail($sformatf("CQE written outside every CQ at %h", a.addr));
@@ -368,7 +368,11 @@ module tb_tsh_cmpl;
         end else begin
           cqe_exp_t e;
           e = exp_cqe[c].pop_front();
-          check(a.addr == e.addr, $sformatf("CQ %0d: CQE address %h, expected %h", c, a.addr, e.addr));
+          lane = e.addr[5] ? CQE_BYTES : 0;
+          strb_exp = e.addr[5] ? {{CQE_BYTES{1'b1}}, {CQE_BYTES{1'b0}}} : {{CQE_BYTES{1'b0}}, {CQE_BYTES{1'b1}}};
+          check(d.strb == strb_exp, $sformatf("CQE strobes %h for entry address %h", d.strb, e.addr));
+          check(a.addr == {e.addr[ADDR_W-1:6], 6'd0},
+                $sformatf("CQ %0d: CQE beat address %h, expected the beat of %h", c, a.addr, e.addr));
           for (int i = 0; i < CQE_BYTES; i++) begin
             check(d.data[8*(lane+i)+:8] == e.bytes[i],
                   $sformatf("CQ %0d: CQE byte %0d is %h, expected %h", c, i, d.data[8*(lane+i)+:8], e.bytes[i]));
@@ -430,8 +434,8 @@ module tb_tsh_cmpl;
         end
       end
       if (nak_valid && nak_ready) begin
-        check(nak.kind == RPT_NAK_REMOTE_OP && nak.qp == QP_B,
-              $sformatf("NAK kind %0d qp %0d", nak.kind, nak.qp));
+        check(nak.kind == RPT_NAK_REMOTE_OP && nak.qp == nak_qp_exp,
+              $sformatf("NAK kind %0d qp %0d, expected qp %0d", nak.kind, nak.qp, nak_qp_exp));
       end
       if (err_valid && err_ready) begin
         if (exp_err.size() == 0) begin
@@ -568,6 +572,37 @@ module tb_tsh_cmpl;
     check(nak_count == 1, $sformatf("%0d NAKs for one failed write", nak_count));
     check(u_ctx.mem[QP_B].cmpl.ack_psn == 24'd0, "failed QP's progress was applied");
 
+    // Phase 2b: an out-of-order write carries only a placed event. It reads no
+    // context, and an SLVERR on its write is charged to its own QP (D), not to
+    // the QP of the next event (A).
+    begin
+      int reads_before;
+      int naks_before;
+      int base;
+      set_qp(QP_D, QPS_RTS, CQ_OTHER, CQ_SEND);
+      reads_before = u_ctx.reads;
+      push_event(EV_PLACED, QP_D, 24'd40, 32'd0, 32'd0, ST_OK, 16'(b_sent + 1));
+      send_bs(1, 0);
+      wait_quiet();
+      check(u_ctx.reads == reads_before, "a placed event read the context");
+      check_drained("placed event");
+
+      base = b_sent;
+      naks_before = nak_count;
+      nak_qp_exp = QP_D;
+      push_event(EV_PLACED, QP_D, 24'd42, 32'd0, 32'd0, ST_OK, 16'(base + 2));
+      push_event(EV_PROGRESS, QP_A, 24'd105, 32'd0, 32'd0, ST_OK, 16'(base + 3));
+      push_event(EV_PROGRESS, QP_D, 24'd41, 32'd0, 32'd0, ST_OK, 16'(base + 3));
+      expect_progress(QP_A, 24'd105, 16'(base + 3));
+      exp_err.push_back('{qp: QP_D, status: ST_REMOTE_OP_ERR});
+      send_bs(3, base + 2);
+      wait_quiet();
+      check_drained("SLVERR on a placed write");
+      check(nak_count == naks_before + 1, $sformatf("%0d NAKs for the placed write", nak_count - naks_before));
+      check(u_ctx.mem[QP_A].cmpl.ack_psn == 24'd105, "QP A progress after the placed write's SLVERR");
+      check(u_ctx.mem[QP_D].cmpl.ack_psn == 24'd0, "progress of QP D applied after its write failed");
+    end
+
     // Phase 3: send completions
     expect_cqe(CQ_SEND, 32'd0, 32'd0, 16'd0, QP_A, CQE_WRITE_SENT, ST_OK, 24'd0);
     expect_cqe(CQ_SEND, 32'd0, 32'd0, 16'd1, QP_A, CQE_WRITE_IMM_SENT, ST_OK, 24'd0);
@@ -599,10 +634,13 @@ module tb_tsh_cmpl;
     check_drained("responder error");
     check(u_ctx.mem[QP_C].cmpl.flush_done && u_ctx.mem[QP_C].cmpl.err_cqe_used, "flush done after error CQE");
 
-    // Phase 6: flush waits for the in-flight list to drain
+    // Phase 6: flush waits for the in-flight list to drain and for the posted
+    // WRs that never started (SQ index 9 here) to be completed
     c = u_ctx.mem[QP_B];
     c.db.state = QPS_ERROR;
+    c.db.sq_pi = 16'd10;
     c.inflight.nonempty = 1'b1;
+    c.inflight.sq_done = 16'd8;
     u_ctx.mem[QP_B] = c;
     expect_cqe(CQ_OTHER, 32'd0, 32'd0, 16'd0, QP_B, CQE_QP_ERROR, ST_REMOTE_OP_ERR, 24'd0);
     push_flush(QP_B, ST_REMOTE_OP_ERR);
@@ -614,9 +652,17 @@ module tb_tsh_cmpl;
     check(!u_ctx.mem[QP_B].cmpl.flush_done, "flush done before the in-flight list emptied");
     c = u_ctx.mem[QP_B];
     c.inflight.nonempty = 1'b0;
+    c.inflight.sq_done = 16'd9;
     u_ctx.mem[QP_B] = c;
     expect_cqe(CQ_SEND, 32'd0, 32'd0, 16'd8, QP_B, CQE_WRITE_SENT, ST_FLUSHED, 24'd0);
     push_send(QP_B, 16'd8, 1'b0, ST_FLUSHED);
+    wait_quiet();
+    check(!u_ctx.mem[QP_B].cmpl.flush_done, "flush done before the unstarted WR was completed");
+    c = u_ctx.mem[QP_B];
+    c.inflight.sq_done = 16'd10;
+    u_ctx.mem[QP_B] = c;
+    expect_cqe(CQ_SEND, 32'd0, 32'd0, 16'd9, QP_B, CQE_WRITE_SENT, ST_FLUSHED, 24'd0);
+    push_send(QP_B, 16'd9, 1'b0, ST_FLUSHED);
     wait_quiet();
     check_drained("flush");
     check(u_ctx.mem[QP_B].cmpl.flush_done, "flush not done after the last send completion");

@@ -786,7 +786,7 @@ module tb_tsh_regs;
       w.data[32*lane+:32] = 32'(c);
       w.strb[4*lane+:4] = 4'hF;
       w.last = 1'b1;
-      check(msi_aw_log[0].addr == cq_msi[c] && msi_aw_log[0].len == 8'd0,
+      check(msi_aw_log[0].addr == {cq_msi[c][ADDR_W-1:6], 6'd0} && msi_aw_log[0].len == 8'd0,
             $sformatf("%s: MSI address 0x%012h, expected 0x%012h", what, msi_aw_log[0].addr, cq_msi[c]));
       check(msi_w_log[0] === w, $sformatf("%s: MSI data and strobes", what));
     end
@@ -1375,8 +1375,8 @@ module tb_tsh_regs;
     repeat (60) @(posedge i_clk);
     check(msi_aw_log.size() == 2 && msi_w_log.size() == 2, "two MSIs for two armed CQs");
     if (msi_aw_log.size() == 2) begin
-      check((msi_aw_log[0].addr == cq_msi[3] && msi_aw_log[1].addr == cq_msi[1])
-            || (msi_aw_log[0].addr == cq_msi[1] && msi_aw_log[1].addr == cq_msi[3]),
+      check((msi_aw_log[0].addr == {cq_msi[3][ADDR_W-1:6], 6'd0} && msi_aw_log[1].addr == {cq_msi[1][ADDR_W-1:6], 6'd0})
+            || (msi_aw_log[0].addr == {cq_msi[1][ADDR_W-1:6], 6'd0} && msi_aw_log[1].addr == {cq_msi[3][ADDR_W-1:6], 6'd0}),
             "MSI addresses of CQ 1 and CQ 3");
     end
     msi_aw_log.delete();
