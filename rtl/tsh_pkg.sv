@@ -496,7 +496,8 @@ package tsh_pkg;
   typedef enum logic [1:0] {
     EV_PROGRESS = 2'd0,
     EV_RECV_CQE = 2'd1,
-    EV_QP_ERROR = 2'd2
+    EV_QP_ERROR = 2'd2,
+    EV_PLACED = 2'd3
   } event_kind_e;
 
   typedef struct packed {

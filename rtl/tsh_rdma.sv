@@ -687,6 +687,7 @@ module tsh_rdma
     .i_cfg(cfg),
     .i_tick(tick),
     .i_time(now),
+    .i_xoff(i_xoff),
     .i_ctrl_valid(rx_ctrl_valid),
     .o_ctrl_ready(rx_ctrl_ready),
     .i_ctrl(rx_ctrl),

@@ -179,6 +179,8 @@ module tsh_cmpl
   logic                 take_flush;
   logic                 take_event;
   logic                 take_send;
+  logic                 head_placed;
+  logic                 release_placed;
   logic                 req_fire;
   logic                 wr_fire;
 
@@ -316,10 +318,17 @@ module tsh_cmpl
   assign space_ok    = cqe_q_push_ready && ackpsn_push_ready;
   assign take_flush  = (state_r == ST_IDLE) && i_rst_n && space_ok && i_flush_valid;
   assign take_event  = (state_r == ST_IDLE) && i_rst_n && space_ok && !i_flush_valid
-                       && ev_valid && head_due && !head_failed && !head_at_fail && !fail_already_popped;
+                       && ev_valid && head_due && !head_failed && !head_at_fail && !fail_already_popped
+                       && !head_placed;
   assign take_send   = (state_r == ST_IDLE) && i_rst_n && space_ok && !i_flush_valid
                        && !take_event && i_send_cmpl_valid;
-  assign ev_pop      = take_event || drop_head;
+  assign ev_pop      = take_event || drop_head || release_placed;
+
+  // A placed event needs no context, it only marks its write for SLVERR
+  // attribution, so it leaves once due without taking the sequencer.
+  assign head_placed    = (ev_head.event_data.kind == EV_PLACED);
+  assign release_placed = i_rst_n && ev_valid && head_placed && head_due && !head_failed && !head_at_fail
+                          && !fail_already_popped;
 
   assign o_flush_ready     = take_flush;
   assign o_send_cmpl_ready = take_send;
@@ -436,10 +445,12 @@ module tsh_cmpl
       new_ctx.cmpl.err_cqe_used = 1'b1;
     end
 
-    // Flush is done once the error CQE is out and the in-flight list is empty
+    // Flush is done once the error CQE is out and every posted WR, started
+    // or not, has its send completion
     if ((i_ctx_rsp_data.db.state == QPS_ERROR)
         && (new_ctx.cmpl.err_cqe_used || !i_ctx_rsp_data.db.err_cqe_reserved)
-        && !i_ctx_rsp_data.inflight.nonempty) begin
+        && !i_ctx_rsp_data.inflight.nonempty
+        && (i_ctx_rsp_data.inflight.sq_done == i_ctx_rsp_data.db.sq_pi)) begin
       new_ctx.cmpl.flush_done = 1'b1;
     end
   end

@@ -3,7 +3,9 @@
 // in the context; free entries form a stack threaded through the same next
 // pointers. One sequencer serves appends, frees, loss ranges and flushes one
 // at a time, and pops at most one WR per context lock, so a long free or flush
-// is re-queued until the QP has nothing left to pop.
+// is re-queued until the QP has nothing left to pop. A flush first pops the
+// started WRs and then completes the posted WRs that never started, from
+// sq_done up to the doorbell's sq_pi.
 module tsh_inflight
   import tsh_pkg::*;
 (
@@ -86,7 +88,8 @@ module tsh_inflight
     S_RNG_CMP,
     S_RNG_EMIT,
     S_RNG_LOCK,
-    S_RNG_LOCK_RSP
+    S_RNG_LOCK_RSP,
+    S_FLUSH_SQ
   } state_e;
 
   // Sequencer
@@ -102,6 +105,7 @@ module tsh_inflight
   status_e status_r;
   logic go_back_r;
   logic flush_first_r;
+  logic flush_more_r;
   logic lock_r;
 
   // Context fields of the served QP
@@ -111,6 +115,8 @@ module tsh_inflight
   logic [PSN_W-1:0] wr_psn_r;
   logic wr_active_r;
   logic [PSN_W-1:0] acked_r;
+  logic [SQ_IDX_W-1:0] sq_pi_r;
+  logic [SQ_IDX_W-1:0] sq_last_r;
   ctx_mask_t wr_mask_r;
 
   // Free stack
@@ -142,9 +148,13 @@ module tsh_inflight
   entry_t ram_rdata;
 
   // Queues
+  // A re-queued flush carries its status and whether its error CQE is still due
   typedef struct packed {
     logic [QP_W-1:0] qp;
     logic [PSN_W-1:0] acked_psn;
+    logic flush;
+    logic flush_first;
+    status_e status;
   } requeue_t;
 
   logic requeue_push;
@@ -174,8 +184,18 @@ module tsh_inflight
   logic can_pop_ops;
   logic ctx_wr_fire;
   logic rsp_reset;
+  logic rsp_skip;
+  logic fresh_pending;
+  logic fresh_turn_r;
+  logic unstarted;
 
   assign can_pop_ops = cmpl_push_ready && requeue_push_ready;
+
+  // New requests alternate with re-queued steps, so a long flush does not
+  // hold off appends and frees of other QPs.
+  assign fresh_pending = (i_append_valid && (free_count_r != '0) && requeue_push_ready)
+                      || (i_free_valid && can_pop_ops)
+                      || (i_range_valid && piece_push_ready);
 
   always_comb begin
     start_flush = 1'b0;
@@ -184,9 +204,9 @@ module tsh_inflight
     start_free = 1'b0;
     start_range = 1'b0;
     if (state_r == S_IDLE) begin
-      if (i_flush_valid && cmpl_push_ready) begin
+      if (i_flush_valid && can_pop_ops) begin
         start_flush = 1'b1;
-      end else if (requeue_valid && cmpl_push_ready) begin
+      end else if (requeue_valid && cmpl_push_ready && !(fresh_turn_r && fresh_pending)) begin
         start_requeue = 1'b1;
       end else if (i_append_valid && (free_count_r != '0) && requeue_push_ready) begin
         start_append = 1'b1;
@@ -203,6 +223,12 @@ module tsh_inflight
   assign o_range_ready = start_range;
   assign requeue_pop = start_requeue;
   assign rsp_reset = (i_ctx_rsp_data.db.state == QPS_RESET);
+
+  // Appends and frees of a QP in ERROR are dropped and left to its flush,
+  // which completes every index up to sq_pi in order.
+  assign rsp_skip = rsp_reset
+                 || ((i_ctx_rsp_data.db.state == QPS_ERROR) && (op_r == OP_APPEND || op_r == OP_FREE));
+  assign unstarted = (state_r == S_FLUSH_SQ) && (inf_r.sq_done != sq_pi_r);
   assign ctx_wr_fire = o_ctx_wr_valid && i_ctx_wr_ready;
 
   // Table port: one access a cycle, chosen by the state
@@ -223,7 +249,7 @@ module tsh_inflight
         ram_addr = free_head_r;
       end
       S_RSP: begin
-        if (i_ctx_rsp_valid && !rsp_reset && i_ctx_rsp_data.inflight.nonempty) begin
+        if (i_ctx_rsp_valid && !rsp_skip && i_ctx_rsp_data.inflight.nonempty) begin
           case (op_r)
             OP_APPEND: begin
               ram_en = 1'b1;
@@ -315,9 +341,12 @@ module tsh_inflight
       end
       S_RSP: begin
         if (i_ctx_rsp_valid) begin
-          if (rsp_reset || !i_ctx_rsp_data.inflight.nonempty) begin
-            state_nxt = (op_r == OP_APPEND && !rsp_reset) ? S_APP_WRITE
-                      : (op_r == OP_RANGE) ? S_IDLE : S_CTX_WR;
+          if (rsp_skip) begin
+            state_nxt = (op_r == OP_RANGE) ? S_IDLE : S_CTX_WR;
+          end else if (!i_ctx_rsp_data.inflight.nonempty) begin
+            state_nxt = (op_r == OP_APPEND) ? S_APP_WRITE
+                      : (op_r == OP_RANGE) ? S_IDLE
+                      : (op_r == OP_FLUSH) ? S_FLUSH_SQ : S_CTX_WR;
           end else begin
             case (op_r)
               OP_APPEND: state_nxt = S_APP_LINK;
@@ -344,9 +373,10 @@ module tsh_inflight
       S_FREE_NEXT: state_nxt = S_FREE_CMP;
       S_FREE_CMP: state_nxt = S_FREE_POP;
       S_FREE_POP: state_nxt = S_CTX_WR;
+      S_FLUSH_SQ: state_nxt = S_CTX_WR;
       S_CTX_WR: begin
         if (i_ctx_wr_ready) begin
-          state_nxt = (op_r == OP_FLUSH && pop_r && inf_new_r.nonempty) ? S_REQ : S_IDLE;
+          state_nxt = S_IDLE;
         end
       end
       S_RNG_CURSOR: begin
@@ -406,12 +436,22 @@ module tsh_inflight
       op_r <= OP_APPEND;
       flush_first_r <= 1'b0;
       lock_r <= 1'b0;
+      fresh_turn_r <= 1'b0;
     end else begin
+      if (start_requeue) begin
+        fresh_turn_r <= 1'b1;
+      end else if (start_append || start_free || start_range) begin
+        fresh_turn_r <= 1'b0;
+      end
       if (start_flush) begin
         op_r <= OP_FLUSH;
         flush_first_r <= 1'b1;
         lock_r <= 1'b1;
-      end else if (start_requeue || start_free) begin
+      end else if (start_requeue) begin
+        op_r <= requeue_head.flush ? OP_FLUSH : OP_FREE;
+        flush_first_r <= requeue_head.flush_first;
+        lock_r <= 1'b1;
+      end else if (start_free) begin
         op_r <= OP_FREE;
         lock_r <= 1'b1;
       end else if (start_append) begin
@@ -423,7 +463,7 @@ module tsh_inflight
       end else if (state_r == S_RNG_EMIT && state_nxt == S_RNG_LOCK) begin
         lock_r <= 1'b1;
       end
-      if (state_r == S_FREE_POP && pop_r && op_r == OP_FLUSH) begin
+      if ((state_r == S_FREE_POP && pop_r && op_r == OP_FLUSH) || unstarted) begin
         flush_first_r <= 1'b0;
       end
     end
@@ -437,7 +477,7 @@ module tsh_inflight
     if (start_requeue) begin
       qp_r <= requeue_head.qp;
       psn_r <= requeue_head.acked_psn;
-      status_r <= ST_OK;
+      status_r <= requeue_head.flush ? requeue_head.status : ST_OK;
     end
     if (start_free) begin
       qp_r <= i_free.qp;
@@ -469,6 +509,8 @@ module tsh_inflight
       wr_psn_r <= i_ctx_rsp_data.sched.wr_psn;
       wr_active_r <= i_ctx_rsp_data.sched.wr_active;
       acked_r <= i_ctx_rsp_data.retx.acked_psn;
+      sq_pi_r <= i_ctx_rsp_data.db.sq_pi;
+      sq_last_r <= i_ctx_rsp_data.db.sq_pi - SQ_IDX_W'(1);
       pop_r <= 1'b0;
       if (rsp_reset) begin
         wr_mask_r <= '0;
@@ -523,6 +565,7 @@ module tsh_inflight
       pop_r <= end_valid_r && !psn_lt(psn_r, end_psn_r);
     end
     if (state_r == S_FREE_POP && pop_r) begin
+      flush_more_r <= (inf_r.head != inf_r.tail) || (inf_r.sq_done != sq_last_r);
       wr_mask_r <= CTX_MASK_INFLIGHT;
       inf_new_r.head <= head_entry_r.next;
       inf_new_r.nonempty <= (inf_r.head != inf_r.tail);
@@ -532,6 +575,16 @@ module tsh_inflight
       end else if (inf_r.cursor_valid && inf_r.cursor == inf_r.head) begin
         inf_new_r.cursor <= head_entry_r.next;
         inf_new_r.cursor_idx <= inf_r.sq_done + SQ_IDX_W'(1);
+      end
+    end
+
+    // Flush: posted WRs that never started, one per lock
+    if (state_r == S_FLUSH_SQ) begin
+      pop_r <= unstarted;
+      flush_more_r <= (inf_r.sq_done != sq_last_r);
+      if (unstarted) begin
+        wr_mask_r <= CTX_MASK_INFLIGHT;
+        inf_new_r.sq_done <= inf_r.sq_done + SQ_IDX_W'(1);
       end
     end
 
@@ -576,9 +629,13 @@ module tsh_inflight
 
   // Re-queued frees, completions and pieces
   assign requeue_push = ctx_wr_fire && (op_r == OP_FREE) && pop_r && inf_new_r.nonempty
+                     || ctx_wr_fire && (op_r == OP_FLUSH) && pop_r && flush_more_r
                      || (state_r == S_APP_WRITE) && psn_lt(psn_r, acked_r);
   assign requeue_push_data.qp = qp_r;
   assign requeue_push_data.acked_psn = (op_r == OP_APPEND) ? acked_r : psn_r;
+  assign requeue_push_data.flush = (op_r == OP_FLUSH);
+  assign requeue_push_data.flush_first = flush_first_r;
+  assign requeue_push_data.status = status_r;
 
   tsh_fifo #(
     .WIDTH($bits(requeue_t)),
@@ -595,10 +652,12 @@ module tsh_inflight
     .o_count(requeue_count)
   );
 
-  assign cmpl_push = (state_r == S_FREE_POP) && pop_r;
+  // The WQE of an unstarted WR was never read, so its immediate flag is unknown.
+  // Its CQE says WRITE_SENT, and firmware tells the WR by the CQE's SQ index.
+  assign cmpl_push = ((state_r == S_FREE_POP) && pop_r) || unstarted;
   assign cmpl_push_data.qp = qp_r;
   assign cmpl_push_data.sq_idx = inf_r.sq_done;
-  assign cmpl_push_data.imm = head_entry_r.flags[0];
+  assign cmpl_push_data.imm = unstarted ? 1'b0 : head_entry_r.flags[0];
   assign cmpl_push_data.status = (op_r == OP_FLUSH && !flush_first_r) ? ST_FLUSHED : status_r;
 
   tsh_fifo #(
@@ -650,8 +709,8 @@ module tsh_inflight
     .o_count(piece_count)
   );
 
-  // Flush is taken once the QP has nothing left
-  assign o_flush_ready = ctx_wr_fire && (op_r == OP_FLUSH) && !(pop_r && inf_new_r.nonempty);
+  // A flush is taken at once and continues through the re-queue
+  assign o_flush_ready = start_flush;
 
   assign o_cnt = '0;
 

@@ -480,6 +480,7 @@ module tsh_resp
   logic                   emit_own_r;
   logic [HELD-1:0]        emit_release_r;
   logic                   emit_progress_r;
+  logic                   emit_placed_r;
   logic                   emit_report_r;
   logic                   emit_err_r;
   report_kind_e           report_kind_r;
@@ -681,6 +682,11 @@ module tsh_resp
         event_data.kind = EV_PROGRESS;
         event_data.psn  = new_resp_r.epsn;
         item_push_valid = 1'b1;
+      end else if (emit_placed_r) begin
+        // Only lets the completion unit charge an SLVERR on this write to its QP
+        event_data.kind = EV_PLACED;
+        event_data.psn  = desc_r.psn;
+        item_push_valid = 1'b1;
       end
     end
     if ((state_r == ST_EMIT) && emit_main_r) begin
@@ -708,6 +714,7 @@ module tsh_resp
   logic            own_left;
   logic [HELD-1:0] release_left;
   logic            progress_left;
+  logic            placed_left;
   logic            push_fire;
 
   assign push_fire = (state_r == ST_EMIT) && item_push_valid && item_push_ready;
@@ -717,6 +724,7 @@ module tsh_resp
     own_left      = emit_own_r;
     release_left  = emit_release_r;
     progress_left = emit_progress_r;
+    placed_left   = emit_placed_r;
     if (push_fire) begin
       if (emit_main_r) begin
         main_left = 1'b0;
@@ -724,8 +732,10 @@ module tsh_resp
         own_left = 1'b0;
       end else if (any_release) begin
         release_left = emit_release_r & ~release_pick;
-      end else begin
+      end else if (emit_progress_r) begin
         progress_left = 1'b0;
+      end else begin
+        placed_left = 1'b0;
       end
     end
   end
@@ -738,11 +748,13 @@ module tsh_resp
       emit_own_r      <= (s2_act_r == ACT_IN_ORDER) && s1_imm_last_r;
       emit_release_r  <= (s2_act_r == ACT_IN_ORDER) ? s2_release_r : '0;
       emit_progress_r <= (s2_act_r == ACT_IN_ORDER);
+      emit_placed_r   <= (s2_act_r == ACT_OUT_OF_ORDER);
     end else if (state_r == ST_EMIT) begin
       emit_main_r     <= main_left;
       emit_own_r      <= own_left;
       emit_release_r  <= release_left;
       emit_progress_r <= progress_left;
+      emit_placed_r   <= placed_left;
     end
   end
 
@@ -794,7 +806,7 @@ module tsh_resp
         end
       end
       ST_EMIT: begin
-        if (!main_left && !own_left && (release_left == '0) && !progress_left) begin
+        if (!main_left && !own_left && (release_left == '0) && !progress_left && !placed_left) begin
           state_nxt = ST_IDLE;
         end
       end

@@ -13,6 +13,7 @@ module tsh_retx
   input  port_cfg_t         i_cfg,
   input  logic              i_tick,
   input  logic [TIME_W-1:0] i_time,
+  input  logic [NUM_PRIO-1:0] i_xoff,
 
   input  logic              i_ctrl_valid,
   output logic              o_ctrl_ready,
@@ -143,6 +144,7 @@ module tsh_retx
   logic              push_path_r;
   logic              push_err_r;
   logic              expiry_r;
+  logic [NUM_PRIO-1:0] xoff_r;
   logic              sack_r;
   free_req_t         free_r;
   loss_range_t       range_r;
@@ -604,6 +606,11 @@ module tsh_retx
           end
           deadline = now_us + rto;
           res_link = 1'b1;
+        end else if (((outstanding_new != '0) || blocked) && xoff_r[c.cfg.prio]) begin
+          // Paused priority: the expiry only re-arms, with no retry counted,
+          // because nothing of this QP could have left
+          res_link = 1'b1;
+          deadline = deadline + rto;
         end else if ((outstanding_new != '0) || blocked) begin
           res_expiry = 1'b1;
           res_link   = 1'b1;
@@ -675,6 +682,14 @@ module tsh_retx
   end
 
   logic write_enable;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      xoff_r <= '0;
+    end else begin
+      xoff_r <= i_xoff;
+    end
+  end
 
   assign write_enable = (i_ctx_rsp_data.db.state != QPS_RESET)
                         && ((i_ctx_rsp_data.db.state == QPS_RTS) || (op_r == DO_VISIT));

@@ -872,11 +872,15 @@ module tsh_sched
           end else if (dec_paused) begin
             dec_sched.list = LIST_READY;
             dec_push = PUSH_READY;
-          end else if (!j_window_ok_r) begin
+          end else if (!j_window_ok_r || (j_wqe_r.opcode == WR_WRITE_IMM && !c_credit_ok)) begin
+            // A blocked QP gives its WQE slot back, so blocked QPs cannot hold
+            // every slot. sq_ci, wr_active, wr_psn and next_psn keep its place
+            // in the WR, and the wake sends it to the fetch queue to read the
+            // same WQE again.
             dec_sched.list = LIST_NONE;
-          end else if (j_wqe_r.opcode == WR_WRITE_IMM && !c_credit_ok) begin
-            dec_sched.list = LIST_NONE;
-            dec_arm = c_idle;
+            dec_sched.slot_valid = 1'b0;
+            dec_slot_free = 1'b1;
+            dec_arm = j_window_ok_r && c_idle;
           end else if (c_paced && !j_tokens_ok_r) begin
             dec_sched.list = LIST_WHEEL;
             dec_sched.tokens = j_balance_r[TOKEN_W-1:0];

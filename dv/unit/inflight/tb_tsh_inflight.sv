@@ -410,6 +410,29 @@ module tb_tsh_inflight;
     append_due_q.push_back(cycle);
   endtask
 
+  // Flush requests, counted as the tracker takes them
+  int flush_taken;
+  int unstarted_count [TEST_QPS] = '{3, 5, 0, 0, 40, 2};
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      flush_taken <= 0;
+    end else if (flush_valid && flush_ready) begin
+      flush_taken <= flush_taken + 1;
+    end
+  end
+
+  task automatic flush_qp(input int q);
+    int taken_before;
+    taken_before = flush_taken;
+    @(negedge i_clk);
+    flush_valid = 1'b1;
+    flush.qp = qp_of(q);
+    flush.status = flush_status[q];
+    while (flush_taken == taken_before) @(negedge i_clk);
+    flush_valid = 1'b0;
+  endtask
+
   initial begin
     cycle = 0;
     errors = 0;
@@ -515,27 +538,57 @@ module tb_tsh_inflight;
       check(ref_wrs[q].size() == 0, $sformatf("qp %0d has %0d WRs left", qp_of(q), ref_wrs[q].size()));
     end
 
-    // Flush: new WRs on half the QPs, then an error flush of every QP
+    // Flush: started WRs on half the QPs and posted WRs that never started on
+    // most, then an error flush of every QP, all queued at once
     for (int q = 0; q < TEST_QPS; q += 2) begin
       for (int n = 0; n < 4 + q; n++) append_now(q, $urandom_range(1, 3), n[0]);
     end
     wait_quiet();
     for (int q = 0; q < TEST_QPS; q++) begin
+      for (int n = 0; n < unstarted_count[q]; n++) begin
+        wr_t w;
+        w = '{psn: '0, end_psn: '0, imm: 1'b0, sq_idx: ref_next_idx[q]};
+        ref_next_idx[q] = ref_next_idx[q] + 1'b1;
+        ref_wrs[q].push_back(w);
+      end
+      wait_unlocked(q);
+      ctx_mem[qp_of(q)].db.sq_pi = ref_next_idx[q];
+      ctx_mem[qp_of(q)].db.state = QPS_ERROR;
       flushing[q] = 1'b1;
       flush_first[q] = 1'b1;
       flush_status[q] = (q % 2 == 0) ? ST_REMOTE_ACCESS_ERR : ST_RETRY_EXCEEDED;
-      @(posedge i_clk);
-      flush_valid <= 1'b1;
-      flush.qp <= qp_of(q);
-      flush.status <= flush_status[q];
-      @(posedge i_clk);
-      while (!flush_ready) @(posedge i_clk);
-      flush_valid <= 1'b0;
-      repeat (20) @(posedge i_clk);
-      check(ref_wrs[q].size() == 0, $sformatf("qp %0d flushed", qp_of(q)));
-      check(ctx_mem[qp_of(q)].inflight.nonempty == 1'b0, "context list empty after flush");
+    end
+    for (int q = 0; q < TEST_QPS; q++) begin
+      flush_qp(q);
     end
     wait_quiet();
+    for (int q = 0; q < TEST_QPS; q++) begin
+      check(ref_wrs[q].size() == 0,
+            $sformatf("qp %0d flushed, %0d WRs without completion", qp_of(q), ref_wrs[q].size()));
+      check(ctx_mem[qp_of(q)].inflight.nonempty == 1'b0, "context list empty after flush");
+      check(ctx_mem[qp_of(q)].inflight.sq_done == ctx_mem[qp_of(q)].db.sq_pi,
+            $sformatf("qp %0d sq_done %0d reaches sq_pi %0d", qp_of(q),
+                      ctx_mem[qp_of(q)].inflight.sq_done, ctx_mem[qp_of(q)].db.sq_pi));
+      check(flush_first[q] == (q % 2 == 1 && unstarted_count[q] == 0),
+            $sformatf("qp %0d error status given to its first flushed WR", qp_of(q)));
+    end
+    check(u_dut.free_count_r == 12'(INFLIGHT_DEPTH), "every table entry free after the flush");
+
+    // An append or a free of a QP in ERROR changes nothing
+    begin
+      append_req_t a;
+      free_req_t f;
+      a.qp = qp_of(1);
+      a.psn = next_psn[1];
+      a.imm = 1'b0;
+      append_q.push_back(a);
+      append_due_q.push_back(cycle);
+      f.qp = qp_of(1);
+      f.acked_psn = next_psn[1] + 24'd5;
+      free_q.push_back(f);
+    end
+    wait_quiet();
+    check(ctx_mem[qp_of(1)].inflight.nonempty == 1'b0, "append to a QP in ERROR dropped");
     check(u_dut.free_count_r == 12'(INFLIGHT_DEPTH), "every table entry free at the end");
 
     if (errors == 0 && checks > 500) begin

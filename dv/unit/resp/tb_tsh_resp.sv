@@ -339,6 +339,8 @@ module tb_tsh_resp;
           it.length   = d.length;
           it.buf_beat = d.buf_beat;
           expect_items.push_back(it);
+          // A write with no other event is followed by a placed event
+          expect_items.push_back(event_item(qp, EV_PLACED, int'(d.psn), 0, 0, ST_OK));
         end
       end else if (r.nak_gap) begin
         kind      = RPT_DROP;

@@ -1,6 +1,6 @@
 // Retransmit manager test: ACK advance, RTO expiry times on a fast time
 // base, retry limit, sequence and error NAKs, SACK ranges above the mark,
-// credit probes, RNR resend and local loss.
+// credit probes, RNR resend, local loss and expiries under pause.
 module tb_tsh_retx;
   import tsh_pkg::*;
 
@@ -22,6 +22,7 @@ module tb_tsh_retx;
   port_cfg_t         cfg;
   logic              tick;
   logic [TIME_W-1:0] now;
+  logic [NUM_PRIO-1:0] xoff;
   logic              ctrl_valid;
   logic              ctrl_ready;
   rx_ctrl_t          ctrl;
@@ -63,6 +64,7 @@ module tb_tsh_retx;
     .i_cfg(cfg),
     .i_tick(tick),
     .i_time(now),
+    .i_xoff(xoff),
     .i_ctrl_valid(ctrl_valid),
     .o_ctrl_ready(ctrl_ready),
     .i_ctrl(ctrl),
@@ -292,6 +294,7 @@ module tb_tsh_retx;
     checks = 0;
     expiries = 0;
     rst_n = 1'b0;
+    xoff = '0;
     ctrl_valid = 1'b0;
     arm_valid = 1'b0;
     loss_valid = 1'b0;
@@ -453,6 +456,52 @@ module tb_tsh_retx;
     settle(PROMPT_CYCLES);
     c = u_ctx.mem[10'd17];
     check(c.retx.retry_count == 3'd0 && !c.retx.rnr_wait, "RNR resend counted as a retry");
+
+    // Expiries while the QP's priority is paused move the deadline by RTO
+    // and resend nothing; a pause of another priority changes nothing
+    begin
+      int d0;
+      int d1;
+      int expiries_before;
+      send_ctrl(10'd17, OP_ACK, SYN_NONE, 24'd700, 24'd700, 16'd100, 1'b0, '0);
+      settle(PROMPT_CYCLES);
+      frees.delete();
+      wakes.delete();
+      paths.delete();
+      set_qp(10'd19, 1'b0, 24'd800, 24'd810);
+      c = u_ctx.mem[10'd19];
+      c.cfg.prio = 3'd5;
+      u_ctx.mem[10'd19] = c;
+      @(negedge clk);
+      xoff = 8'b0010_0000;
+      send_arm(10'd19);
+      settle(PROMPT_CYCLES);
+      d0 = int'(u_ctx.mem[10'd19].retx.rto_deadline);
+      expiries_before = expiries;
+      settle((2 * RTO_US + RTO_US / 2) * US_CYCLES);
+      c = u_ctx.mem[10'd19];
+      d1 = int'(c.retx.rto_deadline);
+      check(ranges.size() == 0, "range sent while the priority is paused");
+      check(c.retx.retry_count == 3'd0 && expiries == expiries_before,
+            $sformatf("paused expiry counted: retry %0d, %0d expiries", c.retx.retry_count, expiries - expiries_before));
+      check(c.retx.on_wheel && ((d1 - d0) & 16'hFFFF) == 2 * RTO_US,
+            $sformatf("deadline %0d us after two paused expiries, armed at %0d us", d1, d0));
+      check(paths.size() == 0 && errs.size() == 0, "path event while paused");
+      @(negedge clk);
+      xoff = 8'b1101_1111;
+      expect_range("expiry after the pause", 10'd19, 1'b0, 1'b0, 24'd800, 24'd809, (RTO_US + 4) * US_CYCLES, t_exp);
+      check(((t_exp - (d1 - LEAD_US)) & 16'hFFFF) <= 2,
+            $sformatf("expiry at %0d us, deadline %0d us", t_exp & 16'hFFFF, d1));
+      settle(PROMPT_CYCLES);
+      check(u_ctx.mem[10'd19].retx.retry_count == 3'd1 && expiries == expiries_before + 1,
+            "expiry after the pause counts a retry");
+      xoff = '0;
+      send_ctrl(10'd19, OP_ACK, SYN_NONE, 24'd810, 24'd810, 16'd100, 1'b0, '0);
+      settle(PROMPT_CYCLES);
+      frees.delete();
+      wakes.delete();
+      paths.delete();
+    end
 
     // A QP out of RTS is not touched
     c = '0;

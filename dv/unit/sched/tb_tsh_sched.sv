@@ -11,6 +11,8 @@ module tb_tsh_sched;
   localparam int CREDIT_QP = 2;
   localparam int PACED_QP = 3;
   localparam int PAUSE_QP = 4;
+  localparam int BLOCKED_QPS = 60;
+  localparam int BLOCKED_BASE = 600;
 
   logic i_clk;
   logic i_rst_n;
@@ -143,6 +145,11 @@ module tb_tsh_sched;
     return (int'(qp) - 100) / 53;
   endfunction
 
+  // QPs with one write-with-immediate each and no receive credit
+  function automatic bit is_blocked_qp(input logic [QP_W-1:0] qp);
+    return int'(qp) >= BLOCKED_BASE && int'(qp) < BLOCKED_BASE + BLOCKED_QPS;
+  endfunction
+
   // Context model: behavioral array, one port, random latency
   ctx_t ctx_mem [NUM_QP];
   bit locked [NUM_QP];
@@ -247,6 +254,11 @@ module tb_tsh_sched;
   wqe_t slot_mem [WQE_SLOTS];
   bit slot_used [WQE_SLOTS];
   int retx_fetches;
+  int refetches;
+  int blocked_fetches;
+  int blocked_jobs;
+  bit blocked_released;
+  wqe_t blocked_wqe;
 
   function automatic int free_slot(input bit retx);
     for (int s = (retx ? NEW_SLOTS : 0); s < (retx ? WQE_SLOTS : NEW_SLOTS); s++) begin
@@ -268,18 +280,27 @@ module tb_tsh_sched;
         fetch_pending_t p;
         q = qp_index(fetch.qp);
         s = free_slot(fetch.retx);
-        check(q >= 0 && q < TEST_QPS, "fetch for a test QP");
         check(s >= 0, "a slot is free for the fetch");
-        check(fetch.addr == ring_addr(q, int'(fetch.sq_idx)), "fetch address from the send ring");
-        if (!fetch.retx) begin
-          check(int'(fetch.sq_idx) == fetch_idx[q], $sformatf("qp %0d fetches sq %0d, expected %0d",
-                fetch.qp, fetch.sq_idx, fetch_idx[q]));
-          fetch_idx[q]++;
+        if (is_blocked_qp(fetch.qp)) begin
+          check(!fetch.retx && fetch.sq_idx == '0, "blocked QP fetches its one WR");
+          blocked_fetches++;
+          slot_mem[s] = blocked_wqe;
         end else begin
-          retx_fetches++;
+          check(q >= 0 && q < TEST_QPS, "fetch for a test QP");
+          check(fetch.addr == ring_addr(q, int'(fetch.sq_idx)), "fetch address from the send ring");
+          if (fetch.retx) begin
+            retx_fetches++;
+          end else if (int'(fetch.sq_idx) == fetch_idx[q] - 1 && ref_idx[q] == fetch_idx[q] - 1) begin
+            // A QP that blocked on window or credit reads its unfinished WR again
+            refetches++;
+          end else begin
+            check(int'(fetch.sq_idx) == fetch_idx[q], $sformatf("qp %0d fetches sq %0d, expected %0d",
+                  fetch.qp, fetch.sq_idx, fetch_idx[q]));
+            fetch_idx[q]++;
+          end
+          slot_mem[s] = ring[q][int'(fetch.sq_idx)].wqe;
         end
         slot_used[s] = 1'b1;
-        slot_mem[s] = ring[q][int'(fetch.sq_idx)].wqe;
         p.done.qp = fetch.qp;
         p.done.slot = SLOT_W'(s);
         p.done.sq_idx = fetch.sq_idx;
@@ -288,7 +309,6 @@ module tb_tsh_sched;
         p.due = cycle + $urandom_range(4, 40);
         fetch_q.push_back(p);
       end
-      fetch_ready <= ($urandom_range(0, 3) != 0);
       if (fetched_valid && fetched_ready) begin
         void'(fetch_q.pop_front());
         fetched_valid <= 1'b0;
@@ -307,6 +327,8 @@ module tb_tsh_sched;
         check(slot_used[slot_free_slot], "slot freed once");
         slot_used[slot_free_slot] = 1'b0;
       end
+      // Like the fetch unit, a fetch is taken only while a slot of each kind is free
+      fetch_ready <= ($urandom_range(0, 3) != 0) && (free_slot(1'b0) >= 0) && (free_slot(1'b1) >= 0);
     end
   end
 
@@ -323,8 +345,10 @@ module tb_tsh_sched;
       if (arm_valid && arm_ready) begin
         int q;
         q = qp_index(arm_qp);
-        check(q >= 0 && q < TEST_QPS, "arm for a test QP");
-        armed[q] = 1'b1;
+        if (!is_blocked_qp(arm_qp)) begin
+          check(q >= 0 && q < TEST_QPS, "arm for a test QP");
+          armed[q] = 1'b1;
+        end
       end
       append_ready <= ($urandom_range(0, 2) != 0);
       arm_ready <= ($urandom_range(0, 2) != 0);
@@ -376,7 +400,13 @@ module tb_tsh_sched;
         int q;
         q = qp_index(job.qp);
         job_new = 1'b1;
-        if (q < 0 || q >= TEST_QPS) begin
+        if (is_blocked_qp(job.qp)) begin
+          blocked_jobs++;
+          check(blocked_released, $sformatf("job for qp %0d without receive credit", job.qp));
+          check(!job.retx && !job.probe && job.psn == '0 && job.npkts == 8'd1 && job.sq_idx == '0
+                && job.wr_first && job.wr_opcode == WR_WRITE_IMM && job.bytes_left == blocked_wqe.length,
+                "job of a blocked QP once credit arrives");
+        end else if (q < 0 || q >= TEST_QPS) begin
           check(1'b0, "job for a test QP");
         end else if (job.probe) begin
           probe_jobs++;
@@ -558,6 +588,11 @@ module tb_tsh_sched;
     window_jobs = 0;
     probe_jobs = 0;
     retx_fetches = 0;
+    refetches = 0;
+    blocked_fetches = 0;
+    blocked_jobs = 0;
+    blocked_released = 1'b0;
+    blocked_wqe = '0;
     now = 32'd5000;
     tick = 1'b0;
     xoff = '0;
@@ -743,6 +778,55 @@ module tb_tsh_sched;
     end
 
     check(window_jobs > 0, "the window was filled at least once");
+    check(refetches > 0, "a blocked QP read its WR again");
+
+    // More QPs blocked on receive credit than there are new-data slots; an
+    // unblocked QP must still be served
+    blocked_wqe = '0;
+    blocked_wqe.opcode = WR_WRITE_IMM;
+    blocked_wqe.length = 32'd100;
+    blocked_wqe.local_addr = 48'h1000;
+    blocked_wqe.remote_addr = 64'h2000;
+    for (int k = 0; k < BLOCKED_QPS; k++) begin
+      ctx_t c;
+      c = '0;
+      c.db.state = QPS_RTS;
+      c.db.sq_pi = 16'd1;
+      c.cfg.sq_log_size = 4'd4;
+      c.path.rate = 16'hFFFF;
+      wait_unlocked(BLOCKED_BASE + k);
+      ctx_mem[BLOCKED_BASE + k] = c;
+      wake_q.push_back(QP_W'(BLOCKED_BASE + k));
+    end
+    repeat (6000) @(posedge i_clk);
+    check(blocked_fetches >= BLOCKED_QPS, $sformatf("%0d fetches for %0d blocked QPs", blocked_fetches, BLOCKED_QPS));
+    begin
+      int held;
+      held = 0;
+      for (int k = 0; k < BLOCKED_QPS; k++) if (ctx_mem[BLOCKED_BASE + k].sched.slot_valid) held++;
+      check(held == 0, $sformatf("%0d QPs blocked on credit hold a WQE slot", held));
+    end
+    post_wrs(0, 3);
+    wait_all_sent(30000);
+    check(qp_done(0), $sformatf("unblocked qp %0d sent %0d of %0d WRs while %0d QPs wait for credit",
+                                qp_of(0), ref_idx[0], posted[0], BLOCKED_QPS));
+
+    // Credit for every blocked QP: each reads its WR again and sends it
+    blocked_released = 1'b1;
+    for (int k = 0; k < BLOCKED_QPS; k++) begin
+      wait_unlocked(BLOCKED_BASE + k);
+      ctx_mem[BLOCKED_BASE + k].retx.credit_limit = 12'd1;
+      ack_wake_q.push_back(QP_W'(BLOCKED_BASE + k));
+    end
+    repeat (8000) @(posedge i_clk);
+    check(blocked_jobs == BLOCKED_QPS, $sformatf("%0d of %0d blocked QPs sent once credit came", blocked_jobs,
+                                                 BLOCKED_QPS));
+    for (int s = 0; s < WQE_SLOTS; s++) check(!slot_used[s], $sformatf("slot %0d returned at the end", s));
+    for (int k = 0; k < BLOCKED_QPS; k++) begin
+      check(ctx_mem[BLOCKED_BASE + k].sched.sq_ci == 16'd1 && ctx_mem[BLOCKED_BASE + k].sched.imm_started == 12'd1,
+            "blocked QP finished its WR");
+    end
+
     if (errors == 0 && checks > 1000) begin
       $display("TEST PASSED (%0d checks, %0d retransmit jobs, %0d probes, %0d jobs at a full window)",
                checks, retx_jobs, probe_jobs, window_jobs);
