@@ -564,7 +564,8 @@ module tsh_rx
   assign want_data = d2_valid_r && !d2_runt_r && (d2_is_data_r || d2_is_probe_r);
   assign want_ctrl = d2_valid_r && !d2_runt_r && d2_is_ack_r;
   assign rsv_need  = paylen_ok ? d2_need_r : '0;
-  assign data_room = (FREE_W'(rsv_need) <= free_r)
+  // Quiesce drops every new data frame as if the buffer were full
+  assign data_room = !i_cfg.quiesce && (FREE_W'(rsv_need) <= free_r)
                   && ((DESC_CNT_W + 1)'(desc_count) + (DESC_CNT_W + 1)'(desc_rsv_r)
                       < (DESC_CNT_W + 1)'(DESC_DEPTH));
   assign ctrl_room = ((CTRL_CNT_W + 1)'(ctrl_count) + (CTRL_CNT_W + 1)'(ctrl_rsv_r)
