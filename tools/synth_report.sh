@@ -14,6 +14,19 @@ awk '
   /^area [0-9.]+$/ && !area { area = $2 }
   /^registers [0-9]+$/ && !registers { registers = $2 }
   /^worst slack / && !slack_seen { slack = $3; slack_seen = 1 }
+  # The layout estimate after repair, from the FLOW-040 note
+  /\[FLOW-040\]/ {
+    estimate_seen = 1
+    if (match($0, /met with -?[0-9.]+ ps to spare/)) {
+      split(substr($0, RSTART, RLENGTH), words, " ")
+      estimate = words[3]
+    } else if (match($0, /missed by [0-9.]+ ps/)) {
+      split(substr($0, RSTART, RLENGTH), words, " ")
+      estimate = -words[3]
+    } else {
+      estimate_unparsed = 1
+    }
+  }
   # Macro lines of the cell usage: count, area, name with DEPTHxWIDTH
   $3 ~ /^fake(ram|regfile)[0-9]*_[0-9]+x[0-9]+$/ {
     split($3, parts, "_")
@@ -28,10 +41,12 @@ awk '
   }
   END {
     if (!cells || !area) { print "ERROR: no cell count or area in the synthesis log"; exit 1 }
+    if (!estimate_seen || estimate_unparsed) { print "ERROR: no parsable layout estimate (FLOW-040) in the synthesis log"; exit 1 }
     printf "cells            %d\n", cells
     printf "registers        %d\n", registers
     printf "area_um2         %.1f\n", area
-    printf "worst_slack_ps   %s\n", slack_seen ? slack : "none"
+    printf "ideal_slack_ps   %s (ideal clock, fan-out wires, before repair)\n", slack_seen ? slack : "none"
+    printf "estimate_slack_ps %s (layout estimate after repair)\n", estimate
     for (name in macros) printf "macro            %-24s %d\n", name, macros[name]
     printf "macro_ram_kb     %.2f\n", macro_bits / 8 / 1024
     printf "flop_arrays      %d\n", flop_arrays
