@@ -66,7 +66,7 @@ test:
 
 model:
 	@[[ -f dv/protocol/run_models.sh ]] || { echo "model: dv/protocol/run_models.sh is missing"; exit 1; }
-	bash dv/protocol/run_models.sh
+	MODEL_BUILD_DIR=$(abspath $(BUILD_DIR))/model bash dv/protocol/run_models.sh
 
 synth:
 	@[[ -f $(DESIGN_F) ]] || { echo "synth: $(DESIGN_F) is missing"; exit 1; }
