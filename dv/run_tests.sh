@@ -25,7 +25,11 @@ run_one() {
   for seed in ${seeds//,/ }; do
     local seed_log=$log_dir/$name.seed$seed.tmp
     echo "=== $name seed $seed" >> "$log"
-    timeout "$TEST_TIMEOUT" "$SIM_RUN" "$top" "$filelist" "$seed" "$dpi_library" "${args[@]}" > "$seed_log" 2>&1
+    # Frame captures of each run go to a folder of their own
+    local pcap_dir=$log_dir/pcap/$name/seed$seed
+    mkdir -p "$pcap_dir"
+    timeout "$TEST_TIMEOUT" "$SIM_RUN" "$top" "$filelist" "$seed" "$dpi_library" "${args[@]}" \
+      "+PCAP_DIR=$pcap_dir" > "$seed_log" 2>&1
     local status=$?
     cat "$seed_log" >> "$log"
     if [[ $status -ne 0 ]]; then

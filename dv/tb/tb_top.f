@@ -1,0 +1,16 @@
+-f rtl/macros.f
+-f rtl/tsh_rdma.f
++incdir+dv/tb
+dv/tb/tb_sys_if.sv
+dv/tb/tb_axil_if.sv
+dv/tb/tb_pkg.sv
+dv/tb/tb_axi_mem.sv
+dv/tb/tb_mac_tx.sv
+dv/tb/tb_mac_rx.sv
+dv/tb/tb_node.sv
++incdir+dv/ref
+dv/ref/tsh_ref_pkg.sv
+dv/tests/tsh_tests_ref.sv
+dv/tests/tsh_tests_cases.sv
+dv/tests/tsh_tests.sv
+dv/tb/tb_top.sv
