@@ -90,9 +90,12 @@ pnr: synth
 	  || { tail -20 $(PNR_DIR)/layout_report.txt; echo "pnr: FAILED"; exit 1; }
 	grep '_worst_slack_ps' $(PNR_DIR)/layout_report.txt
 
-coverage formal:
+coverage:
 	@echo "$@: not yet available"
 	@exit 1
+
+formal:
+	BUILD_DIR=$(BUILD_DIR) bash dv/formal/run_formal.sh
 
 mutants:
 	BUILD_DIR=$(BUILD_DIR) SIM_RUN=$(SIM_RUN) JOBS=$(NPROC) bash dv/mutants/run_mutants.sh

@@ -1,0 +1,427 @@
+// Formal harness of ACK coalescing: two QPs, at most three inputs
+module fv_ack
+  import tsh_pkg::*;
+(
+  input logic                 i_clk,
+  input logic                 i_offer_report,
+  input ack_report_t          i_report,
+  input logic                 i_offer_nak,
+  input logic                 i_offer_credit,
+  input logic                 i_credit_qp,
+  input logic                 i_advance,
+  input logic                 i_advance_qp,
+  input logic                 i_advance_epsn,
+  input logic [1:0]           i_advance_by,
+  input logic                 i_watch,
+  input logic                 i_ctx_req_ready,
+  input logic                 i_ctx_rsp_now,
+  input logic                 i_ctx_wr_ready,
+  input logic                 i_bm_rd_ready,
+  input logic                 i_frame_ready
+);
+
+  localparam int MAX_INPUTS = 3;
+  localparam int MAX_TIMER_TICKS = 2;
+  localparam int IDLE_BOUND = 6;
+  localparam int NAK_BOUND = 12;
+
+  // Reset for one cycle, then free running
+  logic rst_n = 1'b0;
+  logic past_valid = 1'b0;
+
+  always_ff @(posedge i_clk) begin
+    rst_n      <= 1'b1;
+    past_valid <= 1'b1;
+  end
+
+  // Free constants
+  logic [3:0]        ack_count;
+  logic [15:0]       timer_ticks;
+  qp_state_e [1:0]   start_state;
+  logic [1:0]        start_gbn;
+  logic [PSN_W-1:0]  start_psn [2];
+
+  always_ff @(posedge i_clk) begin
+    ack_count   <= ack_count;
+    timer_ticks <= timer_ticks;
+    start_state <= start_state;
+    start_gbn   <= start_gbn;
+    start_psn   <= start_psn;
+  end
+
+  // Fields the unit only copies into the frame are held at zero
+  port_cfg_t  cfg;
+  ctx_t [1:0] ctx_start;
+
+  always_comb begin
+    cfg                 = '0;
+    cfg.ack_count       = ack_count;
+    cfg.ack_timer_ticks = timer_ticks;
+    for (int q = 0; q < 2; q++) begin
+      ctx_start[q]                  = '0;
+      ctx_start[q].cfg.gbn          = start_gbn[q];
+      ctx_start[q].db.state         = start_state[q];
+      ctx_start[q].resp.epsn        = start_psn[q];
+      ctx_start[q].cmpl.ack_psn     = start_psn[q];
+      ctx_start[q].ack.ack_psn_sent = start_psn[q];
+    end
+  end
+
+  // Time advances one tick per cycle
+  logic [TIME_W-1:0] now;
+
+  always_ff @(posedge i_clk) begin
+    now <= rst_n ? now + TIME_W'(1) : now;
+  end
+
+  // Design under test
+  logic            report_valid;
+  logic            report_ready;
+  ack_report_t     report_data;
+  logic            nak_valid;
+  logic            nak_ready;
+  ack_report_t     nak_data;
+  logic            ackpsn_valid;
+  logic            ackpsn_ready;
+  ackpsn_update_t  ackpsn_data;
+  logic            credit_valid;
+  logic            credit_ready;
+  logic [QP_W-1:0] credit_qp;
+  logic            ctx_req_valid;
+  ctx_req_t        ctx_req;
+  logic            ctx_rsp_valid;
+  ctx_t            ctx_rsp_data;
+  logic            ctx_wr_valid;
+  ctx_wr_t         ctx_wr;
+  logic            bm_rd_valid;
+  logic            frame_valid;
+  ack_frame_t      frame;
+
+  tsh_ack u_dut (
+    .i_clk(i_clk),
+    .i_rst_n(rst_n),
+    .i_cfg(cfg),
+    .i_tick(1'b1),
+    .i_time(now),
+    .i_report_valid(report_valid),
+    .o_report_ready(report_ready),
+    .i_report(report_data),
+    .i_nak_valid(nak_valid),
+    .o_nak_ready(nak_ready),
+    .i_nak(nak_data),
+    .i_ackpsn_valid(ackpsn_valid),
+    .o_ackpsn_ready(ackpsn_ready),
+    .i_ackpsn(ackpsn_data),
+    .i_credit_valid(credit_valid),
+    .o_credit_ready(credit_ready),
+    .i_credit_qp(credit_qp),
+    .o_ctx_req_valid(ctx_req_valid),
+    .i_ctx_req_ready(i_ctx_req_ready),
+    .o_ctx_req(ctx_req),
+    .i_ctx_rsp_valid(ctx_rsp_valid),
+    .i_ctx_rsp_data(ctx_rsp_data),
+    .o_ctx_wr_valid(ctx_wr_valid),
+    .i_ctx_wr_ready(i_ctx_wr_ready),
+    .o_ctx_wr(ctx_wr),
+    .o_bm_rd_valid(bm_rd_valid),
+    .i_bm_rd_ready(i_bm_rd_ready),
+    .o_bm_rd_idx(),
+    .i_bm_rd_data('0),
+    .o_frame_valid(frame_valid),
+    .i_frame_ready(i_frame_ready),
+    .o_frame(frame),
+    .o_cnt()
+  );
+
+  // Context store of two QPs. The completion unit advances ackPSN between
+  // our locks and then reports it. ePSN stays, because its reports are free.
+  ctx_t [1:0] store;
+  logic [3:0] inputs;
+  logic       rsp_due;
+  logic       rsp_qp;
+  logic       locked;
+  logic       advancing;
+
+  assign ctx_rsp_valid = rsp_due && i_ctx_rsp_now;
+  assign ctx_rsp_data  = store[rsp_qp];
+  assign advancing     = i_advance && !locked && !ackpsn_valid && (inputs < 4'(MAX_INPUTS));
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      store   <= ctx_start;
+      rsp_due <= 1'b0;
+      locked  <= 1'b0;
+    end else begin
+      if (ctx_req_valid && i_ctx_req_ready) begin
+        rsp_due <= 1'b1;
+        locked  <= 1'b1;
+        rsp_qp  <= ctx_req.qp[0];
+      end else if (ctx_rsp_valid) begin
+        rsp_due <= 1'b0;
+      end
+      if (ctx_wr_valid && i_ctx_wr_ready) begin
+        locked <= 1'b0;
+        for (int i = 0; i < CTX_BYTES; i++) begin
+          if (ctx_wr.mask[i]) begin
+            store[ctx_wr.qp[0]][8*i+:8] <= ctx_wr.data[8*i+:8];
+          end
+        end
+      end
+      if (advancing && i_advance_epsn) begin
+        store[i_advance_qp].resp.epsn <= store[i_advance_qp].resp.epsn + PSN_W'(i_advance_by) + PSN_W'(1);
+      end else if (advancing) begin
+        store[i_advance_qp].cmpl.ack_psn <= store[i_advance_qp].cmpl.ack_psn + PSN_W'(i_advance_by) + PSN_W'(1);
+      end
+    end
+  end
+
+  // Inputs, each held until taken
+  logic       report_r;
+  logic       nak_r;
+  logic       ackpsn_r;
+  logic       credit_r;
+  logic       offer;
+  logic       credit_qp_r;
+
+  assign report_valid = report_r;
+  assign nak_valid    = nak_r;
+  assign ackpsn_valid = ackpsn_r;
+  assign credit_valid = credit_r;
+  assign credit_qp    = QP_W'(credit_qp_r);
+  assign offer        = rst_n && (inputs < 4'(MAX_INPUTS));
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      inputs   <= '0;
+      report_r <= 1'b0;
+      nak_r    <= 1'b0;
+      ackpsn_r <= 1'b0;
+      credit_r <= 1'b0;
+    end else begin
+      inputs <= inputs + 4'(offer && !report_r && i_offer_report)
+                       + 4'(offer && !nak_r && i_offer_nak)
+                       + 4'(offer && !credit_r && i_offer_credit)
+                       + 4'(advancing && !i_advance_epsn);
+      if (report_r && report_ready) begin
+        report_r <= 1'b0;
+      end else if (offer && !report_r && i_offer_report) begin
+        report_r       <= 1'b1;
+        report_data      <= '0;
+        report_data.qp   <= QP_W'(i_report.qp[0]);
+        report_data.kind <= i_report.kind;
+        report_data.psn  <= i_report.psn;
+        report_data.ecn  <= i_report.ecn;
+      end
+      if (nak_r && nak_ready) begin
+        nak_r <= 1'b0;
+      end else if (offer && !nak_r && i_offer_nak) begin
+        nak_r         <= 1'b1;
+        nak_data      <= '0;
+        nak_data.qp   <= QP_W'(i_report.qp[0]);
+        nak_data.psn  <= i_report.psn;
+        nak_data.kind <= RPT_NAK_REMOTE_OP;
+      end
+      if (credit_r && credit_ready) begin
+        credit_r <= 1'b0;
+      end else if (offer && !credit_r && i_offer_credit) begin
+        credit_r    <= 1'b1;
+        credit_qp_r <= i_credit_qp;
+      end
+      if (ackpsn_r && ackpsn_ready) begin
+        ackpsn_r <= 1'b0;
+      end else if (advancing && !i_advance_epsn) begin
+        ackpsn_r            <= 1'b1;
+        ackpsn_data.qp      <= QP_W'(i_advance_qp);
+        ackpsn_data.ack_psn <= store[i_advance_qp].cmpl.ack_psn + PSN_W'(i_advance_by) + PSN_W'(1);
+      end
+    end
+  end
+
+  // Environment
+  logic ctx_req_stall_r;
+  logic ctx_rsp_stall_r;
+  logic ctx_wr_stall_r;
+  logic bm_stall_r;
+  logic frame_stall_r;
+
+  always_ff @(posedge i_clk) begin
+    ctx_req_stall_r <= ctx_req_valid && !i_ctx_req_ready;
+    ctx_rsp_stall_r <= rsp_due && !i_ctx_rsp_now;
+    ctx_wr_stall_r  <= ctx_wr_valid && !i_ctx_wr_ready;
+    bm_stall_r      <= bm_rd_valid && !i_bm_rd_ready;
+    frame_stall_r   <= frame_valid && !i_frame_ready;
+  end
+
+  always_comb begin
+    assume (cfg.ack_timer_ticks <= 16'(MAX_TIMER_TICKS));
+    for (int q = 0; q < 2; q++) begin
+      assume (start_state[q] inside {QPS_RTR, QPS_RTS, QPS_ERROR});
+    end
+    assume (!i_advance_epsn);
+    assume (i_report.kind inside {RPT_ACCEPT, RPT_DUPLICATE, RPT_NEW_GAP, RPT_NAK_SEQUENCE,
+                                  RPT_NAK_ACCESS, RPT_NAK_RNR, RPT_PROBE, RPT_DROP, RPT_NAK_REMOTE_OP});
+    if (!rsp_due) begin
+      assume (!i_ctx_rsp_now);
+    end
+    if (past_valid && rst_n) begin
+      if (ctx_req_stall_r) assume (i_ctx_req_ready);
+      if (ctx_rsp_stall_r) assume (i_ctx_rsp_now || !rsp_due);
+      if (ctx_wr_stall_r) assume (i_ctx_wr_ready);
+      if (bm_stall_r) assume (i_bm_rd_ready);
+      if (frame_stall_r) assume (i_frame_ready);
+    end
+  end
+
+  // Unit internals
+  logic             op_done;
+  logic             frame_push;
+  logic             op_qp;
+  logic             op_counted;
+  logic             timer_push;
+  logic             timer_pop;
+  logic             timer_qp;
+
+  assign op_done    = ctx_wr_valid && i_ctx_wr_ready;
+  assign frame_push = u_dut.frame_push;
+  assign op_qp      = u_dut.op_qp_r[0];
+  assign op_counted = (u_dut.op_r == 3'd0)
+                      && (u_dut.op_report_r.kind inside {RPT_ACCEPT, RPT_DUPLICATE, RPT_NEW_GAP, RPT_PROBE});
+  assign timer_push = u_dut.timer_push;
+  assign timer_pop  = u_dut.timer_pop;
+  assign timer_qp   = u_dut.timer_head_qp[0];
+
+  // The unit has nothing to do but its timer queue
+  logic idle;
+
+  assign idle = (u_dut.state_r == 3'd0) && !report_r && !nak_r && !ackpsn_r && !credit_r;
+
+  // Reports counted since the QP's last frame, and idle cycles with an unsent ackPSN
+  logic [3:0] count_limit;
+  logic [3:0] counted [2];
+  logic [1:0] uncovered;
+  logic [5:0] news_age [2];
+  logic [1:0] timers [2];
+
+  assign count_limit = (cfg.ack_count == '0) ? 4'd1 : ((cfg.ack_count > 4'd8) ? 4'd8 : cfg.ack_count);
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      for (int q = 0; q < 2; q++) begin
+        counted[q]       <= '0;
+        uncovered[q]     <= 1'b0;
+        news_age[q]      <= '0;
+        timers[q]        <= '0;
+      end
+    end else begin
+      for (int q = 0; q < 2; q++) begin
+        if (op_done && (op_qp == 1'(q))) begin
+          if (frame_push) begin
+            counted[q]   <= '0;
+            uncovered[q] <= 1'b0;
+          end else if (op_counted) begin
+            counted[q]   <= counted[q] + 4'd1;
+            uncovered[q] <= 1'b1;
+          end
+        end
+        if (store[q].ack.ack_psn_sent == store[q].cmpl.ack_psn) begin
+          news_age[q] <= '0;
+        end else if (idle) begin
+          news_age[q] <= news_age[q] + 6'd1;
+        end
+        timers[q] <= timers[q] + 2'(timer_push && (op_qp == 1'(q))) - 2'(timer_pop && (timer_qp == 1'(q)));
+      end
+    end
+  end
+
+  // Frames leaving the unit
+  logic                   frame_fire;
+  logic [1:0]             sent_any;
+  logic [PSN_W-1:0]       last_ack_psn [2];
+
+  assign frame_fire = frame_valid && i_frame_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      sent_any <= '0;
+    end else if (frame_fire) begin
+      sent_any[frame.qp[0]]     <= 1'b1;
+      last_ack_psn[frame.qp[0]] <= frame.ack_psn;
+    end
+  end
+
+  // One NAK input, picked at random, is followed to its frame
+  logic       watch_open;
+  logic       watch_qp;
+  syndrome_e  watch_syndrome;
+  logic [5:0] watch_age;
+  logic       nak_in;
+  logic       nak_in_qp;
+  syndrome_e  nak_in_syndrome;
+
+  always_comb begin
+    nak_in          = 1'b0;
+    nak_in_qp       = report_data.qp[0];
+    nak_in_syndrome = SYN_NONE;
+    if (nak_valid && nak_ready) begin
+      nak_in          = 1'b1;
+      nak_in_qp       = nak_data.qp[0];
+      nak_in_syndrome = SYN_REMOTE_OP;
+    end else if (report_valid && report_ready) begin
+      nak_in = 1'b1;
+      case (report_data.kind)
+        RPT_NAK_SEQUENCE:  nak_in_syndrome = SYN_SEQUENCE;
+        RPT_NAK_ACCESS:    nak_in_syndrome = SYN_REMOTE_ACCESS;
+        RPT_NAK_RNR:       nak_in_syndrome = SYN_RNR;
+        RPT_NAK_REMOTE_OP: nak_in_syndrome = SYN_REMOTE_OP;
+        default:           nak_in = 1'b0;
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      watch_open <= 1'b0;
+      watch_age  <= '0;
+    end else if (!watch_open && nak_in && i_watch) begin
+      watch_open     <= 1'b1;
+      watch_qp       <= nak_in_qp;
+      watch_syndrome <= nak_in_syndrome;
+      watch_age      <= '0;
+    end else if (watch_open) begin
+      watch_age <= watch_age + 6'd1;
+      if (frame_fire && (frame.opcode == OP_NAK) && (frame.qp[0] == watch_qp)
+          && (frame.syndrome == watch_syndrome)) begin
+        watch_open <= 1'b0;
+      end
+    end
+  end
+
+  // Properties
+  always_ff @(posedge i_clk) begin
+    if (rst_n) begin
+      // An ACK at the latest with the ACK_COUNT-th counted report
+      ack_within_count : assert ((counted[0] < count_limit) && (counted[1] < count_limit));
+
+      // A report not yet covered waits on the ACK timer, and only once
+      timer_once : assert ((timers[0] <= 2'd1) && (timers[1] <= 2'd1));
+      if (u_dut.state_r == 3'd0) begin
+        uncovered_has_timer : assert ((!uncovered[0] || (timers[0] == 2'd1))
+                                      && (!uncovered[1] || (timers[1] == 2'd1)));
+      end
+
+      // An ackPSN advance is sent before the unit idles longer than the timer delay
+      news_in_time : assert ((news_age[0] <= 6'(IDLE_BOUND)) && (news_age[1] <= 6'(IDLE_BOUND)));
+
+      // ackPSN never goes backwards on the wire
+      if (frame_fire && sent_any[frame.qp[0]]) begin
+        ackpsn_monotonic : assert (!psn_lt(frame.ack_psn, last_ack_psn[frame.qp[0]]));
+      end
+
+      // A NAK report leaves as a NAK frame of its syndrome
+      if (watch_open) begin
+        nak_sent : assert (watch_age < 6'(NAK_BOUND));
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,124 @@
+// ACK coalescing properties as concurrent SVA, bound into tsh_ack
+module fv_ack_sva
+  import tsh_pkg::*;
+(
+  input logic            i_clk,
+  input logic            i_rst_n,
+  input port_cfg_t       i_cfg,
+  input logic            wr_fire,
+  input logic            send_r,
+  input ctx_wr_t         wr_r,
+  input logic [2:0]      op_r,
+  input ack_report_t     op_report_r,
+  input logic [QP_W-1:0] op_qp_r,
+  input logic [2:0]      state_r,
+  input logic            timer_push,
+  input logic            timer_pop,
+  input logic [QP_W-1:0] timer_head_qp,
+  input logic            o_frame_valid,
+  input logic            i_frame_ready,
+  input ack_frame_t      o_frame
+);
+
+  localparam logic [2:0] DO_REPORT = 3'd0;
+  localparam logic [2:0] DO_NAK = 3'd1;
+  localparam logic [2:0] ST_IDLE = 3'd0;
+
+  logic [3:0] limit;
+  logic       live;
+  logic       counted_op;
+  logic       nak_op;
+  logic       frame_fire;
+
+  int unsigned      counted [NUM_QP];
+  int unsigned      timers [NUM_QP];
+  logic             uncovered [NUM_QP];
+  int unsigned      naks_in [NUM_QP];
+  int unsigned      naks_out [NUM_QP];
+  logic             sent_any [NUM_QP];
+  logic [PSN_W-1:0] last_ack_psn [NUM_QP];
+  logic             timer_missing;
+  logic             timer_twice;
+
+  assign limit      = (i_cfg.ack_count == '0) ? 4'd1 : ((i_cfg.ack_count > 4'd8) ? 4'd8 : i_cfg.ack_count);
+  assign live       = (wr_r.mask != '0);
+  assign counted_op = (op_r == DO_REPORT)
+                      && (op_report_r.kind inside {RPT_ACCEPT, RPT_DUPLICATE, RPT_NEW_GAP, RPT_PROBE});
+  assign nak_op     = (op_r == DO_NAK)
+                      || ((op_r == DO_REPORT) && (op_report_r.kind inside {RPT_NAK_SEQUENCE, RPT_NAK_ACCESS,
+                                                                           RPT_NAK_RNR, RPT_NAK_REMOTE_OP}));
+  assign frame_fire = o_frame_valid && i_frame_ready;
+
+  always_comb begin
+    timer_missing = 1'b0;
+    timer_twice   = 1'b0;
+    for (int q = 0; q < NUM_QP; q++) begin
+      timer_missing = timer_missing || (uncovered[q] && (timers[q] == 0));
+      timer_twice   = timer_twice || (timers[q] > 1);
+    end
+  end
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int q = 0; q < NUM_QP; q++) begin
+        counted[q]   = 0;
+        timers[q]    = 0;
+        uncovered[q] = 1'b0;
+        naks_in[q]   = 0;
+        naks_out[q]  = 0;
+        sent_any[q]  = 1'b0;
+      end
+    end else begin
+      if (wr_fire && live) begin
+        if (send_r) begin
+          counted[op_qp_r]   = 0;
+          uncovered[op_qp_r] = 1'b0;
+        end else if (counted_op) begin
+          counted[op_qp_r]++;
+          uncovered[op_qp_r] = 1'b1;
+        end
+        if (nak_op) begin
+          naks_in[op_qp_r]++;
+        end
+      end
+      if (timer_push) begin
+        timers[op_qp_r]++;
+      end
+      if (timer_pop) begin
+        timers[timer_head_qp]--;
+      end
+      if (frame_fire) begin
+        if (o_frame.opcode == OP_NAK) begin
+          naks_out[o_frame.qp]++;
+        end
+        sent_any[o_frame.qp]     = 1'b1;
+        last_ack_psn[o_frame.qp] = o_frame.ack_psn;
+      end
+    end
+  end
+
+  // An ACK at the latest with the ACK_COUNT-th counted report
+  a_fv_ack_within_count : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (wr_fire && live && counted_op && !send_r) |-> ((counted[op_qp_r] + 1) < limit));
+
+  // ackPSN never goes backwards on the wire
+  a_fv_ackpsn_monotonic : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (frame_fire && sent_any[o_frame.qp]) |-> !psn_lt(o_frame.ack_psn, last_ack_psn[o_frame.qp]));
+
+  // A NAK input makes one NAK frame, and no NAK frame comes from nothing
+  a_fv_nak_sent : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (wr_fire && live && nak_op) |-> send_r);
+
+  a_fv_nak_not_duplicated : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (frame_fire && (o_frame.opcode == OP_NAK)) |-> (naks_out[o_frame.qp] < naks_in[o_frame.qp]));
+
+  // A report not yet covered waits on the ACK timer, and only once
+  a_fv_uncovered_has_timer : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == ST_IDLE) |-> !timer_missing);
+
+  a_fv_timer_once : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !timer_twice);
+
+endmodule
+
+bind tsh_ack fv_ack_sva u_fv_ack_sva (.*, .op_r({op_r}), .state_r({state_r}));

@@ -1,0 +1,494 @@
+// Formal harness of completion ordering: two QPs, five events, eight writes
+module fv_cmpl
+  import tsh_pkg::*;
+(
+  input logic                 i_clk,
+  input logic                 i_offer_event,
+  input event_kind_e          i_event_kind,
+  input logic                 i_event_qp,
+  input logic                 i_issue_write,
+  input logic                 i_b_valid,
+  input logic                 i_b_error,
+  input logic                 i_offer_send,
+  input send_cmpl_t           i_send_cmpl,
+  input logic                 i_offer_flush,
+  input err_req_t             i_flush,
+  input logic                 i_ctx_req_ready,
+  input logic                 i_ctx_rsp_now,
+  input logic                 i_ctx_wr_ready,
+  input logic                 i_aw_ready,
+  input logic                 i_w_ready,
+  input logic                 i_cqe_b_valid,
+  input logic [1:0]           i_cqe_b_resp,
+  input logic                 i_ackpsn_ready,
+  input logic                 i_nak_ready,
+  input logic                 i_err_ready
+);
+
+  localparam int MAX_EVENTS = 5;
+  localparam int MAX_WRITES = 8;
+  localparam int TAG_W = 3;
+  localparam int CQE_LATENCY = 12;
+
+  typedef logic [TAG_W-1:0] tag_t;
+
+  // Reset for one cycle, then free running
+  logic rst_n = 1'b0;
+  logic past_valid = 1'b0;
+
+  always_ff @(posedge i_clk) begin
+    rst_n      <= 1'b1;
+    past_valid <= 1'b1;
+  end
+
+  // Free constants: held from an unknown start value
+  logic [PSN_W-1:0]           psn_base;
+  qp_state_e [1:0]            start_state;
+  logic [1:0]                 start_reserved;
+  logic [1:0]                 start_inflight;
+  tag_t                       watch_tag;
+
+  always_ff @(posedge i_clk) begin
+    psn_base       <= psn_base;
+    start_state    <= start_state;
+    start_reserved <= start_reserved;
+    start_inflight <= start_inflight;
+    watch_tag      <= watch_tag;
+  end
+
+  // Fields the unit does not look at are held at zero to keep the model small
+  port_cfg_t            cfg;
+  cq_cfg_t [NUM_CQ-1:0] cq_cfg;
+  ctx_t [1:0]           ctx_start;
+
+  always_comb begin
+    cfg    = '0;
+    cq_cfg = '0;
+    for (int c = 0; c < NUM_CQ; c++) begin
+      cq_cfg[c].valid    = 1'b1;
+      cq_cfg[c].log_size = 4'd2;
+    end
+    for (int q = 0; q < 2; q++) begin
+      ctx_start[q]                     = '0;
+      ctx_start[q].cfg.recv_cq         = CQ_W'(2 * q);
+      ctx_start[q].cfg.send_cq         = CQ_W'(2 * q + 1);
+      ctx_start[q].db.state            = start_state[q];
+      ctx_start[q].db.err_cqe_reserved = start_reserved[q];
+      ctx_start[q].inflight.nonempty   = start_inflight[q];
+    end
+  end
+
+  // Design under test
+  logic              event_valid;
+  logic              event_ready;
+  stamped_event_t    event_data;
+  logic              send_valid;
+  logic              send_ready;
+  send_cmpl_t        send_data;
+  logic              flush_valid;
+  logic              flush_ready;
+  err_req_t          flush_data;
+  logic              ctx_req_valid;
+  ctx_req_t          ctx_req;
+  logic              ctx_rsp_valid;
+  ctx_t              ctx_rsp_data;
+  logic              ctx_wr_valid;
+  ctx_wr_t           ctx_wr;
+  logic              aw_valid;
+  mem_a_t            aw;
+  logic              w_valid;
+  mem_w_t            w;
+  logic              cqe_done_valid;
+  cqe_done_t         cqe_done;
+  logic              ackpsn_valid;
+  ackpsn_update_t    ackpsn;
+  logic              nak_valid;
+  ack_report_t       nak;
+  logic              err_valid;
+  err_req_t          err;
+  logic              placement_b;
+
+  tsh_cmpl u_dut (
+    .i_clk(i_clk),
+    .i_rst_n(rst_n),
+    .i_cfg(cfg),
+    .i_cq_cfg(cq_cfg),
+    .o_cq_pi(),
+    .i_event_valid(event_valid),
+    .o_event_ready(event_ready),
+    .i_event(event_data),
+    .i_b_valid(placement_b),
+    .i_b_resp(i_b_error ? AXI_SLVERR : AXI_OKAY),
+    .i_send_cmpl_valid(send_valid),
+    .o_send_cmpl_ready(send_ready),
+    .i_send_cmpl(send_data),
+    .o_ctx_req_valid(ctx_req_valid),
+    .i_ctx_req_ready(i_ctx_req_ready),
+    .o_ctx_req(ctx_req),
+    .i_ctx_rsp_valid(ctx_rsp_valid),
+    .i_ctx_rsp_data(ctx_rsp_data),
+    .o_ctx_wr_valid(ctx_wr_valid),
+    .i_ctx_wr_ready(i_ctx_wr_ready),
+    .o_ctx_wr(ctx_wr),
+    .o_aw_valid(aw_valid),
+    .i_aw_ready(i_aw_ready),
+    .o_aw(aw),
+    .o_w_valid(w_valid),
+    .i_w_ready(i_w_ready),
+    .o_w(w),
+    .i_cqe_b_valid(i_cqe_b_valid),
+    .i_cqe_b_resp(i_cqe_b_resp),
+    .o_cqe_done_valid(cqe_done_valid),
+    .o_cqe_done(cqe_done),
+    .o_ackpsn_valid(ackpsn_valid),
+    .i_ackpsn_ready(i_ackpsn_ready),
+    .o_ackpsn(ackpsn),
+    .o_nak_valid(nak_valid),
+    .i_nak_ready(i_nak_ready),
+    .o_nak(nak),
+    .o_err_valid(err_valid),
+    .i_err_ready(i_err_ready),
+    .o_err(err),
+    .i_flush_valid(flush_valid),
+    .o_flush_ready(flush_ready),
+    .i_flush(flush_data),
+    .o_cnt()
+  );
+
+  // Placement writes and their B responses
+  logic [3:0] writes_issued;
+  logic [3:0] b_seen;
+  logic [MAX_WRITES:1] b_failed;
+
+  assign placement_b = i_b_valid && (b_seen < writes_issued);
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      writes_issued <= '0;
+      b_seen        <= '0;
+      b_failed      <= '0;
+    end else begin
+      if (i_issue_write && (writes_issued < 4'(MAX_WRITES))) begin
+        writes_issued <= writes_issued + 4'd1;
+      end
+      if (placement_b) begin
+        b_seen <= b_seen + 4'd1;
+        if (i_b_error) begin
+          b_failed[b_seen + 4'd1] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Events: the tag is the arrival number, carried in imm and in the PSN offset
+  logic [3:0]         pushed;
+  tag_t               next_tag;
+  logic [15:0]        stamp_of [MAX_EVENTS];
+  logic               qp_of [MAX_EVENTS];
+  event_kind_e        kind_of [MAX_EVENTS];
+  logic               offer_r;
+  stamped_event_t     offer_data_r;
+
+  assign event_valid = offer_r;
+  assign event_data  = offer_data_r;
+  assign next_tag    = pushed[TAG_W-1:0];
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      pushed  <= '0;
+      offer_r <= 1'b0;
+    end else begin
+      if (offer_r && event_ready) begin
+        offer_r                         <= 1'b0;
+        pushed                          <= pushed + 4'd1;
+        stamp_of[next_tag]              <= offer_data_r.stamp;
+        qp_of[next_tag]                 <= offer_data_r.event_data.qp[0];
+        kind_of[next_tag]               <= offer_data_r.event_data.kind;
+      end else if (!offer_r && i_offer_event && (pushed < 4'(MAX_EVENTS))) begin
+        offer_r                         <= 1'b1;
+        offer_data_r                    <= '0;
+        offer_data_r.stamp              <= 16'(writes_issued);
+        offer_data_r.event_data.kind    <= i_event_kind;
+        offer_data_r.event_data.qp      <= QP_W'(i_event_qp);
+        offer_data_r.event_data.psn     <= psn_base + PSN_W'(next_tag);
+        offer_data_r.event_data.imm     <= 32'(next_tag);
+        offer_data_r.event_data.status  <= ST_REMOTE_OP_ERR;
+      end
+    end
+  end
+
+  // Send completions and flushes, held until taken
+  logic send_r;
+  logic flush_r;
+
+  assign send_valid  = send_r;
+  assign flush_valid = flush_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      send_r  <= 1'b0;
+      flush_r <= 1'b0;
+    end else begin
+      if (send_r && send_ready) begin
+        send_r <= 1'b0;
+      end else if (!send_r && i_offer_send) begin
+        send_r            <= 1'b1;
+        send_data         <= '0;
+        send_data.qp      <= QP_W'(i_send_cmpl.qp[0]);
+        send_data.imm     <= i_send_cmpl.imm;
+        send_data.status  <= i_send_cmpl.status;
+      end
+      if (flush_r && flush_ready) begin
+        flush_r <= 1'b0;
+      end else if (!flush_r && i_offer_flush) begin
+        flush_r           <= 1'b1;
+        flush_data        <= '0;
+        flush_data.qp     <= QP_W'(i_flush.qp[0]);
+        flush_data.status <= ST_FLUSHED;
+      end
+    end
+  end
+
+  // Context store of two QPs, one lock
+  ctx_t [1:0] store;
+  logic       rsp_due;
+  logic       rsp_qp;
+
+  assign ctx_rsp_valid = rsp_due && i_ctx_rsp_now;
+  assign ctx_rsp_data  = store[rsp_qp];
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      store   <= ctx_start;
+      rsp_due <= 1'b0;
+    end else begin
+      if (ctx_req_valid && i_ctx_req_ready) begin
+        rsp_due <= 1'b1;
+        rsp_qp  <= ctx_req.qp[0];
+      end else if (ctx_rsp_valid) begin
+        rsp_due <= 1'b0;
+      end
+      if (ctx_wr_valid && i_ctx_wr_ready) begin
+        for (int i = 0; i < CTX_BYTES; i++) begin
+          if (ctx_wr.mask[i]) begin
+            store[ctx_wr.qp[0]][8*i+:8] <= ctx_wr.data[8*i+:8];
+          end
+        end
+      end
+    end
+  end
+
+  // CQE B responses only for written entries
+  logic [3:0] cqe_written;
+  logic [3:0] cqe_answered;
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      cqe_written  <= '0;
+      cqe_answered <= '0;
+    end else begin
+      if (w_valid && i_w_ready) begin
+        cqe_written <= cqe_written + 4'd1;
+      end
+      if (i_cqe_b_valid) begin
+        cqe_answered <= cqe_answered + 4'd1;
+      end
+    end
+  end
+
+  // A flushed QP stays in error, so the responder sends it no more events
+  logic [1:0] flushed;
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      flushed <= '0;
+    end else if (flush_r) begin
+      flushed[flush_data.qp[0]] <= 1'b1;
+    end
+  end
+
+  // Environment
+  always_comb begin
+    if (i_offer_event) begin
+      assume (!flushed[i_event_qp] && !(flush_r && (flush_data.qp[0] == i_event_qp)));
+    end
+    for (int q = 0; q < 2; q++) begin
+      assume (start_state[q] inside {QPS_RTR, QPS_RTS, QPS_ERROR});
+    end
+    if (!rsp_due) begin
+      assume (!i_ctx_rsp_now);
+    end
+    if (i_cqe_b_valid) begin
+      assume (cqe_answered < cqe_written);
+    end
+  end
+
+  // Ready signals are never low two cycles running
+  logic ctx_req_stall_r;
+  logic ctx_rsp_stall_r;
+  logic ctx_wr_stall_r;
+  logic aw_stall_r;
+  logic w_stall_r;
+  logic cqe_b_stall_r;
+  logic ackpsn_stall_r;
+
+  always_ff @(posedge i_clk) begin
+    ctx_req_stall_r <= ctx_req_valid && !i_ctx_req_ready;
+    ctx_rsp_stall_r <= rsp_due && !i_ctx_rsp_now;
+    ctx_wr_stall_r  <= ctx_wr_valid && !i_ctx_wr_ready;
+    aw_stall_r      <= aw_valid && !i_aw_ready;
+    w_stall_r       <= w_valid && !i_w_ready;
+    cqe_b_stall_r   <= (cqe_answered < cqe_written) && !i_cqe_b_valid;
+    ackpsn_stall_r  <= ackpsn_valid && !i_ackpsn_ready;
+  end
+
+  always_comb begin
+    if (past_valid && rst_n) begin
+      if (ctx_req_stall_r) assume (i_ctx_req_ready);
+      if (ctx_rsp_stall_r) assume (i_ctx_rsp_now || !rsp_due);
+      if (ctx_wr_stall_r) assume (i_ctx_wr_ready);
+      if (aw_stall_r) assume (i_aw_ready);
+      if (w_stall_r) assume (i_w_ready);
+      if (cqe_b_stall_r) assume (i_cqe_b_valid);
+      if (ackpsn_stall_r) assume (i_ackpsn_ready);
+    end
+  end
+
+  // Reference: the QP charged with a SLVERR is that of the first event
+  // stamped at or beyond the failing B; it and the QP's later events fail.
+  function automatic logic doomed(input tag_t tag);
+    logic hit;
+    hit = 1'b0;
+    for (int n = 1; n <= MAX_WRITES; n++) begin
+      if (b_failed[n]) begin
+        logic found;
+        found = 1'b0;
+        for (int e = 0; e < MAX_EVENTS; e++) begin
+          if (!found && (4'(e) < pushed) && (stamp_of[e] >= 16'(n))) begin
+            found = 1'b1;
+            if ((tag_t'(e) <= tag) && (qp_of[e] == qp_of[tag])) begin
+              hit = 1'b1;
+            end
+          end
+        end
+      end
+    end
+    return hit;
+  endfunction
+
+  // Release points inside the unit
+  logic             take;
+  stamped_event_t   head;
+  tag_t             head_tag;
+  logic             pop;
+
+  assign take     = u_dut.take_event;
+  assign pop      = u_dut.ev_pop;
+  assign head     = u_dut.ev_head;
+  assign head_tag = head.event_data.imm[TAG_W-1:0];
+
+  // Outputs seen by the harness
+  logic             cqe_fire;
+  logic [255:0]     cqe_entry;
+  tag_t             cqe_tag;
+  logic             cqe_recv_ok;
+  logic             ackpsn_fire;
+  tag_t             ackpsn_tag;
+
+  assign cqe_fire    = w_valid && i_w_ready;
+  assign cqe_entry   = w.strb[0] ? w.data[255:0] : w.data[511:256];
+  assign cqe_tag     = cqe_entry[TAG_W-1:0];
+  assign cqe_recv_ok = (cqe_entry[103:96] == CQE_WRITE_IMM_RECV) && (cqe_entry[111:104] == ST_OK);
+  assign ackpsn_fire = ackpsn_valid && i_ackpsn_ready;
+  assign ackpsn_tag  = tag_t'(ackpsn.ack_psn - psn_base);
+
+  logic [3:0]            popped;
+  logic                  released_any;
+  tag_t                  last_released;
+  logic                  cqe_any;
+  tag_t                  last_cqe;
+  logic                  ackpsn_any;
+  tag_t                  last_ackpsn;
+  logic [MAX_EVENTS-1:0] written;
+  logic                  watch_open;
+  logic [5:0]            watch_age;
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      popped       <= '0;
+      released_any <= 1'b0;
+      cqe_any      <= 1'b0;
+      ackpsn_any   <= 1'b0;
+      written      <= '0;
+      watch_open   <= 1'b0;
+      watch_age    <= '0;
+    end else begin
+      if (pop) begin
+        popped <= popped + 4'd1;
+      end
+      if (take) begin
+        released_any  <= 1'b1;
+        last_released <= head_tag;
+      end
+      if (cqe_fire && cqe_recv_ok) begin
+        cqe_any  <= 1'b1;
+        last_cqe <= cqe_tag;
+        written[cqe_tag] <= 1'b1;
+      end
+      if (ackpsn_fire) begin
+        ackpsn_any  <= 1'b1;
+        last_ackpsn <= ackpsn_tag;
+      end
+      if (take && (head_tag == watch_tag) && (head.event_data.kind == EV_RECV_CQE)) begin
+        watch_open <= 1'b1;
+      end else if (cqe_fire && cqe_recv_ok && (cqe_tag == watch_tag)) begin
+        watch_open <= 1'b0;
+      end
+      if (watch_open) begin
+        watch_age <= watch_age + 6'd1;
+      end
+    end
+  end
+
+  // Properties
+  always_ff @(posedge i_clk) begin
+    if (rst_n) begin
+      // Events leave the queue in arrival order, released or discarded
+      if (pop) begin
+        ordered_pop : assert (head_tag == popped[TAG_W-1:0]);
+      end
+      if (take && released_any) begin
+        ordered_release : assert (head_tag > last_released);
+      end
+      if (cqe_fire && cqe_recv_ok && cqe_any) begin
+        ordered_cqe : assert (cqe_tag > last_cqe);
+      end
+      if (ackpsn_fire && ackpsn_any) begin
+        ordered_ackpsn : assert (ackpsn_tag > last_ackpsn);
+      end
+
+      // Released only once its placement B count is reached
+      if (take) begin
+        release_after_b : assert (b_seen >= 4'(stamp_of[head_tag]));
+      end
+
+      // Every receive CQE written once, and within the latency bound
+      if (cqe_fire && cqe_recv_ok) begin
+        cqe_once : assert (!written[cqe_tag] && (cqe_tag < MAX_EVENTS));
+        cqe_released : assert (kind_of[cqe_tag] == EV_RECV_CQE);
+      end
+      if (watch_open) begin
+        cqe_in_time : assert (watch_age < 6'(CQE_LATENCY));
+      end
+
+      // No success after a SLVERR charged to the QP
+      if (cqe_fire && cqe_recv_ok) begin
+        no_cqe_after_error : assert (!doomed(cqe_tag));
+      end
+      if (ackpsn_fire) begin
+        no_progress_after_error : assert (!doomed(ackpsn_tag));
+      end
+    end
+  end
+
+endmodule

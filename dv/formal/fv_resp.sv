@@ -1,0 +1,359 @@
+// Formal harness of the responder bitmap: two QPs, PSNs around ePSN and the window edge
+module fv_resp
+  import tsh_pkg::*;
+(
+  input logic                 i_clk,
+  input logic                 i_offer_desc,
+  input logic                 i_desc_qp,
+  input opcode_e              i_desc_opcode,
+  input logic [9:0]           i_desc_delta,
+  input logic [12:0]          i_desc_length,
+  input logic                 i_offer_flush,
+  input logic                 i_flush_qp,
+  input logic                 i_ctx_req_ready,
+  input logic                 i_ctx_rsp_now,
+  input logic                 i_ctx_wr_ready,
+  input logic                 i_item_ready,
+  input logic                 i_report_ready,
+  input logic                 i_err_ready,
+  input logic                 i_bm_rd_valid,
+  input logic [BITMAP_IDX_W-1:0] i_bm_rd_idx
+);
+
+  localparam int SPAN = 512;
+  localparam int SPAN_W = 9;
+
+  typedef logic [SPAN_W-1:0] offset_t;
+
+  // Reset for one cycle, then free running
+  logic rst_n = 1'b0;
+  logic past_valid = 1'b0;
+
+  always_ff @(posedge i_clk) begin
+    rst_n      <= 1'b1;
+    past_valid <= 1'b1;
+  end
+
+  // Free constants
+  qp_state_e [1:0]  start_state;
+  logic [1:0]       start_gbn;
+  logic [PSN_W-1:0] start_epsn [2];
+
+  always_ff @(posedge i_clk) begin
+    start_state <= start_state;
+    start_gbn   <= start_gbn;
+    start_epsn  <= start_epsn;
+  end
+
+  // Fields the unit does not look at are held at zero
+  port_cfg_t  cfg;
+  ctx_t [1:0] ctx_start;
+
+  always_comb begin
+    cfg = '0;
+    for (int q = 0; q < 2; q++) begin
+      ctx_start[q]              = '0;
+      ctx_start[q].cfg.gbn      = start_gbn[q];
+      ctx_start[q].db.state     = start_state[q];
+      ctx_start[q].db.rq_posted = RQ_CNT_W'(64);
+      ctx_start[q].resp.epsn    = start_epsn[q];
+    end
+  end
+
+  // Design under test
+  logic        desc_valid;
+  logic        desc_ready;
+  rx_desc_t    desc;
+  logic        ctx_req_valid;
+  ctx_req_t    ctx_req;
+  logic        ctx_rsp_valid;
+  ctx_t        ctx_rsp_data;
+  logic        ctx_wr_valid;
+  ctx_wr_t     ctx_wr;
+  mr_t         mr;
+  logic        item_valid;
+  place_item_t item;
+  logic        report_valid;
+  logic        err_valid;
+  logic        flush_valid;
+  logic        flush_ready;
+  err_req_t    flush;
+
+  tsh_resp u_dut (
+    .i_clk(i_clk),
+    .i_rst_n(rst_n),
+    .i_cfg(cfg),
+    .i_desc_valid(desc_valid),
+    .o_desc_ready(desc_ready),
+    .i_desc(desc),
+    .o_ctx_req_valid(ctx_req_valid),
+    .i_ctx_req_ready(i_ctx_req_ready),
+    .o_ctx_req(ctx_req),
+    .i_ctx_rsp_valid(ctx_rsp_valid),
+    .i_ctx_rsp_data(ctx_rsp_data),
+    .o_ctx_wr_valid(ctx_wr_valid),
+    .i_ctx_wr_ready(i_ctx_wr_ready),
+    .o_ctx_wr(ctx_wr),
+    .o_mr_rd_valid(),
+    .o_mr_rd_idx(),
+    .i_mr_rd_data(mr),
+    .o_item_valid(item_valid),
+    .i_item_ready(i_item_ready),
+    .o_item(item),
+    .o_report_valid(report_valid),
+    .i_report_ready(i_report_ready),
+    .o_report(),
+    .i_bm_rd_valid(i_bm_rd_valid),
+    .o_bm_rd_ready(),
+    .i_bm_rd_idx(i_bm_rd_idx),
+    .o_bm_rd_data(),
+    .o_err_valid(err_valid),
+    .i_err_ready(i_err_ready),
+    .o_err(),
+    .i_flush_valid(flush_valid),
+    .o_flush_ready(flush_ready),
+    .i_flush(flush),
+    .o_cnt()
+  );
+
+  // Every region check passes, so placement depends on PSN alone
+  always_comb begin
+    mr              = '0;
+    mr.valid        = 1'b1;
+    mr.write_enable = 1'b1;
+    mr.length       = '1;
+  end
+
+  // Descriptors, held until taken. The remote address carries QP and PSN offset.
+  logic       desc_r;
+  logic [1:0] flushed;
+  logic       locked;
+
+  assign desc_valid = desc_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      desc_r <= 1'b0;
+    end else if (desc_r && desc_ready) begin
+      desc_r <= 1'b0;
+    end else if (!desc_r && i_offer_desc) begin
+      desc_r           <= 1'b1;
+      desc             <= '0;
+      desc.qp          <= QP_W'(i_desc_qp);
+      desc.opcode      <= i_desc_opcode;
+      desc.psn         <= ctx_start[i_desc_qp].resp.epsn + PSN_W'(signed'(i_desc_delta));
+      desc.remote_addr <= 64'({i_desc_qp, i_desc_delta[SPAN_W-1:0]});
+      desc.length      <= i_desc_length;
+      desc.imm         <= 32'(i_desc_delta);
+    end
+  end
+
+  // Flushes, after the path manager has put the QP in error
+  logic flush_r;
+
+  assign flush_valid = flush_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      flush_r <= 1'b0;
+    end else if (flush_r && flush_ready) begin
+      flush_r <= 1'b0;
+    end else if (!flush_r && i_offer_flush && !locked) begin
+      flush_r      <= 1'b1;
+      flush        <= '0;
+      flush.qp     <= QP_W'(i_flush_qp);
+      flush.status <= ST_FLUSHED;
+    end
+  end
+
+  // Context store of two QPs
+  ctx_t [1:0] store;
+  logic       rsp_due;
+  logic       rsp_qp;
+
+  assign ctx_rsp_valid = rsp_due && i_ctx_rsp_now;
+  assign ctx_rsp_data  = store[rsp_qp];
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      store   <= ctx_start;
+      rsp_due <= 1'b0;
+      locked  <= 1'b0;
+      flushed <= '0;
+    end else begin
+      if (ctx_req_valid && i_ctx_req_ready) begin
+        rsp_due <= 1'b1;
+        locked  <= 1'b1;
+        rsp_qp  <= ctx_req.qp[0];
+      end else if (ctx_rsp_valid) begin
+        rsp_due <= 1'b0;
+      end
+      if (ctx_wr_valid && i_ctx_wr_ready) begin
+        locked <= 1'b0;
+        for (int i = 0; i < CTX_BYTES; i++) begin
+          if (ctx_wr.mask[i]) begin
+            store[ctx_wr.qp[0]][8*i+:8] <= ctx_wr.data[8*i+:8];
+          end
+        end
+      end
+      if (!flush_r && i_offer_flush && !locked) begin
+        store[i_flush_qp].db.state <= QPS_ERROR;
+        flushed[i_flush_qp]        <= 1'b1;
+      end
+    end
+  end
+
+  // Environment
+  logic ctx_req_stall_r;
+  logic ctx_rsp_stall_r;
+  logic ctx_wr_stall_r;
+  logic item_stall_r;
+  logic report_stall_r;
+  logic err_stall_r;
+
+  always_ff @(posedge i_clk) begin
+    ctx_req_stall_r <= ctx_req_valid && !i_ctx_req_ready;
+    ctx_rsp_stall_r <= rsp_due && !i_ctx_rsp_now;
+    ctx_wr_stall_r  <= ctx_wr_valid && !i_ctx_wr_ready;
+    item_stall_r    <= item_valid && !i_item_ready;
+    report_stall_r  <= report_valid && !i_report_ready;
+    err_stall_r     <= err_valid && !i_err_ready;
+  end
+
+  always_comb begin
+    for (int q = 0; q < 2; q++) begin
+      assume (start_state[q] inside {QPS_RTR, QPS_RTS});
+    end
+    assume (signed'(i_desc_delta) >= -10'sd4);
+    assume ((signed'(i_desc_delta) <= 10'sd8)
+            || ((i_desc_delta >= 10'd248) && (i_desc_delta <= 10'd260)));
+    assume (i_desc_opcode inside {OP_WRITE_FIRST, OP_WRITE_MIDDLE, OP_WRITE_LAST, OP_WRITE_ONLY,
+                                  OP_WRITE_LAST_IMM, OP_WRITE_ONLY_IMM, OP_PROBE});
+    assume (i_desc_length <= 13'd4096);
+    if (!rsp_due) begin
+      assume (!i_ctx_rsp_now);
+    end
+    if (past_valid && rst_n) begin
+      if (ctx_req_stall_r) assume (i_ctx_req_ready);
+      if (ctx_rsp_stall_r) assume (i_ctx_rsp_now || !rsp_due);
+      if (ctx_wr_stall_r) assume (i_ctx_wr_ready);
+      if (item_stall_r) assume (i_item_ready);
+      if (report_stall_r) assume (i_report_ready);
+      if (err_stall_r) assume (i_err_ready);
+    end
+  end
+
+  // Reference: received PSNs by offset from the starting ePSN. The four
+  // offsets below it count as received long ago.
+  logic [SPAN-1:0] received [2];
+  logic [SPAN-1:0] placed [2];
+  offset_t         advance [2];
+
+  // First offset at or after from that is not received
+  function automatic offset_t first_gap(input logic [SPAN-1:0] bits, input offset_t from);
+    offset_t result;
+    logic    found;
+    result = from;
+    found  = 1'b0;
+    for (int k = 0; k < 264; k++) begin
+      if (!found && !bits[offset_t'(from + offset_t'(k))]) begin
+        result = offset_t'(from + offset_t'(k));
+        found  = 1'b1;
+      end
+    end
+    return result;
+  endfunction
+
+  // Any offset received beyond from, within the window
+  function automatic logic any_beyond(input logic [SPAN-1:0] bits, input offset_t from);
+    logic any;
+    any = 1'b0;
+    for (int k = 1; k < WINDOW; k++) begin
+      any = any || bits[offset_t'(from + offset_t'(k))];
+    end
+    return any;
+  endfunction
+
+  // Placement items leaving the unit
+  logic    item_fire;
+  logic    item_qp;
+  offset_t item_offset;
+
+  assign item_fire   = item_valid && i_item_ready && !item.is_event && !item.drop;
+  assign item_qp     = item.addr[SPAN_W];
+  assign item_offset = item.addr[SPAN_W-1:0];
+
+  // Descriptor write-back inside the unit
+  logic            job_write;
+  logic            job_qp;
+  offset_t         job_offset;
+  offset_t         job_distance;
+  logic            job_accept;
+  logic [SPAN-1:0] job_received;
+  offset_t         job_new_advance;
+
+  assign job_write    = ctx_wr_valid && i_ctx_wr_ready && (u_dut.state_r == 4'd6);
+  assign job_qp       = u_dut.desc_r.qp[0];
+  assign job_offset   = u_dut.desc_r.remote_addr[SPAN_W-1:0];
+  assign job_distance = job_offset - advance[job_qp];
+  assign job_accept   = !u_dut.emit_drop_r;
+
+  always_comb begin
+    job_received = received[job_qp];
+    if (job_accept) begin
+      job_received[job_offset] = 1'b1;
+    end
+    job_new_advance = first_gap(job_received, advance[job_qp]);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      for (int q = 0; q < 2; q++) begin
+        received[q]            <= '0;
+        received[q][SPAN-1:SPAN-4] <= '1;
+        placed[q]              <= '0;
+        advance[q]             <= '0;
+      end
+    end else begin
+      if (job_write && job_accept) begin
+        received[job_qp] <= job_received;
+        advance[job_qp]  <= job_new_advance;
+      end
+      if (item_fire) begin
+        placed[item_qp][item_offset] <= 1'b1;
+      end
+    end
+  end
+
+  // Properties
+  always_ff @(posedge i_clk) begin
+    if (rst_n) begin
+      // ePSN moves past exactly the received PSNs
+      if (job_write && !flushed[job_qp]) begin
+        epsn_advance : assert (ctx_wr.data.resp.epsn
+                               == ctx_start[job_qp].resp.epsn + PSN_W'(job_new_advance));
+      end
+
+      // Only PSNs inside the window and not yet received are accepted
+      if (job_write && job_accept) begin
+        accept_in_window : assert (job_distance < offset_t'(WINDOW));
+        accept_once : assert (!received[job_qp][job_offset]);
+      end
+
+      // Each PSN is placed at most once
+      if (item_fire) begin
+        placed_once : assert (!placed[item_qp][item_offset] && (item_offset < 9'd261));
+      end
+
+      // Pool credit, and a bitmap held exactly while PSNs beyond ePSN wait
+      pool_credit : assert (($countones(u_dut.free_mask_r) + 32'(u_dut.in_use_r)) == NUM_BITMAPS);
+      if (u_dut.state_r == 4'd0) begin
+        pool_in_use : assert (32'(u_dut.in_use_r)
+                              == 32'(store[0].resp.bitmap_valid) + 32'(store[1].resp.bitmap_valid));
+        bitmap_held : assert ((flushed[0] || (store[0].resp.bitmap_valid == any_beyond(received[0], advance[0])))
+                              && (flushed[1] || (store[1].resp.bitmap_valid == any_beyond(received[1], advance[1]))));
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,2 @@
+-f dv/unit/resp/tb_tsh_resp.f
+dv/formal/fv_resp_sva.sv

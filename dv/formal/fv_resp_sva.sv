@@ -1,0 +1,106 @@
+// Responder bitmap properties as concurrent SVA, bound into tsh_resp
+module fv_resp_sva
+  import tsh_pkg::*;
+(
+  input logic                   i_clk,
+  input logic                   i_rst_n,
+  input logic [3:0]             state_r,
+  input logic                   ctx_wr_fire,
+  input logic                   job_flush_r,
+  input rx_desc_t               desc_r,
+  input err_req_t               flush_r,
+  input ctx_t                   ctx_r,
+  input ctx_resp_t              new_resp_r,
+  input logic                   emit_drop_r,
+  input logic [NUM_BITMAPS-1:0] free_mask_r,
+  input logic [BITMAP_IDX_W:0]  in_use_r
+);
+
+  localparam logic [3:0] ST_WRITE = 4'd6;
+  localparam logic [3:0] ST_FLUSH_WRITE = 4'd8;
+
+  typedef logic [PSN_W-1:0] psn_t;
+
+  // PSNs accepted ahead of ePSN, per QP
+  logic             ahead [NUM_QP][psn_t];
+  logic             job;
+  logic             flush_job;
+  logic [QP_W-1:0]  qp;
+  logic             accept;
+  psn_t             distance;
+  logic             seen_before;
+  psn_t             expect_epsn;
+  logic             expect_bitmap;
+
+  assign job       = ctx_wr_fire && (state_r == ST_WRITE) && !job_flush_r;
+  assign flush_job = ctx_wr_fire && (state_r == ST_FLUSH_WRITE);
+  assign qp        = desc_r.qp;
+  assign accept    = !emit_drop_r;
+  assign distance  = desc_r.psn - ctx_r.resp.epsn;
+
+  // Reference ePSN and bitmap state after this packet
+  always_comb begin
+    seen_before   = ctx_r.resp.bitmap_valid && ahead[qp].exists(desc_r.psn);
+    expect_epsn   = ctx_r.resp.epsn;
+    expect_bitmap = 1'b0;
+    if (job) begin
+      if (accept && (distance == '0)) begin
+        expect_epsn = expect_epsn + psn_t'(1);
+        while (ctx_r.resp.bitmap_valid && ahead[qp].exists(expect_epsn)) begin
+          expect_epsn = expect_epsn + psn_t'(1);
+        end
+      end
+      for (int k = 1; k < WINDOW; k++) begin
+        psn_t psn;
+        psn = ctx_r.resp.epsn + psn_t'(k);
+        if (psn_lt(expect_epsn, psn) && ((ctx_r.resp.bitmap_valid && ahead[qp].exists(psn))
+                                         || (accept && (psn == desc_r.psn)))) begin
+          expect_bitmap = 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int q = 0; q < NUM_QP; q++) begin
+        ahead[q].delete();
+      end
+    end else if (flush_job) begin
+      ahead[flush_r.qp].delete();
+    end else if (job) begin
+      if (!ctx_r.resp.bitmap_valid) begin
+        ahead[qp].delete();
+      end
+      if (accept && (distance != '0)) begin
+        ahead[qp][desc_r.psn] = 1'b1;
+      end
+      foreach (ahead[qp][psn]) begin
+        if (!psn_lt(new_resp_r.epsn, psn)) begin
+          ahead[qp].delete(psn);
+        end
+      end
+    end
+  end
+
+  // ePSN moves past exactly the received PSNs
+  a_fv_epsn_advance : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (job && (new_resp_r != ctx_r.resp)) |-> (new_resp_r.epsn == expect_epsn));
+
+  // Only PSNs inside the window and not yet received are accepted
+  a_fv_accept_in_window : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (job && accept) |-> (distance < psn_t'(WINDOW)));
+
+  a_fv_accept_once : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (job && accept) |-> !seen_before);
+
+  // A bitmap is held exactly while PSNs beyond ePSN wait, and the pool adds up
+  a_fv_bitmap_held : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (job && (new_resp_r != ctx_r.resp)) |-> (new_resp_r.bitmap_valid == expect_bitmap));
+
+  a_fv_pool_credit : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ($countones(free_mask_r) + 32'(in_use_r)) == NUM_BITMAPS);
+
+endmodule
+
+bind tsh_resp fv_resp_sva u_fv_resp_sva (.*, .state_r({state_r}));
