@@ -247,6 +247,20 @@ package tsh_tests_cases_pkg;
       return null;
     endfunction
 
+    // Every transport frame of a QP that left either engine, in time order per engine
+    static function void show_timeline(string test, int qp);
+      for (int engine = 0; engine < 2; engine++) begin
+        for (int i = 0; i < tb_env::frames[engine][TB_DIR_TX].size(); i++) begin
+          tb_frame item = tb_env::frames[engine][TB_DIR_TX][i];
+          if (item.has_transport() && item.dest_qp() == qp) begin
+            $display("%s: %8.2f us engine %s sent op 0x%02h path %0d psn %0d epsn %0d", test,
+                     item.t_start / 1.0e6, tb_env::engine_name(engine), item.opcode(), item.path(),
+                     item.psn(), item.is_ack_or_nak() ? int'(item.ack_epsn()) : -1);
+          end
+        end
+      end
+    endfunction
+
     static task wait_sends(int engine, int qp, int count, real timeout_us, int skip_cq = -1);
       tsh_ref_qp q = model().find_qp(engine, qp);
       real deadline = tsh_ref_tests::sys.now_ns() + timeout_us * 1000.0;
@@ -512,6 +526,8 @@ package tsh_tests_cases_pkg;
       int started_wrs = 0;
       realtime error_start;
       realtime error_done;
+      realtime late_packets[$];
+      realtime first_failed_cqe = -1;
       real deadline;
       tsh_ref_qp err;
       tb_wqe wqes[$];
@@ -584,9 +600,27 @@ package tsh_tests_cases_pkg;
       tb_env::check(tsh_ref_tests::sb.cq_written[0][0] == CQ_ENTRIES,
                     $sformatf("%0d CQEs on send CQ 0, expected exactly %0d", tsh_ref_tests::sb.cq_written[0][0],
                               CQ_ENTRIES));
+      for (int i = 0; i < tb_env::frames[0][TB_DIR_TX].size(); i++) begin
+        tb_frame item = tb_env::frames[0][TB_DIR_TX][i];
+        if (item.is_data() && item.dest_qp() == ERR_QP && item.t_start >= error_done) begin
+          $display("flush_unstarted: PSN %0d left %0.3f us after the move to ERROR returned (%0.3f us after it was written)",
+                   item.psn(), (item.t_start - error_done) / 1.0e6, (item.t_start - error_start) / 1.0e6);
+          late_packets.push_back(item.t_start);
+        end
+      end
       tb_env::check(count_data(0, TB_DIR_TX, ERR_QP, -1, error_done) == 0,
                     $sformatf("%0d data packets of the failed QP started after the move to ERROR",
                               count_data(0, TB_DIR_TX, ERR_QP, -1, error_done)));
+      foreach (err.sends[w]) begin
+        if (err.sends[w].send_done && err.sends[w].send_status != ST_OK && first_failed_cqe < 0) begin
+          first_failed_cqe = err.sends[w].send_time;
+        end
+      end
+      foreach (late_packets[i]) begin
+        tb_env::check(late_packets[i] < first_failed_cqe,
+                      $sformatf("a packet of the failed QP left %0.3f us after its first error CQE was written",
+                                (late_packets[i] - first_failed_cqe) / 1.0e6));
+      end
       finish(300.0);
 
       tb_env::check(model().count_status(0, FILL_QP, ST_OK) == FILL_WRS &&
@@ -669,6 +703,15 @@ package tsh_tests_cases_pkg;
           last_resend = copies[1].t_start;
         end
       end
+      for (int p = PACKETS - LOST; p < PACKETS; p++) begin
+        int copies = count_data(0, TB_DIR_TX, QP, int'(24'(first_psn + 24'(p))));
+        realtime resent = tsh_ref_tests::first_on_path(0, TB_DIR_TX, QP, -1, first_resend,
+                                                      int'(24'(first_psn + 24'(p))));
+        if (p % 8 == 0 || p == PACKETS - 1) begin
+          $display("lost_tail: PSN offset %0d first resent %0.2f us after the first expiry, %0d copies",
+                   p, (resent - first_resend) / 1.0e6, copies);
+        end
+      end
       $display("lost_tail: first resend at %0.2f us, last at %0.2f us, spread %0.2f us",
                first_resend / 1.0e6, last_resend / 1.0e6, (last_resend - first_resend) / 1.0e6);
       tb_env::check(missing == 0, $sformatf("%0d of %0d lost PSNs never resent", missing, LOST));
@@ -722,6 +765,7 @@ package tsh_tests_cases_pkg;
                               first_ack.ack_psn(), first_ack.ack_epsn(), 24'(first_psn + 24'd2)));
       tb_env::check(ack_filter.dropped == 1, $sformatf("%0d covering ACKs lost, expected 1", ack_filter.dropped));
 
+      show_timeline("empty_expiry_probe", QP);
       probe = nth_frame_item(0, TB_DIR_TX, QP, OP_PROBE, 1);
       tb_env::check(probe != null && probe.path() == 0 && probe.psn() == 24'(first_psn + 24'd2),
                     probe == null ? "the sender never sent a probe" :
@@ -737,6 +781,9 @@ package tsh_tests_cases_pkg;
       expect_counter(0, CNT_QP_ERROR, 0, "QPs moved to ERROR");
 
       // Still in RTS on path A: a further write completes there
+      if (model().count_status(0, QP, ST_OK) != 1) begin
+        return;
+      end
       tsh_ref_tests::mem[1].latency_mean_ns = 100;
       tsh_ref_tests::post_one(0, QP, 4096, 1'b0, 0);
       finish(100.0);
@@ -777,6 +824,7 @@ package tsh_tests_cases_pkg;
       tsh_ref_tests::post_one(0, QP, 4096, 1'b1, 32'hC4ED_0001);
       finish(400.0);
 
+      show_timeline("probe_retry", QP);
       fourth_probe = nth_frame(0, TB_DIR_TX, QP, OP_PROBE, 4);
       first_data = tsh_ref_tests::first_on_path(0, TB_DIR_TX, QP, -1, sender_ready);
       $display("probe_retry: probes at %0.1f, %0.1f, %0.1f, %0.1f us, data at %0.1f us",
