@@ -214,10 +214,13 @@ other than OKAY is an error (see Errors).
      - 
      - rvalid, rdata (32), rresp (2)
 
-The slave takes one write and one read at a time. Registers are 32 bits, word
-aligned and little-endian. Reads of an unmapped address return 0 with OKAY. Writes to
-an unmapped address are ignored and answered with SLVERR. Write strobes are ignored
-except on the staging registers of the context window.
+The slave takes one write and one read at a time, and serves them in turn. Registers
+are 32 bits and little-endian. Address bits 1:0 and the write strobes are ignored, so
+every write replaces the whole register. Undefined bits read as 0 and are ignored on
+write. Reads of an unmapped address return 0 with OKAY, and writes to one are ignored
+and answered with SLVERR. Writes to read-only registers (ID, VERSION, STATUS, PI,
+QP_CMD_STATUS, CTX_READ) are ignored with OKAY, and reads of QP_CMD and of the
+doorbells return 0. Every read response is OKAY.
 
 Queue pair states
 -----------------
@@ -379,12 +382,14 @@ Port registers
      - ERR_STICKY
      - W1C
      - 0
-     - [0] a CQE write got an error response, [1] an MSI write got an error response
+     - [0] a CQE write got an error response, [1] an MSI write got an error response.
+       A new error in the cycle of a clearing write wins.
    * - 0x100 + 4n
      - COUNTER n
      - RO, write clears
      - 0
-     - 32-bit saturating event counter n (table below)
+     - 32-bit saturating event counter n (table below). Writing any value clears it,
+       and an event in the same cycle leaves it at 1.
 
 A tick is 125 ns, 60 cycles of the 480 MHz clock.
 
@@ -446,8 +451,12 @@ Context window and qp_modify
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Firmware configures a QP by writing the staging registers and then QP_CMD. The
-command locks the QP's context, applies the rules of the state table above and
-writes it back. STATUS[1] and QP_CMD_STATUS[0] read 1 while a command runs.
+write is answered at once and the command runs in the background. It locks the QP's
+context, applies the rules of the state table above and writes it back. STATUS[1]
+and QP_CMD_STATUS[0] read 1 while a command runs, and the result field keeps the
+previous command's result until the new one finishes. A write to a staging register
+while a command runs is held (its response is delayed) until the command is done.
+Staging registers keep their values after a command.
 
 .. list-table::
    :header-rows: 1
@@ -524,14 +533,22 @@ writes it back. STATUS[1] and QP_CMD_STATUS[0] read 1 while a command runs.
      - ERROR to RESET before the QP's flush is done
    * - 4
      - BAD_QP
-     - Reserved
+     - QP_CMD bits 15:10 are not zero
    * - 5
      - BAD_CONFIG
-     - MTU code 3, send ring size 0, or RTO 0
+     - MTU code 3, send ring size 0, RTO 0, or a send or receive CQ that is not valid
    * - 6
      - CQ_FULL
      - Leaving RESET needs one entry on the receive CQ for the QP's error completion,
        and none was free
+
+The checks are made in this order: the transition (RESET to ERROR and RESET to RESET
+are BAD_STATE, ERROR to ERROR is allowed and raises the error again), then the
+configuration when leaving RESET, then the CQ reservation. The path count, the
+destination QP and the retry limit are not checked. ERROR to RESET is refused with
+FLUSH_PENDING until the QP's flush is done and the QP has also left the scheduler's
+queues and the retransmit timer, which it does within one pass of the timer (at most
+256 us). A read command (bit 31 clear) reads the context in any state.
 
 Leaving RESET writes the whole context: the configuration from QP_CFG0 to QP_CFG7,
 the send PSN counters from QP_SQ_PSN, the expected PSN and the acknowledgeable PSN
@@ -587,7 +604,7 @@ writes the consumer index (CI) after it has read entries.
      - [15:0] producer index (read only)
    * - +0x14
      - ARM
-     - Write 1 to arm one MSI for the next CQE written
+     - Write 1 to arm one MSI for the next CQE written, 0 to disarm
    * - +0x18
      - MSI_ADDR_LO
      - MSI write address bits 31:0 (4-byte aligned)
@@ -606,10 +623,13 @@ Reservations are made as follows:
 * Leaving RESET reserves one entry on the receive CQ for the QP's error completion.
 
 A CI write that advances the consumer index by k returns k entries. A CI write that
-moves backwards or beyond PI is ignored.
+moves backwards or beyond PI is ignored. Rewriting a CQ's base or size resets neither
+its consumer index nor its reservation count, so a CQ must be set up while it is idle.
 
 When a CQE's write response has returned and its CQ is armed, the engine clears the
-arm bit and writes the CQ number as a 32-bit MSI to the CQ's MSI address. An MSI is
+arm bit and writes the CQ number as a 32-bit MSI to the CQ's MSI address. The MSI is
+one 64-byte beat at the aligned address, with the four strobes of the MSI word. MSIs
+are sent one at a time, lowest CQ first. An MSI is
 therefore sent for the first CQE written after each arm. Firmware must arm the CQ
 again after handling it, and should then read the ring once more, because a CQE
 written between the MSI and the arm raises no further interrupt.
@@ -639,6 +659,10 @@ A key (rkey) is ``{tag[23:0], index[7:0]}``. A packet passes the check when entr
 byte of the packet lies in the region. The remote address in a packet is the
 physical address at the responder.
 
+Only the valid bits of the table are reset. The key word reads back as valid in bit
+31, write enable in bit 30 and the tag in bits 23:0. Entries are written a word at a
+time, so firmware clears valid first and sets it last.
+
 An MR entry rewritten while traffic uses it takes effect for the packets checked
 after the register write completes. A packet checked before sees the old entry.
 Firmware revokes a region by clearing its valid bit, and after the write response
@@ -662,13 +686,16 @@ Doorbells
 
 A send doorbell is taken only when the QP is in RTS. Otherwise it is ignored (counted,
 OKAY response). The number of new WRs is the new producer index minus the old one,
-modulo 2^16. A doorbell is refused with SLVERR, and changes nothing, when that number
-exceeds the ring size or the send CQ cannot reserve an entry for each new WR. Firmware
-may then retry after consuming completions.
+modulo 2^16. A doorbell that adds no WR does nothing. A doorbell is refused with
+SLVERR, and changes nothing, when that number exceeds the ring size or the send CQ
+cannot reserve an entry for each new WR. Firmware may then retry after consuming
+completions.
 
-A receive post is taken in INIT, RTR and RTS. It reserves one receive CQE per slot
-(refused with SLVERR otherwise), adds the count to the QP's posted total, and makes
-the engine send an ACK carrying the new total (a credit ACK).
+A receive post is taken in INIT, RTR and RTS. It reserves one receive CQE per slot,
+adds the count to the QP's posted total, and makes the engine send an ACK carrying the
+new total (a credit ACK). It is refused with SLVERR when the CQ cannot cover it or
+when the slots posted and not yet used would exceed 4,095. A post of 0 slots does
+nothing. Refused and ignored posts count with the doorbells (counters 18 and 19).
 
 Doorbells and commands are executed in the order the register port accepts them, so
 two doorbells to one QP act in order, and a doorbell and a qp_modify on one QP never
@@ -861,7 +888,8 @@ UDP checksum on IPv6 must be told that this transport uses zero checksums.
      - Negative acknowledgment
    * - 0x12
      - PROBE
-     - Credit probe, header only, PSN = the sender's next PSN
+     - Probe, header only: flags, destination QP and PSN = the sender's next PSN, every
+       other field 0
 
 A WR of n bytes is sent as ``max(1, ceil(n / MTU))`` packets with consecutive PSNs.
 Every packet but the last carries exactly MTU bytes. Packet k carries remote address
@@ -981,24 +1009,48 @@ Loss recovery and failover
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The sender keeps a retransmit timeout (RTO) per QP. Its deadline is the time of the
-last ACK that advanced the QP, or of the first packet sent with nothing outstanding,
-plus RTO. Each expiry moves the deadline by exactly RTO. The timer fires RTO_LEAD
+last ACK that advanced the QP plus RTO. When a packet is sent with nothing
+outstanding, that deadline is kept if it is still ahead, and otherwise the deadline
+becomes the send time plus RTO. A resend of the oldest outstanding PSN restarts the
+deadline. Each expiry moves the deadline by exactly RTO. The timer fires RTO_LEAD
 before the deadline so the resent packet can reach the wire by the deadline.
 
 On an ACK the sender frees every WR the ackPSN covers and, in selective mode, resends
-once the PSNs that the bitmap shows missing below the highest received PSN. On
-expiry it resends every outstanding PSN not known to be received and counts a retry,
-unless the QP's priority is paused. On a sequence NAK it resends from the NAK's ePSN.
+once the PSNs that the bitmap shows missing below the highest received PSN. A PSN is
+known to be received when it is below the partner's ePSN or set in its bitmap. On a
+sequence NAK the sender resends from the NAK's ePSN.
 
-When the retry count passes the QP's retry limit, the QP moves to its next path and
-resends from the acknowledged PSN with the same PSNs. When every path has failed
-without an ACK advancing, the QP goes to ERROR with status 5. With RTO 40 us and
-retry limit 3, traffic resumes on the next path within 4 RTOs plus 1 us of the last
-ACK.
+An expiry of a QP whose priority is paused only moves the deadline. Otherwise the
+first of these rules that applies is taken:
+
+#. Outstanding PSNs that are not known to be received and were sent at least half an
+   RTO earlier are resent, starting at the partner's ePSN and ending at the lowest PSN
+   the bitmap shows received, or at the newest such PSN when the bitmap shows none.
+   A retry is counted. SACK recovery resends the rest.
+#. Every outstanding PSN is known to be received but ackPSN is behind, because an ACK
+   was lost or the partner's writes were slow. A probe is sent, which the responder
+   answers with an ACK, and a retry is counted.
+#. Every outstanding PSN was sent less than half an RTO earlier. The deadline moves
+   and no retry is counted.
+#. Nothing is outstanding and the QP is blocked on receive credit. A credit probe is
+   sent. A retry is counted only when the previous probe has not been answered.
+#. Otherwise the QP leaves the timer.
+
+For example, with RTO 40 us and a tail of 64 packets lost in a burst, the first expiry
+resends all 64, because none of them is known to be received. A QP whose last packet
+was lost while its next turn's 16 packets are still in flight resends only the lost
+packet, because the 16 are younger than half an RTO.
+
+When the retry count passes the QP's retry limit, the QP moves to its next path. Every
+packet resent after the move carries the new path index, and the resend starts at the
+acknowledged PSN with the same PSNs. When every path has failed without an ACK
+advancing, the QP goes to ERROR with status 5. With RTO 40 us and retry limit 3, the
+fourth expiry migrates, so traffic resumes on the next path within 4 RTOs plus 1 us of
+the last ACK that advanced the QP.
 
 A sender blocked on credit with nothing outstanding keeps its timer and sends a
-credit probe at each expiry. The responder answers a probe with an ACK. An
-unanswered probe counts as a retry.
+credit probe at each expiry. The responder answers a probe with an ACK on the probe's
+own path.
 
 Errors
 ------
