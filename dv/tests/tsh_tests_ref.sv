@@ -458,7 +458,7 @@ package tsh_tests_ref_pkg;
       void'($value$plusargs("REF_KB_PER_QP=%d", kb_per_qp));
       tb_env::fabric.set_delay(0, 5000.0);
       tb_env::fabric.set_delay(1, 5000.0);
-      setup_pair();
+      setup_pair(10, 11);
       for (int i = 0; i < QPS; i++) begin
         connect(300 + i, MTU_4096, 1'b0, 2);
         post_recv(1, 300 + i, 64);
