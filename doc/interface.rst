@@ -1087,7 +1087,11 @@ Errors
 
 When a QP enters ERROR, the engine writes the failing WR's completion with its status
 and a flushed completion (status 6) for every later WR in ring order, and one QP error
-CQE on the receive CQ. Doorbells to the QP are ignored and counted. The flush returns
+CQE on the receive CQ. A WR ahead of the failing one whose send completion has not yet
+been written, because the partner had not acknowledged it when the QP entered ERROR,
+is also flushed. Its data may still have reached the partner. A WR that an error
+request does not name (a NAK or the retry limit) takes the error status at the oldest
+uncompleted WR. Doorbells to the QP are ignored and counted. The flush returns
 every resource the QP holds, and ERROR to RESET is refused until it is done. An error
 on one QP changes no other QP's state or traffic.
 
