@@ -3,7 +3,7 @@ Design review
 
 The architecture was reviewed before any RTL by reviewers who had no part in it and
 worked only from the requirements and the plan. They worked concrete cases through the
-plan and recomputed its budgets. A second reading of the plan added cases 12 to 17.
+plan and recomputed its budgets. A second reading of the plan added cases 12 to 17, and the protocol models (``doc/protocol_models.rst``) added cases 18 and 19.
 Each row gives the failing case, its severity, the fix now in the design, and the test
 or run that covers it. "No test yet" means exactly that.
 
@@ -24,7 +24,8 @@ or run that covers it. "No test yet" means exactly that.
      - A receive post queues a credit ACK. A sender blocked on credit stays on the
        retransmit timer and sends a credit probe at each expiry, which the responder
        answers. An unanswered probe counts as a retry.
-     - No test yet
+     - ``ref_recv_credit`` (sender resumes after a late post), ``case_probe_retry``
+
    * - 2
      - A completion or ACK stamped before the writes of its packet are issued lets a CQE
        and an MSI reach firmware while part of the message is not yet in memory.
@@ -32,14 +33,16 @@ or run that covers it. "No test yet" means exactly that.
      - Every event a packet causes travels through placement's in-order queue and is
        stamped after the AW of the packet's last burst. ACKs carry ackPSN, which covers
        released events only.
-     - No test yet
+     - ``ref_one_qp_1mib`` and every reference test: the scoreboard fails any CQE written before all of its data and all earlier data of its QP have their write responses; ``cmpl`` unit test (release against the B count)
+
    * - 3
      - After a migration every resent packet is a duplicate, and its re-ACK goes on the
        dead path, so a healthy QP times out again and fails.
      - high
      - An ACK or NAK caused by a packet goes on that packet's path. The QP's ACK path
        follows every CRC-good packet, duplicates included.
-     - No test yet
+     - ``ref_imm_before_loss_migrate``, ``ref_failover``
+
    * - 4
      - One full CQ stalls the responder, the receive buffer fills and every frame of every
        QP is dropped, ACKs included.
@@ -47,7 +50,8 @@ or run that covers it. "No test yet" means exactly that.
      - CQEs are reserved before their work starts (at the send doorbell, the receive
        post and on leaving RESET), so writing a CQE never waits. ACK and NAK frames
        bypass the data buffer through a control queue.
-     - No test yet
+     - ``cq_full``, ``ref_cq_small``, ``case_held_imm_cq``, ``rx_buffer_full``
+
    * - 5
      - A QP that fails while holding a bitmap, held immediates, a WQE slot or a list
        place leaks it, and 64 such failures stop the engine. A QP reset while linked is
@@ -56,21 +60,24 @@ or run that covers it. "No test yet" means exactly that.
      - The flush returns every resource and sets a done bit, and ERROR to RESET is
        refused before it. List membership is a flag in the context, so stale links are
        skipped.
-     - No test yet
+     - ``ref_fw_error``, ``case_flush_unstarted``; unit tests ``inflight`` (flush of started and unstarted WRs), ``resp`` (bitmap returned on flush), ``sched`` (slot returned)
+
    * - 6
      - A reset in the middle of a write burst leaves the interconnect pairing an old
        address with new data, and stale read data is sent with a good CRC.
      - high
      - The memory interconnect is reset with the engine. The quiesce bit drains open
        bursts and outstanding responses before the engine is reset alone.
-     - No test yet
+     - ``reset_mid_traffic``, ``quiesce``
+
    * - 7
      - Splitting a loss range under the context lock takes one dependent table read per
        WR and breaks the lock bound. Done outside the lock, the walk races with frees.
      - medium
      - The in-flight tracker splits ranges outside any lock from a per-QP cursor kept in
        the context. A free that passes the cursor moves it to the head.
-     - No test yet
+     - ``inflight`` unit test (range split from the cursor); ``ref_loss_perf``
+
    * - 8
      - One paused priority at the head of in-order staging blocks every priority, and a
        long pause migrates or fails healthy QPs.
@@ -78,27 +85,31 @@ or run that covers it. "No test yet" means exactly that.
      - Staging is paged with per-priority frame queues, and the output sends the oldest
        unpaused frame. No job of a paused priority is issued. An expiry while the QP's
        priority is paused only re-arms.
-     - No test yet
+     - ``xoff``; ``tx`` unit test (paused frames discarded as local loss); ``retx`` unit test (paused expiry only re-arms)
+
    * - 9
      - At the fourth expiry the migrated packet waits behind 3.2 us of committed payload
        and misses the failover bound.
      - high
      - Committed payload is capped at 40 KB and the timer fires 3 us before the deadline.
        Migration drops the QP's queued resends.
-     - No test yet
+     - ``ref_failover``
+
    * - 10
      - Pinning the oldest WQE of every timed-out QP starves the WQE slots and can
        deadlock.
      - high
      - Nothing is pinned. The WQE is fetched again into one of 8 slots kept for resends.
-     - No test yet
+     - ``sched`` unit test (resend pieces fetched into the 8 kept slots); ``ref_lost_ack_retx``
+
    * - 11
      - WQE fetches queued behind stalled payload reads cap the WQE rate at about half of
        what 4 KB WRs need.
      - medium
      - The 40 KB commit cap keeps R stalls rare, so 8 fetches sustain about 6.7 million
        WQEs a second.
-     - No test yet
+     - ``perf_64qp_1us`` (WQE fetches of 16 KB WRs at line rate); not measured with 4 KB WRs
+
    * - 12
      - A QP sends one 8-packet WR and goes idle. The 8-packet ACK leaves before the
        writes complete, and no later packet triggers another, so the sender waits for
@@ -106,39 +117,59 @@ or run that covers it. "No test yet" means exactly that.
      - high
      - The completion unit reports each ackPSN advance to the acknowledgment unit, which
        keeps its 2 us timer running while the last ackPSN sent is behind ePSN.
-     - No test yet
+     - ``case_late_b_ack``; ``ack`` unit test
+
    * - 13
      - A write-with-immediate completes as successful on both sides in the cycle after
        an earlier write of its QP got an error response.
      - high
      - The completion unit marks the QP failed in the cycle of the error response and
        discards its later events.
-     - No test yet
+     - ``case_slverr_then_imm``, ``ref_slverr_write``; ``cmpl`` unit test
+
    * - 14
      - 56 QPs blocked on receive credit hold every new-data WQE slot and stop all other
        QPs.
      - high
-     - Not fixed yet. The rule adopted is that a QP blocked on credit, CQ space or
-       window gives up its slot and keeps its WR progress in the context.
-     - No test yet
+     - A QP blocked on credit or window gives up its slot and keeps its WR progress in
+       the context. It fetches the WQE again when it is woken.
+     - ``case_blocked_slots``; ``sched`` unit test
+
    * - 15
      - Four held immediates take every receive CQE of a 4-entry CQ, the resent first
        packet gets an RNR NAK, and the QP hangs without error.
      - high
      - The receive CQE is reserved when the receive slot is posted, and a post the CQ
        cannot cover is refused. A held immediate therefore always has its CQE.
-     - No test yet
+     - ``case_held_imm_cq``; ``regs`` unit test (posts refused beyond the CQ)
+
    * - 16
      - The error flush must write completions for WRs that never reserved a CQE, and
        would overwrite unread entries or stall every QP.
      - high
      - Send CQEs are reserved at the doorbell for every posted WR, and the QP's error
        CQE on leaving RESET, so the flush always has its entries.
-     - No test yet
+     - ``case_flush_unstarted``, ``ref_fw_error``; ``inflight`` and ``cmpl`` unit tests
+
    * - 17
      - After a burst drops the last 64 packets of a QP, each expiry resends one quantum
        and the last packets wait 16 RTOs.
      - high
-     - An expiry queues every outstanding PSN not known to be received, sent a quantum
-       per scheduler turn.
-     - No test yet
+     - An expiry resends every outstanding PSN not known to be received that was sent at
+       least half an RTO earlier, split into quantum-sized jobs by the scheduler.
+     - ``case_lost_tail``
+   * - 18
+     - The final ACK of a message is lost while both its PSNs are received but not yet
+       written. Every expiry finds nothing to resend, so the QP migrates to a dead
+       standby path and fails although the partner completed the message.
+     - high
+     - An expiry that finds every outstanding PSN received but ackPSN behind sends a
+       probe, which the responder answers with an ACK.
+     - ``case_empty_expiry_probe``
+   * - 19
+     - A QP blocked on receive credit counts a retry at the expiry that sends its first
+       probe, so it survives one loss fewer than a QP with data outstanding and can
+       fail with its path alive.
+     - medium
+     - A credit probe counts a retry only while the previous probe is unanswered.
+     - ``case_probe_retry``
