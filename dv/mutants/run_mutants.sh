@@ -13,6 +13,7 @@ SIM_RUN=${SIM_RUN:-}
 MUTANT_TIMEOUT=${MUTANT_TIMEOUT:-600}
 table=${MUTANT_TABLE:-dv/mutants/mutants.tsv}
 waivers=dv/mutants/waivers.tsv
+proofs=dv/mutants/equivalent.tsv
 MAX_WAIVERS=2
 
 mkdir -p "$BUILD_DIR"
@@ -75,24 +76,12 @@ run_row() {
     return
   fi
 
-  # The old text must stand at the row's line. Edits above it move it, so the
-  # nearest line with exactly that text is taken, and the move is reported.
   local at
-  at=$(OLD="$old" awk -v n="$line" '
-    { text = $0; sub(/^[ ]+/, "", text); sub(/[ \r]+$/, "", text) }
-    text == ENVIRON["OLD"] {
-      distance = NR > n ? NR - n : n - NR
-      if (best == "" || distance < best) { best = distance; at = NR }
-    }
-    END { if (best != "") print at }' "$dir/$file")
-  if [[ -z "$at" ]]; then
+  if ! at=$(bash "$root/dv/mutants/apply_mutant.sh" "$dir/$file" "$line" "$old" "$new"); then
     printf '%s\t%s\t%s\n' "$id" "not-applied" "line gone from $file" > "$work/$id.verdict"
     return
   fi
   [[ "$at" != "$line" ]] && detail="moved to line $at; "
-  OLD="$old" NEW="$new" awk -v n="$at" '
-    NR == n { match($0, /^[ ]*/); print substr($0, 1, RLENGTH) ENVIRON["NEW"]; next }
-    { print }' "$dir/$file" > "$dir/$file.mutant" && mv "$dir/$file.mutant" "$dir/$file"
 
   if ! builds "$dir" "$test"; then
     printf '%s\t%s\t%s\n' "$id" "build-error" "${detail}$(grep -m1 -i error "$dir/elab.log" | cut -c1-100)" \
@@ -136,6 +125,7 @@ command -v slang > /dev/null || { echo "mutants: slang not found"; exit 1; }
 [[ -f "$table" ]] || { echo "$table is missing"; exit 1; }
 [[ -f "$test_list" ]] || { echo "$TEST_LIST is missing"; exit 1; }
 [[ -f "$waivers" ]] || { echo "$waivers is missing"; exit 1; }
+[[ -f "$proofs" ]] || { echo "$proofs is missing"; exit 1; }
 
 declare -A waiver_of=()
 while IFS=$'\t' read -r id reason; do
@@ -147,6 +137,15 @@ if [[ ${#waiver_of[@]} -gt $MAX_WAIVERS ]]; then
   echo "$waivers: ${#waiver_of[@]} waivers, at most $MAX_WAIVERS allowed"
   exit 1
 fi
+
+# A row listed here is not a waiver: it counts only when its proof passes in this run
+declare -A proof_of=()
+while IFS=$'\t' read -r id reason job; do
+  [[ -z "$id" || "$id" == \#* || "$id" == "id" ]] && continue
+  [[ -n "$reason" && -n "$job" ]] || { echo "$proofs: $id needs a reason and a proof job"; exit 1; }
+  [[ -z "${waiver_of[$id]:-}" ]] || { echo "$id is both waived and listed as equivalent"; exit 1; }
+  proof_of[$id]=$job
+done < "$proofs"
 
 # Rows to run
 declare -A wanted=()
@@ -177,7 +176,7 @@ done < "$table"
 for id in "${!wanted[@]}"; do echo "mutants: no row $id in $table"; exit 1; done
 [[ ${#ids[@]} -gt 0 ]] || { echo "mutants: no active rows in $table"; exit 1; }
 
-rm -rf "$work"
+rm -rf "$work" "$(dirname "$work")/equivalence"
 mkdir -p "$work/baseline"
 
 # Baselines, then the rows, all in parallel
@@ -185,9 +184,21 @@ tests=$(for id in "${ids[@]}"; do echo "${test_of[$id]}"; done | sort -u)
 printf '%s\n' $tests | xargs -P "$JOBS" -I{} bash "$root/dv/mutants/run_mutants.sh" --baseline {}
 xargs -0 -n 7 -P "$JOBS" bash "$root/dv/mutants/run_mutants.sh" --row < "$rows_file"
 
+# Equivalence proofs of the listed survivors
+to_prove=()
+for id in "${ids[@]}"; do
+  [[ -n "${proof_of[$id]:-}" && -f "$work/$id.verdict" ]] || continue
+  IFS=$'\t' read -r _ verdict _ < "$work/$id.verdict"
+  [[ "$verdict" == survived ]] && to_prove+=("$id")
+done
+if [[ ${#to_prove[@]} -gt 0 ]]; then
+  BUILD_DIR="$BUILD_DIR" JOBS="$JOBS" bash dv/mutants/prove_equivalent.sh "${to_prove[@]}" > "$work/equivalence.log" 2>&1
+fi
+
 # Verdicts
 killed=0
 survived=0
+equivalent=0
 not_applied=0
 undecided=0
 failed=0
@@ -206,11 +217,21 @@ for id in "${ids[@]}"; do
     killed)
       killed=$((killed + 1)) ;;
     survived)
-      survived=$((survived + 1))
-      if [[ -n "${waiver_of[$id]:-}" ]]; then
+      proof=$(cat "$(dirname "$work")/equivalence/$id.result" 2>/dev/null || echo "no proof run")
+      if [[ -n "${proof_of[$id]:-}" && "$proof" == proved ]]; then
+        equivalent=$((equivalent + 1))
+        verdict="equivalent"
+        detail="proved by ${proof_of[$id]}"
+      elif [[ -n "${proof_of[$id]:-}" ]]; then
+        survived=$((survived + 1))
+        detail="equivalence $proof"
+        failed=1
+      elif [[ -n "${waiver_of[$id]:-}" ]]; then
+        survived=$((survived + 1))
         verdict=waived
         detail="${waiver_of[$id]}"
       else
+        survived=$((survived + 1))
         failed=1
       fi ;;
     not-applied|build-error)
@@ -224,5 +245,5 @@ for id in "${ids[@]}"; do
 done
 
 [[ $undecided -gt 0 ]] && echo "mutants: $undecided undecided (time-out, crash or failing unmutated test)"
-echo "mutants: $killed killed, $survived survived, $not_applied not applied"
+echo "mutants: $killed killed, $equivalent proved equivalent, $survived survived, $not_applied not applied"
 [[ $failed -eq 0 ]]

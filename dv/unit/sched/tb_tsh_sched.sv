@@ -13,6 +13,7 @@ module tb_tsh_sched;
   localparam int PAUSE_QP = 4;
   localparam int BLOCKED_QPS = 60;
   localparam int BLOCKED_BASE = 600;
+  localparam int LEAVE_QP = 700;
 
   logic i_clk;
   logic i_rst_n;
@@ -259,6 +260,8 @@ module tb_tsh_sched;
   int blocked_jobs;
   bit blocked_released;
   wqe_t blocked_wqe;
+  int leave_slot;
+  int leave_frees[$];
 
   function automatic int free_slot(input bit retx);
     for (int s = (retx ? NEW_SLOTS : 0); s < (retx ? WQE_SLOTS : NEW_SLOTS); s++) begin
@@ -280,8 +283,15 @@ module tb_tsh_sched;
         fetch_pending_t p;
         q = qp_index(fetch.qp);
         s = free_slot(fetch.retx);
+        // The leaving QP gets the top new-data slot, so that a slot index
+        // lost on its way back cannot pass for slot 0
+        if (int'(fetch.qp) == LEAVE_QP) s = slot_used[NEW_SLOTS - 1] ? -1 : NEW_SLOTS - 1;
         check(s >= 0, "a slot is free for the fetch");
-        if (is_blocked_qp(fetch.qp)) begin
+        if (int'(fetch.qp) == LEAVE_QP) begin
+          check(leave_slot < 0 && !fetch.retx, "one new-data fetch for the leaving QP");
+          leave_slot = s;
+          slot_mem[s] = blocked_wqe;
+        end else if (is_blocked_qp(fetch.qp)) begin
           check(!fetch.retx && fetch.sq_idx == '0, "blocked QP fetches its one WR");
           blocked_fetches++;
           slot_mem[s] = blocked_wqe;
@@ -306,7 +316,7 @@ module tb_tsh_sched;
         p.done.sq_idx = fetch.sq_idx;
         p.done.retx = fetch.retx;
         p.done.status = ST_OK;
-        p.due = cycle + $urandom_range(4, 40);
+        p.due = cycle + ((int'(fetch.qp) == LEAVE_QP) ? 200 : $urandom_range(4, 40));
         fetch_q.push_back(p);
       end
       if (fetched_valid && fetched_ready) begin
@@ -324,6 +334,7 @@ module tb_tsh_sched;
         slot_rd_data <= slot_mem[slot_rd_slot];
       end
       if (slot_free_valid) begin
+        leave_frees.push_back(int'(slot_free_slot));
         check(slot_used[slot_free_slot], "slot freed once");
         slot_used[slot_free_slot] = 1'b0;
       end
@@ -593,6 +604,7 @@ module tb_tsh_sched;
     blocked_jobs = 0;
     blocked_released = 1'b0;
     blocked_wqe = '0;
+    leave_slot = -1;
     now = 32'd5000;
     tick = 1'b0;
     xoff = '0;
@@ -825,6 +837,39 @@ module tb_tsh_sched;
     for (int k = 0; k < BLOCKED_QPS; k++) begin
       check(ctx_mem[BLOCKED_BASE + k].sched.sq_ci == 16'd1 && ctx_mem[BLOCKED_BASE + k].sched.imm_started == 12'd1,
             "blocked QP finished its WR");
+    end
+
+    // A QP taken out of RTS while its fetch is outstanding: the fetch
+    // completes later and must return exactly its own slot
+    begin
+      ctx_t c;
+      int waited;
+      c = '0;
+      c.db.state = QPS_RTS;
+      c.db.sq_pi = 16'd1;
+      c.cfg.sq_log_size = 4'd4;
+      c.path.rate = 16'hFFFF;
+      c.retx.credit_limit = 12'd1;
+      wait_unlocked(LEAVE_QP);
+      ctx_mem[LEAVE_QP] = c;
+      leave_frees.delete();
+      wake_q.push_back(QP_W'(LEAVE_QP));
+      waited = 0;
+      while (leave_slot < 0 && waited < 2000) begin
+        @(posedge i_clk);
+        waited++;
+      end
+      check(leave_slot > 0, "fetch issued for the leaving QP");
+      wait_unlocked(LEAVE_QP);
+      check(fetch_q.size() == 1, "the leaving QP's fetch is still outstanding");
+      ctx_mem[LEAVE_QP].db.state = QPS_ERROR;
+      repeat (1000) @(posedge i_clk);
+      check(leave_frees.size() == 1 && leave_frees[0] == leave_slot,
+            $sformatf("%0d slots freed (first %0d) after the fetch of a QP out of RTS, expected slot %0d",
+                      leave_frees.size(), (leave_frees.size() > 0) ? leave_frees[0] : -1, leave_slot));
+      check(!slot_used[leave_slot], "slot of the leaving QP returned");
+      check(ctx_mem[LEAVE_QP].sched.list == 2'd0 && !ctx_mem[LEAVE_QP].sched.slot_valid,
+            "QP out of RTS left the fetch list without a slot");
     end
 
     if (errors == 0 && checks > 1000) begin
