@@ -138,12 +138,13 @@ resp      8 to 13   epsn, bitmap_valid, bitmap_idx, rq_consumed,        responde
 path      14 to 19  path_idx, paths_tried, rate, last_decrease,         path manager
                     last_increase
 retx      20 to 29  acked_psn, credit_limit, retry_count, mark_offset,  retransmit
-                    peer_epsn_offset, rto_deadline, on_wheel, rnr_wait  manager
+                    peer_epsn_offset, rto_deadline, on_wheel,           manager
+                    rnr_wait, probe_pending, young_hold, hole_length
 inflight  30 to 38  head, tail, nonempty, cursor, cursor_valid,         in-flight
                     cursor_idx, sq_done                                 tracker
 sched     39 to 53  next_psn, sq_ci, wr_psn, wr_active, slot_valid,     scheduler
                     slot, imm_started, list, tokens, token_time,
-                    deficit
+                    last_job_npkts
 db        54 to 57  state, err_cqe_reserved, rq_posted, sq_pi           register port,
                                                                         path manager
                                                                         (byte 54)
@@ -374,18 +375,57 @@ scheduler fetches the WQE again into one of the 8 retransmit slots and issues re
 jobs ahead of new data. Any part of a piece that acked_psn already covers is skipped when
 the job is built.
 
-An expiry resends from the partner's last reported ePSN to next_psn and counts a retry.
-In go-back-N mode it resends from acked_psn, and a sequence NAK resends from the PSN in
-the NAK. An RNR NAK sets rnr_wait and re-arms the QP at RNR_DELAY without counting a retry.
-A QP that is blocked on credit with nothing outstanding stays on the wheel and sends a
-header-only probe at each expiry, which the partner answers with an ACK. An unanswered
-probe counts as a retry.
+An expiry needs the age of what is outstanding. The scheduler keeps the packet count of
+its last new-data job in last_job_npkts, next to token_time, which it writes at every job.
+PSNs from next_psn - last_job_npkts up to next_psn are young while the job is less than
+half an RTO old, and every older PSN is old. Parking a QP on the pacing list moves
+token_time without a job, so the scheduler then clears last_job_npkts and the last job
+counts as old, which can only cost a needless resend. The age is taken in ticks on the
+12-bit token_time, which spans 512 us. Half of an RTO of 1,024 us or more does not fit
+in that field, and such a QP treats every job as old.
 
-When the retry count passes retry_limit, the retransmit manager sends a go-back range
-from acked_psn and a retry-exceeded event. The path manager then moves path_idx to the
-next path and counts it in paths_tried, and the resent packets keep their PSNs. Progress
-clears paths_tried. When paths_tried would pass path_count_m1, the QP goes to ERROR with
-status 5.
+An expiry then takes the first rule that fits:
+
+* When the partner's ePSN is old, the old PSNs from ePSN are resent up to the lowest PSN
+  that the last bitmap showed received, and a retry is counted. hole_length keeps that
+  distance in 4 bits. All ones means the bitmap showed nothing within 14 PSNs of ePSN,
+  and the resend then runs to the newest old PSN, which can repeat PSNs that the partner
+  already holds in a long run of losses.
+* When the partner's ePSN equals next_psn, everything has arrived and only ackPSN lags.
+  A probe asks for a fresh ACK, and a retry is counted.
+* When ePSN is young, the deadline moves by rto_us and young_hold is set. No retry is
+  counted.
+* A QP blocked on credit with nothing outstanding sends a probe. It counts a retry only
+  while probe_pending shows that the previous probe has no answer yet. Every accepted
+  ACK clears probe_pending.
+* Anything else leaves the wheel.
+
+young_hold covers a wrap of the age field. Without an advancing ACK, the PSNs that were
+young at one expiry are at least an RTO old at the next one, unless a newer job has been
+sent in between, in which case older PSNs are outstanding too. A second young verdict with
+young_hold set is therefore wrong, and the expiry resends those PSNs as old. An advancing
+ACK clears young_hold.
+
+In go-back-N mode an old ePSN resends everything from ePSN to next_psn, because the
+partner drops what follows a gap, and a sequence NAK resends from the PSN in the NAK. An
+RNR NAK sets rnr_wait and re-arms the QP at RNR_DELAY without counting a retry. An arm
+from the scheduler keeps a deadline that lies ahead by at most rto_us, so the first send
+after an idle spell does not push back the deadline of the last advancing ACK.
+
+*Example.* QP 17 has PSNs 200 to 219 outstanding, the last ACK reported ePSN 204 with
+an empty bitmap, and the scheduler's last job sent 212 to 219 seven microseconds before
+the expiry (RTO 40 us). The expiry resends 204 to 211 and leaves 212 to 219 to the
+ACKs that are still on their way.
+
+When the retry count passes retry_limit, the retransmit manager sends a retry-exceeded
+event and holds a go-back range from acked_psn to next_psn (or, for a QP blocked on
+credit, a probe). The path manager moves path_idx to the next path, counts it in
+paths_tried and pulses o_migrate_done once its write is in the cache. Only then is the
+held range queued, so the scheduler, which reads path_idx when it builds each job, sends
+every resend after the move on the new path, with the same PSNs. While a range is held
+the wheel waits, but ACKs and arms go on, because the path manager can wait on flush
+consumers that in turn wait on the retransmit manager. Progress clears paths_tried.
+When paths_tried would pass path_count_m1, the QP goes to ERROR with status 5.
 
 *Example.* QP 17 sends PSNs 100 to 107 and 102 and 103 are lost. PSN 104 arrives as a new
 gap, so the partner takes a bitmap, sets bit 2 and ACKs at once with ePSN 102. The sender
@@ -500,8 +540,8 @@ Scheduling and rate control
 The scheduler is round robin over ready QPs with a fixed quantum of DRR_QUANTUM packets a
 turn, in the spirit of deficit round robin in "Chapter 2: Routing Algorithms and Flow
 Control", section 2.6.2 (Scheduling Algorithms). Because every packet but the last of a
-WR is a full MTU, a packet quantum is close to a byte quantum, and the deficit field of
-the context is not used yet. Retransmit pieces go ahead of picks, and a paused retransmit
+WR is a full MTU, a packet quantum is close to a byte quantum, so no deficit is carried
+between turns. Retransmit pieces go ahead of picks, and a paused retransmit
 piece stays at the head while new data gets the next turn.
 
 Pacing uses a 12-bit token bucket per QP (cap 1,023). A packet costs 21, 42 or 84
@@ -582,14 +622,11 @@ The RTL differs from the plan, or stops short of the specification, in these poi
 
 * The plan's time-ordered pacing wheel with a reciprocal table is not built. A parked QP
   is re-examined at every tick.
-* The DRR deficit is not carried between turns (the deficit field is unused).
+* The DRR deficit is not carried between turns.
 * The plan's rule that an RTO expiry during a pause of the QP's priority only re-arms
   is not built, so such an expiry counts a retry.
-* An expiry is not capped at the oldest lost range and one quantum. It resends
-  everything from the partner's ePSN to next_psn.
-* Migration does not drop retransmit jobs already queued for the QP. The first resend
-  after migration is not ordered against the path manager's write of the new path
-  index, and which path it takes is not verified.
+* Migration does not drop retransmit jobs already queued for the QP. Queued resends of a
+  dead path therefore go ahead of the migrated QPs' first resends.
 * Retransmitted packets that a cumulative ACK covers are trimmed only when the job is
   built. Packets already cut by the transmit builder still go out.
 * WRs that were posted but never started get no FLUSHED completion. Their CQE

@@ -46,11 +46,12 @@ package tsh_pkg;
   localparam logic [AXI_ID_W-1:0] ARID_WQE = 2'd0;
   localparam logic [AXI_ID_W-1:0] ARID_PAYLOAD = 2'd1;
   localparam logic [AXI_ID_W-1:0] AWID_ALL = 2'd0;
-  localparam int NUM_FLUSH_DST = 4;
+  localparam int NUM_FLUSH_DST = 5;
   localparam int FLUSH_DST_CMPL = 0;
   localparam int FLUSH_DST_INFLIGHT = 1;
   localparam int FLUSH_DST_RESP = 2;
   localparam int FLUSH_DST_SCHED = 3;
+  localparam int FLUSH_DST_TX = 4;
 
   // Context
   localparam int CTX_BYTES = 80;
@@ -193,7 +194,7 @@ package tsh_pkg;
     logic [1:0] list;
     logic [11:0] tokens;
     logic [11:0] token_time;
-    logic [7:0] deficit;
+    logic [7:0] last_job_npkts;
     logic [1:0] rsvd;
   } ctx_sched_t;
 
@@ -209,17 +210,27 @@ package tsh_pkg;
     logic [4:0] rsvd;
   } ctx_inflight_t;
 
-  // Retransmit manager
+  // Retransmit manager. hole_length is the distance from the partner's ePSN
+  // to the lowest PSN that the last ACK's bitmap showed received. All ones
+  // means the bitmap showed none, or none closer than 15, and an expiry then
+  // runs to the newest old PSN. probe_pending marks a probe not yet answered
+  // by an accepted ACK. young_hold marks an expiry that found every PSN
+  // still to be received in the scheduler's last job and young.
+  localparam int HOLE_W = 4;
+  localparam int DEADLINE_W = 15;
+
   typedef struct packed {
     logic [PSN_W-1:0] acked_psn;
     logic [RQ_CNT_W-1:0] credit_limit;
     logic [2:0] retry_count;
     logic [8:0] mark_offset;
     logic [8:0] peer_epsn_offset;
-    logic [15:0] rto_deadline;
+    logic [DEADLINE_W-1:0] rto_deadline;
     logic on_wheel;
     logic rnr_wait;
-    logic [4:0] rsvd;
+    logic probe_pending;
+    logic young_hold;
+    logic [HOLE_W-1:0] hole_length;
   } ctx_retx_t;
 
   // Path manager and rate control
@@ -597,10 +608,13 @@ package tsh_pkg;
     logic [7:0] npkts;
   } local_loss_t;
 
-  // Any unit to the path manager: move the QP to ERROR
+  // Any unit to the path manager: move the QP to ERROR. The WQE fetch and
+  // the transmit builder name the failing WR by its send ring index.
   typedef struct packed {
     logic [QP_W-1:0] qp;
     status_e status;
+    logic has_idx;
+    logic [SQ_IDX_W-1:0] sq_idx;
   } err_req_t;
 
   typedef enum int {

@@ -226,6 +226,7 @@ module tsh_rdma
   logic path_event_valid;
   logic path_event_ready;
   path_event_t path_event;
+  logic migrate_done;
 
   // Memory clients
   logic wqe_ar_valid;
@@ -497,6 +498,9 @@ module tsh_rdma
     .o_err_valid(err_valid[ERR_SRC_TX]),
     .i_err_ready(err_ready[ERR_SRC_TX]),
     .o_err(err[ERR_SRC_TX]),
+    .i_flush_valid(flush_valid[FLUSH_DST_TX]),
+    .o_flush_ready(flush_ready[FLUSH_DST_TX]),
+    .i_flush(flush),
     .o_idle(tx_idle),
     .o_cnt(cnt_tx)
   );
@@ -720,6 +724,7 @@ module tsh_rdma
     .o_err_valid(err_valid[ERR_SRC_RETX]),
     .i_err_ready(err_ready[ERR_SRC_RETX]),
     .o_err(err[ERR_SRC_RETX]),
+    .i_migrate_done(migrate_done),
     .o_cnt(cnt_retx)
   );
 
@@ -746,6 +751,7 @@ module tsh_rdma
     .o_flush_valid(flush_valid),
     .i_flush_ready(flush_ready),
     .o_flush(flush),
+    .o_migrate_done(migrate_done),
     .o_cnt(cnt_path)
   );
 

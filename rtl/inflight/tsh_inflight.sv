@@ -103,6 +103,8 @@ module tsh_inflight
   logic [PSN_W-1:0] psn_hi_end_r;
   logic imm_r;
   status_e status_r;
+  logic has_idx_r;
+  logic [SQ_IDX_W-1:0] fail_idx_r;
   logic go_back_r;
   logic flush_first_r;
   logic flush_more_r;
@@ -155,6 +157,8 @@ module tsh_inflight
     logic flush;
     logic flush_first;
     status_e status;
+    logic has_idx;
+    logic [SQ_IDX_W-1:0] fail_idx;
   } requeue_t;
 
   logic requeue_push;
@@ -473,11 +477,15 @@ module tsh_inflight
     if (start_flush) begin
       qp_r <= i_flush.qp;
       status_r <= i_flush.status;
+      has_idx_r <= i_flush.has_idx;
+      fail_idx_r <= i_flush.sq_idx;
     end
     if (start_requeue) begin
       qp_r <= requeue_head.qp;
       psn_r <= requeue_head.acked_psn;
       status_r <= requeue_head.flush ? requeue_head.status : ST_OK;
+      has_idx_r <= requeue_head.has_idx;
+      fail_idx_r <= requeue_head.fail_idx;
     end
     if (start_free) begin
       qp_r <= i_free.qp;
@@ -636,6 +644,8 @@ module tsh_inflight
   assign requeue_push_data.flush = (op_r == OP_FLUSH);
   assign requeue_push_data.flush_first = flush_first_r;
   assign requeue_push_data.status = status_r;
+  assign requeue_push_data.has_idx = has_idx_r;
+  assign requeue_push_data.fail_idx = fail_idx_r;
 
   tsh_fifo #(
     .WIDTH($bits(requeue_t)),
@@ -658,7 +668,16 @@ module tsh_inflight
   assign cmpl_push_data.qp = qp_r;
   assign cmpl_push_data.sq_idx = inf_r.sq_done;
   assign cmpl_push_data.imm = unstarted ? 1'b0 : head_entry_r.flags[0];
-  assign cmpl_push_data.status = (op_r == OP_FLUSH && !flush_first_r) ? ST_FLUSHED : status_r;
+  // A flush that names the failing WR gives the error status to exactly that
+  // WR; one that does not gives it to the first WR it completes.
+  always_comb begin
+    cmpl_push_data.status = status_r;
+    if (op_r == OP_FLUSH) begin
+      if (has_idx_r ? (inf_r.sq_done != fail_idx_r) : !flush_first_r) begin
+        cmpl_push_data.status = ST_FLUSHED;
+      end
+    end
+  end
 
   tsh_fifo #(
     .WIDTH($bits(send_cmpl_t)),

@@ -31,6 +31,7 @@ module tsh_path
   output logic [NUM_FLUSH_DST-1:0]        o_flush_valid,
   input  logic [NUM_FLUSH_DST-1:0]        i_flush_ready,
   output err_req_t                        o_flush,
+  output logic                            o_migrate_done,
   output cnt_vec_t                        o_cnt
 );
 
@@ -59,9 +60,11 @@ module tsh_path
 
   ctx_wr_t           wr_r;
   logic              flush_r;
+  logic              flush_tx_only_r;
   err_req_t          flush_data_r;
   logic              cnt_error_r;
   logic              cnt_migration_r;
+  logic              retry_event_r;
 
   // Flush fork
   logic [NUM_FLUSH_DST-1:0] pending_r;
@@ -199,6 +202,7 @@ module tsh_path
   ctx_t       new_ctx;
   ctx_mask_t  res_mask;
   logic       res_flush;
+  logic       res_flush_tx_only;
   err_req_t   res_flush_data;
   logic       res_migration;
 
@@ -214,6 +218,7 @@ module tsh_path
     can_fail       = (c.db.state == QPS_INIT) || (c.db.state == QPS_RTR) || (c.db.state == QPS_RTS);
     res_mask       = '0;
     res_flush      = 1'b0;
+    res_flush_tx_only = 1'b0;
     res_flush_data = '0;
     res_flush_data.qp = op_qp_r;
     res_migration  = 1'b0;
@@ -221,12 +226,17 @@ module tsh_path
     raised         = {1'b0, c.path.rate} + {1'b0, i_cfg.aimd_inc_step};
     cut            = c.path.rate >> i_cfg.aimd_dec_shift;
 
+    // An error request on a QP that is already failing still sends the
+    // transmit builder a flush, which releases its entry for the QP.
     if (op_is_err_r) begin
+      res_flush_tx_only = !can_fail;
       if (can_fail) begin
         new_ctx.db.state      = QPS_ERROR;
         res_mask              = STATE_MASK;
         res_flush             = 1'b1;
         res_flush_data.status = op_err_r.status;
+        res_flush_data.has_idx = op_err_r.has_idx;
+        res_flush_data.sq_idx = op_err_r.sq_idx;
       end
     end else if (c.db.state == QPS_RTS) begin
       res_mask = CTX_MASK_PATH;
@@ -276,14 +286,22 @@ module tsh_path
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       flush_r         <= 1'b0;
+      flush_tx_only_r <= 1'b0;
       cnt_error_r     <= 1'b0;
       cnt_migration_r <= 1'b0;
+      retry_event_r   <= 1'b0;
     end else if ((state_r == ST_WAIT) && i_ctx_rsp_valid) begin
       flush_r         <= res_flush;
+      flush_tx_only_r <= res_flush_tx_only;
       cnt_error_r     <= res_flush;
       cnt_migration_r <= res_migration;
+      retry_event_r   <= !op_is_err_r && op_event_r.retry_exceeded;
     end
   end
+
+  // Every retry-limit event is answered once its write is in the cache, so
+  // the resend that the retransmit manager holds back reads the new path.
+  assign o_migrate_done = wr_fire && retry_event_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -301,13 +319,15 @@ module tsh_path
       pending_r <= '0;
     end else if (wr_fire && flush_r) begin
       pending_r <= '1;
+    end else if (wr_fire && flush_tx_only_r) begin
+      pending_r <= NUM_FLUSH_DST'(1) << FLUSH_DST_TX;
     end else begin
       pending_r <= pending_r & ~i_flush_ready;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (wr_fire && flush_r) begin
+    if (wr_fire && (flush_r || flush_tx_only_r)) begin
       pending_data_r <= flush_data_r;
     end
   end
@@ -327,10 +347,10 @@ module tsh_path
     (state_r == ST_WRITE) |-> (lock_age_r <= 4'(LOCK_LIMIT)));
 
   a_fork_idle_on_new_flush : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (wr_fire && flush_r) |-> (pending_r == '0));
+    (wr_fire && (flush_r || flush_tx_only_r)) |-> (pending_r == '0));
 
   a_flush_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ((pending_r != '0) && !(wr_fire && flush_r)) |=> $stable(o_flush));
+    ((pending_r != '0) && !(wr_fire && (flush_r || flush_tx_only_r))) |=> $stable(o_flush));
 
   a_state_only_to_error : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_ctx_wr_valid && (o_ctx_wr.mask[CTX_DB_LO])) |-> (o_ctx_wr.data.db.state == QPS_ERROR));

@@ -643,6 +643,8 @@ module tsh_regs_qp
     if (wr_fire && error_flag_r) begin
       err_r.qp <= job_qp_r;
       err_r.status <= ST_FIRMWARE;
+      err_r.has_idx <= 1'b0;
+      err_r.sq_idx <= '0;
     end
   end
 

@@ -4,3 +4,5 @@
 lint_off -rule UNUSEDSIGNAL -file "*rtl/resp/tsh_resp.sv" -match "*'i_cfg'*"
 // The reserved bits of a memory region entry carry nothing.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/resp/tsh_resp.sv" -match "*'i_mr_rd_data'*"
+// The failing WR's send ring index in a flush concerns only the sending side.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/resp/tsh_resp.sv" -match "*'flush_r'*"

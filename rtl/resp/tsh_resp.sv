@@ -769,6 +769,8 @@ module tsh_resp
   assign err_push_valid       = (state_r == ST_EMIT) && emit_first_r && emit_err_r;
   assign err_push.qp          = desc_r.qp;
   assign err_push.status      = ST_REMOTE_ACCESS_ERR;
+  assign err_push.has_idx     = 1'b0;
+  assign err_push.sq_idx      = '0;
 
   // Control
   always_comb begin

@@ -3,8 +3,10 @@
 // the QP's retransmit fields, run one at a time so the wheel RAMs have a
 // single user. The wheel has 256 buckets of 1 us linked through a 1,024-entry
 // RAM; a bucket is detached when its time comes and each QP on it either
-// expires or is linked again at its deadline. Outputs leave through FIFOs
-// whose slots are checked before the lock is taken.
+// expires or is linked again at its deadline. An expiry resends the old lost
+// PSNs, probes or just moves the deadline, judged from the retransmit fields
+// and the scheduler's record of its last new-data job. Outputs leave through
+// FIFOs whose slots are checked before the lock is taken.
 module tsh_retx
   import tsh_pkg::*;
 (
@@ -49,12 +51,14 @@ module tsh_retx
   output logic              o_err_valid,
   input  logic              i_err_ready,
   output err_req_t          o_err,
+  input  logic              i_migrate_done,
   output cnt_vec_t          o_cnt
 );
 
   localparam int BUCKETS = 256;
   localparam int BUCKET_W = 8;
-  localparam int US_W = 16;
+  localparam int US_W = DEADLINE_W;
+  localparam int TICK_W = 12;
   localparam int OUT_DEPTH = 2;
   localparam int RANGE_DEPTH = 4;
   localparam int LOCK_LIMIT = 8;
@@ -85,9 +89,15 @@ module tsh_retx
     DO_VISIT
   } op_e;
 
-  // a is at or after b in 16-bit serial order
-  function automatic logic serial16_ge(input us_t a, input us_t b);
-    return ((a - b) & 16'h8000) == 16'h0000;
+  // a is at or after b in serial order
+  function automatic logic serial_ge(input us_t a, input us_t b);
+    us_t diff;
+    diff = a - b;
+    return !diff[US_W-1];
+  endfunction
+
+  function automatic logic [8:0] min9(input logic [8:0] a, input logic [8:0] b);
+    return (a < b) ? a : b;
   endfunction
 
   // a is before b in 12-bit serial order
@@ -152,6 +162,15 @@ module tsh_retx
   err_req_t          err_r;
   logic [8:0]        sack_start_r;
   logic [7:0]        sack_end_r;
+  logic              migrate_r;
+
+  // Migration resend, held until the path manager has written the new path
+  logic              held_valid_r;
+  logic              held_done_r;
+  loss_range_t       held_range_r;
+  logic              held_push;
+  logic [$clog2(RANGE_DEPTH+1)-1:0] range_count;
+  logic              range_room;
 
   logic              free_push_ready;
   logic              range_push_ready;
@@ -170,6 +189,7 @@ module tsh_retx
   // SACK
   logic              high_any;
   logic [7:0]        high;
+  logic [7:0]        low;
   logic              sack_busy;
   logic              sack_valid;
   loss_range_t       sack_range;
@@ -196,15 +216,19 @@ module tsh_retx
     end
   end
 
-  assign bucket_due = started_r && serial16_ge(now_us, visit_us_r);
+  assign bucket_due = started_r && serial_ge(now_us, visit_us_r);
 
   // Operation select: ACK/NAK, arm, then the wheel
-  assign space_ok         = (state_r == ST_IDLE) && i_rst_n && !clearing_r && free_push_ready && range_push_ready
+  // A held migration resend keeps one range slot, and the wheel waits for
+  // it so that only one is held. ACKs and arms go on meanwhile, because the
+  // path manager may wait on units that wait on them.
+  assign range_room       = held_valid_r ? (int'(range_count) < RANGE_DEPTH - 1) : range_push_ready;
+  assign space_ok         = (state_r == ST_IDLE) && i_rst_n && !clearing_r && free_push_ready && range_room
                             && wake_push_ready && path_push_ready && err_push_ready;
   assign take_ctrl        = space_ok && i_ctrl_valid && !sack_busy;
   assign take_arm         = space_ok && !take_ctrl && i_arm_valid;
-  assign take_walk_next   = space_ok && !take_ctrl && !take_arm && walk_has_cur_r;
-  assign take_walk_bucket = space_ok && !take_ctrl && !take_arm && !walk_has_cur_r && bucket_due;
+  assign take_walk_next   = space_ok && !take_ctrl && !take_arm && walk_has_cur_r && !held_valid_r;
+  assign take_walk_bucket = space_ok && !take_ctrl && !take_arm && !walk_has_cur_r && bucket_due && !held_valid_r;
   assign idle_free        = (state_r == ST_IDLE) && i_rst_n && !clearing_r && !take_ctrl && !take_arm && !take_walk_next
                             && !take_walk_bucket;
 
@@ -416,6 +440,7 @@ module tsh_retx
   logic            res_link;
   logic            res_expiry;
   logic            res_sack;
+  logic            res_migrate;
   loss_range_t     res_range_data;
   path_event_t     res_path_data;
   err_req_t        res_err_data;
@@ -435,12 +460,26 @@ module tsh_retx
     logic [PSN_W-1:0] sack_hi_rel;
     logic [PSN_W-1:0] start_rel;
     logic [PSN_W-1:0] resend_lo;
+    logic [8:0]       outstanding;
+    logic [8:0]       epsn_off;
+    logic [8:0]       young_count;
+    logic [8:0]       old_end;
+    logic [8:0]       hole_end;
+    logic [8:0]       resend_end;
+    logic [8:0]       resend_end_all;
+    logic [TICK_W-1:0] job_age;
+    logic [TICK_W+1:0] half_rto;
+    logic             job_young;
+    logic             all_young;
+    logic             count_retry;
     logic [3:0]       retry_next;
     logic             advanced;
+    logic             accepted;
     logic             blocked;
     logic             has_work;
     us_t              rto;
     us_t              deadline;
+    us_t              ahead;
 
     c         = i_ctx_rsp_data;
     new_ctx   = i_ctx_rsp_data;
@@ -451,7 +490,9 @@ module tsh_retx
     deadline  = c.retx.rto_deadline;
     has_work  = (c.sched.sq_ci != c.db.sq_pi) || c.sched.wr_active;
     advanced  = 1'b0;
+    accepted  = 1'b0;
     blocked   = 1'b0;
+    count_retry = 1'b0;
     acked_new = acked;
 
     res_free       = 1'b0;
@@ -462,6 +503,7 @@ module tsh_retx
     res_link       = 1'b0;
     res_expiry     = 1'b0;
     res_sack       = 1'b0;
+    res_migrate    = 1'b0;
     res_range_data = '0;
     res_range_data.qp = op_qp_r;
     res_path_data  = '0;
@@ -478,16 +520,44 @@ module tsh_retx
     epsn_rel       = '0;
     mark_rel       = '0;
     outstanding_new = next - acked;
+    ahead          = deadline - now_us;
+
+    // Age of the scheduler's last new-data job. Half an RTO is compared in
+    // ticks on the 12-bit field, which spans 512 us. From RTO 1,024 us on half
+    // an RTO does not fit, so every job counts as old.
+    outstanding = 9'(outstanding_new);
+    epsn_off    = (c.retx.peer_epsn_offset > outstanding) ? outstanding : c.retx.peer_epsn_offset;
+    job_age     = i_time[TICK_W-1:0] - c.sched.token_time;
+    half_rto    = {c.cfg.rto_us, 2'b00};
+    job_young   = (c.cfg.rto_us[11:10] == 2'b00) && (c.sched.last_job_npkts != '0)
+                  && ({2'b00, job_age} < half_rto);
+    young_count = job_young ? min9(9'(c.sched.last_job_npkts), outstanding) : '0;
+    old_end     = outstanding - young_count;
+
+    // Oldest loss run: up to the lowest PSN the bitmap showed, else everything
+    if (c.retx.hole_length == '1) begin
+      hole_end = outstanding;
+    end else begin
+      hole_end = min9(epsn_off + 9'(c.retx.hole_length), outstanding);
+    end
+    resend_end     = min9(old_end, hole_end);
+    resend_end_all = hole_end;
+    all_young      = (epsn_off != outstanding) && (epsn_off >= old_end);
 
     case (op_r)
       DO_CTRL: begin
         // Cumulative part, carried by ACKs and NAKs alike
+        accepted = !psn_lt(ctrl_r.ack_psn, acked);
+        if (accepted) begin
+          new_ctx.retx.probe_pending = 1'b0;
+        end
         if (psn_lt(acked, ctrl_r.ack_psn) && !psn_lt(next, ctrl_r.ack_psn)) begin
           advanced  = 1'b1;
           acked_new = ctrl_r.ack_psn;
           new_ctx.retx.acked_psn   = acked_new;
           new_ctx.retx.retry_count = '0;
           new_ctx.retx.rnr_wait    = 1'b0;
+          new_ctx.retx.young_hold  = 1'b0;
           deadline = now_us + rto;
           res_free = 1'b1;
           res_wake = 1'b1;
@@ -531,6 +601,20 @@ module tsh_retx
           if (sack_hi_rel > mark_rel) begin
             mark_rel = sack_hi_rel;
           end
+        end
+
+        // Resending the oldest outstanding PSN restarts its timer, so an
+        // expiry never repeats a SACK resend that is still on its way.
+        if (res_sack && (start_rel == '0)) begin
+          deadline = now_us + rto;
+        end
+
+        // Lowest PSN that the bitmap shows received, if it is close enough
+        // to be kept
+        if ((ctrl_r.opcode == OP_ACK) && high_any && (low != 8'd0) && (low < 8'({HOLE_W{1'b1}}))) begin
+          new_ctx.retx.hole_length = HOLE_W'(low);
+        end else begin
+          new_ctx.retx.hole_length = '1;
         end
 
         res_path = (ctrl_r.opcode == OP_ACK);
@@ -580,8 +664,14 @@ module tsh_retx
         end
       end
 
+      // First send with nothing outstanding: the deadline of the last
+      // advancing ACK stands while it is still ahead
       DO_ARM: begin
-        deadline = now_us + rto;
+        if ((ahead == '0) || (ahead > rto)) begin
+          deadline = now_us + rto;
+        end
+        new_ctx.retx.hole_length = '1;
+        new_ctx.retx.young_hold  = 1'b0;
         if (!c.retx.on_wheel) begin
           new_ctx.retx.on_wheel = 1'b1;
           res_link = 1'b1;
@@ -594,7 +684,7 @@ module tsh_retx
           // Stale link: nothing to do
         end else if (!live) begin
           new_ctx.retx.on_wheel = 1'b0;
-        end else if (!serial16_ge(now_us + lead_us, deadline)) begin
+        end else if (!serial_ge(now_us + lead_us, deadline)) begin
           res_link = 1'b1;
         end else if (c.retx.rnr_wait) begin
           new_ctx.retx.rnr_wait = 1'b0;
@@ -615,30 +705,69 @@ module tsh_retx
           res_expiry = 1'b1;
           res_link   = 1'b1;
           deadline   = deadline + rto;
-          new_ctx.retx.retry_count = retry_next[2:0];
           if (outstanding_new == '0) begin
+            // Credit probe, a retry only while the last one is unanswered
             res_range = 1'b1;
             res_range_data.probe  = 1'b1;
             res_range_data.psn_lo = next;
             res_range_data.psn_hi = next;
-          end else begin
+            count_retry = c.retx.probe_pending;
+            new_ctx.retx.probe_pending = 1'b1;
+          end else if (epsn_off == outstanding) begin
+            // Everything received, ackPSN behind: ask for a fresh ACK
             res_range = 1'b1;
-            res_range_data.go_back = c.cfg.gbn;
-            res_range_data.psn_lo  = c.cfg.gbn ? acked : resend_lo;
-            res_range_data.psn_hi  = next - PSN_W'(1);
-            if (!c.cfg.gbn && (resend_lo == next)) begin
-              res_range = 1'b0;
+            res_range_data.probe  = 1'b1;
+            res_range_data.psn_lo = next;
+            res_range_data.psn_hi = next;
+            count_retry = 1'b1;
+            new_ctx.retx.probe_pending = 1'b1;
+            new_ctx.retx.young_hold    = 1'b0;
+          end else if (all_young && !c.retx.young_hold) begin
+            // Everything still to be received is young: wait one more RTO
+            res_expiry = 1'b0;
+            new_ctx.retx.young_hold = 1'b1;
+          end else begin
+            // A second young verdict on the same PSNs one RTO later can only
+            // come from the 12-bit age wrapping, so young_hold makes them old.
+            count_retry = 1'b1;
+            new_ctx.retx.young_hold = 1'b0;
+            if (all_young) begin
+              resend_end = resend_end_all;
             end
-            new_ctx.retx.mark_offset = 9'(outstanding_new);
+            res_range = 1'b1;
+            res_range_data.psn_lo = resend_lo;
+            if (c.cfg.gbn) begin
+              res_range_data.go_back = 1'b1;
+              res_range_data.psn_hi  = next - PSN_W'(1);
+              new_ctx.retx.mark_offset = outstanding;
+            end else begin
+              res_range_data.psn_hi = acked + PSN_W'(resend_end) - PSN_W'(1);
+              if (resend_end > c.retx.mark_offset) begin
+                new_ctx.retx.mark_offset = resend_end;
+              end
+            end
           end
-          if (retry_next > {1'b0, c.cfg.retry_limit}) begin
+          if (count_retry) begin
+            new_ctx.retx.retry_count = retry_next[2:0];
+          end
+          if (count_retry && (retry_next > {1'b0, c.cfg.retry_limit})) begin
+            // Migration: everything outstanding again from the acknowledged
+            // PSN, or a probe at once, held until the new path is written
             new_ctx.retx.retry_count = '0;
-            res_path = 1'b1;
+            res_path    = 1'b1;
             res_path_data.retry_exceeded = 1'b1;
+            res_migrate = 1'b1;
+            res_range   = 1'b1;
             if (outstanding_new != '0) begin
-              res_range = 1'b1;
+              res_range_data.probe   = 1'b0;
               res_range_data.go_back = 1'b1;
               res_range_data.psn_lo  = acked;
+              res_range_data.psn_hi  = next - PSN_W'(1);
+              new_ctx.retx.probe_pending    = 1'b0;
+              new_ctx.retx.mark_offset      = outstanding;
+              new_ctx.retx.peer_epsn_offset = '0;
+              new_ctx.retx.hole_length      = '1;
+              new_ctx.retx.young_hold       = 1'b0;
             end
           end
         end else begin
@@ -653,7 +782,7 @@ module tsh_retx
 
     // Bucket: the deadline less the lead, but never one already passed
     res_target = deadline - lead_us;
-    if (!serial16_ge(res_target, visit_us_r)) begin
+    if (!serial_ge(res_target, visit_us_r)) begin
       res_target = visit_us_r;
     end
 
@@ -668,6 +797,7 @@ module tsh_retx
       res_link  = 1'b0;
       res_expiry = 1'b0;
       res_sack  = 1'b0;
+      res_migrate = 1'b0;
     end else if (!live && (op_r != DO_VISIT)) begin
       res_free  = 1'b0;
       res_range = 1'b0;
@@ -676,6 +806,7 @@ module tsh_retx
       res_err   = 1'b0;
       res_link  = 1'b0;
       res_sack  = 1'b0;
+      res_migrate = 1'b0;
     end
 
     res_sack_end = high;
@@ -704,6 +835,7 @@ module tsh_retx
       expiry_r     <= 1'b0;
       sack_r       <= 1'b0;
       link_r       <= 1'b0;
+      migrate_r    <= 1'b0;
     end else if ((state_r == ST_WAIT) && i_ctx_rsp_valid) begin
       push_free_r  <= res_free;
       push_range_r <= res_range;
@@ -713,6 +845,7 @@ module tsh_retx
       expiry_r     <= res_expiry;
       sack_r       <= res_sack;
       link_r       <= res_link;
+      migrate_r    <= res_migrate;
     end
   end
 
@@ -749,6 +882,7 @@ module tsh_retx
     .i_high_bitmap(ctrl_r.bitmap),
     .o_high_any(high_any),
     .o_high(high),
+    .o_low(low),
     .i_load(wr_fire && sack_r),
     .i_load_qp(op_qp_r),
     .i_load_bitmap(ctrl_r.bitmap),
@@ -770,15 +904,40 @@ module tsh_retx
     loss_range.psn_hi  = i_loss.psn + PSN_W'(i_loss.npkts) - PSN_W'(1);
   end
 
-  assign sack_ready   = idle_free && range_push_ready;
-  assign loss_push    = idle_free && range_push_ready && !sack_valid && i_loss_valid;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_valid_r <= 1'b0;
+      held_done_r  <= 1'b0;
+    end else if (wr_fire && migrate_r) begin
+      held_valid_r <= 1'b1;
+      held_done_r  <= 1'b0;
+    end else if (held_push) begin
+      held_valid_r <= 1'b0;
+      held_done_r  <= 1'b0;
+    end else if (held_valid_r && i_migrate_done) begin
+      held_done_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (wr_fire && migrate_r) begin
+      held_range_r <= range_r;
+    end
+  end
+
+  assign held_push    = held_valid_r && held_done_r && range_push_ready && !(wr_fire && push_range_r);
+  assign sack_ready   = idle_free && range_room && !held_push;
+  assign loss_push    = idle_free && range_room && !held_push && !sack_valid && i_loss_valid;
   assign o_loss_ready = loss_push;
 
   always_comb begin
     range_push      = 1'b0;
     range_push_data = range_r;
-    if (wr_fire && push_range_r) begin
+    if (wr_fire && push_range_r && !migrate_r) begin
       range_push = 1'b1;
+    end else if (held_push) begin
+      range_push      = 1'b1;
+      range_push_data = held_range_r;
     end else if (sack_valid && sack_ready) begin
       range_push      = 1'b1;
       range_push_data = sack_range;
@@ -800,7 +959,7 @@ module tsh_retx
     .o_pop_valid(o_range_valid),
     .i_pop_ready(i_range_ready),
     .o_pop_data(o_range),
-    .o_count()
+    .o_count(range_count)
   );
 
   tsh_fifo #(
@@ -905,5 +1064,11 @@ module tsh_retx
 
   a_one_range_source : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (wr_fire && push_range_r) |-> !(sack_valid && sack_ready) && !loss_push);
+
+  a_migrate_range : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (wr_fire && migrate_r) |-> push_range_r && push_path_r && !held_valid_r);
+
+  a_done_expected : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_migrate_done |-> held_valid_r && !held_done_r);
 
 endmodule

@@ -10,10 +10,11 @@ module tsh_retx_sack
   input  logic                 i_clk,
   input  logic                 i_rst_n,
 
-  // Highest set bit, two cycles after the bitmap is presented
+  // Highest and lowest set bits, two cycles after the bitmap is presented
   input  logic [BITMAP_W-1:0]  i_high_bitmap,
   output logic                 o_high_any,
   output logic [7:0]           o_high,
+  output logic [7:0]           o_low,
 
   // Range engine
   input  logic                 i_load,
@@ -124,6 +125,28 @@ module tsh_retx_sack
 
   assign o_high_any = !high_pos_r[8];
   assign o_high     = high_pos_r[7:0];
+
+  // Lowest set bit, the end of the oldest loss run
+  logic [GROUPS-1:0]        low_any_r;
+  logic [GROUPS-1:0][3:0]   low_idx_r;
+  logic [GROUPS-1:0]        low_any_c;
+  logic [GROUPS-1:0][3:0]   low_idx_c;
+  logic [8:0]               low_pick;
+  logic [7:0]               low_pos_r;
+
+  always_comb begin
+    group_first_zero(~i_high_bitmap, low_any_c, low_idx_c);
+  end
+
+  assign low_pick = pick_first(low_any_r, low_idx_r);
+
+  always_ff @(posedge i_clk) begin
+    low_any_r <= low_any_c;
+    low_idx_r <= low_idx_c;
+    low_pos_r <= low_pick[8] ? '0 : low_pick[7:0];
+  end
+
+  assign o_low = low_pos_r;
 
   // Range engine
   engine_e                  state_r;

@@ -882,15 +882,20 @@ module tsh_sched
             dec_slot_free = 1'b1;
             dec_arm = j_window_ok_r && c_idle;
           end else if (c_paced && !j_tokens_ok_r) begin
+            // Parking moves token_time without a job, so the last job's
+            // packets would look younger than they are. The retransmit
+            // manager then counts them as old.
             dec_sched.list = LIST_WHEEL;
             dec_sched.tokens = j_balance_r[TOKEN_W-1:0];
             dec_sched.token_time = c_now;
+            dec_sched.last_job_npkts = '0;
             dec_push = PUSH_WHEEL;
           end else begin
             dec_job = 1'b1;
             dec_arm = c_idle;
             dec_sched.next_psn = c_sched.next_psn + PSN_W'(npkts);
             dec_sched.token_time = c_now;
+            dec_sched.last_job_npkts = npkts;
             dec_sched.tokens = c_paced ? TOKEN_W'(j_balance_r - cost) : TOKEN_W'(TOKEN_CAP);
             if (!c_sched.wr_active) begin
               dec_append = 1'b1;

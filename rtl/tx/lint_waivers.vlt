@@ -10,3 +10,5 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/tx/tsh_tx_out.sv" -match "*'window'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tx/tsh_tx_pkg.sv" -match "*'desc'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tx/tsh_tx_pkg.sv" -match "*'ack'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tx/tsh_tx_pkg.sv" -match "*'cfg'*"
+// The builder needs only the QP of a flush, to release its entry for that QP.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/tx/tsh_tx.sv" -match "*'i_flush'*"

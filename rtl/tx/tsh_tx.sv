@@ -36,11 +36,15 @@ module tsh_tx
   output logic                   o_err_valid,
   input  logic                   i_err_ready,
   output err_req_t               o_err,
+  input  logic                   i_flush_valid,
+  output logic                   o_flush_ready,
+  input  err_req_t               i_flush,
   output logic                   o_idle,
   output cnt_vec_t               o_cnt
 );
 
   localparam int ERR_DEPTH = 8;
+  localparam int FAILED_QPS = 8;
   localparam int LOSS_DEPTH = 2;
   localparam int PAGE_CNT_W = 5;
   localparam int XOFF_AGE_W = 3;
@@ -160,6 +164,15 @@ module tsh_tx
   logic                    kill_valid_r;
   logic [JOB_TAG_W-1:0]    kill_tag_r;
 
+  // QPs with a read error whose flush has not arrived yet
+  logic [FAILED_QPS-1:0]   failed_valid_r;
+  logic [QP_W-1:0]         failed_qp_r [FAILED_QPS];
+  logic                    job_failed;
+  logic                    done_failed;
+  logic                    flush_take;
+  logic                    flush_qp_held;
+  logic [QP_W-1:0]         seg_qp_r;
+
   // Reports
   logic                    err_push;
   err_req_t                err_push_data;
@@ -225,8 +238,8 @@ module tsh_tx
 
   // Fill completions
   assign done_killed = kill_valid_r && (desc[done.slot].job_tag == kill_tag_r);
-  assign done_drop   = done_valid && (done.err || done_killed);
-  assign done_report = done_valid && done.err && !done_killed;
+  assign done_drop   = done_valid && (done.err || done_killed || done_failed);
+  assign done_report = done_valid && done.err && !done_killed && !done_failed;
   assign sent_data   = sent_valid && !sent_ack;
 
   always_ff @(posedge i_clk) begin
@@ -238,6 +251,72 @@ module tsh_tx
       kill_tag_r   <= desc[done.slot].job_tag;
     end else if (done_valid && !done_killed) begin
       kill_valid_r <= 1'b0;
+    end
+  end
+
+  // Failed QPs. After a read error every job and packet of the QP is dropped
+  // until the path manager's flush for it arrives, because jobs issued before
+  // the QP went to ERROR can still be queued here. The flush is not taken while
+  // a job of that QP waits at the input or the QP still has packets in the
+  // segmenter or waiting for payload, so those are dropped first.
+  always_comb begin
+    job_failed  = 1'b0;
+    done_failed = 1'b0;
+    for (int f = 0; f < FAILED_QPS; f++) begin
+      if (failed_valid_r[f] && (failed_qp_r[f] == i_job.qp)) begin
+        job_failed = 1'b1;
+      end
+      if (failed_valid_r[f] && (failed_qp_r[f] == desc[done.slot].qp)) begin
+        done_failed = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    flush_qp_held = seg_busy && (seg_qp_r == i_flush.qp);
+    for (int s = 0; s < SLOTS; s++) begin
+      if (used_r[s] && !complete_r[s] && (desc[s].qp == i_flush.qp)) begin
+        flush_qp_held = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_job_valid && o_job_ready && !job_failed) begin
+      seg_qp_r <= i_job.qp;
+    end
+  end
+
+  assign flush_take    = i_flush_valid && running_r && !flush_qp_held
+                         && !(i_job_valid && (i_job.qp == i_flush.qp));
+  assign o_flush_ready = flush_take;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      failed_valid_r <= '0;
+    end else begin
+      logic placed;
+      placed = 1'b0;
+      for (int f = 0; f < FAILED_QPS; f++) begin
+        if (flush_take && failed_valid_r[f] && (failed_qp_r[f] == i_flush.qp)) begin
+          failed_valid_r[f] <= 1'b0;
+        end
+        if (done_report && !placed && !failed_valid_r[f]) begin
+          failed_valid_r[f] <= 1'b1;
+          placed = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    logic placed;
+    placed = 1'b0;
+    for (int f = 0; f < FAILED_QPS; f++) begin
+      if (done_report && !placed && !failed_valid_r[f]) begin
+        failed_qp_r[f] <= desc[done.slot].qp;
+        placed = 1'b1;
+      end
     end
   end
 
@@ -361,7 +440,7 @@ module tsh_tx
   tsh_tx_seg u_seg (
     .i_clk       (i_clk),
     .i_rst_n     (i_rst_n),
-    .i_job_valid (i_job_valid && running_r),
+    .i_job_valid (i_job_valid && running_r && !job_failed),
     .o_job_ready (seg_job_ready),
     .i_job       (i_job),
     .i_slot_avail(slot_avail && fq_ready),
@@ -398,7 +477,7 @@ module tsh_tx
     .o_count     (fq_count)
   );
 
-  assign o_job_ready = seg_job_ready && running_r;
+  assign o_job_ready = (seg_job_ready || job_failed) && running_r;
   assign o_ack_ready = ackq_ready && running_r;
   assign fill_hold   = (err_count != '0);
 
@@ -497,6 +576,8 @@ module tsh_tx
   assign err_push          = done_report;
   assign err_push_data.qp  = desc[done.slot].qp;
   assign err_push_data.status = ST_LOCAL_READ_ERR;
+  assign err_push_data.has_idx = 1'b1;
+  assign err_push_data.sq_idx = desc[done.slot].sq_idx;
 
   tsh_fifo #(
     .WIDTH($bits(err_req_t)),
@@ -593,6 +674,12 @@ module tsh_tx
 
   a_err_room : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     err_push |-> err_push_ready);
+
+  a_failed_room : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    done_report |-> (failed_valid_r != '1));
+
+  a_failed_one_entry : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    done_report |-> !done_failed);
 
   a_idle_outputs_quiet : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_idle |-> !o_ar_valid && !o_tx_tvalid);

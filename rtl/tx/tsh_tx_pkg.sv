@@ -32,6 +32,7 @@ package tsh_tx_pkg;
   // One packet as cut by the segmenter
   typedef struct packed {
     logic [QP_W-1:0] qp;
+    logic [SQ_IDX_W-1:0] sq_idx;
     logic retx;
     logic [JOB_TAG_W-1:0] job_tag;
     logic [2:0] prio;

@@ -118,6 +118,7 @@ module tsh_tx_seg
   always_comb begin
     o_pkt             = '0;
     o_pkt.qp          = job_r.qp;
+    o_pkt.sq_idx      = job_r.sq_idx;
     o_pkt.retx        = job_r.retx;
     o_pkt.job_tag     = job_tag_r;
     o_pkt.prio        = job_r.prio;

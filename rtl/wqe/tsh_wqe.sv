@@ -259,6 +259,8 @@ module tsh_wqe
 
   assign err_push_data.qp = parse_req_r.qp;
   assign err_push_data.status = parse_status_r;
+  assign err_push_data.has_idx = 1'b1;
+  assign err_push_data.sq_idx = parse_req_r.sq_idx;
 
   tsh_fifo #(
     .WIDTH($bits(fetch_done_t)),

@@ -35,6 +35,7 @@ module tb_tsh_path;
   logic [NUM_FLUSH_DST-1:0]     flush_ready;
   err_req_t                     flush;
   cnt_vec_t                     cnt;
+  logic                         migrate_done;
   int                           ctx_errors;
 
   tsh_path u_dut (
@@ -59,6 +60,7 @@ module tb_tsh_path;
     .o_flush_valid(flush_valid),
     .i_flush_ready(flush_ready),
     .o_flush(flush),
+    .o_migrate_done(migrate_done),
     .o_cnt(cnt)
   );
 
@@ -108,6 +110,7 @@ module tb_tsh_path;
   err_req_t flushes [NUM_FLUSH_DST][$];
   int       qp_errors;
   int       migrations;
+  int       retry_answers;
   logic     hold_consumers;
 
   always @(posedge clk) begin
@@ -122,6 +125,11 @@ module tb_tsh_path;
       end
       qp_errors += int'(cnt[CNT_QP_ERROR]);
       migrations += int'(cnt[CNT_MIGRATION]);
+      if (migrate_done) begin
+        retry_answers++;
+        check(ctx_wr_valid && ctx_wr_ready && ctx_wr.qp == ev.qp,
+              "retry-limit answer without the context write of its QP");
+      end
     end
   end
 
@@ -211,6 +219,7 @@ module tb_tsh_path;
     checks = 0;
     qp_errors = 0;
     migrations = 0;
+    retry_answers = 0;
     hold_consumers = 1'b0;
     rst_n = 1'b0;
     err_valid = '0;
@@ -240,14 +249,21 @@ module tb_tsh_path;
     settle();
     c = u_ctx.mem[10'd20];
     check(c.db.state == QPS_ERROR && c.db.rq_posted == 12'hABC && c.db.err_cqe_reserved, "QP 20 state byte");
-    exp = '{'{qp: 10'd20, status: ST_REMOTE_ACCESS_ERR}};
+    exp = '{'{qp: 10'd20, status: ST_REMOTE_ACCESS_ERR, default: '0}};
     expect_flushes("first error", exp);
     check(qp_errors == 1, "QP error counted once");
 
-    // A second error on an ERROR QP changes nothing
+    // A second error on an ERROR QP changes no state, and only the transmit
+    // builder gets a flush, which releases its entry for the QP
     raise_err(ERR_SRC_REGS, 10'd20, ST_FIRMWARE);
     raise_err(ERR_SRC_TX, 10'd23, ST_LOCAL_READ_ERR);
     settle();
+    exp = '{'{qp: 10'd20, status: ST_OK, default: '0}, '{qp: 10'd23, status: ST_OK, default: '0}};
+    check(flushes[FLUSH_DST_TX].size() == 2, "transmit builder flushes for errors on ERROR and RESET QPs");
+    foreach (exp[i]) begin
+      check(exp[i] inside {flushes[FLUSH_DST_TX]}, $sformatf("transmit builder flush for QP %0d", exp[i].qp));
+    end
+    flushes[FLUSH_DST_TX].delete();
     exp = {};
     expect_flushes("errors on ERROR and RESET QPs", exp);
     check(u_ctx.mem[10'd23].db.state == QPS_RESET, "RESET QP changed state");
@@ -260,7 +276,7 @@ module tb_tsh_path;
     join
     settle();
     check(u_ctx.mem[10'd21].db.state == QPS_ERROR && u_ctx.mem[10'd22].db.state == QPS_ERROR, "INIT and RTR to ERROR");
-    exp = '{'{qp: 10'd21, status: ST_MALFORMED_WQE}, '{qp: 10'd22, status: ST_REMOTE_OP_ERR}};
+    exp = '{'{qp: 10'd21, status: ST_MALFORMED_WQE, default: '0}, '{qp: 10'd22, status: ST_REMOTE_OP_ERR, default: '0}};
     expect_flushes("two sources", exp);
     check(qp_errors == 3, $sformatf("%0d QP errors counted", qp_errors));
 
@@ -285,14 +301,14 @@ module tb_tsh_path;
     c = u_ctx.mem[10'd30];
     check(c.db.state == QPS_ERROR && c.path.path_idx == 2'd0, "ERROR after every path failed");
     check(migrations == 3, $sformatf("%0d migrations counted", migrations));
-    exp = '{'{qp: 10'd30, status: ST_RETRY_EXCEEDED}};
+    exp = '{'{qp: 10'd30, status: ST_RETRY_EXCEEDED, default: '0}};
     expect_flushes("paths exhausted", exp);
 
     // One path: the first retry limit is the last
     send_event(10'd31, 1'b0, 1'b0, 1'b1);
     settle();
     check(u_ctx.mem[10'd31].db.state == QPS_ERROR && migrations == 3, "single path QP to ERROR");
-    exp = '{'{qp: 10'd31, status: ST_RETRY_EXCEEDED}};
+    exp = '{'{qp: 10'd31, status: ST_RETRY_EXCEEDED, default: '0}};
     expect_flushes("single path", exp);
     check(qp_errors == 5, $sformatf("%0d QP errors counted", qp_errors));
 
@@ -301,6 +317,7 @@ module tb_tsh_path;
     send_event(10'd31, 1'b1, 1'b1, 1'b1);
     settle();
     check(u_ctx.mem[10'd31] == c, "event changed a QP in ERROR");
+    check(retry_answers == 6, $sformatf("%0d retry-limit events answered, expected 6", retry_answers));
 
     // AIMD: halve once per interval, raise once per interval, clamps
     send_event(10'd32, 1'b1, 1'b1, 1'b0);
@@ -370,7 +387,7 @@ module tb_tsh_path;
     err_valid[ERR_SRC_REGS] = 1'b0;
     settle();
     check(u_ctx.mem[10'd41].db.state == QPS_ERROR, "error taken right after reset");
-    exp = '{'{qp: 10'd41, status: ST_FIRMWARE}};
+    exp = '{'{qp: 10'd41, status: ST_FIRMWARE, default: '0}};
     expect_flushes("after reset", exp);
 
     errors += ctx_errors;

@@ -270,7 +270,7 @@ module tb_tsh_resp;
         if (!region_ok(d)) begin
           kind      = RPT_NAK_ACCESS;
           drop_item = 1;
-          expect_errs.push_back('{qp: QP_W'(qp), status: ST_REMOTE_ACCESS_ERR});
+          expect_errs.push_back('{qp: QP_W'(qp), status: ST_REMOTE_ACCESS_ERR, default: '0});
         end else if (imm_last && r.rq_consumed == ctx_mem[qp].db.rq_posted) begin
           kind      = RPT_NAK_RNR;
           drop_item = 1;

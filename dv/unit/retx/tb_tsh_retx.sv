@@ -1,6 +1,6 @@
-// Retransmit manager test: ACK advance, RTO expiry times on a fast time
-// base, retry limit, sequence and error NAKs, SACK ranges above the mark,
-// credit probes, RNR resend, local loss and expiries under pause.
+// Retransmit manager test on a fast time base: ACK advance, the expiry
+// rules, migration held for the path write, NAKs, SACK, probes, RNR, local
+// loss and expiries under pause.
 module tb_tsh_retx;
   import tsh_pkg::*;
 
@@ -57,6 +57,7 @@ module tb_tsh_retx;
   err_req_t          err;
   cnt_vec_t          cnt;
   int                ctx_errors;
+  logic              migrate_done;
 
   tsh_retx u_dut (
     .i_clk(clk),
@@ -97,6 +98,7 @@ module tb_tsh_retx;
     .o_err_valid(err_valid),
     .i_err_ready(err_ready),
     .o_err(err),
+    .i_migrate_done(migrate_done),
     .o_cnt(cnt)
   );
 
@@ -159,9 +161,34 @@ module tb_tsh_retx;
     return int'(now >> 3);
   endfunction
 
+  // Path manager stand-in: each retry-limit event is answered after a delay,
+  // standing for its context write
+  int done_delay;
+  int done_due [$];
+  int done_cycles [$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      migrate_done <= 1'b0;
+      done_due.delete();
+    end else begin
+      migrate_done <= 1'b0;
+      if (path_valid && path_ready && path.retry_exceeded) begin
+        done_due.push_back(cycle + done_delay);
+      end
+      if (done_due.size() > 0 && cycle >= done_due[0]) begin
+        void'(done_due.pop_front());
+        migrate_done <= 1'b1;
+        done_cycles.push_back(cycle + 1);
+      end
+    end
+  end
+
   // Output capture with backpressure
   loss_range_t ranges [$];
   int          range_us [$];
+  int          range_cycles [$];
+  int          last_range_cycle;
   free_req_t   frees [$];
   logic [QP_W-1:0] wakes [$];
   path_event_t paths [$];
@@ -179,6 +206,7 @@ module tb_tsh_retx;
       if (range_valid && range_ready) begin
         ranges.push_back(range);
         range_us.push_back(now_us());
+        range_cycles.push_back(cycle);
       end
       if (free_valid && free_ready) frees.push_back(free);
       if (wake_valid && wake_ready) wakes.push_back(wake_qp);
@@ -270,9 +298,19 @@ module tb_tsh_retx;
     end
     r = ranges.pop_front();
     at_us = range_us.pop_front();
+    last_range_cycle = range_cycles.pop_front();
     check(r.qp == qp && r.probe == probe && r.go_back == go_back && r.psn_lo == lo && r.psn_hi == hi,
           $sformatf("%s: range qp %0d probe %0d go_back %0d [%0d, %0d], expected qp %0d probe %0d go_back %0d [%0d, %0d]",
                     what, r.qp, r.probe, r.go_back, r.psn_lo, r.psn_hi, qp, probe, go_back, lo, hi));
+  endtask
+
+  // Scheduler's record of its last new-data job, sent just now
+  task automatic set_last_job(input logic [QP_W-1:0] qp, input int npkts);
+    ctx_t c;
+    c = u_ctx.mem[qp];
+    c.sched.last_job_npkts = 8'(npkts);
+    c.sched.token_time = now[11:0];
+    u_ctx.mem[qp] = c;
   endtask
 
   task automatic settle(input int cycles);
@@ -304,6 +342,8 @@ module tb_tsh_retx;
     cfg = '0;
     cfg.rto_lead_ticks = 16'(LEAD_TICKS);
     cfg.rnr_delay_ticks = 16'd80;
+    cfg.drr_quantum = 8'd4;
+    done_delay = 6;
     repeat (8) @(posedge clk);
     rst_n = 1'b1;
     settle(300);
@@ -340,6 +380,9 @@ module tb_tsh_retx;
       c = u_ctx.mem[10'd12];
       check(c.retx.retry_count == 3'((k == 4) ? 0 : k), $sformatf("retry count %0d after expiry %0d", c.retx.retry_count, k));
       if (k == 4) begin
+        check(done_cycles.size() == 1 && last_range_cycle > done_cycles[0],
+              "migration resend left before the path write was answered");
+        done_cycles.delete();
         check(paths.size() == 1, "retry limit event");
         if (paths.size() > 0) begin
           p = paths.pop_front();
@@ -404,6 +447,142 @@ module tb_tsh_retx;
     wakes.delete();
     paths.delete();
 
+    // Rule 1: old PSNs from ePSN, the young PSNs of the last job stay
+    set_qp(10'd20, 1'b0, 24'd5000, 24'd5020);
+    send_arm(10'd20);
+    t_ack = now_us();
+    send_ctrl(10'd20, OP_ACK, SYN_NONE, 24'd5002, 24'd5004, 16'd100, 1'b0, '0);
+    settle((RTO_US * 3 / 4) * US_CYCLES);
+    set_last_job(10'd20, 8);
+    expect_range("old PSNs only", 10'd20, 1'b0, 1'b0, 24'd5004, 24'd5011, (RTO_US / 2 + 4) * US_CYCLES, t_exp);
+    check(t_exp >= t_ack + RTO_US - LEAD_US && t_exp <= t_ack + RTO_US - LEAD_US + 2,
+          $sformatf("expiry at %0d us, ACK at %0d us", t_exp, t_ack));
+    settle(PROMPT_CYCLES);
+    c = u_ctx.mem[10'd20];
+    check(c.retx.retry_count == 3'd1 && c.retx.mark_offset == 9'd10,
+          $sformatf("rule 1: retry %0d, mark offset %0d", c.retx.retry_count, c.retx.mark_offset));
+    send_ctrl(10'd20, OP_ACK, SYN_NONE, 24'd5020, 24'd5020, 16'd100, 1'b0, '0);
+
+    // Rule 3: all young moves the deadline only. The same PSNs looking young
+    // one RTO later, with no new job, stands for the age field wrapping, and
+    // they go as old.
+    begin
+      int d0;
+      set_qp(10'd21, 1'b0, 24'd6000, 24'd6008);
+      send_arm(10'd21);
+      t_ack = now_us();
+      settle(PROMPT_CYCLES);
+      d0 = int'(u_ctx.mem[10'd21].retx.rto_deadline);
+      settle((RTO_US * 3 / 4) * US_CYCLES);
+      set_last_job(10'd21, 8);
+      settle((RTO_US / 2) * US_CYCLES);
+      c = u_ctx.mem[10'd21];
+      check(ranges.size() == 0, "range for young PSNs");
+      check(c.retx.retry_count == 3'd0 && c.retx.on_wheel && c.retx.young_hold
+            && ((int'(c.retx.rto_deadline) - d0) & 16'h7FFF) == RTO_US,
+            $sformatf("rule 3: retry %0d, deadline %0d us after %0d us", c.retx.retry_count,
+                      c.retx.rto_deadline, d0));
+      settle((RTO_US / 2) * US_CYCLES);
+      set_last_job(10'd21, 8);
+      expect_range("young again one RTO later", 10'd21, 1'b0, 1'b0, 24'd6000, 24'd6007, (RTO_US + 4) * US_CYCLES,
+                   t_exp);
+      check(t_exp >= t_ack + 2 * RTO_US - LEAD_US && t_exp <= t_ack + 2 * RTO_US - LEAD_US + 2,
+            $sformatf("second expiry at %0d us, armed at %0d us", t_exp, t_ack));
+      settle(PROMPT_CYCLES);
+      c = u_ctx.mem[10'd21];
+      check(c.retx.retry_count == 3'd1 && !c.retx.young_hold, "rule 1 after the hold");
+      send_ctrl(10'd21, OP_ACK, SYN_NONE, 24'd6008, 24'd6008, 16'd100, 1'b0, '0);
+    end
+
+    // Lost tail: one expiry resends all 64, not one quantum
+    set_qp(10'd22, 1'b0, 24'd7000, 24'd7064);
+    send_arm(10'd22);
+    expect_range("lost tail", 10'd22, 1'b0, 1'b0, 24'd7000, 24'd7063, (RTO_US + 4) * US_CYCLES, t_exp);
+    settle(PROMPT_CYCLES);
+    check(u_ctx.mem[10'd22].retx.mark_offset == 9'd64, "mark after the lost tail");
+    send_ctrl(10'd22, OP_ACK, SYN_NONE, 24'd7064, 24'd7064, 16'd100, 1'b0, '0);
+
+    // The expiry ends at the lowest PSN the bitmap shows received
+    set_qp(10'd23, 1'b0, 24'd7100, 24'd7130);
+    send_arm(10'd23);
+    bm = '0;
+    bm[6] = 1'b1;
+    send_ctrl(10'd23, OP_ACK, SYN_NONE, 24'd7100, 24'd7100, 16'd100, 1'b0, bm);
+    expect_range("SACK run", 10'd23, 1'b0, 1'b0, 24'd7100, 24'd7105, PROMPT_CYCLES, t_exp);
+    expect_range("expiry up to the SACKed PSN", 10'd23, 1'b0, 1'b0, 24'd7100, 24'd7105, (RTO_US + 4) * US_CYCLES,
+                 t_exp);
+    settle(PROMPT_CYCLES);
+    send_ctrl(10'd23, OP_ACK, SYN_NONE, 24'd7130, 24'd7130, 16'd100, 1'b0, '0);
+
+    // Rule 2: everything received, ackPSN behind: a probe and a retry
+    set_qp(10'd24, 1'b0, 24'd8000, 24'd8004);
+    send_arm(10'd24);
+    send_ctrl(10'd24, OP_ACK, SYN_NONE, 24'd8000, 24'd8004, 16'd100, 1'b0, '0);
+    expect_range("probe with everything received", 10'd24, 1'b1, 1'b0, 24'd8004, 24'd8004,
+                 (RTO_US + 4) * US_CYCLES, t_exp);
+    settle(PROMPT_CYCLES);
+    c = u_ctx.mem[10'd24];
+    check(c.retx.retry_count == 3'd1 && c.retx.probe_pending, "rule 2 counts a retry");
+    send_ctrl(10'd24, OP_ACK, SYN_NONE, 24'd8004, 24'd8004, 16'd100, 1'b0, '0);
+    settle(PROMPT_CYCLES);
+    check(!u_ctx.mem[10'd24].retx.probe_pending && u_ctx.mem[10'd24].retx.retry_count == 3'd0,
+          "the probe's answer left it pending");
+
+    // A send with nothing outstanding keeps the last ACK's deadline
+    set_qp(10'd25, 1'b0, 24'd8990, 24'd9000);
+    send_arm(10'd25);
+    t_ack = now_us();
+    send_ctrl(10'd25, OP_ACK, SYN_NONE, 24'd9000, 24'd9000, 16'd100, 1'b0, '0);
+    settle(10 * US_CYCLES);
+    c = u_ctx.mem[10'd25];
+    c.sched.next_psn = 24'd9004;
+    u_ctx.mem[10'd25] = c;
+    send_arm(10'd25);
+    expect_range("expiry on the ACK's deadline", 10'd25, 1'b0, 1'b0, 24'd9000, 24'd9003, (RTO_US + 4) * US_CYCLES,
+                 t_exp);
+    check(t_exp >= t_ack + RTO_US - LEAD_US && t_exp <= t_ack + RTO_US - LEAD_US + 2,
+          $sformatf("expiry at %0d us, last ACK at %0d us", t_exp, t_ack));
+    settle(PROMPT_CYCLES);
+    send_ctrl(10'd25, OP_ACK, SYN_NONE, 24'd9004, 24'd9004, 16'd100, 1'b0, '0);
+    settle(PROMPT_CYCLES);
+    frees.delete();
+    wakes.delete();
+    paths.delete();
+
+    // The migration resend waits for the path write while ACKs go on
+    begin
+      int waited;
+      done_delay = 25 * US_CYCLES;
+      set_qp(10'd26, 1'b0, 24'd9500, 24'd9503);
+      c = u_ctx.mem[10'd26];
+      c.cfg.retry_limit = 3'd0;
+      u_ctx.mem[10'd26] = c;
+      send_arm(10'd26);
+      waited = 0;
+      while (paths.size() == 0 && waited < (RTO_US + 4) * US_CYCLES) begin
+        @(posedge clk);
+        waited++;
+      end
+      check(paths.size() == 1 && paths[0].qp == 10'd26 && paths[0].retry_exceeded, "retry limit at the first expiry");
+      paths.delete();
+      settle(PROMPT_CYCLES);
+      check(ranges.size() == 0, "migration resend before the path write");
+      set_qp(10'd27, 1'b0, 24'd9600, 24'd9610);
+      send_ctrl(10'd27, OP_ACK, SYN_NONE, 24'd9610, 24'd9610, 16'd100, 1'b0, '0);
+      settle(PROMPT_CYCLES);
+      check(frees.size() == 1 && frees[0].qp == 10'd27, "ACK held up behind a migration");
+      expect_range("migration resend", 10'd26, 1'b0, 1'b1, 24'd9500, 24'd9502, 30 * US_CYCLES, t_exp);
+      check(done_cycles.size() == 1 && last_range_cycle > done_cycles[0],
+            "migration resend left before the path write was answered");
+      done_cycles.delete();
+      done_delay = 6;
+      send_ctrl(10'd26, OP_ACK, SYN_NONE, 24'd9503, 24'd9503, 16'd100, 1'b0, '0);
+      settle(PROMPT_CYCLES);
+      frees.delete();
+      wakes.delete();
+      paths.delete();
+    end
+
     // Credit-blocked QP: probes at expiry, leaves the wheel once credit arrives
     set_qp(10'd15, 1'b0, 24'd400, 24'd400);
     c = u_ctx.mem[10'd15];
@@ -417,12 +596,19 @@ module tb_tsh_retx;
     check(t_exp >= t_ack + RTO_US - LEAD_US && t_exp <= t_ack + RTO_US - LEAD_US + 2,
           $sformatf("probe at %0d us, ACK at %0d us", t_exp, t_ack));
     settle(PROMPT_CYCLES);
-    check(u_ctx.mem[10'd15].retx.retry_count == 3'd1, "an unanswered probe counts as a retry");
+    c = u_ctx.mem[10'd15];
+    check(c.retx.retry_count == 3'd0 && c.retx.probe_pending, "the first credit probe counted a retry");
+    expect_range("second credit probe", 10'd15, 1'b1, 1'b0, 24'd400, 24'd400, (RTO_US + 4) * US_CYCLES, t_exp);
+    check(t_exp >= t_ack + 2 * RTO_US - LEAD_US && t_exp <= t_ack + 2 * RTO_US - LEAD_US + 2,
+          $sformatf("second probe at %0d us, ACK at %0d us", t_exp, t_ack));
+    settle(PROMPT_CYCLES);
+    check(u_ctx.mem[10'd15].retx.retry_count == 3'd1, "a probe after an unanswered one counts no retry");
     wakes.delete();
     paths.delete();
     send_ctrl(10'd15, OP_ACK, SYN_NONE, 24'd400, 24'd400, 16'd101, 1'b0, '0);
     settle(PROMPT_CYCLES);
     check(wakes.size() == 1 && u_ctx.mem[10'd15].retx.retry_count == 3'd0, "credit rise wakes the QP");
+    check(!u_ctx.mem[10'd15].retx.probe_pending, "an accepted ACK left the probe pending");
     wakes.delete();
     c = u_ctx.mem[10'd15];
     c.sched.imm_started = 12'd100;
@@ -504,6 +690,9 @@ module tb_tsh_retx;
     end
 
     // A QP out of RTS is not touched
+    frees.delete();
+    wakes.delete();
+    paths.delete();
     c = '0;
     c.db.state = QPS_RESET;
     u_ctx.mem[10'd18] = c;
@@ -511,6 +700,9 @@ module tb_tsh_retx;
     send_arm(10'd18);
     settle(PROMPT_CYCLES);
     check(u_ctx.mem[10'd18] == c, "context of a QP in RESET changed");
+    check(frees.size() == 0 && wakes.size() == 0 && paths.size() == 0,
+          $sformatf("QP in RESET gave %0d frees, %0d wakes, %0d path events", frees.size(), wakes.size(),
+                    paths.size()));
 
     settle(PROMPT_CYCLES);
     check(ranges.size() == 0 && errs.size() == 0, "unexpected outputs at the end");

@@ -57,6 +57,10 @@ module tb_tx;
   logic                   err_valid;
   logic                   err_ready;
   err_req_t               err;
+  logic                   flush_valid;
+  logic                   flush_ready;
+  err_req_t               flush;
+  logic [QP_W-1:0]        flush_q [$];
   logic                   idle;
   cnt_vec_t               cnt;
 
@@ -89,6 +93,9 @@ module tb_tx;
     .o_err_valid (err_valid),
     .i_err_ready (err_ready),
     .o_err       (err),
+    .i_flush_valid(flush_valid),
+    .o_flush_ready(flush_ready),
+    .i_flush     (flush),
     .o_idle      (idle),
     .o_cnt       (cnt)
   );
@@ -782,6 +789,7 @@ module tb_tx;
         if (!found) fail($sformatf("local loss of qp %0d psn %0d that was never expected", loss.qp, loss.psn));
       end
       if (err_valid && err_ready) begin
+        flush_q.push_back(err.qp);
         read_errors_seen++;
         if (err.status != ST_LOCAL_READ_ERR) fail("read error with the wrong status");
         if (err_exp.size() == 0) fail($sformatf("unexpected read error for qp %0d", err.qp));
@@ -790,6 +798,25 @@ module tb_tx;
       end
       loss_ready <= ($urandom_range(0, 99) < loss_ready_pct);
       err_ready  <= ($urandom_range(0, 3) != 0);
+    end
+  end
+
+  // Path manager model: each read error comes back as a flush of its QP
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      flush_valid <= 1'b0;
+      flush       <= '0;
+      flush_q.delete();
+    end else begin
+      if (flush_valid && flush_ready) begin
+        void'(flush_q.pop_front());
+      end
+      flush_valid <= 1'b0;
+      if (flush_q.size() > ((flush_valid && flush_ready) ? 1 : 0)) begin
+        flush_valid <= 1'b1;
+        flush       <= '0;
+        flush.qp    <= flush_q[(flush_valid && flush_ready) ? 1 : 0];
+      end
     end
   end
 
