@@ -91,8 +91,7 @@ pnr: synth
 	grep '_worst_slack_ps' $(PNR_DIR)/layout_report.txt
 
 coverage:
-	@echo "$@: not yet available"
-	@exit 1
+	BUILD_DIR=$(BUILD_DIR) JOBS=$(NPROC) bash dv/coverage/run_coverage.sh
 
 formal:
 	BUILD_DIR=$(BUILD_DIR) bash dv/formal/run_formal.sh

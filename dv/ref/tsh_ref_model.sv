@@ -548,7 +548,7 @@ class tsh_ref_model extends tb_observer;
 
   function int send_cqes_missing();
     int missing = 0;
-    foreach (qps[engine, qp]) begin
+    foreach (qps[engine]) foreach (qps[engine][qp]) begin
       missing += qps[engine][qp].sends.size() - qps[engine][qp].send_next;
     end
     return missing;
@@ -556,7 +556,7 @@ class tsh_ref_model extends tb_observer;
 
   function int recv_cqes_missing();
     int missing = 0;
-    foreach (qps[engine, qp]) begin
+    foreach (qps[engine]) foreach (qps[engine][qp]) begin
       tsh_ref_qp q = qps[engine][qp];
       for (int i = q.recv_next; i < q.recvs.size(); i++) begin
         if (q.recvs[i].recv_required) begin
@@ -569,7 +569,7 @@ class tsh_ref_model extends tb_observer;
 
   function int error_cqes_missing();
     int missing = 0;
-    foreach (qps[engine, qp]) begin
+    foreach (qps[engine]) foreach (qps[engine][qp]) begin
       if (qps[engine][qp].error_cqe_expected && qps[engine][qp].error_cqes == 0) begin
         missing++;
       end

@@ -565,7 +565,7 @@ class tsh_scoreboard extends tb_observer;
 
   function void final_check();
     tb_env::check(cqe_checks > 0, "the scoreboard compared no CQE");
-    foreach (model.qps[engine, qp]) begin
+    foreach (model.qps[engine]) foreach (model.qps[engine][qp]) begin
       final_qp(model.qps[engine][qp]);
     end
     foreach (model.closed[i]) begin

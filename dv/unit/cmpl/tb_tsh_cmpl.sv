@@ -561,7 +561,7 @@ module tb_tsh_cmpl;
     expect_progress(QP_A, 24'd103, 16'd8);
     expect_progress(QP_A, 24'd104, 16'd11);
     expect_cqe(CQ_RECV, 32'h5A01_0002, 32'd4096, 16'd0, QP_A, CQE_WRITE_IMM_RECV, ST_OK, 24'd104);
-    exp_err.push_back('{qp: QP_B, status: ST_REMOTE_OP_ERR});
+    exp_err.push_back('{qp: QP_B, status: ST_REMOTE_OP_ERR, default: '0});
     // B 10 also fails: same write, so no second report
     send_bs(2, 0);
     send_bs(1, 9);
@@ -594,7 +594,7 @@ module tb_tsh_cmpl;
       push_event(EV_PROGRESS, QP_A, 24'd105, 32'd0, 32'd0, ST_OK, 16'(base + 3));
       push_event(EV_PROGRESS, QP_D, 24'd41, 32'd0, 32'd0, ST_OK, 16'(base + 3));
       expect_progress(QP_A, 24'd105, 16'(base + 3));
-      exp_err.push_back('{qp: QP_D, status: ST_REMOTE_OP_ERR});
+      exp_err.push_back('{qp: QP_D, status: ST_REMOTE_OP_ERR, default: '0});
       send_bs(3, base + 2);
       wait_quiet();
       check_drained("SLVERR on a placed write");
