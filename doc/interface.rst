@@ -1108,9 +1108,11 @@ Where requests meet
    * - A doorbell and a qp_modify on one QP
      - Serialized. A doorbell after a move to ERROR is ignored.
    * - qp_modify to ERROR with traffic in flight
-     - Packets already on the wire may still arrive at the partner. No new packet of
-       the QP starts after the flush begins, and every WR completes with an error or
-       flushed status, except those whose send completion was already written.
+     - Packets already on the wire may still arrive at the partner. The flush begins
+       with the QP's move to ERROR. A frame whose start was already decided then may
+       still be sent (one cycle), and no other packet of the QP starts after it. Every
+       WR completes with an error or flushed status, except those whose send
+       completion was already written.
    * - A CQ consumer write and a CQE write to the same CQ
      - Independent. The consumer write returns space, the CQE write uses space already
        reserved.

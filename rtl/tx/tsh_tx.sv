@@ -173,6 +173,17 @@ module tsh_tx
   logic                    flush_qp_held;
   logic [QP_W-1:0]         seg_qp_r;
 
+  // QP of the flush in progress, whose packets are dropped before they start
+  logic [SLOTS-1:0]        flush_hit;
+  logic                    job_flushed;
+  logic                    done_flushed;
+  logic                    seg_flush_kill;
+  logic                    prep_drop;
+  logic                    staged_drop;
+  logic [SLOT_IDX_W-1:0]   staged_drop_slot;
+  logic                    release_slot;
+  logic [SLOT_IDX_W-1:0]   release_idx;
+
   // Reports
   logic                    err_push;
   err_req_t                err_push_data;
@@ -211,8 +222,8 @@ module tsh_tx
   // Oldest eligible frame and newest paused frame holding pages
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
-      eligible[s]      = complete_r[s] && !selected_r[s] && !xoff_r[desc[s].prio];
-      paused_any[s]    = complete_r[s] && !selected_r[s] && xoff_r[desc[s].prio];
+      eligible[s]      = complete_r[s] && !selected_r[s] && !flush_hit[s] && !xoff_r[desc[s].prio];
+      paused_any[s]    = complete_r[s] && !selected_r[s] && !flush_hit[s] && xoff_r[desc[s].prio];
       paused_staged[s] = paused_any[s] && (npages_r[s] != '0);
     end
     data_avail   = |eligible;
@@ -238,8 +249,8 @@ module tsh_tx
 
   // Fill completions
   assign done_killed = kill_valid_r && (desc[done.slot].job_tag == kill_tag_r);
-  assign done_drop   = done_valid && (done.err || done_killed || done_failed);
-  assign done_report = done_valid && done.err && !done_killed && !done_failed;
+  assign done_drop   = done_valid && (done.err || done_killed || done_failed || done_flushed);
+  assign done_report = done_valid && done.err && !done_killed && !done_failed && !done_flushed;
   assign sent_data   = sent_valid && !sent_ack;
 
   always_ff @(posedge i_clk) begin
@@ -272,24 +283,48 @@ module tsh_tx
     end
   end
 
+  // Flush of any QP. From the cycle the request arrives until it is taken, the
+  // QP's jobs are dropped at the input, its job in the segmenter is killed, its
+  // packets are dropped when their payload completes, and its staged frames are
+  // never chosen and are released one a cycle. The request is held until the
+  // QP owns no slot and no job of it waits at the input. The scheduler issues
+  // no job of a QP in ERROR and holds at most one job in its output register,
+  // which we see at our input, so none can arrive after the flush is taken.
   always_comb begin
-    flush_qp_held = seg_busy && (seg_qp_r == i_flush.qp);
     for (int s = 0; s < SLOTS; s++) begin
-      if (used_r[s] && !complete_r[s] && (desc[s].qp == i_flush.qp)) begin
-        flush_qp_held = 1'b1;
-      end
+      flush_hit[s] = i_flush_valid && used_r[s] && (desc[s].qp == i_flush.qp);
     end
   end
 
+  assign job_flushed    = i_flush_valid && (i_job.qp == i_flush.qp);
+  assign done_flushed   = i_flush_valid && (desc[done.slot].qp == i_flush.qp);
+  assign seg_flush_kill = i_flush_valid && seg_busy && (seg_qp_r == i_flush.qp);
+  assign prep_drop      = flush_hit[prep_slot];
+  assign flush_qp_held  = seg_flush_kill || (flush_hit != '0);
+
   always_ff @(posedge i_clk) begin
-    if (i_job_valid && o_job_ready && !job_failed) begin
+    if (i_job_valid && o_job_ready && !job_failed && !job_flushed) begin
       seg_qp_r <= i_job.qp;
     end
   end
 
   assign flush_take    = i_flush_valid && running_r && !flush_qp_held
-                         && !(i_job_valid && (i_job.qp == i_flush.qp));
+                         && !(i_job_valid && job_flushed);
   assign o_flush_ready = flush_take;
+
+  // Staged frames of the flushed QP, released like a discard but not reported
+  always_comb begin
+    staged_drop_slot = '0;
+    for (int s = SLOTS - 1; s >= 0; s--) begin
+      if (flush_hit[s] && complete_r[s] && !selected_r[s]) begin
+        staged_drop_slot = SLOT_IDX_W'(s);
+      end
+    end
+  end
+
+  assign staged_drop  = !discard && (flush_hit & complete_r & ~selected_r) != '0;
+  assign release_slot = discard || staged_drop;
+  assign release_idx  = discard ? discard_slot : staged_drop_slot;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -347,9 +382,9 @@ module tsh_tx
         complete_r[sent_slot] <= 1'b0;
         selected_r[sent_slot] <= 1'b0;
       end
-      if (discard) begin
-        used_r[discard_slot]     <= 1'b0;
-        complete_r[discard_slot] <= 1'b0;
+      if (release_slot) begin
+        used_r[release_idx]     <= 1'b0;
+        complete_r[release_idx] <= 1'b0;
       end
     end
   end
@@ -402,11 +437,11 @@ module tsh_tx
         end
       end
     end
-    if (discard) begin
-      pages_staged_nxt = pages_staged_nxt - PAGE_CNT_W'(npages_r[discard_slot]);
+    if (release_slot) begin
+      pages_staged_nxt = pages_staged_nxt - PAGE_CNT_W'(npages_r[release_idx]);
       for (int i = 0; i < PKT_PAGES; i++) begin
-        if (3'(i) < npages_r[discard_slot]) begin
-          page_free_nxt[pages_r[discard_slot][i]] = 1'b1;
+        if (3'(i) < npages_r[release_idx]) begin
+          page_free_nxt[pages_r[release_idx][i]] = 1'b1;
         end
       end
     end
@@ -433,14 +468,14 @@ module tsh_tx
     end else begin
       uncommit <= (sent_data ? COMMIT_W'(desc[sent_slot].len) : '0)
                   + (done_drop ? COMMIT_W'(desc[done.slot].len) : '0)
-                  + (discard ? COMMIT_W'(desc[discard_slot].len) : '0);
+                  + (release_slot ? COMMIT_W'(desc[release_idx].len) : '0);
     end
   end
 
   tsh_tx_seg u_seg (
     .i_clk       (i_clk),
     .i_rst_n     (i_rst_n),
-    .i_job_valid (i_job_valid && running_r && !job_failed),
+    .i_job_valid (i_job_valid && running_r && !job_failed && !job_flushed),
     .o_job_ready (seg_job_ready),
     .i_job       (i_job),
     .i_slot_avail(slot_avail && fq_ready),
@@ -455,6 +490,7 @@ module tsh_tx
     .i_uncommit  (uncommit),
     .i_kill_valid(kill_valid_r),
     .i_kill_tag  (kill_tag_r),
+    .i_kill_job  (seg_flush_kill),
     .o_slot_wait (seg_slot_wait),
     .o_busy      (seg_busy),
     .o_reads_out (reads_out),
@@ -477,7 +513,7 @@ module tsh_tx
     .o_count     (fq_count)
   );
 
-  assign o_job_ready = (seg_job_ready || job_failed) && running_r;
+  assign o_job_ready = (seg_job_ready || job_failed || job_flushed) && running_r;
   assign o_ack_ready = ackq_ready && running_r;
   assign fill_hold   = (err_count != '0);
 
@@ -546,6 +582,7 @@ module tsh_tx
     .o_data_take   (data_take),
     .o_data_cancel (data_cancel),
     .o_prep_slot   (prep_slot),
+    .i_prep_drop   (prep_drop),
     .i_prep_desc   (desc[prep_slot]),
     .i_prep_pages  (pages_r[prep_slot]),
     .i_prep_crc    (crc_r[prep_slot]),
@@ -680,6 +717,15 @@ module tsh_tx
 
   a_failed_one_entry : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     done_report |-> !done_failed);
+
+  a_flush_no_start : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    data_take |-> !flush_hit[data_slot]);
+
+  a_flush_released : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    flush_take |-> (flush_hit == '0) && !seg_flush_kill);
+
+  a_release_unselected : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    release_slot |-> complete_r[release_idx] && !selected_r[release_idx]);
 
   a_idle_outputs_quiet : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_idle |-> !o_ar_valid && !o_tx_tvalid);

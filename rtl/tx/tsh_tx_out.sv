@@ -3,7 +3,7 @@
 // four cycles while the previous frame is still streaming, and prefetches its
 // staged payload. A frame starts only when its priority is not paused at the
 // cycle its first beat is loaded; a prepared frame whose priority became
-// paused is handed back and the next one is chosen.
+// paused, or whose QP is being flushed, is handed back and the next one is chosen.
 module tsh_tx_out
   import tsh_pkg::*;
   import tsh_tx_pkg::*;
@@ -18,6 +18,7 @@ module tsh_tx_out
   output logic                          o_data_take,
   output logic                          o_data_cancel,
   output logic [SLOT_IDX_W-1:0]         o_prep_slot,
+  input  logic                          i_prep_drop,
   input  pkt_desc_t                     i_prep_desc,
   input  page_list_t                    i_prep_pages,
   input  logic [31:0]                   i_prep_crc,
@@ -131,6 +132,7 @@ module tsh_tx_out
   logic [LINE_IDX_W:0]   p_nlines;
   logic                  start;
   logic                  cancel;
+  logic                  prep_flushed;
   logic                  step;
   logic                  need_pay;
   logic [DATA_W-1:0]     cur_pay;
@@ -269,9 +271,11 @@ module tsh_tx_out
   assign p_nlines    = (LINE_IDX_W + 1)'((p_abeats_r + BEAT_IDX_W'(1)) >> 1);
   assign lines_ready = p_is_ack_r || (p_abeats_r == '0)
                        || (lbuf_count_r >= ((p_nlines >= 6'd2) ? 2'd2 : 2'd1));
-  assign cancel      = (p_state_r == P_READY) && !t_active_r && i_paused[p_prio_r];
-  assign start       = (p_state_r == P_READY) && !t_active_r && !i_paused[p_prio_r]
-                       && out_free && lines_ready;
+  assign prep_flushed = i_prep_drop && !p_is_ack_r;
+  assign cancel       = (p_state_r == P_READY) && !t_active_r
+                        && (i_paused[p_prio_r] || prep_flushed);
+  assign start        = (p_state_r == P_READY) && !t_active_r && !i_paused[p_prio_r]
+                        && !prep_flushed && out_free && lines_ready;
 
   assign o_data_cancel  = cancel && !p_is_ack_r;
   assign o_ack_pop      = start && p_is_ack_r;

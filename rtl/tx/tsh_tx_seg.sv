@@ -24,6 +24,7 @@ module tsh_tx_seg
   input  logic [COMMIT_W-1:0]   i_uncommit,
   input  logic                  i_kill_valid,
   input  logic [JOB_TAG_W-1:0]  i_kill_tag,
+  input  logic                  i_kill_job,
   output logic                  o_slot_wait,
   output logic                  o_busy,
   output logic [TAG_CNT_W-1:0]  o_reads_out,
@@ -106,7 +107,7 @@ module tsh_tx_seg
 
   assign mtu_len     = 14'(mtu_bytes(job_r.mtu));
   assign ar_free     = !ar_valid_r || i_ar_ready;
-  assign killed      = i_kill_valid && (i_kill_tag == job_tag_r);
+  assign killed      = (i_kill_valid && (i_kill_tag == job_tag_r)) || i_kill_job;
   assign o_job_ready = (state_r == S_IDLE);
   assign job_fire    = i_job_valid && o_job_ready;
 

@@ -208,6 +208,7 @@ module tb_tx;
     logic retx;
     logic is_ack;
     logic [7:0] opcode;
+    int job_id;
   } frame_t;
 
   frame_t data_exp [NUM_PRIO][$];
@@ -215,6 +216,9 @@ module tb_tx;
   frame_t skipped [$];
   logic [QP_W-1:0] err_exp [$];
   tx_job_t job_q [$];
+  int job_id_q [$];
+  int job_seq;
+  longint job_taken_cycle [int];
   ack_frame_t ack_q [$];
   logic poison [logic [47:0]];
 
@@ -269,6 +273,7 @@ module tb_tx;
     f.retx = j.retx;
     f.is_ack = 1'b0;
     f.opcode = opcode;
+    f.job_id = -1;
     return f;
   endfunction
 
@@ -297,6 +302,7 @@ module tb_tx;
     f.retx = 1'b0;
     f.is_ack = 1'b1;
     f.opcode = a.opcode;
+    f.job_id = -1;
     return f;
   endfunction
 
@@ -317,17 +323,22 @@ module tb_tx;
   // of the job must not be sent, and one read error is reported.
   task automatic queue_job(input tx_job_t j, input int bad_pkt);
     int n;
+    frame_t f;
     n = job_packets(j);
     for (int k = 0; k < n; k++) begin
       if (bad_pkt >= 0 && k >= bad_pkt) begin
         break;
       end
-      data_exp[j.prio].push_back(data_frame(j, k));
+      f = data_frame(j, k);
+      f.job_id = job_seq;
+      data_exp[j.prio].push_back(f);
     end
     if (bad_pkt >= 0 && bad_pkt < n) begin
       err_exp.push_back(j.qp);
     end
     job_q.push_back(j);
+    job_id_q.push_back(job_seq);
+    job_seq++;
   endtask
 
   function automatic tx_job_t base_job();
@@ -478,7 +489,9 @@ module tb_tx;
         first_job_cycle = cycle;
       end
       if (job_valid && job_ready) begin
+        job_taken_cycle[job_id_q[0]] = cycle;
         void'(job_q.pop_front());
+        void'(job_id_q.pop_front());
       end
       if (job_valid && !job_ready) begin
         job_valid <= 1'b1;
@@ -600,6 +613,7 @@ module tb_tx;
   int retx_rx;
   int naks_rx;
   int acks_rx;
+  longint frame_start_cycle;
   longint perf_first_cycle;
   longint perf_last_cycle;
   int perf_frames;
@@ -622,6 +636,53 @@ module tb_tx;
       if (f.bytes[i] != q[i]) begin
         $display("  byte %0d: expected %02x got %02x", i, f.bytes[i], q[i]);
         shown++;
+      end
+    end
+  endtask
+
+  // Flushes as the builder saw them. A frame of a job taken before a flush was
+  // taken may start at most one cycle after that flush was first presented,
+  // because the start that put its first beat on the wire was decided before.
+  typedef struct {
+    longint shown;
+    longint taken;
+  } flush_span_t;
+
+  flush_span_t flush_spans [logic [QP_W-1:0]][$];
+  frame_t flush_dropped [$];
+  int watch_rx;
+  logic [QP_W-1:0] watch_qp;
+
+  task automatic check_flushed_start(input frame_t f);
+    longint taken;
+    if (f.job_id < 0 || !job_taken_cycle.exists(f.job_id) || !flush_spans.exists(f.qp)) return;
+    taken = job_taken_cycle[f.job_id];
+    for (int i = 0; i < flush_spans[f.qp].size(); i++) begin
+      if ((flush_spans[f.qp][i].taken < 0 || taken <= flush_spans[f.qp][i].taken)
+          && frame_start_cycle > flush_spans[f.qp][i].shown + 1) begin
+        fail($sformatf("frame of qp %0d psn %0d started at cycle %0d, its flush was presented at cycle %0d",
+                       f.qp, f.psn, frame_start_cycle, flush_spans[f.qp][i].shown));
+      end
+    end
+  endtask
+
+  // Once a flush is taken, no frame of a job of the QP taken so far can follow
+  task automatic flush_taken(input logic [QP_W-1:0] qp);
+    if (flush_spans.exists(qp) && flush_spans[qp].size() > 0) begin
+      flush_spans[qp][flush_spans[qp].size() - 1].taken = cycle;
+    end
+    for (int p = 0; p < NUM_PRIO; p++) begin
+      for (int i = data_exp[p].size() - 1; i >= 0; i--) begin
+        if (data_exp[p][i].qp == qp && data_exp[p][i].job_id >= 0 && job_taken_cycle.exists(data_exp[p][i].job_id)) begin
+          flush_dropped.push_back(data_exp[p][i]);
+          data_exp[p].delete(i);
+        end
+      end
+    end
+    for (int i = skipped.size() - 1; i >= 0; i--) begin
+      if (skipped[i].qp == qp) begin
+        flush_dropped.push_back(skipped[i]);
+        skipped.delete(i);
       end
     end
   endtask
@@ -661,6 +722,8 @@ module tb_tx;
     for (int i = 0; i < data_exp[prio].size(); i++) begin
       if (frames_equal(data_exp[prio][i], q)) begin
         if (data_exp[prio][i].retx) retx_rx++;
+        check_flushed_start(data_exp[prio][i]);
+        if (data_exp[prio][i].qp == watch_qp) watch_rx++;
         for (int s = 0; s < i; s++) begin
           skipped.push_back(data_exp[prio][0]);
           void'(data_exp[prio].pop_front());
@@ -713,6 +776,7 @@ module tb_tx;
       // Start of a frame: pause rule
       if (tx_tvalid && !in_frame && !start_seen) begin
         start_seen = 1'b1;
+        frame_start_cycle = cycle;
         if (age_before[tx_tdata[8*14+5+:3]] > XOFF_START_LIMIT + 1)
           fail($sformatf("frame of priority %0d started %0d cycles after its XOFF", tx_tdata[8*14+5+:3],
                          age_before[tx_tdata[8*14+5+:3]] - 1));
@@ -786,6 +850,13 @@ module tb_tx;
             end
           end
         end
+        // Discarded before its QP was flushed, reported after
+        foreach (flush_dropped[i]) begin
+          if (!found && flush_dropped[i].qp == loss.qp && flush_dropped[i].psn == loss.psn) begin
+            flush_dropped.delete(i);
+            found = 1'b1;
+          end
+        end
         if (!found) fail($sformatf("local loss of qp %0d psn %0d that was never expected", loss.qp, loss.psn));
       end
       if (err_valid && err_ready) begin
@@ -801,7 +872,8 @@ module tb_tx;
     end
   end
 
-  // Path manager model: each read error comes back as a flush of its QP
+  // Path manager model: each read error comes back as a flush of its QP, and
+  // directed cases push their own
   always @(posedge i_clk) begin
     if (!i_rst_n) begin
       flush_valid <= 1'b0;
@@ -809,6 +881,7 @@ module tb_tx;
       flush_q.delete();
     end else begin
       if (flush_valid && flush_ready) begin
+        flush_taken(flush.qp);
         void'(flush_q.pop_front());
       end
       flush_valid <= 1'b0;
@@ -816,6 +889,9 @@ module tb_tx;
         flush_valid <= 1'b1;
         flush       <= '0;
         flush.qp    <= flush_q[(flush_valid && flush_ready) ? 1 : 0];
+        if (!flush_valid || flush_ready) begin
+          flush_spans[flush_q[(flush_valid && flush_ready) ? 1 : 0]].push_back('{shown: cycle, taken: -1});
+        end
       end
     end
   end
@@ -823,7 +899,7 @@ module tb_tx;
   // Helpers
   function automatic int pending_frames();
     int n;
-    n = job_q.size() + ack_q.size() + skipped.size() + err_exp.size();
+    n = job_q.size() + ack_q.size() + skipped.size() + err_exp.size() + flush_q.size();
     for (int p = 0; p < NUM_PRIO; p++) begin
       n += data_exp[p].size() + ack_exp[p].size();
     end
@@ -877,7 +953,10 @@ module tb_tx;
     skipped.delete();
     err_exp.delete();
     job_q.delete();
+    job_id_q.delete();
     ack_q.delete();
+    flush_dropped.delete();
+    flush_spans.delete();
   endtask
 
   task automatic set_calm();
@@ -985,6 +1064,7 @@ module tb_tx;
       data_exp[job_q[$].prio].delete(data_exp[job_q[$].prio].size() - 1);
       job_q[$].prio = 3'd5;
       data_exp[5].push_back(data_frame(job_q[$], 0));
+      data_exp[5][$].job_id = job_id_q[$];
     end
     for (int n = 0; n < 4; n++) begin
       j = base_job();
@@ -997,6 +1077,87 @@ module tb_tx;
     drain("forced pause", 100000);
     $display("forced pause: %0d frames checked, %0d local losses, %0d errors", frames_checked, losses_seen,
              errors);
+
+    // Flush in the middle of a 32-packet job, with frames staged and the QP's
+    // next job waiting at the input, while another QP keeps sending
+    set_calm();
+    tready_pct = 20;
+    begin
+      tx_job_t jf;
+      logic [QP_W-1:0] qp_other;
+      int staged;
+      int other_before;
+      int waited;
+      logic waiting;
+      jf = base_job();
+      qp_other = jf.qp + QP_W'(1);
+      for (int n = 0; n < 3; n++) begin
+        j = base_job();
+        j.qp = qp_other;
+        j.prio = 3'd2;
+        j.mtu = MTU_1024;
+        queue_wr(2 * 1024 + 100, {8'h0, 40'({$urandom, $urandom})}, -1, j);
+      end
+      for (int n = 0; n < 2; n++) begin
+        jf.prio = 3'd4;
+        jf.mtu = MTU_1024;
+        jf.probe = 1'b0;
+        jf.retx = 1'b0;
+        jf.wr_first = 1'b1;
+        jf.npkts = (n == 0) ? 8'd32 : 8'd3;
+        jf.msg_length = (n == 0) ? 32 * 1024 : 3 * 1024;
+        jf.bytes_left = jf.msg_length;
+        jf.psn = next_psn;
+        next_psn = psn_add(next_psn, PSN_W'(jf.npkts));
+        jf.local_addr = {8'h0, 28'($urandom), 12'h000};
+        jf.remote_addr = {$urandom, $urandom};
+        queue_job(jf, -1);
+      end
+      for (int n = 0; n < 3; n++) begin
+        j = base_job();
+        j.qp = qp_other;
+        j.prio = 3'd2;
+        j.mtu = MTU_1024;
+        queue_wr(1024, {8'h0, 40'({$urandom, $urandom})}, -1, j);
+      end
+      watch_qp = jf.qp;
+      watch_rx = 0;
+      waited = 0;
+      while (watch_rx < 2 && waited < 50000) begin
+        @(posedge i_clk);
+        waited++;
+      end
+      while (!(job_valid && job.qp == jf.qp && job.npkts == 8'd3) && waited < 50000) begin
+        @(posedge i_clk);
+        waited++;
+      end
+      if (waited >= 50000) fail($sformatf("flush: setup not reached (%0d frames of the QP sent)", watch_rx));
+      staged = 0;
+      for (int s = 0; s < tsh_tx_pkg::SLOTS; s++) begin
+        if (u_dut.complete_r[s] && !u_dut.selected_r[s] && u_dut.desc[s].qp == jf.qp) staged++;
+      end
+      waiting = job_valid && (job.qp == jf.qp);
+      other_before = data_exp[2].size();
+      flush_q.push_back(jf.qp);
+      drain("flush", 100000);
+      if (staged == 0) fail("flush: no frame of the QP was staged when the flush came");
+      if (!waiting) fail("flush: no job of the QP waited at the input when the flush came");
+      if (watch_rx >= 35) fail("flush: every frame of the flushed QP was sent");
+      if (other_before == 0) fail("flush: the other QP had no frame left to send");
+      if (u_dut.page_free_r != '1) fail("flush: staging pages not returned");
+      if (u_dut.u_seg.room_r != tsh_tx_pkg::COMMIT_W'(COMMIT_CAP_BYTES)) fail("flush: committed bytes not returned");
+      if (u_dut.used_r != '0) fail("flush: frame slots not returned");
+      $display("flush: %0d of 35 frames of the flushed QP sent, %0d staged at the flush", watch_rx, staged);
+
+      // The same QP after RESET and RTS sends normally
+      jf.npkts = 8'd2;
+      jf.msg_length = 2 * 1024;
+      jf.bytes_left = jf.msg_length;
+      jf.psn = next_psn;
+      next_psn = psn_add(next_psn, PSN_W'(2));
+      queue_job(jf, -1);
+      drain("after flush", 50000);
+    end
 
     // Random traffic with every kind of backpressure and pauses
     set_stress();
