@@ -47,20 +47,20 @@ event, in arrival order, stamped at or beyond it, and that event and every later
 of its QP must not complete. Once a flush of a QP has been offered, the harness sends
 no more events for that QP, because the responder drops packets of a QP in error.
 
-=========================  ==============================================================
-Property                   Meaning
-=========================  ==============================================================
-``ordered_pop``            events leave the queue in arrival order, released or discarded
-``ordered_release``        events are released in arrival order
-``ordered_cqe``            receive CQEs are written in arrival order
-``ordered_ackpsn``         ackPSN updates leave in arrival order
-``release_after_b``        no event is released before the B count reaches its stamp
-``cqe_once``               each receive CQE is written at most once
-``cqe_released``           a receive CQE comes only from a receive-completion event
-``cqe_in_time``            a released receive completion is written within 12 cycles
-``no_cqe_after_error``     no successful receive CQE for an event charged with a SLVERR
-``no_progress_after_error``  no ackPSN advance for such an event
-=========================  ==============================================================
+=============================  ==============================================================
+Property                       Meaning
+=============================  ==============================================================
+``ordered_pop``                events leave the queue in arrival order, released or discarded
+``ordered_release``            events are released in arrival order
+``ordered_cqe``                receive CQEs are written in arrival order
+``ordered_ackpsn``             ackPSN updates leave in arrival order
+``release_after_b``            no event is released before the B count reaches its stamp
+``cqe_once``                   each receive CQE is written at most once
+``cqe_released``               a receive CQE comes only from a receive-completion event
+``cqe_in_time``                a released receive completion is written within 12 cycles
+``no_cqe_after_error``         no successful receive CQE for an event charged with a SLVERR
+``no_progress_after_error``    no ackPSN advance for such an event
+=============================  ==============================================================
 
 Together, ``cqe_once`` and ``cqe_in_time`` say that a released receive completion is
 written exactly once within the bound.
