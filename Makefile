@@ -32,7 +32,7 @@ help:
 	@echo "targets: lint elab test model synth pnr coverage formal mutants clean"
 
 check-tools:
-	@for tool in verilator slang gcc $(FLOW_TOOLS); do \
+	@for tool in verilator verilator_coverage slang gcc sby yosys yosys-abc eqy tshark $(FLOW_TOOLS); do \
 	  command -v $$tool > /dev/null || { echo "missing tool: $$tool"; exit 1; }; \
 	done
 	@echo "tools: all found"

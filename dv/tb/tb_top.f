@@ -12,5 +12,6 @@ dv/tb/tb_node.sv
 dv/ref/tsh_ref_pkg.sv
 dv/tests/tsh_tests_ref.sv
 dv/tests/tsh_tests_cases.sv
+dv/tests/tsh_tests_cover.sv
 dv/tests/tsh_tests.sv
 dv/tb/tb_top.sv

@@ -1,0 +1,224 @@
+// Directed top-level tests for the receive and doorbell cover points
+`timescale 1ps / 1ps
+package tsh_tests_cover_pkg;
+  import tb_pkg::*;
+  import tsh_ref_pkg::*;
+  import tsh_tests_ref_pkg::*;
+  import tsh_tests_cases_pkg::*;
+
+  localparam int CNT_FRAMES = 0;
+  localparam int CNT_QP_RANGE = 5;
+  localparam int CNT_NO_BITMAP = 8;
+  localparam int CNT_ECN = 9;
+  localparam int CNT_DB_IGNORE = 18;
+  localparam int CNT_CTRL_DROP = 22;
+  localparam int CNT_RNR_NAK = 23;
+  localparam int BITMAP_POOL = 64;
+  localparam bit [7:0] SYNDROME_RNR = 8'd4;
+
+  class tsh_cover_tests;
+    static tb_frame_builder builder;
+
+    static task run(string name, inout bit known);
+      if (known) begin
+        return;
+      end
+      if (name != "cover_rx_events") begin
+        return;
+      end
+      known = 1;
+      tsh_ref_tests::start();
+      tsh_case_tests::log = new();
+      tb_hooks::add_observer(tsh_case_tests::log);
+      builder = new();
+      builder.src_mac = tsh_ref_tests::MAC_A;
+      builder.dst_mac = tsh_ref_tests::MAC_B;
+      builder.src_ipv4 = tsh_ref_tests::IPV4_A;
+      builder.dst_ipv4 = tsh_ref_tests::IPV4_B;
+      test_rx_events();
+      tsh_ref_tests::sb.final_check();
+    endtask
+
+    static task counter(int engine, int index, output int value);
+      bit [31:0] raw;
+      tb_env::fw[engine].counter_read(index, raw);
+      value = int'(raw);
+    endtask
+
+    // Frames the testbench plays as engine A, straight into engine B's receive port
+    static function void inject(tb_frame item);
+      item.dir = TB_DIR_RX;
+      item.engine = 1;
+      tb_env::fabric.insert(0, item, $realtime);
+    endfunction
+
+    static function tb_frame data_frame(int qp, bit [7:0] opcode, bit [23:0] psn, int length,
+                                        bit [31:0] imm);
+      bit [47:0] remote = tsh_ref_tests::DST_REGION + 48'(tsh_ref_tests::MR_BYTES) - 48'h40_0000 +
+                          48'(qp % 1024) * 48'h1000;
+      return builder.data_packet(1'b0, 0, tsh_ref_tests::SPORT_BASE, opcode, 0, qp, psn, remote,
+                                 tsh_ref_tests::RKEY, 32'(length), imm, length,
+                                 tb_env::seed ^ 64'(qp));
+    endfunction
+
+    // An ACK as the partner would send it, with an empty bitmap
+    static function tb_frame ack_frame(int qp, bit [23:0] ack_psn, bit [23:0] epsn, int credit);
+      tb_frame built = new();
+      byte unsigned transport[$];
+      bit [31:0] crc = 0;
+      builder.work.delete();
+      builder.put8(OP_ACK);
+      builder.put8(8'h01);
+      builder.put16(16'h0);
+      builder.put32(32'(qp));
+      builder.put32(32'(ack_psn));
+      builder.put32(32'(epsn));
+      builder.put32(32'(credit));
+      for (int i = 0; i < 12 + 32; i++) begin
+        builder.put8(8'h0);
+      end
+      foreach (builder.work[i]) begin
+        crc = tsh_zlib_crc32_byte(crc, builder.work[i]);
+      end
+      for (int i = 0; i < 4; i++) begin
+        builder.put8(crc[i*8+:8]);
+      end
+      transport = builder.work;
+      builder.work.delete();
+      builder.headers(built, 1'b0, 0, tsh_ref_tests::SPORT_BASE, transport.size());
+      foreach (transport[i]) begin
+        builder.put8(transport[i]);
+      end
+      built.data = builder.work;
+      return built;
+    endfunction
+
+    static task expect_delta(int engine, int index, int start_count, int expected, string what);
+      int value;
+      counter(engine, index, value);
+      tb_env::check(value - start_count == expected,
+                    $sformatf("engine %s counter %0d (%s) rose by %0d, expected %0d",
+                              tb_env::engine_name(engine), index, what, value - start_count, expected));
+    endtask
+
+    static task test_rx_events();
+      localparam int ECN_QP = 21;
+      localparam int IDLE_QP = 22;
+      localparam int RNR_QP = 23;
+      localparam int HELD_QP = 24;
+      localparam int POOL_FIRST = 300;
+      localparam int ACK_BURST = 64;
+      int start_count[int];
+      int value;
+      bit [1:0] resp;
+      bit [23:0] epsn;
+
+      tsh_ref_tests::setup_pair();
+
+      // ECN marks by the IP header, then by the MAC pin
+      tsh_ref_tests::connect(ECN_QP, MTU_4096, 1'b0, 1);
+      counter(1, CNT_ECN, start_count[CNT_ECN]);
+      tb_env::fabric.ecn_ppm[0] = 1_000_000;
+      tb_env::fabric.ecn_by_pin = 0;
+      tsh_ref_tests::post_one(0, ECN_QP, 4 * 4096, 1'b0, 0);
+      tsh_cases_finish(100.0);
+      tb_env::fabric.ecn_by_pin = 1;
+      tsh_ref_tests::post_one(0, ECN_QP, 4 * 4096, 1'b0, 0);
+      tsh_cases_finish(100.0);
+      tb_env::fabric.ecn_ppm[0] = 0;
+      tb_env::check(tb_env::fabric.marked[0] >= 8, $sformatf("only %0d frames marked by the fabric",
+                                                              tb_env::fabric.marked[0]));
+      expect_delta(1, CNT_ECN, start_count[CNT_ECN], tb_env::fabric.marked[0], "ECN-marked frames");
+
+      // Send doorbell on a QP in RESET, then on one in RTR
+      counter(0, CNT_DB_IGNORE, start_count[CNT_DB_IGNORE]);
+      tb_env::fw[0].reg_write(20'h40000 + 20'(4 * IDLE_QP), 32'd1, resp);
+      tb_env::check(resp == 2'b00, $sformatf("doorbell to a QP in RESET answered %0d", resp));
+      tsh_case_tests::connect_one(0, IDLE_QP + 1, QPS_RTR);
+      tb_env::fw[0].reg_write(20'h40000 + 20'(4 * (IDLE_QP + 1)), 32'd1, resp);
+      tb_env::check(resp == 2'b00, $sformatf("doorbell to a QP in RTR answered %0d", resp));
+      expect_delta(0, CNT_DB_IGNORE, start_count[CNT_DB_IGNORE], 2, "doorbells ignored");
+      tb_env::check(tsh_case_tests::count_data(0, TB_DIR_TX, IDLE_QP) == 0 &&
+                    tsh_case_tests::count_data(0, TB_DIR_TX, IDLE_QP + 1) == 0,
+                    "an ignored doorbell sent data");
+
+      // Destination QP 1,024 and above
+      counter(1, CNT_QP_RANGE, start_count[CNT_QP_RANGE]);
+      inject(data_frame(1024, OP_WRITE_ONLY, 24'h0, 64, 0));
+      inject(data_frame(24'hFF_FFFF, OP_WRITE_ONLY, 24'h0, 64, 0));
+      tsh_ref_tests::wait_us(5.0);
+      expect_delta(1, CNT_QP_RANGE, start_count[CNT_QP_RANGE], 2, "frames to QP 1,024 or more");
+
+      // Write-with-immediate with no posted slot at engine B, played as engine A. The
+      // resend after a post must be accepted and give the receive completion.
+      tsh_case_tests::connect_one(1, RNR_QP, QPS_RTS);
+      epsn = tsh_ref_tests::default_psn(0, RNR_QP);
+      counter(1, CNT_RNR_NAK, start_count[CNT_RNR_NAK]);
+      inject(data_frame(RNR_QP, OP_WRITE_ONLY_IMM, epsn, 256, 32'hC0DE_0023));
+      tsh_ref_tests::wait_us(5.0);
+      expect_delta(1, CNT_RNR_NAK, start_count[CNT_RNR_NAK], 1, "RNR NAKs");
+      begin
+        tb_frame nak = tsh_case_tests::nth_frame_item(1, TB_DIR_TX, RNR_QP, OP_NAK, 1);
+        tb_env::check(nak != null && nak.syndrome() == SYNDROME_RNR && nak.ack_epsn() == epsn,
+                      "no RNR NAK carrying ePSN for the write-with-immediate");
+      end
+      tsh_ref_tests::post_recv(1, RNR_QP, 1);
+      tsh_ref_tests::wait_us(tsh_ref_tests::ACK_TIMER_US);
+      inject(data_frame(RNR_QP, OP_WRITE_ONLY_IMM, epsn, 256, 32'hC0DE_0023));
+      tsh_ref_tests::wait_us(10.0);
+      tsh_case_tests::poll_except();
+      tb_env::check(tsh_case_tests::log.count(1, RNR_QP, CQE_WRITE_IMM_RECV, ST_OK) == 1,
+                    "the resent write-with-immediate gave no receive completion");
+      expect_delta(1, CNT_RNR_NAK, start_count[CNT_RNR_NAK], 1, "RNR NAKs after the resend");
+
+      // Five out-of-order write-with-immediates fill the bitmap's four held immediates
+      tsh_case_tests::connect_one(1, HELD_QP, QPS_RTS);
+      tsh_ref_tests::post_recv(1, HELD_QP, 8);
+      epsn = tsh_ref_tests::default_psn(0, HELD_QP);
+      counter(1, CNT_NO_BITMAP, start_count[CNT_NO_BITMAP]);
+      for (int i = 1; i <= 5; i++) begin
+        inject(data_frame(HELD_QP, OP_WRITE_ONLY_IMM, epsn + 24'(i), 64, 32'(i)));
+      end
+      tsh_ref_tests::wait_us(5.0);
+      expect_delta(1, CNT_NO_BITMAP, start_count[CNT_NO_BITMAP], 1, "held immediate entries full");
+
+      // One out-of-order packet on each of 64 more QPs, one past the pool
+      for (int i = 0; i < BITMAP_POOL; i++) begin
+        tsh_case_tests::connect_one(1, POOL_FIRST + i, QPS_RTS);
+      end
+      counter(1, CNT_NO_BITMAP, start_count[CNT_NO_BITMAP]);
+      for (int i = 0; i < BITMAP_POOL; i++) begin
+        inject(data_frame(POOL_FIRST + i, OP_WRITE_ONLY, tsh_ref_tests::default_psn(0, POOL_FIRST + i) + 24'd2,
+                          64, 0));
+      end
+      tsh_ref_tests::wait_us(10.0);
+      expect_delta(1, CNT_NO_BITMAP, start_count[CNT_NO_BITMAP], 1, "bitmap pool empty");
+
+      // Back-to-back ACKs into engine A, more than the control queue holds
+      counter(0, CNT_FRAMES, start_count[CNT_FRAMES]);
+      counter(0, CNT_CTRL_DROP, start_count[CNT_CTRL_DROP]);
+      begin
+        bit [23:0] next_psn = tsh_ref_tests::default_psn(0, ECN_QP) + 24'd8;
+        for (int i = 0; i < ACK_BURST; i++) begin
+          tb_frame ack = ack_frame(ECN_QP, next_psn, next_psn, 0);
+          ack.engine = 0;
+          ack.dir = TB_DIR_RX;
+          tb_env::fabric.insert(1, ack, $realtime);
+        end
+      end
+      tsh_ref_tests::wait_us(5.0);
+      expect_delta(0, CNT_FRAMES, start_count[CNT_FRAMES], ACK_BURST, "frames received in the ACK burst");
+      counter(0, CNT_CTRL_DROP, value);
+      tb_env::check(value - start_count[CNT_CTRL_DROP] > 0 && value - start_count[CNT_CTRL_DROP] < ACK_BURST,
+                    $sformatf("%0d of %0d back-to-back ACKs dropped for a full control queue",
+                              value - start_count[CNT_CTRL_DROP], ACK_BURST));
+
+      tsh_ref_tests::post_one(0, ECN_QP, 4096, 1'b0, 0);
+      tsh_cases_finish(100.0);
+    endtask
+
+    static task tsh_cases_finish(real timeout_us);
+      tsh_case_tests::finish(timeout_us);
+    endtask
+  endclass
+endpackage
