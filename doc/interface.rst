@@ -1026,7 +1026,9 @@ first of these rules that applies is taken:
 #. Outstanding PSNs that are not known to be received and were sent at least half an
    RTO earlier are resent, starting at the partner's ePSN and ending at the lowest PSN
    the bitmap shows received, or at the newest such PSN when the bitmap shows none.
-   A retry is counted. SACK recovery resends the rest.
+   When the retry count is already above 0, so the previous expiry went unanswered,
+   the resend is cut to one DRR quantum from the partner's ePSN. This holds in
+   go-back-N mode too. A retry is counted. SACK recovery resends the rest.
 #. Every outstanding PSN is known to be received but ackPSN is behind, because an ACK
    was lost or the partner's writes were slow. A probe is sent, which the responder
    answers with an ACK, and a retry is counted.
@@ -1037,14 +1039,18 @@ first of these rules that applies is taken:
 #. Otherwise the QP leaves the timer.
 
 For example, with RTO 40 us and a tail of 64 packets lost in a burst, the first expiry
-resends all 64, because none of them is known to be received. A QP whose last packet
+resends all 64, because none of them is known to be received. If nothing answers,
+the second expiry resends only the first 16 (DRR quantum 16). A QP whose last packet
 was lost while its next turn's 16 packets are still in flight resends only the lost
 packet, because the 16 are younger than half an RTO.
 
 When the retry count passes the QP's retry limit, the QP moves to its next path. Every
 packet resent after the move carries the new path index, and the resend starts at the
-acknowledged PSN with the same PSNs. When every path has failed without an ACK
-advancing, the QP goes to ERROR with status 5. With RTO 40 us and retry limit 3, the
+acknowledged PSN with the same PSNs. Resends of the QP that are still queued when it
+moves are dropped. The first DRR quantum of the migration resend is sent ahead of the
+ordinary resends already queued for transmission, and the rest of it follows in order
+with them. When every path has failed without an ACK advancing, the QP goes to ERROR
+with status 5. With RTO 40 us and retry limit 3, the
 fourth expiry migrates, so traffic resumes on the next path within 4 RTOs plus 1 us of
 the last ACK that advanced the QP.
 

@@ -575,18 +575,28 @@ package tsh_pkg;
     logic [PSN_W-1:0] acked_psn;
   } free_req_t;
 
+  // A range with path_known clear takes the path of the context when it is
+  // split (migration resends and local losses). urgent marks the first
+  // quantum of a migration resend.
   typedef struct packed {
     logic [QP_W-1:0] qp;
     logic probe;
     logic go_back;
+    logic urgent;
+    logic path_known;
+    logic [PATH_W-1:0] path_idx;
     logic [PSN_W-1:0] psn_lo;
     logic [PSN_W-1:0] psn_hi;
   } loss_range_t;
 
-  // In-flight tracker to scheduler: one piece of a loss range within one WR
+  // In-flight tracker to scheduler: one piece of a loss range within one WR.
+  // path_idx is the path the loss was seen on, so a piece from before a
+  // migration can be told apart.
   typedef struct packed {
     logic [QP_W-1:0] qp;
     logic probe;
+    logic urgent;
+    logic [PATH_W-1:0] path_idx;
     logic [SQ_IDX_W-1:0] sq_idx;
     logic [PSN_W-1:0] wr_psn;
     logic [PSN_W-1:0] psn;

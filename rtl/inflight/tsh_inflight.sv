@@ -106,6 +106,9 @@ module tsh_inflight
   logic has_idx_r;
   logic [SQ_IDX_W-1:0] fail_idx_r;
   logic go_back_r;
+  logic urgent_r;
+  logic path_known_r;
+  logic [PATH_W-1:0] path_idx_r;
   logic flush_first_r;
   logic flush_more_r;
   logic lock_r;
@@ -502,6 +505,9 @@ module tsh_inflight
       psn_r <= i_range.psn_lo;
       psn_hi_end_r <= i_range.psn_hi + PSN_W'(1);
       go_back_r <= i_range.go_back;
+      urgent_r <= i_range.urgent;
+      path_known_r <= i_range.path_known;
+      path_idx_r <= i_range.path_idx;
     end
 
     // Free stack successor, read in the cycle after the append was taken
@@ -531,6 +537,9 @@ module tsh_inflight
         wr_mask_r <= '0;
       end
       if (state_r == S_RSP) begin
+        if (!path_known_r) begin
+          path_idx_r <= i_ctx_rsp_data.path.path_idx;
+        end
         walk_r <= i_ctx_rsp_data.inflight.head;
         walk_idx_r <= i_ctx_rsp_data.inflight.sq_done;
         if (!go_back_r && i_ctx_rsp_data.inflight.cursor_valid) begin
@@ -706,6 +715,8 @@ module tsh_inflight
     end else if (state_r == S_RNG_EMIT && !walk_skip_r && psn_lt(piece_start_r, piece_end_r)) begin
       piece_push = piece_push_ready;
       piece_push_data.qp = qp_r;
+      piece_push_data.urgent = urgent_r;
+      piece_push_data.path_idx = path_idx_r;
       piece_push_data.sq_idx = walk_idx_r;
       piece_push_data.wr_psn = walk_entry_r.psn;
       piece_push_data.psn = piece_start_r;

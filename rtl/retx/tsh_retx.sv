@@ -162,13 +162,27 @@ module tsh_retx
   err_req_t          err_r;
   logic [8:0]        sack_start_r;
   logic [7:0]        sack_end_r;
+  logic [PATH_W-1:0] sack_path_r;
   logic              migrate_r;
+  logic              split_r;
+  logic [PSN_W-1:0]  split_psn_r;
+  logic [7:0]        quantum;
 
   // Migration resend, held until the path manager has written the new path
   logic              held_valid_r;
   logic              held_done_r;
+  logic              held_split_r;
+  logic              held_rest_r;
+  logic [PSN_W-1:0]  held_split_psn_r;
   loss_range_t       held_range_r;
+  loss_range_t       held_push_data;
   logic              held_push;
+  logic              held_urgent_push;
+  logic              urgent_out_valid_r;
+  loss_range_t       urgent_out_r;
+  logic              fifo_pop_valid;
+  logic              fifo_pop_ready;
+  loss_range_t       fifo_pop_data;
   logic [$clog2(RANGE_DEPTH+1)-1:0] range_count;
   logic              range_room;
 
@@ -203,6 +217,7 @@ module tsh_retx
   assign now_us  = i_time[US_W+2:3];
   assign lead_us = us_t'(i_cfg.rto_lead_ticks >> 3);
   assign rnr_us  = us_t'(i_cfg.rnr_delay_ticks >> 3);
+  assign quantum = (i_cfg.drr_quantum == '0) ? 8'd1 : i_cfg.drr_quantum;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -441,6 +456,7 @@ module tsh_retx
   logic            res_expiry;
   logic            res_sack;
   logic            res_migrate;
+  logic            res_split;
   loss_range_t     res_range_data;
   path_event_t     res_path_data;
   err_req_t        res_err_data;
@@ -467,6 +483,8 @@ module tsh_retx
     logic [8:0]       hole_end;
     logic [8:0]       resend_end;
     logic [8:0]       resend_end_all;
+    logic [8:0]       resend_cap;
+    logic [8:0]       go_back_end;
     logic [TICK_W-1:0] job_age;
     logic [TICK_W+1:0] half_rto;
     logic             job_young;
@@ -506,6 +524,9 @@ module tsh_retx
     res_migrate    = 1'b0;
     res_range_data = '0;
     res_range_data.qp = op_qp_r;
+    res_range_data.path_known = 1'b1;
+    res_range_data.path_idx = c.path.path_idx;
+    res_split      = 1'b0;
     res_path_data  = '0;
     res_path_data.qp = op_qp_r;
     res_err_data   = '0;
@@ -542,6 +563,14 @@ module tsh_retx
     end
     resend_end     = min9(old_end, hole_end);
     resend_end_all = hole_end;
+
+    // After an unanswered expiry only one quantum from the peer's ePSN is
+    // resent, so a dead path is not flooded while its retries run out.
+    resend_cap     = epsn_off + 9'(quantum);
+    go_back_end    = outstanding;
+    if (c.retx.retry_count != '0) begin
+      go_back_end = min9(outstanding, resend_cap);
+    end
     all_young      = (epsn_off != outstanding) && (epsn_off >= old_end);
 
     case (op_r)
@@ -734,11 +763,14 @@ module tsh_retx
             if (all_young) begin
               resend_end = resend_end_all;
             end
+            if ((c.retx.retry_count != '0) && (resend_end > resend_cap)) begin
+              resend_end = resend_cap;
+            end
             res_range = 1'b1;
             res_range_data.psn_lo = resend_lo;
             if (c.cfg.gbn) begin
               res_range_data.go_back = 1'b1;
-              res_range_data.psn_hi  = next - PSN_W'(1);
+              res_range_data.psn_hi  = acked + PSN_W'(go_back_end) - PSN_W'(1);
               new_ctx.retx.mark_offset = outstanding;
             end else begin
               res_range_data.psn_hi = acked + PSN_W'(resend_end) - PSN_W'(1);
@@ -758,7 +790,9 @@ module tsh_retx
             res_path_data.retry_exceeded = 1'b1;
             res_migrate = 1'b1;
             res_range   = 1'b1;
+            res_range_data.path_known = 1'b0;
             if (outstanding_new != '0) begin
+              res_split = (outstanding > 9'(quantum));
               res_range_data.probe   = 1'b0;
               res_range_data.go_back = 1'b1;
               res_range_data.psn_lo  = acked;
@@ -798,6 +832,7 @@ module tsh_retx
       res_expiry = 1'b0;
       res_sack  = 1'b0;
       res_migrate = 1'b0;
+      res_split = 1'b0;
     end else if (!live && (op_r != DO_VISIT)) begin
       res_free  = 1'b0;
       res_range = 1'b0;
@@ -807,6 +842,7 @@ module tsh_retx
       res_link  = 1'b0;
       res_sack  = 1'b0;
       res_migrate = 1'b0;
+      res_split = 1'b0;
     end
 
     res_sack_end = high;
@@ -862,6 +898,11 @@ module tsh_retx
       link_bucket_r  <= res_target[BUCKET_W-1:0];
       sack_start_r   <= res_sack_start;
       sack_end_r     <= res_sack_end;
+      split_r        <= res_split;
+      split_psn_r    <= i_ctx_rsp_data.retx.acked_psn + PSN_W'(quantum);
+      if (res_sack) begin
+        sack_path_r <= i_ctx_rsp_data.path.path_idx;
+      end
     end
   end
 
@@ -885,6 +926,7 @@ module tsh_retx
     .o_low(low),
     .i_load(wr_fire && sack_r),
     .i_load_qp(op_qp_r),
+    .i_load_path(sack_path_r),
     .i_load_bitmap(ctrl_r.bitmap),
     .i_load_base(ctrl_r.epsn),
     .i_load_start(sack_start_r),
@@ -904,14 +946,32 @@ module tsh_retx
     loss_range.psn_hi  = i_loss.psn + PSN_W'(i_loss.npkts) - PSN_W'(1);
   end
 
+  // The migration resend goes out in two ranges when it is longer than a
+  // quantum: the first quantum marked urgent, then the rest through the
+  // range queue.
+  always_comb begin
+    held_push_data        = held_range_r;
+    held_push_data.urgent = !held_range_r.probe && !held_rest_r;
+    if (held_split_r) begin
+      held_push_data.psn_hi = held_split_psn_r - PSN_W'(1);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       held_valid_r <= 1'b0;
       held_done_r  <= 1'b0;
+      held_split_r <= 1'b0;
+      held_rest_r  <= 1'b0;
     end else if (wr_fire && migrate_r) begin
       held_valid_r <= 1'b1;
       held_done_r  <= 1'b0;
-    end else if (held_push) begin
+      held_split_r <= split_r;
+      held_rest_r  <= 1'b0;
+    end else if (held_urgent_push && held_split_r) begin
+      held_split_r <= 1'b0;
+      held_rest_r  <= 1'b1;
+    end else if (held_push || held_urgent_push) begin
       held_valid_r <= 1'b0;
       held_done_r  <= 1'b0;
     end else if (held_valid_r && i_migrate_done) begin
@@ -921,11 +981,38 @@ module tsh_retx
 
   always_ff @(posedge i_clk) begin
     if (wr_fire && migrate_r) begin
-      held_range_r <= range_r;
+      held_range_r     <= range_r;
+      held_split_psn_r <= split_psn_r;
+    end else if (held_urgent_push && held_split_r) begin
+      held_range_r.psn_lo <= held_split_psn_r;
     end
   end
 
-  assign held_push    = held_valid_r && held_done_r && range_push_ready && !(wr_fire && push_range_r);
+  assign held_urgent_push = held_valid_r && held_done_r && !held_rest_r && !held_range_r.probe && !urgent_out_valid_r;
+  assign held_push        = held_valid_r && held_done_r && (held_rest_r || held_range_r.probe) && range_push_ready
+                            && !(wr_fire && push_range_r);
+
+  // The urgent part skips the range queue and is offered first, so it does
+  // not wait behind resends that the in-flight tracker has not taken yet.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      urgent_out_valid_r <= 1'b0;
+    end else if (held_urgent_push) begin
+      urgent_out_valid_r <= 1'b1;
+    end else if (i_range_ready) begin
+      urgent_out_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (held_urgent_push) begin
+      urgent_out_r <= held_push_data;
+    end
+  end
+
+  assign o_range_valid  = urgent_out_valid_r || fifo_pop_valid;
+  assign o_range        = urgent_out_valid_r ? urgent_out_r : fifo_pop_data;
+  assign fifo_pop_ready = i_range_ready && !urgent_out_valid_r;
   assign sack_ready   = idle_free && range_room && !held_push;
   assign loss_push    = idle_free && range_room && !held_push && !sack_valid && i_loss_valid;
   assign o_loss_ready = loss_push;
@@ -937,7 +1024,7 @@ module tsh_retx
       range_push = 1'b1;
     end else if (held_push) begin
       range_push      = 1'b1;
-      range_push_data = held_range_r;
+      range_push_data = held_push_data;
     end else if (sack_valid && sack_ready) begin
       range_push      = 1'b1;
       range_push_data = sack_range;
@@ -956,9 +1043,9 @@ module tsh_retx
     .i_push_valid(range_push),
     .o_push_ready(range_push_ready),
     .i_push_data(range_push_data),
-    .o_pop_valid(o_range_valid),
-    .i_pop_ready(i_range_ready),
-    .o_pop_data(o_range),
+    .o_pop_valid(fifo_pop_valid),
+    .i_pop_ready(fifo_pop_ready),
+    .o_pop_data(fifo_pop_data),
     .o_count(range_count)
   );
 
@@ -1070,5 +1157,8 @@ module tsh_retx
 
   a_done_expected : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_migrate_done |-> held_valid_r && !held_done_r);
+
+  a_urgent_held : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (urgent_out_valid_r && !i_range_ready) |=> (urgent_out_valid_r && $stable(urgent_out_r)));
 
 endmodule

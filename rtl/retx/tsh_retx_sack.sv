@@ -19,6 +19,7 @@ module tsh_retx_sack
   // Range engine
   input  logic                 i_load,
   input  logic [QP_W-1:0]      i_load_qp,
+  input  logic [PATH_W-1:0]    i_load_path,
   input  logic [BITMAP_W-1:0]  i_load_bitmap,
   input  logic [PSN_W-1:0]     i_load_base,
   input  logic [8:0]           i_load_start,
@@ -151,6 +152,7 @@ module tsh_retx_sack
   // Range engine
   engine_e                  state_r;
   logic [QP_W-1:0]          qp_r;
+  logic [PATH_W-1:0]        path_r;
   logic [BITMAP_W-1:0]      bitmap_r;
   logic [PSN_W-1:0]         base_r;
   logic [8:0]               pos_r;
@@ -210,6 +212,7 @@ module tsh_retx_sack
   always_ff @(posedge i_clk) begin
     if ((state_r == E_IDLE) && i_load) begin
       qp_r     <= i_load_qp;
+      path_r   <= i_load_path;
       bitmap_r <= i_load_bitmap;
       base_r   <= i_load_base;
       pos_r    <= i_load_start;
@@ -229,6 +232,9 @@ module tsh_retx_sack
       o_range.qp      <= qp_r;
       o_range.probe   <= 1'b0;
       o_range.go_back <= 1'b0;
+      o_range.urgent  <= 1'b0;
+      o_range.path_known <= 1'b1;
+      o_range.path_idx <= path_r;
       o_range.psn_lo  <= base_r + PSN_W'(zero_r);
       o_range.psn_hi  <= base_r + PSN_W'(found) - PSN_W'(1);
     end

@@ -76,6 +76,7 @@ module tsh_sched
   localparam logic [1:0] LIST_WHEEL = 2'd3;
 
   localparam int RETX_DEPTH = WQE_SLOTS_RETX;
+  localparam int URGENT_DEPTH = 4;
   localparam int OUT_DEPTH = 2;
   localparam int JOB_STAGES = 4;
   localparam int CTRL_STAGES = 2;
@@ -125,6 +126,8 @@ module tsh_sched
   typedef struct packed {
     logic [QP_W-1:0] qp;
     logic probe;
+    logic urgent;
+    logic [PATH_W-1:0] path_idx;
     logic [SQ_IDX_W-1:0] sq_idx;
     logic [PSN_W-1:0] wr_psn;
     logic [PSN_W-1:0] psn;
@@ -292,6 +295,17 @@ module tsh_sched
   logic [PSN_W-1:0] retx_cur_psn_r;
   logic [PSN_W-1:0] retx_psn;
 
+  // Urgent queue: first quantum of a migration resend, served first
+  logic urgent_push;
+  logic urgent_push_ready;
+  logic urgent_valid;
+  retx_ready_t urgent_head;
+  logic [$clog2(URGENT_DEPTH+1)-1:0] urgent_count;
+  logic urgent_cur_valid_r;
+  logic [PSN_W-1:0] urgent_cur_psn_r;
+  logic use_urgent_r;
+  retx_ready_t retx_head;
+
   logic ctx_wr_fire;
 
   // Op selection
@@ -299,7 +313,8 @@ module tsh_sched
   assign can_pick = work_enable && ready_list_r.nonempty && !job_valid_r
                  && append_push_ready && arm_push_ready;
   assign can_fetch = work_enable && fetch_list_r.nonempty && !fetch_valid_r;
-  assign fetched_retx_fire = i_fetched_valid && i_fetched.retx && pending_valid && rready_push_ready;
+  assign fetched_retx_fire = i_fetched_valid && i_fetched.retx && pending_valid
+                          && (pending_head.urgent ? urgent_push_ready : rready_push_ready);
 
   always_comb begin
     start_splice = 1'b0;
@@ -317,7 +332,7 @@ module tsh_sched
         start_splice = 1'b1;
       end else if (i_fetched_valid && !i_fetched.retx) begin
         start_fetched = 1'b1;
-      end else if (work_enable && rready_valid && !job_valid_r && !retx_paused_r) begin
+      end else if (work_enable && (urgent_valid || rready_valid) && !job_valid_r && !retx_paused_r) begin
         start_retx = 1'b1;
       end else if (work_enable && i_piece_valid && i_piece.probe && !fetched_retx_fire
                    && rready_push_ready) begin
@@ -401,8 +416,12 @@ module tsh_sched
       pick_turn_r <= 1'b1;
       tick_pending_r <= 1'b0;
       retx_paused_r <= 1'b0;
+      use_urgent_r <= 1'b0;
       run_r <= 1'b0;
     end else begin
+      if (start_retx) begin
+        use_urgent_r <= urgent_valid;
+      end
       if (state_r == S_DECIDE && op_r == OP_RETX && dec_paused && !dec_retx_pop) begin
         retx_paused_r <= 1'b1;
       end else if (start_splice || start_pick || start_wake || start_ack_wake || start_fetch
@@ -454,12 +473,14 @@ module tsh_sched
       fetched_r <= i_fetched;
     end
     if (start_retx) begin
-      qp_r <= rready_head.piece.qp;
+      qp_r <= urgent_valid ? urgent_head.piece.qp : rready_head.piece.qp;
     end
     if (start_piece) begin
       qp_r <= i_piece.qp;
       piece_r.qp <= i_piece.qp;
       piece_r.probe <= 1'b0;
+      piece_r.urgent <= i_piece.urgent;
+      piece_r.path_idx <= i_piece.path_idx;
       piece_r.sq_idx <= i_piece.sq_idx;
       piece_r.wr_psn <= i_piece.wr_psn;
       piece_r.psn <= i_piece.psn;
@@ -597,10 +618,18 @@ module tsh_sched
   assign o_ctx_req.lock = lock_r;
 
   assign o_slot_rd_valid = (state_r == S_RSP) && i_ctx_rsp_valid
-                        && ((op_r == OP_PICK) || (op_r == OP_RETX && !rready_head.piece.probe));
-  assign o_slot_rd_slot = (op_r == OP_RETX) ? rready_head.slot : i_ctx_rsp_data.sched.slot;
+                        && ((op_r == OP_PICK) || (op_r == OP_RETX && !retx_head.piece.probe));
+  assign o_slot_rd_slot = (op_r == OP_RETX) ? retx_head.slot : i_ctx_rsp_data.sched.slot;
 
-  assign retx_psn = retx_cur_valid_r ? retx_cur_psn_r : rready_head.piece.psn;
+  assign retx_head = use_urgent_r ? urgent_head : rready_head;
+
+  always_comb begin
+    if (use_urgent_r) begin
+      retx_psn = urgent_cur_valid_r ? urgent_cur_psn_r : urgent_head.piece.psn;
+    end else begin
+      retx_psn = retx_cur_valid_r ? retx_cur_psn_r : rready_head.piece.psn;
+    end
+  end
 
   // Stage 0: context capture
   always_ff @(posedge i_clk) begin
@@ -652,7 +681,7 @@ module tsh_sched
       j_base_r <= c_sched.wr_active ? c_sched.wr_psn : c_sched.next_psn;
     end else begin
       j_start_r <= c_retx_behind ? c_acked : retx_psn;
-      j_base_r <= rready_head.piece.wr_psn;
+      j_base_r <= retx_head.piece.wr_psn;
     end
     j_window_ok_r <= (c_win_used[PSN_W-1:8] == '0);
     j_room_r <= 9'd256 - {1'b0, c_win_used[7:0]};
@@ -668,8 +697,8 @@ module tsh_sched
   always_ff @(posedge i_clk) begin
     j_total_r <= j_floor_r + pkts_t'(j_rem_r);
     j_sent_r <= j_start_r - j_base_r;
-    j_retx_avail_r <= rready_head.piece.psn_end - j_start_r;
-    j_retx_done_r <= !psn_lt(j_start_r, rready_head.piece.psn_end);
+    j_retx_avail_r <= retx_head.piece.psn_end - j_start_r;
+    j_retx_done_r <= !psn_lt(j_start_r, retx_head.piece.psn_end);
     if (i_cfg.pace_200g) begin
       j_refill_r <= (j_refill_prod_r[27:10] > 18'(TOKEN_CAP)) ? TOKEN_W'(TOKEN_CAP)
                                                               : j_refill_prod_r[10+:TOKEN_W];
@@ -758,7 +787,7 @@ module tsh_sched
     dec_job_data.imm = j_wqe_r.imm;
     dec_job_data.msg_length = j_wqe_r.length;
     dec_job_data.bytes_left = j_bytes_left_r;
-    dec_job_data.sq_idx = (op_r == OP_RETX) ? rready_head.piece.sq_idx : c_sched.sq_ci;
+    dec_job_data.sq_idx = (op_r == OP_RETX) ? retx_head.piece.sq_idx : c_sched.sq_ci;
     dec_job_data.mtu = c_mtu;
     dec_job_data.ipv6 = c_ipv6;
     dec_job_data.prio = c_prio;
@@ -821,8 +850,10 @@ module tsh_sched
         end
       end
 
+      // A piece from before the QP's last migration is dropped, because the
+      // migration resends everything from the acknowledged PSN.
       OP_PIECE: begin
-        if (c_rts) begin
+        if (c_rts && (piece_r.path_idx == c_path_idx)) begin
           dec_fetch = 1'b1;
           dec_fetch_data.sq_idx = piece_r.sq_idx;
           dec_fetch_data.retx = 1'b1;
@@ -831,8 +862,8 @@ module tsh_sched
       end
 
       OP_RETX: begin
-        dec_slot_free_slot = rready_head.slot;
-        if (rready_head.piece.probe) begin
+        dec_slot_free_slot = retx_head.slot;
+        if (retx_head.piece.probe) begin
           dec_job_data.probe = 1'b1;
           dec_job_data.retx = 1'b0;
           dec_job_data.psn = c_sched.next_psn;
@@ -847,7 +878,7 @@ module tsh_sched
             dec_job = 1'b1;
             dec_retx_pop = 1'b1;
           end
-        end else if (!c_rts || j_retx_done_r) begin
+        end else if (!c_rts || j_retx_done_r || (retx_head.piece.path_idx != c_path_idx)) begin
           dec_retx_pop = 1'b1;
           dec_slot_free = 1'b1;
         end else if (!dec_paused) begin
@@ -962,6 +993,7 @@ module tsh_sched
       fetch_valid_r <= 1'b0;
       slot_free_valid_r <= 1'b0;
       retx_cur_valid_r <= 1'b0;
+      urgent_cur_valid_r <= 1'b0;
     end else begin
       if (state_r == S_DECIDE && dec_job) begin
         job_valid_r <= 1'b1;
@@ -974,10 +1006,12 @@ module tsh_sched
         fetch_valid_r <= 1'b0;
       end
       slot_free_valid_r <= (state_r == S_DECIDE) && dec_slot_free;
-      if (state_r == S_DECIDE && dec_retx_pop) begin
-        retx_cur_valid_r <= 1'b0;
-      end else if (state_r == S_DECIDE && dec_retx_advance) begin
-        retx_cur_valid_r <= 1'b1;
+      if (state_r == S_DECIDE && (dec_retx_pop || dec_retx_advance)) begin
+        if (use_urgent_r) begin
+          urgent_cur_valid_r <= dec_retx_advance;
+        end else begin
+          retx_cur_valid_r <= dec_retx_advance;
+        end
       end
     end
   end
@@ -991,7 +1025,9 @@ module tsh_sched
         fetch_r <= dec_fetch_data;
       end
       slot_free_slot_r <= dec_slot_free_slot;
-      if (dec_retx_advance) begin
+      if (dec_retx_advance && use_urgent_r) begin
+        urgent_cur_psn_r <= j_start_r + PSN_W'(npkts);
+      end else if (dec_retx_advance) begin
         retx_cur_psn_r <= j_start_r + PSN_W'(npkts);
       end
     end
@@ -1050,16 +1086,18 @@ module tsh_sched
     .o_push_ready(pending_push_ready),
     .i_push_data(piece_r),
     .o_pop_valid(pending_valid),
-    .i_pop_ready(i_fetched_valid && i_fetched.retx && rready_push_ready),
+    .i_pop_ready(fetched_retx_fire),
     .o_pop_data(pending_head),
     .o_count(pending_count)
   );
 
   always_comb begin
     rready_push = 1'b0;
+    urgent_push = 1'b0;
     rready_push_data = '0;
     if (fetched_retx_fire) begin
-      rready_push = (i_fetched.status == ST_OK);
+      rready_push = (i_fetched.status == ST_OK) && !pending_head.urgent;
+      urgent_push = (i_fetched.status == ST_OK) && pending_head.urgent;
       rready_push_data.piece = pending_head;
       rready_push_data.slot = i_fetched.slot;
     end else if (start_probe) begin
@@ -1081,9 +1119,24 @@ module tsh_sched
     .o_push_ready(rready_push_ready),
     .i_push_data(rready_push_data),
     .o_pop_valid(rready_valid),
-    .i_pop_ready(state_r == S_DECIDE && op_r == OP_RETX && dec_retx_pop),
+    .i_pop_ready(state_r == S_DECIDE && op_r == OP_RETX && dec_retx_pop && !use_urgent_r),
     .o_pop_data(rready_head),
     .o_count(rready_count)
+  );
+
+  tsh_fifo #(
+    .WIDTH($bits(retx_ready_t)),
+    .DEPTH(URGENT_DEPTH)
+  ) u_retx_urgent (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_push_valid(urgent_push),
+    .o_push_ready(urgent_push_ready),
+    .i_push_data(rready_push_data),
+    .o_pop_valid(urgent_valid),
+    .i_pop_ready(state_r == S_DECIDE && op_r == OP_RETX && dec_retx_pop && use_urgent_r),
+    .o_pop_data(urgent_head),
+    .o_count(urgent_count)
   );
 
   assign o_cnt = '0;
@@ -1159,7 +1212,7 @@ module tsh_sched
               start_ack_wake, start_fetch, start_pick}));
 
   a_retx_credits : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (int'(pending_count) + int'(rready_count) <= 2 * RETX_DEPTH)
+    (int'(pending_count) + int'(rready_count) + int'(urgent_count) <= 2 * RETX_DEPTH + URGENT_DEPTH)
     && (int'(append_count) <= OUT_DEPTH) && (int'(arm_count) <= OUT_DEPTH));
 
 endmodule

@@ -363,6 +363,9 @@ module tb_tsh_inflight;
   task automatic send_range(input int q, input logic [PSN_W-1:0] lo, input logic [PSN_W-1:0] hi,
                             input bit go_back);
     loss_range_t r;
+    if (go_back) begin
+      ctx_mem[qp_of(q)].path.path_idx = 2'(q + 1);
+    end
     for (int i = 0; i < ref_wrs[q].size(); i++) begin
       wr_t w;
       logic [PSN_W-1:0] s;
@@ -374,6 +377,8 @@ module tb_tsh_inflight;
         retx_piece_t p;
         p.qp = qp_of(q);
         p.probe = 1'b0;
+        p.urgent = go_back;
+        p.path_idx = go_back ? ctx_mem[qp_of(q)].path.path_idx : 2'(q);
         p.sq_idx = w.sq_idx;
         p.wr_psn = w.psn;
         p.psn = s;
@@ -384,6 +389,11 @@ module tb_tsh_inflight;
     r.qp = qp_of(q);
     r.probe = 1'b0;
     r.go_back = go_back;
+    // A go-back range stands for a migration resend: urgent, and tagged
+    // with the path of the context when it is split
+    r.urgent = go_back;
+    r.path_known = !go_back;
+    r.path_idx = 2'(q);
     r.psn_lo = lo;
     r.psn_hi = hi;
     range_q.push_back(r);

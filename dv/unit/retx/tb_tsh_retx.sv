@@ -189,6 +189,7 @@ module tb_tsh_retx;
   int          range_us [$];
   int          range_cycles [$];
   int          last_range_cycle;
+  loss_range_t last_range;
   free_req_t   frees [$];
   logic [QP_W-1:0] wakes [$];
   path_event_t paths [$];
@@ -297,11 +298,21 @@ module tb_tsh_retx;
       return;
     end
     r = ranges.pop_front();
+    last_range = r;
     at_us = range_us.pop_front();
     last_range_cycle = range_cycles.pop_front();
     check(r.qp == qp && r.probe == probe && r.go_back == go_back && r.psn_lo == lo && r.psn_hi == hi,
           $sformatf("%s: range qp %0d probe %0d go_back %0d [%0d, %0d], expected qp %0d probe %0d go_back %0d [%0d, %0d]",
                     what, r.qp, r.probe, r.go_back, r.psn_lo, r.psn_hi, qp, probe, go_back, lo, hi));
+  endtask
+
+  // Path tag and urgency of the range taken last
+  task automatic expect_tag(input string what, input logic urgent, input logic path_known,
+                            input logic [PATH_W-1:0] path_idx);
+    check(last_range.urgent == urgent && last_range.path_known == path_known
+          && (!path_known || last_range.path_idx == path_idx),
+          $sformatf("%s: urgent %0d path_known %0d path %0d, expected %0d %0d %0d", what, last_range.urgent,
+                    last_range.path_known, last_range.path_idx, urgent, path_known, path_idx));
   endtask
 
   // Scheduler's record of its last new-data job, sent just now
@@ -348,8 +359,12 @@ module tb_tsh_retx;
     rst_n = 1'b1;
     settle(300);
 
-    // ACK advance, then expiries every RTO until the retry limit
+    // ACK advance, then expiries every RTO until the retry limit. The first
+    // expiry resends every old PSN, the unanswered ones after it one quantum
+    // (4) from ePSN, and the migration resend leaves as an urgent first
+    // quantum and the rest, both tagged with the path of the context.
     set_qp(10'd12, 1'b0, 24'd1000, 24'd1010);
+    u_ctx.mem[10'd12].path.path_idx = 2'd2;
     send_arm(10'd12);
     settle(5 * US_CYCLES);
     t_ack = now_us();
@@ -372,8 +387,9 @@ module tb_tsh_retx;
 
     t_prev = t_ack;
     for (int k = 1; k <= 4; k++) begin
-      expect_range($sformatf("expiry %0d", k), 10'd12, 1'b0, (k == 4), 24'd1005, 24'd1009,
+      expect_range($sformatf("expiry %0d", k), 10'd12, 1'b0, (k == 4), 24'd1005, (k == 1) ? 24'd1009 : 24'd1008,
                    (RTO_US + 4) * US_CYCLES, t_exp);
+      expect_tag($sformatf("expiry %0d", k), (k == 4), (k != 4), 2'd2);
       check(t_exp >= t_ack + k * RTO_US - LEAD_US && t_exp <= t_ack + k * RTO_US - LEAD_US + 2,
             $sformatf("expiry %0d at %0d us, ACK at %0d us", k, t_exp, t_ack));
       settle(PROMPT_CYCLES);
@@ -383,6 +399,8 @@ module tb_tsh_retx;
         check(done_cycles.size() == 1 && last_range_cycle > done_cycles[0],
               "migration resend left before the path write was answered");
         done_cycles.delete();
+        expect_range("migration rest", 10'd12, 1'b0, 1'b1, 24'd1009, 24'd1009, PROMPT_CYCLES, t_exp);
+        expect_tag("migration rest", 1'b0, 1'b0, 2'd0);
         check(paths.size() == 1, "retry limit event");
         if (paths.size() > 0) begin
           p = paths.pop_front();
@@ -428,6 +446,7 @@ module tb_tsh_retx;
     bm[6] = 1'b1;
     send_ctrl(10'd14, OP_ACK, SYN_NONE, 24'd3002, 24'd3004, 16'd100, 1'b0, bm);
     expect_range("SACK run 1", 10'd14, 1'b0, 1'b0, 24'd3004, 24'd3005, PROMPT_CYCLES, t_exp);
+    expect_tag("SACK run 1", 1'b0, 1'b1, 2'd0);
     expect_range("SACK run 2", 10'd14, 1'b0, 1'b0, 24'd3008, 24'd3009, PROMPT_CYCLES, t_exp);
     settle(PROMPT_CYCLES);
     check(ranges.size() == 0, "extra SACK range");
@@ -688,6 +707,19 @@ module tb_tsh_retx;
       wakes.delete();
       paths.delete();
     end
+
+    // Go-back-N: the first expiry goes back over everything, the unanswered
+    // one after it over one quantum only
+    set_qp(10'd28, 1'b1, 24'd7200, 24'd7220);
+    send_arm(10'd28);
+    expect_range("go-back-N expiry 1", 10'd28, 1'b0, 1'b1, 24'd7200, 24'd7219, (RTO_US + 4) * US_CYCLES, t_exp);
+    expect_range("go-back-N expiry 2", 10'd28, 1'b0, 1'b1, 24'd7200, 24'd7203, (RTO_US + 4) * US_CYCLES, t_exp);
+    settle(PROMPT_CYCLES);
+    send_ctrl(10'd28, OP_ACK, SYN_NONE, 24'd7220, 24'd7220, 16'd100, 1'b0, '0);
+    settle(PROMPT_CYCLES);
+    frees.delete();
+    wakes.delete();
+    paths.delete();
 
     // A QP out of RTS is not touched
     frees.delete();

@@ -376,6 +376,9 @@ module tb_tsh_sched;
   } retx_exp_t;
   retx_exp_t retx_exp[$];
   logic [PSN_W-1:0] probe_exp[$];
+  int retx_order[$];
+  bit job_hold;
+  int urgent_order[4] = '{2, 3, 4, 5};
 
   // Job checker
   logic [NUM_PRIO-1:0] xoff_prev;
@@ -427,19 +430,25 @@ module tb_tsh_sched;
         end else if (job.retx) begin
           retx_exp_t e;
           int n;
+          int k;
           retx_jobs++;
-          if (retx_exp.size() == 0) begin
-            check(1'b0, "retransmit job not expected");
+          k = -1;
+          for (int i = 0; i < retx_exp.size() && k < 0; i++) begin
+            if (qp_of(retx_exp[i].q) == job.qp) k = i;
+          end
+          retx_order.push_back(q);
+          if (k < 0) begin
+            check(1'b0, $sformatf("retransmit job for qp %0d not expected", job.qp));
           end else begin
-            e = retx_exp[0];
+            e = retx_exp[k];
             n = (e.npkts < QUANTUM) ? e.npkts : QUANTUM;
             check(job.qp == qp_of(e.q) && job.psn == e.psn && int'(job.npkts) == n
                   && int'(job.sq_idx) == e.idx,
                   $sformatf("retransmit job psn %h n %0d, expected psn %h n %0d", job.psn, job.npkts, e.psn, n));
             check_fields(e.q, ring[e.q][e.idx], int'(job.psn - e.wr_psn));
-            retx_exp[0].psn = e.psn + PSN_W'(n);
-            retx_exp[0].npkts = e.npkts - n;
-            if (retx_exp[0].npkts == 0) void'(retx_exp.pop_front());
+            retx_exp[k].psn = e.psn + PSN_W'(n);
+            retx_exp[k].npkts = e.npkts - n;
+            if (retx_exp[k].npkts == 0) retx_exp.delete(k);
           end
         end else begin
           wr_t w;
@@ -483,7 +492,7 @@ module tb_tsh_sched;
           end
         end
       end
-      job_ready <= ($urandom_range(0, 9) < 8);
+      job_ready <= !job_hold && ($urandom_range(0, 9) < 8);
       xoff_prev <= xoff;
     end
   end
@@ -553,6 +562,34 @@ module tb_tsh_sched;
   endtask
 
   // Peer: acknowledges sent PSNs with some lag and wakes the QP
+  // A piece for the WR three from the end of QP q, tagged with its path
+  function automatic retx_piece_t make_piece(input int q);
+    retx_piece_t p;
+    int idx;
+    logic [PSN_W-1:0] wr_psn;
+    idx = posted[q] - 3;
+    wr_psn = ref_next[q];
+    for (int i = posted[q] - 1; i >= idx; i--) wr_psn = wr_psn - PSN_W'(ring[q][i].total);
+    p = '0;
+    p.qp = qp_of(q);
+    p.path_idx = ctx_mem[qp_of(q)].path.path_idx;
+    p.sq_idx = SQ_IDX_W'(idx);
+    p.wr_psn = wr_psn;
+    p.psn = wr_psn;
+    p.npkts = 16'(ring[q][idx].total);
+    return p;
+  endfunction
+
+  task automatic push_retx_exp(input int q, input retx_piece_t p);
+    retx_exp_t e;
+    e.q = q;
+    e.idx = int'(p.sq_idx);
+    e.wr_psn = p.wr_psn;
+    e.psn = p.psn;
+    e.npkts = int'(p.npkts);
+    retx_exp.push_back(e);
+  endtask
+
   task automatic ack_to(input int q, input logic [PSN_W-1:0] psn);
     wait_unlocked(int'(qp_of(q)));
     acked[q] = psn;
@@ -622,6 +659,7 @@ module tb_tsh_sched;
     append_ready = 1'b0;
     arm_ready = 1'b0;
     job_ready = 1'b0;
+    job_hold = 1'b0;
     ctx_req_ready = 1'b0;
     ctx_rsp_valid = 1'b0;
     ctx_wr_ready = 1'b0;
@@ -737,6 +775,7 @@ module tb_tsh_sched;
       p.wr_psn = wr_psn;
       p.psn = wr_psn;
       p.npkts = 16'(ring[q][idx].total);
+      p.path_idx = ctx_mem[qp_of(q)].path.path_idx;
       // Rewind the acknowledged PSN so the piece is still outstanding
       wait_unlocked(int'(qp_of(q)));
       ctx_mem[qp_of(q)].retx.acked_psn = wr_psn;
@@ -773,9 +812,58 @@ module tb_tsh_sched;
       p.wr_psn = ref_next[q] - PSN_W'(ring[q][posted[q] - 1].total);
       p.psn = p.wr_psn;
       p.npkts = 16'(ring[q][posted[q] - 1].total);
+      p.path_idx = ctx_mem[qp_of(q)].path.path_idx;
       piece_q.push_back(p);
     end
     repeat (3000) @(posedge i_clk);
+
+    // A piece lost on another path than the QP's own is dropped before its
+    // WQE is fetched, because the QP has migrated since
+    begin
+      retx_piece_t p;
+      int fetches_before;
+      int jobs_before;
+      fetches_before = retx_fetches;
+      jobs_before = retx_order.size();
+      p = make_piece(2);
+      p.path_idx = ctx_mem[qp_of(2)].path.path_idx + 2'd1;
+      piece_q.push_back(p);
+      repeat (1000) @(posedge i_clk);
+      check(retx_fetches == fetches_before && retx_order.size() == jobs_before,
+            "piece from before a migration fetched or sent");
+    end
+
+    // An urgent piece goes ahead of the ordinary ones queued before it, and a
+    // queued piece of a QP that migrates meanwhile is dropped. Jobs are held
+    // until every piece is fetched.
+    begin
+      int first_urgent;
+      int last_other;
+      job_hold = 1'b1;
+      retx_order.delete();
+      foreach (urgent_order[i]) begin
+        retx_piece_t p;
+        p = make_piece(urgent_order[i]);
+        p.urgent = (i == 3);
+        piece_q.push_back(p);
+        if (i != 1) push_retx_exp(urgent_order[i], p);
+      end
+      repeat (2000) @(posedge i_clk);
+      wait_unlocked(int'(qp_of(urgent_order[1])));
+      ctx_mem[qp_of(urgent_order[1])].path.path_idx = ctx_mem[qp_of(urgent_order[1])].path.path_idx + 2'd1;
+      job_hold = 1'b0;
+      repeat (3000) @(posedge i_clk);
+      first_urgent = -1;
+      last_other = -1;
+      foreach (retx_order[i]) begin
+        if (retx_order[i] == urgent_order[3] && first_urgent < 0) first_urgent = i;
+        if (retx_order[i] != urgent_order[3]) last_other = i;
+        check(retx_order[i] != urgent_order[1], "job of a piece queued before its QP migrated");
+      end
+      check(first_urgent >= 0 && first_urgent <= 1 && first_urgent < last_other,
+            $sformatf("urgent piece served as job %0d of %0d", first_urgent, retx_order.size()));
+      check(retx_exp.size() == 0, $sformatf("%0d retransmit pieces not served", retx_exp.size()));
+    end
 
     // Final state
     for (int s = 0; s < WQE_SLOTS; s++) check(!slot_used[s], $sformatf("slot %0d returned", s));
@@ -783,7 +871,7 @@ module tb_tsh_sched;
     for (int i = 0; i < append_seen.size() && i < append_exp.size(); i++) begin
       check(append_seen[i] == append_exp[i], "append matches the WR start");
     end
-    check(retx_fetches == TEST_QPS + 2, "one retransmit fetch per piece");
+    check(retx_fetches == TEST_QPS + 2 + urgent_order.size(), "one retransmit fetch per piece");
     for (int q = 0; q < TEST_QPS; q++) begin
       check(ctx_mem[qp_of(q)].sched.list == 2'd0, "QP idle at the end");
       check(ctx_mem[qp_of(q)].sched.sq_ci == SQ_IDX_W'(posted[q]), "consumer index at the end");
