@@ -622,20 +622,16 @@ The RTL differs from the plan, or stops short of the specification, in these poi
 
 * The plan's time-ordered pacing wheel with a reciprocal table is not built. A parked QP
   is re-examined at every tick.
-* The DRR deficit is not carried between turns.
-* The plan's rule that an RTO expiry during a pause of the QP's priority only re-arms
-  is not built, so such an expiry counts a retry.
-* Migration does not drop retransmit jobs already queued for the QP. Queued resends of a
-  dead path therefore go ahead of the migrated QPs' first resends.
+* The DRR deficit is not carried between turns, so the scheduler is round robin with a
+  packet quantum.
 * Retransmitted packets that a cumulative ACK covers are trimmed only when the job is
   built. Packets already cut by the transmit builder still go out.
-* WRs that were posted but never started get no FLUSHED completion. Their CQE
-  reservations are released at ERROR to RESET.
-* Quiesce stops scheduling and WQE fetches only. Dropping received data frames and
-  holding placement writes while quiesce is set are not built.
+* After a migration, the first resend of a QP goes ahead of resends queued in the
+  scheduler, but not of pieces that the in-flight tracker or a WQE fetch already holds,
+  so the failover bound is missed when several QPs migrate together (the README gives
+  the figure).
 * The completion unit remembers 8 QPs failed by placement errors. With more at once the
   oldest entry is reused, and what then happens to that QP's later events is not
   verified.
-* No figure in this document has been measured. The test list holds unit testbenches
-  only, and the targets for throughput, retransmit ratio, failover time, RAM and clock
-  are still to be measured by ``make test`` and ``make synth``.
+
+The measured figures are in the README, each with the target that measured it.

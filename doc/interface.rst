@@ -33,11 +33,12 @@ until the clear is done. Every QP starts in RESET.
 The memory master is an AXI4 master, and AXI does not allow a master to be reset
 alone while it has transactions outstanding. The memory interconnect must therefore
 be reset together with the engine, unless firmware first sets ``CTRL.quiesce`` and
-waits for ``STATUS.idle``. While quiesce is set the engine starts no new work: no WQE
-or payload read and no placement write is issued, every received data frame is
-dropped (counted as buffer full), open write bursts are finished, and every
-outstanding read and write response is awaited. ``STATUS.idle`` then reads 1 and the
-engine can be reset alone. A partner engine sees a reset engine as a dead peer.
+waits for ``STATUS.idle``. While quiesce is set the engine starts no new work: no
+new transmit job or WQE read is started, and every received data frame is dropped
+(counted as buffer full). Work already started finishes: jobs already handed to the
+transmit builder are sent, frames already in the receive buffer are placed, open
+write bursts are finished, and every outstanding read and write response is awaited.
+``STATUS.idle`` then reads 1 and the engine can be reset alone. A partner engine sees a reset engine as a dead peer.
 
 Ports
 -----
