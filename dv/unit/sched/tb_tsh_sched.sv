@@ -871,7 +871,7 @@ module tb_tsh_sched;
     for (int i = 0; i < append_seen.size() && i < append_exp.size(); i++) begin
       check(append_seen[i] == append_exp[i], "append matches the WR start");
     end
-    check(retx_fetches == TEST_QPS + 2 + urgent_order.size(), "one retransmit fetch per piece");
+    check(retx_fetches == TEST_QPS + 2 + $size(urgent_order), "one retransmit fetch per piece");
     for (int q = 0; q < TEST_QPS; q++) begin
       check(ctx_mem[qp_of(q)].sched.list == 2'd0, "QP idle at the end");
       check(ctx_mem[qp_of(q)].sched.sq_ci == SQ_IDX_W'(posted[q]), "consumer index at the end");
