@@ -173,3 +173,6 @@ or run that covers it. "No test yet" means exactly that.
      - medium
      - A credit probe counts a retry only while the previous probe is unanswered.
      - ``case_probe_retry``
+
+Every covering test above passes except ``ref_failover``, which still misses the
+failover bound of case 9 and is listed with its figure among the README's known issues.
