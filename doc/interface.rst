@@ -332,8 +332,9 @@ Port registers
    * - 0x040
      - DRR_QUANTUM
      - RW
-     - 16
-     - [7:0] packets a QP may send per scheduler turn
+     - 0x10000
+     - [16:0] payload bytes added to a QP's deficit at each scheduler turn. A value
+       below 4,096 is stored as 4,096.
    * - 0x044
      - RTO_LEAD
      - RW
@@ -500,7 +501,8 @@ Staging registers keep their values after a command.
    * - 0x1028
      - QP_RATE
      - RW
-     - [15:0] initial rate as a fraction of the pacing base (0xFFFF is the full base)
+     - [15:0] initial rate, in units of 1/65,536 of the pacing base. 0xFFFF means the
+       QP is not paced.
    * - 0x1040
      - QP_CMD
      - WO
@@ -970,8 +972,15 @@ each WR's packets. A QP sends while all of these hold:
 * the QP's token bucket allows it (rate times the pacing base);
 * its priority is not paused.
 
-The scheduler serves ready QPs in deficit round robin, DRR_QUANTUM packets a turn,
-and resends lost packets ahead of new data. A send completion is written when the
+The scheduler serves ready QPs in deficit round robin. Each turn adds DRR_QUANTUM
+bytes to the QP's deficit, the QP sends whole packets while their payload fits in it,
+and what is left carries to the QP's next turn. A QP that leaves the ready list with
+nothing to send loses its deficit. Lost packets are resent ahead of new data and are
+charged to the deficit like new data.
+
+A paced QP sends payload at rate / 65,536 of the pacing base (100 or 200 Gb/s, CTRL
+bit 2), where rate is the QP's rate field. A QP whose rate is 0xFFFF is not paced, and
+paced QPs never delay QPs that are not. A send completion is written when the
 partner's ackPSN passes the WR's last PSN. Send completions of a QP are written in
 ring order.
 
