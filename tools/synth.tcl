@@ -38,5 +38,6 @@ set report [open $outdir/results.txt w]
 puts $report [report_results]
 close $report
 report_results
+report_estimate -path_count 4
 report_cell_usage
 report_memories
