@@ -41,6 +41,7 @@ module tsh_fifo #(
   count_t           count_nxt;
   logic             push_fire;
   logic             pop_fire;
+  logic [WIDTH-1:0] head_data;
 
   function automatic ptr_t ptr_inc(ptr_t ptr);
     if (ptr == ptr_t'(DEPTH - 1)) begin
@@ -54,8 +55,20 @@ module tsh_fifo #(
   assign o_pop_valid  = (count_r != '0);
   assign push_fire    = i_push_valid && o_push_ready;
   assign pop_fire     = o_pop_valid && i_pop_ready;
-  assign o_pop_data   = mem_r[rd_ptr_r];
+  assign o_pop_data   = head_data;
   assign o_count      = count_r;
+
+  // Head read
+  // The pointer is wider than the array when DEPTH is not a power of two, so we
+  // select among the DEPTH real entries only and never index past the end.
+  always_comb begin
+    head_data = '0;
+    for (int i = 0; i < DEPTH; i++) begin
+      if (rd_ptr_r == ptr_t'(i)) begin
+        head_data = mem_r[i];
+      end
+    end
+  end
 
   // Pointers and count
   always_comb begin
@@ -111,6 +124,9 @@ module tsh_fifo #(
 
   a_count_invariant : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (64'(count_r) == (push_total_r - pop_total_r)) && (count_r <= count_t'(DEPTH)));
+
+  a_pointers_in_range : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (32'(rd_ptr_r) < DEPTH) && (32'(wr_ptr_r) < DEPTH));
 
   a_head_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_pop_valid && !i_pop_ready) |=> (o_pop_valid && $stable(o_pop_data)));
