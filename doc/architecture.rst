@@ -132,7 +132,7 @@ group, counted from the least significant byte.
 Group     Bytes     Fields                                              Writer
 ========  ========  ==================================================  ==============
 ack       0 to 3    ack_psn_sent, pkt_count, ecn_pending, timer_queued  acknowledgment
-cmpl      4 to 7    ack_psn, flush_done, err_cqe_used                   completion
+cmpl      4 to 7    ack_psn, flush_done, err_cqe_used, place_failed     completion
 resp      8 to 13   epsn, bitmap_valid, bitmap_idx, rq_consumed,        responder
                     ack_path, nak_gap
 path      14 to 19  path_idx, paths_tried, rate, last_decrease,         path manager
@@ -314,9 +314,19 @@ same locked path, and ``tsh_cmpl_cqe`` writes each 32-byte entry as one 64-byte 
 ring space. Once the CQE's B response is back, the register port sends an MSI if the CQ
 is armed.
 
-A placement SLVERR is charged to the first event stamped at or beyond the failing B. The
-QP is entered in a table of 8 failed QPs, its later events are discarded, and a remote
-operation NAK and an error request go out.
+A placement SLVERR is charged to the first event stamped at or beyond the failing B.
+Its number waits in a 64-entry FIFO until that event reaches the head. The unit then
+locks the QP's context and sets place_failed in the completion group, and only if the
+bit was clear does it send a remote operation NAK and an error request. Every later
+event of the QP takes the lock like any other, finds place_failed and is discarded
+without a CQE or an ackPSN update. The bit lives in the context, so any number of QPs
+can fail at once and none is forgotten while its events are still in flight. It is
+cleared when the register port zeroes the context at ERROR to RESET.
+
+The FIFO holds the failing B numbers above the stamp of the last event that left.
+Placement stops issuing bursts once its own 8 events and our 16 are queued, every
+packet has at most two bursts, and every packet that writes also sends an event, so at
+most 52 can wait there.
 
 *Example.* Suppose placement had issued 40 bursts before QP 17's packets. The three
 packets are one burst each (4,096 bytes on a 4 KB boundary, then 4,096, then 1,808), so
@@ -630,8 +640,5 @@ The RTL differs from the plan, or stops short of the specification, in these poi
   scheduler, but not of pieces that the in-flight tracker or a WQE fetch already holds,
   so the failover bound is missed when several QPs migrate together (the README gives
   the figure).
-* The completion unit remembers 8 QPs failed by placement errors. With more at once the
-  oldest entry is reused, and what then happens to that QP's later events is not
-  verified.
 
 The measured figures are in the README, each with the target that measured it.

@@ -1089,8 +1089,9 @@ Errors
    * - Write-with-immediate with no posted slot
      - Dropped, RNR NAK
    * - Error response to a placement write
-     - NAK (remote operation), responder QP to ERROR. No later completion of the QP is
-       reported as successful.
+     - One NAK (remote operation) and the responder QP to ERROR. From that write on,
+       the QP writes no receive completion and its ackPSN does not advance until the
+       QP is reset.
    * - Error response to a WQE or payload read, malformed WQE
      - The packet is not sent, the QP goes to ERROR and the WR completes with status
        1 or 2
@@ -1139,6 +1140,11 @@ Where requests meet
        after XOFF is sampled.
    * - An ACK and a retransmit timer expiry on one QP
      - Serialized by the context lock. The later one sees the earlier one's result.
+   * - Error responses to placement writes of many QPs at once
+     - Each QP is handled alone, with no limit on how many fail together. For
+       example, when 16 QPs each have a write-with-immediate behind an earlier write
+       and all 16 earlier writes fail within 1 us, each QP sends one NAK and no
+       receive completion of the 16 is written.
 
 Numbers
 -------

@@ -259,7 +259,8 @@ package tsh_pkg;
     logic [PSN_W-1:0] ack_psn;
     logic flush_done;
     logic err_cqe_used;
-    logic [5:0] rsvd;
+    logic place_failed;
+    logic [4:0] rsvd;
   } ctx_cmpl_t;
 
   // Acknowledgment

@@ -376,16 +376,22 @@ module fv_cmpl
     return hit;
   endfunction
 
-  // Release points inside the unit
+  // Release points inside the unit. A taken event is released only if its
+  // locked read shows a live QP that no SLVERR has failed.
   logic             take;
   stamped_event_t   head;
   tag_t             head_tag;
   logic             pop;
+  logic             released;
+  tag_t             released_tag;
 
-  assign take     = u_dut.take_event;
-  assign pop      = u_dut.ev_pop;
-  assign head     = u_dut.ev_head;
-  assign head_tag = head.event_data.imm[TAG_W-1:0];
+  assign take         = u_dut.take_event;
+  assign pop          = u_dut.ev_pop;
+  assign head         = u_dut.ev_head;
+  assign head_tag     = head.event_data.imm[TAG_W-1:0];
+  assign released     = (2'(u_dut.state_r) == 2'd2) && ctx_rsp_valid && (2'(u_dut.op_r) == 2'd0)
+                        && (ctx_rsp_data.db.state != QPS_RESET) && !ctx_rsp_data.cmpl.place_failed;
+  assign released_tag = u_dut.op_event_r.imm[TAG_W-1:0];
 
   // Outputs seen by the harness
   logic             cqe_fire;
@@ -439,7 +445,7 @@ module fv_cmpl
         ackpsn_any  <= 1'b1;
         last_ackpsn <= ackpsn_tag;
       end
-      if (take && (head_tag == watch_tag) && (head.event_data.kind == EV_RECV_CQE)) begin
+      if (released && (released_tag == watch_tag) && (u_dut.op_event_r.kind == EV_RECV_CQE)) begin
         watch_open <= 1'b1;
       end else if (cqe_fire && cqe_recv_ok && (cqe_tag == watch_tag)) begin
         watch_open <= 1'b0;

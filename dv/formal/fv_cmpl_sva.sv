@@ -20,10 +20,16 @@ module fv_cmpl_sva
   input ackpsn_update_t o_ackpsn,
   input logic           wr_fire,
   input logic [1:0]     op_r,
-  input logic [QP_W-1:0] op_qp_r
+  input logic [QP_W-1:0] op_qp_r,
+  input logic [1:0]     state_r,
+  input resp_event_t    op_event_r,
+  input logic           i_ctx_rsp_valid,
+  input ctx_t           i_ctx_rsp_data
 );
 
+  localparam logic [1:0] OP_EVENT = 2'd0;
   localparam logic [1:0] OP_FLUSH = 2'd2;
+  localparam logic [1:0] ST_WAIT = 2'd2;
 
   // a is at or after b in 16-bit serial order
   function automatic logic serial16_ge(input logic [15:0] a, input logic [15:0] b);
@@ -50,6 +56,9 @@ module fv_cmpl_sva
   logic           progress_known;
   logic           popped_any;
   logic [15:0]    last_pop_stamp;
+  logic           op_doomed;
+  logic           event_answer;
+  logic           event_released;
 
   logic [255:0] entry;
   logic         cqe_fire;
@@ -60,6 +69,11 @@ module fv_cmpl_sva
   assign cqe_fire = o_w_valid && i_w_ready;
   assign cqe_recv = (entry[103:96] == CQE_WRITE_IMM_RECV);
   assign cqe_ok   = (entry[111:104] == ST_OK);
+
+  // An event is released when its locked read shows a live QP with no failure
+  assign event_answer   = (state_r == ST_WAIT) && i_ctx_rsp_valid && (op_r == OP_EVENT);
+  assign event_released = event_answer && (i_ctx_rsp_data.db.state != QPS_RESET)
+                          && !i_ctx_rsp_data.cmpl.place_failed;
 
   always_comb begin
     expect_ok   = (arrived.size() > 0);
@@ -81,6 +95,7 @@ module fv_cmpl_sva
       failing.delete();
       b_seen = '0;
       popped_any = 1'b0;
+      op_doomed = 1'b0;
       pushed = 0;
       popped = 0;
       for (int q = 0; q < NUM_QP; q++) begin
@@ -107,17 +122,20 @@ module fv_cmpl_sva
           failed[expect_head.event_data.qp]       = 1'b1;
           failed_until[expect_head.event_data.qp] = '1;
         end
-        if (take_event && (ev_head.event_data.kind == EV_RECV_CQE)) begin
-          released_cqe.push_back(ev_head.event_data);
-        end
-        if (take_event && (ev_head.event_data.kind == EV_PROGRESS)) begin
-          released_progress.push_back(ev_head.event_data);
+        if (take_event) begin
+          op_doomed = head_doomed;
         end
         popped_any     = 1'b1;
         last_pop_stamp = expect_head.stamp;
         void'(arrived.pop_front());
         void'(arrival.pop_front());
         popped++;
+      end
+      if (event_released && (op_event_r.kind == EV_RECV_CQE)) begin
+        released_cqe.push_back(op_event_r);
+      end
+      if (event_released && (op_event_r.kind == EV_PROGRESS)) begin
+        released_progress.push_back(op_event_r);
       end
       if (wr_fire && (op_r == OP_FLUSH) && failed[op_qp_r]) begin
         failed_until[op_qp_r] = pushed;
@@ -139,9 +157,9 @@ module fv_cmpl_sva
   a_fv_release_after_b : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     take_event |-> serial16_ge(b_seen, ev_head.stamp));
 
-  // No success for a QP charged with a SLVERR, until its flush
+  // No success for a QP charged with a SLVERR: its locked read shows the failure
   a_fv_no_release_after_error : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (ev_pop && head_doomed) |-> !take_event);
+    (event_answer && op_doomed) |-> !event_released);
 
   // Each released receive completion is written once, in release order
   a_fv_cqe_once : assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -150,7 +168,7 @@ module fv_cmpl_sva
                                 && (entry[95:80] == 16'(cqe_front.qp))));
 
   a_fv_cqe_written : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (take_event && (ev_head.event_data.kind == EV_RECV_CQE)) |-> s_eventually (cqe_fire && cqe_recv));
+    (event_released && (op_event_r.kind == EV_RECV_CQE)) |-> s_eventually (cqe_fire && cqe_recv));
 
   // ackPSN updates leave in release order
   a_fv_ordered_ackpsn : assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -159,4 +177,4 @@ module fv_cmpl_sva
 
 endmodule
 
-bind tsh_cmpl fv_cmpl_sva u_fv_cmpl_sva (.*, .op_r({op_r}));
+bind tsh_cmpl fv_cmpl_sva u_fv_cmpl_sva (.*, .op_r({op_r}), .state_r({state_r}));

@@ -2,8 +2,9 @@
 // the placement B count reaches their stamp, then update the QP's ackPSN or
 // become receive CQEs. Send completions and QP flushes are turned into CQEs
 // under the same context lock, one operation at a time. A placement SLVERR is
-// charged to the first event stamped at or beyond the failing B, and that
-// QP's later events are discarded.
+// charged to the first event stamped at or beyond the failing B. We mark that
+// QP's context (place_failed) under the lock, so every later event of the QP
+// is discarded however many QPs fail at once, until firmware resets the QP.
 module tsh_cmpl
   import tsh_pkg::*;
 (
@@ -60,9 +61,11 @@ module tsh_cmpl
 );
 
   localparam int EVENT_DEPTH = 16;
-  localparam int FAIL_PENDING_DEPTH = 8;
-  localparam int FAILED_QPS = 8;
-  localparam int FAILED_PTR_W = $clog2(FAILED_QPS);
+  // Every failing B above the stamp of the last event that left is held here.
+  // Placement stops issuing once its 8 events and our 16 are queued, and each
+  // packet has at most two bursts and at least one event, so at most 52 can be
+  // waiting.
+  localparam int FAIL_PENDING_DEPTH = 64;
   localparam int CQE_QUEUE_DEPTH = 4;
   localparam int OUT_QUEUE_DEPTH = 2;
   localparam int CQE_OUTSTANDING = 8;
@@ -81,7 +84,8 @@ module tsh_cmpl
   typedef enum logic [1:0] {
     OP_EVENT,
     OP_SEND,
-    OP_FLUSH
+    OP_FLUSH,
+    OP_FAIL
   } op_e;
 
   // a is at or after b in 16-bit serial order
@@ -127,6 +131,7 @@ module tsh_cmpl
   logic [ENTRY_W-1:0]   push_cqe_entry_r;
   logic                 push_ackpsn_r;
   ackpsn_update_t       push_ackpsn_data_r;
+  logic                 push_fail_r;
 
   // Event queue and B counting
   logic                 ev_push_ready;
@@ -144,21 +149,9 @@ module tsh_cmpl
   logic [15:0]          fail_stamp;
   logic                 fail_pop;
   logic                 head_at_fail;
-  logic                 attribute;
-  logic                 attribute_new;
   logic                 fail_already_popped;
   logic [15:0]          last_pop_stamp_r;
   logic                 last_pop_valid_r;
-
-  logic [FAILED_QPS-1:0]                 failed_valid_r;
-  logic [FAILED_QPS-1:0][QP_W-1:0]       failed_qp_r;
-  logic [FAILED_QPS-1:0]                 failed_flushed_r;
-  logic [FAILED_QPS-1:0][15:0]           failed_until_r;
-  logic [FAILED_PTR_W-1:0]               failed_ptr_r;
-  logic [FAILED_QPS-1:0]                 head_failed_hit;
-  logic [FAILED_QPS-1:0]                 failed_clear;
-  logic                                  head_failed;
-  logic                                  drop_head;
 
   // Output queues
   logic                 cqe_q_push_ready;
@@ -177,6 +170,7 @@ module tsh_cmpl
 
   logic                 space_ok;
   logic                 take_flush;
+  logic                 take_fail;
   logic                 take_event;
   logic                 take_send;
   logic                 head_placed;
@@ -191,6 +185,7 @@ module tsh_cmpl
   logic [CQ_W-1:0]      res_cqe_cq;
   logic [ENTRY_W-1:0]   res_cqe_entry;
   logic                 res_ackpsn;
+  logic                 res_fail;
   logic                 err_cqe_due;
   status_e              err_status;
 
@@ -250,23 +245,10 @@ module tsh_cmpl
 
   assign head_at_fail = fail_valid && ev_valid && serial16_ge(ev_head.stamp, fail_stamp);
 
-  // Failed QP table
-  always_comb begin
-    for (int i = 0; i < FAILED_QPS; i++) begin
-      head_failed_hit[i] = failed_valid_r[i] && (failed_qp_r[i] == ev_head.event_data.qp);
-      failed_clear[i] = failed_valid_r[i] && failed_flushed_r[i]
-                        && serial16_ge(pop_seq_r, failed_until_r[i]);
-    end
-    head_failed = ev_valid && (|head_failed_hit);
-  end
-
   // A failing B at or below the stamp of an event already popped belongs to a
-  // write whose QP was failed and dropped before, so it is only discarded.
+  // write whose QP was failed when that event left, so it is only discarded.
   assign fail_already_popped = fail_valid && last_pop_valid_r && serial16_ge(last_pop_stamp_r, fail_stamp);
-  assign attribute     = !fail_already_popped && head_at_fail
-                         && (head_failed || (nak_push_ready && err_push_ready));
-  assign attribute_new = attribute && !head_failed;
-  assign fail_pop      = attribute || fail_already_popped;
+  assign fail_pop = take_fail || fail_already_popped;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -277,57 +259,32 @@ module tsh_cmpl
       last_pop_stamp_r <= ev_head.stamp;
     end
   end
-  assign drop_head     = head_failed;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      failed_valid_r   <= '0;
-      failed_flushed_r <= '0;
-      failed_ptr_r     <= '0;
-    end else begin
-      for (int i = 0; i < FAILED_QPS; i++) begin
-        if (failed_clear[i]) begin
-          failed_valid_r[i] <= 1'b0;
-        end
-        if (wr_fire && (op_r == OP_FLUSH) && failed_valid_r[i] && (failed_qp_r[i] == op_qp_r)) begin
-          failed_flushed_r[i] <= 1'b1;
-          failed_until_r[i]   <= push_seq_r;
-        end
-      end
-      // With more than eight QPs failed at once the oldest entry is reused.
-      if (attribute_new) begin
-        failed_valid_r[failed_ptr_r]   <= 1'b1;
-        failed_flushed_r[failed_ptr_r] <= 1'b0;
-        failed_qp_r[failed_ptr_r]      <= ev_head.event_data.qp;
-        failed_ptr_r                   <= failed_ptr_r + 1'b1;
-      end
-    end
-  end
-
   always_comb begin
     nak_data        = '0;
-    nak_data.qp     = ev_head.event_data.qp;
+    nak_data.qp     = op_qp_r;
     nak_data.kind   = RPT_NAK_REMOTE_OP;
-    nak_data.psn    = ev_head.event_data.psn;
+    nak_data.psn    = op_event_r.psn;
     err_data        = '0;
-    err_data.qp     = ev_head.event_data.qp;
+    err_data.qp     = op_qp_r;
     err_data.status = ST_REMOTE_OP_ERR;
   end
 
   // Operation select
   assign space_ok    = cqe_q_push_ready && ackpsn_push_ready;
   assign take_flush  = (state_r == ST_IDLE) && i_rst_n && space_ok && i_flush_valid;
+  assign take_fail   = (state_r == ST_IDLE) && i_rst_n && space_ok && !i_flush_valid
+                       && nak_push_ready && err_push_ready && head_at_fail && !fail_already_popped;
   assign take_event  = (state_r == ST_IDLE) && i_rst_n && space_ok && !i_flush_valid
-                       && ev_valid && head_due && !head_failed && !head_at_fail && !fail_already_popped
+                       && ev_valid && head_due && !head_at_fail && !fail_already_popped
                        && !head_placed;
   assign take_send   = (state_r == ST_IDLE) && i_rst_n && space_ok && !i_flush_valid
-                       && !take_event && i_send_cmpl_valid;
-  assign ev_pop      = take_event || drop_head || release_placed;
+                       && !take_fail && !take_event && i_send_cmpl_valid;
+  assign ev_pop      = take_fail || take_event || release_placed;
 
   // A placed event needs no context, it only marks its write for SLVERR
   // attribution, so it leaves once due without taking the sequencer.
   assign head_placed    = (ev_head.event_data.kind == EV_PLACED);
-  assign release_placed = i_rst_n && ev_valid && head_placed && head_due && !head_failed && !head_at_fail
+  assign release_placed = i_rst_n && ev_valid && head_placed && head_due && !head_at_fail
                           && !fail_already_popped;
 
   assign o_flush_ready     = take_flush;
@@ -338,6 +295,10 @@ module tsh_cmpl
       op_r       <= OP_FLUSH;
       op_flush_status_r <= i_flush.status;
       op_qp_r    <= i_flush.qp;
+    end else if (take_fail) begin
+      op_r       <= OP_FAIL;
+      op_event_r <= ev_head.event_data;
+      op_qp_r    <= ev_head.event_data.qp;
     end else if (take_event) begin
       op_r       <= OP_EVENT;
       op_event_r <= ev_head.event_data;
@@ -357,7 +318,7 @@ module tsh_cmpl
     state_nxt = state_r;
     case (state_r)
       ST_IDLE: begin
-        if (take_flush || take_event || take_send) begin
+        if (take_flush || take_fail || take_event || take_send) begin
           state_nxt = ST_REQ;
         end
       end
@@ -402,27 +363,39 @@ module tsh_cmpl
     res_cqe_cq    = i_ctx_rsp_data.cfg.recv_cq;
     res_cqe_entry = '0;
     res_ackpsn    = 1'b0;
+    res_fail      = 1'b0;
     err_cqe_due   = 1'b0;
     err_status    = op_flush_status_r;
 
     case (op_r)
       OP_EVENT: begin
-        case (op_event_r.kind)
-          EV_PROGRESS: begin
-            new_ctx.cmpl.ack_psn = op_event_r.psn;
-            res_ackpsn = 1'b1;
-          end
-          EV_RECV_CQE: begin
-            res_cqe       = 1'b1;
-            res_cqe_entry = cqe_entry(op_event_r.imm, op_event_r.msg_length, 16'd0, op_event_r.qp,
-                                      CQE_WRITE_IMM_RECV, ST_OK, op_event_r.psn);
-          end
-          EV_QP_ERROR: begin
-            err_cqe_due = 1'b1;
-            err_status  = op_event_r.status;
-          end
-          default: ;
-        endcase
+        // Events of a QP whose write failed are discarded, to avoid a
+        // completion after the failure
+        if (!i_ctx_rsp_data.cmpl.place_failed) begin
+          case (op_event_r.kind)
+            EV_PROGRESS: begin
+              new_ctx.cmpl.ack_psn = op_event_r.psn;
+              res_ackpsn = 1'b1;
+            end
+            EV_RECV_CQE: begin
+              res_cqe       = 1'b1;
+              res_cqe_entry = cqe_entry(op_event_r.imm, op_event_r.msg_length, 16'd0, op_event_r.qp,
+                                        CQE_WRITE_IMM_RECV, ST_OK, op_event_r.psn);
+            end
+            EV_QP_ERROR: begin
+              err_cqe_due = 1'b1;
+              err_status  = op_event_r.status;
+            end
+            default: ;
+          endcase
+        end
+      end
+      OP_FAIL: begin
+        // One NAK and one error request for the first failure only
+        if (!i_ctx_rsp_data.cmpl.place_failed) begin
+          new_ctx.cmpl.place_failed = 1'b1;
+          res_fail = 1'b1;
+        end
       end
       OP_SEND: begin
         res_cqe       = 1'b1;
@@ -459,9 +432,11 @@ module tsh_cmpl
     if (!i_rst_n) begin
       push_cqe_r    <= 1'b0;
       push_ackpsn_r <= 1'b0;
+      push_fail_r   <= 1'b0;
     end else if ((state_r == ST_WAIT) && i_ctx_rsp_valid) begin
       push_cqe_r    <= rsp_live && res_cqe;
       push_ackpsn_r <= rsp_live && res_ackpsn;
+      push_fail_r   <= rsp_live && res_fail;
     end
   end
 
@@ -549,7 +524,7 @@ module tsh_cmpl
   ) u_nak_queue (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
-    .i_push_valid(attribute_new),
+    .i_push_valid(wr_fire && push_fail_r),
     .o_push_ready(nak_push_ready),
     .i_push_data(nak_data),
     .o_pop_valid(nak_q_valid),
@@ -564,7 +539,7 @@ module tsh_cmpl
   ) u_err_queue (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
-    .i_push_valid(attribute_new),
+    .i_push_valid(wr_fire && push_fail_r),
     .o_push_ready(err_push_ready),
     .i_push_data(err_data),
     .o_pop_valid(err_q_valid),
@@ -603,8 +578,11 @@ module tsh_cmpl
   a_release_after_b : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     take_event |-> head_due);
 
-  a_no_release_of_failed : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    take_event |-> !head_failed);
+  a_fail_room_reserved : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (wr_fire && push_fail_r) |-> (nak_push_ready && err_push_ready));
+
+  a_fail_before_release : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (take_event || release_placed) |-> !(fail_valid && serial16_ge(ev_head.stamp, fail_stamp)));
 
   a_fail_pending_room : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_b_valid && (i_b_resp != AXI_OKAY)) |-> fail_push_ready);

@@ -1,11 +1,14 @@
-// Completion unit test: release against B counts, SLVERR attribution, CQE
-// bytes, ring index and phase, QP-error CQE and flush-done.
+// Completion unit test: release against B counts, SLVERR attribution (also
+// for 16 QPs failing at once), CQE bytes, ring index and phase, QP-error CQE
+// and flush-done.
 module tb_tsh_cmpl;
   import tsh_pkg::*;
 
   localparam int WATCHDOG_CYCLES = 200000;
   localparam int QUIET_CYCLES = 200;
   localparam int CQE_ERROR_WRITE = 6;
+  localparam int MANY_FAILED = 16;
+  localparam logic [QP_W-1:0] QP_MANY = 10'd100;
 
   localparam logic [QP_W-1:0] QP_A = 10'd5;
   localparam logic [QP_W-1:0] QP_B = 10'd9;
@@ -173,6 +176,7 @@ module tb_tsh_cmpl;
   cqe_exp_t          exp_cqe [NUM_CQ][$];
   ackpsn_exp_t       exp_ackpsn [$];
   logic [QP_W-1:0]   nak_qp_exp = QP_B;
+  logic [QP_W-1:0]   exp_nak [$];
   err_req_t          exp_err [$];
   int                b_sent;
   int                activity;
@@ -434,8 +438,10 @@ module tb_tsh_cmpl;
         end
       end
       if (nak_valid && nak_ready) begin
-        check(nak.kind == RPT_NAK_REMOTE_OP && nak.qp == nak_qp_exp,
-              $sformatf("NAK kind %0d qp %0d, expected qp %0d", nak.kind, nak.qp, nak_qp_exp));
+        logic [QP_W-1:0] qp_exp;
+        qp_exp = (exp_nak.size() > 0) ? exp_nak.pop_front() : nak_qp_exp;
+        check(nak.kind == RPT_NAK_REMOTE_OP && nak.qp == qp_exp,
+              $sformatf("NAK kind %0d qp %0d, expected qp %0d", nak.kind, nak.qp, qp_exp));
       end
       if (err_valid && err_ready) begin
         if (exp_err.size() == 0) begin
@@ -601,6 +607,57 @@ module tb_tsh_cmpl;
       check(nak_count == naks_before + 1, $sformatf("%0d NAKs for the placed write", nak_count - naks_before));
       check(u_ctx.mem[QP_A].cmpl.ack_psn == 24'd105, "QP A progress after the placed write's SLVERR");
       check(u_ctx.mem[QP_D].cmpl.ack_psn == 24'd0, "progress of QP D applied after its write failed");
+    end
+
+    // Phase 2c: 16 QPs each have a write followed by a write-with-immediate,
+    // and all 16 writes get SLVERR within a microsecond. No QP may complete
+    // the immediate or move ackPSN after its own write failed.
+    begin
+      int base;
+      int naks_before;
+      base = b_sent;
+      naks_before = nak_count;
+      for (int i = 0; i < MANY_FAILED; i++) begin
+        set_qp(QP_MANY + QP_W'(i), QPS_RTS, CQ_OTHER, CQ_SEND);
+        exp_err.push_back('{qp: QP_MANY + QP_W'(i), status: ST_REMOTE_OP_ERR, default: '0});
+        exp_nak.push_back(QP_MANY + QP_W'(i));
+      end
+      fork
+        begin
+          for (int i = 0; i < MANY_FAILED; i++) begin
+            push_event(EV_PROGRESS, QP_MANY + QP_W'(i), 24'd1, 32'd0, 32'd0, ST_OK, 16'(base + i + 1));
+          end
+          for (int i = 0; i < MANY_FAILED; i++) begin
+            push_event(EV_RECV_CQE, QP_MANY + QP_W'(i), 24'd1, 32'h1600 + 32'(i), 32'd4096, ST_OK,
+                       16'(base + MANY_FAILED + i + 1));
+            push_event(EV_PROGRESS, QP_MANY + QP_W'(i), 24'd2, 32'd0, 32'd0, ST_OK,
+                       16'(base + MANY_FAILED + i + 1));
+          end
+        end
+        begin
+          repeat (20) @(negedge clk);
+          for (int i = 0; i < 2 * MANY_FAILED; i++) begin
+            repeat (1 + urand() % 3) @(negedge clk);
+            b_valid = 1'b1;
+            b_resp = (i < MANY_FAILED) ? AXI_SLVERR : AXI_OKAY;
+            @(negedge clk);
+            b_sent++;
+            b_valid = 1'b0;
+            b_resp = AXI_OKAY;
+          end
+        end
+      join
+      wait_quiet();
+      check_drained("16 QPs failed at once");
+      check(nak_count == naks_before + MANY_FAILED,
+            $sformatf("%0d NAKs for %0d failed QPs", nak_count - naks_before, MANY_FAILED));
+      check(exp_nak.size() == 0, $sformatf("%0d NAKs missing", exp_nak.size()));
+      for (int i = 0; i < MANY_FAILED; i++) begin
+        check(u_ctx.mem[QP_MANY + QP_W'(i)].cmpl.ack_psn == 24'd0,
+              $sformatf("ackPSN of failed QP %0d moved", QP_MANY + QP_W'(i)));
+        check(u_ctx.mem[QP_MANY + QP_W'(i)].cmpl.place_failed,
+              $sformatf("failed QP %0d is not marked in its context", QP_MANY + QP_W'(i)));
+      end
     end
 
     // Phase 3: send completions
