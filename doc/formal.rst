@@ -44,7 +44,9 @@ so a released event can be recognized at the unit's outputs. The stamp is the nu
 placement writes issued before the event, and B responses never outnumber the writes.
 The reference for a SLVERR is the unit's rule: the failing B is charged to the first
 event, in arrival order, stamped at or beyond it, and that event and every later event
-of its QP must not complete. Once a flush of a QP has been offered, the harness sends
+of its QP must not complete. An event counts as released when its locked context read
+shows a live QP with place_failed clear, because the unit takes every event under the
+lock and discards a failed QP's events only there. Once a flush of a QP has been offered, the harness sends
 no more events for that QP, because the responder drops packets of a QP in error.
 
 =============================  ==============================================================
@@ -122,12 +124,14 @@ Results
 All three jobs are bounded model checks with ``abc bmc3``, counted in cycles from the
 end of reset. The induction step was not attempted, so no property is proved for all
 time. The figures below are from ``make formal``, with the three jobs in parallel on
-an 8-core machine.
+an 8-core machine. The cmpl figure is from the job run alone (``FORMAL_JOBS=cmpl``)
+on a loaded machine after the failed-QP bit moved into the context, which also
+deepened the pending-failure FIFO to 64 entries.
 
 ========  ===========  =====  =========================  ========
 Job       Engine       Depth  Result                     Time (s)
 ========  ===========  =====  =========================  ========
-cmpl      abc bmc3     16     every property holds       467
+cmpl      abc bmc3     16     every property holds       837
 ack       abc bmc3     16     every property holds       528
 resp      abc bmc3     17     every property holds       513
 ========  ===========  =====  =========================  ========
