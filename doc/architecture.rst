@@ -235,6 +235,15 @@ sends ACK and NAK frames first, then the oldest complete data frame whose priori
 not paused. If staging is full of paused frames and nothing can drain, the newest paused
 frame is discarded and its PSNs are reported to the retransmit manager as a local loss.
 
+Every cumulative ACK that the retransmit manager hands to the in-flight tracker is also
+seen by the builder, a cycle later. Each frame slot that holds a resend of that QP below
+the new ackPSN is marked covered. A covered frame is never chosen. If it is still
+filling its pages are freed when its payload is complete, and if it is staged it is
+released like a flushed frame, in both cases without a loss report. A frame in the
+output's prepare stage is handed back the same way. The segmenter's new packets are
+compared against the latest ACK only, which keeps the cost at 16 PSN compares and one
+more. The cost of a miss is one duplicate at the partner.
+
 *Example.* QP 17 has next PSN 0x000200, MTU 4,096 and DRR_QUANTUM 16. Firmware posts one
 10,000-byte write-with-immediate (imm 0x5A01) and writes producer index 1. The register
 port reserves one CQE on the send CQ and wakes the scheduler, which puts QP 17 on the
@@ -634,8 +643,6 @@ The RTL differs from the plan, or stops short of the specification, in these poi
   is re-examined at every tick.
 * The DRR deficit is not carried between turns, so the scheduler is round robin with a
   packet quantum.
-* Retransmitted packets that a cumulative ACK covers are trimmed only when the job is
-  built. Packets already cut by the transmit builder still go out.
 * After a migration, the first resend of a QP goes ahead of resends queued in the
   scheduler, but not of pieces that the in-flight tracker or a WQE fetch already holds,
   so the failover bound is missed when several QPs migrate together (the README gives

@@ -448,6 +448,8 @@ A tick is 125 ns, 60 cycles of the 480 MHz clock.
      - ACK or NAK frames dropped because the control queue was full
    * - 23
      - RNR NAKs sent
+   * - 24
+     - resent packets dropped before the wire because a cumulative ACK covered them
 
 Context window and qp_modify
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1026,7 +1028,16 @@ deadline. Each expiry moves the deadline by exactly RTO. The timer fires RTO_LEA
 before the deadline so the resent packet can reach the wire by the deadline.
 
 On an ACK the sender frees every WR the ackPSN covers and, in selective mode, resends
-once the PSNs that the bitmap shows missing below the highest received PSN. A PSN is
+once the PSNs that the bitmap shows missing below the highest received PSN.
+
+A resent packet that a cumulative ACK covers is not sent. A resend is trimmed when the
+scheduler builds its job, and a resend already cut into frames is dropped before its
+first byte when an ACK whose ackPSN is past its PSN is taken while it waits (counter
+24). Only a frame whose start was already decided when the ACK arrived still goes out.
+A resend cut after an ACK of another QP was taken can also still go out, because the
+builder checks new frames against the latest ACK only, and the partner drops it as a
+duplicate. The resend ratio counts resent packets that reach the wire (counter 11), so
+dropped resends are not in it. A PSN is
 known to be received when it is below the partner's ePSN or set in its bitmap. On a
 sequence NAK the sender resends from the NAK's ePSN.
 

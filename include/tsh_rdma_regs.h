@@ -64,7 +64,8 @@ enum tsh_counter {
   TSH_CNT_MSI_SENT = 21,
   TSH_CNT_RX_CTRL_DROP = 22,
   TSH_CNT_RNR_NAK_SENT = 23,
-  TSH_NUM_COUNTERS = 24
+  TSH_CNT_TX_RETX_COVERED = 24,
+  TSH_NUM_COUNTERS = 25
 };
 
 /* Context window and qp_modify */

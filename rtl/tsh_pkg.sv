@@ -677,9 +677,10 @@ package tsh_pkg;
     CNT_CQE_WRITTEN = 20,
     CNT_MSI_SENT = 21,
     CNT_RX_CTRL_DROP = 22,
-    CNT_RNR_NAK_SENT = 23
+    CNT_RNR_NAK_SENT = 23,
+    CNT_TX_RETX_COVERED = 24
   } counter_e;
-  localparam int NUM_CNT = 24;
+  localparam int NUM_CNT = 25;
   typedef logic [NUM_CNT-1:0] cnt_vec_t;
 
   // PSN serial arithmetic

@@ -501,6 +501,8 @@ module tsh_rdma
     .i_flush_valid(flush_valid[FLUSH_DST_TX]),
     .o_flush_ready(flush_ready[FLUSH_DST_TX]),
     .i_flush(flush),
+    .i_acked_valid(free_valid && free_ready),
+    .i_acked(free),
     .o_idle(tx_idle),
     .o_cnt(cnt_tx)
   );

@@ -3,7 +3,8 @@
 // pages and a frame becomes eligible only when all of it is staged and its CRC
 // is known. The output sends ACK and NAK frames first, then the oldest complete
 // data frame of an unpaused priority; when staging is full with paused frames
-// only, the newest of them is discarded and reported as a local loss.
+// only, the newest of them is discarded and reported as a local loss. A resend
+// that a cumulative ACK covers before its first byte is dropped unsent.
 module tsh_tx
   import tsh_pkg::*;
   import tsh_tx_pkg::*;
@@ -39,6 +40,8 @@ module tsh_tx
   input  logic                   i_flush_valid,
   output logic                   o_flush_ready,
   input  err_req_t               i_flush,
+  input  logic                   i_acked_valid,
+  input  free_req_t              i_acked,
   output logic                   o_idle,
   output cnt_vec_t               o_cnt
 );
@@ -184,6 +187,18 @@ module tsh_tx
   logic                    release_slot;
   logic [SLOT_IDX_W-1:0]   release_idx;
 
+  // Resends covered by the latest cumulative ACK
+  logic                    acked_valid_r;
+  logic                    acked_seen_r;
+  logic [QP_W-1:0]         acked_qp_r;
+  logic [PSN_W-1:0]        acked_psn_r;
+  logic [SLOTS-1:0]        covered_r;
+  logic [SLOTS-1:0]        covered_hit;
+  logic                    pkt_covered;
+  logic                    done_covered;
+  logic                    covered_release;
+  logic [SLOTS-1:0]        drop_hit;
+
   // Reports
   logic                    err_push;
   err_req_t                err_push_data;
@@ -222,8 +237,8 @@ module tsh_tx
   // Oldest eligible frame and newest paused frame holding pages
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
-      eligible[s]      = complete_r[s] && !selected_r[s] && !flush_hit[s] && !xoff_r[desc[s].prio];
-      paused_any[s]    = complete_r[s] && !selected_r[s] && !flush_hit[s] && xoff_r[desc[s].prio];
+      eligible[s]      = complete_r[s] && !selected_r[s] && !drop_hit[s] && !xoff_r[desc[s].prio];
+      paused_any[s]    = complete_r[s] && !selected_r[s] && !drop_hit[s] && xoff_r[desc[s].prio];
       paused_staged[s] = paused_any[s] && (npages_r[s] != '0);
     end
     data_avail   = |eligible;
@@ -249,7 +264,7 @@ module tsh_tx
 
   // Fill completions
   assign done_killed = kill_valid_r && (desc[done.slot].job_tag == kill_tag_r);
-  assign done_drop   = done_valid && (done.err || done_killed || done_failed || done_flushed);
+  assign done_drop   = done_valid && (done.err || done_killed || done_failed || done_flushed || done_covered);
   assign done_report = done_valid && done.err && !done_killed && !done_failed && !done_flushed;
   assign sent_data   = sent_valid && !sent_ack;
 
@@ -299,7 +314,7 @@ module tsh_tx
   assign job_flushed    = i_flush_valid && (i_job.qp == i_flush.qp);
   assign done_flushed   = i_flush_valid && (desc[done.slot].qp == i_flush.qp);
   assign seg_flush_kill = i_flush_valid && seg_busy && (seg_qp_r == i_flush.qp);
-  assign prep_drop      = flush_hit[prep_slot];
+  assign prep_drop      = drop_hit[prep_slot];
   assign flush_qp_held  = seg_flush_kill || (flush_hit != '0);
 
   always_ff @(posedge i_clk) begin
@@ -312,19 +327,74 @@ module tsh_tx
                          && !(i_job_valid && job_flushed);
   assign o_flush_ready = flush_take;
 
-  // Staged frames of the flushed QP, released like a discard but not reported
+  // Covered resends. Every ACK that advances a QP's cumulative PSN arrives here
+  // a cycle late, and marks the QP's unstarted resends below it. A packet cut
+  // later is checked against the latest ACK only, so a resend can still go out
+  // when another QP's ACK came in between (the partner drops it as a duplicate).
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      acked_valid_r <= 1'b0;
+    end else begin
+      acked_valid_r <= i_acked_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      acked_seen_r <= 1'b0;
+      acked_qp_r   <= '0;
+      acked_psn_r  <= '0;
+    end else if (i_acked_valid) begin
+      acked_seen_r <= 1'b1;
+      acked_qp_r   <= i_acked.qp;
+      acked_psn_r  <= i_acked.acked_psn;
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      covered_hit[s] = acked_valid_r && used_r[s] && desc[s].retx && (desc[s].qp == acked_qp_r)
+                       && psn_lt(desc[s].psn, acked_psn_r);
+    end
+  end
+
+  assign pkt_covered = acked_seen_r && pkt.retx && (pkt.qp == acked_qp_r) && psn_lt(pkt.psn, acked_psn_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      covered_r <= '0;
+    end else begin
+      for (int s = 0; s < SLOTS; s++) begin
+        if (pkt_valid && (pkt_slot == SLOT_IDX_W'(s))) begin
+          covered_r[s] <= pkt_covered;
+        end else if (covered_hit[s]) begin
+          covered_r[s] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign drop_hit     = flush_hit | covered_r;
+  assign done_covered = covered_r[done.slot];
+
+  // Staged frames of the flushed QP and covered resends, released like a
+  // discard but not reported
   always_comb begin
     staged_drop_slot = '0;
     for (int s = SLOTS - 1; s >= 0; s--) begin
-      if (flush_hit[s] && complete_r[s] && !selected_r[s]) begin
+      if (drop_hit[s] && complete_r[s] && !selected_r[s]) begin
         staged_drop_slot = SLOT_IDX_W'(s);
       end
     end
   end
 
-  assign staged_drop  = !discard && (flush_hit & complete_r & ~selected_r) != '0;
+  assign staged_drop  = !discard && (drop_hit & complete_r & ~selected_r) != '0;
   assign release_slot = discard || staged_drop;
   assign release_idx  = discard ? discard_slot : staged_drop_slot;
+
+  assign covered_release = (staged_drop && covered_r[staged_drop_slot] && !flush_hit[staged_drop_slot])
+                           || (done_valid && done_covered && !done.err && !done_killed && !done_failed
+                               && !done_flushed);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -658,6 +728,7 @@ module tsh_tx
     o_cnt[CNT_TX_LOCAL_LOSS]  = discard;
     o_cnt[CNT_ACK_SENT]       = sent_valid && sent_ack && (sent_opcode == OP_ACK);
     o_cnt[CNT_NAK_SENT]       = sent_valid && sent_ack && (sent_opcode == OP_NAK);
+    o_cnt[CNT_TX_RETX_COVERED] = covered_release;
   end
 
   assign o_idle = (used_r == '0) && !seg_busy && (reads_out == '0) && !fill_busy && !out_busy
@@ -720,6 +791,12 @@ module tsh_tx
 
   a_flush_no_start : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     data_take |-> !flush_hit[data_slot]);
+
+  a_covered_no_start : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    data_take |-> !covered_r[data_slot]);
+
+  a_covered_resend_only : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (covered_r[done.slot] && done_valid) |-> desc[done.slot].retx);
 
   a_flush_released : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     flush_take |-> (flush_hit == '0) && !seg_flush_kill);

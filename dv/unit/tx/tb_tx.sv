@@ -61,6 +61,8 @@ module tb_tx;
   logic                   flush_ready;
   err_req_t               flush;
   logic [QP_W-1:0]        flush_q [$];
+  logic                   acked_valid;
+  free_req_t              acked;
   logic                   idle;
   cnt_vec_t               cnt;
 
@@ -96,6 +98,8 @@ module tb_tx;
     .i_flush_valid(flush_valid),
     .o_flush_ready(flush_ready),
     .i_flush     (flush),
+    .i_acked_valid(acked_valid),
+    .i_acked     (acked),
     .o_idle      (idle),
     .o_cnt       (cnt)
   );
@@ -649,6 +653,13 @@ module tb_tx;
   } flush_span_t;
 
   flush_span_t flush_spans [logic [QP_W-1:0]][$];
+
+  // Resends that a cumulative ACK covered. One may still be sent only if its
+  // start was decided before the ACK reached the builder.
+  frame_t covered_exp [$];
+  longint covered_ack_cycle;
+  int covered_sent;
+  int cnt_covered;
   frame_t flush_dropped [$];
   int watch_rx;
   logic [QP_W-1:0] watch_qp;
@@ -731,6 +742,18 @@ module tb_tx;
         void'(data_exp[prio].pop_front());
         found = 1'b1;
         break;
+      end
+    end
+    for (int i = 0; i < covered_exp.size() && !found; i++) begin
+      if (frames_equal(covered_exp[i], q)) begin
+        if (frame_start_cycle > covered_ack_cycle + 2) begin
+          fail($sformatf("resend of qp %0d psn %0d started at cycle %0d, its ACK came at cycle %0d",
+                         covered_exp[i].qp, covered_exp[i].psn, frame_start_cycle, covered_ack_cycle));
+        end
+        retx_rx++;
+        covered_sent++;
+        covered_exp.delete(i);
+        found = 1'b1;
       end
     end
     if (!found) begin
@@ -822,6 +845,7 @@ module tb_tx;
       cnt_loss += int'(cnt[CNT_TX_LOCAL_LOSS]);
       cnt_ack += int'(cnt[CNT_ACK_SENT]);
       cnt_nak += int'(cnt[CNT_NAK_SENT]);
+      cnt_covered += int'(cnt[CNT_TX_RETX_COVERED]);
     end
   end
 
@@ -957,6 +981,44 @@ module tb_tx;
     ack_q.delete();
     flush_dropped.delete();
     flush_spans.delete();
+    covered_exp.delete();
+  endtask
+
+  // A resend job of n packets from psn, on priority 6
+  task automatic queue_resend(input tx_job_t proto, input logic [PSN_W-1:0] psn, input int n, input logic retx);
+    tx_job_t jr;
+    jr = proto;
+    jr.prio = 3'd6;
+    jr.mtu = MTU_1024;
+    jr.probe = 1'b0;
+    jr.retx = retx;
+    jr.wr_first = 1'b1;
+    jr.npkts = 8'(n);
+    jr.msg_length = 32'(n * 1024);
+    jr.bytes_left = jr.msg_length;
+    jr.psn = psn;
+    jr.local_addr = {8'h0, 28'($urandom), 12'h000};
+    jr.remote_addr = {$urandom, $urandom};
+    queue_job(jr, -1);
+  endtask
+
+  // The cumulative ACK as the retransmit manager hands it to the tracker, one cycle
+  task automatic send_acked(input logic [QP_W-1:0] qp, input logic [PSN_W-1:0] acked_psn);
+    @(posedge i_clk);
+    acked_valid <= 1'b1;
+    acked.qp <= qp;
+    acked.acked_psn <= acked_psn;
+    @(posedge i_clk);
+    acked_valid <= 1'b0;
+    covered_ack_cycle = cycle;
+    for (int p = 0; p < NUM_PRIO; p++) begin
+      for (int i = data_exp[p].size() - 1; i >= 0; i--) begin
+        if (data_exp[p][i].qp == qp && data_exp[p][i].retx && psn_lt(data_exp[p][i].psn, acked_psn)) begin
+          covered_exp.push_front(data_exp[p][i]);
+          data_exp[p].delete(i);
+        end
+      end
+    end
   endtask
 
   task automatic set_calm();
@@ -1018,6 +1080,11 @@ module tb_tx;
     errors = 0;
     cycle = 0;
     xoff_force = '0;
+    acked_valid = 1'b0;
+    acked = '0;
+    covered_ack_cycle = 0;
+    covered_sent = 0;
+    cnt_covered = 0;
     first_job_cycle = 0;
     perf_frames = -1;
     next_psn = PSN_W'($urandom);
@@ -1157,6 +1224,50 @@ module tb_tx;
       next_psn = psn_add(next_psn, PSN_W'(2));
       queue_job(jf, -1);
       drain("after flush", 50000);
+    end
+
+    // Resends covered by an ACK while they wait for payload: 12 resends with
+    // 1 us of memory latency, then an ACK covering the first 8. A new-data job
+    // of the same QP below the ACK is sent, and a resend job cut after the ACK
+    // is dropped too. Another QP's resends are left alone.
+    set_calm();
+    lat_min = LATENCY_1US;
+    lat_max = LATENCY_1US;
+    begin
+      tx_job_t proto;
+      logic [PSN_W-1:0] psn0;
+      int expect_dropped;
+      proto = base_job();
+      psn0 = next_psn;
+      next_psn = psn_add(next_psn, PSN_W'(12));
+      queue_resend(proto, psn0, 12, 1'b1);
+      proto.qp = proto.qp + QP_W'(1);
+      queue_resend(proto, psn0, 4, 1'b1);
+      proto.qp = proto.qp - QP_W'(1);
+      repeat (200) @(posedge i_clk);
+      if (job_q.size() != 0) fail("covered resends: the jobs were not taken");
+      send_acked(proto.qp, psn_add(psn0, PSN_W'(8)));
+      expect_dropped = covered_exp.size();
+      queue_resend(proto, psn0, 3, 1'b0);
+      queue_resend(proto, psn_add(psn0, PSN_W'(2)), 2, 1'b1);
+      for (int p = 0; p < NUM_PRIO; p++) begin
+        for (int i = data_exp[p].size() - 1; i >= 0; i--) begin
+          if (data_exp[p][i].qp == proto.qp && data_exp[p][i].retx
+              && psn_lt(data_exp[p][i].psn, psn_add(psn0, PSN_W'(8)))) begin
+            covered_exp.push_back(data_exp[p][i]);
+            data_exp[p].delete(i);
+            expect_dropped++;
+          end
+        end
+      end
+      drain("covered resends", 100000);
+      if (expect_dropped != 10) fail($sformatf("covered resends: %0d frames covered, expected 10", expect_dropped));
+      if (covered_sent != 0) fail($sformatf("covered resends: %0d covered frames were sent", covered_sent));
+      if (cnt_covered != expect_dropped - covered_sent)
+        fail($sformatf("covered resend counter %0d, %0d covered and %0d of them sent", cnt_covered,
+                       expect_dropped, covered_sent));
+      covered_exp.delete();
+      $display("covered resends: %0d dropped before the wire, %0d sent", cnt_covered, covered_sent);
     end
 
     // Random traffic with every kind of backpressure and pauses
