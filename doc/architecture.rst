@@ -326,11 +326,18 @@ is armed.
 A placement SLVERR is charged to the first event stamped at or beyond the failing B.
 Its number waits in a 64-entry FIFO until that event reaches the head. The unit then
 locks the QP's context and sets place_failed in the completion group, and only if the
-bit was clear does it send a remote operation NAK and an error request. Every later
+bit was clear does it owe the QP a remote operation NAK and an error request. Every later
 event of the QP takes the lock like any other, finds place_failed and is discarded
 without a CQE or an ackPSN update. The bit lives in the context, so any number of QPs
 can fail at once and none is forgotten while its events are still in flight. It is
 cleared when the register port zeroes the context at ERROR to RESET.
+
+Owed reports are one bit per QP (1,024 flops). A scan takes one group of 32 QPs a cycle
+and moves the first owed QP it finds into a report register, from which the NAK and the
+error request leave together. Events never wait for a report. That matters because the
+path manager's flush for one failed QP waits for the responder, whose output waits on
+placement and on our event queue, so a unit that stopped its events until the path
+manager took its next error request could deadlock, and did with 16 QPs failing at once.
 
 The FIFO holds the failing B numbers above the stamp of the last event that left.
 Placement stops issuing bursts once its own 8 events and our 16 are queued, every

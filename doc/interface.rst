@@ -1155,7 +1155,8 @@ Where requests meet
      - Each QP is handled alone, with no limit on how many fail together. For
        example, when 16 QPs each have a write-with-immediate behind an earlier write
        and all 16 earlier writes fail within 1 us, each QP sends one NAK and no
-       receive completion of the 16 is written.
+       receive completion of the 16 is written. The NAKs of different QPs leave in
+       any order.
 
 Numbers
 -------

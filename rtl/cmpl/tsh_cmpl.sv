@@ -5,6 +5,8 @@
 // charged to the first event stamped at or beyond the failing B. We mark that
 // QP's context (place_failed) under the lock, so every later event of the QP
 // is discarded however many QPs fail at once, until firmware resets the QP.
+// The QP's NAK and error request are owed in a per-QP bit and sent from there,
+// so events keep flowing while the path manager is busy.
 module tsh_cmpl
   import tsh_pkg::*;
 (
@@ -66,6 +68,10 @@ module tsh_cmpl
   // packet has at most two bursts and at least one event, so at most 52 can be
   // waiting.
   localparam int FAIL_PENDING_DEPTH = 64;
+  localparam int OWED_GROUP_W = 32;
+  localparam int OWED_GROUPS = NUM_QP / OWED_GROUP_W;
+  localparam int OWED_GROUP_IDX_W = $clog2(OWED_GROUPS);
+  localparam int OWED_BIT_IDX_W = $clog2(OWED_GROUP_W);
   localparam int CQE_QUEUE_DEPTH = 4;
   localparam int OUT_QUEUE_DEPTH = 2;
   localparam int CQE_OUTSTANDING = 8;
@@ -132,6 +138,17 @@ module tsh_cmpl
   logic                 push_ackpsn_r;
   ackpsn_update_t       push_ackpsn_data_r;
   logic                 push_fail_r;
+
+  // NAKs and error requests owed, one bit per QP
+  logic [NUM_QP-1:0]                 owed_r;
+  logic [OWED_GROUP_IDX_W-1:0]       scan_group_r;
+  logic [OWED_GROUP_W-1:0]           scan_bits;
+  logic                              scan_hit;
+  logic [OWED_BIT_IDX_W-1:0]         scan_bit;
+  logic                              report_valid_r;
+  logic [QP_W-1:0]                   report_qp_r;
+  logic                              report_push;
+  logic                              report_load;
 
   // Event queue and B counting
   logic                 ev_push_ready;
@@ -259,13 +276,57 @@ module tsh_cmpl
       last_pop_stamp_r <= ev_head.stamp;
     end
   end
+  // Owed reports. A failure sets its QP's bit at the write-back, and a scan
+  // over 32 groups of 32 QPs takes one bit at a time into the report register.
+  // A pending report never holds up the event queue, to avoid a deadlock: the
+  // path manager's flush waits on the responder, whose output waits on placement
+  // and on our event queue.
+  assign scan_bits = owed_r[scan_group_r*OWED_GROUP_W+:OWED_GROUP_W];
+
+  always_comb begin
+    scan_hit = 1'b0;
+    scan_bit = '0;
+    for (int b = OWED_GROUP_W - 1; b >= 0; b--) begin
+      if (scan_bits[b]) begin
+        scan_hit = 1'b1;
+        scan_bit = OWED_BIT_IDX_W'(b);
+      end
+    end
+  end
+
+  assign report_push = report_valid_r && nak_push_ready && err_push_ready;
+  assign report_load = scan_hit && (!report_valid_r || report_push);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      owed_r         <= '0;
+      scan_group_r   <= '0;
+      report_valid_r <= 1'b0;
+      report_qp_r    <= '0;
+    end else begin
+      if (report_load) begin
+        owed_r[{scan_group_r, scan_bit}] <= 1'b0;
+        report_qp_r <= {scan_group_r, scan_bit};
+      end else begin
+        scan_group_r <= scan_group_r + OWED_GROUP_IDX_W'(1);
+      end
+      if (wr_fire && push_fail_r) begin
+        owed_r[op_qp_r] <= 1'b1;
+      end
+      if (report_load) begin
+        report_valid_r <= 1'b1;
+      end else if (report_push) begin
+        report_valid_r <= 1'b0;
+      end
+    end
+  end
+
   always_comb begin
     nak_data        = '0;
-    nak_data.qp     = op_qp_r;
+    nak_data.qp     = report_qp_r;
     nak_data.kind   = RPT_NAK_REMOTE_OP;
-    nak_data.psn    = op_event_r.psn;
     err_data        = '0;
-    err_data.qp     = op_qp_r;
+    err_data.qp     = report_qp_r;
     err_data.status = ST_REMOTE_OP_ERR;
   end
 
@@ -273,7 +334,7 @@ module tsh_cmpl
   assign space_ok    = cqe_q_push_ready && ackpsn_push_ready;
   assign take_flush  = (state_r == ST_IDLE) && i_rst_n && space_ok && i_flush_valid;
   assign take_fail   = (state_r == ST_IDLE) && i_rst_n && space_ok && !i_flush_valid
-                       && nak_push_ready && err_push_ready && head_at_fail && !fail_already_popped;
+                       && head_at_fail && !fail_already_popped;
   assign take_event  = (state_r == ST_IDLE) && i_rst_n && space_ok && !i_flush_valid
                        && ev_valid && head_due && !head_at_fail && !fail_already_popped
                        && !head_placed;
@@ -391,7 +452,7 @@ module tsh_cmpl
         end
       end
       OP_FAIL: begin
-        // One NAK and one error request for the first failure only
+        // One NAK and one error request are owed for the first failure only
         if (!i_ctx_rsp_data.cmpl.place_failed) begin
           new_ctx.cmpl.place_failed = 1'b1;
           res_fail = 1'b1;
@@ -524,7 +585,7 @@ module tsh_cmpl
   ) u_nak_queue (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
-    .i_push_valid(wr_fire && push_fail_r),
+    .i_push_valid(report_push),
     .o_push_ready(nak_push_ready),
     .i_push_data(nak_data),
     .o_pop_valid(nak_q_valid),
@@ -539,7 +600,7 @@ module tsh_cmpl
   ) u_err_queue (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
-    .i_push_valid(wr_fire && push_fail_r),
+    .i_push_valid(report_push),
     .o_push_ready(err_push_ready),
     .i_push_data(err_data),
     .o_pop_valid(err_q_valid),
@@ -578,8 +639,8 @@ module tsh_cmpl
   a_release_after_b : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     take_event |-> head_due);
 
-  a_fail_room_reserved : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (wr_fire && push_fail_r) |-> (nak_push_ready && err_push_ready));
+  a_owed_once : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (wr_fire && push_fail_r) |-> !owed_r[op_qp_r] && !(report_valid_r && (report_qp_r == op_qp_r)));
 
   a_fail_before_release : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (take_event || release_placed) |-> !(fail_valid && serial16_ge(ev_head.stamp, fail_stamp)));

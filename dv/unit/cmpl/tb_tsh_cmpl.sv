@@ -177,6 +177,7 @@ module tb_tsh_cmpl;
   ackpsn_exp_t       exp_ackpsn [$];
   logic [QP_W-1:0]   nak_qp_exp = QP_B;
   logic [QP_W-1:0]   exp_nak [$];
+  logic              err_hold;
   err_req_t          exp_err [$];
   int                b_sent;
   int                activity;
@@ -437,24 +438,36 @@ module tb_tsh_cmpl;
                                                     e.psn, b_sent, e.stamp));
         end
       end
+      // NAKs and error requests of different QPs may come in any order
       if (nak_valid && nak_ready) begin
-        logic [QP_W-1:0] qp_exp;
-        qp_exp = (exp_nak.size() > 0) ? exp_nak.pop_front() : nak_qp_exp;
-        check(nak.kind == RPT_NAK_REMOTE_OP && nak.qp == qp_exp,
-              $sformatf("NAK kind %0d qp %0d, expected qp %0d", nak.kind, nak.qp, qp_exp));
+        int at;
+        at = -1;
+        foreach (exp_nak[i]) begin
+          if (at < 0 && exp_nak[i] == nak.qp) at = i;
+        end
+        if (at >= 0) begin
+          exp_nak.delete(at);
+          check(nak.kind == RPT_NAK_REMOTE_OP, $sformatf("NAK kind %0d for qp %0d", nak.kind, nak.qp));
+        end else begin
+          check(nak.kind == RPT_NAK_REMOTE_OP && nak.qp == nak_qp_exp,
+                $sformatf("NAK kind %0d qp %0d, expected qp %0d", nak.kind, nak.qp, nak_qp_exp));
+        end
       end
       if (err_valid && err_ready) begin
-        if (exp_err.size() == 0) begin
-          fail($sformatf("unexpected error request qp %0d", err.qp));
+        int at;
+        at = -1;
+        foreach (exp_err[i]) begin
+          if (at < 0 && exp_err[i] == err) at = i;
+        end
+        if (at < 0) begin
+          fail($sformatf("unexpected error request {%0d, %0d}", err.qp, err.status));
         end else begin
-          err_req_t e;
-          e = exp_err.pop_front();
-          check(err == e, $sformatf("error request {%0d, %0d}, expected {%0d, %0d}", err.qp, err.status, e.qp, e.status));
+          exp_err.delete(at);
         end
       end
       ackpsn_ready <= (urand() % 4) != 0;
       nak_ready <= (urand() % 2) != 0;
-      err_ready <= (urand() % 2) != 0;
+      err_ready <= !err_hold && ((urand() % 2) != 0);
     end
   end
 
@@ -504,6 +517,7 @@ module tb_tsh_cmpl;
     done_seen = 0;
     cnt_seen = 0;
     nak_count = 0;
+    err_hold = 1'b0;
     rst_n = 1'b0;
     event_valid = 1'b0;
     b_valid = 1'b0;
@@ -611,12 +625,16 @@ module tb_tsh_cmpl;
 
     // Phase 2c: 16 QPs each have a write followed by a write-with-immediate,
     // and all 16 writes get SLVERR within a microsecond. No QP may complete
-    // the immediate or move ackPSN after its own write failed.
+    // the immediate or move ackPSN after its own write failed. The path
+    // manager takes no error request until every event has left, because in
+    // the engine its flush can wait on our event queue.
     begin
       int base;
       int naks_before;
+      int waited;
       base = b_sent;
       naks_before = nak_count;
+      err_hold = 1'b1;
       for (int i = 0; i < MANY_FAILED; i++) begin
         set_qp(QP_MANY + QP_W'(i), QPS_RTS, CQ_OTHER, CQ_SEND);
         exp_err.push_back('{qp: QP_MANY + QP_W'(i), status: ST_REMOTE_OP_ERR, default: '0});
@@ -647,6 +665,13 @@ module tb_tsh_cmpl;
           end
         end
       join
+      waited = 0;
+      while ((u_dut.ev_valid || u_dut.state_r != u_dut.ST_IDLE) && waited < 5000) begin
+        @(posedge clk);
+        waited++;
+      end
+      check(!u_dut.ev_valid, "events stuck behind error requests that the path manager had not taken");
+      err_hold = 1'b0;
       wait_quiet();
       check_drained("16 QPs failed at once");
       check(nak_count == naks_before + MANY_FAILED,
