@@ -2,7 +2,8 @@
 // Reads are arbitrated round robin and their data is routed back by RID.
 // Writes all use one AWID, so an owner FIFO written at address time tells
 // which client the W channel serves next and which client each B response
-// (returned in issue order) belongs to.
+// (returned in issue order) belongs to. Every channel passes a skid buffer,
+// so no ready or data path runs between the AXI port and a client.
 module tsh_mem_mux
   import tsh_pkg::*;
 #(
@@ -114,10 +115,21 @@ module tsh_mem_mux
 
   typedef logic [READ_COUNT_W-1:0] read_count_t;
 
+  typedef struct packed {
+    logic [AXI_ID_W-1:0] id;
+    mem_r_t beat;
+  } r_beat_t;
+
+  typedef struct packed {
+    logic [AXI_ID_W-1:0] id;
+    mem_a_t a;
+  } ar_entry_t;
+
   // Read address
-  logic ar_valid_r;
-  logic [AXI_ID_W-1:0] ar_id_r;
-  mem_a_t ar_r;
+  logic ar_skid_ready;
+  logic ar_out_valid;
+  ar_entry_t ar_in;
+  ar_entry_t ar_out;
   logic ar_open;
   logic ar_last_pay_r;
   logic ar_grant_wqe;
@@ -125,6 +137,11 @@ module tsh_mem_mux
   logic ar_fire;
 
   // Read data
+  logic r_skid_ready;
+  logic r_head_valid;
+  r_beat_t r_in;
+  r_beat_t r_head;
+  logic r_head_ready;
   logic r_to_wqe;
   logic r_to_pay;
   logic r_fire;
@@ -132,8 +149,11 @@ module tsh_mem_mux
   read_count_t pay_reads_r;
 
   // Write address
-  logic aw_valid_r;
-  mem_a_t aw_r;
+  logic aw_skid_ready;
+  logic aw_out_valid;
+  mem_a_t aw_out;
+  logic aw_fire;
+  logic [1:0] aw_pending_r;
   logic aw_open;
   logic [WRITERS-1:0] aw_request;
   logic [WRITERS-1:0] aw_grant;
@@ -156,62 +176,79 @@ module tsh_mem_mux
   logic w_head_issued;
   logic w_source_valid;
   mem_w_t w_source;
-  logic w_fire;
+  logic w_skid_ready;
+  logic w_take;
+  logic w_out_valid;
+  mem_w_t w_out;
   logic [7:0] w_beat_r;
 
   // Read address: round robin between WQE and payload reads
-  assign ar_open = !ar_valid_r || i_mem_arready;
+  assign ar_open = ar_skid_ready;
   assign ar_grant_wqe = i_rst_n && ar_open && i_wqe_ar_valid && (!i_pay_ar_valid || ar_last_pay_r);
   assign ar_grant_pay = i_rst_n && ar_open && i_pay_ar_valid && !ar_grant_wqe;
   assign o_wqe_ar_ready = ar_grant_wqe;
   assign o_pay_ar_ready = ar_grant_pay;
-  assign ar_fire = ar_valid_r && i_mem_arready;
+  assign ar_fire = o_mem_arvalid && i_mem_arready;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ar_valid_r <= 1'b0;
       ar_last_pay_r <= 1'b0;
-    end else begin
-      if (ar_grant_wqe || ar_grant_pay) begin
-        ar_valid_r <= 1'b1;
-        ar_last_pay_r <= ar_grant_pay;
-      end else if (i_mem_arready) begin
-        ar_valid_r <= 1'b0;
-      end
+    end else if (ar_grant_wqe || ar_grant_pay) begin
+      ar_last_pay_r <= ar_grant_pay;
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (ar_grant_wqe) begin
-      ar_id_r <= ARID_WQE;
-      ar_r <= i_wqe_ar;
-    end else if (ar_grant_pay) begin
-      ar_id_r <= ARID_PAYLOAD;
-      ar_r <= i_pay_ar;
-    end
-  end
+  assign ar_in.id = ar_grant_wqe ? ARID_WQE : ARID_PAYLOAD;
+  assign ar_in.a = ar_grant_wqe ? i_wqe_ar : i_pay_ar;
 
-  assign o_mem_arvalid = i_rst_n && ar_valid_r;
-  assign o_mem_arid = ar_id_r;
-  assign o_mem_araddr = ar_r.addr;
-  assign o_mem_arlen = ar_r.len;
+  tsh_skid #(
+    .WIDTH($bits(ar_entry_t))
+  ) u_ar_skid (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_valid(ar_grant_wqe || ar_grant_pay),
+    .o_ready(ar_skid_ready),
+    .i_data(ar_in),
+    .o_valid(ar_out_valid),
+    .i_ready(i_mem_arready),
+    .o_data(ar_out)
+  );
+
+  assign o_mem_arvalid = i_rst_n && ar_out_valid;
+  assign o_mem_arid = ar_out.id;
+  assign o_mem_araddr = ar_out.a.addr;
+  assign o_mem_arlen = ar_out.a.len;
   assign o_mem_arsize = AXI_SIZE_64B;
   assign o_mem_arburst = AXI_BURST_INCR;
 
-  // Read data: routed by RID, RREADY from the addressed client
-  assign r_to_wqe = (i_mem_rid == ARID_WQE);
-  assign r_to_pay = (i_mem_rid == ARID_PAYLOAD);
-  assign o_wqe_r_valid = i_rst_n && i_mem_rvalid && r_to_wqe;
-  assign o_pay_r_valid = i_rst_n && i_mem_rvalid && r_to_pay;
-  assign o_mem_rready = i_rst_n && ((r_to_wqe && i_wqe_r_ready) || (r_to_pay && i_pay_r_ready));
+  // Read data: registered, then routed by RID to the addressed client
+  assign o_mem_rready = i_rst_n && r_skid_ready;
   assign r_fire = i_mem_rvalid && o_mem_rready;
+  assign r_in.id = i_mem_rid;
+  assign r_in.beat.data = i_mem_rdata;
+  assign r_in.beat.resp = i_mem_rresp;
+  assign r_in.beat.last = i_mem_rlast;
 
-  always_comb begin
-    o_wqe_r.data = i_mem_rdata;
-    o_wqe_r.resp = i_mem_rresp;
-    o_wqe_r.last = i_mem_rlast;
-    o_pay_r = o_wqe_r;
-  end
+  tsh_skid #(
+    .WIDTH($bits(r_beat_t))
+  ) u_r_skid (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_valid(i_rst_n && i_mem_rvalid),
+    .o_ready(r_skid_ready),
+    .i_data(r_in),
+    .o_valid(r_head_valid),
+    .i_ready(r_head_ready),
+    .o_data(r_head)
+  );
+
+  assign r_to_wqe = (r_head.id == ARID_WQE);
+  assign r_to_pay = (r_head.id == ARID_PAYLOAD);
+  assign o_wqe_r_valid = i_rst_n && r_head_valid && r_to_wqe;
+  assign o_pay_r_valid = i_rst_n && r_head_valid && r_to_pay;
+  assign r_head_ready = (r_to_wqe && i_wqe_r_ready) || (r_to_pay && i_pay_r_ready);
+  assign o_wqe_r = r_head.beat;
+  assign o_pay_r = r_head.beat;
 
   // Bursts outstanding per read ID
   always_ff @(posedge i_clk) begin
@@ -219,16 +256,16 @@ module tsh_mem_mux
       wqe_reads_r <= '0;
       pay_reads_r <= '0;
     end else begin
-      wqe_reads_r <= wqe_reads_r + read_count_t'(ar_fire && (ar_id_r == ARID_WQE))
-                     - read_count_t'(r_fire && i_mem_rlast && r_to_wqe);
-      pay_reads_r <= pay_reads_r + read_count_t'(ar_fire && (ar_id_r == ARID_PAYLOAD))
-                     - read_count_t'(r_fire && i_mem_rlast && r_to_pay);
+      wqe_reads_r <= wqe_reads_r + read_count_t'(ar_fire && (ar_out.id == ARID_WQE))
+                     - read_count_t'(r_fire && i_mem_rlast && (i_mem_rid == ARID_WQE));
+      pay_reads_r <= pay_reads_r + read_count_t'(ar_fire && (ar_out.id == ARID_PAYLOAD))
+                     - read_count_t'(r_fire && i_mem_rlast && (i_mem_rid == ARID_PAYLOAD));
     end
   end
 
   // Write address: round robin over placement, CQE, MSI. An address is taken
   // only when both owner FIFOs have room, because they are written then.
-  assign aw_open = i_rst_n && (!aw_valid_r || i_mem_awready) && w_order_ready && b_order_ready;
+  assign aw_open = i_rst_n && aw_skid_ready && w_order_ready && b_order_ready;
   assign aw_request = {i_msi_aw_valid, i_cqe_aw_valid, i_place_aw_valid};
 
   always_comb begin
@@ -269,30 +306,38 @@ module tsh_mem_mux
   assign o_cqe_aw_ready = aw_grant[OWNER_CQE];
   assign o_msi_aw_ready = aw_grant[OWNER_MSI];
 
+  // Addresses taken but not yet accepted by the port, at most the two of the skid buffer
+  assign aw_fire = o_mem_awvalid && i_mem_awready;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      aw_valid_r <= 1'b0;
       aw_last_r <= OWNER_MSI;
+      aw_pending_r <= '0;
     end else begin
       if (|aw_grant) begin
-        aw_valid_r <= 1'b1;
         aw_last_r <= aw_pick;
-      end else if (i_mem_awready) begin
-        aw_valid_r <= 1'b0;
       end
+      aw_pending_r <= aw_pending_r + 2'(|aw_grant) - 2'(aw_fire);
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (|aw_grant) begin
-      aw_r <= aw_pick_data;
-    end
-  end
+  tsh_skid #(
+    .WIDTH($bits(mem_a_t))
+  ) u_aw_skid (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_valid(|aw_grant),
+    .o_ready(aw_skid_ready),
+    .i_data(aw_pick_data),
+    .o_valid(aw_out_valid),
+    .i_ready(i_mem_awready),
+    .o_data(aw_out)
+  );
 
-  assign o_mem_awvalid = i_rst_n && aw_valid_r;
+  assign o_mem_awvalid = i_rst_n && aw_out_valid;
   assign o_mem_awid = AWID_ALL;
-  assign o_mem_awaddr = aw_r.addr;
-  assign o_mem_awlen = aw_r.len;
+  assign o_mem_awaddr = aw_out.addr;
+  assign o_mem_awlen = aw_out.len;
   assign o_mem_awsize = AXI_SIZE_64B;
   assign o_mem_awburst = AXI_BURST_INCR;
 
@@ -310,7 +355,7 @@ module tsh_mem_mux
     .o_push_ready(w_order_ready),
     .i_push_data(w_order_push),
     .o_pop_valid(w_order_valid),
-    .i_pop_ready(w_fire && o_mem_wlast),
+    .i_pop_ready(w_take && w_source.last),
     .o_pop_data(w_order_head),
     .o_count(w_order_count)
   );
@@ -331,8 +376,8 @@ module tsh_mem_mux
   );
 
   // Write data: the head owner's beats, once its address has left. The
-  // newest FIFO entry belongs to the address register while that is valid.
-  assign w_head_issued = w_order_valid && (!aw_valid_r || (w_order_count > W_COUNT_W'(1)));
+  // newest owner entries belong to the addresses still in the skid buffer.
+  assign w_head_issued = w_order_valid && (w_order_count > W_COUNT_W'(aw_pending_r));
 
   always_comb begin
     case (w_order_head.owner)
@@ -351,20 +396,36 @@ module tsh_mem_mux
     endcase
   end
 
-  assign o_mem_wvalid = i_rst_n && w_head_issued && w_source_valid;
-  assign o_mem_wdata = w_source.data;
-  assign o_mem_wstrb = w_source.strb;
-  assign o_mem_wlast = w_source.last;
-  assign w_fire = o_mem_wvalid && i_mem_wready;
-  assign o_place_w_ready = i_rst_n && w_head_issued && (w_order_head.owner == OWNER_PLACE) && i_mem_wready;
-  assign o_cqe_w_ready = i_rst_n && w_head_issued && (w_order_head.owner == OWNER_CQE) && i_mem_wready;
-  assign o_msi_w_ready = i_rst_n && w_head_issued && (w_order_head.owner == OWNER_MSI) && i_mem_wready;
+  // A beat is taken into the W skid buffer, and the owner FIFO moves on at the
+  // last beat taken
+  assign w_take = i_rst_n && w_head_issued && w_source_valid && w_skid_ready;
+  assign o_place_w_ready = i_rst_n && w_head_issued && (w_order_head.owner == OWNER_PLACE) && w_skid_ready;
+  assign o_cqe_w_ready = i_rst_n && w_head_issued && (w_order_head.owner == OWNER_CQE) && w_skid_ready;
+  assign o_msi_w_ready = i_rst_n && w_head_issued && (w_order_head.owner == OWNER_MSI) && w_skid_ready;
+
+  tsh_skid #(
+    .WIDTH($bits(mem_w_t))
+  ) u_w_skid (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_valid(w_take),
+    .o_ready(w_skid_ready),
+    .i_data(w_source),
+    .o_valid(w_out_valid),
+    .i_ready(i_mem_wready),
+    .o_data(w_out)
+  );
+
+  assign o_mem_wvalid = i_rst_n && w_out_valid;
+  assign o_mem_wdata = w_out.data;
+  assign o_mem_wstrb = w_out.strb;
+  assign o_mem_wlast = w_out.last;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       w_beat_r <= '0;
-    end else if (w_fire) begin
-      w_beat_r <= o_mem_wlast ? '0 : w_beat_r + 8'd1;
+    end else if (w_take) begin
+      w_beat_r <= w_source.last ? '0 : w_beat_r + 8'd1;
     end
   end
 
@@ -378,7 +439,7 @@ module tsh_mem_mux
   assign o_msi_b_resp = i_mem_bresp;
 
   // A write in the address register already has its B owner entry.
-  assign o_idle = !ar_valid_r && (wqe_reads_r == '0) && (pay_reads_r == '0) && !b_order_valid;
+  assign o_idle = !ar_out_valid && (wqe_reads_r == '0) && (pay_reads_r == '0) && !r_head_valid && !b_order_valid;
 
   // Checks
   a_ar_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -391,24 +452,27 @@ module tsh_mem_mux
     (o_mem_wvalid && !i_mem_wready) |=> (o_mem_wvalid && $stable({o_mem_wdata, o_mem_wstrb, o_mem_wlast})));
 
   a_w_beats : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_mem_wvalid |-> (o_mem_wlast == (w_beat_r == w_order_head.len)));
+    w_take |-> (w_source.last == (w_beat_r == w_order_head.len)));
 
   a_b_after_aw : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_mem_bvalid |-> (b_order_valid && (i_mem_bid == AWID_ALL)
-                      && (b_order_count > B_COUNT_W'(aw_valid_r))));
+                      && (b_order_count > B_COUNT_W'(aw_pending_r))));
 
   a_r_known_id : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_mem_rvalid |-> ((r_to_wqe && (wqe_reads_r != '0)) || (r_to_pay && (pay_reads_r != '0))));
+    i_mem_rvalid |-> (((i_mem_rid == ARID_WQE) && (wqe_reads_r != '0))
+                      || ((i_mem_rid == ARID_PAYLOAD) && (pay_reads_r != '0))));
 
   a_r_routed : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_mem_rvalid |-> ($onehot({o_wqe_r_valid, o_pay_r_valid})
-                      && (o_mem_rready == ((o_wqe_r_valid && i_wqe_r_ready) || (o_pay_r_valid && i_pay_r_ready)))));
+    r_head_valid |-> $onehot({o_wqe_r_valid, o_pay_r_valid}));
 
   a_reads_bounded : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(&wqe_reads_r) && !(&pay_reads_r));
 
   a_w_order_room : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     B_COUNT_W'(w_order_count) <= b_order_count);
+
+  a_aw_pending : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (aw_pending_r <= 2'd2) && ((aw_pending_r != '0) == aw_out_valid));
 
   a_quiet_in_reset : assert property (@(posedge i_clk)
     !i_rst_n |-> !(o_wqe_ar_ready || o_pay_ar_ready || o_place_aw_ready || o_cqe_aw_ready || o_msi_aw_ready
