@@ -58,14 +58,16 @@ module tsh_fifo #(
   assign o_pop_data   = head_data;
   assign o_count      = count_r;
 
-  // Head read
-  // The pointer is wider than the array when DEPTH is not a power of two, so we
-  // select among the DEPTH real entries only and never index past the end.
-  always_comb begin
-    head_data = '0;
-    for (int i = 0; i < DEPTH; i++) begin
-      if (rd_ptr_r == ptr_t'(i)) begin
-        head_data = mem_r[i];
+  // Head read. When DEPTH is not a power of two the pointer is wider than the
+  // array, so we select among the real entries (an AND-OR over DEPTH words)
+  // instead of indexing, and never read past the end.
+  if ((1 << PTR_WIDTH) == DEPTH) begin : g_indexed
+    assign head_data = mem_r[rd_ptr_r];
+  end else begin : g_selected
+    always_comb begin
+      head_data = '0;
+      for (int i = 0; i < DEPTH; i++) begin
+        head_data = head_data | (mem_r[i] & {WIDTH{rd_ptr_r == ptr_t'(i)}});
       end
     end
   end
