@@ -116,6 +116,9 @@ module tsh_tx
   pkt_desc_t               pkt;
   logic                    read_done;
   logic [COMMIT_W-1:0]     uncommit;
+  logic [PAY_LEN_W-1:0]    freed_sent_r;
+  logic [PAY_LEN_W-1:0]    freed_drop_r;
+  logic [PAY_LEN_W-1:0]    freed_release_r;
   logic                    seg_busy;
   logic                    seg_slot_wait;
   logic [TAG_CNT_W-1:0]    reads_out;
@@ -531,14 +534,20 @@ module tsh_tx
     end
   end
 
-  // Bytes no longer committed, returned a cycle late to keep the sum off the segmenter's adder
+  // Bytes no longer committed. The three lengths are registered first and
+  // summed a cycle later, to keep the slot select off the adder and the sum
+  // off the segmenter's adder. Returning bytes late only holds commit longer.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      uncommit <= '0;
+      freed_sent_r    <= '0;
+      freed_drop_r    <= '0;
+      freed_release_r <= '0;
+      uncommit        <= '0;
     end else begin
-      uncommit <= (sent_data ? COMMIT_W'(desc[sent_slot].len) : '0)
-                  + (done_drop ? COMMIT_W'(desc[done.slot].len) : '0)
-                  + (release_slot ? COMMIT_W'(desc[release_idx].len) : '0);
+      freed_sent_r    <= sent_data ? desc[sent_slot].len : '0;
+      freed_drop_r    <= done_drop ? desc[done.slot].len : '0;
+      freed_release_r <= release_slot ? desc[release_idx].len : '0;
+      uncommit        <= COMMIT_W'(freed_sent_r) + COMMIT_W'(freed_drop_r) + COMMIT_W'(freed_release_r);
     end
   end
 
