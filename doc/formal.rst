@@ -125,13 +125,15 @@ All three jobs are bounded model checks with ``abc bmc3``, counted in cycles fro
 end of reset. The induction step was not attempted, so no property is proved for all
 time. The figures below are from ``make formal``, with the three jobs in parallel on
 an 8-core machine. The cmpl figure is from the job run alone (``FORMAL_JOBS=cmpl``)
-on a loaded machine after the failed-QP bit moved into the context, which also
-deepened the pending-failure FIFO to 64 entries.
+on a loaded machine, after the failed-QP bit moved into the context, the
+pending-failure FIFO grew to 64 entries and the owed reports became one bit per QP.
+Those 2,048 extra state bits more than doubled the time, which now lies within about
+half of the job's 1,500-second limit.
 
 ========  ===========  =====  =========================  ========
 Job       Engine       Depth  Result                     Time (s)
 ========  ===========  =====  =========================  ========
-cmpl      abc bmc3     16     every property holds       837
+cmpl      abc bmc3     16     every property holds       1,055
 ack       abc bmc3     16     every property holds       528
 resp      abc bmc3     17     every property holds       513
 ========  ===========  =====  =========================  ========
