@@ -127,8 +127,8 @@ time. The figures below are from ``make formal``, with the three jobs in paralle
 an 8-core machine. The cmpl figure is from the job run alone (``FORMAL_JOBS=cmpl``)
 on a loaded machine, after the failed-QP bit moved into the context, the
 pending-failure FIFO grew to 64 entries and the owed reports became one bit per QP.
-Those 2,048 extra state bits more than doubled the time, which now lies within about
-half of the job's 1,500-second limit.
+Those 2,048 extra state bits more than doubled the time, which now takes about
+two thirds of the job's 1,500-second limit.
 
 ========  ===========  =====  =========================  ========
 Job       Engine       Depth  Result                     Time (s)
