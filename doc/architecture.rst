@@ -71,9 +71,9 @@ WQE fetch (``tsh_wqe``)        64 WQE slots (56 new data, 8 retransmit), 8
                                outstanding 64-byte reads, WQE checks
 In-flight tracker              2,048-entry WR table kept as per-QP lists, frees on
 (``tsh_inflight``)             cumulative ACK, splits loss ranges at WR boundaries
-Scheduler (``tsh_sched``)      Fetch queue, ready list and pacing list in one link
-                               RAM, retransmit pieces first, round robin with a
-                               packet quantum, token buckets, pause gating
+Scheduler (``tsh_sched``,      Fetch queue, ready list and wheel buckets in one link
+``_wheel``, ``_recip``)        RAM, retransmit pieces first, deficit round robin,
+                               token buckets on a timer wheel, pause gating
 Transmit builder (``tsh_tx``,  Segmentation, payload reads, paged staging, CRC-32,
 ``_seg``, ``_fill``,           header build, ACK queues, frame output
 ``_out``, ``_ackq``)
@@ -143,15 +143,14 @@ retx      20 to 29  acked_psn, credit_limit, retry_count, mark_offset,  retransm
 inflight  30 to 38  head, tail, nonempty, cursor, cursor_valid,         in-flight
                     cursor_idx, sq_done                                 tracker
 sched     39 to 53  next_psn, sq_ci, wr_psn, wr_active, slot_valid,     scheduler
-                    slot, imm_started, list, tokens, token_time,
-                    last_job_npkts
+          and 79    slot, imm_started, list, tokens, token_time,
+                    last_job_npkts, and deficit in byte 79
 db        54 to 57  state, err_cqe_reserved, rq_posted, sq_pi           register port,
                                                                         path manager
                                                                         (byte 54)
 cfg       58 to 78  mtu, gbn, ipv6, prio, retry_limit, path_count_m1,   register port
                     sq_log_size, send_cq, recv_cq, dest_qp, rto_us,
                     sq_base, four paths of {route, sport}
-spare     79        unused                                              none
 ========  ========  ==================================================  ==============
 
 The QP state is the one field with two writers. The register port writes it for
@@ -207,24 +206,25 @@ per new WR on the QP's send CQ in ``tsh_regs_cq``, writes sq_pi and sends a wake
 scheduler. A doorbell to a QP not in RTS is ignored and counted, and one that the send
 CQ cannot cover is refused with SLVERR.
 
-The scheduler keeps each QP in at most one of three lists threaded through a 1,024-entry
-link RAM: the fetch queue, the ready list and the pacing list. The list code in the
-context says where the QP is, so a stale link is skipped when reached. One sequencer
-serves ticks, fetch results, retransmit pieces, picks, wakes and flushes, each as its own
-context access. A QP with work and no WQE slot is fetched by ``tsh_wqe`` into one of the
+The scheduler keeps each QP in at most one list threaded through a 1,024-entry link
+RAM: the fetch queue, the ready list or one bucket of the pacing wheel. The list code
+in the context says where the QP is, so a stale link is skipped when reached. One
+sequencer serves wheel slots, fetch results, retransmit pieces, picks, wakes and
+flushes, each as its own context access. A QP with work and no WQE slot is fetched by ``tsh_wqe`` into one of the
 56 new-data slots. A QP holds at most one new-data slot, so its next WQE is fetched only
 after the current WR has been fully issued.
 
-A pick locks the context, reads the WQE slot and runs a four-stage job pipeline. The QP
+A pick locks the context, reads the WQE slot and runs a five-stage job pipeline. The QP
 gets a job when its window has room (next_psn minus acked_psn below 256), a
 write-with-immediate that has not started has credit (imm_started before credit_limit
-in 12-bit serial order), its priority is not paused, and a paced QP has tokens. A job is
-at most DRR_QUANTUM packets (8 for a paced QP) and stops at the window and at the end
-of the WR. When the job starts a WR
-the scheduler appends {QP, first PSN, imm} to the in-flight tracker, and when nothing
-was outstanding it asks the retransmit manager to arm the RTO. A QP short of window or
-credit leaves the lists until an ACK wakes it. A QP that still has work goes back to
-the tail of the ready list or to the fetch queue.
+in 12-bit serial order), its priority is not paused, a paced QP's bucket covers one
+full packet and its deficit covers one packet. A job takes the packets that the
+deficit, the window, the end of the WR and, for a paced QP, the bucket allow. When the
+job starts a WR the scheduler appends {QP, first PSN, imm} to the in-flight tracker,
+and when nothing was outstanding it asks the retransmit manager to arm the RTO. A QP
+short of window or credit leaves the lists until an ACK wakes it, and a paced QP short of tokens goes to
+the wheel. Both give their WQE slot back. A QP that still has work goes back to the
+tail of the ready list or to the fetch queue.
 
 The transmit builder cuts a job into MTU packets. Each packet takes one of 16 frame
 slots and one or two payload reads (split at 4 KB) out of 16 read tags, and is issued
@@ -235,7 +235,7 @@ sends ACK and NAK frames first, then the oldest complete data frame whose priori
 not paused. If staging is full of paused frames and nothing can drain, the newest paused
 frame is discarded and its PSNs are reported to the retransmit manager as a local loss.
 
-*Example.* QP 17 has next PSN 0x000200, MTU 4,096 and DRR_QUANTUM 16. Firmware posts one
+*Example.* QP 17 has next PSN 0x000200, MTU 4,096 and DRR_QUANTUM 65,536. Firmware posts one
 10,000-byte write-with-immediate (imm 0x5A01) and writes producer index 1. The register
 port reserves one CQE on the send CQ and wakes the scheduler, which puts QP 17 on the
 fetch queue. The WQE read returns into slot 5, and QP 17 joins the ready list. Its pick
@@ -378,9 +378,10 @@ the job is built.
 An expiry needs the age of what is outstanding. The scheduler keeps the packet count of
 its last new-data job in last_job_npkts, next to token_time, which it writes at every job.
 PSNs from next_psn - last_job_npkts up to next_psn are young while the job is less than
-half an RTO old, and every older PSN is old. Parking a QP on the pacing list moves
-token_time without a job, so the scheduler then clears last_job_npkts and the last job
-counts as old, which can only cost a needless resend. The age is taken in ticks on the
+half an RTO old, and every older PSN is old. Parking a QP on the wheel leaves token_time
+alone unless the last job is 1,024 ticks or more behind. Only then is token_time moved
+without a job, and the scheduler clears last_job_npkts so that the last job counts as
+old, which can only cost a needless resend. The age is taken in ticks on the
 12-bit token_time, which spans 512 us. Half of an RTO of 1,024 us or more does not fit
 in that field, and such a QP treats every job as old.
 
@@ -537,19 +538,49 @@ they cost no buffer.
 Scheduling and rate control
 ---------------------------
 
-The scheduler is round robin over ready QPs with a fixed quantum of DRR_QUANTUM packets a
-turn, in the spirit of deficit round robin in "Chapter 2: Routing Algorithms and Flow
-Control", section 2.6.2 (Scheduling Algorithms). Because every packet but the last of a
-WR is a full MTU, a packet quantum is close to a byte quantum, so no deficit is carried
-between turns. Retransmit pieces go ahead of picks, and a paused retransmit
-piece stays at the head while new data gets the next turn.
+The scheduler runs deficit round robin over the ready list, as described in "Chapter 2:
+Routing Algorithms and Flow Control", section 2.6.2 (Scheduling Algorithms). The deficit
+is 8 bits in units of 512 bytes, which is what fits in the context's last byte, so a
+turn adds DRR_QUANTUM bits 16:9 and the carry is held to 7 units. Retransmit pieces go
+ahead of picks and are charged to the same deficit, which may go down to -128 units. A
+paused retransmit piece stays at the head while new data gets the next turn.
 
-Pacing uses a 12-bit token bucket per QP (cap 1,023). A packet costs 21, 42 or 84
-tokens for MTU 1,024, 2,048 or 4,096, and tokens are refilled from elapsed ticks times
-rate, a 16-by-12-bit product alone in its stage, scaled by the 100 or 200 Gb/s pacing
-base. A QP with rate 0xFFFF is not paced. A QP short of tokens goes to the pacing list,
-which is spliced onto the ready list at every tick, so it is looked at again after one
-to two ticks.
+The job pipeline sizes each job in five stages after the context arrives, so the lock
+is returned 6 cycles after the response when the cache takes the write at once.
+
+=====  ================================================================================
+Stage  Work
+=====  ================================================================================
+1      WQE fields, window room, deficit plus quantum, refill product rate x ticks
+       (16 x 12 bits), position of the rate's highest bit, bucket cap
+2      Bucket refill and cap, packets the deficit covers and the window allows,
+       rate mantissa, tokens and units of the WR's last packet
+3      Packets left in the WR, payload offset, bytes the bucket covers (a 14 x 8
+       multiply), shortfall against one full packet, reciprocal table lookup
+4      Packet count, addresses, wake product shortfall x reciprocal (10 x 10 bits)
+5      Units and tokens charged for the job, wake slot from the product
+=====  ================================================================================
+
+Pacing uses a 14-bit token bucket per QP in tokens of 128/21 bytes, so a full packet
+costs 168, 336 or 672 tokens and charges are shifts and adds. The refill is rate times
+the ticks since the last job, shifted by 7 or 8 for the 200 or 100 Gb/s base. A token
+so bought is 3,125/512 bytes against the 128/21 that it pays for, so paced QPs run
+0.14% slow. Refill is counted from the last job, not from the last park, so it is
+rounded once per job.
+
+A paced QP short of one full packet is parked on the pacing wheel (``tsh_sched_wheel``),
+256 buckets of 4 ticks whose heads and tails sit in flops and whose links share the
+scheduler's link RAM. Each slot boundary makes the next bucket due, and the sequencer
+splices it whole onto the fetch queue in one link write, ahead of any other op. A
+parked QP gives its WQE slot back, like a QP blocked on window, so the WQE is read
+again when it wakes and paced QPs can never hold the slots that unpaced ones need. The
+wait in slots is the shortfall times the reciprocal of the rate. The rate is
+normalized to an 8-bit mantissa m and an exponent, the 128-entry table
+(``tsh_sched_recip``, written by ``rtl/sched/gen_recip.py``) gives ceil(65,536 / m),
+and the product is shifted by the exponent. The mantissa is truncated and the table
+rounded up, so the wait is never short by more than the one slot that the shift
+rounds away. A QP woken early finds its bucket short by a few tokens and is parked
+again. A wait beyond 254 slots parks the QP at the far end and is computed again there.
 
 The path manager runs AIMD on every ACK event, following the ECN with AIMD material of
 section 2.6.4 (Congestion Management) of the same chapter. An ECN echo cuts the rate by
@@ -589,7 +620,8 @@ The requirement is 160 KB or less, which leaves 4.73 KB, so any new array above 
 bits needs a line here first. The figures are counted from the wrapper's tiling at the
 macros' physical size (1 KB = 1,024 bytes) and stand as a budget until ``make synth``
 measures them. Small arrays sit in flops and are not counted here: the held-immediate
-tags (64 x 36), the RTO bucket heads (256 x 11), the cache tags, the frame slot
+tags (64 x 36), the RTO bucket heads (256 x 11), the pacing wheel's bucket heads and
+tails (256 x 21), the cache tags, the frame slot
 descriptors and the FIFOs.
 
 Timing rules
@@ -604,8 +636,8 @@ The clock period is 2.08 ns. The RTL follows these rules so that every stage fit
 * Searches over 256 bits take two stages: 16 groups of 16 bits, then the group select
   (SACK ranges, responder bitmaps).
 * CRC-32 over a 512-bit beat takes three stages.
-* Multiplies are 16 bits or narrower and alone in their stage. There is no divide, and
-  pacing needs no reciprocal table because parked QPs are revisited by tick.
+* Multiplies are 16 bits or narrower and alone in their stage. There is no divide. The
+  pacing wheel's wait uses a 128-entry reciprocal table instead.
 * No loop searches a RAM. Free entries come from stacks, lists and flop bitmaps, and
   long walks (frees, flushes) are re-queued one step per lock.
 * A unit returns a locked context within 8 cycles of the response.
@@ -620,10 +652,6 @@ Not built yet
 
 The RTL differs from the plan, or stops short of the specification, in these points.
 
-* The plan's time-ordered pacing wheel with a reciprocal table is not built. A parked QP
-  is re-examined at every tick.
-* The DRR deficit is not carried between turns, so the scheduler is round robin with a
-  packet quantum.
 * Retransmitted packets that a cumulative ACK covers are trimmed only when the job is
   built. Packets already cut by the transmit builder still go out.
 * After a migration, the first resend of a QP goes ahead of resends queued in the

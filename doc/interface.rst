@@ -334,7 +334,8 @@ Port registers
      - RW
      - 0x10000
      - [16:0] payload bytes added to a QP's deficit at each scheduler turn. A value
-       below 4,096 is stored as 4,096.
+       below 4,096 is stored as 4,096. The scheduler uses bits 16:9 (see Deficit
+       round robin).
    * - 0x044
      - RTO_LEAD
      - RW
@@ -972,17 +973,182 @@ each WR's packets. A QP sends while all of these hold:
 * the QP's token bucket allows it (rate times the pacing base);
 * its priority is not paused.
 
-The scheduler serves ready QPs in deficit round robin. Each turn adds DRR_QUANTUM
-bytes to the QP's deficit, the QP sends whole packets while their payload fits in it,
-and what is left carries to the QP's next turn. A QP that leaves the ready list with
-nothing to send loses its deficit. Lost packets are resent ahead of new data and are
-charged to the deficit like new data.
+A send completion is written when the partner's ackPSN passes the WR's last PSN. Send
+completions of a QP are written in ring order.
 
-A paced QP sends payload at rate / 65,536 of the pacing base (100 or 200 Gb/s, CTRL
-bit 2), where rate is the QP's rate field. A QP whose rate is 0xFFFF is not paced, and
-paced QPs never delay QPs that are not. A send completion is written when the
-partner's ackPSN passes the WR's last PSN. Send completions of a QP are written in
-ring order.
+Deficit round robin
+~~~~~~~~~~~~~~~~~~~
+
+QPs with work wait in one ready list and are served in deficit round robin. Each QP
+has a deficit, counted in units of 512 payload bytes. A turn comes when the QP reaches
+the head of the list and can send. The turn adds the quantum, DRR_QUANTUM bits 16:9
+(the register rounded down to a multiple of 512 bytes, at least 8 units), and one job
+then takes whole packets of the current WR while their units fit the deficit. Every
+packet but the last of a WR is charged MTU / 512 units, and the last one its payload
+rounded up to 512 bytes. A job also stops at the end of the WR, at the window, and at
+the token bucket of a paced QP. What is left carries to the QP's next turn, up to 7
+units (3,584 bytes). A QP that leaves the ready list because its last posted WR is
+done loses its deficit.
+
+For example, with MTU 4,096 and the default quantum of 65,536 bytes (128 units), a QP
+with a deficit of 3 units sends a job of 16 packets from a long WR and keeps 3 units.
+If its WR had 10,000 bytes left (two full packets and 1,808 bytes), the job would send
+those 3 packets for 8 + 8 + 4 units and carry min(131 - 20, 7) = 7 units.
+
+Lost packets are resent ahead of new data, without waiting for a turn, and each resend
+job is charged to the deficit in the same way. A resend job is at most the quantum's
+worth of full packets (DRR_QUANTUM divided by the MTU, rounded down). The deficit can
+go negative, down to -128 units (-65,536 bytes), and a charge below that floor is not
+kept. A QP in debt takes turns without a job, each adding the quantum, until its
+deficit covers one packet. A QP in recovery therefore gets no more of the link than
+its quantum per round of the ready list, beyond the one debt floor.
+
+The 512-byte unit and the carry cap make the share differ from byte-exact deficit round
+robin. A QP is charged up to 511 bytes more than it sent for the last packet of each
+WR, and a job that ends at a WR, the window or the bucket drops whatever deficit it left
+above 3,584 bytes. A QP whose WRs are at least one quantum long loses neither, and its
+payload over n turns is within 3,584 bytes of n quanta.
+
+A QP that cannot send when it is reached keeps what the table says. Send CQEs are
+reserved when the doorbell is taken, so no QP waits for CQ space in the scheduler.
+
+.. list-table::
+   :header-rows: 1
+
+   * - QP reached at the head of the ready list
+     - Where it goes
+     - Deficit
+     - Tokens
+   * - Priority paused
+     - tail of the ready list
+     - kept, no quantum added
+     - kept
+   * - Window full, or a write-with-immediate without receive credit
+     - off the lists until an ACK wakes it, then the WQE is read again
+     - kept
+     - kept
+   * - Paced and the bucket does not cover one full packet
+     - parked on the pacing wheel, then the WQE is read again
+     - kept
+     - kept
+   * - Deficit below one full packet after the quantum is added
+     - tail of the ready list
+     - quantum added and kept
+     - kept
+   * - Job sent, WR not finished
+     - tail of the ready list
+     - carried
+     - charged
+   * - Job sent, WR finished, more WRs posted
+     - fetch queue for the next WQE
+     - carried
+     - charged
+   * - Job sent, last posted WR finished
+     - off the lists
+     - cleared
+     - charged
+
+Pacing
+~~~~~~
+
+A QP whose rate field is below 0xFFFF is paced. It sends payload at rate / 65,536 of
+the pacing base (100 or 200 Gb/s, CTRL bit 2), less the 0.14% that the token arithmetic
+below loses. A QP whose rate is 0xFFFF is not paced. Paced QPs never delay QPs that are
+not, because a parked QP holds neither a WQE slot nor a place in the ready list.
+
+Each paced QP has a token bucket. A token is 128/21 payload bytes (about 6.095), so a
+packet costs ceil(payload x 21 / 128) tokens and a full 1,024-byte packet costs 168. The
+bucket is refilled when the QP is reached, by floor(rate x ticks / 128) tokens at the
+200 Gb/s base or floor(rate x ticks / 256) at the 100 Gb/s base, where ticks is the time
+since the QP's last job in 125 ns ticks, and it is capped at two full packets plus two
+wheel slots of refill: 336 x MTU / 1,024 + rate / 16 tokens (rate / 32 at 100 Gb/s).
+Because the refill is counted from the last job and not from the last visit, it is
+rounded once per job. A job of a paced QP is cut to the full packets that
+floor(tokens x 195 / 32) bytes cover, and its packets are then charged to the bucket.
+Resends are charged to the bucket too, but never wait for it, and the bucket stops at
+zero.
+
+A paced QP whose bucket holds fewer than 168 x MTU / 1,024 + 1 tokens is parked on the
+pacing wheel until the refill covers one full packet. The wheel has 256 slots of 4 ticks
+(500 ns), so a wait can reach 255 slots (127.5 us) ahead. The slot for a shortfall of S
+tokens is
+
+   now + 1 + min(254, floor(S x R(m) / 2^(e + 4)))
+
+at the 200 Gb/s base, with 2^(e + 3) at the 100 Gb/s base. Here now is the slot that
+came last, e is the position of the rate's highest set bit (0 to 15), m is the 8 bits of
+the rate from that bit down (128 to 255), and R is the reciprocal table R(m) =
+ceil(65,536 / m). A rate of 0 parks the QP 255 slots ahead. Slot boundaries come every
+4 ticks from reset. When its slot comes, the QP's WQE is read again and its bucket is
+computed afresh at its next turn. A wait past the span parks it at the far end, where it
+is computed again. A QP that finds its bucket still short, because the slot rounds down,
+is parked once more.
+
+For example, a QP with rate 0x0400 (1/64 of the base, 3.125 Gb/s at 200 Gb/s) and MTU
+4,096 that has just sent a full packet with an empty bucket is short by S = 673 tokens.
+Here e = 10, m = 128 and R(m) = 512, so it is parked floor(673 x 512 / 2^14) + 1 = 22
+slots ahead and leaves the wheel 84 to 88 ticks after its last job, with 672 to 704
+tokens. With 672 it is one token short and is parked again, one slot ahead.
+
+The 12-bit tick stamp of the last job spans 512 us. The engine moves the stamp when a
+parked QP's last job is 1,024 ticks or more behind, so a QP that keeps waiting on the
+wheel never outruns it. A QP that has been off the lists for longer than 512 us (idle, or
+blocked on window or credit) starts with a refill from the stamp's wrapped distance,
+which can be smaller than the cap.
+
+A paced QP keeps its rate while each turn comes round within the time that its bucket
+cap covers. When the ready list holds many unpaced QPs with large quanta, so that one
+round takes longer than that, the paced QP sends less than its rate.
+
+Scheduler context
+~~~~~~~~~~~~~~~~~
+
+The scheduler keeps these fields in the QP context, as read through CTX_READ0 to 19
+(bit 0 is bit 0 of byte 0). A qp_modify that leaves RESET writes zero in all of them
+except the next PSN.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 319:312
+     - last_job_npkts
+     - Packets of the last new-data job
+   * - 331:320
+     - token_time
+     - Low 12 bits of the tick count at the last job
+   * - 345:332
+     - tokens
+     - Token bucket, in tokens of 128/21 bytes
+   * - 347:346
+     - list
+     - 0 on no list, 1 fetch queue, 2 ready list, 3 pacing wheel
+   * - 359:348
+     - imm_started
+     - Write-with-immediates started, 12-bit count
+   * - 365:360
+     - slot
+     - WQE slot held
+   * - 366
+     - slot_valid
+     - A WQE slot is held
+   * - 367
+     - wr_active
+     - The current WR has started
+   * - 391:368
+     - wr_psn
+     - First PSN of the current WR
+   * - 407:392
+     - sq_ci
+     - Send ring consumer index
+   * - 431:408
+     - next_psn
+     - Next PSN to send
+   * - 639:632
+     - deficit
+     - DRR deficit in units of 512 bytes, two's complement
 
 Receiving
 ---------
