@@ -24,6 +24,8 @@
 #define TSH_VLAN                0x00034u
 #define TSH_DSCP                0x00038u
 #define TSH_DRR_QUANTUM         0x00040u
+#define TSH_DRR_QUANTUM_MIN     4096u
+#define TSH_DRR_QUANTUM_MASK    0x1FFFFu
 #define TSH_RTO_LEAD            0x00044u
 #define TSH_RNR_DELAY           0x00048u
 #define TSH_ACK_COUNT           0x0004Cu

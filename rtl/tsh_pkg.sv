@@ -353,7 +353,7 @@ package tsh_pkg;
     logic [15:0] udp_dport;
     logic [11:0] vlan_id;
     logic [5:0] dscp;
-    logic [7:0] drr_quantum;
+    logic [16:0] drr_quantum;
     logic [15:0] rto_lead_ticks;
     logic [15:0] rnr_delay_ticks;
     logic [3:0] ack_count;

@@ -68,7 +68,7 @@ package tsh_regs_pkg;
     udp_dport: 16'h4C54,
     vlan_id: '0,
     dscp: '0,
-    drr_quantum: 8'd16,
+    drr_quantum: 17'h10000,
     rto_lead_ticks: 16'd24,
     rnr_delay_ticks: 16'd80,
     ack_count: 4'd8,

@@ -81,7 +81,7 @@ module tsh_regs_port
         PORT_UDP_DPORT: cfg_nxt.udp_dport = wdata[15:0];
         PORT_VLAN: cfg_nxt.vlan_id = wdata[11:0];
         PORT_DSCP: cfg_nxt.dscp = wdata[5:0];
-        PORT_DRR_QUANTUM: cfg_nxt.drr_quantum = wdata[7:0];
+        PORT_DRR_QUANTUM: cfg_nxt.drr_quantum = (wdata[16:12] == '0) ? 17'd4096 : wdata[16:0];
         PORT_RTO_LEAD: cfg_nxt.rto_lead_ticks = wdata[15:0];
         PORT_RNR_DELAY: cfg_nxt.rnr_delay_ticks = wdata[15:0];
         PORT_ACK_COUNT: cfg_nxt.ack_count = wdata[3:0];

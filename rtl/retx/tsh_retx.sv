@@ -217,7 +217,7 @@ module tsh_retx
   assign now_us  = i_time[US_W+2:3];
   assign lead_us = us_t'(i_cfg.rto_lead_ticks >> 3);
   assign rnr_us  = us_t'(i_cfg.rnr_delay_ticks >> 3);
-  assign quantum = (i_cfg.drr_quantum == '0) ? 8'd1 : i_cfg.drr_quantum;
+  assign quantum = 8'(i_cfg.drr_quantum[16:12]);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
