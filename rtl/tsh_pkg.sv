@@ -182,7 +182,12 @@ package tsh_pkg;
     qp_state_e state;
   } ctx_db_t;
 
-  // Scheduler
+  // Scheduler. The deficit counts DEFICIT_BYTES units and tokens count
+  // 128/21 bytes each.
+  localparam int TOKEN_W = 14;
+  localparam int DEFICIT_W = 8;
+  localparam int DEFICIT_BYTES = 512;
+
   typedef struct packed {
     logic [PSN_W-1:0] next_psn;
     logic [SQ_IDX_W-1:0] sq_ci;
@@ -192,11 +197,13 @@ package tsh_pkg;
     logic [SLOT_W-1:0] slot;
     logic [RQ_CNT_W-1:0] imm_started;
     logic [1:0] list;
-    logic [11:0] tokens;
+    logic [TOKEN_W-1:0] tokens;
     logic [11:0] token_time;
     logic [7:0] last_job_npkts;
-    logic [1:0] rsvd;
   } ctx_sched_t;
+
+  // Scheduler bits in the last context byte, written with the scheduler group
+  typedef struct packed {logic signed [DEFICIT_W-1:0] deficit;} ctx_sched_ext_t;
 
   // In-flight tracker
   typedef struct packed {
@@ -272,7 +279,7 @@ package tsh_pkg;
   } ctx_ack_t;
 
   typedef struct packed {
-    logic [7:0] spare;
+    ctx_sched_ext_t sched_ext;
     ctx_cfg_t cfg;
     ctx_db_t db;
     ctx_sched_t sched;
@@ -294,7 +301,7 @@ package tsh_pkg;
   localparam int CTX_SCHED_LO = CTX_INFLIGHT_LO + $bits(ctx_inflight_t) / 8;
   localparam int CTX_DB_LO = CTX_SCHED_LO + $bits(ctx_sched_t) / 8;
   localparam int CTX_CFG_LO = CTX_DB_LO + $bits(ctx_db_t) / 8;
-  localparam int CTX_SPARE_LO = CTX_CFG_LO + $bits(ctx_cfg_t) / 8;
+  localparam int CTX_SCHED_EXT_LO = CTX_CFG_LO + $bits(ctx_cfg_t) / 8;
 
   typedef logic [CTX_BYTES-1:0] ctx_mask_t;
 
@@ -313,7 +320,8 @@ package tsh_pkg;
   localparam ctx_mask_t CTX_MASK_PATH = ctx_group_mask(CTX_PATH_LO, $bits(ctx_path_t) / 8);
   localparam ctx_mask_t CTX_MASK_RETX = ctx_group_mask(CTX_RETX_LO, $bits(ctx_retx_t) / 8);
   localparam ctx_mask_t CTX_MASK_INFLIGHT = ctx_group_mask(CTX_INFLIGHT_LO, $bits(ctx_inflight_t) / 8);
-  localparam ctx_mask_t CTX_MASK_SCHED = ctx_group_mask(CTX_SCHED_LO, $bits(ctx_sched_t) / 8);
+  localparam ctx_mask_t CTX_MASK_SCHED = ctx_group_mask(CTX_SCHED_LO, $bits(ctx_sched_t) / 8)
+                                      | ctx_group_mask(CTX_SCHED_EXT_LO, 1);
   localparam ctx_mask_t CTX_MASK_DB = ctx_group_mask(CTX_DB_LO, $bits(ctx_db_t) / 8);
   localparam ctx_mask_t CTX_MASK_CFG = ctx_group_mask(CTX_CFG_LO, $bits(ctx_cfg_t) / 8);
   localparam ctx_mask_t CTX_MASK_ALL = '1;

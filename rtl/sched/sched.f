@@ -1,1 +1,3 @@
+rtl/sched/tsh_sched_recip.sv
+rtl/sched/tsh_sched_wheel.sv
 rtl/sched/tsh_sched.sv

@@ -1,10 +1,10 @@
-// Scheduler. QPs wait in one of three lists threaded through a single link
-// RAM: the fetch queue (no WQE slot yet), the DRR ready list and the pacing
-// wheel; the context's list field says which, so a stale link is skipped when
-// reached. One sequencer serves wakes, fetch results, fetches, picks and
-// retransmit pieces, each under its own context access, and a pick or a
-// retransmit piece runs through a short pipeline that computes the job before
-// the context is written back.
+// Scheduler. QPs wait in one of three kinds of list threaded through a single
+// link RAM: the fetch queue (no WQE slot yet), the DRR ready list and the
+// buckets of the pacing wheel; the context's list field says which, so a stale
+// link is skipped when reached. One sequencer serves wakes, fetch results,
+// fetches, picks and retransmit pieces, each under its own context access, and
+// a pick or a resend runs through a five-stage pipeline that sizes the job by
+// deficit, tokens and window before the context is written back.
 module tsh_sched
   import tsh_pkg::*;
 (
@@ -78,17 +78,22 @@ module tsh_sched
   localparam int RETX_DEPTH = WQE_SLOTS_RETX;
   localparam int URGENT_DEPTH = 4;
   localparam int OUT_DEPTH = 2;
-  localparam int JOB_STAGES = 4;
+  localparam int JOB_STAGES = 5;
   localparam int CTRL_STAGES = 2;
   localparam int LOCK_CYCLES = 8;
   localparam logic [15:0] RATE_FULL = 16'hFFFF;
-  localparam int TOKEN_W = 12;
-  localparam int TOKEN_CAP = 1023;
-  localparam logic [7:0] PACED_MAX_PKTS = 8'd8;
   localparam int LEN_PKTS_W = 22;
+  localparam int WHEEL_SLOTS = 256;
+  localparam int TICKS_PER_SLOT = 4;
+  localparam int WHEEL_W = $clog2(WHEEL_SLOTS);
+  localparam int BUDGET_W = DEFICIT_W + 3;
+  localparam logic signed [BUDGET_W-1:0] DEFICIT_CARRY_MAX = 7;
+  localparam logic signed [BUDGET_W-1:0] DEFICIT_FLOOR = -128;
+  localparam logic [TOKEN_W-1:0] TOKENS_PER_KB = 14'd168;
+  localparam logic [WHEEL_W-1:0] WAKE_SLOTS_MAX = 8'd254;
 
   typedef logic [LEN_PKTS_W-1:0] pkts_t;
-  typedef logic signed [TOKEN_W+1:0] balance_t;
+  typedef logic signed [BUDGET_W-1:0] budget_t;
 
   typedef enum logic [2:0] {
     OP_WAKE,
@@ -147,15 +152,12 @@ module tsh_sched
   logic lock_r;
   logic [2:0] stage_r;
   logic pick_turn_r;
-  logic tick_pending_r;
   logic retx_paused_r;
   logic run_r;
 
   // Lists
   list_t fetch_list_r;
   list_t ready_list_r;
-  list_t wheel_new_r;
-  list_t wheel_old_r;
   logic pop_apply_r;
   logic pop_ready_r;
 
@@ -209,6 +211,7 @@ module tsh_sched
   logic c_retx_behind;
   logic c_paced;
   logic [11:0] c_now;
+  budget_t c_deficit;
 
   // Job pipeline
   wqe_t j_wqe_r;
@@ -219,8 +222,27 @@ module tsh_sched
   logic j_window_ok_r;
   logic [8:0] j_room_r;
   logic [27:0] j_refill_prod_r;
-  logic [7:0] j_lim_r;
+  budget_t j_budget_r;
+  logic [12:0] j_last_len_r;
+  logic [3:0] j_rate_exp_r;
+  logic [12:0] j_cap_r;
+  logic [7:0] j_quantum_pkts_r;
   logic [7:0] j_lim_room_r;
+  logic j_deficit_short_r;
+  logic [6:0] j_rate_index_r;
+  logic [9:0] j_last_tokens_r;
+  logic [3:0] j_last_units_r;
+  logic [TOKEN_W-1:0] j_balance_r;
+  logic [9:0] j_recip_r;
+  logic [9:0] j_shortfall_r;
+  logic [15:0] j_token_bytes_r;
+  logic [19:0] j_wake_prod_r;
+  logic [15:0] j_token_charge_r;
+  logic [BUDGET_W-1:0] j_unit_charge_r;
+  logic [WHEEL_W-1:0] j_wake_slots_r;
+  logic j_tokens_short_r;
+  logic [7:0] j_count4_r;
+  logic j_fits4_r;
   logic [15:0] j_local_hi_inc_r;
   logic [31:0] j_remote_hi_inc_r;
   logic [SQ_IDX_W-1:0] j_sq_ci_inc_r;
@@ -229,19 +251,15 @@ module tsh_sched
   logic [PSN_W-1:0] j_sent_r;
   logic [PSN_W-1:0] j_retx_avail_r;
   logic j_retx_done_r;
-  logic [TOKEN_W-1:0] j_refill_r;
   logic j_more_work_r;
   logic [ADDR_W-1:0] j_addr_r;
   pkts_t j_left_r;
   logic [LEN_W-1:0] j_offset_r;
-  balance_t j_balance_sum_r;
   logic j_fits_r;
   logic [7:0] j_count_r;
   logic [LEN_W-1:0] j_bytes_left_r;
   logic [32:0] j_local_lo_r;
   logic [32:0] j_remote_lo_r;
-  balance_t j_balance_r;
-  logic j_tokens_ok_r;
   logic [7:0] npkts;
   logic [15:0] local_hi;
   logic [31:0] remote_hi;
@@ -263,9 +281,23 @@ module tsh_sched
   logic dec_pending_push;
   logic dec_paused;
 
+  ctx_sched_ext_t dec_ext;
+  logic [WHEEL_W-1:0] dec_park_slot;
+
   ctx_mask_t wr_mask_r;
   ctx_sched_t wr_sched_r;
+  ctx_sched_ext_t wr_ext_r;
   push_e push_r;
+  logic [WHEEL_W-1:0] park_slot_r;
+
+  // Pacing wheel
+  logic wheel_due;
+  logic wheel_due_nonempty;
+  logic [QP_W-1:0] wheel_due_head;
+  logic [QP_W-1:0] wheel_due_tail;
+  logic [WHEEL_W-1:0] wheel_now;
+  logic wheel_park_nonempty;
+  logic [QP_W-1:0] wheel_park_tail;
 
   // Outputs
   logic job_valid_r;
@@ -328,7 +360,7 @@ module tsh_sched
     start_fetch = 1'b0;
     start_pick = 1'b0;
     if (run_r && state_r == S_IDLE) begin
-      if (tick_pending_r) begin
+      if (wheel_due) begin
         start_splice = 1'b1;
       end else if (i_fetched_valid && !i_fetched.retx) begin
         start_fetched = 1'b1;
@@ -414,7 +446,6 @@ module tsh_sched
       lock_r <= 1'b0;
       stage_r <= '0;
       pick_turn_r <= 1'b1;
-      tick_pending_r <= 1'b0;
       retx_paused_r <= 1'b0;
       use_urgent_r <= 1'b0;
       run_r <= 1'b0;
@@ -430,11 +461,6 @@ module tsh_sched
       end
       run_r <= 1'b1;
       state_r <= state_nxt;
-      if (i_tick) begin
-        tick_pending_r <= 1'b1;
-      end else if (start_splice) begin
-        tick_pending_r <= 1'b0;
-      end
       if (state_r == S_RSP) begin
         stage_r <= 3'd1;
       end else if (state_r == S_STAGE) begin
@@ -445,7 +471,7 @@ module tsh_sched
         lock_r <= 1'b1;
       end else if (start_retx) begin
         op_r <= OP_RETX;
-        lock_r <= 1'b0;
+        lock_r <= 1'b1;
       end else if (start_piece) begin
         op_r <= OP_PIECE;
         lock_r <= 1'b0;
@@ -514,10 +540,10 @@ module tsh_sched
       link_en = 1'b1;
       link_addr = fetch_list_r.head;
     end else if (start_splice) begin
-      link_en = wheel_old_r.nonempty && ready_list_r.nonempty;
+      link_en = wheel_due_nonempty && fetch_list_r.nonempty;
       link_we = 1'b1;
-      link_addr = ready_list_r.tail;
-      link_wdata = wheel_old_r.head;
+      link_addr = fetch_list_r.tail;
+      link_wdata = wheel_due_head;
     end else if (state_r == S_PUSH) begin
       link_we = 1'b1;
       link_wdata = qp_r;
@@ -531,8 +557,8 @@ module tsh_sched
           link_addr = ready_list_r.tail;
         end
         PUSH_WHEEL: begin
-          link_en = wheel_new_r.nonempty;
-          link_addr = wheel_new_r.tail;
+          link_en = wheel_park_nonempty;
+          link_addr = wheel_park_tail;
         end
         default: begin
         end
@@ -550,6 +576,26 @@ module tsh_sched
     .i_addr(link_addr),
     .i_wdata(link_wdata),
     .o_rdata(link_rdata)
+  );
+
+  tsh_sched_wheel #(
+    .SLOTS(WHEEL_SLOTS),
+    .TICKS_PER_SLOT(TICKS_PER_SLOT)
+  ) u_wheel (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_tick(i_tick),
+    .o_due(wheel_due),
+    .o_due_nonempty(wheel_due_nonempty),
+    .o_due_head(wheel_due_head),
+    .o_due_tail(wheel_due_tail),
+    .i_due_taken(start_splice),
+    .o_now(wheel_now),
+    .i_park_slot(park_slot_r),
+    .o_park_nonempty(wheel_park_nonempty),
+    .o_park_tail(wheel_park_tail),
+    .i_park_valid(state_r == S_PUSH && push_r == PUSH_WHEEL),
+    .i_park_qp(qp_r)
   );
 
   function automatic list_t list_pushed(list_t list, logic [QP_W-1:0] qp);
@@ -575,8 +621,6 @@ module tsh_sched
     if (!i_rst_n) begin
       fetch_list_r <= '0;
       ready_list_r <= '0;
-      wheel_new_r <= '0;
-      wheel_old_r <= '0;
       pop_apply_r <= 1'b0;
       pop_ready_r <= 1'b0;
     end else begin
@@ -589,22 +633,17 @@ module tsh_sched
           fetch_list_r <= list_popped(fetch_list_r, link_rdata);
         end
       end
-      if (start_splice) begin
-        if (wheel_old_r.nonempty) begin
-          ready_list_r.tail <= wheel_old_r.tail;
-          ready_list_r.nonempty <= 1'b1;
-          if (!ready_list_r.nonempty) begin
-            ready_list_r.head <= wheel_old_r.head;
-          end
+      if (start_splice && wheel_due_nonempty) begin
+        fetch_list_r.tail <= wheel_due_tail;
+        fetch_list_r.nonempty <= 1'b1;
+        if (!fetch_list_r.nonempty) begin
+          fetch_list_r.head <= wheel_due_head;
         end
-        wheel_old_r <= wheel_new_r;
-        wheel_new_r <= '0;
       end
       if (state_r == S_PUSH) begin
         case (push_r)
           PUSH_FETCH: fetch_list_r <= list_pushed(fetch_list_r, qp_r);
           PUSH_READY: ready_list_r <= list_pushed(ready_list_r, qp_r);
-          PUSH_WHEEL: wheel_new_r <= list_pushed(wheel_new_r, qp_r);
           default: begin
           end
         endcase
@@ -658,24 +697,38 @@ module tsh_sched
                  || (i_ctx_rsp_data.sched.sq_ci != i_ctx_rsp_data.db.sq_pi);
       c_retx_behind <= psn_lt(retx_psn, i_ctx_rsp_data.retx.acked_psn);
       c_paced <= (i_ctx_rsp_data.path.rate != RATE_FULL);
+      c_deficit <= budget_t'(signed'(i_ctx_rsp_data.sched_ext.deficit));
     end
   end
 
-  // Stage 1: WQE in, first subtractions done, product alone in its stage
-  logic [7:0] quantum;
+  // Stage 1: WQE in, first subtractions done, refill product alone in its stage
   logic [SQ_IDX_W-1:0] ring_mask;
   logic [SQ_IDX_W-1:0] ring_src;
   logic [LEN_W-1:0] len_low_mask;
+  logic [LEN_W-1:0] len_low;
+  logic [3:0] rate_exp;
 
-  assign quantum = (i_cfg.drr_quantum == '0) ? 8'd1 : i_cfg.drr_quantum;
   assign ring_mask = SQ_IDX_W'((17'd1 << c_sq_log_size) - 17'd1);
   assign ring_src = (op_r == OP_PIECE) ? piece_r.sq_idx : c_sched.sq_ci;
   assign len_low_mask = LEN_W'((33'd1 << (10 + int'(c_mtu))) - 33'd1);
+  assign len_low = i_slot_rd_data.length & len_low_mask;
+
+  always_comb begin
+    rate_exp = '0;
+    for (int b = 0; b < 16; b++) begin
+      if (c_rate[b]) rate_exp = 4'(b);
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     j_wqe_r <= i_slot_rd_data;
     j_floor_r <= pkts_t'(i_slot_rd_data.length >> (10 + int'(c_mtu)));
-    j_rem_r <= ((i_slot_rd_data.length & len_low_mask) != '0) || (i_slot_rd_data.length == '0);
+    j_rem_r <= (len_low != '0) || (i_slot_rd_data.length == '0);
+    if (len_low != '0) begin
+      j_last_len_r <= 13'(len_low);
+    end else begin
+      j_last_len_r <= (i_slot_rd_data.length == '0) ? 13'd0 : (13'd1024 << c_mtu);
+    end
     if (op_r == OP_PICK) begin
       j_start_r <= c_sched.next_psn;
       j_base_r <= c_sched.wr_active ? c_sched.wr_psn : c_sched.next_psn;
@@ -686,78 +739,144 @@ module tsh_sched
     j_window_ok_r <= (c_win_used[PSN_W-1:8] == '0);
     j_room_r <= 9'd256 - {1'b0, c_win_used[7:0]};
     j_refill_prod_r <= c_rate * c_elapsed;
-    j_lim_r <= (c_paced && op_r == OP_PICK && quantum > PACED_MAX_PKTS) ? PACED_MAX_PKTS : quantum;
+    j_budget_r <= c_deficit + budget_t'({1'b0, i_cfg.drr_quantum[16:9]});
+    j_quantum_pkts_r <= 8'(i_cfg.drr_quantum >> (10 + int'(c_mtu)));
+    j_cap_r <= (13'd336 << c_mtu) + (i_cfg.pace_200g ? 13'(c_rate >> 4) : 13'(c_rate >> 5));
+    j_rate_exp_r <= rate_exp;
     j_sq_ci_inc_r <= c_sched.sq_ci + SQ_IDX_W'(1);
     j_local_hi_inc_r <= i_slot_rd_data.local_addr[47:32] + 16'd1;
     j_remote_hi_inc_r <= i_slot_rd_data.remote_addr[63:32] + 32'd1;
     j_ring_idx_r <= ring_src & ring_mask;
   end
 
-  // Stage 2
+  // Stage 2: token balance, packets the deficit covers
+  logic [20:0] refill;
+  logic [TOKEN_W:0] balance_sum;
+  logic [7:0] deficit_pkts;
+  logic [7:0] lim_room;
+
+  assign refill = i_cfg.pace_200g ? j_refill_prod_r[27:7] : {1'b0, j_refill_prod_r[27:8]};
+  assign balance_sum = {1'b0, c_sched.tokens}
+                     + ((refill[20:TOKEN_W] != '0) ? {1'b0, {TOKEN_W{1'b1}}} : {1'b0, refill[TOKEN_W-1:0]});
+
+  always_comb begin
+    if (j_budget_r <= 0) begin
+      deficit_pkts = '0;
+    end else begin
+      deficit_pkts = 8'(j_budget_r[BUDGET_W-2:0] >> (1 + int'(c_mtu)));
+    end
+    if (op_r != OP_PICK) begin
+      lim_room = j_quantum_pkts_r;
+    end else if (j_room_r < {1'b0, deficit_pkts}) begin
+      lim_room = j_room_r[7:0];
+    end else begin
+      lim_room = deficit_pkts;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     j_total_r <= j_floor_r + pkts_t'(j_rem_r);
     j_sent_r <= j_start_r - j_base_r;
     j_retx_avail_r <= retx_head.piece.psn_end - j_start_r;
     j_retx_done_r <= !psn_lt(j_start_r, retx_head.piece.psn_end);
-    if (i_cfg.pace_200g) begin
-      j_refill_r <= (j_refill_prod_r[27:10] > 18'(TOKEN_CAP)) ? TOKEN_W'(TOKEN_CAP)
-                                                              : j_refill_prod_r[10+:TOKEN_W];
-    end else begin
-      j_refill_r <= (j_refill_prod_r[27:11] > 17'(TOKEN_CAP)) ? TOKEN_W'(TOKEN_CAP)
-                                                              : j_refill_prod_r[11+:TOKEN_W];
-    end
+    j_balance_r <= (balance_sum > (TOKEN_W + 1)'(j_cap_r)) ? TOKEN_W'(j_cap_r) : balance_sum[TOKEN_W-1:0];
+    j_deficit_short_r <= (deficit_pkts == '0);
+    j_lim_room_r <= lim_room;
+    j_rate_index_r <= 7'((c_rate << (4'd15 - j_rate_exp_r)) >> 8);
+    j_last_tokens_r <= 10'((17'(j_last_len_r) * 17'd21 + 17'd127) >> 7);
+    j_last_units_r <= 4'((j_last_len_r + 13'(DEFICIT_BYTES - 1)) >> 9);
     j_more_work_r <= (j_sq_ci_inc_r != c_sq_pi);
-    j_lim_room_r <= (op_r == OP_PICK && j_room_r < {1'b0, j_lim_r}) ? j_room_r[7:0] : j_lim_r;
     j_addr_r <= {c_sq_base + 36'(j_ring_idx_r[SQ_IDX_W-1:6]), j_ring_idx_r[5:0], 6'b0};
   end
 
-  // Stage 3
+  // Stage 3: bytes the tokens cover, product alone in its stage
+  logic [TOKEN_W-1:0] need;
+  logic [9:0] recip;
+
+  assign need = (TOKENS_PER_KB << c_mtu) + TOKEN_W'(1);
+
+  tsh_sched_recip u_recip (
+    .i_index(j_rate_index_r),
+    .o_value(recip)
+  );
+
   always_ff @(posedge i_clk) begin
     j_left_r <= j_total_r - j_sent_r[LEN_PKTS_W-1:0];
     j_offset_r <= LEN_W'(j_sent_r) << (10 + int'(c_mtu));
-    j_balance_sum_r <= balance_t'(signed'(c_sched.tokens)) + balance_t'(j_refill_r);
+    j_token_bytes_r <= 16'((24'(j_balance_r) * 24'd195) >> 5);
+    j_tokens_short_r <= (j_balance_r < need);
+    j_shortfall_r <= 10'(need - j_balance_r);
+    j_recip_r <= recip;
   end
 
-  // Stage 4
+  // Stage 4: packet count, wake product alone in its stage
   logic [PSN_W-1:0] avail;
+  logic [7:0] token_pkts;
+  logic [7:0] lim_tokens;
 
   assign avail = (op_r == OP_RETX) ? j_retx_avail_r : PSN_W'(j_left_r);
+  assign token_pkts = 8'(j_token_bytes_r >> (10 + int'(c_mtu)));
+  assign lim_tokens = (c_paced && op_r == OP_PICK && token_pkts < j_lim_room_r) ? token_pkts : j_lim_room_r;
 
   always_ff @(posedge i_clk) begin
-    j_fits_r <= (avail[PSN_W-1:8] == '0) && (avail[7:0] <= j_lim_room_r);
-    j_count_r <= ((avail[PSN_W-1:8] == '0) && (avail[7:0] <= j_lim_room_r)) ? avail[7:0] : j_lim_room_r;
+    j_fits4_r <= (avail[PSN_W-1:8] == '0) && (avail[7:0] <= lim_tokens);
+    j_count4_r <= ((avail[PSN_W-1:8] == '0) && (avail[7:0] <= lim_tokens)) ? avail[7:0] : lim_tokens;
+    j_wake_prod_r <= j_shortfall_r * j_recip_r;
     j_bytes_left_r <= j_wqe_r.length - j_offset_r;
     j_local_lo_r <= {1'b0, j_wqe_r.local_addr[31:0]} + {1'b0, j_offset_r};
     j_remote_lo_r <= {1'b0, j_wqe_r.remote_addr[31:0]} + {1'b0, j_offset_r};
-    j_balance_r <= (j_balance_sum_r > balance_t'(TOKEN_CAP)) ? balance_t'(TOKEN_CAP) : j_balance_sum_r;
-    j_tokens_ok_r <= (j_balance_sum_r >= 0);
   end
 
-  // Stage 4 results used directly; the high address halves pick their carry
+  // Stage 5: charges of the job and the wake slot. A packet that ends its WR
+  // is charged its own bytes, every other one a full MTU.
+  logic with_last;
+  logic [7:0] full_pkts;
+  logic [19:0] wake_slots;
+
+  assign with_last = (j_left_r == pkts_t'(j_count4_r));
+  assign full_pkts = j_count4_r - 8'(with_last);
+  assign wake_slots = j_wake_prod_r >> ({1'b0, j_rate_exp_r} + (i_cfg.pace_200g ? 5'd4 : 5'd3));
+
+  always_ff @(posedge i_clk) begin
+    j_fits_r <= j_fits4_r;
+    j_count_r <= j_count4_r;
+    j_unit_charge_r <= (BUDGET_W'(full_pkts) << (1 + int'(c_mtu)))
+                     + (with_last ? BUDGET_W'(j_last_units_r) : '0);
+    j_token_charge_r <= (((16'(full_pkts) << 7) + (16'(full_pkts) << 5) + (16'(full_pkts) << 3)) << c_mtu)
+                      + (with_last ? 16'(j_last_tokens_r) : '0);
+    if (c_rate == '0 || wake_slots >= 20'(WAKE_SLOTS_MAX)) begin
+      j_wake_slots_r <= WAKE_SLOTS_MAX + WHEEL_W'(1);
+    end else begin
+      j_wake_slots_r <= WHEEL_W'(wake_slots) + WHEEL_W'(1);
+    end
+  end
+
+  // Stage 5 results used directly; the high address halves pick their carry
   assign npkts = j_count_r;
   assign local_hi = j_local_lo_r[32] ? j_local_hi_inc_r : j_wqe_r.local_addr[47:32];
   assign remote_hi = j_remote_lo_r[32] ? j_remote_hi_inc_r : j_wqe_r.remote_addr[63:32];
 
   // Decision
-  logic [7:0] cost_per_pkt;
-  balance_t cost;
   logic [1:0] list_now;
+  budget_t deficit_left;
+  budget_t deficit_charged;
+  logic [TOKEN_W-1:0] tokens_left;
+  logic [TOKEN_W-1:0] tokens_charged;
+  logic park_fold;
 
-  always_comb begin
-    case (c_mtu)
-      MTU_1024: cost_per_pkt = 8'd21;
-      MTU_2048: cost_per_pkt = 8'd42;
-      default: cost_per_pkt = 8'd84;
-    endcase
-  end
-
-  assign cost = balance_t'(14'(npkts[3:0]) * 14'(cost_per_pkt));
+  assign deficit_left = j_budget_r - budget_t'(j_unit_charge_r);
+  assign deficit_charged = c_deficit - budget_t'(j_unit_charge_r);
+  assign tokens_left = j_balance_r - TOKEN_W'(j_token_charge_r);
+  assign tokens_charged = (16'(c_sched.tokens) > j_token_charge_r) ? c_sched.tokens - TOKEN_W'(j_token_charge_r) : '0;
+  assign park_fold = (c_elapsed[11:10] != 2'b00);
+  assign dec_park_slot = wheel_now + j_wake_slots_r;
   assign list_now = c_sched.list;
   assign dec_paused = i_xoff[c_prio];
 
   always_comb begin
     dec_mask = '0;
     dec_sched = c_sched;
+    dec_ext.deficit = DEFICIT_W'(c_deficit);
     dec_push = PUSH_NONE;
     dec_job = 1'b0;
     dec_append = 1'b0;
@@ -834,8 +953,9 @@ module tsh_sched
         end
       end
 
+      // A QP whose wheel slot came round arrives here with the wheel's list code
       OP_FETCH: begin
-        if (list_now == LIST_FETCH) begin
+        if (list_now == LIST_FETCH || list_now == LIST_WHEEL) begin
           dec_mask = CTX_MASK_SCHED;
           if (!c_rts) begin
             dec_sched.list = LIST_NONE;
@@ -843,6 +963,7 @@ module tsh_sched
             dec_sched.list = LIST_READY;
             dec_push = PUSH_READY;
           end else if (c_has_work) begin
+            dec_sched.list = LIST_FETCH;
             dec_fetch = 1'b1;
           end else begin
             dec_sched.list = LIST_NONE;
@@ -883,6 +1004,12 @@ module tsh_sched
           dec_slot_free = 1'b1;
         end else if (!dec_paused) begin
           dec_job = 1'b1;
+          dec_mask = CTX_MASK_SCHED;
+          dec_ext.deficit = (deficit_charged < DEFICIT_FLOOR) ? DEFICIT_W'(DEFICIT_FLOOR)
+                                                              : DEFICIT_W'(deficit_charged);
+          if (c_paced) begin
+            dec_sched.tokens = tokens_charged;
+          end
           if (j_fits_r) begin
             dec_retx_pop = 1'b1;
             dec_slot_free = 1'b1;
@@ -893,13 +1020,14 @@ module tsh_sched
       end
 
       OP_PICK: begin
-        if (list_now == LIST_READY || list_now == LIST_WHEEL) begin
+        if (list_now == LIST_READY) begin
           dec_mask = CTX_MASK_SCHED;
           if (!c_rts || !c_sched.slot_valid) begin
             dec_sched.list = LIST_NONE;
             dec_sched.wr_active = 1'b0;
             dec_sched.slot_valid = 1'b0;
             dec_slot_free = c_sched.slot_valid;
+            dec_ext.deficit = '0;
           end else if (dec_paused) begin
             dec_sched.list = LIST_READY;
             dec_push = PUSH_READY;
@@ -912,22 +1040,37 @@ module tsh_sched
             dec_sched.slot_valid = 1'b0;
             dec_slot_free = 1'b1;
             dec_arm = j_window_ok_r && c_idle;
-          end else if (c_paced && !j_tokens_ok_r) begin
-            // Parking moves token_time without a job, so the last job's
-            // packets would look younger than they are. The retransmit
-            // manager then counts them as old.
+          end else if (c_paced && j_tokens_short_r) begin
+            // A parked QP gives its WQE slot back like a blocked one, so
+            // paced QPs cannot hold the slots that unpaced ones need.
+            // Parking keeps token_time at the last job, so the refill is
+            // rounded once per job. Only a stamp that the 12-bit elapsed time
+            // could outrun is moved, and then the retransmit manager must
+            // count the last job as old.
             dec_sched.list = LIST_WHEEL;
-            dec_sched.tokens = j_balance_r[TOKEN_W-1:0];
-            dec_sched.token_time = c_now;
-            dec_sched.last_job_npkts = '0;
+            dec_sched.slot_valid = 1'b0;
+            dec_slot_free = 1'b1;
             dec_push = PUSH_WHEEL;
+            if (park_fold) begin
+              dec_sched.tokens = j_balance_r;
+              dec_sched.token_time = c_now;
+              dec_sched.last_job_npkts = '0;
+            end
+          end else if (j_deficit_short_r) begin
+            dec_ext.deficit = DEFICIT_W'(j_budget_r);
+            dec_sched.list = LIST_READY;
+            dec_push = PUSH_READY;
           end else begin
             dec_job = 1'b1;
             dec_arm = c_idle;
             dec_sched.next_psn = c_sched.next_psn + PSN_W'(npkts);
             dec_sched.token_time = c_now;
             dec_sched.last_job_npkts = npkts;
-            dec_sched.tokens = c_paced ? TOKEN_W'(j_balance_r - cost) : TOKEN_W'(TOKEN_CAP);
+            if (c_paced) begin
+              dec_sched.tokens = tokens_left;
+            end
+            dec_ext.deficit = (deficit_left > DEFICIT_CARRY_MAX) ? DEFICIT_W'(DEFICIT_CARRY_MAX)
+                                                                 : DEFICIT_W'(deficit_left);
             if (!c_sched.wr_active) begin
               dec_append = 1'b1;
               dec_sched.wr_active = 1'b1;
@@ -946,6 +1089,7 @@ module tsh_sched
                 dec_push = PUSH_FETCH;
               end else begin
                 dec_sched.list = LIST_NONE;
+                dec_ext.deficit = '0;
               end
             end else begin
               dec_sched.list = LIST_READY;
@@ -965,7 +1109,9 @@ module tsh_sched
     if (state_r == S_DECIDE) begin
       wr_mask_r <= dec_mask;
       wr_sched_r <= dec_sched;
+      wr_ext_r <= dec_ext;
       push_r <= dec_push;
+      park_slot_r <= dec_park_slot;
     end
   end
 
@@ -980,9 +1126,11 @@ module tsh_sched
     if (state_r == S_DECIDE) begin
       o_ctx_wr.mask = dec_mask;
       o_ctx_wr.data.sched = dec_sched;
+      o_ctx_wr.data.sched_ext = dec_ext;
     end else begin
       o_ctx_wr.mask = wr_mask_r;
       o_ctx_wr.data.sched = wr_sched_r;
+      o_ctx_wr.data.sched_ext = wr_ext_r;
     end
   end
 
