@@ -1053,8 +1053,10 @@ Pacing
 
 A QP whose rate field is below 0xFFFF is paced. It sends payload at rate / 65,536 of
 the pacing base (100 or 200 Gb/s, CTRL bit 2), less the 0.14% that the token arithmetic
-below loses. A QP whose rate is 0xFFFF is not paced. Paced QPs never delay QPs that are
-not, because a parked QP holds neither a WQE slot nor a place in the ready list.
+below loses. A QP whose rate is 0xFFFF is not paced. A parked QP holds neither a WQE
+slot nor a place in the ready list, so it never blocks a QP that is not paced. Its WQE
+is read again when it leaves the wheel, and those reads share the WQE fetch with every
+other QP.
 
 Each paced QP has a token bucket. A token is 128/21 payload bytes (about 6.095), so a
 packet costs ceil(payload x 21 / 128) tokens and a full 1,024-byte packet costs 168. The
