@@ -653,10 +653,10 @@ package tsh_tests_cases_pkg;
 
       tsh_ref_tests::setup_pair();
       for (int engine = 0; engine < 2; engine++) begin
-        tsh_ref_tests::fw[engine].write_ok(REG_DRR_QUANTUM, 32'd4);
+        tsh_ref_tests::fw[engine].write_ok(REG_DRR_QUANTUM, 32'd16384);
       end
       tsh_ref_tests::fw[0].read_ok(REG_DRR_QUANTUM, quantum);
-      tb_env::check(quantum[7:0] == 8'd4, $sformatf("DRR_QUANTUM reads %0d after writing 4", quantum[7:0]));
+      tb_env::check(quantum == 32'd16384, $sformatf("DRR_QUANTUM reads %0d after writing 16,384", quantum));
       tsh_ref_tests::connect(QP, MTU_4096, 1'b0, 1, 1'b0, int'(RTO_US), 3);
       tsh_ref_tests::connect(OTHER_QP, MTU_4096, 1'b0, 1, 1'b0, int'(RTO_US), 3);
       first_psn = tsh_ref_tests::cfgs[0][QP].sq_psn;

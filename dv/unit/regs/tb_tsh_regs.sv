@@ -57,7 +57,7 @@ module tb_tsh_regs;
     '{20'h030, 32'h0000_FFFF, 32'h0000_4C54},
     '{20'h034, 32'h0000_0FFF, 32'h0},
     '{20'h038, 32'h0000_003F, 32'h0},
-    '{20'h040, 32'h0000_00FF, 32'd16},
+    '{20'h040, 32'h0001_FFFF, 32'h0001_0000},
     '{20'h044, 32'h0000_FFFF, 32'd24},
     '{20'h048, 32'h0000_FFFF, 32'd80},
     '{20'h04C, 32'h0000_000F, 32'd8},
@@ -619,7 +619,7 @@ module tb_tsh_regs;
     check(got.resp === want.resp, $sformatf("%s: QP %0d resp group", what, qp));
     check(got.cmpl === want.cmpl, $sformatf("%s: QP %0d cmpl group", what, qp));
     check(got.ack === want.ack, $sformatf("%s: QP %0d ack group", what, qp));
-    check(got.spare === want.spare, $sformatf("%s: QP %0d spare byte", what, qp));
+    check(got.sched_ext === want.sched_ext, $sformatf("%s: QP %0d scheduler byte", what, qp));
   endtask
 
   // Fill every group with noise, as other units would have left it
@@ -900,7 +900,7 @@ module tb_tsh_regs;
       read_expect(A_COUNTER + 20'(4 * n), 32'h0, "counter after reset");
     end
     check(cfg.enable == 1'b0 && cfg.quiesce == 1'b0 && cfg.pace_200g == 1'b1, "CTRL outputs after reset");
-    check(cfg.udp_dport == 16'h4C54 && cfg.drr_quantum == 8'd16 && cfg.rto_lead_ticks == 16'd24
+    check(cfg.udp_dport == 16'h4C54 && cfg.drr_quantum == 17'h10000 && cfg.rto_lead_ticks == 16'd24
           && cfg.rnr_delay_ticks == 16'd80 && cfg.ack_count == 4'd8 && cfg.ack_timer_ticks == 16'd16
           && cfg.aimd_dec_shift == 4'd1 && cfg.aimd_inc_step == 16'h0400
           && cfg.aimd_dec_interval == 12'd80 && cfg.aimd_inc_interval == 12'd80
@@ -915,6 +915,11 @@ module tb_tsh_regs;
     check(data == 32'h0, "QP_CMD_STATUS after reset");
   endtask
 
+  // DRR_QUANTUM keeps 17 bits and stores a value below 4,096 as 4,096
+  function automatic logic [31:0] quantum_stored(input logic [31:0] value);
+    return (value[16:0] < 17'd4096) ? 32'd4096 : {15'd0, value[16:0]};
+  endfunction
+
   task automatic test_port_registers();
     logic [31:0] value [NUM_PORT_REGS];
     logic [19:0] unmapped [] = '{20'h0001C, 20'h0003C, 20'h00068, 20'h0007C, 20'h00084,
@@ -927,7 +932,9 @@ module tb_tsh_regs;
       write_ok(port_regs[r].addr, value[r], "port register write");
     end
     for (int r = 0; r < NUM_PORT_REGS; r++) begin
-      if (port_regs[r].addr != A_ERR_STICKY && port_regs[r].addr != A_STATUS) begin
+      if (port_regs[r].addr == 20'h040) begin
+        read_expect(port_regs[r].addr, quantum_stored(value[r]), "DRR_QUANTUM read-back");
+      end else if (port_regs[r].addr != A_ERR_STICKY && port_regs[r].addr != A_STATUS) begin
         read_expect(port_regs[r].addr, value[r] & port_regs[r].mask, "port register read-back");
       end
     end
@@ -935,13 +942,20 @@ module tb_tsh_regs;
     check(cfg.src_ipv6 == {value[4], value[5], value[6], value[7]}, "src_ipv6 output, word 0 first on the wire");
     check(cfg.udp_dport == value[8][15:0] && cfg.vlan_id == value[9][11:0] && cfg.dscp == value[10][5:0],
           "UDP, VLAN and DSCP outputs");
-    check(cfg.drr_quantum == value[11][7:0] && cfg.rto_lead_ticks == value[12][15:0]
+    check(cfg.drr_quantum == 17'(quantum_stored(value[11])) && cfg.rto_lead_ticks == value[12][15:0]
           && cfg.rnr_delay_ticks == value[13][15:0] && cfg.ack_count == value[14][3:0]
           && cfg.ack_timer_ticks == value[15][15:0], "scheduler and ACK outputs");
     check(cfg.aimd_dec_shift == value[16][3:0] && cfg.aimd_inc_step == value[17][15:0]
           && cfg.aimd_dec_interval == value[18][11:0] && cfg.aimd_inc_interval == value[19][11:0]
           && cfg.rate_min == value[20][15:0], "rate control outputs");
     check({cfg.pace_200g, cfg.quiesce, cfg.enable} == value[0][2:0], "CTRL outputs");
+
+    // The quantum clamp at one 4,096-byte packet, and the value just above it
+    write_ok(20'h040, 32'd4095, "small quantum");
+    read_expect(20'h040, 32'd4096, "quantum below 4,096 stored as 4,096");
+    write_ok(20'h040, 32'hFFFF_1001, "quantum with high bits");
+    read_expect(20'h040, 32'h0001_1001, "quantum keeps bits 16:0");
+    write_ok(20'h040, 32'h0001_0000, "default quantum");
 
     // Read-only registers ignore writes
     write_ok(A_ID, 32'h0, "write to ID");

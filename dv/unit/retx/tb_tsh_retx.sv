@@ -353,7 +353,7 @@ module tb_tsh_retx;
     cfg = '0;
     cfg.rto_lead_ticks = 16'(LEAD_TICKS);
     cfg.rnr_delay_ticks = 16'd80;
-    cfg.drr_quantum = 8'd4;
+    cfg.drr_quantum = 17'd16384;
     done_delay = 6;
     repeat (8) @(posedge clk);
     rst_n = 1'b1;

@@ -1,11 +1,11 @@
-// Scheduler test: doorbells, fetches, DRR jobs, window, credit, pacing, XOFF and retransmit pieces
+// Scheduler test: doorbells, fetches, DRR jobs, window, credit, pacing wheel, XOFF and retransmit pieces
 module tb_tsh_sched;
   import tsh_pkg::*;
 
   localparam int TEST_QPS = 6;
   localparam int WRS_PER_QP = 24;
-  localparam int WATCHDOG_CYCLES = 600000;
-  localparam int QUANTUM = 4;
+  localparam int WATCHDOG_CYCLES = 900000;
+  localparam int QUANTUM_BYTES = 13000;
   localparam int NEW_SLOTS = WQE_SLOTS - WQE_SLOTS_RETX;
   localparam int SLOW_QP = 1;
   localparam int CREDIT_QP = 2;
@@ -14,6 +14,14 @@ module tb_tsh_sched;
   localparam int BLOCKED_QPS = 60;
   localparam int BLOCKED_BASE = 600;
   localparam int LEAVE_QP = 700;
+  localparam int DRR_QP = 810;
+  localparam int WHEEL_QP = 820;
+  localparam int SPAN_QP = 830;
+  localparam int FLUSH_QP = 840;
+  localparam int XOFF_QP = 850;
+  localparam int RATE_QP = 860;
+  localparam real CLOCK_NS = 1000.0 / 480.0;
+  localparam int TICKS_PER_SLOT = 4;
 
   logic i_clk;
   logic i_rst_n;
@@ -33,6 +41,9 @@ module tb_tsh_sched;
   logic wake_valid;
   logic wake_ready;
   logic [QP_W-1:0] wake_qp;
+  logic flush_valid;
+  logic flush_ready;
+  err_req_t flush;
   logic ack_wake_valid;
   logic ack_wake_ready;
   logic [QP_W-1:0] ack_wake_qp;
@@ -82,9 +93,9 @@ module tb_tsh_sched;
     .i_ack_wake_valid(ack_wake_valid),
     .o_ack_wake_ready(ack_wake_ready),
     .i_ack_wake_qp(ack_wake_qp),
-    .i_flush_valid(1'b0),
-    .o_flush_ready(),
-    .i_flush('0),
+    .i_flush_valid(flush_valid),
+    .o_flush_ready(flush_ready),
+    .i_flush(flush),
     .i_piece_valid(piece_valid),
     .o_piece_ready(piece_ready),
     .i_piece(piece),
@@ -120,7 +131,12 @@ module tb_tsh_sched;
     forever #1 i_clk = !i_clk;
   end
 
-  // Time base: a tick every 60 cycles
+  // Time base: a tick every 60 cycles. Wheel slots start every fourth tick
+  // counted from reset.
+  int ticks_seen;
+  int boundaries;
+  int boundary_cycle;
+
   always @(posedge i_clk) begin
     cycle <= cycle + 1;
     if (cycle > WATCHDOG_CYCLES) begin
@@ -128,6 +144,14 @@ module tb_tsh_sched;
     end
     tick <= (cycle % CYCLES_PER_TICK == CYCLES_PER_TICK - 1);
     if (tick) now <= now + 1;
+    if (tick && i_rst_n) begin
+      ticks_seen++;
+      if (ticks_seen % TICKS_PER_SLOT == 0) begin
+        boundaries++;
+        boundary_cycle = cycle;
+        boundary_cycles.push_back(cycle);
+      end
+    end
   end
 
   task automatic check(input bit ok, input string what);
@@ -151,6 +175,177 @@ module tb_tsh_sched;
     return int'(qp) >= BLOCKED_BASE && int'(qp) < BLOCKED_BASE + BLOCKED_QPS;
   endfunction
 
+
+  // Deficit and token model, written from the specification: deficits in
+  // units of 512 bytes, tokens of 128/21 bytes, the wheel in slots of four
+  // ticks with the reciprocal ceil(65536 / m)
+  int m_deficit [NUM_QP];
+  int m_tokens [NUM_QP];
+  int m_token_time [NUM_QP];
+  ctx_t seen_ctx [NUM_QP];
+  logic [TIME_W-1:0] seen_now [NUM_QP];
+
+  function automatic int quantum_units();
+    return int'(cfg.drr_quantum) / 512;
+  endfunction
+
+  function automatic int units_of_mtu(input int mtu);
+    return (1024 << mtu) / 512;
+  endfunction
+
+  function automatic int tokens_of(input int bytes);
+    return (bytes * 21 + 127) / 128;
+  endfunction
+
+  function automatic bit paced(input int qp);
+    return seen_ctx[qp].path.rate != 16'hFFFF;
+  endfunction
+
+  // Bucket when the QP was last read: refill from the last job, then the cap
+  function automatic int balance_at_read(input int qp);
+    longint refill;
+    int elapsed;
+    int rate;
+    int cap;
+    int bal;
+    rate = int'(seen_ctx[qp].path.rate);
+    elapsed = (int'(seen_now[qp][11:0]) - m_token_time[qp]) & 12'hFFF;
+    refill = (longint'(rate) * elapsed) >> (cfg.pace_200g ? 7 : 8);
+    if (refill > 16383) refill = 16383;
+    cap = (336 << int'(seen_ctx[qp].cfg.mtu)) + (rate >> (cfg.pace_200g ? 4 : 5));
+    bal = m_tokens[qp] + int'(refill);
+    return (bal > cap) ? cap : bal;
+  endfunction
+
+  function automatic int need_tokens(input int qp);
+    return (168 << int'(seen_ctx[qp].cfg.mtu)) + 1;
+  endfunction
+
+  function automatic int wake_slots(input int qp, input int shortfall);
+    int rate;
+    int e;
+    int m;
+    int recip;
+    longint shifted;
+    rate = int'(seen_ctx[qp].path.rate);
+    if (rate == 0) return 255;
+    e = 0;
+    for (int b = 0; b < 16; b++) if (rate[b]) e = b;
+    m = (e >= 7) ? (rate >> (e - 7)) : (rate << (7 - e));
+    recip = (65536 + m - 1) / m;
+    shifted = (longint'(shortfall) * recip) >> (e + (cfg.pace_200g ? 4 : 3));
+    return 1 + ((shifted > 254) ? 254 : int'(shifted));
+  endfunction
+
+  // Units and tokens charged for npkts packets of which the last may end the WR
+  function automatic int units_charged(input int mtu, input int npkts, input bit with_last, input int last_len);
+    return (npkts - int'(with_last)) * units_of_mtu(mtu) + (with_last ? (last_len + 511) / 512 : 0);
+  endfunction
+
+  function automatic int tokens_charged(input int mtu, input int npkts, input bit with_last, input int last_len);
+    return (npkts - int'(with_last)) * (168 << mtu) + (with_last ? tokens_of(last_len) : 0);
+  endfunction
+
+  function automatic int packets_of(input int length, input int mtu);
+    return (length == 0) ? 1 : (length + (1024 << mtu) - 1) / (1024 << mtu);
+  endfunction
+
+  function automatic int last_len_of(input int length, input int mtu);
+    int bytes;
+    bytes = 1024 << mtu;
+    if (length == 0) return 0;
+    return length - ((length - 1) / bytes) * bytes;
+  endfunction
+
+  // Expected new-data job and the model's state after it. Turns that a QP in
+  // debt takes without a job come first.
+  function automatic int model_new_job(input int qp, input int left, input int length, input int sent_pkts,
+                                       input int npkts, input bit last_wr, output int budget);
+    int mtu;
+    int mu;
+    int deficit_pkts;
+    int token_pkts;
+    int bal;
+    int expect_n;
+    bit with_last;
+    int last_len;
+    mtu = int'(seen_ctx[qp].cfg.mtu);
+    mu = units_of_mtu(mtu);
+    budget = m_deficit[qp] + quantum_units();
+    while (budget < mu) budget += quantum_units();
+    deficit_pkts = budget / mu;
+    token_pkts = 1 << 20;
+    if (paced(qp)) begin
+      bal = balance_at_read(qp);
+      check(bal >= need_tokens(qp), $sformatf("qp %0d sent with %0d tokens", qp, bal));
+      token_pkts = ((bal * 195) >> 5) >> (10 + mtu);
+    end
+    expect_n = left;
+    if (deficit_pkts < expect_n) expect_n = deficit_pkts;
+    if (token_pkts < expect_n) expect_n = token_pkts;
+    with_last = (npkts == left);
+    last_len = last_len_of(length, mtu);
+    m_deficit[qp] = budget - units_charged(mtu, npkts, with_last, last_len);
+    if (m_deficit[qp] > 7) m_deficit[qp] = 7;
+    if (with_last && last_wr) m_deficit[qp] = 0;
+    if (paced(qp)) begin
+      m_tokens[qp] = bal - tokens_charged(mtu, npkts, with_last, last_len);
+      m_token_time[qp] = int'(seen_now[qp][11:0]);
+    end
+    return expect_n;
+  endfunction
+
+  // A resend job is charged without a turn, down to the floor
+  task automatic model_resend(input int qp, input int npkts, input bit with_last, input int length);
+    int mtu;
+    int last_len;
+    mtu = int'(seen_ctx[qp].cfg.mtu);
+    last_len = last_len_of(length, mtu);
+    m_deficit[qp] -= units_charged(mtu, npkts, with_last, last_len);
+    if (m_deficit[qp] < -128) m_deficit[qp] = -128;
+    if (paced(qp)) begin
+      m_tokens[qp] -= tokens_charged(mtu, npkts, with_last, last_len);
+      if (m_tokens[qp] < 0) m_tokens[qp] = 0;
+    end
+  endtask
+
+  // The write-back of a job reaches the store within a few cycles of the job
+  typedef struct {
+    int qp;
+    int due;
+  } state_check_t;
+  state_check_t state_checks[$];
+
+  task automatic expect_state(input int qp);
+    state_check_t c;
+    c.qp = qp;
+    c.due = cycle + 6;
+    state_checks.push_back(c);
+  endtask
+
+  task automatic check_state(input int qp);
+    ctx_t c;
+    c = ctx_mem[qp];
+    check(int'(c.sched_ext.deficit) == m_deficit[qp],
+          $sformatf("qp %0d deficit %0d, model %0d", qp, c.sched_ext.deficit, m_deficit[qp]));
+    if (paced(qp)) begin
+      check(int'(c.sched.tokens) == m_tokens[qp] && int'(c.sched.token_time) == m_token_time[qp],
+            $sformatf("qp %0d tokens %0d at %0d, model %0d at %0d", qp, c.sched.tokens, c.sched.token_time,
+                      m_tokens[qp], m_token_time[qp]));
+    end
+  endtask
+
+  // Parks seen in write-backs, with the slot the model expects
+  typedef struct {
+    int qp;
+    int cycle;
+    int boundary;
+    int slots;
+    int shortfall;
+  } park_t;
+  park_t parks[$];
+  int fetch_cycles [NUM_QP][$];
+
   // Context model: behavioral array, one port, random latency
   ctx_t ctx_mem [NUM_QP];
   bit locked [NUM_QP];
@@ -162,6 +357,7 @@ module tb_tsh_sched;
     int due;
   } ctx_pending_t;
   ctx_pending_t ctx_q[$];
+  ctx_req_t rsp_req;
 
   always @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -171,6 +367,15 @@ module tb_tsh_sched;
       ctx_q.delete();
       locked_qp = -1;
     end else begin
+      // The scheduler takes the response and the time at this edge
+      if (ctx_rsp_valid && rsp_req.lock) begin
+        seen_ctx[rsp_req.qp] = ctx_rsp_data;
+        seen_now[rsp_req.qp] = now;
+      end
+      while (state_checks.size() > 0 && state_checks[0].due <= cycle) begin
+        check_state(state_checks[0].qp);
+        void'(state_checks.pop_front());
+      end
       ctx_rsp_valid <= 1'b0;
       if (ctx_req_valid && ctx_req_ready) begin
         ctx_pending_t p;
@@ -184,6 +389,7 @@ module tb_tsh_sched;
         p = ctx_q.pop_front();
         ctx_rsp_valid <= 1'b1;
         ctx_rsp_data <= ctx_mem[p.req.qp];
+        rsp_req <= p.req;
         if (p.req.lock) begin
           check(locked_qp < 0, "one lock at a time");
           locked[p.req.qp] = 1'b1;
@@ -194,6 +400,23 @@ module tb_tsh_sched;
       if (ctx_wr_valid && ctx_wr_ready) begin
         check(locked_qp == int'(ctx_wr.qp), "write-back of the locked QP");
         check((ctx_wr.mask & ~CTX_MASK_SCHED) == '0, "write-back touches the scheduler group only");
+        if (ctx_wr.mask != '0 && ctx_wr.data.sched.list == 2'd3 && ctx_mem[ctx_wr.qp].sched.list != 2'd3) begin
+          park_t k;
+          int q;
+          q = int'(ctx_wr.qp);
+          k.qp = q;
+          k.cycle = cycle;
+          k.boundary = boundaries;
+          k.shortfall = need_tokens(q) - balance_at_read(q);
+          k.slots = wake_slots(q, k.shortfall);
+          check(k.shortfall > 0, $sformatf("qp %0d parked with %0d tokens", q, balance_at_read(q)));
+          check(!ctx_wr.data.sched.slot_valid, "a parked QP gives its WQE slot back");
+          parks.push_back(k);
+          if (((int'(seen_now[q][11:0]) - m_token_time[q]) & 12'hFFF) >= 1024) begin
+            m_tokens[q] = balance_at_read(q);
+            m_token_time[q] = int'(seen_now[q][11:0]);
+          end
+        end
         check(cycle - lock_cycle <= 9, "lock returned within 8 cycles");
         for (int b = 0; b < CTX_BYTES; b++) begin
           if (ctx_wr.mask[b]) begin
@@ -263,6 +486,18 @@ module tb_tsh_sched;
   int leave_slot;
   int leave_frees[$];
 
+  // Directed QPs: one long WR each, checked by the sections at the end
+  wqe_t directed_ring [NUM_QP][int];
+  bit directed [NUM_QP];
+  int directed_retx_total [NUM_QP];
+  logic [PSN_W-1:0] directed_retx_wr_psn [NUM_QP];
+  int fetch_boundaries [NUM_QP][$];
+  int boundary_cycles[$];
+  int directed_sent [NUM_QP];
+  int directed_jobs [NUM_QP][$];
+  int directed_job_cycle [NUM_QP][$];
+  logic [PSN_W-1:0] directed_next [NUM_QP];
+
   function automatic int free_slot(input bit retx);
     for (int s = (retx ? NEW_SLOTS : 0); s < (retx ? WQE_SLOTS : NEW_SLOTS); s++) begin
       if (!slot_used[s]) return s;
@@ -287,7 +522,12 @@ module tb_tsh_sched;
         // lost on its way back cannot pass for slot 0
         if (int'(fetch.qp) == LEAVE_QP) s = slot_used[NEW_SLOTS - 1] ? -1 : NEW_SLOTS - 1;
         check(s >= 0, "a slot is free for the fetch");
-        if (int'(fetch.qp) == LEAVE_QP) begin
+        if (directed[fetch.qp]) begin
+          check(!fetch.retx || int'(fetch.qp) == DRR_QP, "directed QPs fetch new data");
+          fetch_cycles[fetch.qp].push_back(cycle);
+          fetch_boundaries[fetch.qp].push_back(boundaries);
+          slot_mem[s] = directed_ring[fetch.qp][int'(fetch.sq_idx)];
+        end else if (int'(fetch.qp) == LEAVE_QP) begin
           check(leave_slot < 0 && !fetch.retx, "one new-data fetch for the leaving QP");
           leave_slot = s;
           slot_mem[s] = blocked_wqe;
@@ -356,7 +596,7 @@ module tb_tsh_sched;
       if (arm_valid && arm_ready) begin
         int q;
         q = qp_index(arm_qp);
-        if (!is_blocked_qp(arm_qp)) begin
+        if (!is_blocked_qp(arm_qp) && !directed[arm_qp]) begin
           check(q >= 0 && q < TEST_QPS, "arm for a test QP");
           armed[q] = 1'b1;
         end
@@ -420,6 +660,34 @@ module tb_tsh_sched;
           check(!job.retx && !job.probe && job.psn == '0 && job.npkts == 8'd1 && job.sq_idx == '0
                 && job.wr_first && job.wr_opcode == WR_WRITE_IMM && job.bytes_left == blocked_wqe.length,
                 "job of a blocked QP once credit arrives");
+        end else if (directed[job.qp]) begin
+          int qp;
+          int budget;
+          int expect_n;
+          int idx;
+          int total;
+          wqe_t w;
+          qp = int'(job.qp);
+          idx = int'(job.sq_idx);
+          w = directed_ring[qp][idx];
+          total = packets_of(int'(w.length), int'(seen_ctx[qp].cfg.mtu));
+          directed_jobs[qp].push_back(job.retx ? -int'(job.npkts) : int'(job.npkts));
+          directed_job_cycle[qp].push_back(cycle);
+          if (job.retx) begin
+            model_resend(qp, int'(job.npkts), int'(job.psn - directed_retx_wr_psn[qp]) + int'(job.npkts)
+                         == directed_retx_total[qp], int'(w.length));
+          end else begin
+            check(job.psn == directed_next[qp] && idx == int'(seen_ctx[qp].sched.sq_ci),
+                  "directed QP job at its next PSN and WR");
+            expect_n = model_new_job(qp, total - directed_sent[qp], int'(w.length), directed_sent[qp],
+                                     int'(job.npkts), int'(seen_ctx[qp].db.sq_pi) == idx + 1, budget);
+            check(int'(job.npkts) == expect_n, $sformatf("directed qp %0d job of %0d packets, model %0d", qp,
+                                                          job.npkts, expect_n));
+            directed_sent[qp] += int'(job.npkts);
+            directed_next[qp] = directed_next[qp] + PSN_W'(job.npkts);
+            if (directed_sent[qp] == total) directed_sent[qp] = 0;
+          end
+          expect_state(qp);
         end else if (q < 0 || q >= TEST_QPS) begin
           check(1'b0, "job for a test QP");
         end else if (job.probe) begin
@@ -441,11 +709,16 @@ module tb_tsh_sched;
             check(1'b0, $sformatf("retransmit job for qp %0d not expected", job.qp));
           end else begin
             e = retx_exp[k];
-            n = (e.npkts < QUANTUM) ? e.npkts : QUANTUM;
+            n = QUANTUM_BYTES / mtu_of(e.q);
+            if (e.npkts < n) n = e.npkts;
             check(job.qp == qp_of(e.q) && job.psn == e.psn && int'(job.npkts) == n
                   && int'(job.sq_idx) == e.idx,
                   $sformatf("retransmit job psn %h n %0d, expected psn %h n %0d", job.psn, job.npkts, e.psn, n));
             check_fields(e.q, ring[e.q][e.idx], int'(job.psn - e.wr_psn));
+            model_resend(int'(job.qp), int'(job.npkts),
+                         int'(job.psn - e.wr_psn) + int'(job.npkts) == ring[e.q][e.idx].total,
+                         int'(ring[e.q][e.idx].wqe.length));
+            expect_state(int'(job.qp));
             retx_exp[k].psn = e.psn + PSN_W'(n);
             retx_exp[k].npkts = e.npkts - n;
             if (retx_exp[k].npkts == 0) retx_exp.delete(k);
@@ -455,10 +728,12 @@ module tb_tsh_sched;
           int remaining;
           int expect_n;
           bit window_full;
+          int budget;
           w = ring[q][ref_idx[q]];
           remaining = w.total - ref_sent[q];
-          expect_n = (remaining < QUANTUM) ? remaining : QUANTUM;
-          if (q == PACED_QP && expect_n > 8) expect_n = 8;
+          expect_n = model_new_job(int'(job.qp), remaining, int'(w.wqe.length), ref_sent[q], int'(job.npkts),
+                                   int'(seen_ctx[job.qp].db.sq_pi) == ref_idx[q] + 1, budget);
+          expect_state(int'(job.qp));
           new_jobs[q]++;
           check(job.psn == ref_next[q] && int'(job.sq_idx) == ref_idx[q],
                 $sformatf("qp %0d job psn %h sq %0d, expected psn %h sq %0d", job.qp, job.psn,
@@ -501,13 +776,24 @@ module tb_tsh_sched;
   logic [QP_W-1:0] wake_q[$];
   logic [QP_W-1:0] ack_wake_q[$];
   retx_piece_t piece_q[$];
+  logic [QP_W-1:0] flush_q[$];
 
   always @(posedge i_clk) begin
     if (!i_rst_n) begin
       wake_valid <= 1'b0;
       ack_wake_valid <= 1'b0;
       piece_valid <= 1'b0;
+      flush_valid <= 1'b0;
     end else begin
+      if (flush_valid && flush_ready) begin
+        void'(flush_q.pop_front());
+        flush_valid <= 1'b0;
+      end
+      if ((!flush_valid || flush_ready) && flush_q.size() > 0) begin
+        flush_valid <= 1'b1;
+        flush.qp <= flush_q[0];
+        flush.status <= ST_FLUSHED;
+      end
       if (wake_valid && wake_ready) begin
         void'(wake_q.pop_front());
         wake_valid <= 1'b0;
@@ -611,6 +897,95 @@ module tb_tsh_sched;
     end
   endtask
 
+
+  // Directed QPs start with an empty bucket stamped now
+  task automatic start_directed(input int qp, input int mtu, input logic [15:0] rate, input int prio);
+    ctx_t c;
+    logic [11:0] stamp;
+    stamp = now[11:0];
+    c = '0;
+    c.db.state = QPS_RTS;
+    c.cfg.mtu = mtu_e'(mtu);
+    c.cfg.prio = 3'(prio);
+    c.cfg.sq_log_size = 4'd8;
+    c.path.rate = rate;
+    c.retx.credit_limit = 12'd2000;
+    c.sched.next_psn = 24'h000100;
+    c.retx.acked_psn = 24'h000100;
+    c.sched.token_time = stamp;
+    wait_unlocked(qp);
+    ctx_mem[qp] = c;
+    seen_ctx[qp] = c;
+    directed[qp] = 1'b1;
+    directed_sent[qp] = 0;
+    directed_next[qp] = 24'h000100;
+    m_deficit[qp] = 0;
+    m_tokens[qp] = 0;
+    m_token_time[qp] = int'(stamp);
+  endtask
+
+  task automatic post_directed(input int qp, input int length);
+    wqe_t w;
+    int idx;
+    w = '0;
+    w.opcode = WR_WRITE;
+    w.length = 32'(length);
+    w.local_addr = 48'h10_0000;
+    w.remote_addr = 64'h20_0000;
+    wait_unlocked(qp);
+    idx = int'(ctx_mem[qp].db.sq_pi);
+    directed_ring[qp][idx] = w;
+    ctx_mem[qp].db.sq_pi = SQ_IDX_W'(idx + 1);
+    wake_q.push_back(QP_W'(qp));
+  endtask
+
+  task automatic wait_directed_idle(input int qp, input int limit);
+    int waited;
+    waited = 0;
+    while (waited < limit && !(ctx_mem[qp].sched.list == 2'd0 && !locked[qp]
+                               && ctx_mem[qp].sched.sq_ci == ctx_mem[qp].db.sq_pi)) begin
+      @(posedge i_clk);
+      waited++;
+    end
+    repeat (60) @(posedge i_clk);
+  endtask
+
+  task automatic expect_jobs(input int qp, input int want[$], input string what);
+    string got;
+    got = "";
+    foreach (directed_jobs[qp][i]) got = {got, $sformatf(" %0d", directed_jobs[qp][i])};
+    check(directed_jobs[qp] == want, $sformatf("%s: jobs%s", what, got));
+    directed_jobs[qp].delete();
+  endtask
+
+  // Every park of the QP is followed by its WQE read at the computed slot.
+  // A park decided before the splice of the last boundary counts from the
+  // slot before it.
+  task automatic check_wakes(input int qp, input string what, output int count);
+    count = 0;
+    foreach (parks[i]) begin
+      if (parks[i].qp == qp) begin
+        int f;
+        int due;
+        bit recent;
+        f = -1;
+        foreach (fetch_cycles[qp][j]) if (f < 0 && fetch_cycles[qp][j] > parks[i].cycle) f = j;
+        due = parks[i].boundary + parks[i].slots;
+        recent = (parks[i].boundary > 0) && (parks[i].cycle - boundary_cycles[parks[i].boundary - 1] < 40);
+        count++;
+        check(f >= 0, $sformatf("%s: no wake after the park at cycle %0d", what, parks[i].cycle));
+        if (f >= 0) begin
+          check(fetch_boundaries[qp][f] == due || (recent && fetch_boundaries[qp][f] == due - 1),
+                $sformatf("%s: parked at slot %0d for %0d slots (shortfall %0d), woken at slot %0d", what,
+                          parks[i].boundary, parks[i].slots, parks[i].shortfall, fetch_boundaries[qp][f]));
+          check(fetch_cycles[qp][f] - boundary_cycles[fetch_boundaries[qp][f] - 1] < 300,
+                $sformatf("%s: wake %0d cycles after its slot", what,
+                          fetch_cycles[qp][f] - boundary_cycles[fetch_boundaries[qp][f] - 1]));
+        end
+      end
+    end
+  endtask
+
   function automatic bit qp_done(input int q);
     return ref_idx[q] == posted[q];
   endfunction
@@ -650,8 +1025,10 @@ module tb_tsh_sched;
     cfg = '0;
     cfg.enable = 1'b1;
     cfg.pace_200g = 1'b1;
-    cfg.drr_quantum = 8'(QUANTUM);
+    cfg.drr_quantum = 17'(QUANTUM_BYTES);
     wake_valid = 1'b0;
+    flush_valid = 1'b0;
+    flush = '0;
     ack_wake_valid = 1'b0;
     piece_valid = 1'b0;
     fetched_valid = 1'b0;
@@ -959,6 +1336,178 @@ module tb_tsh_sched;
       check(ctx_mem[LEAVE_QP].sched.list == 2'd0 && !ctx_mem[LEAVE_QP].sched.slot_valid,
             "QP out of RTS left the fetch list without a slot");
     end
+
+
+    // Model state of every test QP, resend debts included
+    repeat (20) @(posedge i_clk);
+    for (int q = 0; q < TEST_QPS; q++) check_state(int'(qp_of(q)));
+
+    // Deficit carry and loss: quantum 13,000 bytes is 25 units, so 1 KB
+    // packets go 12 and 13 a turn. A WR that ends leaves nothing behind.
+    begin
+      int want[$];
+      start_directed(DRR_QP, 0, 16'hFFFF, 2);
+      post_directed(DRR_QP, 60 * 1024);
+      wait_directed_idle(DRR_QP, 20000);
+      want = '{12, 13, 12, 13, 10};
+      expect_jobs(DRR_QP, want, "carry between turns");
+      check(ctx_mem[DRR_QP].sched_ext.deficit == 8'sd0, "deficit lost when the last WR ends");
+      post_directed(DRR_QP, 60 * 1024);
+      wait_directed_idle(DRR_QP, 20000);
+      expect_jobs(DRR_QP, want, "deficit lost with the last WR");
+
+      // A short WR leaves 19 units, of which 7 carry
+      post_directed(DRR_QP, 3 * 1024);
+      post_directed(DRR_QP, 60 * 1024);
+      wait_directed_idle(DRR_QP, 20000);
+      want = '{3, 16, 12, 13, 12, 7};
+      expect_jobs(DRR_QP, want, "carry held to 7 units");
+
+      // The smallest quantum, one 4,096-byte packet
+      @(negedge i_clk);
+      cfg.drr_quantum = 17'd4096;
+      post_directed(DRR_QP, 10 * 1024);
+      wait_directed_idle(DRR_QP, 20000);
+      want = '{4, 4, 2};
+      expect_jobs(DRR_QP, want, "quantum of 4,096 bytes");
+      @(negedge i_clk);
+      cfg.drr_quantum = 17'(QUANTUM_BYTES);
+    end
+
+    // Resends charge the deficit: 20 packets in jobs of 12 and 8 leave -40
+    // units, so the next turns take 25 and 10 units and send 5 packets.
+    begin
+      int want[$];
+      retx_piece_t p;
+      wait_unlocked(DRR_QP);
+      p = '0;
+      p.qp = QP_W'(DRR_QP);
+      p.sq_idx = 16'd4;
+      p.wr_psn = ctx_mem[DRR_QP].sched.next_psn - 24'd10 - 24'd60;
+      p.psn = p.wr_psn;
+      p.npkts = 16'd20;
+      p.path_idx = ctx_mem[DRR_QP].path.path_idx;
+      ctx_mem[DRR_QP].retx.acked_psn = p.wr_psn;
+      directed_retx_wr_psn[DRR_QP] = p.wr_psn;
+      directed_retx_total[DRR_QP] = 60;
+      piece_q.push_back(p);
+      repeat (2000) @(posedge i_clk);
+      want = '{-12, -8};
+      expect_jobs(DRR_QP, want, "resend in quantum jobs");
+      check(ctx_mem[DRR_QP].sched_ext.deficit == -8'sd40, $sformatf("deficit %0d after the resends, expected -40",
+                                                                   ctx_mem[DRR_QP].sched_ext.deficit));
+      wait_unlocked(DRR_QP);
+      ctx_mem[DRR_QP].retx.acked_psn = ctx_mem[DRR_QP].sched.next_psn;
+      post_directed(DRR_QP, 60 * 1024);
+      wait_directed_idle(DRR_QP, 20000);
+      want = '{5, 12, 13, 12, 13, 5};
+      expect_jobs(DRR_QP, want, "debt repaid by turns");
+    end
+
+    // Pacing wheel. WHEEL_QP waits about 22 slots a packet, SPAN_QP's first
+    // wait is past the span and is computed again at the far end, and
+    // FLUSH_QP is flushed while it is parked.
+    begin
+      int wakes;
+      int fetches_at_park;
+      start_directed(WHEEL_QP, 2, 16'h0400, 5);
+      start_directed(SPAN_QP, 2, 16'd57, 4);
+      start_directed(FLUSH_QP, 2, 16'h0100, 3);
+      post_directed(WHEEL_QP, 6 * 4096);
+      post_directed(SPAN_QP, 4096);
+      post_directed(FLUSH_QP, 4096);
+
+      wait (parks.size() > 0 && parks[$].qp == FLUSH_QP || directed_jobs[FLUSH_QP].size() > 0 || cycle > 900000);
+      foreach (parks[i]) if (parks[i].qp == FLUSH_QP) fetches_at_park = fetch_cycles[FLUSH_QP].size();
+      check(directed_jobs[FLUSH_QP].size() == 0, "flush QP parked before a job");
+      wait_unlocked(FLUSH_QP);
+      ctx_mem[FLUSH_QP].db.state = QPS_ERROR;
+      flush_q.push_back(QP_W'(FLUSH_QP));
+
+      wait_directed_idle(WHEEL_QP, 200000);
+      wait_directed_idle(SPAN_QP, 200000);
+      repeat (400) @(posedge i_clk);
+
+      check(directed_jobs[WHEEL_QP].size() >= 3, "paced QP sent in several jobs");
+      check_wakes(WHEEL_QP, "wheel", wakes);
+      check(wakes >= 3, $sformatf("%0d parks of the paced QP", wakes));
+      directed_jobs[WHEEL_QP].delete();
+
+      check_wakes(SPAN_QP, "span", wakes);
+      check(wakes >= 2, $sformatf("%0d parks of the QP past the span", wakes));
+      begin
+        int first;
+        int second;
+        first = -1;
+        second = -1;
+        foreach (parks[i]) begin
+          if (parks[i].qp == SPAN_QP && first < 0) first = i;
+          else if (parks[i].qp == SPAN_QP && second < 0) second = i;
+        end
+        check(first >= 0 && parks[first].slots == 255, "a wait past the span parks at the far end");
+        check(second >= 0 && parks[second].slots < 255, "the wait is computed again at the far end");
+      end
+      check(directed_jobs[SPAN_QP].size() == 1, "QP past the span sent its packet");
+      directed_jobs[SPAN_QP].delete();
+
+      check(directed_jobs[FLUSH_QP].size() == 0, "no job for the flushed QP");
+      check(fetch_cycles[FLUSH_QP].size() == fetches_at_park, "no WQE read for the flushed QP after its park");
+      check(ctx_mem[FLUSH_QP].sched.list == 2'd0 && !ctx_mem[FLUSH_QP].sched.slot_valid,
+            "flushed QP left the wheel at its slot and holds no slot");
+    end
+
+    // XOFF with a QP on the wheel: it wakes at its slot but sends nothing
+    // until its priority is released
+    begin
+      int wakes;
+      start_directed(XOFF_QP, 2, 16'h0800, 6);
+      post_directed(XOFF_QP, 2 * 4096);
+      wait (parks.size() > 0 && parks[$].qp == XOFF_QP || cycle > 900000);
+      @(negedge i_clk);
+      xoff[6] = 1'b1;
+      repeat (8000) @(posedge i_clk);
+      check(directed_jobs[XOFF_QP].size() == 0, "no job while the priority is paused");
+      check(fetch_cycles[XOFF_QP].size() >= 2, "parked QP woke during the pause");
+      @(negedge i_clk);
+      xoff[6] = 1'b0;
+      wait_directed_idle(XOFF_QP, 40000);
+      check(directed_jobs[XOFF_QP].size() > 0, $sformatf("QP sent after the pause (list %0d, slot %0d, sq %0d of %0d, tokens %0d)",
+            ctx_mem[XOFF_QP].sched.list, ctx_mem[XOFF_QP].sched.slot_valid, ctx_mem[XOFF_QP].sched.sq_ci,
+            ctx_mem[XOFF_QP].db.sq_pi, ctx_mem[XOFF_QP].sched.tokens));
+      check_wakes(XOFF_QP, "xoff", wakes);
+    end
+    for (int s = 0; s < WQE_SLOTS; s++) check(!slot_used[s], $sformatf("slot %0d returned after the wheel", s));
+
+    // Paced rate over 120 packets at both pacing bases, against the rate that
+    // the specification gives (rate / 65,536 of the base, less 0.14%)
+    for (int base = 0; base < 2; base++) begin
+      int packets;
+      real measured;
+      real expected;
+      logic [15:0] rate;
+      @(negedge i_clk);
+      cfg.pace_200g = (base == 0);
+      rate = (base == 0) ? 16'h4000 : 16'h8000;
+      expected = ((base == 0) ? 200.0 : 100.0) * real'(rate) / 65536.0 * (512.0 * 128.0 / 21.0) / 3125.0;
+      start_directed(RATE_QP, 2, rate, 1);
+      directed_jobs[RATE_QP].delete();
+      directed_job_cycle[RATE_QP].delete();
+      post_directed(RATE_QP, 121 * 4096);
+      wait_directed_idle(RATE_QP, 120000);
+      packets = 0;
+      for (int i = 1; i < directed_jobs[RATE_QP].size(); i++) packets += directed_jobs[RATE_QP][i];
+      measured = real'(packets) * 4096.0 * 8.0
+               / (real'(directed_job_cycle[RATE_QP][$] - directed_job_cycle[RATE_QP][0]) * CLOCK_NS);
+      $display("paced rate at the %0d Gb/s base: %0.2f Gb/s over %0d packets, expected %0.2f",
+               (base == 0) ? 200 : 100, measured, packets, expected);
+      check(packets >= 100, $sformatf("%0d packets in the rate window", packets));
+      check(measured > expected * 0.97 && measured < expected * 1.03,
+            $sformatf("paced rate %0.2f Gb/s, expected %0.2f within 3%%", measured, expected));
+      directed[RATE_QP] = 1'b0;
+    end
+    @(negedge i_clk);
+    cfg.pace_200g = 1'b1;
+
 
     if (errors == 0 && checks > 1000) begin
       $display("TEST PASSED (%0d checks, %0d retransmit jobs, %0d probes, %0d jobs at a full window)",
