@@ -136,6 +136,14 @@ class tsh_ref_model extends tb_observer;
     return engine == 0 ? "A" : "B";
   endfunction
 
+  // Payload rate of a QP paced at rate (below 0xFFFF), in Gb/s. At full rate and
+  // the 200 Gb/s base the bucket gains 512 tokens a tick, and a token pays for
+  // 128/21 bytes, against the 3,125 bytes a tick that the base carries.
+  function real paced_gbps(bit [15:0] rate, bit pace_200g);
+    real base_gbps = pace_200g ? 200.0 : 100.0;
+    return base_gbps * real'(rate) / 65536.0 * (512.0 * 128.0 / 21.0) / 3125.0;
+  endfunction
+
   function tsh_ref_qp find_qp(int engine, int qp);
     if (qps[engine].exists(qp)) begin
       return qps[engine][qp];
