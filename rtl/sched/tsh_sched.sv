@@ -3,7 +3,7 @@
 // buckets of the pacing wheel; the context's list field says which, so a stale
 // link is skipped when reached. One sequencer serves wakes, fetch results,
 // fetches, picks and retransmit pieces, each under its own context access, and
-// a pick or a resend runs through a five-stage pipeline that sizes the job by
+// a pick or a resend runs through a four-stage pipeline that sizes the job by
 // deficit, tokens and window before the context is written back.
 module tsh_sched
   import tsh_pkg::*;
@@ -78,7 +78,7 @@ module tsh_sched
   localparam int RETX_DEPTH = WQE_SLOTS_RETX;
   localparam int URGENT_DEPTH = 4;
   localparam int OUT_DEPTH = 2;
-  localparam int JOB_STAGES = 5;
+  localparam int JOB_STAGES = 4;
   localparam int CTRL_STAGES = 2;
   localparam int LOCK_CYCLES = 8;
   localparam logic [15:0] RATE_FULL = 16'hFFFF;
@@ -241,8 +241,7 @@ module tsh_sched
   logic [BUDGET_W-1:0] j_unit_charge_r;
   logic [WHEEL_W-1:0] j_wake_slots_r;
   logic j_tokens_short_r;
-  logic [7:0] j_count4_r;
-  logic j_fits4_r;
+  logic j_short_wait_r;
   logic [15:0] j_local_hi_inc_r;
   logic [31:0] j_remote_hi_inc_r;
   logic [SQ_IDX_W-1:0] j_sq_ci_inc_r;
@@ -282,13 +281,11 @@ module tsh_sched
   logic dec_paused;
 
   ctx_sched_ext_t dec_ext;
-  logic [WHEEL_W-1:0] dec_park_slot;
 
   ctx_mask_t wr_mask_r;
   ctx_sched_t wr_sched_r;
   ctx_sched_ext_t wr_ext_r;
   push_e push_r;
-  logic [WHEEL_W-1:0] park_slot_r;
 
   // Pacing wheel
   logic wheel_due;
@@ -298,6 +295,7 @@ module tsh_sched
   logic [WHEEL_W-1:0] wheel_now;
   logic wheel_park_nonempty;
   logic [QP_W-1:0] wheel_park_tail;
+  logic [WHEEL_W-1:0] park_slot;
 
   // Outputs
   logic job_valid_r;
@@ -578,6 +576,8 @@ module tsh_sched
     .o_rdata(link_rdata)
   );
 
+  assign park_slot = wheel_now + j_wake_slots_r;
+
   tsh_sched_wheel #(
     .SLOTS(WHEEL_SLOTS),
     .TICKS_PER_SLOT(TICKS_PER_SLOT)
@@ -591,7 +591,7 @@ module tsh_sched
     .o_due_tail(wheel_due_tail),
     .i_due_taken(start_splice),
     .o_now(wheel_now),
-    .i_park_slot(park_slot_r),
+    .i_park_slot(park_slot),
     .o_park_nonempty(wheel_park_nonempty),
     .o_park_tail(wheel_park_tail),
     .i_park_valid(state_r == S_PUSH && push_r == PUSH_WHEEL),
@@ -809,41 +809,52 @@ module tsh_sched
     j_recip_r <= recip;
   end
 
-  // Stage 4: packet count, wake product alone in its stage
+  // Stage 4: packet count and its charges, wake product alone in its stage.
+  // A packet that ends its WR is charged its own bytes, every other one a full
+  // MTU. A count cut short of the WR's end never holds its last packet, so
+  // both charges are formed at once and the fit picks one.
   logic [PSN_W-1:0] avail;
   logic [7:0] token_pkts;
   logic [7:0] lim_tokens;
+  logic fits;
+  logic avail_last;
+  logic [7:0] avail_full;
+  logic [BUDGET_W-1:0] units_fit;
+  logic [BUDGET_W-1:0] units_cut;
+  logic [15:0] tokens_fit;
+  logic [15:0] tokens_cut;
 
   assign avail = (op_r == OP_RETX) ? j_retx_avail_r : PSN_W'(j_left_r);
   assign token_pkts = 8'(j_token_bytes_r >> (10 + int'(c_mtu)));
   assign lim_tokens = (c_paced && op_r == OP_PICK && token_pkts < j_lim_room_r) ? token_pkts : j_lim_room_r;
+  assign fits = (avail[PSN_W-1:8] == '0) && (avail[7:0] <= lim_tokens);
+  assign avail_last = (j_left_r == pkts_t'(avail));
+  assign avail_full = avail[7:0] - 8'(avail_last);
+  assign units_fit = (BUDGET_W'(avail_full) << (1 + int'(c_mtu))) + (avail_last ? BUDGET_W'(j_last_units_r) : '0);
+  assign units_cut = BUDGET_W'(lim_tokens) << (1 + int'(c_mtu));
+  assign tokens_fit = (((16'(avail_full) << 7) + (16'(avail_full) << 5) + (16'(avail_full) << 3)) << c_mtu)
+                    + (avail_last ? 16'(j_last_tokens_r) : '0);
+  assign tokens_cut = ((16'(lim_tokens) << 7) + (16'(lim_tokens) << 5) + (16'(lim_tokens) << 3)) << c_mtu;
 
   always_ff @(posedge i_clk) begin
-    j_fits4_r <= (avail[PSN_W-1:8] == '0) && (avail[7:0] <= lim_tokens);
-    j_count4_r <= ((avail[PSN_W-1:8] == '0) && (avail[7:0] <= lim_tokens)) ? avail[7:0] : lim_tokens;
+    j_fits_r <= fits;
+    j_count_r <= fits ? avail[7:0] : lim_tokens;
+    j_unit_charge_r <= fits ? units_fit : units_cut;
+    j_token_charge_r <= fits ? tokens_fit : tokens_cut;
+    j_short_wait_r <= ({6'd0, j_shortfall_r} <= (i_cfg.pace_200g ? (c_rate >> 4) : (c_rate >> 5)));
     j_wake_prod_r <= j_shortfall_r * j_recip_r;
     j_bytes_left_r <= j_wqe_r.length - j_offset_r;
     j_local_lo_r <= {1'b0, j_wqe_r.local_addr[31:0]} + {1'b0, j_offset_r};
     j_remote_lo_r <= {1'b0, j_wqe_r.remote_addr[31:0]} + {1'b0, j_offset_r};
   end
 
-  // Stage 5: charges of the job and the wake slot. A packet that ends its WR
-  // is charged its own bytes, every other one a full MTU.
-  logic with_last;
-  logic [7:0] full_pkts;
+  // Stage 5: the wake slot, needed only when the QP is pushed after the
+  // write-back
   logic [19:0] wake_slots;
 
-  assign with_last = (j_left_r == pkts_t'(j_count4_r));
-  assign full_pkts = j_count4_r - 8'(with_last);
   assign wake_slots = j_wake_prod_r >> ({1'b0, j_rate_exp_r} + (i_cfg.pace_200g ? 5'd4 : 5'd3));
 
   always_ff @(posedge i_clk) begin
-    j_fits_r <= j_fits4_r;
-    j_count_r <= j_count4_r;
-    j_unit_charge_r <= (BUDGET_W'(full_pkts) << (1 + int'(c_mtu)))
-                     + (with_last ? BUDGET_W'(j_last_units_r) : '0);
-    j_token_charge_r <= (((16'(full_pkts) << 7) + (16'(full_pkts) << 5) + (16'(full_pkts) << 3)) << c_mtu)
-                      + (with_last ? 16'(j_last_tokens_r) : '0);
     if (c_rate == '0 || wake_slots >= 20'(WAKE_SLOTS_MAX)) begin
       j_wake_slots_r <= WAKE_SLOTS_MAX + WHEEL_W'(1);
     end else begin
@@ -851,7 +862,7 @@ module tsh_sched
     end
   end
 
-  // Stage 5 results used directly; the high address halves pick their carry
+  // Stage 4 results used directly; the high address halves pick their carry
   assign npkts = j_count_r;
   assign local_hi = j_local_lo_r[32] ? j_local_hi_inc_r : j_wqe_r.local_addr[47:32];
   assign remote_hi = j_remote_lo_r[32] ? j_remote_hi_inc_r : j_wqe_r.remote_addr[63:32];
@@ -869,7 +880,6 @@ module tsh_sched
   assign tokens_left = j_balance_r - TOKEN_W'(j_token_charge_r);
   assign tokens_charged = (16'(c_sched.tokens) > j_token_charge_r) ? c_sched.tokens - TOKEN_W'(j_token_charge_r) : '0;
   assign park_fold = (c_elapsed[11:10] != 2'b00);
-  assign dec_park_slot = wheel_now + j_wake_slots_r;
   assign list_now = c_sched.list;
   assign dec_paused = i_xoff[c_prio];
 
@@ -925,6 +935,14 @@ module tsh_sched
           dec_slot_free = 1'b1;
         end else if (c_rts && list_now == LIST_NONE && c_has_work) begin
           dec_mask = CTX_MASK_SCHED;
+          // A QP with nothing outstanding starts from a bucket of one full
+          // packet, so a stamp that the 12-bit time has wrapped past cannot
+          // hand it a burst.
+          if (c_idle) begin
+            dec_sched.tokens = need;
+            dec_sched.token_time = c_now;
+            dec_sched.last_job_npkts = '0;
+          end
           if (c_sched.slot_valid) begin
             dec_sched.list = LIST_READY;
             dec_push = PUSH_READY;
@@ -959,6 +977,9 @@ module tsh_sched
           dec_mask = CTX_MASK_SCHED;
           if (!c_rts) begin
             dec_sched.list = LIST_NONE;
+            dec_sched.slot_valid = 1'b0;
+            dec_sched.wr_active = 1'b0;
+            dec_slot_free = c_sched.slot_valid;
           end else if (c_sched.slot_valid) begin
             dec_sched.list = LIST_READY;
             dec_push = PUSH_READY;
@@ -1041,16 +1062,18 @@ module tsh_sched
             dec_slot_free = 1'b1;
             dec_arm = j_window_ok_r && c_idle;
           end else if (c_paced && j_tokens_short_r) begin
-            // A parked QP gives its WQE slot back like a blocked one, so
-            // paced QPs cannot hold the slots that unpaced ones need.
-            // Parking keeps token_time at the last job, so the refill is
-            // rounded once per job. Only a stamp that the 12-bit elapsed time
-            // could outrun is moved, and then the retransmit manager must
-            // count the last job as old.
+            // A QP parked for more than two slots gives its WQE slot back like
+            // a blocked one, so paced QPs cannot hold the slots that unpaced
+            // ones need. Parking keeps token_time at the last job, so the
+            // refill is rounded once per job. Only a stamp that the 12-bit
+            // elapsed time could outrun is moved, and then the retransmit
+            // manager must count the last job as old.
             dec_sched.list = LIST_WHEEL;
-            dec_sched.slot_valid = 1'b0;
-            dec_slot_free = 1'b1;
             dec_push = PUSH_WHEEL;
+            if (!j_short_wait_r) begin
+              dec_sched.slot_valid = 1'b0;
+              dec_slot_free = 1'b1;
+            end
             if (park_fold) begin
               dec_sched.tokens = j_balance_r;
               dec_sched.token_time = c_now;
@@ -1111,7 +1134,6 @@ module tsh_sched
       wr_sched_r <= dec_sched;
       wr_ext_r <= dec_ext;
       push_r <= dec_push;
-      park_slot_r <= dec_park_slot;
     end
   end
 
