@@ -430,6 +430,7 @@ package tsh_pkg;
     logic [ADDR_W-1:0] addr;
     logic [SQ_IDX_W-1:0] sq_idx;
     logic retx;
+    logic urgent;
   } fetch_req_t;
 
   typedef struct packed {
@@ -437,6 +438,7 @@ package tsh_pkg;
     logic [SLOT_W-1:0] slot;
     logic [SQ_IDX_W-1:0] sq_idx;
     logic retx;
+    logic urgent;
     status_e status;
   } fetch_done_t;
 

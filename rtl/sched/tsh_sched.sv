@@ -302,6 +302,8 @@ module tsh_sched
   tx_job_t job_r;
   logic fetch_valid_r;
   fetch_req_t fetch_r;
+  logic urgent_fetch_valid_r;
+  fetch_req_t urgent_fetch_r;
   logic slot_free_valid_r;
   logic [SLOT_W-1:0] slot_free_slot_r;
   logic append_push_ready;
@@ -314,6 +316,11 @@ module tsh_sched
   logic pending_push_ready;
   logic pending_valid;
   retx_entry_t pending_head;
+  logic urgent_pending_push_ready;
+  logic urgent_pending_valid;
+  retx_entry_t urgent_pending_head;
+  logic [$clog2(URGENT_DEPTH+1)-1:0] urgent_pending_count;
+  retx_entry_t fetched_piece;
   logic [$clog2(RETX_DEPTH+1)-1:0] pending_count;
   logic rready_push;
   logic rready_push_ready;
@@ -343,8 +350,10 @@ module tsh_sched
   assign can_pick = work_enable && ready_list_r.nonempty && !job_valid_r
                  && append_push_ready && arm_push_ready;
   assign can_fetch = work_enable && fetch_list_r.nonempty && !fetch_valid_r;
-  assign fetched_retx_fire = i_fetched_valid && i_fetched.retx && pending_valid
-                          && (pending_head.urgent ? urgent_push_ready : rready_push_ready);
+  assign fetched_retx_fire = i_fetched_valid && i_fetched.retx
+                          && (i_fetched.urgent ? (urgent_pending_valid && urgent_push_ready)
+                                               : (pending_valid && rready_push_ready));
+  assign fetched_piece = i_fetched.urgent ? urgent_pending_head : pending_head;
 
   always_comb begin
     start_splice = 1'b0;
@@ -367,8 +376,9 @@ module tsh_sched
       end else if (work_enable && i_piece_valid && i_piece.probe && !fetched_retx_fire
                    && rready_push_ready) begin
         start_probe = 1'b1;
-      end else if (work_enable && i_piece_valid && !i_piece.probe && !fetch_valid_r
-                   && pending_push_ready) begin
+      end else if (work_enable && i_piece_valid && !i_piece.probe
+                   && (i_piece.urgent ? (!urgent_fetch_valid_r && urgent_pending_push_ready)
+                                      : (!fetch_valid_r && pending_push_ready))) begin
         start_piece = 1'b1;
       end else if (pick_turn_r && can_pick) begin
         start_pick = 1'b1;
@@ -898,6 +908,7 @@ module tsh_sched
     dec_fetch_data.addr = j_addr_r;
     dec_fetch_data.sq_idx = c_sched.sq_ci;
     dec_fetch_data.retx = 1'b0;
+    dec_fetch_data.urgent = 1'b0;
     dec_retx_pop = 1'b0;
     dec_retx_advance = 1'b0;
     dec_pending_push = 1'b0;
@@ -999,6 +1010,7 @@ module tsh_sched
           dec_fetch = 1'b1;
           dec_fetch_data.sq_idx = piece_r.sq_idx;
           dec_fetch_data.retx = 1'b1;
+          dec_fetch_data.urgent = piece_r.urgent;
           dec_pending_push = 1'b1;
         end
       end
@@ -1161,6 +1173,7 @@ module tsh_sched
     if (!i_rst_n) begin
       job_valid_r <= 1'b0;
       fetch_valid_r <= 1'b0;
+      urgent_fetch_valid_r <= 1'b0;
       slot_free_valid_r <= 1'b0;
       retx_cur_valid_r <= 1'b0;
       urgent_cur_valid_r <= 1'b0;
@@ -1170,10 +1183,15 @@ module tsh_sched
       end else if (i_job_ready) begin
         job_valid_r <= 1'b0;
       end
-      if (state_r == S_DECIDE && dec_fetch) begin
+      if (state_r == S_DECIDE && dec_fetch && !dec_fetch_data.urgent) begin
         fetch_valid_r <= 1'b1;
-      end else if (i_fetch_ready) begin
+      end else if (i_fetch_ready && !urgent_fetch_valid_r) begin
         fetch_valid_r <= 1'b0;
+      end
+      if (state_r == S_DECIDE && dec_fetch && dec_fetch_data.urgent) begin
+        urgent_fetch_valid_r <= 1'b1;
+      end else if (i_fetch_ready) begin
+        urgent_fetch_valid_r <= 1'b0;
       end
       slot_free_valid_r <= (state_r == S_DECIDE) && dec_slot_free;
       if (state_r == S_DECIDE && (dec_retx_pop || dec_retx_advance)) begin
@@ -1191,7 +1209,9 @@ module tsh_sched
       if (dec_job) begin
         job_r <= dec_job_data;
       end
-      if (dec_fetch) begin
+      if (dec_fetch && dec_fetch_data.urgent) begin
+        urgent_fetch_r <= dec_fetch_data;
+      end else if (dec_fetch) begin
         fetch_r <= dec_fetch_data;
       end
       slot_free_slot_r <= dec_slot_free_slot;
@@ -1205,8 +1225,11 @@ module tsh_sched
 
   assign o_job_valid = job_valid_r;
   assign o_job = job_r;
-  assign o_fetch_valid = fetch_valid_r;
-  assign o_fetch = fetch_r;
+  // An urgent fetch is offered ahead of an ordinary one that is still
+  // waiting, so the offer may change from ordinary to urgent before it is
+  // taken.
+  assign o_fetch_valid = fetch_valid_r || urgent_fetch_valid_r;
+  assign o_fetch = urgent_fetch_valid_r ? urgent_fetch_r : fetch_r;
   assign o_slot_free_valid = slot_free_valid_r;
   assign o_slot_free_slot = slot_free_slot_r;
 
@@ -1252,13 +1275,28 @@ module tsh_sched
   ) u_pending (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
-    .i_push_valid(state_r == S_DECIDE && dec_pending_push),
+    .i_push_valid(state_r == S_DECIDE && dec_pending_push && !piece_r.urgent),
     .o_push_ready(pending_push_ready),
     .i_push_data(piece_r),
     .o_pop_valid(pending_valid),
-    .i_pop_ready(fetched_retx_fire),
+    .i_pop_ready(fetched_retx_fire && !i_fetched.urgent),
     .o_pop_data(pending_head),
     .o_count(pending_count)
+  );
+
+  tsh_fifo #(
+    .WIDTH($bits(retx_entry_t)),
+    .DEPTH(URGENT_DEPTH)
+  ) u_urgent_pending (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_push_valid(state_r == S_DECIDE && dec_pending_push && piece_r.urgent),
+    .o_push_ready(urgent_pending_push_ready),
+    .i_push_data(piece_r),
+    .o_pop_valid(urgent_pending_valid),
+    .i_pop_ready(fetched_retx_fire && i_fetched.urgent),
+    .o_pop_data(urgent_pending_head),
+    .o_count(urgent_pending_count)
   );
 
   always_comb begin
@@ -1266,9 +1304,9 @@ module tsh_sched
     urgent_push = 1'b0;
     rready_push_data = '0;
     if (fetched_retx_fire) begin
-      rready_push = (i_fetched.status == ST_OK) && !pending_head.urgent;
-      urgent_push = (i_fetched.status == ST_OK) && pending_head.urgent;
-      rready_push_data.piece = pending_head;
+      rready_push = (i_fetched.status == ST_OK) && !i_fetched.urgent;
+      urgent_push = (i_fetched.status == ST_OK) && i_fetched.urgent;
+      rready_push_data.piece = fetched_piece;
       rready_push_data.slot = i_fetched.slot;
     end else if (start_probe) begin
       rready_push = 1'b1;
@@ -1375,14 +1413,21 @@ module tsh_sched
     (o_job_valid && !i_job_ready) |=> (o_job_valid && $stable(o_job)));
 
   a_fetch_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_fetch_valid && !i_fetch_ready) |=> (o_fetch_valid && $stable(o_fetch)));
+    (o_fetch_valid && !i_fetch_ready) |=> (o_fetch_valid && ($stable(o_fetch) || o_fetch.urgent)));
+
+  a_urgent_fetch_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (urgent_fetch_valid_r && !i_fetch_ready) |=> (urgent_fetch_valid_r && $stable(urgent_fetch_r)));
+
+  a_fetched_retx_matched : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_fetched_valid && i_fetched.retx) |-> (i_fetched.urgent ? urgent_pending_valid : pending_valid));
 
   a_one_start : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     $onehot0({start_splice, start_fetched, start_retx, start_piece, start_probe, start_wake,
               start_ack_wake, start_fetch, start_pick}));
 
   a_retx_credits : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (int'(pending_count) + int'(rready_count) + int'(urgent_count) <= 2 * RETX_DEPTH + URGENT_DEPTH)
+    (int'(pending_count) + int'(rready_count) + int'(urgent_count) + int'(urgent_pending_count)
+     <= 2 * RETX_DEPTH + 2 * URGENT_DEPTH)
     && (int'(append_count) <= OUT_DEPTH) && (int'(arm_count) <= OUT_DEPTH));
 
 endmodule

@@ -53,6 +53,7 @@ module tsh_wqe
     logic [SLOT_W-1:0] slot;
     logic [SQ_IDX_W-1:0] sq_idx;
     logic retx;
+    logic urgent;
   } pending_t;
 
   // Slot pools
@@ -164,6 +165,7 @@ module tsh_wqe
   assign pend_push_data.slot = alloc_slot;
   assign pend_push_data.sq_idx = i_fetch.sq_idx;
   assign pend_push_data.retx = i_fetch.retx;
+  assign pend_push_data.urgent = i_fetch.urgent;
 
   tsh_fifo #(
     .WIDTH($bits(pending_t)),
@@ -255,6 +257,7 @@ module tsh_wqe
   assign done_push_data.slot = parse_req_r.slot;
   assign done_push_data.sq_idx = parse_req_r.sq_idx;
   assign done_push_data.retx = parse_req_r.retx;
+  assign done_push_data.urgent = parse_req_r.urgent;
   assign done_push_data.status = parse_status_r;
 
   assign err_push_data.qp = parse_req_r.qp;
