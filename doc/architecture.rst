@@ -214,7 +214,7 @@ flushes, each as its own context access. A QP with work and no WQE slot is fetch
 56 new-data slots. A QP holds at most one new-data slot, so its next WQE is fetched only
 after the current WR has been fully issued.
 
-A pick locks the context, reads the WQE slot and runs a five-stage job pipeline. The QP
+A pick locks the context, reads the WQE slot and runs a four-stage job pipeline. The QP
 gets a job when its window has room (next_psn minus acked_psn below 256), a
 write-with-immediate that has not started has credit (imm_started before credit_limit
 in 12-bit serial order), its priority is not paused, a paced QP's bucket covers one
@@ -222,9 +222,9 @@ full packet and its deficit covers one packet. A job takes the packets that the
 deficit, the window, the end of the WR and, for a paced QP, the bucket allow. When the
 job starts a WR the scheduler appends {QP, first PSN, imm} to the in-flight tracker,
 and when nothing was outstanding it asks the retransmit manager to arm the RTO. A QP
-short of window or credit leaves the lists until an ACK wakes it, and a paced QP short of tokens goes to
-the wheel. Both give their WQE slot back. A QP that still has work goes back to the
-tail of the ready list or to the fetch queue.
+short of window or credit leaves the lists until an ACK wakes it and gives its WQE slot back, and a paced
+QP short of tokens goes to the wheel. A QP that still has work goes back to the tail of
+the ready list or to the fetch queue.
 
 The transmit builder cuts a job into MTU packets. Each packet takes one of 16 frame
 slots and one or two payload reads (split at 4 KB) out of 16 read tags, and is issued
@@ -372,7 +372,10 @@ The mark (kept relative to acked_psn) then moves to the highest SACKed PSN, so a
 does not resend the same run. The in-flight tracker splits each range at WR boundaries
 outside any lock, stepping from the per-QP cursor, and emits one piece per WR. The
 scheduler fetches the WQE again into one of the 8 retransmit slots and issues retransmit
-jobs ahead of new data. Any part of a piece that acked_psn already covers is skipped when
+jobs ahead of new data. An urgent piece (the start of a migration resend) has a fetch
+register and a pending queue of its own, so it is taken while an ordinary fetch waits
+for a slot, its fetch is offered to ``tsh_wqe`` in place of the ordinary one, and its
+job goes ahead of ordinary resends. Any part of a piece that acked_psn already covers is skipped when
 the job is built.
 
 An expiry needs the age of what is outstanding. The scheduler keeps the packet count of
@@ -545,8 +548,10 @@ turn adds DRR_QUANTUM bits 16:9 and the carry is held to 7 units. Retransmit pie
 ahead of picks and are charged to the same deficit, which may go down to -128 units. A
 paused retransmit piece stays at the head while new data gets the next turn.
 
-The job pipeline sizes each job in five stages after the context arrives, so the lock
-is returned 6 cycles after the response when the cache takes the write at once.
+The job pipeline sizes each job in four stages after the context arrives, so the lock
+is returned 5 cycles after the response when the cache takes the write at once. The
+wake slot of a parked QP is finished in a fifth stage, which is needed only when the
+QP is pushed after the write-back.
 
 =====  ================================================================================
 Stage  Work
@@ -557,8 +562,10 @@ Stage  Work
        rate mantissa, tokens and units of the WR's last packet
 3      Packets left in the WR, payload offset, bytes the bucket covers (a 14 x 8
        multiply), shortfall against one full packet, reciprocal table lookup
-4      Packet count, addresses, wake product shortfall x reciprocal (10 x 10 bits)
-5      Units and tokens charged for the job, wake slot from the product
+4      Packet count, with the units and tokens charged for both the count that ends
+       the WR and the count that is cut short, addresses, and the wake product
+       shortfall x reciprocal (10 x 10 bits)
+5      Wake slot from the product, after the write-back
 =====  ================================================================================
 
 Pacing uses a 14-bit token bucket per QP in tokens of 128/21 bytes, so a full packet
@@ -571,9 +578,11 @@ rounded once per job.
 A paced QP short of one full packet is parked on the pacing wheel (``tsh_sched_wheel``),
 256 buckets of 4 ticks whose heads and tails sit in flops and whose links share the
 scheduler's link RAM. Each slot boundary makes the next bucket due, and the sequencer
-splices it whole onto the fetch queue in one link write, ahead of any other op. A
-parked QP gives its WQE slot back, like a QP blocked on window, so the WQE is read
-again when it wakes and paced QPs can never hold the slots that unpaced ones need. The
+splices it whole onto the fetch queue in one link write, ahead of any other op. A QP
+parked for more than two slots gives its WQE slot back, like a QP blocked on window, so
+its WQE is read again when it wakes and paced QPs cannot hold the slots that unpaced
+ones need for long. A QP whose bucket fills within two slots keeps its slot, and the
+fetch queue passes it straight to the ready list. The
 wait in slots is the shortfall times the reciprocal of the rate. The rate is
 normalized to an 8-bit mantissa m and an exponent, the 128-entry table
 (``tsh_sched_recip``, written by ``rtl/sched/gen_recip.py``) gives ceil(65,536 / m),

@@ -1028,7 +1028,8 @@ reserved when the doorbell is taken, so no QP waits for CQ space in the schedule
      - kept
      - kept
    * - Paced and the bucket does not cover one full packet
-     - parked on the pacing wheel, then the WQE is read again
+     - parked on the pacing wheel, then the WQE is read again unless the wait was two
+       slots or less
      - kept
      - kept
    * - Deficit below one full packet after the quantum is added
@@ -1053,10 +1054,11 @@ Pacing
 
 A QP whose rate field is below 0xFFFF is paced. It sends payload at rate / 65,536 of
 the pacing base (100 or 200 Gb/s, CTRL bit 2), less the 0.14% that the token arithmetic
-below loses. A QP whose rate is 0xFFFF is not paced. A parked QP holds neither a WQE
-slot nor a place in the ready list, so it never blocks a QP that is not paced. Its WQE
-is read again when it leaves the wheel, and those reads share the WQE fetch with every
-other QP.
+below loses. A QP whose rate is 0xFFFF is not paced. A parked QP holds no place in the
+ready list, and a QP parked for more than two slots (its shortfall above rate / 16
+tokens at the 200 Gb/s base, rate / 32 at 100 Gb/s) holds no WQE slot either, so paced
+QPs never block QPs that are not paced. Its WQE is read again when it leaves the wheel,
+and those reads share the WQE fetch with every other QP.
 
 Each paced QP has a token bucket. A token is 128/21 payload bytes (about 6.095), so a
 packet costs ceil(payload x 21 / 128) tokens and a full 1,024-byte packet costs 168. The
@@ -1092,11 +1094,13 @@ Here e = 10, m = 128 and R(m) = 512, so it is parked floor(673 x 512 / 2^14) + 1
 slots ahead and leaves the wheel 84 to 88 ticks after its last job, with 672 to 704
 tokens. With 672 it is one token short and is parked again, one slot ahead.
 
-The 12-bit tick stamp of the last job spans 512 us. The engine moves the stamp when a
-parked QP's last job is 1,024 ticks or more behind, so a QP that keeps waiting on the
-wheel never outruns it. A QP that has been off the lists for longer than 512 us (idle, or
-blocked on window or credit) starts with a refill from the stamp's wrapped distance,
-which can be smaller than the cap.
+A paced QP that is woken with nothing outstanding starts from a bucket of one full
+packet (168 x MTU / 1,024 + 1 tokens) stamped at the wake, so it sends one packet at
+once and is paced from there. The 12-bit tick stamp of the last job spans 512 us. The
+engine moves the stamp when a parked QP's last job is 1,024 ticks or more behind, so a
+QP that keeps waiting on the wheel never outruns it. A QP blocked on the window for
+longer than 512 us starts with a refill from the stamp's wrapped distance, which can be
+smaller than the cap.
 
 A paced QP keeps its rate while each turn comes round within the time that its bucket
 cap covers. When the ready list holds many unpaced QPs with large quanta, so that one
