@@ -371,6 +371,13 @@ module tb_tsh_sched;
       if (ctx_rsp_valid && rsp_req.lock) begin
         seen_ctx[rsp_req.qp] = ctx_rsp_data;
         seen_now[rsp_req.qp] = now;
+        // A wake of a QP with nothing outstanding restarts its bucket
+        if (ctx_rsp_data.sched.list == 2'd0 && ctx_rsp_data.db.state == QPS_RTS
+            && (ctx_rsp_data.sched.wr_active || ctx_rsp_data.sched.sq_ci != ctx_rsp_data.db.sq_pi)
+            && ctx_rsp_data.sched.next_psn == ctx_rsp_data.retx.acked_psn) begin
+          m_tokens[rsp_req.qp] = need_tokens(int'(rsp_req.qp));
+          m_token_time[rsp_req.qp] = int'(now[11:0]);
+        end
       end
       while (state_checks.size() > 0 && state_checks[0].due <= cycle) begin
         check_state(state_checks[0].qp);
@@ -410,7 +417,8 @@ module tb_tsh_sched;
           k.shortfall = need_tokens(q) - balance_at_read(q);
           k.slots = wake_slots(q, k.shortfall);
           check(k.shortfall > 0, $sformatf("qp %0d parked with %0d tokens", q, balance_at_read(q)));
-          check(!ctx_wr.data.sched.slot_valid, "a parked QP gives its WQE slot back");
+          check(ctx_wr.data.sched.slot_valid == (k.shortfall <= (int'(seen_ctx[q].path.rate) >> (cfg.pace_200g ? 4 : 5))),
+                "a QP parked for more than two slots gives its WQE slot back, and only such a QP");
           parks.push_back(k);
           if (((int'(seen_now[q][11:0]) - m_token_time[q]) & 12'hFFF) >= 1024) begin
             m_tokens[q] = balance_at_read(q);
@@ -485,6 +493,8 @@ module tb_tsh_sched;
   wqe_t blocked_wqe;
   int leave_slot;
   int leave_frees[$];
+  int retx_fetch_order[$];
+  bit fetch_hold;
 
   // Directed QPs: one long WR each, checked by the sections at the end
   wqe_t directed_ring [NUM_QP][int];
@@ -540,6 +550,7 @@ module tb_tsh_sched;
           check(fetch.addr == ring_addr(q, int'(fetch.sq_idx)), "fetch address from the send ring");
           if (fetch.retx) begin
             retx_fetches++;
+            retx_fetch_order.push_back(int'(fetch.qp));
           end else if (int'(fetch.sq_idx) == fetch_idx[q] - 1 && ref_idx[q] == fetch_idx[q] - 1) begin
             // A QP that blocked on window or credit reads its unfinished WR again
             refetches++;
@@ -555,6 +566,7 @@ module tb_tsh_sched;
         p.done.slot = SLOT_W'(s);
         p.done.sq_idx = fetch.sq_idx;
         p.done.retx = fetch.retx;
+        p.done.urgent = fetch.urgent;
         p.done.status = ST_OK;
         p.due = cycle + ((int'(fetch.qp) == LEAVE_QP) ? 200 : $urandom_range(4, 40));
         fetch_q.push_back(p);
@@ -579,7 +591,7 @@ module tb_tsh_sched;
         slot_used[slot_free_slot] = 1'b0;
       end
       // Like the fetch unit, a fetch is taken only while a slot of each kind is free
-      fetch_ready <= ($urandom_range(0, 3) != 0) && (free_slot(1'b0) >= 0) && (free_slot(1'b1) >= 0);
+      fetch_ready <= !fetch_hold && ($urandom_range(0, 3) != 0) && (free_slot(1'b0) >= 0) && (free_slot(1'b1) >= 0);
     end
   end
 
@@ -1037,6 +1049,7 @@ module tb_tsh_sched;
     arm_ready = 1'b0;
     job_ready = 1'b0;
     job_hold = 1'b0;
+    fetch_hold = 1'b0;
     ctx_req_ready = 1'b0;
     ctx_rsp_valid = 1'b0;
     ctx_wr_ready = 1'b0;
@@ -1242,13 +1255,42 @@ module tb_tsh_sched;
       check(retx_exp.size() == 0, $sformatf("%0d retransmit pieces not served", retx_exp.size()));
     end
 
+    // An urgent piece is taken and its fetch offered while an ordinary
+    // piece's fetch still waits, and the urgent fetch is taken first
+    begin
+      retx_piece_t p;
+      bit offered;
+      fetch_hold = 1'b1;
+      retx_fetch_order.delete();
+      p = make_piece(4);
+      piece_q.push_back(p);
+      push_retx_exp(4, p);
+      repeat (300) @(posedge i_clk);
+      p = make_piece(5);
+      p.urgent = 1'b1;
+      piece_q.push_back(p);
+      push_retx_exp(5, p);
+      offered = 1'b0;
+      repeat (300) begin
+        @(posedge i_clk);
+        if (fetch_valid && fetch.urgent && fetch.retx && int'(fetch.qp) == int'(qp_of(5))) offered = 1'b1;
+      end
+      check(offered, "urgent fetch offered while an ordinary fetch waits");
+      @(negedge i_clk);
+      fetch_hold = 1'b0;
+      repeat (3000) @(posedge i_clk);
+      check(retx_fetch_order.size() == 2 && retx_fetch_order[0] == int'(qp_of(5))
+            && retx_fetch_order[1] == int'(qp_of(4)), "urgent fetch taken before the ordinary one");
+      check(retx_exp.size() == 0, $sformatf("%0d retransmit pieces not served", retx_exp.size()));
+    end
+
     // Final state
     for (int s = 0; s < WQE_SLOTS; s++) check(!slot_used[s], $sformatf("slot %0d returned", s));
     check(append_seen.size() == append_exp.size(), "one append per started WR");
     for (int i = 0; i < append_seen.size() && i < append_exp.size(); i++) begin
       check(append_seen[i] == append_exp[i], "append matches the WR start");
     end
-    check(retx_fetches == TEST_QPS + 2 + $size(urgent_order), "one retransmit fetch per piece");
+    check(retx_fetches == TEST_QPS + 4 + $size(urgent_order), "one retransmit fetch per piece");
     for (int q = 0; q < TEST_QPS; q++) begin
       check(ctx_mem[qp_of(q)].sched.list == 2'd0, "QP idle at the end");
       check(ctx_mem[qp_of(q)].sched.sq_ci == SQ_IDX_W'(posted[q]), "consumer index at the end");
@@ -1414,12 +1456,12 @@ module tb_tsh_sched;
       start_directed(SPAN_QP, 2, 16'd57, 4);
       start_directed(FLUSH_QP, 2, 16'h0100, 3);
       post_directed(WHEEL_QP, 6 * 4096);
-      post_directed(SPAN_QP, 4096);
-      post_directed(FLUSH_QP, 4096);
+      post_directed(SPAN_QP, 2 * 4096);
+      post_directed(FLUSH_QP, 2 * 4096);
 
-      wait (parks.size() > 0 && parks[$].qp == FLUSH_QP || directed_jobs[FLUSH_QP].size() > 0 || cycle > 900000);
+      wait (parks.size() > 0 && parks[$].qp == FLUSH_QP || directed_jobs[FLUSH_QP].size() > 1 || cycle > 900000);
       foreach (parks[i]) if (parks[i].qp == FLUSH_QP) fetches_at_park = fetch_cycles[FLUSH_QP].size();
-      check(directed_jobs[FLUSH_QP].size() == 0, "flush QP parked before a job");
+      check(directed_jobs[FLUSH_QP].size() == 1, "flush QP parked after its first packet");
       wait_unlocked(FLUSH_QP);
       ctx_mem[FLUSH_QP].db.state = QPS_ERROR;
       flush_q.push_back(QP_W'(FLUSH_QP));
@@ -1447,10 +1489,10 @@ module tb_tsh_sched;
         check(first >= 0 && parks[first].slots == 255, "a wait past the span parks at the far end");
         check(second >= 0 && parks[second].slots < 255, "the wait is computed again at the far end");
       end
-      check(directed_jobs[SPAN_QP].size() == 1, "QP past the span sent its packet");
+      check(directed_jobs[SPAN_QP].size() == 2, "QP past the span sent both packets");
       directed_jobs[SPAN_QP].delete();
 
-      check(directed_jobs[FLUSH_QP].size() == 0, "no job for the flushed QP");
+      check(directed_jobs[FLUSH_QP].size() == 1, "no job for the flushed QP after its park");
       check(fetch_cycles[FLUSH_QP].size() == fetches_at_park, "no WQE read for the flushed QP after its park");
       check(ctx_mem[FLUSH_QP].sched.list == 2'd0 && !ctx_mem[FLUSH_QP].sched.slot_valid,
             "flushed QP left the wheel at its slot and holds no slot");
@@ -1460,18 +1502,20 @@ module tb_tsh_sched;
     // until its priority is released
     begin
       int wakes;
+      int jobs_before;
       start_directed(XOFF_QP, 2, 16'h0800, 6);
-      post_directed(XOFF_QP, 2 * 4096);
+      post_directed(XOFF_QP, 3 * 4096);
       wait (parks.size() > 0 && parks[$].qp == XOFF_QP || cycle > 900000);
       @(negedge i_clk);
       xoff[6] = 1'b1;
+      jobs_before = directed_jobs[XOFF_QP].size();
       repeat (8000) @(posedge i_clk);
-      check(directed_jobs[XOFF_QP].size() == 0, "no job while the priority is paused");
+      check(directed_jobs[XOFF_QP].size() == jobs_before, "no job while the priority is paused");
       check(fetch_cycles[XOFF_QP].size() >= 2, "parked QP woke during the pause");
       @(negedge i_clk);
       xoff[6] = 1'b0;
       wait_directed_idle(XOFF_QP, 40000);
-      check(directed_jobs[XOFF_QP].size() > 0, $sformatf("QP sent after the pause (list %0d, slot %0d, sq %0d of %0d, tokens %0d)",
+      check(directed_jobs[XOFF_QP].size() > jobs_before, $sformatf("QP sent after the pause (list %0d, slot %0d, sq %0d of %0d, tokens %0d)",
             ctx_mem[XOFF_QP].sched.list, ctx_mem[XOFF_QP].sched.slot_valid, ctx_mem[XOFF_QP].sched.sq_ci,
             ctx_mem[XOFF_QP].db.sq_pi, ctx_mem[XOFF_QP].sched.tokens));
       check_wakes(XOFF_QP, "xoff", wakes);
