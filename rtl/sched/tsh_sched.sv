@@ -157,9 +157,12 @@ module tsh_sched
 
   // Lists
   list_t fetch_list_r;
+  list_t wake_list_r;
+  logic [QP_W-1:0] fetch_head;
   list_t ready_list_r;
   logic pop_apply_r;
   logic pop_ready_r;
+  logic pop_wake_r;
 
   // Link RAM
   logic link_en;
@@ -349,7 +352,11 @@ module tsh_sched
   assign work_enable = run_r && i_cfg.enable && !i_cfg.quiesce;
   assign can_pick = work_enable && ready_list_r.nonempty && !job_valid_r
                  && append_push_ready && arm_push_ready;
-  assign can_fetch = work_enable && fetch_list_r.nonempty && !fetch_valid_r;
+  assign can_fetch = work_enable && (fetch_list_r.nonempty || wake_list_r.nonempty) && !fetch_valid_r;
+
+  // QPs back from the wheel are fetched only when no other QP waits for its
+  // WQE, so paced QPs never hold up the WQE reads of unpaced ones.
+  assign fetch_head = fetch_list_r.nonempty ? fetch_list_r.head : wake_list_r.head;
   assign fetched_retx_fire = i_fetched_valid && i_fetched.retx
                           && (i_fetched.urgent ? (urgent_pending_valid && urgent_push_ready)
                                                : (pending_valid && rready_push_ready));
@@ -527,7 +534,7 @@ module tsh_sched
       qp_r <= start_flush ? i_flush.qp : i_ack_wake_qp;
     end
     if (start_fetch) begin
-      qp_r <= fetch_list_r.head;
+      qp_r <= fetch_head;
     end
     if (start_pick) begin
       qp_r <= ready_list_r.head;
@@ -546,11 +553,11 @@ module tsh_sched
       link_addr = ready_list_r.head;
     end else if (start_fetch) begin
       link_en = 1'b1;
-      link_addr = fetch_list_r.head;
+      link_addr = fetch_head;
     end else if (start_splice) begin
-      link_en = wheel_due_nonempty && fetch_list_r.nonempty;
+      link_en = wheel_due_nonempty && wake_list_r.nonempty;
       link_we = 1'b1;
-      link_addr = fetch_list_r.tail;
+      link_addr = wake_list_r.tail;
       link_wdata = wheel_due_head;
     end else if (state_r == S_PUSH) begin
       link_we = 1'b1;
@@ -630,24 +637,29 @@ module tsh_sched
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       fetch_list_r <= '0;
+      wake_list_r <= '0;
       ready_list_r <= '0;
       pop_apply_r <= 1'b0;
       pop_ready_r <= 1'b0;
+      pop_wake_r <= 1'b0;
     end else begin
       pop_apply_r <= start_pick || start_fetch;
       pop_ready_r <= start_pick;
+      pop_wake_r <= start_fetch && !fetch_list_r.nonempty;
       if (pop_apply_r) begin
-        if (pop_ready_r) begin
+        if (pop_wake_r) begin
+          wake_list_r <= list_popped(wake_list_r, link_rdata);
+        end else if (pop_ready_r) begin
           ready_list_r <= list_popped(ready_list_r, link_rdata);
         end else begin
           fetch_list_r <= list_popped(fetch_list_r, link_rdata);
         end
       end
       if (start_splice && wheel_due_nonempty) begin
-        fetch_list_r.tail <= wheel_due_tail;
-        fetch_list_r.nonempty <= 1'b1;
-        if (!fetch_list_r.nonempty) begin
-          fetch_list_r.head <= wheel_due_head;
+        wake_list_r.tail <= wheel_due_tail;
+        wake_list_r.nonempty <= 1'b1;
+        if (!wake_list_r.nonempty) begin
+          wake_list_r.head <= wheel_due_head;
         end
       end
       if (state_r == S_PUSH) begin
@@ -751,7 +763,7 @@ module tsh_sched
     j_refill_prod_r <= c_rate * c_elapsed;
     j_budget_r <= c_deficit + budget_t'({1'b0, i_cfg.drr_quantum[16:9]});
     j_quantum_pkts_r <= 8'(i_cfg.drr_quantum >> (10 + int'(c_mtu)));
-    j_cap_r <= (13'd336 << c_mtu) + (i_cfg.pace_200g ? 13'(c_rate >> 4) : 13'(c_rate >> 5));
+    j_cap_r <= 13'd1344 + (i_cfg.pace_200g ? 13'(c_rate >> 4) : 13'(c_rate >> 5));
     j_rate_exp_r <= rate_exp;
     j_sq_ci_inc_r <= c_sched.sq_ci + SQ_IDX_W'(1);
     j_local_hi_inc_r <= i_slot_rd_data.local_addr[47:32] + 16'd1;
@@ -1381,7 +1393,7 @@ module tsh_sched
         linked_r[ready_list_r.head] <= 1'b0;
       end
       if (start_fetch) begin
-        linked_r[fetch_list_r.head] <= 1'b0;
+        linked_r[fetch_head] <= 1'b0;
       end
       if (state_r == S_PUSH && push_r != PUSH_NONE) begin
         linked_r[qp_r] <= 1'b1;
@@ -1393,7 +1405,7 @@ module tsh_sched
     (state_r == S_PUSH && push_r != PUSH_NONE) |-> !linked_r[qp_r]);
 
   a_popped_linked : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (start_pick |-> linked_r[ready_list_r.head]) and (start_fetch |-> linked_r[fetch_list_r.head]));
+    (start_pick |-> linked_r[ready_list_r.head]) and (start_fetch |-> linked_r[fetch_head]));
 `endif
 
   a_window : assert property (@(posedge i_clk) disable iff (!i_rst_n)
