@@ -207,7 +207,7 @@ scheduler. A doorbell to a QP not in RTS is ignored and counted, and one that th
 CQ cannot cover is refused with SLVERR.
 
 The scheduler keeps each QP in at most one list threaded through a 1,024-entry link
-RAM: the fetch queue, the ready list or one bucket of the pacing wheel. The list code
+RAM: the fetch queue, the ready list, one bucket of the pacing wheel or the wake queue. The list code
 in the context says where the QP is, so a stale link is skipped when reached. One
 sequencer serves wheel slots, fetch results, retransmit pieces, picks, wakes and
 flushes, each as its own context access. A QP with work and no WQE slot is fetched by ``tsh_wqe`` into one of the
@@ -578,11 +578,15 @@ rounded once per job.
 A paced QP short of one full packet is parked on the pacing wheel (``tsh_sched_wheel``),
 256 buckets of 4 ticks whose heads and tails sit in flops and whose links share the
 scheduler's link RAM. Each slot boundary makes the next bucket due, and the sequencer
-splices it whole onto the fetch queue in one link write, ahead of any other op. A QP
+splices it whole onto a wake queue in one link write, ahead of any other op. The wake
+queue is served only when the fetch queue is empty, so WQE reads for paced QPs come
+after those of QPs waiting for their next WR. A QP
 parked for more than two slots gives its WQE slot back, like a QP blocked on window, so
 its WQE is read again when it wakes and paced QPs cannot hold the slots that unpaced
 ones need for long. A QP whose bucket fills within two slots keeps its slot, and the
-fetch queue passes it straight to the ready list. The
+wake queue passes it straight to the ready list. The bucket cap of 8 KB plus two slots of
+refill is the same at every MTU, so a QP with 1 KB packets that waited long for its WQE
+catches up in one job of up to 8 packets. The
 wait in slots is the shortfall times the reciprocal of the rate. The rate is
 normalized to an 8-bit mantissa m and an exponent, the 128-entry table
 (``tsh_sched_recip``, written by ``rtl/sched/gen_recip.py``) gives ceil(65,536 / m),

@@ -1058,14 +1058,14 @@ below loses. A QP whose rate is 0xFFFF is not paced. A parked QP holds no place 
 ready list, and a QP parked for more than two slots (its shortfall above rate / 16
 tokens at the 200 Gb/s base, rate / 32 at 100 Gb/s) holds no WQE slot either, so paced
 QPs never block QPs that are not paced. Its WQE is read again when it leaves the wheel,
-and those reads share the WQE fetch with every other QP.
+and those reads come after the WQE reads of every QP that is not waking.
 
 Each paced QP has a token bucket. A token is 128/21 payload bytes (about 6.095), so a
 packet costs ceil(payload x 21 / 128) tokens and a full 1,024-byte packet costs 168. The
 bucket is refilled when the QP is reached, by floor(rate x ticks / 128) tokens at the
 200 Gb/s base or floor(rate x ticks / 256) at the 100 Gb/s base, where ticks is the time
-since the QP's last job in 125 ns ticks, and it is capped at two full packets plus two
-wheel slots of refill: 336 x MTU / 1,024 + rate / 16 tokens (rate / 32 at 100 Gb/s).
+since the QP's last job in 125 ns ticks, and it is capped at 8,192 payload bytes plus
+two wheel slots of refill: 1,344 + rate / 16 tokens (rate / 32 at 100 Gb/s).
 Because the refill is counted from the last job and not from the last visit, it is
 rounded once per job. A job of a paced QP is cut to the full packets that
 floor(tokens x 195 / 32) bytes cover, and its packets are then charged to the bucket.
@@ -1083,8 +1083,9 @@ at the 200 Gb/s base, with 2^(e + 3) at the 100 Gb/s base. Here now is the slot 
 came last, e is the position of the rate's highest set bit (0 to 15), m is the 8 bits of
 the rate from that bit down (128 to 255), and R is the reciprocal table R(m) =
 ceil(65,536 / m). A rate of 0 parks the QP 255 slots ahead. Slot boundaries come every
-4 ticks from reset. When its slot comes, the QP's WQE is read again and its bucket is
-computed afresh at its next turn. A wait past the span parks it at the far end, where it
+4 ticks from reset. When its slot comes, the QP joins a wake queue, whose QPs have their
+WQE read only when no other QP waits for one, and its bucket is computed afresh at its
+next turn. A wait past the span parks it at the far end, where it
 is computed again. A QP that finds its bucket still short, because the slot rounds down,
 is parked once more.
 
@@ -1130,7 +1131,7 @@ except the next PSN.
      - Token bucket, in tokens of 128/21 bytes
    * - 347:346
      - list
-     - 0 on no list, 1 fetch queue, 2 ready list, 3 pacing wheel
+     - 0 on no list, 1 fetch queue, 2 ready list, 3 pacing wheel or wake queue
    * - 359:348
      - imm_started
      - Write-with-immediates started, 12-bit count
