@@ -212,7 +212,7 @@ module tb_tsh_sched;
     elapsed = (int'(seen_now[qp][11:0]) - m_token_time[qp]) & 12'hFFF;
     refill = (longint'(rate) * elapsed) >> (cfg.pace_200g ? 7 : 8);
     if (refill > 16383) refill = 16383;
-    cap = (336 << int'(seen_ctx[qp].cfg.mtu)) + (rate >> (cfg.pace_200g ? 4 : 5));
+    cap = 1344 + (rate >> (cfg.pace_200g ? 4 : 5));
     bal = m_tokens[qp] + int'(refill);
     return (bal > cap) ? cap : bal;
   endfunction
@@ -1521,6 +1521,41 @@ module tb_tsh_sched;
       check_wakes(XOFF_QP, "xoff", wakes);
     end
     for (int s = 0; s < WQE_SLOTS; s++) check(!slot_used[s], $sformatf("slot %0d returned after the wheel", s));
+
+    // A QP back from the wheel is fetched after QPs that wait in the fetch
+    // queue. DRR_QP's fetch holds the fetch port while WHEEL_QP wakes and
+    // RATE_QP joins the fetch queue.
+    begin
+      int parks_before;
+      int wheel_fetches;
+      int due;
+      parks_before = parks.size();
+      start_directed(WHEEL_QP, 2, 16'h0400, 5);
+      post_directed(WHEEL_QP, 2 * 4096);
+      wait (parks.size() > parks_before && parks[$].qp == WHEEL_QP || cycle > 900000);
+      due = parks[$].boundary + parks[$].slots;
+      wheel_fetches = fetch_cycles[WHEEL_QP].size();
+      @(negedge i_clk);
+      fetch_hold = 1'b1;
+      start_directed(DRR_QP, 0, 16'hFFFF, 2);
+      post_directed(DRR_QP, 4 * 1024);
+      wait (boundaries >= due || cycle > 900000);
+      repeat (100) @(posedge i_clk);
+      start_directed(RATE_QP, 2, 16'hFFFF, 1);
+      post_directed(RATE_QP, 4096);
+      repeat (200) @(posedge i_clk);
+      check(fetch_cycles[WHEEL_QP].size() == wheel_fetches, "wheel QP not fetched while the port is held");
+      @(negedge i_clk);
+      fetch_hold = 1'b0;
+      wait_directed_idle(WHEEL_QP, 40000);
+      wait_directed_idle(RATE_QP, 40000);
+      check(fetch_cycles[WHEEL_QP].size() > wheel_fetches && fetch_cycles[RATE_QP].size() > 0
+            && fetch_cycles[RATE_QP][$] < fetch_cycles[WHEEL_QP][wheel_fetches],
+            "the fetch queue goes ahead of QPs back from the wheel");
+      directed[RATE_QP] = 1'b0;
+      directed_jobs[WHEEL_QP].delete();
+      directed_jobs[DRR_QP].delete();
+    end
 
     // Paced rate over 120 packets at both pacing bases, against the rate that
     // the specification gives (rate / 65,536 of the base, less 0.14%)
