@@ -5,4 +5,5 @@ package tsh_ref_pkg;
 
   `include "tsh_ref_model.sv"
   `include "tsh_scoreboard.sv"
+  `include "tsh_failover_timing.sv"
 endpackage

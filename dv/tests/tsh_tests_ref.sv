@@ -398,6 +398,19 @@ package tsh_tests_ref_pkg;
       return -1;
     endfunction
 
+    // Per-QP failover figures, from the set deadline and from the path's death
+    static function int report_failover(string test, int first_qp, int count, real rto_us,
+                                        realtime t_dead, output real worst_deadline_us,
+                                        output real worst_death_us);
+      tsh_failover_timing timings[$];
+      for (int i = 0; i < count; i++) begin
+        tsh_failover_timing timing = new(0, first_qp + i, rto_us, t_dead);
+        timing.measure(cfgs[0][first_qp + i].sq_psn, 1);
+        timings.push_back(timing);
+      end
+      return tsh_failover_timing::report(test, timings, worst_deadline_us, worst_death_us);
+    endfunction
+
     // ----------------------------------------------------------------------------------------
     // Tests
 
@@ -542,6 +555,14 @@ package tsh_tests_ref_pkg;
         end
       end
       $display("PERF failover_us=%0.1f target=%0d", worst_us, int'(TARGET_FAILOVER_US));
+      begin
+        real worst_deadline_us;
+        real worst_death_us;
+        int over = report_failover("ref_failover", 200, QPS, 40.0, t_dead, worst_deadline_us,
+                                   worst_death_us);
+        $display("ref_failover: worst %0.1f us from the set deadline, %0d of %0d QPs over %0.0f us",
+                 worst_deadline_us, over, QPS, TARGET_FAILOVER_US);
+      end
       tb_env::check(moved > 0, "no QP moved to path 1");
       tb_env::check(worst_us <= TARGET_FAILOVER_US, $sformatf("traffic resumed %0.1f us after the path died, target %0.0f",
                                                               worst_us, TARGET_FAILOVER_US));
