@@ -21,7 +21,8 @@ package tsh_tests_scale_pkg;
       end
       known = 1;
       case (name)
-        "ref_failover_64": begin
+        "ref_failover_64",
+        "case_slverr_16qp": begin
         end
         default: begin
           known = 0;
@@ -34,6 +35,7 @@ package tsh_tests_scale_pkg;
       tb_hooks::add_observer(log);
       case (name)
         "ref_failover_64": test_failover_64();
+        "case_slverr_16qp": test_slverr_16qp();
         default: begin
         end
       endcase
@@ -211,6 +213,109 @@ package tsh_tests_scale_pkg;
       end
       tb_env::check(migrations == QPS, $sformatf("%0d path migrations for %0d QPs", migrations, QPS));
       tb_env::check(errors == 0, $sformatf("%0d QPs moved to ERROR", errors));
+    endtask
+
+    // 16 QPs each post a short write and then a write-with-immediate. Every write meets an
+    // error response at the responder, all within 1 us. Placement writes take 2 us, so
+    // every immediate has arrived and is being written when the first error returns. No
+    // QP may report its immediate received, and both ends of every QP fail.
+    static task test_slverr_16qp();
+      localparam int QPS = 16;
+      localparam int FIRST_QP = 816;
+      localparam int WRITE_BYTES = 256;
+      localparam int IMM_BYTES = 256;
+      localparam real SPREAD_US = 1.0;
+      realtime first_error = -1;
+      realtime last_error = -1;
+      int slverrs = 0;
+      int errors_a;
+      int errors_b;
+      int naks_b;
+
+      tb_env::mem[1].latency_mean_ns = 2000;
+      tb_env::mem[1].latency_jitter_pct = 0;
+      tsh_ref_tests::setup_pair();
+      for (int i = 0; i < QPS; i++) begin
+        connect_pair(FIRST_QP + i, MTU_4096, i % 2 == 1, 1, 1'b0, 40, 3);
+        post_recv_ok(1, FIRST_QP + i, 1);
+      end
+
+      // Credit ACKs first. The sender's priority is then paused while every WR is posted, so
+      // the writes leave back to back when it resumes.
+      tsh_ref_tests::wait_us(5.0);
+      tb_env::mac[0].pause(0);
+      for (int i = 0; i < QPS; i++) begin
+        tb_wqe early = tsh_ref_tests::make_wr(0, WRITE_BYTES, 1'b0, 0);
+        tb_wqe late = tsh_ref_tests::make_wr(0, IMM_BYTES, 1'b1, 32'h5E16_0000 | 32'(i));
+        bit [47:0] failing = early.remote_addr[47:0];
+        tb_env::mem[1].slverr_add_range(failing, failing + 48'(WRITE_BYTES - 1), 1'b1);
+        tsh_ref_tests::fw[0].write_wqe(FIRST_QP + i, early);
+        tsh_ref_tests::fw[0].write_wqe(FIRST_QP + i, late);
+      end
+      for (int i = 0; i < QPS; i++) begin
+        bit [1:0] resp;
+        tsh_ref_tests::fw[0].doorbell(FIRST_QP + i, resp);
+        tb_env::check(resp == RESP_OKAY, $sformatf("QP %0d: doorbell answered %0d", FIRST_QP + i, resp));
+      end
+      tsh_ref_tests::wait_us(3.0);
+      tb_env::mac[0].resume(0);
+      tsh_ref_tests::finish(400.0);
+
+      foreach (tb_env::mem[1].writes[i]) begin
+        tb_mem_write write = tb_env::mem[1].writes[i];
+        if (write.slverr_injected && write.done) begin
+          slverrs++;
+          if (first_error < 0 || write.b_time < first_error) begin
+            first_error = write.b_time;
+          end
+          if (write.b_time > last_error) begin
+            last_error = write.b_time;
+          end
+        end
+      end
+      $display("slverr_16qp: %0d error responses from %0.3f to %0.3f us", slverrs, first_error / 1.0e6,
+               last_error / 1.0e6);
+      tb_env::check(slverrs == QPS, $sformatf("%0d error responses for %0d failing writes", slverrs, QPS));
+      tb_env::check(slverrs > 0 && (last_error - first_error) / 1.0e6 <= SPREAD_US,
+                    $sformatf("error responses spread over %0.3f us, the case needs them within %0.1f us",
+                              (last_error - first_error) / 1.0e6, SPREAD_US));
+
+      for (int i = 0; i < QPS; i++) begin
+        int qp = FIRST_QP + i;
+        bit [23:0] first_psn = tsh_ref_tests::cfgs[0][qp].sq_psn;
+        realtime immediate = tsh_ref_tests::first_on_path(1, TB_DIR_RX, qp, -1, 0, int'(24'(first_psn + 24'd1)));
+        $display("slverr_16qp: QP %0d write reached the responder at %0.3f us, the immediate at %0.3f us",
+                 qp, tsh_ref_tests::first_on_path(1, TB_DIR_RX, qp, -1, 0, int'(first_psn)) / 1.0e6,
+                 immediate / 1.0e6);
+        tb_env::check(immediate >= 0 && immediate < first_error,
+                      $sformatf("QP %0d: the immediate reached the responder at %0.3f us, not before the first error response",
+                                qp, immediate / 1.0e6));
+        $display("slverr_16qp: QP %0d sender %0d ok, %0d remote operation error, %0d flushed; responder %0d ok and %0d failed receive CQEs, %0d QP error CQEs",
+                 qp, model().count_status(0, qp, ST_OK), model().count_status(0, qp, ST_REMOTE_OP_ERR),
+                 model().count_status(0, qp, ST_FLUSHED), log.count(1, qp, CQE_WRITE_IMM_RECV, ST_OK),
+                 log.count(1, qp, CQE_WRITE_IMM_RECV, -1) - log.count(1, qp, CQE_WRITE_IMM_RECV, ST_OK),
+                 log.count(1, qp, CQE_QP_ERROR, -1));
+        tb_env::check(log.count(1, qp, CQE_WRITE_IMM_RECV, ST_OK) == 0,
+                      $sformatf("QP %0d: the responder reported the write-with-immediate received ok after the earlier write failed",
+                                qp));
+        tb_env::check(model().count_status(0, qp, ST_REMOTE_OP_ERR) == 1 &&
+                      model().count_status(0, qp, ST_FLUSHED) == 1,
+                      $sformatf("QP %0d: send completions were not a remote operation error and a flush", qp));
+        tb_env::check(log.count(1, qp, CQE_QP_ERROR, -1) == 1 && log.count(0, qp, CQE_QP_ERROR, -1) == 1,
+                      $sformatf("QP %0d: %0d QP error CQEs at the sender and %0d at the responder, expected 1 each",
+                                qp, log.count(0, qp, CQE_QP_ERROR, -1), log.count(1, qp, CQE_QP_ERROR, -1)));
+      end
+      counter(0, CNT_QP_ERROR, errors_a);
+      counter(1, CNT_QP_ERROR, errors_b);
+      counter(1, CNT_NAK_SENT, naks_b);
+      tb_env::check(errors_a == QPS && errors_b == QPS,
+                    $sformatf("%0d QPs moved to ERROR at the sender and %0d at the responder, expected %0d",
+                              errors_a, errors_b, QPS));
+      tb_env::check(naks_b >= QPS, $sformatf("the responder sent %0d NAKs for %0d failed writes", naks_b, QPS));
+      for (int i = 0; i < QPS; i++) begin
+        tsh_ref_tests::release_qp(0, FIRST_QP + i);
+        tsh_ref_tests::release_qp(1, FIRST_QP + i);
+      end
     endtask
   endclass
 endpackage
