@@ -22,7 +22,8 @@ package tsh_tests_scale_pkg;
       known = 1;
       case (name)
         "ref_failover_64",
-        "case_slverr_16qp": begin
+        "case_slverr_16qp",
+        "case_evict_expiry": begin
         end
         default: begin
           known = 0;
@@ -36,6 +37,7 @@ package tsh_tests_scale_pkg;
       case (name)
         "ref_failover_64": test_failover_64();
         "case_slverr_16qp": test_slverr_16qp();
+        "case_evict_expiry": test_evict_expiry();
         default: begin
         end
       endcase
@@ -316,6 +318,63 @@ package tsh_tests_scale_pkg;
         tsh_ref_tests::release_qp(0, FIRST_QP + i);
         tsh_ref_tests::release_qp(1, FIRST_QP + i);
       end
+    endtask
+
+    // 384 QPs, twelve times the context cache, send in waves while their short RTOs expire.
+    // The last packet of every WR loses its first copy and 2% of all data is lost, so the
+    // timer wheel and ACK processing touch contexts that the sends keep pushing out of the
+    // cache. QP numbers are spread over the whole range.
+    static task test_evict_expiry();
+      localparam int QPS = 384;
+      localparam int WAVES = 4;
+      localparam int MAX_BYTES = 8192;
+      int qps[$];
+      int expiries;
+      int resent;
+      int migrations;
+      int errors;
+
+      tsh_ref_tests::setup_pair(12, 12);
+      for (int i = 0; i < QPS; i++) begin
+        int qp = (i * 37 + 5) % 1024;
+        int rto_us = int'(tsh_ref_tests::rng.range(6, 20));
+        connect_pair(qp, int'(tsh_ref_tests::rng.range(0, 2)), i % 2 == 1, 2, i % 8 == 7, rto_us, 7);
+        post_recv_ok(1, qp, WAVES);
+        qps.push_back(qp);
+      end
+      tb_env::fabric.drop_ppm[0] = 20_000;
+
+      // Each wave visits the QPs in a new order, with a pause that lets some RTOs run out
+      for (int wave = 0; wave < WAVES; wave++) begin
+        qps.shuffle();
+        foreach (qps[i]) begin
+          tb_wqe wqes[$];
+          tsh_ref_qp q;
+          tsh_ref_wr wr;
+          wqes.push_back(tsh_ref_tests::make_wr(0, int'(tsh_ref_tests::rng.range(0, MAX_BYTES)),
+                                                tsh_ref_tests::rng.range(0, 1) == 1,
+                                                32'hE0C0_0000 | 32'(qps[i] * 16 + wave), 1'b1));
+          post_ok(0, qps[i], wqes);
+          q = model().find_qp(0, qps[i]);
+          wr = q.sends[q.sends.size() - 1];
+          tsh_ref_tests::faults.drop(0, qps[i], wr.last_psn, 1);
+        end
+        tsh_ref_tests::wait_us(real'(tsh_ref_tests::rng.range(3, 15)));
+      end
+      tsh_ref_tests::finish(2000.0);
+
+      counter(0, CNT_RTO_EXPIRY, expiries);
+      counter(0, CNT_TX_RETX_PKTS, resent);
+      counter(0, CNT_MIGRATION, migrations);
+      counter(0, CNT_QP_ERROR, errors);
+      $display("evict_expiry: %0d timer expiries, %0d packets resent, %0d migrations, %0d data frames lost",
+               expiries, resent, migrations, tb_env::fabric.dropped(0));
+      tb_env::check(tsh_ref_tests::faults.dropped == QPS * WAVES,
+                    $sformatf("%0d of %0d last packets lost on purpose", tsh_ref_tests::faults.dropped,
+                              QPS * WAVES));
+      tb_env::check(expiries >= QPS, $sformatf("%0d timer expiries for %0d QPs that each lost a tail",
+                                               expiries, QPS));
+      tb_env::check(errors == 0, $sformatf("%0d QPs moved to ERROR", errors));
     endtask
   endclass
 endpackage
