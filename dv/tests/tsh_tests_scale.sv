@@ -23,7 +23,8 @@ package tsh_tests_scale_pkg;
       case (name)
         "ref_failover_64",
         "case_slverr_16qp",
-        "case_evict_expiry": begin
+        "case_evict_expiry",
+        "ref_scale_1024": begin
         end
         default: begin
           known = 0;
@@ -38,6 +39,7 @@ package tsh_tests_scale_pkg;
         "ref_failover_64": test_failover_64();
         "case_slverr_16qp": test_slverr_16qp();
         "case_evict_expiry": test_evict_expiry();
+        "ref_scale_1024": test_scale_1024();
         default: begin
         end
       endcase
@@ -375,6 +377,74 @@ package tsh_tests_scale_pkg;
       tb_env::check(expiries >= QPS, $sformatf("%0d timer expiries for %0d QPs that each lost a tail",
                                                expiries, QPS));
       tb_env::check(errors == 0, $sformatf("%0d QPs moved to ERROR", errors));
+    endtask
+
+    // Every QP is open at once on two paths and posts a few small writes and
+    // write-with-immediates, and every fourth QP sends back as well. Both directions lose 1%
+    // of their data frames and mark 1% of all frames with ECN.
+    static task test_scale_1024();
+      localparam int QPS = 1024;
+      localparam int MAX_WRS = 3;
+      localparam int MAX_BYTES = 6144;
+      tb_wqe wqes[2][QPS][$];
+      int imms[2][QPS];
+      real gbps[2];
+      longint bytes[2];
+      int errors[2];
+      int marked;
+
+      tsh_ref_tests::setup_pair(12, 12);
+      for (int qp = 0; qp < QPS; qp++) begin
+        connect_pair(qp, int'(tsh_ref_tests::rng.range(0, 2)), qp % 3 == 0, 2, qp % 16 == 5, 40, 3);
+      end
+
+      // Messages and the receive slots their immediates need
+      for (int qp = 0; qp < QPS; qp++) begin
+        for (int engine = 0; engine < 2; engine++) begin
+          int count = engine == 0 ? int'(tsh_ref_tests::rng.range(1, MAX_WRS)) :
+                      qp % 4 == 0 ? int'(tsh_ref_tests::rng.range(1, 2)) : 0;
+          for (int w = 0; w < count; w++) begin
+            bit imm = tsh_ref_tests::rng.range(0, 1) == 1;
+            wqes[engine][qp].push_back(tsh_ref_tests::make_wr(engine, int'(tsh_ref_tests::rng.range(0, MAX_BYTES)),
+                                                               imm, 32'h5CA1_0000 | 32'(qp * 8 + engine * 4 + w),
+                                                               1'b1));
+            imms[engine][qp] += imm ? 1 : 0;
+          end
+          if (imms[engine][qp] > 0) begin
+            post_recv_ok(1 - engine, qp, imms[engine][qp]);
+          end
+        end
+      end
+
+      for (int direction = 0; direction < 2; direction++) begin
+        tb_env::fabric.drop_ppm[direction] = 10_000;
+        tb_env::fabric.ecn_ppm[direction] = 10_000;
+      end
+      for (int qp = 0; qp < QPS; qp++) begin
+        for (int engine = 0; engine < 2; engine++) begin
+          if (wqes[engine][qp].size() > 0) begin
+            post_ok(engine, qp, wqes[engine][qp]);
+          end
+        end
+      end
+      tsh_ref_tests::finish(4000.0);
+
+      for (int engine = 0; engine < 2; engine++) begin
+        gbps[engine] = steady_gbps(engine, bytes[engine]);
+        counter(engine, CNT_QP_ERROR, errors[engine]);
+      end
+      counter(1, CNT_RX_ECN, marked);
+      $display("PERF scale1024_payload_gbps=%0.1f", gbps[1]);
+      $display("scale_1024: A to B %0d payload bytes at %0.1f Gb/s, B to A %0d bytes at %0.1f Gb/s",
+               bytes[1], gbps[1], bytes[0], gbps[0]);
+      $display("scale_1024: %0d and %0d data frames lost, %0d and %0d resent, %0d ECN marks counted at B",
+               tb_env::fabric.dropped(0), tb_env::fabric.dropped(1), tsh_ref_tests::sb.tx_repeats[0],
+               tsh_ref_tests::sb.tx_repeats[1], marked);
+      tb_env::check(tb_env::fabric.dropped(0) > 0 && tb_env::fabric.dropped(1) > 0,
+                    "a direction lost no data frame");
+      tb_env::check(marked > 0, "engine B counted no ECN-marked frame");
+      tb_env::check(errors[0] == 0 && errors[1] == 0,
+                    $sformatf("%0d and %0d QPs moved to ERROR", errors[0], errors[1]));
     endtask
   endclass
 endpackage
