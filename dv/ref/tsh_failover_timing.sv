@@ -24,8 +24,8 @@ class tsh_failover_timing;
     dead_time = dead;
   endfunction
 
-  static function bit psn_ahead(bit [23:0] psn, bit [23:0] reference);
-    bit [23:0] distance = psn - reference;
+  static function bit psn_ahead(bit [23:0] psn, bit [23:0] base);
+    bit [23:0] distance = psn - base;
     return distance != 0 && distance < 24'h80_0000;
   endfunction
 
