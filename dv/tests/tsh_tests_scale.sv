@@ -200,6 +200,18 @@ package tsh_tests_scale_pkg;
         end
       end
       over = tsh_failover_timing::report("failover_64", timings, worst_deadline_us, worst_death_us);
+
+      // Every frame of the latest QP, for the owner of the miss
+      if (over > 0) begin
+        int worst = -1;
+        foreach (timings[i]) begin
+          if (timings[i].resumed >= 0 &&
+              (worst < 0 || timings[i].from_deadline_us() > timings[worst].from_deadline_us())) begin
+            worst = i;
+          end
+        end
+        tsh_case_tests::show_timeline("failover_64", timings[worst].qp);
+      end
       $display("PERF failover64_us=%0.1f target=%0d", worst_deadline_us, int'(TARGET_FAILOVER_US));
       $display("PERF failover64_from_death_us=%0.1f", worst_death_us);
       counter(0, CNT_MIGRATION, migrations);
