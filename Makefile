@@ -26,10 +26,10 @@ SDC_FILE  := $(CURDIR)/syn/constraints.sdc
 include syn/synth.mk
 include tools/flow.mk
 
-.PHONY: help check-tools lint elab test model synth pnr coverage formal mutants clean
+.PHONY: help check-tools lint elab test loss_long model synth pnr coverage formal mutants clean
 
 help:
-	@echo "targets: lint elab test model synth pnr coverage formal mutants clean"
+	@echo "targets: lint elab test loss_long model synth pnr coverage formal mutants clean"
 
 check-tools:
 	@for tool in verilator verilator_coverage slang gcc sby yosys yosys-abc eqy tshark $(FLOW_TOOLS); do \
@@ -63,6 +63,11 @@ elab:
 
 test:
 	BUILD_DIR=$(BUILD_DIR) SIM_RUN=$(SIM_RUN) JOBS=$(NPROC) bash dv/run_tests.sh
+
+# Long loss measurement, outside CI
+loss_long:
+	BUILD_DIR=$(BUILD_DIR)/long SIM_RUN=$(SIM_RUN) TEST_LIST=dv/tests_long.list TEST_TIMEOUT=10800 \
+	  JOBS=1 bash dv/run_tests.sh
 
 model:
 	@[[ -f dv/protocol/run_models.sh ]] || { echo "model: dv/protocol/run_models.sh is missing"; exit 1; }

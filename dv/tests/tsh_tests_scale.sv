@@ -24,7 +24,8 @@ package tsh_tests_scale_pkg;
         "ref_failover_64",
         "case_slverr_16qp",
         "case_evict_expiry",
-        "ref_scale_1024": begin
+        "ref_scale_1024",
+        "ref_loss_long": begin
         end
         default: begin
           known = 0;
@@ -40,6 +41,7 @@ package tsh_tests_scale_pkg;
         "case_slverr_16qp": test_slverr_16qp();
         "case_evict_expiry": test_evict_expiry();
         "ref_scale_1024": test_scale_1024();
+        "ref_loss_long": test_loss_long();
         default: begin
         end
       endcase
@@ -457,6 +459,75 @@ package tsh_tests_scale_pkg;
       tb_env::check(marked > 0, "engine B counted no ECN-marked frame");
       tb_env::check(errors[0] == 0 && errors[1] == 0,
                     $sformatf("%0d and %0d QPs moved to ERROR", errors[0], errors[1]));
+    endtask
+
+    // The stimulus of ref_loss_perf (16 QPs, 64 KB write-with-immediates, 10 us round trip,
+    // 1% data loss), run long enough to lose at least 500 data frames. The resend ratio
+    // counts every data frame that reached MAC transmit again, also one an ACK had covered.
+    static task test_loss_long();
+      localparam int QPS = 16;
+      localparam int FIRST_QP = 900;
+      localparam int WR_BYTES = 64 * 1024;
+      localparam int MIN_LOST = 500;
+      int wrs_per_qp = 224;
+      bit [47:0] sources[QPS];
+      real gbps;
+      longint delivered;
+      real ratio;
+      int lost;
+      int resent;
+
+      void'($value$plusargs("LOSS_WRS_PER_QP=%d", wrs_per_qp));
+
+      // Frames, memory logs and captures would hold gigabytes; the checks need none of them
+      tb_env::keep_frames = 0;
+      for (int engine = 0; engine < 2; engine++) begin
+        tsh_ref_tests::mem[engine].keep_log = 0;
+      end
+      tb_env::fabric.set_delay(0, 5000.0);
+      tb_env::fabric.set_delay(1, 5000.0);
+      tsh_ref_tests::setup_pair(12, 12);
+      for (int i = 0; i < QPS; i++) begin
+        connect_pair(FIRST_QP + i, MTU_4096, 1'b0, 2, 1'b0, 40, 3);
+        post_recv_ok(1, FIRST_QP + i, wrs_per_qp);
+      end
+      tb_env::fabric.drop_ppm[0] = 10_000;
+
+      // One source buffer per QP; every WR has a destination of its own
+      for (int i = 0; i < QPS; i++) begin
+        tb_wqe first = tsh_ref_tests::make_wr(0, WR_BYTES, 1'b1, 32'h1066_0000 | 32'(i * 256));
+        tb_wqe wqes[$];
+        sources[i] = first.local_addr[47:0];
+        wqes.push_back(first);
+        for (int w = 1; w < wrs_per_qp; w++) begin
+          tb_wqe wqe = new();
+          bit [47:0] dst = tsh_ref_tests::next_dst[1] + 48'(REF_GUARD_BYTES);
+          tsh_ref_tests::next_dst[1] = tsh_ref_tests::round_up_4k(dst + 48'(WR_BYTES + REF_GUARD_BYTES)) + 48'h1000;
+          wqe.opcode = WR_WRITE_IMM;
+          wqe.imm = 32'h1066_0000 | 32'(i * 256 + w);
+          wqe.local_addr = 64'(sources[i]);
+          wqe.remote_addr = 64'(dst);
+          wqe.rkey = tsh_ref_tests::RKEY;
+          wqe.length = 32'(WR_BYTES);
+          wqes.push_back(wqe);
+        end
+        post_ok(0, FIRST_QP + i, wqes);
+      end
+      tsh_ref_tests::finish(20_000.0);
+
+      gbps = steady_gbps(1, delivered);
+      lost = tb_env::fabric.dropped(0);
+      resent = tsh_ref_tests::sb.tx_repeats[0];
+      ratio = lost > 0 ? real'(resent) / real'(lost) : 0.0;
+      $display("PERF loss_long_payload_gbps=%0.1f target=%0d", gbps, int'(TARGET_LOSS_GBPS));
+      $display("PERF loss_long_retx_ratio=%0.3f target=%0.2f", ratio, TARGET_RETX_RATIO);
+      $display("loss_long: %0d data frames lost, %0d resent, %0d sent in all, %0d payload bytes delivered",
+               lost, resent, tsh_ref_tests::sb.tx_data_frames[0], delivered);
+      tb_env::check(lost >= MIN_LOST, $sformatf("%0d data frames lost, the measurement needs %0d", lost, MIN_LOST));
+      tb_env::check(gbps >= TARGET_LOSS_GBPS, $sformatf("payload rate %0.1f Gb/s under 1%% loss, target %0.0f",
+                                                        gbps, TARGET_LOSS_GBPS));
+      tb_env::check(ratio <= TARGET_RETX_RATIO, $sformatf("%0d frames resent for %0d lost, ratio %0.3f, target %0.2f",
+                                                          resent, lost, ratio, TARGET_RETX_RATIO));
     endtask
   endclass
 endpackage
