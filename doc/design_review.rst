@@ -93,7 +93,7 @@ or run that covers it. "No test yet" means exactly that.
      - high
      - Committed payload is capped at 40 KB and the timer fires 3 us before the deadline.
        Migration drops the QP's queued resends.
-     - ``ref_failover``
+     - ``ref_failover``, ``ref_failover_64`` (64 QPs at line rate)
 
    * - 10
      - Pinning the oldest WQE of every timed-out QP starves the WQE slots and can
@@ -125,7 +125,8 @@ or run that covers it. "No test yet" means exactly that.
      - high
      - The completion unit marks the QP failed in the cycle of the error response and
        discards its later events.
-     - ``case_slverr_then_imm``, ``ref_slverr_write``; ``cmpl`` unit test
+     - ``case_slverr_then_imm``, ``ref_slverr_write``, ``case_slverr_16qp`` (16 QPs
+       within 1 us); ``cmpl`` unit test
 
    * - 14
      - 56 QPs blocked on receive credit hold every new-data WQE slot and stop all other
@@ -174,5 +175,7 @@ or run that covers it. "No test yet" means exactly that.
      - A credit probe counts a retry only while the previous probe is unanswered.
      - ``case_probe_retry``
 
-Every covering test above passes except ``ref_failover``, which still misses the
-failover bound of case 9 and is listed with its figure among the README's known issues.
+Every covering test above passes except ``ref_failover`` and ``ref_failover_64``, which
+still miss the failover bound of case 9, and ``case_slverr_16qp``, whose 16 failed QPs
+overflow the completion unit's table of 8 in case 13. All three are listed with their
+figures among the README's known issues.
