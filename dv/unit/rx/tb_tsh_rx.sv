@@ -536,6 +536,15 @@ module tb_tsh_rx;
     idle(12);
   endtask
 
+  // The consumer pops a descriptor before it reads the rows, so we also wait for
+  // desc_waiting, which falls only after the last row is read.
+  task automatic drain();
+    while (expect_descs.size() > 0 || expect_ctrls.size() > 0 || desc_waiting > 0 || free_pending > 0) begin
+      @(posedge i_clk);
+    end
+    settle();
+  endtask
+
   // One frame with one drop cause
   task automatic send_bad(int cause_pick);
     frame_t       f;
@@ -776,10 +785,7 @@ module tb_tsh_rx;
     end
 
     // Full buffer: nothing is consumed while 4 KB frames arrive
-    while (expect_descs.size() > 0 || expect_ctrls.size() > 0 || desc_waiting > 0 || free_pending > 0) begin
-      @(posedge i_clk);
-    end
-    settle();
+    drain();
     consume_desc = 1'b0;
     settle();
     for (int n = 0; n < 24; n++) begin
@@ -820,10 +826,7 @@ module tb_tsh_rx;
       wait_room();
       send_good($urandom_range(0, 2), 0);
     end
-    while (expect_descs.size() > 0 || expect_ctrls.size() > 0 || free_pending > 0) begin
-      @(posedge i_clk);
-    end
-    settle();
+    drain();
 
     // Reset in the middle of a frame, then frames from the first ready cycle
     begin
@@ -860,10 +863,7 @@ module tb_tsh_rx;
       for (int n = 0; n < 12; n++) begin
         send_good($urandom_range(0, 2), 0);
       end
-      while (expect_descs.size() > 0 || expect_ctrls.size() > 0 || free_pending > 0) begin
-        @(posedge i_clk);
-      end
-      settle();
+      drain();
     end
 
     for (int c = 0; c < NUM_CNT; c++) begin
