@@ -8,6 +8,12 @@ localparam int REF_GUARD_BYTES = 64;
 localparam int REF_PSN_MASK = 24'hFF_FFFF;
 localparam int REF_NO_LIMIT = 32'h7FFF_FFFF;
 
+// Receive limits of the specification's numbers table
+localparam int REF_NUM_QP = 1024;
+localparam int REF_WINDOW = 256;
+localparam int REF_BITMAPS = 64;
+localparam int REF_HELD_IMM = 4;
+
 // One posted work request and what the model expects of it
 class tsh_ref_wr;
   int id;
@@ -48,6 +54,9 @@ class tsh_ref_wr;
   bit recv_done;
   bit imm_started;
 
+  // A packet that a test played as the partner, with no sending QP in the model
+  bit played;
+
   function bit is_imm();
     return opcode == WR_WRITE_IMM;
   endfunction
@@ -58,6 +67,10 @@ class tsh_ref_wr;
   endfunction
 
   function string describe();
+    if (played) begin
+      return $sformatf("played packet to QP %0d (%s, %0d bytes, PSN %0d)", dest_qp,
+                       is_imm() ? "write-imm" : "write", length, first_psn);
+    end
     return $sformatf("engine %s QP %0d WR %0d (%s, %0d bytes, PSN %0d to %0d)",
                      engine == 0 ? "A" : "B", qp, sq_index, is_imm() ? "write-imm" : "write",
                      length, first_psn, last_psn);
@@ -91,6 +104,12 @@ class tsh_ref_qp;
   realtime firmware_error_time;
   bit peer_failed;
   int imm_started;
+
+  // Responder state for packets that a test plays as the partner
+  bit played_started;
+  bit [23:0] played_epsn;
+  tsh_ref_wr played_ahead[bit [23:0]];
+  tsh_ref_wr played[$];
 
   function new(int engine_index, int qp_index);
     engine = engine_index;
@@ -131,6 +150,9 @@ class tsh_ref_model extends tb_observer;
   bit engine_was_reset[2];
 
   int predictions;
+
+  // Bitmaps held by QPs that played packets reached out of order
+  int played_bitmaps;
 
   function string name(int engine);
     return engine == 0 ? "A" : "B";
@@ -540,6 +562,138 @@ class tsh_ref_model extends tb_observer;
     if (resp == RESP_OKAY) begin
       q.recv_posted += count;
       cq_reserved[engine][q.cfg.recv_cq] += count;
+    end
+  endfunction
+
+  // ------------------------------------------------------------------------------------------
+  // Packets played as the partner
+
+  // Receive slots of a QP not yet taken by a write-with-immediate
+  function int slots_free(tsh_ref_qp q);
+    int used = 0;
+    foreach (q.recvs[i]) begin
+      used += !q.recvs[i].recv_forbidden;
+    end
+    foreach (q.played_ahead[psn]) begin
+      used += q.played_ahead[psn].is_imm();
+    end
+    return q.recv_posted - used;
+  endfunction
+
+  function int held_imm(tsh_ref_qp q);
+    int count = 0;
+    foreach (q.played_ahead[psn]) begin
+      count += q.played_ahead[psn].is_imm();
+    end
+    return count;
+  endfunction
+
+  // ePSN passes a packet: a write-with-immediate then needs its receive completion
+  function void played_in_order(tsh_ref_qp q, tsh_ref_wr wr);
+    if (wr.is_imm()) begin
+      wr.recv_required = 1;
+      q.recvs.push_back(wr);
+    end
+    q.played_epsn = 24'(q.played_epsn + 24'd1);
+  endfunction
+
+  // A single-packet message that a test sends as engine 1 - receiver straight into the
+  // receiver's port. Its outcome follows the receive rules of the specification: frames to
+  // QP 1,024 or above, to a QP not in RTR or RTS, duplicates, PSNs past the window, an
+  // immediate with no receive slot and an out-of-order packet with no bitmap or held
+  // immediate left are dropped, and a packet outside the memory region is refused with a
+  // NAK. An accepted packet must land byte for byte, and a write-with-immediate completes
+  // once ePSN passes it. Played QPs must carry no traffic of the engines' own, and the
+  // bitmap count covers played packets alone, so played out-of-order packets must not be
+  // mixed with lossy traffic between the engines.
+  virtual function void played_packet(int receiver, tb_frame packet);
+    int dest = packet.dest_qp();
+    bit [7:0] opcode = packet.opcode();
+    bit imm = opcode == OP_WRITE_ONLY_IMM;
+    int length = packet.payload_len();
+    int start = packet.transport_offset() + TRANSPORT_HEADER_BYTES;
+    tsh_ref_qp q = dest < REF_NUM_QP ? find_qp(receiver, dest) : null;
+    tsh_ref_wr wr;
+    bit [23:0] offset;
+
+    if (opcode != OP_WRITE_ONLY && opcode != OP_WRITE_ONLY_IMM || packet.message_len() != 32'(length)) begin
+      tb_env::error($sformatf("played packet %s: the model takes single-packet messages only",
+                              packet.describe()));
+      return;
+    end
+    predictions++;
+    if (q == null || q.state != QPS_RTR && q.state != QPS_RTS || q.error_cqe_expected) begin
+      return;
+    end
+    if (!q.played_started) begin
+      q.played_started = 1;
+      q.played_epsn = q.cfg.rq_psn;
+    end
+    offset = 24'(packet.psn() - q.played_epsn);
+    if (offset >= 24'(REF_WINDOW) || q.played_ahead.exists(packet.psn())) begin
+      return;
+    end
+    if (!key_ok(receiver, packet.rkey(), packet.remote_addr(), length)) begin
+      q.error_cqe_expected = 1;
+      return;
+    end
+    if (imm && slots_free(q) == 0) begin
+      return;
+    end
+    if (offset != 0 && (q.played_ahead.size() == 0 && played_bitmaps >= REF_BITMAPS ||
+                        imm && held_imm(q) >= REF_HELD_IMM)) begin
+      return;
+    end
+
+    // Accepted: the bytes to expect at the remote address
+    wr = new();
+    wr.id = all_wrs.size();
+    wr.played = 1;
+    wr.engine = 1 - receiver;
+    wr.qp = -1;
+    wr.dest_qp = dest;
+    wr.opcode = imm ? WR_WRITE_IMM : WR_WRITE;
+    wr.imm = packet.immediate();
+    wr.remote_addr = packet.remote_addr();
+    wr.rkey = packet.rkey();
+    wr.length = 32'(length);
+    wr.taken = 1;
+    wr.send_done = 1;
+    wr.send_status = ST_OK;
+    wr.packets = 1;
+    wr.mtu = length;
+    wr.first_psn = packet.psn();
+    wr.last_psn = packet.psn();
+    wr.payload = new[length];
+    for (int i = 0; i < length; i++) begin
+      wr.payload[i] = packet.data[start + i];
+    end
+    wr.prior = new[length + 2 * REF_GUARD_BYTES];
+    for (int i = 0; i < length + 2 * REF_GUARD_BYTES; i++) begin
+      wr.prior[i] = tb_env::mem[receiver].read_byte(wr.remote_addr - 48'(REF_GUARD_BYTES) + 48'(i));
+    end
+    for (bit [47:0] page = wr.remote_addr >> 12; page <= (wr.remote_addr + 48'(length)) >> 12; page++) begin
+      page_wrs[receiver][page[35:0]].push_back(wr.id);
+    end
+    all_wrs.push_back(wr);
+    q.played.push_back(wr);
+
+    // Out of order: held in the QP's bitmap until ePSN reaches it
+    if (offset != 0) begin
+      if (q.played_ahead.size() == 0) begin
+        played_bitmaps++;
+      end
+      q.played_ahead[packet.psn()] = wr;
+      return;
+    end
+    played_in_order(q, wr);
+    while (q.played_ahead.exists(q.played_epsn)) begin
+      tsh_ref_wr next = q.played_ahead[q.played_epsn];
+      q.played_ahead.delete(q.played_epsn);
+      played_in_order(q, next);
+      if (q.played_ahead.size() == 0) begin
+        played_bitmaps--;
+      end
     end
   endfunction
 

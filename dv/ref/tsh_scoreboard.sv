@@ -332,6 +332,16 @@ class tsh_scoreboard extends tb_observer;
                   $sformatf("engine %s QP %0d: %0d receive completions with %0d slots posted",
                             name(engine), q.qp, q.recv_completed, q.recv_posted));
 
+    // Played packets: this one and every earlier accepted one of the QP
+    if (wr.played) begin
+      foreach (q.played[i]) begin
+        if (24'(wr.last_psn - q.played[i].last_psn) < 24'(REF_WINDOW)) begin
+          check_written(engine, q.played[i], write.aw_time, "receive completion");
+        end
+      end
+      return;
+    end
+
     // This message and every earlier one of the sending QP is written before its CQE
     sender = model.find_qp(wr.engine, wr.qp);
     if (sender == null) begin
