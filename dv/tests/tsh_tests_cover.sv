@@ -45,27 +45,35 @@ package tsh_tests_cover_pkg;
       value = int'(raw);
     endtask
 
-    // Frames the testbench plays as engine A, straight into engine B's receive port
+    // Frames the testbench plays as engine A, straight into engine B's receive port. The
+    // model predicts from the specification what engine B does with each one.
     static function void inject(tb_frame item);
       item.dir = TB_DIR_RX;
       item.engine = 1;
+      tsh_ref_tests::model.played_packet(1, item);
       tb_env::fabric.insert(0, item, $realtime);
     endfunction
 
+    // Each QP has a 4 KB page near the top of the memory region, and each PSN 256 bytes of it
     static function tb_frame data_frame(int qp, bit [7:0] opcode, bit [23:0] psn, int length,
                                         bit [31:0] imm);
       bit [47:0] remote = tsh_ref_tests::DST_REGION + 48'(tsh_ref_tests::MR_BYTES) - 48'h40_0000 +
-                          48'(qp % 1024) * 48'h1000;
+                          48'(qp % 1024) * 48'h1000 + 48'(psn % 16) * 48'h100;
       return builder.data_packet(1'b0, 0, tsh_ref_tests::SPORT_BASE, opcode, 0, qp, psn, remote,
                                  tsh_ref_tests::RKEY, 32'(length), imm, length,
-                                 tb_env::seed ^ 64'(qp));
+                                 tb_env::seed ^ 64'(qp) ^ (64'(psn) << 32));
     endfunction
 
-    // An ACK as the partner would send it, with an empty bitmap
+    // An ACK as engine B would send it to engine A, with an empty bitmap
     static function tb_frame ack_frame(int qp, bit [23:0] ack_psn, bit [23:0] epsn, int credit);
       tb_frame built = new();
+      tb_frame_builder reverse = new();
       byte unsigned transport[$];
       bit [31:0] crc = 0;
+      reverse.src_mac = tsh_ref_tests::MAC_B;
+      reverse.dst_mac = tsh_ref_tests::MAC_A;
+      reverse.src_ipv4 = tsh_ref_tests::IPV4_B;
+      reverse.dst_ipv4 = tsh_ref_tests::IPV4_A;
       builder.work.delete();
       builder.put8(OP_ACK);
       builder.put8(8'h01);
@@ -85,11 +93,12 @@ package tsh_tests_cover_pkg;
       end
       transport = builder.work;
       builder.work.delete();
-      builder.headers(built, 1'b0, 0, tsh_ref_tests::SPORT_BASE, transport.size());
+      reverse.work.delete();
+      reverse.headers(built, 1'b0, 0, tsh_ref_tests::SPORT_BASE, transport.size());
       foreach (transport[i]) begin
-        builder.put8(transport[i]);
+        reverse.put8(transport[i]);
       end
-      built.data = builder.work;
+      built.data = reverse.work;
       return built;
     endfunction
 
@@ -187,9 +196,12 @@ package tsh_tests_cover_pkg;
         tsh_case_tests::connect_one(1, POOL_FIRST + i, QPS_RTS);
       end
       counter(1, CNT_NO_BITMAP, start_count[CNT_NO_BITMAP]);
+      // Spaced out, because each packet misses the context cache and 64 at line rate
+      // would overflow the receive descriptor queue
       for (int i = 0; i < BITMAP_POOL; i++) begin
         inject(data_frame(POOL_FIRST + i, OP_WRITE_ONLY, tsh_ref_tests::default_psn(0, POOL_FIRST + i) + 24'd2,
                           64, 0));
+        tsh_ref_tests::wait_us(0.1);
       end
       tsh_ref_tests::wait_us(10.0);
       expect_delta(1, CNT_NO_BITMAP, start_count[CNT_NO_BITMAP], 1, "bitmap pool empty");
