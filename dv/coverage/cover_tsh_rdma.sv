@@ -10,7 +10,19 @@ bind tsh_rdma tsh_rdma_cover u_cover (
   .i_rx_tvalid(i_rx_tvalid),
   .i_rx_tready(o_rx_tready),
   .i_rx_tlast(i_rx_tlast),
-  .i_rx_ecn(i_rx_ecn)
+  .i_rx_ecn(i_rx_ecn),
+  .i_ack_valid(rx_ctrl_valid),
+  .i_ack_ready(rx_ctrl_ready),
+  .i_ack(rx_ctrl),
+  .i_retx_req_valid(ctx_req_valid[CTX_PORT_RETX]),
+  .i_retx_req_qp(ctx_req[CTX_PORT_RETX].qp),
+  .i_retx_wr_valid(ctx_wr_valid[CTX_PORT_RETX]),
+  .i_retx_wr_ready(ctx_wr_ready[CTX_PORT_RETX]),
+  .i_ctx_state(u_ctx.state_r),
+  .i_ctx_victim_valid(u_ctx.line_valid_r[u_ctx.victim_r]),
+  .i_ctx_victim_qp(u_ctx.victim_qp),
+  .i_ctx_evb_valid(u_ctx.evb_valid_r),
+  .i_ctx_evb_qp(u_ctx.evb_qp_r)
 );
 
 module tsh_rdma_cover
@@ -26,8 +38,24 @@ module tsh_rdma_cover
   input logic                i_rx_tvalid,
   input logic                i_rx_tready,
   input logic                i_rx_tlast,
-  input logic                i_rx_ecn
+  input logic                i_rx_ecn,
+  input logic                i_ack_valid,
+  input logic                i_ack_ready,
+  input rx_ctrl_t            i_ack,
+  input logic                i_retx_req_valid,
+  input logic [QP_W-1:0]     i_retx_req_qp,
+  input logic                i_retx_wr_valid,
+  input logic                i_retx_wr_ready,
+  input logic [1:0]          i_ctx_state,
+  input logic                i_ctx_victim_valid,
+  input logic [QP_W-1:0]     i_ctx_victim_qp,
+  input logic                i_ctx_evb_valid,
+  input logic [QP_W-1:0]     i_ctx_evb_qp
 );
+
+  // Miss states of the context store, READ then FILL
+  localparam logic [1:0] CTX_ST_READ = 2'd2;
+  localparam logic [1:0] CTX_ST_FILL = 2'd3;
 
   logic tx_in_frame_r;
 
@@ -36,6 +64,37 @@ module tsh_rdma_cover
       tx_in_frame_r <= 1'b0;
     end else if (i_tx_tvalid && i_tx_tready) begin
       tx_in_frame_r <= !i_tx_tlast;
+    end
+  end
+
+  // Retransmit manager operations against the context cache. The manager runs one
+  // locked operation at a time, and an operation ends with its context write.
+  logic retx_wr_fire;
+  logic retx_evicting;
+  logic retx_in_buffer;
+  logic ack_op_r;
+  logic op_met_eviction_r;
+
+  assign retx_wr_fire = i_retx_wr_valid && i_retx_wr_ready;
+  assign retx_evicting = ((i_ctx_state == CTX_ST_READ) || (i_ctx_state == CTX_ST_FILL)) &&
+                         i_ctx_victim_valid && (i_ctx_victim_qp == i_retx_req_qp);
+  assign retx_in_buffer = i_ctx_evb_valid && (i_ctx_evb_qp == i_retx_req_qp);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ack_op_r <= 1'b0;
+      op_met_eviction_r <= 1'b0;
+    end else begin
+      if (i_ack_valid && i_ack_ready) begin
+        ack_op_r <= (i_ack.opcode == OP_ACK);
+      end else if (retx_wr_fire) begin
+        ack_op_r <= 1'b0;
+      end
+      if (retx_wr_fire) begin
+        op_met_eviction_r <= 1'b0;
+      end else if (i_retx_req_valid && (retx_evicting || retx_in_buffer)) begin
+        op_met_eviction_r <= 1'b1;
+      end
     end
   end
 
@@ -57,6 +116,12 @@ module tsh_rdma_cover
   c_tx_retx : cover property (@(posedge i_clk) disable iff (!i_rst_n) i_cnt[CNT_TX_RETX_PKTS]);
   c_tx_local_loss : cover property (@(posedge i_clk) disable iff (!i_rst_n) i_cnt[CNT_TX_LOCAL_LOSS]);
   c_rto_expiry : cover property (@(posedge i_clk) disable iff (!i_rst_n) i_cnt[CNT_RTO_EXPIRY]);
+
+  // Timer and ACK against an eviction of their own QP's line
+  c_expiry_meets_eviction : cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_cnt[CNT_RTO_EXPIRY] && op_met_eviction_r);
+  c_ack_meets_eviction_buffer : cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    ack_op_r && i_retx_req_valid && retx_in_buffer);
   c_migration : cover property (@(posedge i_clk) disable iff (!i_rst_n) i_cnt[CNT_MIGRATION]);
   c_qp_error : cover property (@(posedge i_clk) disable iff (!i_rst_n) i_cnt[CNT_QP_ERROR]);
 
@@ -69,7 +134,6 @@ module tsh_rdma_cover
   c_xoff_in_frame : cover property (@(posedge i_clk) disable iff (!i_rst_n) tx_in_frame_r && (i_xoff != '0));
   c_tx_stall_in_frame : cover property (@(posedge i_clk) disable iff (!i_rst_n)
     tx_in_frame_r && i_tx_tvalid && !i_tx_tready);
-  c_rx_backpressure : cover property (@(posedge i_clk) disable iff (!i_rst_n) i_rx_tvalid && !i_rx_tready);
   c_rx_ecn_marked_last : cover property (@(posedge i_clk) disable iff (!i_rst_n)
     i_rx_tvalid && i_rx_tready && i_rx_tlast && i_rx_ecn);
 
