@@ -11,6 +11,7 @@ RTL_DIR=${RTL_DIR:-rtl}
 JOBS=${FORMAL_JOBS:-"cmpl ack resp"}
 out=$(mkdir -p "$BUILD_DIR/formal" && cd "$BUILD_DIR/formal" && pwd)
 
+[[ -n "${JOBS// /}" ]] || { echo "formal: no jobs to run"; exit 1; }
 for tool in sby yosys yosys-abc; do
   command -v "$tool" > /dev/null || { echo "formal: $tool not found"; exit 1; }
 done
