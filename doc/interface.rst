@@ -1085,15 +1085,16 @@ the rate from that bit down (128 to 255), and R is the reciprocal table R(m) =
 ceil(65,536 / m). A rate of 0 parks the QP 255 slots ahead. Slot boundaries come every
 4 ticks from reset. When its slot comes, the QP joins a wake queue, whose QPs have their
 WQE read only when no other QP waits for one, and its bucket is computed afresh at its
-next turn. A wait past the span parks it at the far end, where it
-is computed again. A QP that finds its bucket still short, because the slot rounds down,
-is parked once more.
+next turn. A wait past the span parks it at the far end, where it is computed again. A
+QP that finds its bucket still short, because the slot rounds down, is parked once
+more.
 
 For example, a QP with rate 0x0400 (1/64 of the base, 3.125 Gb/s at 200 Gb/s) and MTU
 4,096 that has just sent a full packet with an empty bucket is short by S = 673 tokens.
 Here e = 10, m = 128 and R(m) = 512, so it is parked floor(673 x 512 / 2^14) + 1 = 22
-slots ahead and leaves the wheel 84 to 88 ticks after its last job, with 672 to 704
-tokens. With 672 it is one token short and is parked again, one slot ahead.
+slots ahead and leaves the wheel 84 to 88 ticks after its last job, when its bucket has
+gained 672 to 704 tokens. Its shortfall was above rate / 16 = 64 tokens, so it gave its
+WQE slot back and its WQE is read again before its next turn.
 
 A paced QP that is woken with nothing outstanding starts from a bucket of one full
 packet (168 x MTU / 1,024 + 1 tokens) stamped at the wake, so it sends one packet at
