@@ -132,7 +132,7 @@ group, counted from the least significant byte.
 Group     Bytes     Fields                                              Writer
 ========  ========  ==================================================  ==============
 ack       0 to 3    ack_psn_sent, pkt_count, ecn_pending, timer_queued  acknowledgment
-cmpl      4 to 7    ack_psn, flush_done, err_cqe_used                   completion
+cmpl      4 to 7    ack_psn, flush_done, err_cqe_used, place_failed     completion
 resp      8 to 13   epsn, bitmap_valid, bitmap_idx, rq_consumed,        responder
                     ack_path, nak_gap
 path      14 to 19  path_idx, paths_tried, rate, last_decrease,         path manager
@@ -235,6 +235,15 @@ sends ACK and NAK frames first, then the oldest complete data frame whose priori
 not paused. If staging is full of paused frames and nothing can drain, the newest paused
 frame is discarded and its PSNs are reported to the retransmit manager as a local loss.
 
+Every cumulative ACK that the retransmit manager hands to the in-flight tracker is also
+seen by the builder, a cycle later. Each frame slot that holds a resend of that QP below
+the new ackPSN is marked covered. A covered frame is never chosen. If it is still
+filling its pages are freed when its payload is complete, and if it is staged it is
+released like a flushed frame, in both cases without a loss report. A frame in the
+output's prepare stage is handed back the same way. The segmenter's new packets are
+compared against the latest ACK only, which keeps the cost at 16 PSN compares and one
+more. The cost of a miss is one duplicate at the partner.
+
 *Example.* QP 17 has next PSN 0x000200, MTU 4,096 and DRR_QUANTUM 65,536. Firmware posts one
 10,000-byte write-with-immediate (imm 0x5A01) and writes producer index 1. The register
 port reserves one CQE on the send CQ and wakes the scheduler, which puts QP 17 on the
@@ -314,9 +323,26 @@ same locked path, and ``tsh_cmpl_cqe`` writes each 32-byte entry as one 64-byte 
 ring space. Once the CQE's B response is back, the register port sends an MSI if the CQ
 is armed.
 
-A placement SLVERR is charged to the first event stamped at or beyond the failing B. The
-QP is entered in a table of 8 failed QPs, its later events are discarded, and a remote
-operation NAK and an error request go out.
+A placement SLVERR is charged to the first event stamped at or beyond the failing B.
+Its number waits in a 64-entry FIFO until that event reaches the head. The unit then
+locks the QP's context and sets place_failed in the completion group, and only if the
+bit was clear does it owe the QP a remote operation NAK and an error request. Every later
+event of the QP takes the lock like any other, finds place_failed and is discarded
+without a CQE or an ackPSN update. The bit lives in the context, so any number of QPs
+can fail at once and none is forgotten while its events are still in flight. It is
+cleared when the register port zeroes the context at ERROR to RESET.
+
+Owed reports are one bit per QP (1,024 flops). A scan takes one group of 32 QPs a cycle
+and moves the first owed QP it finds into a report register, from which the NAK and the
+error request leave together. Events never wait for a report. That matters because the
+path manager's flush for one failed QP waits for the responder, whose output waits on
+placement and on our event queue, so a unit that stopped its events until the path
+manager took its next error request could deadlock, and did with 16 QPs failing at once.
+
+The FIFO holds the failing B numbers above the stamp of the last event that left.
+Placement stops issuing bursts once its own 8 events and our 16 are queued, every
+packet has at most two bursts, and every packet that writes also sends an event, so at
+most 52 can wait there.
 
 *Example.* Suppose placement had issued 40 bursts before QP 17's packets. The three
 packets are one burst each (4,096 bytes on a 4 KB boundary, then 4,096, then 1,808), so
@@ -665,14 +691,9 @@ Not built yet
 
 The RTL differs from the plan, or stops short of the specification, in these points.
 
-* Retransmitted packets that a cumulative ACK covers are trimmed only when the job is
-  built. Packets already cut by the transmit builder still go out.
 * After a migration, the first resend of a QP goes ahead of resends queued in the
   scheduler, but not of pieces that the in-flight tracker or a WQE fetch already holds,
   so the failover bound is missed when several QPs migrate together (the README gives
   the figure).
-* The completion unit remembers 8 QPs failed by placement errors. With more at once the
-  oldest entry is reused, and what then happens to that QP's later events is not
-  verified.
 
 The measured figures are in the README, each with the target that measured it.
