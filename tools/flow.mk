@@ -20,3 +20,15 @@ SYNTH_REPORT_CMD = bash $(CURDIR)/tools/synth_report.sh $(SYNTH_DIR)/synth.log $
 
 # The router runs the stock flow in place of OpenROAD
 PNR_EXE := $(shell command -v $(LAYPNR) 2>/dev/null)
+
+# One unit alone for layout, with the inner stages kept for the equivalence check
+UNIT_SYNTH_CMD = SYNTH_STAGES_DIR=$(PNR_UNIT_DIR)/synth/stages $(GATESYN) $(CURDIR)/tools/synth.tcl \
+  $(PNR_UNIT) $(DESIGN_F) $(PNR_UNIT_DIR)/synth $(SDC_FILE) $(PNR_CORES) $(SYNTH_LIB_FILES) $(SYNTH_MACRO_LIB_FILES)
+
+# Routed netlist of one unit against its RTL
+EQUIV_CMD = bash $(CURDIR)/tools/equiv.sh $(PNR_UNIT) $(DESIGN_F) $(PNR_UNIT_DIR)/synth/stages \
+  $(PNR_UNIT_DIR)/results/asap7/$(PNR_UNIT)/base/6_final.v $(PNR_UNIT_DIR)/equiv $(SYNTH_LIB_FILES) $(SYNTH_MACRO_LIB_FILES)
+
+# Netlist simulation: the kit's cell models carry specify blocks, which are
+# turned off because the netlist is run without delays
+GLS_SIM_OPTIONS = -nospecify

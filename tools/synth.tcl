@@ -31,7 +31,12 @@ set_design_rules -same_polarity
 read_rtl -top $top -ignore_assertions {*}[read_filelist $filelist]
 link_design $top
 read_sdc $sdc
-synthesize -effort medium -goal balanced
+# Inner stages guide the equivalence check of the layout
+if {[info exists ::env(SYNTH_STAGES_DIR)] && $::env(SYNTH_STAGES_DIR) ne ""} {
+  synthesize -effort medium -goal balanced -stages $::env(SYNTH_STAGES_DIR)
+} else {
+  synthesize -effort medium -goal balanced
+}
 write_verilog $outdir/$top.v
 
 set report [open $outdir/results.txt w]
