@@ -1,28 +1,52 @@
-# Layout of tsh_rdma on ASAP7 from the synthesized netlist
-export DESIGN_NAME     = tsh_rdma
-export DESIGN_NICKNAME = tsh_rdma
-export PLATFORM        = asap7
+# Layout of one unit of tsh_rdma on ASAP7, from its synthesized netlist
+#
+# make pnr sets DESIGN_NAME to the unit's module and SYNTH_NETLIST_FILES to its
+# netlist. The same settings and SDC serve every unit.
+export PLATFORM         = asap7
+export DESIGN_NAME     ?= tsh_rdma
+export DESIGN_NICKNAME  = $(DESIGN_NAME)
 
 SYN_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
 
-export SDC_FILE            = $(SYN_DIR)constraints.sdc
-export SYNTH_NETLIST_FILES ?= $(SYNTH_NETLIST)
-export VERILOG_FILES       = $(SYNTH_NETLIST_FILES)
+export SDC_FILE      = $(SYN_DIR)constraints.sdc
+export VERILOG_FILES = $(SYNTH_NETLIST_FILES)
 
-MACRO_NAMES = fakeram7_256x256 fakeram_256x128 fakeram_256x64 fakeram7_256x32 fakeram7_256x34 \
-              fakeram7_128x64 fakeram7_2048x39 fakeram7_64x256 fakeram7_64x28 fakeram7_64x25 \
-              fakeram_64x22 fakeram7_64x21 fakeram_64x20 fakeram_32x46 fakeram_512x8 \
-              fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+# Macros of this unit only, as the netlist instantiates them
+MACRO_NAMES := $(sort $(shell grep -ohE '\<fake(ram|regfile)[0-9]*_[0-9]+x[0-9]+\>' $(SYNTH_NETLIST_FILES) 2>/dev/null))
 
 export ADDITIONAL_LEFS = $(foreach name,$(MACRO_NAMES),$(PLATFORM_DIR)/lef/$(name).lef)
 export ADDITIONAL_LIBS = $(foreach name,$(MACRO_NAMES),$(PLATFORM_DIR)/lib/NLDM/$(name).lib)
 
+# Slow and fast corners
 export CORNER       = WC
 export CORNERS      = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-export CORE_UTILIZATION = 40
-export PLACE_DENSITY    = 0.60
-export MACRO_PLACE_HALO = 2 2
-export GDS_ALLOW_EMPTY  = fake.*
+# Floorplan and placement. A few units have far more port bits than cells, so
+# their die is sized for the pins.
+export CORE_UTILIZATION ?= 45
+ifeq ($(DESIGN_NAME),tsh_mem_mux)
+export CORE_UTILIZATION = 5
+endif
+ifeq ($(DESIGN_NAME),tsh_path)
+export CORE_UTILIZATION = 25
+endif
+ifeq ($(DESIGN_NAME),tsh_time)
+export CORE_UTILIZATION = 5
+endif
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN       = 2
+export PLACE_DENSITY    ?= 0.60
+export MACRO_PLACE_HALO  = 2 2
+export GDS_ALLOW_EMPTY   = fake.*
+
+# Pins on two layers in each direction
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
+
+# Timing repair
+export HOLD_SLACK_MARGIN  = 10
+export SETUP_SLACK_MARGIN = 0
+export TNS_END_PERCENT    = 100
+export POST_CTS_TCL       = $(SYN_DIR)repair_hold.tcl
