@@ -26,7 +26,7 @@ SDC_FILE  := $(CURDIR)/syn/constraints.sdc
 include syn/synth.mk
 include tools/flow.mk
 
-.PHONY: help check-tools lint elab test model synth pnr coverage formal mutants clean
+.PHONY: help check-tools lint elab test model synth pnr pnr-unit coverage formal mutants clean
 
 help:
 	@echo "targets: lint elab test model synth pnr coverage formal mutants clean"
@@ -75,20 +75,38 @@ synth:
 	TERM=xterm TMPDIR=/tmp SDC_PRE_PLACEMENT=1 $(SYNTH_CMD) > $(SYNTH_DIR)/synth.log 2>&1 || { tail -20 $(SYNTH_DIR)/synth.log; exit 1; }
 	$(SYNTH_REPORT_CMD)
 
+# Layout units, each under about 40,000 cells. The transmit builder is over
+# that, so its four submodules are laid out in its place.
+PNR_UNITS ?= tsh_time tsh_path tsh_mem_mux tsh_tx_seg tsh_wqe tsh_ack tsh_inflight \
+             tsh_sched tsh_cmpl tsh_retx tsh_ctx tsh_place tsh_tx_ackq tsh_tx_out \
+             tsh_tx_fill tsh_resp tsh_regs tsh_rx
+PNR_CORES ?= 3
+PNR_UNIT_DIR = $(PNR_DIR)/$(PNR_UNIT)
+PNR_FLOW = $(MAKE) --no-print-directory -f $$FLOW_HOME/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+  DESIGN_NAME=$(PNR_UNIT) SYNTH_NETLIST_FILES=$(PNR_UNIT_DIR)/synth/$(PNR_UNIT).v \
+  OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES)
+
 pnr: synth
 	@[[ -n "$(PNR_EXE)" ]] || { echo "pnr: the router is not installed"; exit 1; }
 	@[[ -n "$${FLOW_HOME:-}" ]] || { echo "pnr: FLOW_HOME is not set"; exit 1; }
-	mkdir -p $(PNR_DIR)
-	cd $(PNR_DIR) && TERM=xterm TMPDIR=/tmp $(MAKE) -f $$FLOW_HOME/Makefile \
-	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk SYNTH_NETLIST=$(SYNTH_DIR)/$(TOP).v \
-	  OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(NPROC)
-	cd $(PNR_DIR) && $(MAKE) -f $$FLOW_HOME/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-	  SYNTH_NETLIST=$(SYNTH_DIR)/$(TOP).v OPENROAD_EXE=$(PNR_EXE) \
-	  run RUN_SCRIPT=$(CURDIR)/syn/layout_report.tcl > $(PNR_DIR)/layout_report.txt 2>&1 || true
-	@# The flow's run target pipes through tee, so its exit code is not trusted.
-	@grep -q '^setup_worst_slack_ps' $(PNR_DIR)/layout_report.txt && ! grep -q 'ERROR' $(PNR_DIR)/layout_report.txt \
-	  || { tail -20 $(PNR_DIR)/layout_report.txt; echo "pnr: FAILED"; exit 1; }
-	grep '_worst_slack_ps' $(PNR_DIR)/layout_report.txt
+	@for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-unit PNR_UNIT=$$unit || echo "pnr: $$unit stopped early"; \
+	done
+	bash syn/layout_report.sh $(PNR_DIR) $(PNR_UNITS)
+
+# One unit: synthesis, layout, timing at both corners, equivalence. Each step
+# logs into the unit's folder, and the report marks what is missing.
+pnr-unit:
+	rm -rf $(PNR_UNIT_DIR)
+	mkdir -p $(PNR_UNIT_DIR)/synth
+	@date +%s > $(PNR_UNIT_DIR)/start.txt
+	TERM=xterm TMPDIR=/tmp SDC_PRE_PLACEMENT=1 $(UNIT_SYNTH_CMD) > $(PNR_UNIT_DIR)/synth/synth.log 2>&1
+	@date +%s > $(PNR_UNIT_DIR)/synth_done.txt
+	cd $(PNR_UNIT_DIR) && TERM=xterm TMPDIR=/tmp $(PNR_FLOW) > flow.log 2>&1
+	@date +%s > $(PNR_UNIT_DIR)/layout_done.txt
+	cd $(PNR_UNIT_DIR) && $(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/layout_timing.tcl > timing.txt 2>&1
+	$(EQUIV_CMD) > $(PNR_UNIT_DIR)/equiv.txt 2>&1
+	@date +%s > $(PNR_UNIT_DIR)/equiv_done.txt
 
 coverage:
 	BUILD_DIR=$(BUILD_DIR) JOBS=$(NPROC) bash dv/coverage/run_coverage.sh
