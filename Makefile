@@ -26,10 +26,10 @@ SDC_FILE  := $(CURDIR)/syn/constraints.sdc
 include syn/synth.mk
 include tools/flow.mk
 
-.PHONY: help check-tools lint elab test model synth pnr pnr-unit coverage formal mutants clean
+.PHONY: help check-tools lint elab test model synth pnr pnr-unit gls coverage formal mutants clean
 
 help:
-	@echo "targets: lint elab test model synth pnr coverage formal mutants clean"
+	@echo "targets: lint elab test model synth pnr gls coverage formal mutants clean"
 
 check-tools:
 	@for tool in verilator verilator_coverage slang gcc sby yosys yosys-abc eqy tshark $(FLOW_TOOLS); do \
@@ -107,6 +107,24 @@ pnr-unit:
 	cd $(PNR_UNIT_DIR) && $(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/layout_timing.tcl > timing.txt 2>&1
 	$(EQUIV_CMD) > $(PNR_UNIT_DIR)/equiv.txt 2>&1
 	@date +%s > $(PNR_UNIT_DIR)/equiv_done.txt
+
+# Netlist simulation of the whole synthesized design, outside CI: one
+# two-engine test with both engines as the netlist, and a reset from unknown state
+GLS_DIR   := $(abspath $(BUILD_DIR))/gls
+GLS_CELLS  = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v))
+GLS_TIMEOUT ?= 10800
+
+gls: synth
+	@[[ -n "$(GLS_CELLS)" ]] || { echo "gls: the PDK's cell models were not found (is FLOW_HOME set?)"; exit 1; }
+	mkdir -p $(GLS_DIR)
+	{ echo $(GLS_SIM_OPTIONS); echo -f $(MACROS_F); printf '%s\n' $(GLS_CELLS) $(SYNTH_DIR)/$(TOP).v; \
+	  grep -v -e '^-f $(MACROS_F)$$' -e '^-f $(DESIGN_F)$$' dv/tb/tb_top.f; } > $(GLS_DIR)/tb_top.f
+	{ echo $(GLS_SIM_OPTIONS); echo -f $(MACROS_F); printf '%s\n' $(GLS_CELLS) $(SYNTH_DIR)/$(TOP).v; \
+	  echo dv/gls/tb_reset_x.sv; } > $(GLS_DIR)/tb_reset_x.f
+	{ echo "e2e_one_qp tb_top $(GLS_DIR)/tb_top.f 1 +TEST=e2e_one_qp,+WATCHDOG=400000 pass"; \
+	  echo "reset_x tb_reset_x $(GLS_DIR)/tb_reset_x.f 1 - pass"; } > $(GLS_DIR)/tests.list
+	BUILD_DIR=$(GLS_DIR) TEST_LIST=$(GLS_DIR)/tests.list TEST_TIMEOUT=$(GLS_TIMEOUT) \
+	  SIM_RUN=$(SIM_RUN) JOBS=2 bash dv/run_tests.sh
 
 coverage:
 	BUILD_DIR=$(BUILD_DIR) JOBS=$(NPROC) bash dv/coverage/run_coverage.sh
