@@ -76,14 +76,18 @@ synth:
 	$(SYNTH_REPORT_CMD)
 
 # Layout units, each under about 40,000 cells. The transmit builder is over
-# that, so its four submodules are laid out in its place.
+# that, so its four submodules are laid out on their own and the rest of it as
+# the unit tsh_tx, with the submodules cut out and their pins made ports.
 PNR_UNITS ?= tsh_time tsh_path tsh_mem_mux tsh_tx_seg tsh_wqe tsh_ack tsh_inflight \
              tsh_sched tsh_cmpl tsh_retx tsh_ctx tsh_place tsh_tx_ackq tsh_tx_out \
-             tsh_tx_fill tsh_resp tsh_regs tsh_rx
+             tsh_tx_fill tsh_tx tsh_resp tsh_regs tsh_rx
 PNR_CORES ?= 3
 PNR_UNIT_DIR = $(PNR_DIR)/$(PNR_UNIT)
+PNR_SUBMODULES_tsh_tx = tsh_tx_seg tsh_tx_fill tsh_tx_ackq tsh_tx_out
+PNR_SUBMODULES = $(PNR_SUBMODULES_$(PNR_UNIT))
+PNR_NETLIST = $(PNR_UNIT_DIR)/synth/$(if $(PNR_SUBMODULES),cut/)$(PNR_UNIT).v
 PNR_FLOW = $(MAKE) --no-print-directory -f $$FLOW_HOME/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-  DESIGN_NAME=$(PNR_UNIT) SYNTH_NETLIST_FILES=$(PNR_UNIT_DIR)/synth/$(PNR_UNIT).v \
+  DESIGN_NAME=$(PNR_UNIT) SYNTH_NETLIST_FILES=$(PNR_NETLIST) \
   OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES)
 
 pnr: synth
@@ -101,6 +105,14 @@ pnr-unit:
 	mkdir -p $(PNR_UNIT_DIR)/synth
 	@date +%s > $(PNR_UNIT_DIR)/start.txt
 	TERM=xterm TMPDIR=/tmp SDC_PRE_PLACEMENT=1 $(UNIT_SYNTH_CMD) > $(PNR_UNIT_DIR)/synth/synth.log 2>&1
+ifneq ($(PNR_SUBMODULES),)
+	mkdir -p $(PNR_UNIT_DIR)/synth/boxes $(PNR_UNIT_DIR)/synth/cut
+	$(UNIT_BOXES_CMD) > $(PNR_UNIT_DIR)/synth/boxes/boxes.log 2>&1
+	TERM=xterm TMPDIR=/tmp yosys -q -l $(PNR_UNIT_DIR)/synth/cut/cut.log -p "read_verilog -lib $(UNIT_BOXES); \
+	  read_verilog $(PNR_UNIT_DIR)/synth/$(PNR_UNIT).v; hierarchy -top $(PNR_UNIT); \
+	  expose -evert -sep __ $(foreach module,$(PNR_SUBMODULES),$(PNR_UNIT)/t:$(module)); \
+	  write_verilog -noattr -noexpr $(PNR_NETLIST)"
+endif
 	@date +%s > $(PNR_UNIT_DIR)/synth_done.txt
 	cd $(PNR_UNIT_DIR) && TERM=xterm TMPDIR=/tmp $(PNR_FLOW) > flow.log 2>&1
 	@date +%s > $(PNR_UNIT_DIR)/layout_done.txt

@@ -32,6 +32,9 @@ endif
 ifeq ($(DESIGN_NAME),tsh_path)
 export CORE_UTILIZATION = 25
 endif
+ifeq ($(DESIGN_NAME),tsh_tx)
+export CORE_UTILIZATION = 20
+endif
 ifeq ($(DESIGN_NAME),tsh_time)
 export CORE_UTILIZATION = 5
 endif
