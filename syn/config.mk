@@ -35,10 +35,15 @@ endif
 ifeq ($(DESIGN_NAME),tsh_tx)
 export CORE_UTILIZATION = 20
 endif
+# The in-flight table's macro is 167 um tall
+ifeq ($(DESIGN_NAME),tsh_inflight)
+export CORE_UTILIZATION  = 20
+export CORE_ASPECT_RATIO = 2
+endif
 ifeq ($(DESIGN_NAME),tsh_time)
 export CORE_UTILIZATION = 5
 endif
-export CORE_ASPECT_RATIO = 1
+export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY    ?= 0.60
 export MACRO_PLACE_HALO  = 2 2
