@@ -10,6 +10,7 @@ TOP       ?= tsh_rdma
 MACROS_F  := rtl/macros.f
 WAIVERS   := $(wildcard rtl/lint_waivers.vlt rtl/*/lint_waivers.vlt)
 NPROC     ?= $(shell nproc)
+COVERAGE_TESTS ?= dv/coverage/tests.txt
 
 # Lint builds as FILELIST:TOP[:NAME=VALUE,...]
 COMMON_TOPS := tsh_fifo tsh_skid tsh_time tsh_crc32 tsh_ram_sp tsh_ram_1r1w
@@ -91,7 +92,7 @@ pnr: synth
 	grep '_worst_slack_ps' $(PNR_DIR)/layout_report.txt
 
 coverage:
-	BUILD_DIR=$(BUILD_DIR) JOBS=$(NPROC) bash dv/coverage/run_coverage.sh
+	BUILD_DIR=$(BUILD_DIR) JOBS=$(NPROC) COVERAGE_TESTS=$(COVERAGE_TESTS) bash dv/coverage/run_coverage.sh
 
 formal:
 	BUILD_DIR=$(BUILD_DIR) bash dv/formal/run_formal.sh

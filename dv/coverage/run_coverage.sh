@@ -7,6 +7,7 @@ cd "$root"
 
 BUILD_DIR=${BUILD_DIR:-build}
 TEST_LIST=${TEST_LIST:-dv/tests.list}
+COVERAGE_TESTS=${COVERAGE_TESTS-dv/coverage/tests.txt}
 JOBS=${JOBS:-$(nproc)}
 TEST_TIMEOUT=${TEST_TIMEOUT:-1800}
 BUILD_THREADS=${BUILD_THREADS:-4}
@@ -19,6 +20,7 @@ build_one() {
   local dir=$out/build/$name
   local extra=()
   local source=$out/logs/source_$name.sv
+  local start=$SECONDS
 
   verilator -E -P -f "$filelist" > "$source" 2> /dev/null
 
@@ -47,6 +49,7 @@ build_one() {
   else
     echo FAIL > "$out/logs/build_$name.result"
   fi
+  echo $((SECONDS - start)) > "$out/logs/build_$name.seconds"
 }
 
 # One test at one seed: NAME BUILD SEED PLUSARGS
@@ -59,9 +62,11 @@ run_one() {
   local pcap_dir=$out/pcap/$name.seed$seed
   rm -rf "$out/data/$name.seed$seed.dat" "$pcap_dir"
   mkdir -p "$pcap_dir"
+  local start=$SECONDS
   timeout "$TEST_TIMEOUT" "$out/build/$build/sim" +verilator+seed+"$seed" \
     +verilator+coverage+file+"$out/data/$name.seed$seed.dat" +PCAP_DIR="$pcap_dir" "${args[@]}" > "$log" 2>&1
   local status=$?
+  echo $((SECONDS - start)) > "$out/logs/run_$name.seed$seed.seconds"
   if [[ $status -ne 0 ]]; then
     echo "=== exit status $status" >> "$log"
     echo FAIL > "$out/logs/run_$name.seed$seed.result"
@@ -88,6 +93,25 @@ done
 [[ -f "$EXCLUSIONS" ]] || { echo "coverage: $EXCLUSIONS is missing"; exit 1; }
 rm -rf "$out/logs" "$out/data" "$out/pcap" "$out/annotated"
 mkdir -p "$out/logs" "$out/data" "$out/build"
+
+# The coverage set: lines of the test list named in COVERAGE_TESTS, with its seeds
+# where it gives them. An empty COVERAGE_TESTS takes the whole list.
+selected=$out/tests.list
+if [[ -z "$COVERAGE_TESTS" ]]; then
+  cp "$TEST_LIST" "$selected"
+else
+  [[ -f "$COVERAGE_TESTS" ]] || { echo "coverage: $COVERAGE_TESTS is missing"; exit 1; }
+  : > "$selected"
+  while read -r name seeds rest; do
+    [[ -z "$name" || "$name" == \#* ]] && continue
+    line=$(awk -v name="$name" '$1 == name' "$TEST_LIST")
+    [[ -n "$line" ]] || { echo "coverage: $name of $COVERAGE_TESTS is not in $TEST_LIST"; exit 1; }
+    if [[ -n "$seeds" ]]; then
+      line=$(awk -v seeds="$seeds" '{ $4 = seeds; print }' <<< "$line")
+    fi
+    echo "$line" >> "$selected"
+  done < "$COVERAGE_TESTS"
+fi
 
 # Testbenches left out of the measurement
 declare -A skip_reason
@@ -128,11 +152,11 @@ while read -r name top filelist seeds plusargs status reason; do
   for seed in ${seeds//,/ }; do
     printf '%s\0%s\0%s\0%s\0' "$name" "${build_of[$key]}" "$seed" "$plusargs" >> "$run_jobs"
   done
-done < "$TEST_LIST"
+done < "$selected"
 for top in "${!skipped[@]}"; do
   echo "NOT MEASURED     testbench $top (${skip_reason[$top]}):${skipped[$top]}"
 done
-[[ ${#tests[@]} -gt 0 ]] || { echo "coverage: no tests in $TEST_LIST"; exit 1; }
+[[ ${#tests[@]} -gt 0 ]] || { echo "coverage: no tests selected from $TEST_LIST"; exit 1; }
 
 # Build every testbench once
 echo "coverage: building ${#builds[@]} testbenches"
@@ -158,6 +182,8 @@ for name in "${tests[@]}"; do
   for file in "$out/logs/run_$name".seed*.result; do
     [[ "$(cat "$file" 2> /dev/null)" == "PASS" ]] || result=FAIL
   done
+  seconds=$(cat "$out/logs/run_$name".seed*.seconds 2> /dev/null | awk '{ total += $1 } END { print total + 0 }')
+  echo "$name $seconds" >> "$out/logs/seconds.txt"
   if [[ "${status_of[$name]}" == "known-fail" ]]; then
     if [[ "$result" == "PASS" ]]; then
       echo "UNEXPECTED PASS  $name (listed as known failure: ${reason_of[$name]})"
@@ -179,7 +205,7 @@ done
 verilator_coverage --write "$out/merged.dat" "${data[@]}" || { echo "coverage: merge failed"; exit 1; }
 verilator_coverage --annotate "$out/annotated" --annotate-min 1 "$out/merged.dat" > /dev/null \
   || { echo "coverage: annotation failed"; exit 1; }
-python3 dv/coverage/summarize.py "$out/merged.dat" "$EXCLUSIONS" "$out" || failed=1
+python3 dv/coverage/summarize.py "$out/merged.dat" "$EXCLUSIONS" "$out" dv/coverage/cover_*.sv || failed=1
 
 if [[ $failed -ne 0 ]]; then
   echo "coverage: FAILED"

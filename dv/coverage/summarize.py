@@ -114,8 +114,17 @@ def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
 
+def planned_covers(paths):
+    """Cover property names of the test plan's cover files."""
+    names = []
+    for path in paths:
+        names += re.findall(r"^\s*(\w+)\s*:\s*cover\s+property\b", Path(path).read_text(), re.M)
+    return names
+
+
 def main():
     merged, exclusions_path, out_dir = sys.argv[1:4]
+    cover_files = sys.argv[4:]
     out_dir = Path(out_dir)
     points = read_points(merged)
     exclusions = read_exclusions(exclusions_path)
@@ -216,11 +225,17 @@ def main():
     (out_dir / "uncovered.txt").write_text("\n".join(missed) + "\n")
 
     print(summary, end="")
-    print(f"cover points: {sum(1 for c in covers.values() if c)}/{len(covers)} reached"
+    # Every planned cover point must be in the data and reached
+    reached = defaultdict(int)
+    for (f, line, name), count in covers.items():
+        reached[name.split(".")[-1]] += count
+    planned = planned_covers(cover_files)
+    missing = [name for name in planned if name not in reached]
+    unreached = [name for name in planned if reached.get(name, 0) == 0]
+    print(f"cover points: {len(planned) - len(unreached)}/{len(planned)} of the test plan reached"
           f" (see {out_dir / 'cover_points.txt'})")
-    for (f, line, name), count in sorted(covers.items()):
-        if count == 0:
-            print(f"  not reached: {name} ({f}:{line})")
+    for name in unreached:
+        print(f"  not reached: {name}" + (" (no data: not built into any passing run)" if name in missing else ""))
     print(f"not hit: {out_dir / 'uncovered.txt'}, annotated sources: {out_dir / 'annotated'}")
 
     # Design files with procedural code that no passing run elaborated. Verilator
@@ -231,6 +246,12 @@ def main():
     unmeasured = [f for f in modules if f not in files]
 
     status = 0
+    if not planned:
+        print("coverage: no cover points found in " + ", ".join(cover_files or ["(no cover files)"]))
+        status = 1
+    if unreached:
+        print(f"coverage: {len(unreached)} cover points of the test plan not reached")
+        status = 1
     if unmeasured:
         print("coverage: no data for " + ", ".join(unmeasured))
         status = 1
