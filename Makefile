@@ -10,6 +10,7 @@ TOP       ?= tsh_rdma
 MACROS_F  := rtl/macros.f
 WAIVERS   := $(wildcard rtl/lint_waivers.vlt rtl/*/lint_waivers.vlt)
 NPROC     ?= $(shell nproc)
+COVERAGE_TESTS ?= dv/coverage/tests.txt
 
 # Lint builds as FILELIST:TOP[:NAME=VALUE,...]
 COMMON_TOPS := tsh_fifo tsh_skid tsh_time tsh_crc32 tsh_ram_sp tsh_ram_1r1w
@@ -26,10 +27,10 @@ SDC_FILE  := $(CURDIR)/syn/constraints.sdc
 include syn/synth.mk
 include tools/flow.mk
 
-.PHONY: help check-tools lint elab test model synth pnr coverage formal mutants clean
+.PHONY: help check-tools lint elab test loss_long model synth pnr pnr-unit gls coverage formal mutants clean
 
 help:
-	@echo "targets: lint elab test model synth pnr coverage formal mutants clean"
+	@echo "targets: lint elab test loss_long model synth pnr gls coverage formal mutants clean"
 
 check-tools:
 	@for tool in verilator verilator_coverage slang gcc sby yosys yosys-abc eqy tshark $(FLOW_TOOLS); do \
@@ -64,6 +65,11 @@ elab:
 test:
 	BUILD_DIR=$(BUILD_DIR) SIM_RUN=$(SIM_RUN) JOBS=$(NPROC) bash dv/run_tests.sh
 
+# Long loss measurement, outside CI
+loss_long:
+	BUILD_DIR=$(BUILD_DIR)/long SIM_RUN=$(SIM_RUN) TEST_LIST=dv/tests_long.list TEST_TIMEOUT=10800 \
+	  JOBS=1 bash dv/run_tests.sh
+
 model:
 	@[[ -f dv/protocol/run_models.sh ]] || { echo "model: dv/protocol/run_models.sh is missing"; exit 1; }
 	MODEL_BUILD_DIR=$(abspath $(BUILD_DIR))/model bash dv/protocol/run_models.sh
@@ -75,23 +81,71 @@ synth:
 	TERM=xterm TMPDIR=/tmp SDC_PRE_PLACEMENT=1 $(SYNTH_CMD) > $(SYNTH_DIR)/synth.log 2>&1 || { tail -20 $(SYNTH_DIR)/synth.log; exit 1; }
 	$(SYNTH_REPORT_CMD)
 
+# Layout units, each under about 40,000 cells. The transmit builder is over
+# that, so its four submodules are laid out on their own and the rest of it as
+# the unit tsh_tx, with the submodules cut out and their pins made ports.
+PNR_UNITS ?= tsh_time tsh_path tsh_mem_mux tsh_tx_seg tsh_wqe tsh_ack tsh_inflight \
+             tsh_sched tsh_cmpl tsh_retx tsh_ctx tsh_place tsh_tx_ackq tsh_tx_out \
+             tsh_tx_fill tsh_tx tsh_resp tsh_regs tsh_rx
+PNR_CORES ?= 3
+PNR_UNIT_DIR = $(PNR_DIR)/$(PNR_UNIT)
+PNR_SUBMODULES_tsh_tx = tsh_tx_seg tsh_tx_fill tsh_tx_ackq tsh_tx_out
+PNR_SUBMODULES = $(PNR_SUBMODULES_$(PNR_UNIT))
+PNR_NETLIST = $(PNR_UNIT_DIR)/synth/$(if $(PNR_SUBMODULES),cut/)$(PNR_UNIT).v
+PNR_FLOW = $(MAKE) --no-print-directory -f $$FLOW_HOME/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+  DESIGN_NAME=$(PNR_UNIT) SYNTH_NETLIST_FILES=$(PNR_NETLIST) \
+  OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES)
+
 pnr: synth
 	@[[ -n "$(PNR_EXE)" ]] || { echo "pnr: the router is not installed"; exit 1; }
 	@[[ -n "$${FLOW_HOME:-}" ]] || { echo "pnr: FLOW_HOME is not set"; exit 1; }
-	mkdir -p $(PNR_DIR)
-	cd $(PNR_DIR) && TERM=xterm TMPDIR=/tmp $(MAKE) -f $$FLOW_HOME/Makefile \
-	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk SYNTH_NETLIST=$(SYNTH_DIR)/$(TOP).v \
-	  OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(NPROC)
-	cd $(PNR_DIR) && $(MAKE) -f $$FLOW_HOME/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-	  SYNTH_NETLIST=$(SYNTH_DIR)/$(TOP).v OPENROAD_EXE=$(PNR_EXE) \
-	  run RUN_SCRIPT=$(CURDIR)/syn/layout_report.tcl > $(PNR_DIR)/layout_report.txt 2>&1 || true
-	@# The flow's run target pipes through tee, so its exit code is not trusted.
-	@grep -q '^setup_worst_slack_ps' $(PNR_DIR)/layout_report.txt && ! grep -q 'ERROR' $(PNR_DIR)/layout_report.txt \
-	  || { tail -20 $(PNR_DIR)/layout_report.txt; echo "pnr: FAILED"; exit 1; }
-	grep '_worst_slack_ps' $(PNR_DIR)/layout_report.txt
+	@for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-unit PNR_UNIT=$$unit || echo "pnr: $$unit stopped early"; \
+	done
+	bash syn/layout_report.sh $(PNR_DIR) $(PNR_UNITS)
+
+# One unit: synthesis, layout, timing at both corners, equivalence. Each step
+# logs into the unit's folder, and the report marks what is missing.
+pnr-unit:
+	rm -rf $(PNR_UNIT_DIR)
+	mkdir -p $(PNR_UNIT_DIR)/synth
+	@date +%s > $(PNR_UNIT_DIR)/start.txt
+	TERM=xterm TMPDIR=/tmp SDC_PRE_PLACEMENT=1 $(UNIT_SYNTH_CMD) > $(PNR_UNIT_DIR)/synth/synth.log 2>&1
+ifneq ($(PNR_SUBMODULES),)
+	mkdir -p $(PNR_UNIT_DIR)/synth/boxes $(PNR_UNIT_DIR)/synth/cut
+	$(UNIT_BOXES_CMD) > $(PNR_UNIT_DIR)/synth/boxes/boxes.log 2>&1
+	TERM=xterm TMPDIR=/tmp yosys -q -l $(PNR_UNIT_DIR)/synth/cut/cut.log -p "read_verilog -lib $(UNIT_BOXES); \
+	  read_verilog $(PNR_UNIT_DIR)/synth/$(PNR_UNIT).v; hierarchy -top $(PNR_UNIT); \
+	  expose -evert -sep __ $(foreach module,$(PNR_SUBMODULES),$(PNR_UNIT)/t:$(module)); \
+	  write_verilog -noattr -noexpr $(PNR_NETLIST)"
+endif
+	@date +%s > $(PNR_UNIT_DIR)/synth_done.txt
+	cd $(PNR_UNIT_DIR) && TERM=xterm TMPDIR=/tmp $(PNR_FLOW) > flow.log 2>&1
+	@date +%s > $(PNR_UNIT_DIR)/layout_done.txt
+	cd $(PNR_UNIT_DIR) && $(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/layout_timing.tcl > timing.txt 2>&1
+	$(EQUIV_CMD) > $(PNR_UNIT_DIR)/equiv.txt 2>&1
+	@date +%s > $(PNR_UNIT_DIR)/equiv_done.txt
+
+# Netlist simulation of the whole synthesized design, outside CI: one
+# two-engine test with both engines as the netlist, and a reset from unknown state
+GLS_DIR   := $(abspath $(BUILD_DIR))/gls
+GLS_CELLS  = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v))
+GLS_TIMEOUT ?= 10800
+
+gls: synth
+	@[[ -n "$(GLS_CELLS)" ]] || { echo "gls: the PDK's cell models were not found (is FLOW_HOME set?)"; exit 1; }
+	mkdir -p $(GLS_DIR)
+	{ echo $(GLS_SIM_OPTIONS); echo -f $(MACROS_F); printf '%s\n' $(GLS_CELLS) $(SYNTH_DIR)/$(TOP).v; \
+	  grep -v -e '^-f $(MACROS_F)$$' -e '^-f $(DESIGN_F)$$' dv/tb/tb_top.f; } > $(GLS_DIR)/tb_top.f
+	{ echo $(GLS_SIM_OPTIONS); echo -f $(MACROS_F); printf '%s\n' $(GLS_CELLS) $(SYNTH_DIR)/$(TOP).v; \
+	  echo dv/gls/tb_reset_x.sv; } > $(GLS_DIR)/tb_reset_x.f
+	{ echo "e2e_one_qp tb_top $(GLS_DIR)/tb_top.f 1 +TEST=e2e_one_qp,+WATCHDOG=400000 pass"; \
+	  echo "reset_x tb_reset_x $(GLS_DIR)/tb_reset_x.f 1 - pass"; } > $(GLS_DIR)/tests.list
+	BUILD_DIR=$(GLS_DIR) TEST_LIST=$(GLS_DIR)/tests.list TEST_TIMEOUT=$(GLS_TIMEOUT) \
+	  SIM_RUN=$(SIM_RUN) JOBS=2 bash dv/run_tests.sh
 
 coverage:
-	BUILD_DIR=$(BUILD_DIR) JOBS=$(NPROC) bash dv/coverage/run_coverage.sh
+	BUILD_DIR=$(BUILD_DIR) JOBS=$(NPROC) COVERAGE_TESTS=$(COVERAGE_TESTS) bash dv/coverage/run_coverage.sh
 
 formal:
 	BUILD_DIR=$(BUILD_DIR) bash dv/formal/run_formal.sh

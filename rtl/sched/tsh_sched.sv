@@ -1,10 +1,10 @@
-// Scheduler. QPs wait in one of three lists threaded through a single link
-// RAM: the fetch queue (no WQE slot yet), the DRR ready list and the pacing
-// wheel; the context's list field says which, so a stale link is skipped when
-// reached. One sequencer serves wakes, fetch results, fetches, picks and
-// retransmit pieces, each under its own context access, and a pick or a
-// retransmit piece runs through a short pipeline that computes the job before
-// the context is written back.
+// Scheduler. QPs wait in one of three kinds of list threaded through a single
+// link RAM: the fetch queue (no WQE slot yet), the DRR ready list and the
+// buckets of the pacing wheel; the context's list field says which, so a stale
+// link is skipped when reached. One sequencer serves wakes, fetch results,
+// fetches, picks and retransmit pieces, each under its own context access, and
+// a pick or a resend runs through a four-stage pipeline that sizes the job by
+// deficit, tokens and window before the context is written back.
 module tsh_sched
   import tsh_pkg::*;
 (
@@ -82,13 +82,18 @@ module tsh_sched
   localparam int CTRL_STAGES = 2;
   localparam int LOCK_CYCLES = 8;
   localparam logic [15:0] RATE_FULL = 16'hFFFF;
-  localparam int TOKEN_W = 12;
-  localparam int TOKEN_CAP = 1023;
-  localparam logic [7:0] PACED_MAX_PKTS = 8'd8;
   localparam int LEN_PKTS_W = 22;
+  localparam int WHEEL_SLOTS = 256;
+  localparam int TICKS_PER_SLOT = 4;
+  localparam int WHEEL_W = $clog2(WHEEL_SLOTS);
+  localparam int BUDGET_W = DEFICIT_W + 3;
+  localparam logic signed [BUDGET_W-1:0] DEFICIT_CARRY_MAX = 7;
+  localparam logic signed [BUDGET_W-1:0] DEFICIT_FLOOR = -128;
+  localparam logic [TOKEN_W-1:0] TOKENS_PER_KB = 14'd168;
+  localparam logic [WHEEL_W-1:0] WAKE_SLOTS_MAX = 8'd254;
 
   typedef logic [LEN_PKTS_W-1:0] pkts_t;
-  typedef logic signed [TOKEN_W+1:0] balance_t;
+  typedef logic signed [BUDGET_W-1:0] budget_t;
 
   typedef enum logic [2:0] {
     OP_WAKE,
@@ -147,17 +152,17 @@ module tsh_sched
   logic lock_r;
   logic [2:0] stage_r;
   logic pick_turn_r;
-  logic tick_pending_r;
   logic retx_paused_r;
   logic run_r;
 
   // Lists
   list_t fetch_list_r;
+  list_t wake_list_r;
+  logic [QP_W-1:0] fetch_head;
   list_t ready_list_r;
-  list_t wheel_new_r;
-  list_t wheel_old_r;
   logic pop_apply_r;
   logic pop_ready_r;
+  logic pop_wake_r;
 
   // Link RAM
   logic link_en;
@@ -209,6 +214,7 @@ module tsh_sched
   logic c_retx_behind;
   logic c_paced;
   logic [11:0] c_now;
+  budget_t c_deficit;
 
   // Job pipeline
   wqe_t j_wqe_r;
@@ -219,8 +225,26 @@ module tsh_sched
   logic j_window_ok_r;
   logic [8:0] j_room_r;
   logic [27:0] j_refill_prod_r;
-  logic [7:0] j_lim_r;
+  budget_t j_budget_r;
+  logic [12:0] j_last_len_r;
+  logic [3:0] j_rate_exp_r;
+  logic [12:0] j_cap_r;
+  logic [7:0] j_quantum_pkts_r;
   logic [7:0] j_lim_room_r;
+  logic j_deficit_short_r;
+  logic [6:0] j_rate_index_r;
+  logic [9:0] j_last_tokens_r;
+  logic [3:0] j_last_units_r;
+  logic [TOKEN_W-1:0] j_balance_r;
+  logic [9:0] j_recip_r;
+  logic [9:0] j_shortfall_r;
+  logic [15:0] j_token_bytes_r;
+  logic [19:0] j_wake_prod_r;
+  logic [15:0] j_token_charge_r;
+  logic [BUDGET_W-1:0] j_unit_charge_r;
+  logic [WHEEL_W-1:0] j_wake_slots_r;
+  logic j_tokens_short_r;
+  logic j_short_wait_r;
   logic [15:0] j_local_hi_inc_r;
   logic [31:0] j_remote_hi_inc_r;
   logic [SQ_IDX_W-1:0] j_sq_ci_inc_r;
@@ -229,19 +253,15 @@ module tsh_sched
   logic [PSN_W-1:0] j_sent_r;
   logic [PSN_W-1:0] j_retx_avail_r;
   logic j_retx_done_r;
-  logic [TOKEN_W-1:0] j_refill_r;
   logic j_more_work_r;
   logic [ADDR_W-1:0] j_addr_r;
   pkts_t j_left_r;
   logic [LEN_W-1:0] j_offset_r;
-  balance_t j_balance_sum_r;
   logic j_fits_r;
   logic [7:0] j_count_r;
   logic [LEN_W-1:0] j_bytes_left_r;
   logic [32:0] j_local_lo_r;
   logic [32:0] j_remote_lo_r;
-  balance_t j_balance_r;
-  logic j_tokens_ok_r;
   logic [7:0] npkts;
   logic [15:0] local_hi;
   logic [31:0] remote_hi;
@@ -263,15 +283,30 @@ module tsh_sched
   logic dec_pending_push;
   logic dec_paused;
 
+  ctx_sched_ext_t dec_ext;
+
   ctx_mask_t wr_mask_r;
   ctx_sched_t wr_sched_r;
+  ctx_sched_ext_t wr_ext_r;
   push_e push_r;
+
+  // Pacing wheel
+  logic wheel_due;
+  logic wheel_due_nonempty;
+  logic [QP_W-1:0] wheel_due_head;
+  logic [QP_W-1:0] wheel_due_tail;
+  logic [WHEEL_W-1:0] wheel_now;
+  logic wheel_park_nonempty;
+  logic [QP_W-1:0] wheel_park_tail;
+  logic [WHEEL_W-1:0] park_slot;
 
   // Outputs
   logic job_valid_r;
   tx_job_t job_r;
   logic fetch_valid_r;
   fetch_req_t fetch_r;
+  logic urgent_fetch_valid_r;
+  fetch_req_t urgent_fetch_r;
   logic slot_free_valid_r;
   logic [SLOT_W-1:0] slot_free_slot_r;
   logic append_push_ready;
@@ -284,6 +319,11 @@ module tsh_sched
   logic pending_push_ready;
   logic pending_valid;
   retx_entry_t pending_head;
+  logic urgent_pending_push_ready;
+  logic urgent_pending_valid;
+  retx_entry_t urgent_pending_head;
+  logic [$clog2(URGENT_DEPTH+1)-1:0] urgent_pending_count;
+  retx_entry_t fetched_piece;
   logic [$clog2(RETX_DEPTH+1)-1:0] pending_count;
   logic rready_push;
   logic rready_push_ready;
@@ -312,9 +352,15 @@ module tsh_sched
   assign work_enable = run_r && i_cfg.enable && !i_cfg.quiesce;
   assign can_pick = work_enable && ready_list_r.nonempty && !job_valid_r
                  && append_push_ready && arm_push_ready;
-  assign can_fetch = work_enable && fetch_list_r.nonempty && !fetch_valid_r;
-  assign fetched_retx_fire = i_fetched_valid && i_fetched.retx && pending_valid
-                          && (pending_head.urgent ? urgent_push_ready : rready_push_ready);
+  assign can_fetch = work_enable && (fetch_list_r.nonempty || wake_list_r.nonempty) && !fetch_valid_r;
+
+  // QPs back from the wheel are fetched only when no other QP waits for its
+  // WQE, so paced QPs never hold up the WQE reads of unpaced ones.
+  assign fetch_head = fetch_list_r.nonempty ? fetch_list_r.head : wake_list_r.head;
+  assign fetched_retx_fire = i_fetched_valid && i_fetched.retx
+                          && (i_fetched.urgent ? (urgent_pending_valid && urgent_push_ready)
+                                               : (pending_valid && rready_push_ready));
+  assign fetched_piece = i_fetched.urgent ? urgent_pending_head : pending_head;
 
   always_comb begin
     start_splice = 1'b0;
@@ -328,7 +374,7 @@ module tsh_sched
     start_fetch = 1'b0;
     start_pick = 1'b0;
     if (run_r && state_r == S_IDLE) begin
-      if (tick_pending_r) begin
+      if (wheel_due) begin
         start_splice = 1'b1;
       end else if (i_fetched_valid && !i_fetched.retx) begin
         start_fetched = 1'b1;
@@ -337,8 +383,9 @@ module tsh_sched
       end else if (work_enable && i_piece_valid && i_piece.probe && !fetched_retx_fire
                    && rready_push_ready) begin
         start_probe = 1'b1;
-      end else if (work_enable && i_piece_valid && !i_piece.probe && !fetch_valid_r
-                   && pending_push_ready) begin
+      end else if (work_enable && i_piece_valid && !i_piece.probe
+                   && (i_piece.urgent ? (!urgent_fetch_valid_r && urgent_pending_push_ready)
+                                      : (!fetch_valid_r && pending_push_ready))) begin
         start_piece = 1'b1;
       end else if (pick_turn_r && can_pick) begin
         start_pick = 1'b1;
@@ -414,7 +461,6 @@ module tsh_sched
       lock_r <= 1'b0;
       stage_r <= '0;
       pick_turn_r <= 1'b1;
-      tick_pending_r <= 1'b0;
       retx_paused_r <= 1'b0;
       use_urgent_r <= 1'b0;
       run_r <= 1'b0;
@@ -430,11 +476,6 @@ module tsh_sched
       end
       run_r <= 1'b1;
       state_r <= state_nxt;
-      if (i_tick) begin
-        tick_pending_r <= 1'b1;
-      end else if (start_splice) begin
-        tick_pending_r <= 1'b0;
-      end
       if (state_r == S_RSP) begin
         stage_r <= 3'd1;
       end else if (state_r == S_STAGE) begin
@@ -445,7 +486,7 @@ module tsh_sched
         lock_r <= 1'b1;
       end else if (start_retx) begin
         op_r <= OP_RETX;
-        lock_r <= 1'b0;
+        lock_r <= 1'b1;
       end else if (start_piece) begin
         op_r <= OP_PIECE;
         lock_r <= 1'b0;
@@ -493,7 +534,7 @@ module tsh_sched
       qp_r <= start_flush ? i_flush.qp : i_ack_wake_qp;
     end
     if (start_fetch) begin
-      qp_r <= fetch_list_r.head;
+      qp_r <= fetch_head;
     end
     if (start_pick) begin
       qp_r <= ready_list_r.head;
@@ -512,12 +553,12 @@ module tsh_sched
       link_addr = ready_list_r.head;
     end else if (start_fetch) begin
       link_en = 1'b1;
-      link_addr = fetch_list_r.head;
+      link_addr = fetch_head;
     end else if (start_splice) begin
-      link_en = wheel_old_r.nonempty && ready_list_r.nonempty;
+      link_en = wheel_due_nonempty && wake_list_r.nonempty;
       link_we = 1'b1;
-      link_addr = ready_list_r.tail;
-      link_wdata = wheel_old_r.head;
+      link_addr = wake_list_r.tail;
+      link_wdata = wheel_due_head;
     end else if (state_r == S_PUSH) begin
       link_we = 1'b1;
       link_wdata = qp_r;
@@ -531,8 +572,8 @@ module tsh_sched
           link_addr = ready_list_r.tail;
         end
         PUSH_WHEEL: begin
-          link_en = wheel_new_r.nonempty;
-          link_addr = wheel_new_r.tail;
+          link_en = wheel_park_nonempty;
+          link_addr = wheel_park_tail;
         end
         default: begin
         end
@@ -550,6 +591,28 @@ module tsh_sched
     .i_addr(link_addr),
     .i_wdata(link_wdata),
     .o_rdata(link_rdata)
+  );
+
+  assign park_slot = wheel_now + j_wake_slots_r;
+
+  tsh_sched_wheel #(
+    .SLOTS(WHEEL_SLOTS),
+    .TICKS_PER_SLOT(TICKS_PER_SLOT)
+  ) u_wheel (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_tick(i_tick),
+    .o_due(wheel_due),
+    .o_due_nonempty(wheel_due_nonempty),
+    .o_due_head(wheel_due_head),
+    .o_due_tail(wheel_due_tail),
+    .i_due_taken(start_splice),
+    .o_now(wheel_now),
+    .i_park_slot(park_slot),
+    .o_park_nonempty(wheel_park_nonempty),
+    .o_park_tail(wheel_park_tail),
+    .i_park_valid(state_r == S_PUSH && push_r == PUSH_WHEEL),
+    .i_park_qp(qp_r)
   );
 
   function automatic list_t list_pushed(list_t list, logic [QP_W-1:0] qp);
@@ -574,37 +637,35 @@ module tsh_sched
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       fetch_list_r <= '0;
+      wake_list_r <= '0;
       ready_list_r <= '0;
-      wheel_new_r <= '0;
-      wheel_old_r <= '0;
       pop_apply_r <= 1'b0;
       pop_ready_r <= 1'b0;
+      pop_wake_r <= 1'b0;
     end else begin
       pop_apply_r <= start_pick || start_fetch;
       pop_ready_r <= start_pick;
+      pop_wake_r <= start_fetch && !fetch_list_r.nonempty;
       if (pop_apply_r) begin
-        if (pop_ready_r) begin
+        if (pop_wake_r) begin
+          wake_list_r <= list_popped(wake_list_r, link_rdata);
+        end else if (pop_ready_r) begin
           ready_list_r <= list_popped(ready_list_r, link_rdata);
         end else begin
           fetch_list_r <= list_popped(fetch_list_r, link_rdata);
         end
       end
-      if (start_splice) begin
-        if (wheel_old_r.nonempty) begin
-          ready_list_r.tail <= wheel_old_r.tail;
-          ready_list_r.nonempty <= 1'b1;
-          if (!ready_list_r.nonempty) begin
-            ready_list_r.head <= wheel_old_r.head;
-          end
+      if (start_splice && wheel_due_nonempty) begin
+        wake_list_r.tail <= wheel_due_tail;
+        wake_list_r.nonempty <= 1'b1;
+        if (!wake_list_r.nonempty) begin
+          wake_list_r.head <= wheel_due_head;
         end
-        wheel_old_r <= wheel_new_r;
-        wheel_new_r <= '0;
       end
       if (state_r == S_PUSH) begin
         case (push_r)
           PUSH_FETCH: fetch_list_r <= list_pushed(fetch_list_r, qp_r);
           PUSH_READY: ready_list_r <= list_pushed(ready_list_r, qp_r);
-          PUSH_WHEEL: wheel_new_r <= list_pushed(wheel_new_r, qp_r);
           default: begin
           end
         endcase
@@ -658,24 +719,38 @@ module tsh_sched
                  || (i_ctx_rsp_data.sched.sq_ci != i_ctx_rsp_data.db.sq_pi);
       c_retx_behind <= psn_lt(retx_psn, i_ctx_rsp_data.retx.acked_psn);
       c_paced <= (i_ctx_rsp_data.path.rate != RATE_FULL);
+      c_deficit <= budget_t'(signed'(i_ctx_rsp_data.sched_ext.deficit));
     end
   end
 
-  // Stage 1: WQE in, first subtractions done, product alone in its stage
-  logic [7:0] quantum;
+  // Stage 1: WQE in, first subtractions done, refill product alone in its stage
   logic [SQ_IDX_W-1:0] ring_mask;
   logic [SQ_IDX_W-1:0] ring_src;
   logic [LEN_W-1:0] len_low_mask;
+  logic [LEN_W-1:0] len_low;
+  logic [3:0] rate_exp;
 
-  assign quantum = (i_cfg.drr_quantum == '0) ? 8'd1 : i_cfg.drr_quantum;
   assign ring_mask = SQ_IDX_W'((17'd1 << c_sq_log_size) - 17'd1);
   assign ring_src = (op_r == OP_PIECE) ? piece_r.sq_idx : c_sched.sq_ci;
   assign len_low_mask = LEN_W'((33'd1 << (10 + int'(c_mtu))) - 33'd1);
+  assign len_low = i_slot_rd_data.length & len_low_mask;
+
+  always_comb begin
+    rate_exp = '0;
+    for (int b = 0; b < 16; b++) begin
+      if (c_rate[b]) rate_exp = 4'(b);
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     j_wqe_r <= i_slot_rd_data;
     j_floor_r <= pkts_t'(i_slot_rd_data.length >> (10 + int'(c_mtu)));
-    j_rem_r <= ((i_slot_rd_data.length & len_low_mask) != '0) || (i_slot_rd_data.length == '0);
+    j_rem_r <= (len_low != '0) || (i_slot_rd_data.length == '0);
+    if (len_low != '0) begin
+      j_last_len_r <= 13'(len_low);
+    end else begin
+      j_last_len_r <= (i_slot_rd_data.length == '0) ? 13'd0 : (13'd1024 << c_mtu);
+    end
     if (op_r == OP_PICK) begin
       j_start_r <= c_sched.next_psn;
       j_base_r <= c_sched.wr_active ? c_sched.wr_psn : c_sched.next_psn;
@@ -686,51 +761,127 @@ module tsh_sched
     j_window_ok_r <= (c_win_used[PSN_W-1:8] == '0);
     j_room_r <= 9'd256 - {1'b0, c_win_used[7:0]};
     j_refill_prod_r <= c_rate * c_elapsed;
-    j_lim_r <= (c_paced && op_r == OP_PICK && quantum > PACED_MAX_PKTS) ? PACED_MAX_PKTS : quantum;
+    j_budget_r <= c_deficit + budget_t'({1'b0, i_cfg.drr_quantum[16:9]});
+    j_quantum_pkts_r <= 8'(i_cfg.drr_quantum >> (10 + int'(c_mtu)));
+    j_cap_r <= 13'd1344 + (i_cfg.pace_200g ? 13'(c_rate >> 4) : 13'(c_rate >> 5));
+    j_rate_exp_r <= rate_exp;
     j_sq_ci_inc_r <= c_sched.sq_ci + SQ_IDX_W'(1);
     j_local_hi_inc_r <= i_slot_rd_data.local_addr[47:32] + 16'd1;
     j_remote_hi_inc_r <= i_slot_rd_data.remote_addr[63:32] + 32'd1;
     j_ring_idx_r <= ring_src & ring_mask;
   end
 
-  // Stage 2
+  // Stage 2: token balance, packets the deficit covers
+  logic [20:0] refill;
+  logic [TOKEN_W:0] balance_sum;
+  logic [7:0] deficit_pkts;
+  logic [7:0] lim_room;
+
+  assign refill = i_cfg.pace_200g ? j_refill_prod_r[27:7] : {1'b0, j_refill_prod_r[27:8]};
+  assign balance_sum = {1'b0, c_sched.tokens}
+                     + ((refill[20:TOKEN_W] != '0) ? {1'b0, {TOKEN_W{1'b1}}} : {1'b0, refill[TOKEN_W-1:0]});
+
+  always_comb begin
+    if (j_budget_r <= 0) begin
+      deficit_pkts = '0;
+    end else begin
+      deficit_pkts = 8'(j_budget_r[BUDGET_W-2:0] >> (1 + int'(c_mtu)));
+    end
+    if (op_r != OP_PICK) begin
+      lim_room = j_quantum_pkts_r;
+    end else if (j_room_r < {1'b0, deficit_pkts}) begin
+      lim_room = j_room_r[7:0];
+    end else begin
+      lim_room = deficit_pkts;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     j_total_r <= j_floor_r + pkts_t'(j_rem_r);
     j_sent_r <= j_start_r - j_base_r;
     j_retx_avail_r <= retx_head.piece.psn_end - j_start_r;
     j_retx_done_r <= !psn_lt(j_start_r, retx_head.piece.psn_end);
-    if (i_cfg.pace_200g) begin
-      j_refill_r <= (j_refill_prod_r[27:10] > 18'(TOKEN_CAP)) ? TOKEN_W'(TOKEN_CAP)
-                                                              : j_refill_prod_r[10+:TOKEN_W];
-    end else begin
-      j_refill_r <= (j_refill_prod_r[27:11] > 17'(TOKEN_CAP)) ? TOKEN_W'(TOKEN_CAP)
-                                                              : j_refill_prod_r[11+:TOKEN_W];
-    end
+    j_balance_r <= (balance_sum > (TOKEN_W + 1)'(j_cap_r)) ? TOKEN_W'(j_cap_r) : balance_sum[TOKEN_W-1:0];
+    j_deficit_short_r <= (deficit_pkts == '0);
+    j_lim_room_r <= lim_room;
+    j_rate_index_r <= 7'((c_rate << (4'd15 - j_rate_exp_r)) >> 8);
+    j_last_tokens_r <= 10'((17'(j_last_len_r) * 17'd21 + 17'd127) >> 7);
+    j_last_units_r <= 4'((j_last_len_r + 13'(DEFICIT_BYTES - 1)) >> 9);
     j_more_work_r <= (j_sq_ci_inc_r != c_sq_pi);
-    j_lim_room_r <= (op_r == OP_PICK && j_room_r < {1'b0, j_lim_r}) ? j_room_r[7:0] : j_lim_r;
     j_addr_r <= {c_sq_base + 36'(j_ring_idx_r[SQ_IDX_W-1:6]), j_ring_idx_r[5:0], 6'b0};
   end
 
-  // Stage 3
+  // Stage 3: bytes the tokens cover, product alone in its stage
+  logic [TOKEN_W-1:0] need;
+  logic [9:0] recip;
+
+  assign need = (TOKENS_PER_KB << c_mtu) + TOKEN_W'(1);
+
+  tsh_sched_recip u_recip (
+    .i_index(j_rate_index_r),
+    .o_value(recip)
+  );
+
   always_ff @(posedge i_clk) begin
     j_left_r <= j_total_r - j_sent_r[LEN_PKTS_W-1:0];
     j_offset_r <= LEN_W'(j_sent_r) << (10 + int'(c_mtu));
-    j_balance_sum_r <= balance_t'(signed'(c_sched.tokens)) + balance_t'(j_refill_r);
+    j_token_bytes_r <= 16'((24'(j_balance_r) * 24'd195) >> 5);
+    j_tokens_short_r <= (j_balance_r < need);
+    j_shortfall_r <= 10'(need - j_balance_r);
+    j_recip_r <= recip;
   end
 
-  // Stage 4
+  // Stage 4: packet count and its charges, wake product alone in its stage.
+  // A packet that ends its WR is charged its own bytes, every other one a full
+  // MTU. A count cut short of the WR's end never holds its last packet, so
+  // both charges are formed at once and the fit picks one.
   logic [PSN_W-1:0] avail;
+  logic [7:0] token_pkts;
+  logic [7:0] lim_tokens;
+  logic fits;
+  logic avail_last;
+  logic [7:0] avail_full;
+  logic [BUDGET_W-1:0] units_fit;
+  logic [BUDGET_W-1:0] units_cut;
+  logic [15:0] tokens_fit;
+  logic [15:0] tokens_cut;
 
   assign avail = (op_r == OP_RETX) ? j_retx_avail_r : PSN_W'(j_left_r);
+  assign token_pkts = 8'(j_token_bytes_r >> (10 + int'(c_mtu)));
+  assign lim_tokens = (c_paced && op_r == OP_PICK && token_pkts < j_lim_room_r) ? token_pkts : j_lim_room_r;
+  assign fits = (avail[PSN_W-1:8] == '0) && (avail[7:0] <= lim_tokens);
+  assign avail_last = (j_left_r == pkts_t'(avail));
+  assign avail_full = avail[7:0] - 8'(avail_last);
+  assign units_fit = (BUDGET_W'(avail_full) << (1 + int'(c_mtu))) + (avail_last ? BUDGET_W'(j_last_units_r) : '0);
+  assign units_cut = BUDGET_W'(lim_tokens) << (1 + int'(c_mtu));
+  assign tokens_fit = (((16'(avail_full) << 7) + (16'(avail_full) << 5) + (16'(avail_full) << 3)) << c_mtu)
+                    + (avail_last ? 16'(j_last_tokens_r) : '0);
+  assign tokens_cut = ((16'(lim_tokens) << 7) + (16'(lim_tokens) << 5) + (16'(lim_tokens) << 3)) << c_mtu;
 
   always_ff @(posedge i_clk) begin
-    j_fits_r <= (avail[PSN_W-1:8] == '0) && (avail[7:0] <= j_lim_room_r);
-    j_count_r <= ((avail[PSN_W-1:8] == '0) && (avail[7:0] <= j_lim_room_r)) ? avail[7:0] : j_lim_room_r;
+    j_fits_r <= fits;
+    j_count_r <= fits ? avail[7:0] : lim_tokens;
+    j_unit_charge_r <= fits ? units_fit : units_cut;
+    j_token_charge_r <= fits ? tokens_fit : tokens_cut;
+    j_short_wait_r <= ({6'd0, j_shortfall_r} <= (i_cfg.pace_200g ? (c_rate >> 4) : (c_rate >> 5)));
+    j_wake_prod_r <= j_shortfall_r * j_recip_r;
     j_bytes_left_r <= j_wqe_r.length - j_offset_r;
     j_local_lo_r <= {1'b0, j_wqe_r.local_addr[31:0]} + {1'b0, j_offset_r};
     j_remote_lo_r <= {1'b0, j_wqe_r.remote_addr[31:0]} + {1'b0, j_offset_r};
-    j_balance_r <= (j_balance_sum_r > balance_t'(TOKEN_CAP)) ? balance_t'(TOKEN_CAP) : j_balance_sum_r;
-    j_tokens_ok_r <= (j_balance_sum_r >= 0);
+  end
+
+  // Stage 5: the wake slot, needed only when the QP is pushed after the
+  // write-back
+  logic [19:0] wake_slots;
+
+  assign wake_slots = j_wake_prod_r >> ({1'b0, j_rate_exp_r} + (i_cfg.pace_200g ? 5'd4 : 5'd3));
+
+  always_ff @(posedge i_clk) begin
+    if (c_rate == '0 || wake_slots >= 20'(WAKE_SLOTS_MAX)) begin
+      j_wake_slots_r <= WAKE_SLOTS_MAX + WHEEL_W'(1);
+    end else begin
+      j_wake_slots_r <= WHEEL_W'(wake_slots) + WHEEL_W'(1);
+    end
   end
 
   // Stage 4 results used directly; the high address halves pick their carry
@@ -739,25 +890,25 @@ module tsh_sched
   assign remote_hi = j_remote_lo_r[32] ? j_remote_hi_inc_r : j_wqe_r.remote_addr[63:32];
 
   // Decision
-  logic [7:0] cost_per_pkt;
-  balance_t cost;
   logic [1:0] list_now;
+  budget_t deficit_left;
+  budget_t deficit_charged;
+  logic [TOKEN_W-1:0] tokens_left;
+  logic [TOKEN_W-1:0] tokens_charged;
+  logic park_fold;
 
-  always_comb begin
-    case (c_mtu)
-      MTU_1024: cost_per_pkt = 8'd21;
-      MTU_2048: cost_per_pkt = 8'd42;
-      default: cost_per_pkt = 8'd84;
-    endcase
-  end
-
-  assign cost = balance_t'(14'(npkts[3:0]) * 14'(cost_per_pkt));
+  assign deficit_left = j_budget_r - budget_t'(j_unit_charge_r);
+  assign deficit_charged = c_deficit - budget_t'(j_unit_charge_r);
+  assign tokens_left = j_balance_r - TOKEN_W'(j_token_charge_r);
+  assign tokens_charged = (16'(c_sched.tokens) > j_token_charge_r) ? c_sched.tokens - TOKEN_W'(j_token_charge_r) : '0;
+  assign park_fold = (c_elapsed[11:10] != 2'b00);
   assign list_now = c_sched.list;
   assign dec_paused = i_xoff[c_prio];
 
   always_comb begin
     dec_mask = '0;
     dec_sched = c_sched;
+    dec_ext.deficit = DEFICIT_W'(c_deficit);
     dec_push = PUSH_NONE;
     dec_job = 1'b0;
     dec_append = 1'b0;
@@ -769,6 +920,7 @@ module tsh_sched
     dec_fetch_data.addr = j_addr_r;
     dec_fetch_data.sq_idx = c_sched.sq_ci;
     dec_fetch_data.retx = 1'b0;
+    dec_fetch_data.urgent = 1'b0;
     dec_retx_pop = 1'b0;
     dec_retx_advance = 1'b0;
     dec_pending_push = 1'b0;
@@ -806,6 +958,14 @@ module tsh_sched
           dec_slot_free = 1'b1;
         end else if (c_rts && list_now == LIST_NONE && c_has_work) begin
           dec_mask = CTX_MASK_SCHED;
+          // A QP with nothing outstanding starts from a bucket of one full
+          // packet, so a stamp that the 12-bit time has wrapped past cannot
+          // hand it a burst.
+          if (c_idle) begin
+            dec_sched.tokens = need;
+            dec_sched.token_time = c_now;
+            dec_sched.last_job_npkts = '0;
+          end
           if (c_sched.slot_valid) begin
             dec_sched.list = LIST_READY;
             dec_push = PUSH_READY;
@@ -834,15 +994,20 @@ module tsh_sched
         end
       end
 
+      // A QP whose wheel slot came round arrives here with the wheel's list code
       OP_FETCH: begin
-        if (list_now == LIST_FETCH) begin
+        if (list_now == LIST_FETCH || list_now == LIST_WHEEL) begin
           dec_mask = CTX_MASK_SCHED;
           if (!c_rts) begin
             dec_sched.list = LIST_NONE;
+            dec_sched.slot_valid = 1'b0;
+            dec_sched.wr_active = 1'b0;
+            dec_slot_free = c_sched.slot_valid;
           end else if (c_sched.slot_valid) begin
             dec_sched.list = LIST_READY;
             dec_push = PUSH_READY;
           end else if (c_has_work) begin
+            dec_sched.list = LIST_FETCH;
             dec_fetch = 1'b1;
           end else begin
             dec_sched.list = LIST_NONE;
@@ -857,6 +1022,7 @@ module tsh_sched
           dec_fetch = 1'b1;
           dec_fetch_data.sq_idx = piece_r.sq_idx;
           dec_fetch_data.retx = 1'b1;
+          dec_fetch_data.urgent = piece_r.urgent;
           dec_pending_push = 1'b1;
         end
       end
@@ -883,6 +1049,12 @@ module tsh_sched
           dec_slot_free = 1'b1;
         end else if (!dec_paused) begin
           dec_job = 1'b1;
+          dec_mask = CTX_MASK_SCHED;
+          dec_ext.deficit = (deficit_charged < DEFICIT_FLOOR) ? DEFICIT_W'(DEFICIT_FLOOR)
+                                                              : DEFICIT_W'(deficit_charged);
+          if (c_paced) begin
+            dec_sched.tokens = tokens_charged;
+          end
           if (j_fits_r) begin
             dec_retx_pop = 1'b1;
             dec_slot_free = 1'b1;
@@ -893,13 +1065,14 @@ module tsh_sched
       end
 
       OP_PICK: begin
-        if (list_now == LIST_READY || list_now == LIST_WHEEL) begin
+        if (list_now == LIST_READY) begin
           dec_mask = CTX_MASK_SCHED;
           if (!c_rts || !c_sched.slot_valid) begin
             dec_sched.list = LIST_NONE;
             dec_sched.wr_active = 1'b0;
             dec_sched.slot_valid = 1'b0;
             dec_slot_free = c_sched.slot_valid;
+            dec_ext.deficit = '0;
           end else if (dec_paused) begin
             dec_sched.list = LIST_READY;
             dec_push = PUSH_READY;
@@ -912,22 +1085,39 @@ module tsh_sched
             dec_sched.slot_valid = 1'b0;
             dec_slot_free = 1'b1;
             dec_arm = j_window_ok_r && c_idle;
-          end else if (c_paced && !j_tokens_ok_r) begin
-            // Parking moves token_time without a job, so the last job's
-            // packets would look younger than they are. The retransmit
-            // manager then counts them as old.
+          end else if (c_paced && j_tokens_short_r) begin
+            // A QP parked for more than two slots gives its WQE slot back like
+            // a blocked one, so paced QPs cannot hold the slots that unpaced
+            // ones need. Parking keeps token_time at the last job, so the
+            // refill is rounded once per job. Only a stamp that the 12-bit
+            // elapsed time could outrun is moved, and then the retransmit
+            // manager must count the last job as old.
             dec_sched.list = LIST_WHEEL;
-            dec_sched.tokens = j_balance_r[TOKEN_W-1:0];
-            dec_sched.token_time = c_now;
-            dec_sched.last_job_npkts = '0;
             dec_push = PUSH_WHEEL;
+            if (!j_short_wait_r) begin
+              dec_sched.slot_valid = 1'b0;
+              dec_slot_free = 1'b1;
+            end
+            if (park_fold) begin
+              dec_sched.tokens = j_balance_r;
+              dec_sched.token_time = c_now;
+              dec_sched.last_job_npkts = '0;
+            end
+          end else if (j_deficit_short_r) begin
+            dec_ext.deficit = DEFICIT_W'(j_budget_r);
+            dec_sched.list = LIST_READY;
+            dec_push = PUSH_READY;
           end else begin
             dec_job = 1'b1;
             dec_arm = c_idle;
             dec_sched.next_psn = c_sched.next_psn + PSN_W'(npkts);
             dec_sched.token_time = c_now;
             dec_sched.last_job_npkts = npkts;
-            dec_sched.tokens = c_paced ? TOKEN_W'(j_balance_r - cost) : TOKEN_W'(TOKEN_CAP);
+            if (c_paced) begin
+              dec_sched.tokens = tokens_left;
+            end
+            dec_ext.deficit = (deficit_left > DEFICIT_CARRY_MAX) ? DEFICIT_W'(DEFICIT_CARRY_MAX)
+                                                                 : DEFICIT_W'(deficit_left);
             if (!c_sched.wr_active) begin
               dec_append = 1'b1;
               dec_sched.wr_active = 1'b1;
@@ -946,6 +1136,7 @@ module tsh_sched
                 dec_push = PUSH_FETCH;
               end else begin
                 dec_sched.list = LIST_NONE;
+                dec_ext.deficit = '0;
               end
             end else begin
               dec_sched.list = LIST_READY;
@@ -965,6 +1156,7 @@ module tsh_sched
     if (state_r == S_DECIDE) begin
       wr_mask_r <= dec_mask;
       wr_sched_r <= dec_sched;
+      wr_ext_r <= dec_ext;
       push_r <= dec_push;
     end
   end
@@ -980,9 +1172,11 @@ module tsh_sched
     if (state_r == S_DECIDE) begin
       o_ctx_wr.mask = dec_mask;
       o_ctx_wr.data.sched = dec_sched;
+      o_ctx_wr.data.sched_ext = dec_ext;
     end else begin
       o_ctx_wr.mask = wr_mask_r;
       o_ctx_wr.data.sched = wr_sched_r;
+      o_ctx_wr.data.sched_ext = wr_ext_r;
     end
   end
 
@@ -991,6 +1185,7 @@ module tsh_sched
     if (!i_rst_n) begin
       job_valid_r <= 1'b0;
       fetch_valid_r <= 1'b0;
+      urgent_fetch_valid_r <= 1'b0;
       slot_free_valid_r <= 1'b0;
       retx_cur_valid_r <= 1'b0;
       urgent_cur_valid_r <= 1'b0;
@@ -1000,10 +1195,15 @@ module tsh_sched
       end else if (i_job_ready) begin
         job_valid_r <= 1'b0;
       end
-      if (state_r == S_DECIDE && dec_fetch) begin
+      if (state_r == S_DECIDE && dec_fetch && !dec_fetch_data.urgent) begin
         fetch_valid_r <= 1'b1;
-      end else if (i_fetch_ready) begin
+      end else if (i_fetch_ready && !urgent_fetch_valid_r) begin
         fetch_valid_r <= 1'b0;
+      end
+      if (state_r == S_DECIDE && dec_fetch && dec_fetch_data.urgent) begin
+        urgent_fetch_valid_r <= 1'b1;
+      end else if (i_fetch_ready) begin
+        urgent_fetch_valid_r <= 1'b0;
       end
       slot_free_valid_r <= (state_r == S_DECIDE) && dec_slot_free;
       if (state_r == S_DECIDE && (dec_retx_pop || dec_retx_advance)) begin
@@ -1021,7 +1221,9 @@ module tsh_sched
       if (dec_job) begin
         job_r <= dec_job_data;
       end
-      if (dec_fetch) begin
+      if (dec_fetch && dec_fetch_data.urgent) begin
+        urgent_fetch_r <= dec_fetch_data;
+      end else if (dec_fetch) begin
         fetch_r <= dec_fetch_data;
       end
       slot_free_slot_r <= dec_slot_free_slot;
@@ -1035,8 +1237,11 @@ module tsh_sched
 
   assign o_job_valid = job_valid_r;
   assign o_job = job_r;
-  assign o_fetch_valid = fetch_valid_r;
-  assign o_fetch = fetch_r;
+  // An urgent fetch is offered ahead of an ordinary one that is still
+  // waiting, so the offer may change from ordinary to urgent before it is
+  // taken.
+  assign o_fetch_valid = fetch_valid_r || urgent_fetch_valid_r;
+  assign o_fetch = urgent_fetch_valid_r ? urgent_fetch_r : fetch_r;
   assign o_slot_free_valid = slot_free_valid_r;
   assign o_slot_free_slot = slot_free_slot_r;
 
@@ -1082,13 +1287,28 @@ module tsh_sched
   ) u_pending (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
-    .i_push_valid(state_r == S_DECIDE && dec_pending_push),
+    .i_push_valid(state_r == S_DECIDE && dec_pending_push && !piece_r.urgent),
     .o_push_ready(pending_push_ready),
     .i_push_data(piece_r),
     .o_pop_valid(pending_valid),
-    .i_pop_ready(fetched_retx_fire),
+    .i_pop_ready(fetched_retx_fire && !i_fetched.urgent),
     .o_pop_data(pending_head),
     .o_count(pending_count)
+  );
+
+  tsh_fifo #(
+    .WIDTH($bits(retx_entry_t)),
+    .DEPTH(URGENT_DEPTH)
+  ) u_urgent_pending (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_push_valid(state_r == S_DECIDE && dec_pending_push && piece_r.urgent),
+    .o_push_ready(urgent_pending_push_ready),
+    .i_push_data(piece_r),
+    .o_pop_valid(urgent_pending_valid),
+    .i_pop_ready(fetched_retx_fire && i_fetched.urgent),
+    .o_pop_data(urgent_pending_head),
+    .o_count(urgent_pending_count)
   );
 
   always_comb begin
@@ -1096,9 +1316,9 @@ module tsh_sched
     urgent_push = 1'b0;
     rready_push_data = '0;
     if (fetched_retx_fire) begin
-      rready_push = (i_fetched.status == ST_OK) && !pending_head.urgent;
-      urgent_push = (i_fetched.status == ST_OK) && pending_head.urgent;
-      rready_push_data.piece = pending_head;
+      rready_push = (i_fetched.status == ST_OK) && !i_fetched.urgent;
+      urgent_push = (i_fetched.status == ST_OK) && i_fetched.urgent;
+      rready_push_data.piece = fetched_piece;
       rready_push_data.slot = i_fetched.slot;
     end else if (start_probe) begin
       rready_push = 1'b1;
@@ -1173,7 +1393,7 @@ module tsh_sched
         linked_r[ready_list_r.head] <= 1'b0;
       end
       if (start_fetch) begin
-        linked_r[fetch_list_r.head] <= 1'b0;
+        linked_r[fetch_head] <= 1'b0;
       end
       if (state_r == S_PUSH && push_r != PUSH_NONE) begin
         linked_r[qp_r] <= 1'b1;
@@ -1185,7 +1405,7 @@ module tsh_sched
     (state_r == S_PUSH && push_r != PUSH_NONE) |-> !linked_r[qp_r]);
 
   a_popped_linked : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (start_pick |-> linked_r[ready_list_r.head]) and (start_fetch |-> linked_r[fetch_list_r.head]));
+    (start_pick |-> linked_r[ready_list_r.head]) and (start_fetch |-> linked_r[fetch_head]));
 `endif
 
   a_window : assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -1205,14 +1425,21 @@ module tsh_sched
     (o_job_valid && !i_job_ready) |=> (o_job_valid && $stable(o_job)));
 
   a_fetch_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_fetch_valid && !i_fetch_ready) |=> (o_fetch_valid && $stable(o_fetch)));
+    (o_fetch_valid && !i_fetch_ready) |=> (o_fetch_valid && ($stable(o_fetch) || o_fetch.urgent)));
+
+  a_urgent_fetch_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (urgent_fetch_valid_r && !i_fetch_ready) |=> (urgent_fetch_valid_r && $stable(urgent_fetch_r)));
+
+  a_fetched_retx_matched : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_fetched_valid && i_fetched.retx) |-> (i_fetched.urgent ? urgent_pending_valid : pending_valid));
 
   a_one_start : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     $onehot0({start_splice, start_fetched, start_retx, start_piece, start_probe, start_wake,
               start_ack_wake, start_fetch, start_pick}));
 
   a_retx_credits : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (int'(pending_count) + int'(rready_count) + int'(urgent_count) <= 2 * RETX_DEPTH + URGENT_DEPTH)
+    (int'(pending_count) + int'(rready_count) + int'(urgent_count) + int'(urgent_pending_count)
+     <= 2 * RETX_DEPTH + 2 * URGENT_DEPTH)
     && (int'(append_count) <= OUT_DEPTH) && (int'(arm_count) <= OUT_DEPTH));
 
 endmodule

@@ -1,0 +1,533 @@
+// Top-level tests of failover, errors and loss recovery with many QPs
+`timescale 1ps / 1ps
+package tsh_tests_scale_pkg;
+  import tb_pkg::*;
+  import tsh_ref_pkg::*;
+  import tsh_tests_ref_pkg::*;
+  import tsh_tests_cases_pkg::*;
+
+  class tsh_scale_tests;
+    // Requirement targets
+    localparam real TARGET_FAILOVER_US = 161.0;
+    localparam real TARGET_LOSS_GBPS = 180.0;
+    localparam real TARGET_RETX_RATIO = 1.05;
+    localparam real LINE_GBPS = 200.0;
+
+    static tsh_case_log log;
+
+    static task run(string name, inout bit known);
+      if (known) begin
+        return;
+      end
+      known = 1;
+      case (name)
+        "ref_failover_64",
+        "case_slverr_16qp",
+        "case_evict_expiry",
+        "ref_scale_1024",
+        "ref_loss_long": begin
+        end
+        default: begin
+          known = 0;
+          return;
+        end
+      endcase
+
+      tsh_ref_tests::start();
+      log = new();
+      tb_hooks::add_observer(log);
+      case (name)
+        "ref_failover_64": test_failover_64();
+        "case_slverr_16qp": test_slverr_16qp();
+        "case_evict_expiry": test_evict_expiry();
+        "ref_scale_1024": test_scale_1024();
+        "ref_loss_long": test_loss_long();
+        default: begin
+        end
+      endcase
+      tsh_ref_tests::sb.final_check();
+    endtask
+
+    // ----------------------------------------------------------------------------------------
+    // Helpers
+
+    static function tsh_ref_model model();
+      return tsh_ref_tests::model;
+    endfunction
+
+    static task counter(int engine, int index, output int value);
+      bit [31:0] raw;
+      tb_env::fw[engine].counter_read(index, raw);
+      value = int'(raw);
+    endtask
+
+    // Both ends of a QP from RESET to RTS at once, in the reference tests' layout
+    static task connect_pair(int qp, int mtu_code, bit ipv6, int num_paths, bit gbn, int rto_us,
+                             int retry_limit);
+      for (int engine = 0; engine < 2; engine++) begin
+        automatic int e = engine;
+        fork
+          begin
+            tb_qp_cfg cfg = new();
+            int result;
+            cfg.mtu_code = mtu_code;
+            cfg.ipv6 = ipv6;
+            cfg.gbn = gbn;
+            cfg.num_paths = num_paths;
+            cfg.sq_log2 = 8;
+            cfg.rto_us = rto_us;
+            cfg.retry_limit = retry_limit;
+            cfg.send_cq = tsh_ref_tests::SEND_CQ;
+            cfg.recv_cq = tsh_ref_tests::RECV_CQ;
+            cfg.dest_qp = qp;
+            cfg.sq_base = tsh_ref_tests::SQ_REGION + tsh_ref_tests::SQ_STRIDE * 48'(qp);
+            for (int path = 0; path < 4; path++) begin
+              cfg.sport[path] = tsh_ref_tests::SPORT_BASE + 16'(path);
+              cfg.route[path] = (ipv6 ? 2 : 0) + (path % 2);
+            end
+            cfg.sq_psn = tsh_ref_tests::default_psn(e, qp);
+            cfg.rq_psn = tsh_ref_tests::default_psn(1 - e, qp);
+            tsh_ref_tests::fw[e].qp_modify(qp, QPS_RTS, cfg, result);
+            tb_env::check(result == MOD_OK, $sformatf("engine %s QP %0d: RESET to RTS gave %0d",
+                                                      tb_env::engine_name(e), qp, result));
+            tsh_ref_tests::cfgs[e][qp] = cfg;
+          end
+        join_none
+      end
+      wait fork;
+    endtask
+
+    static task post_recv_ok(int engine, int qp, int count);
+      bit [1:0] resp;
+      tsh_ref_tests::fw[engine].post_recv(qp, count, resp);
+      tb_env::check(resp == RESP_OKAY, $sformatf("engine %s QP %0d: receive post of %0d answered %0d",
+                                                 tb_env::engine_name(engine), qp, count, resp));
+    endtask
+
+    static task post_ok(int engine, int qp, tb_wqe wqes[$]);
+      bit [1:0] resp;
+      tsh_ref_tests::post(engine, qp, wqes, resp);
+      tb_env::check(resp == RESP_OKAY, $sformatf("engine %s QP %0d: doorbell of %0d WRs answered %0d",
+                                                 tb_env::engine_name(engine), qp, wqes.size(), resp));
+    endtask
+
+    // Payload of data packets that left an engine in a window, in Gb/s
+    static function real tx_gbps(int engine, realtime from_time, realtime to_time);
+      longint bytes = 0;
+      for (int i = tb_env::frames[engine][TB_DIR_TX].size() - 1; i >= 0; i--) begin
+        tb_frame item = tb_env::frames[engine][TB_DIR_TX][i];
+        if (item.t_start < from_time) begin
+          break;
+        end
+        if (item.is_data() && item.t_start < to_time) begin
+          bytes += item.payload_len();
+        end
+      end
+      return real'(bytes) * 8.0 / ((to_time - from_time) / 1000.0);
+    endfunction
+
+    // Steady payload rate at a receiving engine: unique payload between the 10% and 90%
+    // points of all that arrived, which leaves out the start and the last loss's timeout
+    static function real steady_gbps(int engine, output longint total_bytes);
+      longint cumulative = 0;
+      realtime t_low = -1;
+      realtime t_high = -1;
+      total_bytes = 0;
+      for (int i = 0; i < tsh_ref_tests::sb.rx_first_bytes[engine].size(); i++) begin
+        total_bytes += tsh_ref_tests::sb.rx_first_bytes[engine][i];
+      end
+      for (int i = 0; i < tsh_ref_tests::sb.rx_first_bytes[engine].size(); i++) begin
+        cumulative += tsh_ref_tests::sb.rx_first_bytes[engine][i];
+        if (t_low < 0 && cumulative >= total_bytes / 10) begin
+          t_low = tsh_ref_tests::sb.rx_first_time[engine][i];
+        end
+        if (t_high < 0 && cumulative >= total_bytes - total_bytes / 10) begin
+          t_high = tsh_ref_tests::sb.rx_first_time[engine][i];
+        end
+      end
+      return t_high > t_low ? 0.8 * real'(total_bytes) * 8.0 / ((t_high - t_low) / 1000.0) : 0.0;
+    endfunction
+
+    // ----------------------------------------------------------------------------------------
+    // Tests
+
+    // 64 QPs send at line rate on path 0 when it dies. Every QP must send on path 1 within
+    // 4 RTOs plus 1 us of the moment its retransmit deadline was last set.
+    static task test_failover_64();
+      localparam int QPS = 64;
+      localparam int FIRST_QP = 640;
+      localparam int WRS = 3;
+      localparam int WR_BYTES = 64 * 1024;
+      localparam real RTO_US = 40.0;
+      localparam real KILL_US = 100.0;
+      localparam real LOAD_WINDOW_US = 20.0;
+      tsh_failover_timing timings[$];
+      realtime t_dead;
+      real load_gbps;
+      real worst_deadline_us;
+      real worst_death_us;
+      int over;
+      int resumed = 0;
+      int migrations;
+      int errors;
+
+      tsh_ref_tests::setup_pair();
+      for (int i = 0; i < QPS; i++) begin
+        connect_pair(FIRST_QP + i, MTU_4096, i % 2 == 1, 2, 1'b0, int'(RTO_US), 3);
+        post_recv_ok(1, FIRST_QP + i, WRS);
+      end
+      for (int i = 0; i < QPS; i++) begin
+        tb_wqe wqes[$];
+        for (int w = 0; w < WRS; w++) begin
+          wqes.push_back(tsh_ref_tests::make_wr(0, WR_BYTES, w % 2 == 1,
+                                                32'hFA64_0000 | 32'(i * 16 + w)));
+        end
+        post_ok(0, FIRST_QP + i, wqes);
+      end
+
+      tsh_ref_tests::wait_us(KILL_US);
+      tb_env::fabric.dead_path[0] = 1'b1;
+      t_dead = $realtime;
+      load_gbps = tx_gbps(0, t_dead - LOAD_WINDOW_US * 1.0e6, t_dead);
+      $display("failover_64: path 0 died at %0.2f us, payload sent in the %0.0f us before it %0.1f Gb/s",
+               t_dead / 1.0e6, LOAD_WINDOW_US, load_gbps);
+      tsh_ref_tests::finish(3000.0);
+
+      for (int i = 0; i < QPS; i++) begin
+        tsh_failover_timing timing = new(0, FIRST_QP + i, RTO_US, t_dead);
+        timing.measure(tsh_ref_tests::cfgs[0][FIRST_QP + i].sq_psn, 1);
+        timings.push_back(timing);
+        if (timing.resumed >= 0) begin
+          resumed++;
+        end
+      end
+      over = tsh_failover_timing::report("failover_64", timings, worst_deadline_us, worst_death_us);
+
+      // Every frame of the latest QP, for the owner of the miss
+      if (over > 0) begin
+        int worst = -1;
+        foreach (timings[i]) begin
+          if (timings[i].resumed >= 0 &&
+              (worst < 0 || timings[i].from_deadline_us() > timings[worst].from_deadline_us())) begin
+            worst = i;
+          end
+        end
+        tsh_case_tests::show_timeline("failover_64", timings[worst].qp);
+      end
+      $display("PERF failover64_us=%0.1f target=%0d", worst_deadline_us, int'(TARGET_FAILOVER_US));
+      $display("PERF failover64_from_death_us=%0.1f", worst_death_us);
+      counter(0, CNT_MIGRATION, migrations);
+      counter(0, CNT_QP_ERROR, errors);
+
+      tb_env::check(load_gbps >= 0.9 * LINE_GBPS,
+                    $sformatf("payload rate before the path died was %0.1f Gb/s, not full load", load_gbps));
+      tb_env::check(resumed == QPS, $sformatf("%0d of %0d QPs sent on path 1", resumed, QPS));
+      foreach (timings[i]) begin
+        if (timings[i].resumed >= 0) begin
+          tb_env::check(timings[i].from_deadline_us() <= TARGET_FAILOVER_US,
+                        $sformatf("QP %0d resumed on path 1 %0.1f us after its deadline was set, target %0.0f us",
+                                  timings[i].qp, timings[i].from_deadline_us(), TARGET_FAILOVER_US));
+        end
+      end
+      tb_env::check(migrations == QPS, $sformatf("%0d path migrations for %0d QPs", migrations, QPS));
+      tb_env::check(errors == 0, $sformatf("%0d QPs moved to ERROR", errors));
+    endtask
+
+    // 16 QPs each post a short write and then a write-with-immediate. Every write meets an
+    // error response at the responder, all within 1 us. Placement writes take 2 us, so
+    // every immediate has arrived and is being written when the first error returns. No
+    // QP may report its immediate received, and both ends of every QP fail.
+    static task test_slverr_16qp();
+      localparam int QPS = 16;
+      localparam int FIRST_QP = 816;
+      localparam int WRITE_BYTES = 256;
+      localparam int IMM_BYTES = 256;
+      localparam real SPREAD_US = 1.0;
+      realtime first_error = -1;
+      realtime last_error = -1;
+      int slverrs = 0;
+      int errors_a;
+      int errors_b;
+      int naks_b;
+
+      tb_env::mem[1].latency_mean_ns = 2000;
+      tb_env::mem[1].latency_jitter_pct = 0;
+      tsh_ref_tests::setup_pair();
+      for (int i = 0; i < QPS; i++) begin
+        connect_pair(FIRST_QP + i, MTU_4096, i % 2 == 1, 1, 1'b0, 40, 3);
+        post_recv_ok(1, FIRST_QP + i, 1);
+      end
+
+      // Credit ACKs first. The sender's priority is then paused while every WR is posted, so
+      // the writes leave back to back when it resumes.
+      tsh_ref_tests::wait_us(5.0);
+      tb_env::mac[0].pause(0);
+      for (int i = 0; i < QPS; i++) begin
+        tb_wqe early = tsh_ref_tests::make_wr(0, WRITE_BYTES, 1'b0, 0);
+        tb_wqe late = tsh_ref_tests::make_wr(0, IMM_BYTES, 1'b1, 32'h5E16_0000 | 32'(i));
+        bit [47:0] failing = early.remote_addr[47:0];
+        tb_env::mem[1].slverr_add_range(failing, failing + 48'(WRITE_BYTES - 1), 1'b1);
+        tsh_ref_tests::fw[0].write_wqe(FIRST_QP + i, early);
+        tsh_ref_tests::fw[0].write_wqe(FIRST_QP + i, late);
+      end
+      for (int i = 0; i < QPS; i++) begin
+        bit [1:0] resp;
+        tsh_ref_tests::fw[0].doorbell(FIRST_QP + i, resp);
+        tb_env::check(resp == RESP_OKAY, $sformatf("QP %0d: doorbell answered %0d", FIRST_QP + i, resp));
+      end
+      tsh_ref_tests::wait_us(3.0);
+      tb_env::mac[0].resume(0);
+      tsh_ref_tests::finish(400.0);
+
+      foreach (tb_env::mem[1].writes[i]) begin
+        tb_mem_write write = tb_env::mem[1].writes[i];
+        if (write.slverr_injected && write.done) begin
+          slverrs++;
+          if (first_error < 0 || write.b_time < first_error) begin
+            first_error = write.b_time;
+          end
+          if (write.b_time > last_error) begin
+            last_error = write.b_time;
+          end
+        end
+      end
+      $display("slverr_16qp: %0d error responses from %0.3f to %0.3f us", slverrs, first_error / 1.0e6,
+               last_error / 1.0e6);
+      tb_env::check(slverrs == QPS, $sformatf("%0d error responses for %0d failing writes", slverrs, QPS));
+      tb_env::check(slverrs > 0 && (last_error - first_error) / 1.0e6 <= SPREAD_US,
+                    $sformatf("error responses spread over %0.3f us, the case needs them within %0.1f us",
+                              (last_error - first_error) / 1.0e6, SPREAD_US));
+
+      for (int i = 0; i < QPS; i++) begin
+        int qp = FIRST_QP + i;
+        bit [23:0] first_psn = tsh_ref_tests::cfgs[0][qp].sq_psn;
+        realtime immediate = tsh_ref_tests::first_on_path(1, TB_DIR_RX, qp, -1, 0, int'(24'(first_psn + 24'd1)));
+        $display("slverr_16qp: QP %0d write reached the responder at %0.3f us, the immediate at %0.3f us",
+                 qp, tsh_ref_tests::first_on_path(1, TB_DIR_RX, qp, -1, 0, int'(first_psn)) / 1.0e6,
+                 immediate / 1.0e6);
+        tb_env::check(immediate >= 0 && immediate < first_error,
+                      $sformatf("QP %0d: the immediate reached the responder at %0.3f us, not before the first error response",
+                                qp, immediate / 1.0e6));
+        $display("slverr_16qp: QP %0d sender %0d ok, %0d remote operation error, %0d flushed; responder %0d ok and %0d failed receive CQEs, %0d QP error CQEs",
+                 qp, model().count_status(0, qp, ST_OK), model().count_status(0, qp, ST_REMOTE_OP_ERR),
+                 model().count_status(0, qp, ST_FLUSHED), log.count(1, qp, CQE_WRITE_IMM_RECV, ST_OK),
+                 log.count(1, qp, CQE_WRITE_IMM_RECV, -1) - log.count(1, qp, CQE_WRITE_IMM_RECV, ST_OK),
+                 log.count(1, qp, CQE_QP_ERROR, -1));
+        tb_env::check(log.count(1, qp, CQE_WRITE_IMM_RECV, ST_OK) == 0,
+                      $sformatf("QP %0d: the responder reported the write-with-immediate received ok after the earlier write failed",
+                                qp));
+        tb_env::check(model().count_status(0, qp, ST_REMOTE_OP_ERR) == 1 &&
+                      model().count_status(0, qp, ST_FLUSHED) == 1,
+                      $sformatf("QP %0d: send completions were not a remote operation error and a flush", qp));
+        tb_env::check(log.count(1, qp, CQE_QP_ERROR, -1) == 1 && log.count(0, qp, CQE_QP_ERROR, -1) == 1,
+                      $sformatf("QP %0d: %0d QP error CQEs at the sender and %0d at the responder, expected 1 each",
+                                qp, log.count(0, qp, CQE_QP_ERROR, -1), log.count(1, qp, CQE_QP_ERROR, -1)));
+      end
+      counter(0, CNT_QP_ERROR, errors_a);
+      counter(1, CNT_QP_ERROR, errors_b);
+      counter(1, CNT_NAK_SENT, naks_b);
+      tb_env::check(errors_a == QPS && errors_b == QPS,
+                    $sformatf("%0d QPs moved to ERROR at the sender and %0d at the responder, expected %0d",
+                              errors_a, errors_b, QPS));
+      tb_env::check(naks_b >= QPS, $sformatf("the responder sent %0d NAKs for %0d failed writes", naks_b, QPS));
+      for (int i = 0; i < QPS; i++) begin
+        tsh_ref_tests::release_qp(0, FIRST_QP + i);
+        tsh_ref_tests::release_qp(1, FIRST_QP + i);
+      end
+    endtask
+
+    // 384 QPs, twelve times the context cache, send in waves while their short RTOs expire.
+    // The last packet of every WR loses its first copy and 2% of all data is lost, so the
+    // timer wheel and ACK processing touch contexts that the sends keep pushing out of the
+    // cache. QP numbers are spread over the whole range.
+    static task test_evict_expiry();
+      localparam int QPS = 384;
+      localparam int WAVES = 4;
+      localparam int MAX_BYTES = 8192;
+      int qps[$];
+      int expiries;
+      int resent;
+      int migrations;
+      int errors;
+
+      tsh_ref_tests::setup_pair(12, 12);
+      for (int i = 0; i < QPS; i++) begin
+        int qp = (i * 37 + 5) % 1024;
+        int rto_us = int'(tsh_ref_tests::rng.range(6, 20));
+        connect_pair(qp, int'(tsh_ref_tests::rng.range(0, 2)), i % 2 == 1, 2, i % 8 == 7, rto_us, 7);
+        post_recv_ok(1, qp, WAVES);
+        qps.push_back(qp);
+      end
+      tb_env::fabric.drop_ppm[0] = 20_000;
+
+      // Each wave visits the QPs in a new order, with a pause that lets some RTOs run out
+      for (int wave = 0; wave < WAVES; wave++) begin
+        qps.shuffle();
+        foreach (qps[i]) begin
+          tb_wqe wqes[$];
+          tsh_ref_qp q;
+          tsh_ref_wr wr;
+          wqes.push_back(tsh_ref_tests::make_wr(0, int'(tsh_ref_tests::rng.range(0, MAX_BYTES)),
+                                                tsh_ref_tests::rng.range(0, 1) == 1,
+                                                32'hE0C0_0000 | 32'(qps[i] * 16 + wave), 1'b1));
+          post_ok(0, qps[i], wqes);
+          q = model().find_qp(0, qps[i]);
+          wr = q.sends[q.sends.size() - 1];
+          tsh_ref_tests::faults.drop(0, qps[i], wr.last_psn, 1);
+        end
+        tsh_ref_tests::wait_us(real'(tsh_ref_tests::rng.range(3, 15)));
+      end
+      tsh_ref_tests::finish(2000.0);
+
+      counter(0, CNT_RTO_EXPIRY, expiries);
+      counter(0, CNT_TX_RETX_PKTS, resent);
+      counter(0, CNT_MIGRATION, migrations);
+      counter(0, CNT_QP_ERROR, errors);
+      $display("evict_expiry: %0d timer expiries, %0d packets resent, %0d migrations, %0d data frames lost",
+               expiries, resent, migrations, tb_env::fabric.dropped(0));
+      tb_env::check(tsh_ref_tests::faults.dropped == QPS * WAVES,
+                    $sformatf("%0d of %0d last packets lost on purpose", tsh_ref_tests::faults.dropped,
+                              QPS * WAVES));
+      tb_env::check(expiries >= QPS, $sformatf("%0d timer expiries for %0d QPs that each lost a tail",
+                                               expiries, QPS));
+      tb_env::check(errors == 0, $sformatf("%0d QPs moved to ERROR", errors));
+    endtask
+
+    // Every QP is open at once on two paths and posts a few small writes and
+    // write-with-immediates, and every fourth QP sends back as well. Both directions lose 1%
+    // of their data frames and mark 1% of all frames with ECN.
+    static task test_scale_1024();
+      localparam int QPS = 1024;
+      localparam int MAX_WRS = 3;
+      localparam int MAX_BYTES = 6144;
+      tb_wqe wqes[2][QPS][$];
+      int imms[2][QPS];
+      real gbps[2];
+      longint bytes[2];
+      int errors[2];
+      int marked;
+
+      tsh_ref_tests::setup_pair(12, 12);
+      for (int qp = 0; qp < QPS; qp++) begin
+        connect_pair(qp, int'(tsh_ref_tests::rng.range(0, 2)), qp % 3 == 0, 2, qp % 16 == 5, 40, 3);
+      end
+
+      // Messages and the receive slots their immediates need
+      for (int qp = 0; qp < QPS; qp++) begin
+        for (int engine = 0; engine < 2; engine++) begin
+          int count = engine == 0 ? int'(tsh_ref_tests::rng.range(1, MAX_WRS)) :
+                      qp % 4 == 0 ? int'(tsh_ref_tests::rng.range(1, 2)) : 0;
+          for (int w = 0; w < count; w++) begin
+            bit imm = tsh_ref_tests::rng.range(0, 1) == 1;
+            wqes[engine][qp].push_back(tsh_ref_tests::make_wr(engine, int'(tsh_ref_tests::rng.range(0, MAX_BYTES)),
+                                                               imm, 32'h5CA1_0000 | 32'(qp * 8 + engine * 4 + w),
+                                                               1'b1));
+            imms[engine][qp] += imm ? 1 : 0;
+          end
+          if (imms[engine][qp] > 0) begin
+            post_recv_ok(1 - engine, qp, imms[engine][qp]);
+          end
+        end
+      end
+
+      for (int direction = 0; direction < 2; direction++) begin
+        tb_env::fabric.drop_ppm[direction] = 10_000;
+        tb_env::fabric.ecn_ppm[direction] = 10_000;
+      end
+      for (int qp = 0; qp < QPS; qp++) begin
+        for (int engine = 0; engine < 2; engine++) begin
+          if (wqes[engine][qp].size() > 0) begin
+            post_ok(engine, qp, wqes[engine][qp]);
+          end
+        end
+      end
+      tsh_ref_tests::finish(4000.0);
+
+      for (int engine = 0; engine < 2; engine++) begin
+        gbps[engine] = steady_gbps(engine, bytes[engine]);
+        counter(engine, CNT_QP_ERROR, errors[engine]);
+      end
+      counter(1, CNT_RX_ECN, marked);
+      $display("PERF scale1024_payload_gbps=%0.1f", gbps[1]);
+      $display("scale_1024: A to B %0d payload bytes at %0.1f Gb/s, B to A %0d bytes at %0.1f Gb/s",
+               bytes[1], gbps[1], bytes[0], gbps[0]);
+      $display("scale_1024: %0d and %0d data frames lost, %0d and %0d resent, %0d ECN marks counted at B",
+               tb_env::fabric.dropped(0), tb_env::fabric.dropped(1), tsh_ref_tests::sb.tx_repeats[0],
+               tsh_ref_tests::sb.tx_repeats[1], marked);
+      tb_env::check(tb_env::fabric.dropped(0) > 0 && tb_env::fabric.dropped(1) > 0,
+                    "a direction lost no data frame");
+      tb_env::check(marked > 0, "engine B counted no ECN-marked frame");
+      tb_env::check(errors[0] == 0 && errors[1] == 0,
+                    $sformatf("%0d and %0d QPs moved to ERROR", errors[0], errors[1]));
+    endtask
+
+    // The stimulus of ref_loss_perf (16 QPs, 64 KB write-with-immediates, 10 us round trip,
+    // 1% data loss), run long enough to lose at least 500 data frames. The resend ratio
+    // counts every data frame that reached MAC transmit again, also one an ACK had covered.
+    static task test_loss_long();
+      localparam int QPS = 16;
+      localparam int FIRST_QP = 900;
+      localparam int WR_BYTES = 64 * 1024;
+      localparam int MIN_LOST = 500;
+      int wrs_per_qp = 224;
+      bit [47:0] sources[QPS];
+      real gbps;
+      longint delivered;
+      real ratio;
+      int lost;
+      int resent;
+
+      void'($value$plusargs("LOSS_WRS_PER_QP=%d", wrs_per_qp));
+
+      // Frames, memory logs and captures would hold gigabytes; the checks need none of them
+      tb_env::keep_frames = 0;
+      for (int engine = 0; engine < 2; engine++) begin
+        tsh_ref_tests::mem[engine].keep_log = 0;
+      end
+      tb_env::fabric.set_delay(0, 5000.0);
+      tb_env::fabric.set_delay(1, 5000.0);
+      tsh_ref_tests::setup_pair(12, 12);
+      for (int i = 0; i < QPS; i++) begin
+        connect_pair(FIRST_QP + i, MTU_4096, 1'b0, 2, 1'b0, 40, 3);
+        post_recv_ok(1, FIRST_QP + i, wrs_per_qp);
+      end
+      tb_env::fabric.drop_ppm[0] = 10_000;
+
+      // One source buffer per QP; every WR has a destination of its own
+      for (int i = 0; i < QPS; i++) begin
+        tb_wqe first = tsh_ref_tests::make_wr(0, WR_BYTES, 1'b1, 32'h1066_0000 | 32'(i * 256));
+        tb_wqe wqes[$];
+        sources[i] = first.local_addr[47:0];
+        wqes.push_back(first);
+        for (int w = 1; w < wrs_per_qp; w++) begin
+          tb_wqe wqe = new();
+          bit [47:0] dst = tsh_ref_tests::next_dst[1] + 48'(REF_GUARD_BYTES);
+          tsh_ref_tests::next_dst[1] = tsh_ref_tests::round_up_4k(dst + 48'(WR_BYTES + REF_GUARD_BYTES)) + 48'h1000;
+          wqe.opcode = WR_WRITE_IMM;
+          wqe.imm = 32'h1066_0000 | 32'(i * 256 + w);
+          wqe.local_addr = 64'(sources[i]);
+          wqe.remote_addr = 64'(dst);
+          wqe.rkey = tsh_ref_tests::RKEY;
+          wqe.length = 32'(WR_BYTES);
+          wqes.push_back(wqe);
+        end
+        post_ok(0, FIRST_QP + i, wqes);
+      end
+      tsh_ref_tests::finish(20_000.0);
+
+      gbps = steady_gbps(1, delivered);
+      lost = tb_env::fabric.dropped(0);
+      resent = tsh_ref_tests::sb.tx_repeats[0];
+      ratio = lost > 0 ? real'(resent) / real'(lost) : 0.0;
+      $display("PERF loss_long_payload_gbps=%0.1f target=%0d", gbps, int'(TARGET_LOSS_GBPS));
+      $display("PERF loss_long_retx_ratio=%0.3f target=%0.2f", ratio, TARGET_RETX_RATIO);
+      $display("loss_long: %0d data frames lost, %0d resent, %0d sent in all, %0d payload bytes delivered",
+               lost, resent, tsh_ref_tests::sb.tx_data_frames[0], delivered);
+      tb_env::check(lost >= MIN_LOST, $sformatf("%0d data frames lost, the measurement needs %0d", lost, MIN_LOST));
+      tb_env::check(gbps >= TARGET_LOSS_GBPS, $sformatf("payload rate %0.1f Gb/s under 1%% loss, target %0.0f",
+                                                        gbps, TARGET_LOSS_GBPS));
+      tb_env::check(ratio <= TARGET_RETX_RATIO, $sformatf("%0d frames resent for %0d lost, ratio %0.3f, target %0.2f",
+                                                          resent, lost, ratio, TARGET_RETX_RATIO));
+    endtask
+  endclass
+endpackage
