@@ -388,12 +388,17 @@ module tsh_ack
     end
   end
 
+  // Lock age: from the response until the write-back is presented, the rule the
+  // context store checks. The wait for the store's grant is not counted,
+  // because up to seven other write-backs can be ahead of ours.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       lock_age_r <= '0;
     end else if ((state_r == ST_WAIT) && i_ctx_rsp_valid) begin
       lock_age_r <= 4'd1;
-    end else if (state_r != ST_IDLE) begin
+    end else if (o_ctx_wr_valid) begin
+      lock_age_r <= '0;
+    end else if (lock_age_r != '0) begin
       lock_age_r <= lock_age_r + 4'd1;
     end
   end
@@ -430,7 +435,7 @@ module tsh_ack
 
   // Assertions
   a_lock_returned : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (state_r inside {ST_BM_REQ, ST_BM_DATA, ST_WRITE}) |-> (lock_age_r <= 4'(LOCK_LIMIT)));
+    lock_age_r <= 4'(LOCK_LIMIT));
 
   a_frame_room : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     frame_push |-> frame_push_ready);

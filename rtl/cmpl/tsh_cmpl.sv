@@ -513,12 +513,17 @@ module tsh_cmpl
     end
   end
 
+  // Lock age: from the response until the write-back is presented, the rule the
+  // context store checks. The wait for the store's grant is not counted,
+  // because up to seven other write-backs can be ahead of ours.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       lock_age_r <= '0;
     end else if ((state_r == ST_WAIT) && i_ctx_rsp_valid) begin
       lock_age_r <= 4'd1;
-    end else if (state_r == ST_WRITE) begin
+    end else if (o_ctx_wr_valid) begin
+      lock_age_r <= '0;
+    end else if (lock_age_r != '0) begin
       lock_age_r <= lock_age_r + 4'd1;
     end
   end
@@ -652,7 +657,7 @@ module tsh_cmpl
     cqe_outstanding <= ($clog2(CQE_OUTSTANDING+1))'(CQE_OUTSTANDING));
 
   a_lock_returned : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (state_r == ST_WRITE) |-> (lock_age_r <= 4'(LOCK_LIMIT)));
+    lock_age_r <= 4'(LOCK_LIMIT));
 
   a_req_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_ctx_req_valid && !i_ctx_req_ready) |=> (o_ctx_req_valid && $stable(o_ctx_req)));

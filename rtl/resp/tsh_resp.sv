@@ -892,7 +892,9 @@ module tsh_resp
     .o_count     (err_count)
   );
 
-  // Lock age
+  // Lock age: from the response until the write-back is presented, the rule the
+  // context store checks. The wait for the store's grant is not counted,
+  // because up to seven other write-backs can be ahead of ours.
   logic [3:0] lock_age_r;
 
   always_ff @(posedge i_clk) begin
@@ -900,7 +902,7 @@ module tsh_resp
       lock_age_r <= '0;
     end else if (rsp_fire) begin
       lock_age_r <= 4'd1;
-    end else if (ctx_wr_fire) begin
+    end else if (o_ctx_wr_valid) begin
       lock_age_r <= '0;
     end else if (lock_age_r != '0) begin
       lock_age_r <= lock_age_r + 4'd1;
