@@ -197,6 +197,11 @@ units do, and a waiting request waits at most for one write-back. With 8 ports a
 one lock per port, one port per locked QP, the 8-cycle return, own-group masks and
 unique tags.
 
+The 8 cycles run from the response to the cycle in which the unit presents its
+write-back. The grant can come later, because write-backs are taken round robin and up
+to seven others can be ahead, and a miss holds the pipeline for a few cycles. The
+acknowledgment, completion and responder units count their own lock age the same way.
+
 Send path
 ---------
 
@@ -682,9 +687,42 @@ The clock period is 2.08 ns. The RTL follows these rules so that every stage fit
 * A unit returns a locked context within 8 cycles of the response.
 * RAM read data arrives the cycle after the read. The macro output is held in flops
   because it is undefined after a write.
+* Every AXI channel of the memory port passes a two-entry skid buffer, so no client's
+  ready or data logic reaches a port.
 
-None of this has been timed yet. ``make synth`` and ``make pnr`` report the paths at
-480 MHz.
+``make synth`` times the whole design at the slow corner, and its log lists the four
+latest paths of each kind by the layout estimate. Synthesis trades any spare time for
+area, so paths that are not the latest come out close to the clock as well, and the
+estimate alone cannot show a 10% margin. The figures below are from ``make synth``.
+
+=====================================  ==================  ==================
+Figure (``make synth``)                Before the repairs  After the repairs
+=====================================  ==================  ==================
+Layout estimate after repair           +62 ps              +55 ps
+Ideal clocks, before repair            -3,054 ps           -3,299 ps
+Cells                                  309,003             346,155
+On-chip RAM                            155.89 KB           155.89 KB
+=====================================  ==================  ==================
+
+The run after the repairs also holds the new scheduler (deficit round robin and the
+pacing wheel), which accounts for most of the added cells. Its latest paths are:
+
+==================================  ================================  ========
+Start                               End                               Slack
+==================================  ================================  ========
+``u_ctx.s3_fwd_r``                  ``u_retx.wr_r``, ``range_r``      55 to 66
+``u_ctx.u_line_ram`` row select     ``u_retx.wr_r``                   66
+``u_sched.u_retx_ready`` pointer    ``u_sched.j_retx_done_r``         66
+``i_xoff``                          ``u_ctx.s1_op_r`` (write data)    86, 106
+``i_xoff``                          ``u_sched.wr_sched_r``            156, 192
+``u_mem_mux.u_r_skid``              ``o_mem_rready``                  445
+==================================  ================================  ========
+
+Slacks are in picoseconds. Every path under 208 ps (a tenth of the period) ends in the
+retransmit manager or the scheduler, or carries the scheduler's write-back data from
+``i_xoff`` into the cache's port select. Before the repairs the memory port's
+``o_mem_wdata`` (187 to 198 ps) and ``o_mem_rready`` (110 ps) were also under it. No
+make target measures the margin of the paths that the log does not list.
 
 Not built yet
 -------------
