@@ -139,7 +139,8 @@ path      14 to 19  path_idx, paths_tried, rate, last_decrease,         path man
                     last_increase
 retx      20 to 29  acked_psn, credit_limit, retry_count, mark_offset,  retransmit
                     peer_epsn_offset, rto_deadline, on_wheel,           manager
-                    rnr_wait, probe_pending, young_hold, hole_length
+                    rnr_wait, probe_pending, young_hold, hole_length,
+                    catch_up
 inflight  30 to 38  head, tail, nonempty, cursor, cursor_valid,         in-flight
                     cursor_idx, sq_done                                 tracker
 sched     39 to 53  next_psn, sq_ci, wr_psn, wr_active, slot_valid,     scheduler
@@ -370,10 +371,12 @@ while the context is fetched, and after the write-back the range engine walks th
 runs below it, starting at the retransmit mark, and emits each run as one loss range.
 The mark (kept relative to acked_psn) then moves to the highest SACKed PSN, so a later ACK
 does not resend the same run. The in-flight tracker splits each range at WR boundaries
-outside any lock, stepping from the per-QP cursor, and emits one piece per WR. The
-scheduler fetches the WQE again into one of the 8 retransmit slots and issues retransmit
-jobs ahead of new data. Any part of a piece that acked_psn already covers is skipped when
-the job is built.
+outside any lock, stepping from the per-QP cursor, and emits one piece per WR and at
+most PIECE_PKTS (4) packets, so a long range becomes several pieces. The scheduler
+fetches the WQE again into one of the 8 retransmit slots and issues retransmit jobs ahead
+of new data. A slot is freed once its piece is issued, so no piece holds a slot for more
+than 4 packets. Any part of a piece that acked_psn already covers is skipped when the job
+is built.
 
 An expiry needs the age of what is outstanding. The scheduler keeps the packet count of
 its last new-data job in last_job_npkts, next to token_time, which it writes at every job.
@@ -390,7 +393,8 @@ An expiry then takes the first rule that fits:
   that the last bitmap showed received, and a retry is counted. hole_length keeps that
   distance in 4 bits. All ones means the bitmap showed nothing within 14 PSNs of ePSN,
   and the resend then runs to the newest old PSN, which can repeat PSNs that the partner
-  already holds in a long run of losses.
+  already holds in a long run of losses. When retry_count is already above 0, the
+  previous expiry went unanswered and the resend is cut to the one packet at ePSN.
 * When the partner's ePSN equals next_psn, everything has arrived and only ackPSN lags.
   A probe asks for a fresh ACK, and a retry is counted.
 * When ePSN is young, the deadline moves by rto_us and young_hold is set. No retry is
@@ -417,28 +421,110 @@ an empty bitmap, and the scheduler's last job sent 212 to 219 seven microseconds
 the expiry (RTO 40 us). The expiry resends 204 to 211 and leaves 212 to 219 to the
 ACKs that are still on their way.
 
-When the retry count passes retry_limit, the retransmit manager sends a retry-exceeded
-event and holds a go-back range from acked_psn to next_psn (or, for a QP blocked on
-credit, a probe). The path manager moves path_idx to the next path, counts it in
-paths_tried and pulses o_migrate_done once its write is in the cache. Only then is the
-held range queued, so the scheduler, which reads path_idx when it builds each job, sends
-every resend after the move on the new path, with the same PSNs. While a range is held
-the wheel waits, but ACKs and arms go on, because the path manager can wait on flush
-consumers that in turn wait on the retransmit manager. Progress clears paths_tried.
-When paths_tried would pass path_count_m1, the QP goes to ERROR with status 5.
+Why a dead path gets at most one packet per RTO
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-*Example.* QP 17 sends PSNs 100 to 107 and 102 and 103 are lost. PSN 104 arrives as a new
-gap, so the partner takes a bitmap, sets bit 2 and ACKs at once with ePSN 102. The sender
-finds the zero run 102 to 103 below the highest set bit, raises the mark to 105 and emits
-the range {102, 103}. Both lie in one WR, so one piece becomes one retransmit job of 2
-packets. At the partner 102 moves ePSN to 103, and 103 moves it past the set bits 104
-to 107 to 108 and frees the bitmap.
+The cut after an unanswered expiry is what keeps a dead path from eating the line.
+Suppose 64 QPs share a path that dies at full load. An unanswered expiry of each QP
+costs one 4 KB packet, 64 packets or 10.9 us of line time per 40 us RTO. If every QP
+resent a DRR quantum (65,536 bytes) instead, the same RTO would cost 4 MB, or 168 us of
+line time, and the retransmit queues would still be full of dead-path resends when the
+QPs migrate. The first expiry is not cut, because it resends only PSNs that are older
+than half an RTO and still unacknowledged. For all QPs together those were sent within
+about RTO/2 plus one round trip before the expiries, so they take about as long to
+resend (roughly 25 us of a 40 us RTO) and are gone before the second expiry.
+
+On a live path the cut only slows a rare case. When a whole resend is lost again, the
+second expiry sends the packet at ePSN, and its ACK brings the bitmap that lets SACK
+recovery resend the rest. In go-back-N mode the rest waits for the next expiry, because
+the advancing ACK clears the retry count.
+
+Migration
+~~~~~~~~~
+
+The expiry that would pass retry_limit is visited MIGRATE_LEAD (4 x RTO_LEAD, 12 us by
+default) ahead of its deadline instead of RTO_LEAD, because the first packet on the new
+path needs more lead than an ordinary resend (see the budget below). The retransmit
+manager sees that the next expiry migrates when retry_count equals retry_limit, and links
+the QP at the earlier bucket. Every other expiry keeps RTO_LEAD, and the deadline itself
+still moves by exactly rto_us.
+
+At that visit the retransmit manager sends a retry-exceeded event and holds a one-packet
+resend of acked_psn, marked urgent (or, for a QP blocked on credit, a probe). The path
+manager moves path_idx to the next path, counts it in paths_tried and pulses
+o_migrate_done once its write is in the cache. Only then is the held resend released, so
+the scheduler, which reads path_idx when it builds each job, sends it on the new path.
+The visit also sets catch_up and moves the mark to the end of the window. While the
+resend is held the wheel waits, but ACKs and arms go on, because the path manager can
+wait on flush consumers that in turn wait on the retransmit manager. Progress clears
+paths_tried. When paths_tried would pass path_count_m1, the QP goes to ERROR with
+status 5.
+
+The rest of the window is resent when the new path answers. The first accepted ACK of a
+QP with catch_up set queues an ordinary go-back range from the partner's ePSN to
+next_psn - 1 and clears catch_up. If that ACK is lost, the next expiry on the new path
+resends the old PSNs as usual. The scheduler drops every piece that was split before the
+move, because its path index is the old one.
+
+Urgent work never waits behind ordinary work in the retransmit manager or the in-flight
+tracker:
+
+* The urgent resend leaves the retransmit manager through a register of its own that is
+  offered ahead of the range queue.
+* The in-flight tracker takes an urgent range ahead of ordinary ranges. A walk of an
+  ordinary range that finds an urgent range waiting stops after its current piece, keeps
+  the rest of its range in a resume register and goes on from the cursor once the urgent
+  range is done.
+* An urgent piece leaves the in-flight tracker through its own output register, which the
+  scheduler sees ahead of the ordinary piece queue.
+* A visit no longer waits for room in the range queue. A visit that finds the queue full
+  and would queue an ordinary resend or a probe is put back on the wheel one bucket later
+  instead, with nothing counted and the deadline unchanged. The migrating visit needs
+  no room in the queue.
+
+Budget for a migration resend
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The table bounds the time from the migrating visit to the first packet of the QP on the
+new path, at RTO 40 us, retry limit 3, DRR quantum 65,536 bytes and MTU 4,096, with 64 QPs
+at full load on the dying path. A 4 KB packet takes 0.17 us on the 200 Gb/s line.
+
+=========================================  ==========================================  =======
+Step                                       Bound                                       Time
+=========================================  ==========================================  =======
+Visit, path write and release              about 64 cycles, times the migrations       0.13 us
+                                           ahead of it in the same bucket              each
+In-flight tracker                          one ordinary piece step, then the urgent    0.1 us
+                                           walk
+Retransmit slot                            the piece whose fetch waits and then the    1.4 us
+                                           urgent piece each need one slot, and a
+                                           slot frees within 4 packets
+WQE read                                   1 us memory latency, reads in order         1.1 us
+Urgent pieces ahead                        up to 4 one-packet urgent jobs              0.7 us
+Job register, job being cut, committed     64 KB + 64 KB + 40 KB of new data at        6.7 us
+payload                                    25 GB/s, which already covers the payload
+                                           read of the urgent packet
+Total, one migration in its bucket                                                     10.1 us
+=========================================  ==========================================  =======
+
+MIGRATE_LEAD plus the 1 us of slack in the requirement gives 13 us, which leaves 2.9 us,
+or about 22 more migrations in the same 1 us bucket. Under DRR at full load one QP sends
+its quantum every 2.7 us, so the last ACKs of the 64 QPs, and hence their migrating
+visits, are spread by that much and meet at most two to a bucket. The bound does not hold
+when more than about 22 QPs lost their last ACK within the same microsecond. The largest
+item is the new data already handed to the transmit builder, which the scheduler cannot
+overtake.
+
+The bound is measured from the QP's last advancing ACK, or from its first send after
+an idle spell when nothing was outstanding. A QP that has nothing outstanding when the
+path dies starts its RTO only with its next send into the dead path.
 
 *Example.* With rto_us 40, retry_limit 3 and two paths, path 0 dies right after the last
-ACK at time 0. Visits come at 37, 77 and 117 us (the lead is 3 us) for expiries 1 to 3,
-and the fourth at 157 us passes the limit and migrates to path 1. The first packet on
-path 1 then leaves after one WQE fetch and payload read. The specification's bound is
-4 x RTO + 1 us, and this case has not been measured.
+ACK at time 0. Visits come at 37, 77 and 117 us (the lead is 3 us) for expiries 1 to 3.
+The first resends the old PSNs, the second and third one packet each. After the third,
+retry_count equals 3, so the fourth visit comes at 160 - 12 = 148 us. It migrates to
+path 1 and releases the urgent resend of acked_psn, which leaves within the 10.1 us of
+the budget, by 158 us. The ACK from path 1 then queues the rest of the window.
 
 Errors and flush
 ----------------
@@ -626,10 +712,6 @@ The RTL differs from the plan, or stops short of the specification, in these poi
   packet quantum.
 * Retransmitted packets that a cumulative ACK covers are trimmed only when the job is
   built. Packets already cut by the transmit builder still go out.
-* After a migration, the first resend of a QP goes ahead of resends queued in the
-  scheduler, but not of pieces that the in-flight tracker or a WQE fetch already holds,
-  so the failover bound is missed when several QPs migrate together (the README gives
-  the figure).
 * The completion unit remembers 8 QPs failed by placement errors. With more at once the
   oldest entry is reused, and what then happens to that QP's later events is not
   verified.
