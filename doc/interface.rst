@@ -1023,7 +1023,10 @@ last ACK that advanced the QP plus RTO. When a packet is sent with nothing
 outstanding, that deadline is kept if it is still ahead, and otherwise the deadline
 becomes the send time plus RTO. A resend of the oldest outstanding PSN restarts the
 deadline. Each expiry moves the deadline by exactly RTO. The timer fires RTO_LEAD
-before the deadline so the resent packet can reach the wire by the deadline.
+before the deadline so the resent packet can reach the wire by the deadline. The expiry
+that would pass the retry limit fires 4 x RTO_LEAD before its deadline (12 us by
+default) instead, because the first packet on the next path needs a WQE fetch and a
+payload read that wait behind new data already handed to the transmit builder.
 
 On an ACK the sender frees every WR the ackPSN covers and, in selective mode, resends
 once the PSNs that the bitmap shows missing below the highest received PSN. A PSN is
@@ -1037,8 +1040,8 @@ first of these rules that applies is taken:
    RTO earlier are resent, starting at the partner's ePSN and ending at the lowest PSN
    the bitmap shows received, or at the newest such PSN when the bitmap shows none.
    When the retry count is already above 0, so the previous expiry went unanswered,
-   the resend is cut to one DRR quantum from the partner's ePSN. This holds in
-   go-back-N mode too. A retry is counted. SACK recovery resends the rest.
+   only the one packet at the partner's ePSN is resent. This holds in go-back-N mode
+   too. A retry is counted. SACK recovery resends the rest.
 #. Every outstanding PSN is known to be received but ackPSN is behind, because an ACK
    was lost or the partner's writes were slow. A probe is sent, which the responder
    answers with an ACK, and a retry is counted.
@@ -1049,24 +1052,61 @@ first of these rules that applies is taken:
 #. Otherwise the QP leaves the timer.
 
 For example, with RTO 40 us and a tail of 64 packets lost in a burst, the first expiry
-resends all 64, because none of them is known to be received. If nothing answers,
-the second expiry resends only the first 16 (DRR quantum 16). A QP whose last packet
-was lost while its next turn's 16 packets are still in flight resends only the lost
-packet, because the 16 are younger than half an RTO.
+resends all 64, because none of them is known to be received. If nothing answers, the
+second expiry resends only the packet at the partner's ePSN. A QP whose last packet was
+lost while its next turn's 16 packets are still in flight resends only the lost packet,
+because the 16 are younger than half an RTO.
 
 When the retry count passes the QP's retry limit, the QP moves to its next path. Every
-packet resent after the move carries the new path index, and the resend starts at the
-acknowledged PSN with the same PSNs. Resends of the QP that are still queued when it
-moves are dropped. The first DRR quantum of the migration resend is sent ahead of the
-ordinary resends already queued for transmission, and the rest of it follows in order
-with them. When every path has failed without an ACK advancing, the QP goes to ERROR
-with status 5. With RTO 40 us and retry limit 3, the
-fourth expiry migrates, so traffic resumes on the next path within 4 RTOs plus 1 us of
-the last ACK that advanced the QP.
+packet sent after the move carries the new path index. The first packet sent on the
+new path is a resend of the acknowledged PSN alone, and it goes ahead of every other
+resend that is queued. The first ACK accepted after the move resends everything from
+the partner's ePSN up to the newest PSN sent, with the same PSNs. If that ACK is lost,
+the next expiry resends as above. Resends of the QP that are still queued when it moves
+are dropped. When every path has failed without an ACK advancing, the QP goes to ERROR
+with status 5.
+
+With RTO 40 us, retry limit 3 and a migration in the same microsecond as at most 22
+others, traffic resumes on the next path within 4 RTOs plus 1 us of the last ACK that
+advanced the QP, or of its first send into the dead path when nothing was outstanding
+when the path died.
 
 A sender blocked on credit with nothing outstanding keeps its timer and sends a
 credit probe at each expiry. The responder answers a probe with an ACK on the probe's
 own path.
+
+Rate control
+~~~~~~~~~~~~
+
+Each ACK (not a NAK) adjusts the QP's rate, the same 16-bit field that QP_RATE
+initializes. An ACK with the ECN echo sets the rate to rate >> AIMD_DEC_SHIFT, but not
+below RATE_MIN, if at least AIMD_DEC_INTERVAL ticks have passed since the last cut. An
+ACK without the echo adds AIMD_INC_STEP, saturating at 0xFFFF, if at least
+AIMD_INC_INTERVAL ticks have passed since the last increase. The two intervals are kept
+apart, so a cut does not restart the increase interval. The increase runs up to 0xFFFF
+whatever QP_RATE was written, and a QP that reaches 0xFFFF is no longer paced. A QP at
+0xFFFF that gets an echo is cut (to 0x7FFF with shift 1) and becomes paced. Intervals are
+measured on 12-bit tick stamps, so a gap of more than 4,095 ticks (512 us) since the last
+cut or increase counts modulo 4,096.
+
+The rate and its stamps can be read back through CTX_READ. They sit in context bytes 14
+to 19, which CTX_READ3 and CTX_READ4 hold.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Register and bits
+   * - Active path index
+     - CTX_READ4 [31:30]
+   * - Paths tried since the last advancing ACK
+     - CTX_READ4 [29:27]
+   * - Rate
+     - CTX_READ4 [26:11]
+   * - Tick stamp of the last cut
+     - CTX_READ4 [10:0] and CTX_READ3 [31], low bit in CTX_READ3
+   * - Tick stamp of the last increase
+     - CTX_READ3 [30:19]
 
 Errors
 ------
