@@ -215,9 +215,11 @@ package tsh_pkg;
   // means the bitmap showed none, or none closer than 15, and an expiry then
   // runs to the newest old PSN. probe_pending marks a probe not yet answered
   // by an accepted ACK. young_hold marks an expiry that found every PSN
-  // still to be received in the scheduler's last job and young.
+  // still to be received in the scheduler's last job and young. catch_up
+  // marks a migration whose window is resent at the first ACK on the new path.
+  // The 14-bit deadline in microseconds still spans twice the largest RTO.
   localparam int HOLE_W = 4;
-  localparam int DEADLINE_W = 15;
+  localparam int DEADLINE_W = 14;
 
   typedef struct packed {
     logic [PSN_W-1:0] acked_psn;
@@ -230,6 +232,7 @@ package tsh_pkg;
     logic rnr_wait;
     logic probe_pending;
     logic young_hold;
+    logic catch_up;
     logic [HOLE_W-1:0] hole_length;
   } ctx_retx_t;
 

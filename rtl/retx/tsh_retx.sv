@@ -115,6 +115,7 @@ module tsh_retx
   // Time in microseconds and the wheel position
   us_t               now_us;
   us_t               lead_us;
+  us_t               migrate_lead_us;
   us_t               rnr_us;
   us_t               visit_us_r;
   logic              started_r;
@@ -164,19 +165,11 @@ module tsh_retx
   logic [7:0]        sack_end_r;
   logic [PATH_W-1:0] sack_path_r;
   logic              migrate_r;
-  logic              split_r;
-  logic [PSN_W-1:0]  split_psn_r;
-  logic [7:0]        quantum;
 
   // Migration resend, held until the path manager has written the new path
   logic              held_valid_r;
   logic              held_done_r;
-  logic              held_split_r;
-  logic              held_rest_r;
-  logic [PSN_W-1:0]  held_split_psn_r;
   loss_range_t       held_range_r;
-  loss_range_t       held_push_data;
-  logic              held_push;
   logic              held_urgent_push;
   logic              urgent_out_valid_r;
   loss_range_t       urgent_out_r;
@@ -217,7 +210,7 @@ module tsh_retx
   assign now_us  = i_time[US_W+2:3];
   assign lead_us = us_t'(i_cfg.rto_lead_ticks >> 3);
   assign rnr_us  = us_t'(i_cfg.rnr_delay_ticks >> 3);
-  assign quantum = (i_cfg.drr_quantum == '0) ? 8'd1 : i_cfg.drr_quantum;
+  assign migrate_lead_us = us_t'(i_cfg.rto_lead_ticks >> 1);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -234,13 +227,15 @@ module tsh_retx
   assign bucket_due = started_r && serial_ge(now_us, visit_us_r);
 
   // Operation select: ACK/NAK, arm, then the wheel
-  // A held migration resend keeps one range slot, and the wheel waits for
-  // it so that only one is held. ACKs and arms go on meanwhile, because the
-  // path manager may wait on units that wait on them.
-  assign range_room       = held_valid_r ? (int'(range_count) < RANGE_DEPTH - 1) : range_push_ready;
-  assign space_ok         = (state_r == ST_IDLE) && i_rst_n && !clearing_r && free_push_ready && range_room
+  // The wheel waits while a migration resend is held, so only one is held.
+  // ACKs and arms go on meanwhile, because the path manager may wait on units
+  // that wait on them. A visit does not wait for range room: one that finds
+  // the queue full is put back on the wheel instead, so a migration never
+  // waits behind ordinary resends.
+  assign range_room       = range_push_ready;
+  assign space_ok         = (state_r == ST_IDLE) && i_rst_n && !clearing_r && free_push_ready
                             && wake_push_ready && path_push_ready && err_push_ready;
-  assign take_ctrl        = space_ok && i_ctrl_valid && !sack_busy;
+  assign take_ctrl        = space_ok && range_room && i_ctrl_valid && !sack_busy;
   assign take_arm         = space_ok && !take_ctrl && i_arm_valid;
   assign take_walk_next   = space_ok && !take_ctrl && !take_arm && walk_has_cur_r && !held_valid_r;
   assign take_walk_bucket = space_ok && !take_ctrl && !take_arm && !walk_has_cur_r && bucket_due && !held_valid_r;
@@ -456,7 +451,6 @@ module tsh_retx
   logic            res_expiry;
   logic            res_sack;
   logic            res_migrate;
-  logic            res_split;
   loss_range_t     res_range_data;
   path_event_t     res_path_data;
   err_req_t        res_err_data;
@@ -498,6 +492,8 @@ module tsh_retx
     us_t              rto;
     us_t              deadline;
     us_t              ahead;
+    us_t              visit_lead;
+    us_t              link_lead;
 
     c         = i_ctx_rsp_data;
     new_ctx   = i_ctx_rsp_data;
@@ -526,7 +522,6 @@ module tsh_retx
     res_range_data.qp = op_qp_r;
     res_range_data.path_known = 1'b1;
     res_range_data.path_idx = c.path.path_idx;
-    res_split      = 1'b0;
     res_path_data  = '0;
     res_path_data.qp = op_qp_r;
     res_err_data   = '0;
@@ -564,14 +559,17 @@ module tsh_retx
     resend_end     = min9(old_end, hole_end);
     resend_end_all = hole_end;
 
-    // After an unanswered expiry only one quantum from the peer's ePSN is
+    // After an unanswered expiry only the packet at the peer's ePSN is
     // resent, so a dead path is not flooded while its retries run out.
-    resend_cap     = epsn_off + 9'(quantum);
+    resend_cap     = epsn_off + 9'd1;
     go_back_end    = outstanding;
     if (c.retx.retry_count != '0) begin
       go_back_end = min9(outstanding, resend_cap);
     end
     all_young      = (epsn_off != outstanding) && (epsn_off >= old_end);
+
+    // The visit that would migrate comes earlier, to cover the new path's fetch
+    visit_lead     = (c.retx.retry_count == c.cfg.retry_limit) ? migrate_lead_us : lead_us;
 
     case (op_r)
       DO_CTRL: begin
@@ -682,6 +680,20 @@ module tsh_retx
         end
         new_ctx.retx.mark_offset = 9'(mark_rel);
 
+        // First ACK after a migration: the rest of the window from the
+        // partner's ePSN. A NAK's own resend already covers it.
+        if (accepted && c.retx.catch_up) begin
+          new_ctx.retx.catch_up = 1'b0;
+          if ((ctrl_r.opcode == OP_ACK) && (epsn_rel < outstanding_new)) begin
+            res_sack = 1'b0;
+            res_range = 1'b1;
+            res_range_data.go_back = 1'b1;
+            res_range_data.psn_lo  = (epsn_rel == '0) ? acked_new : ctrl_r.epsn;
+            res_range_data.psn_hi  = next - PSN_W'(1);
+            new_ctx.retx.mark_offset = 9'(outstanding_new);
+          end
+        end
+
         // Blocked on credit with nothing outstanding: stays on the wheel for probes
         blocked = has_work && !serial12_lt(c.sched.imm_started, new_ctx.retx.credit_limit);
         if (!c.retx.on_wheel && ((outstanding_new != '0) || blocked || new_ctx.retx.rnr_wait)) begin
@@ -713,7 +725,7 @@ module tsh_retx
           // Stale link: nothing to do
         end else if (!live) begin
           new_ctx.retx.on_wheel = 1'b0;
-        end else if (!serial_ge(now_us + lead_us, deadline)) begin
+        end else if (!serial_ge(now_us + visit_lead, deadline)) begin
           res_link = 1'b1;
         end else if (c.retx.rnr_wait) begin
           new_ctx.retx.rnr_wait = 1'b0;
@@ -783,25 +795,27 @@ module tsh_retx
             new_ctx.retx.retry_count = retry_next[2:0];
           end
           if (count_retry && (retry_next > {1'b0, c.cfg.retry_limit})) begin
-            // Migration: everything outstanding again from the acknowledged
-            // PSN, or a probe at once, held until the new path is written
+            // Migration: the acknowledged PSN alone, or a probe, held until
+            // the new path is written. The first ACK on the new path resends
+            // the rest through catch_up.
             new_ctx.retx.retry_count = '0;
             res_path    = 1'b1;
             res_path_data.retry_exceeded = 1'b1;
             res_migrate = 1'b1;
             res_range   = 1'b1;
             res_range_data.path_known = 1'b0;
+            res_range_data.urgent     = 1'b1;
             if (outstanding_new != '0) begin
-              res_split = (outstanding > 9'(quantum));
               res_range_data.probe   = 1'b0;
               res_range_data.go_back = 1'b1;
               res_range_data.psn_lo  = acked;
-              res_range_data.psn_hi  = next - PSN_W'(1);
+              res_range_data.psn_hi  = acked;
               new_ctx.retx.probe_pending    = 1'b0;
               new_ctx.retx.mark_offset      = outstanding;
               new_ctx.retx.peer_epsn_offset = '0;
               new_ctx.retx.hole_length      = '1;
               new_ctx.retx.young_hold       = 1'b0;
+              new_ctx.retx.catch_up         = (outstanding != 9'd1);
             end
           end
         end else begin
@@ -815,9 +829,21 @@ module tsh_retx
     new_ctx.retx.rto_deadline = deadline;
 
     // Bucket: the deadline less the lead, but never one already passed
-    res_target = deadline - lead_us;
+    link_lead  = (new_ctx.retx.retry_count == c.cfg.retry_limit) ? migrate_lead_us : lead_us;
+    res_target = deadline - link_lead;
     if (!serial_ge(res_target, visit_us_r)) begin
       res_target = visit_us_r;
+    end
+
+    // A visit that needs range room and finds none is tried again at the
+    // next bucket, with the context as it was
+    if ((op_r == DO_VISIT) && res_range && !res_migrate && !range_room) begin
+      new_ctx     = i_ctx_rsp_data;
+      res_range   = 1'b0;
+      res_path    = 1'b0;
+      res_expiry  = 1'b0;
+      res_link    = 1'b1;
+      res_target  = visit_us_r;
     end
 
     // The retransmit fields are written for every live QP; a stale or
@@ -832,7 +858,6 @@ module tsh_retx
       res_expiry = 1'b0;
       res_sack  = 1'b0;
       res_migrate = 1'b0;
-      res_split = 1'b0;
     end else if (!live && (op_r != DO_VISIT)) begin
       res_free  = 1'b0;
       res_range = 1'b0;
@@ -842,7 +867,6 @@ module tsh_retx
       res_link  = 1'b0;
       res_sack  = 1'b0;
       res_migrate = 1'b0;
-      res_split = 1'b0;
     end
 
     res_sack_end = high;
@@ -898,8 +922,6 @@ module tsh_retx
       link_bucket_r  <= res_target[BUCKET_W-1:0];
       sack_start_r   <= res_sack_start;
       sack_end_r     <= res_sack_end;
-      split_r        <= res_split;
-      split_psn_r    <= i_ctx_rsp_data.retx.acked_psn + PSN_W'(quantum);
       if (res_sack) begin
         sack_path_r <= i_ctx_rsp_data.path.path_idx;
       end
@@ -937,8 +959,8 @@ module tsh_retx
     .o_range(sack_range)
   );
 
-  // Range queue: the locked operation has its slot reserved; SACK ranges and
-  // local losses use the queue only while no operation is running.
+  // Range queue: an ACK has its slot reserved and a visit checks for room;
+  // SACK ranges and local losses use the queue only while no operation runs.
   always_comb begin
     loss_range         = '0;
     loss_range.qp      = i_loss.qp;
@@ -946,32 +968,15 @@ module tsh_retx
     loss_range.psn_hi  = i_loss.psn + PSN_W'(i_loss.npkts) - PSN_W'(1);
   end
 
-  // The migration resend goes out in two ranges when it is longer than a
-  // quantum: the first quantum marked urgent, then the rest through the
-  // range queue.
-  always_comb begin
-    held_push_data        = held_range_r;
-    held_push_data.urgent = !held_range_r.probe && !held_rest_r;
-    if (held_split_r) begin
-      held_push_data.psn_hi = held_split_psn_r - PSN_W'(1);
-    end
-  end
-
+  // Migration resend, held until o_migrate_done
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       held_valid_r <= 1'b0;
       held_done_r  <= 1'b0;
-      held_split_r <= 1'b0;
-      held_rest_r  <= 1'b0;
     end else if (wr_fire && migrate_r) begin
       held_valid_r <= 1'b1;
       held_done_r  <= 1'b0;
-      held_split_r <= split_r;
-      held_rest_r  <= 1'b0;
-    end else if (held_urgent_push && held_split_r) begin
-      held_split_r <= 1'b0;
-      held_rest_r  <= 1'b1;
-    end else if (held_push || held_urgent_push) begin
+    end else if (held_urgent_push) begin
       held_valid_r <= 1'b0;
       held_done_r  <= 1'b0;
     end else if (held_valid_r && i_migrate_done) begin
@@ -981,18 +986,13 @@ module tsh_retx
 
   always_ff @(posedge i_clk) begin
     if (wr_fire && migrate_r) begin
-      held_range_r     <= range_r;
-      held_split_psn_r <= split_psn_r;
-    end else if (held_urgent_push && held_split_r) begin
-      held_range_r.psn_lo <= held_split_psn_r;
+      held_range_r <= range_r;
     end
   end
 
-  assign held_urgent_push = held_valid_r && held_done_r && !held_rest_r && !held_range_r.probe && !urgent_out_valid_r;
-  assign held_push        = held_valid_r && held_done_r && (held_rest_r || held_range_r.probe) && range_push_ready
-                            && !(wr_fire && push_range_r);
+  assign held_urgent_push = held_valid_r && held_done_r && !urgent_out_valid_r;
 
-  // The urgent part skips the range queue and is offered first, so it does
+  // The urgent resend skips the range queue and is offered first, so it does
   // not wait behind resends that the in-flight tracker has not taken yet.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -1006,25 +1006,22 @@ module tsh_retx
 
   always_ff @(posedge i_clk) begin
     if (held_urgent_push) begin
-      urgent_out_r <= held_push_data;
+      urgent_out_r <= held_range_r;
     end
   end
 
   assign o_range_valid  = urgent_out_valid_r || fifo_pop_valid;
   assign o_range        = urgent_out_valid_r ? urgent_out_r : fifo_pop_data;
   assign fifo_pop_ready = i_range_ready && !urgent_out_valid_r;
-  assign sack_ready   = idle_free && range_room && !held_push;
-  assign loss_push    = idle_free && range_room && !held_push && !sack_valid && i_loss_valid;
-  assign o_loss_ready = loss_push;
+  assign sack_ready     = idle_free && range_room;
+  assign loss_push      = idle_free && range_room && !sack_valid && i_loss_valid;
+  assign o_loss_ready   = loss_push;
 
   always_comb begin
     range_push      = 1'b0;
     range_push_data = range_r;
     if (wr_fire && push_range_r && !migrate_r) begin
       range_push = 1'b1;
-    end else if (held_push) begin
-      range_push      = 1'b1;
-      range_push_data = held_push_data;
     end else if (sack_valid && sack_ready) begin
       range_push      = 1'b1;
       range_push_data = sack_range;
@@ -1157,6 +1154,12 @@ module tsh_retx
 
   a_done_expected : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_migrate_done |-> held_valid_r && !held_done_r);
+
+  a_urgent_one_packet : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    urgent_out_valid_r |-> urgent_out_r.urgent && (urgent_out_r.psn_lo == urgent_out_r.psn_hi));
+
+  a_range_count : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    int'(range_count) <= RANGE_DEPTH);
 
   a_urgent_held : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (urgent_out_valid_r && !i_range_ready) |=> (urgent_out_valid_r && $stable(urgent_out_r)));

@@ -10,6 +10,7 @@ module tb_tsh_retx;
   localparam int RTO_US = 40;
   localparam int LEAD_TICKS = 24;
   localparam int LEAD_US = LEAD_TICKS / 8;
+  localparam int MIGRATE_LEAD_US = 4 * LEAD_US;
   localparam int PROMPT_CYCLES = 60;
 
   logic clk;
@@ -353,16 +354,16 @@ module tb_tsh_retx;
     cfg = '0;
     cfg.rto_lead_ticks = 16'(LEAD_TICKS);
     cfg.rnr_delay_ticks = 16'd80;
-    cfg.drr_quantum = 8'd4;
     done_delay = 6;
     repeat (8) @(posedge clk);
     rst_n = 1'b1;
     settle(300);
 
     // ACK advance, then expiries every RTO until the retry limit. The first
-    // expiry resends every old PSN, the unanswered ones after it one quantum
-    // (4) from ePSN, and the migration resend leaves as an urgent first
-    // quantum and the rest, both tagged with the path of the context.
+    // expiry resends every old PSN, the unanswered ones after it the packet
+    // at ePSN, and the migrating one, visited MIGRATE_LEAD early, resends the
+    // acknowledged PSN alone as urgent. The first ACK after it resends the
+    // rest of the window.
     set_qp(10'd12, 1'b0, 24'd1000, 24'd1010);
     u_ctx.mem[10'd12].path.path_idx = 2'd2;
     send_arm(10'd12);
@@ -387,10 +388,11 @@ module tb_tsh_retx;
 
     t_prev = t_ack;
     for (int k = 1; k <= 4; k++) begin
-      expect_range($sformatf("expiry %0d", k), 10'd12, 1'b0, (k == 4), 24'd1005, (k == 1) ? 24'd1009 : 24'd1008,
+      expect_range($sformatf("expiry %0d", k), 10'd12, 1'b0, (k == 4), 24'd1005, (k == 1) ? 24'd1009 : 24'd1005,
                    (RTO_US + 4) * US_CYCLES, t_exp);
       expect_tag($sformatf("expiry %0d", k), (k == 4), (k != 4), 2'd2);
-      check(t_exp >= t_ack + k * RTO_US - LEAD_US && t_exp <= t_ack + k * RTO_US - LEAD_US + 2,
+      check(t_exp >= t_ack + k * RTO_US - ((k == 4) ? MIGRATE_LEAD_US : LEAD_US)
+            && t_exp <= t_ack + k * RTO_US - ((k == 4) ? MIGRATE_LEAD_US : LEAD_US) + 2,
             $sformatf("expiry %0d at %0d us, ACK at %0d us", k, t_exp, t_ack));
       settle(PROMPT_CYCLES);
       c = u_ctx.mem[10'd12];
@@ -399,8 +401,7 @@ module tb_tsh_retx;
         check(done_cycles.size() == 1 && last_range_cycle > done_cycles[0],
               "migration resend left before the path write was answered");
         done_cycles.delete();
-        expect_range("migration rest", 10'd12, 1'b0, 1'b1, 24'd1009, 24'd1009, PROMPT_CYCLES, t_exp);
-        expect_tag("migration rest", 1'b0, 1'b0, 2'd0);
+        check(u_ctx.mem[10'd12].retx.catch_up, "catch_up after the migration");
         check(paths.size() == 1, "retry limit event");
         if (paths.size() > 0) begin
           p = paths.pop_front();
@@ -469,8 +470,8 @@ module tb_tsh_retx;
     // Rule 1: old PSNs from ePSN, the young PSNs of the last job stay
     set_qp(10'd20, 1'b0, 24'd5000, 24'd5020);
     send_arm(10'd20);
-    t_ack = now_us();
     send_ctrl(10'd20, OP_ACK, SYN_NONE, 24'd5002, 24'd5004, 16'd100, 1'b0, '0);
+    t_ack = now_us();  // when the ACK was taken
     settle((RTO_US * 3 / 4) * US_CYCLES);
     set_last_job(10'd20, 8);
     expect_range("old PSNs only", 10'd20, 1'b0, 1'b0, 24'd5004, 24'd5011, (RTO_US / 2 + 4) * US_CYCLES, t_exp);
@@ -498,7 +499,7 @@ module tb_tsh_retx;
       c = u_ctx.mem[10'd21];
       check(ranges.size() == 0, "range for young PSNs");
       check(c.retx.retry_count == 3'd0 && c.retx.on_wheel && c.retx.young_hold
-            && ((int'(c.retx.rto_deadline) - d0) & 16'h7FFF) == RTO_US,
+            && ((int'(c.retx.rto_deadline) - d0) & 16'h3FFF) == RTO_US,
             $sformatf("rule 3: retry %0d, deadline %0d us after %0d us", c.retx.retry_count,
                       c.retx.rto_deadline, d0));
       settle((RTO_US / 2) * US_CYCLES);
@@ -550,8 +551,8 @@ module tb_tsh_retx;
     // A send with nothing outstanding keeps the last ACK's deadline
     set_qp(10'd25, 1'b0, 24'd8990, 24'd9000);
     send_arm(10'd25);
-    t_ack = now_us();
     send_ctrl(10'd25, OP_ACK, SYN_NONE, 24'd9000, 24'd9000, 16'd100, 1'b0, '0);
+    t_ack = now_us();  // when the ACK was taken
     settle(10 * US_CYCLES);
     c = u_ctx.mem[10'd25];
     c.sched.next_psn = 24'd9004;
@@ -590,11 +591,19 @@ module tb_tsh_retx;
       send_ctrl(10'd27, OP_ACK, SYN_NONE, 24'd9610, 24'd9610, 16'd100, 1'b0, '0);
       settle(PROMPT_CYCLES);
       check(frees.size() == 1 && frees[0].qp == 10'd27, "ACK held up behind a migration");
-      expect_range("migration resend", 10'd26, 1'b0, 1'b1, 24'd9500, 24'd9502, 30 * US_CYCLES, t_exp);
+      expect_range("migration resend", 10'd26, 1'b0, 1'b1, 24'd9500, 24'd9500, 30 * US_CYCLES, t_exp);
       check(done_cycles.size() == 1 && last_range_cycle > done_cycles[0],
             "migration resend left before the path write was answered");
       done_cycles.delete();
       done_delay = 6;
+
+      // The first ACK on the new path resends the rest of the window from its ePSN
+      check(u_ctx.mem[10'd26].retx.catch_up, "catch_up after the migration");
+      send_ctrl(10'd26, OP_ACK, SYN_NONE, 24'd9501, 24'd9501, 16'd100, 1'b0, '0);
+      expect_range("catch-up", 10'd26, 1'b0, 1'b1, 24'd9501, 24'd9502, PROMPT_CYCLES, t_exp);
+      expect_tag("catch-up", 1'b0, 1'b1, 2'd0);
+      settle(PROMPT_CYCLES);
+      check(!u_ctx.mem[10'd26].retx.catch_up, "catch_up left set by the first ACK");
       send_ctrl(10'd26, OP_ACK, SYN_NONE, 24'd9503, 24'd9503, 16'd100, 1'b0, '0);
       settle(PROMPT_CYCLES);
       frees.delete();
@@ -709,11 +718,11 @@ module tb_tsh_retx;
     end
 
     // Go-back-N: the first expiry goes back over everything, the unanswered
-    // one after it over one quantum only
+    // one after it resends the packet at ePSN only
     set_qp(10'd28, 1'b1, 24'd7200, 24'd7220);
     send_arm(10'd28);
     expect_range("go-back-N expiry 1", 10'd28, 1'b0, 1'b1, 24'd7200, 24'd7219, (RTO_US + 4) * US_CYCLES, t_exp);
-    expect_range("go-back-N expiry 2", 10'd28, 1'b0, 1'b1, 24'd7200, 24'd7203, (RTO_US + 4) * US_CYCLES, t_exp);
+    expect_range("go-back-N expiry 2", 10'd28, 1'b0, 1'b1, 24'd7200, 24'd7200, (RTO_US + 4) * US_CYCLES, t_exp);
     settle(PROMPT_CYCLES);
     send_ctrl(10'd28, OP_ACK, SYN_NONE, 24'd7220, 24'd7220, 16'd100, 1'b0, '0);
     settle(PROMPT_CYCLES);
