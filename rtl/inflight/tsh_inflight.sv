@@ -5,7 +5,10 @@
 // at a time, and pops at most one WR per context lock, so a long free or flush
 // is re-queued until the QP has nothing left to pop. A flush first pops the
 // started WRs and then completes the posted WRs that never started, from
-// sq_done up to the doorbell's sq_pi.
+// sq_done up to the doorbell's sq_pi. A loss range becomes pieces of at most
+// one WR and PIECE_PKTS packets; an urgent range (a migration resend) goes
+// ahead of ordinary ones, stops an ordinary walk after its current piece and
+// leaves through an output register of its own.
 module tsh_inflight
   import tsh_pkg::*;
 (
@@ -52,6 +55,7 @@ module tsh_inflight
   localparam int OUT_DEPTH = 4;
   localparam int LOCK_CYCLES = 8;
   localparam logic [3:0] FLAG_IMM = 4'b0001;
+  localparam int PIECE_PKTS = 4;
 
   typedef logic [IF_W-1:0] entry_idx_t;
   typedef logic [COUNT_W-1:0] count_t;
@@ -86,6 +90,7 @@ module tsh_inflight
     S_RNG_HAVE,
     S_RNG_END,
     S_RNG_CMP,
+    S_RNG_CAP,
     S_RNG_EMIT,
     S_RNG_LOCK,
     S_RNG_LOCK_RSP,
@@ -144,6 +149,19 @@ module tsh_inflight
   logic walk_stop_r;
   logic [PSN_W-1:0] piece_start_r;
   logic [PSN_W-1:0] piece_end_r;
+  logic [PSN_W-1:0] piece_cap_r;
+  logic capped_r;
+
+  // Rest of an ordinary range whose walk gave way to an urgent one
+  logic resume_valid_r;
+  logic [QP_W-1:0] resume_qp_r;
+  logic [PSN_W-1:0] resume_psn_r;
+  logic [PSN_W-1:0] resume_hi_end_r;
+  logic [PATH_W-1:0] resume_path_r;
+  logic emit_ok;
+  logic emit_more;
+  logic urgent_waiting;
+  logic walk_yield;
 
   // Table RAM
   logic ram_en;
@@ -181,6 +199,13 @@ module tsh_inflight
   logic piece_push_ready;
   retx_piece_t piece_push_data;
   logic [$clog2(OUT_DEPTH+1)-1:0] piece_count;
+  logic piece_fifo_valid;
+  logic piece_fifo_ready;
+  retx_piece_t piece_fifo_data;
+  logic piece_room;
+  logic urgent_push;
+  logic urgent_piece_valid_r;
+  retx_piece_t urgent_piece_r;
 
   // Request selection
   logic start_flush;
@@ -188,6 +213,8 @@ module tsh_inflight
   logic start_append;
   logic start_free;
   logic start_range;
+  logic start_urgent;
+  logic start_resume;
   logic can_pop_ops;
   logic ctx_wr_fire;
   logic rsp_reset;
@@ -204,22 +231,31 @@ module tsh_inflight
                       || (i_free_valid && can_pop_ops)
                       || (i_range_valid && piece_push_ready);
 
+  // An urgent range goes first, and ordinary ranges wait for a parked rest.
+  assign urgent_waiting = i_range_valid && i_range.urgent;
+
   always_comb begin
     start_flush = 1'b0;
+    start_urgent = 1'b0;
     start_requeue = 1'b0;
     start_append = 1'b0;
     start_free = 1'b0;
+    start_resume = 1'b0;
     start_range = 1'b0;
     if (state_r == S_IDLE) begin
       if (i_flush_valid && can_pop_ops) begin
         start_flush = 1'b1;
+      end else if (urgent_waiting && !urgent_piece_valid_r) begin
+        start_urgent = 1'b1;
       end else if (requeue_valid && cmpl_push_ready && !(fresh_turn_r && fresh_pending)) begin
         start_requeue = 1'b1;
       end else if (i_append_valid && (free_count_r != '0) && requeue_push_ready) begin
         start_append = 1'b1;
       end else if (i_free_valid && can_pop_ops) begin
         start_free = 1'b1;
-      end else if (i_range_valid && piece_push_ready) begin
+      end else if (resume_valid_r && piece_push_ready) begin
+        start_resume = 1'b1;
+      end else if (i_range_valid && !i_range.urgent && !resume_valid_r && piece_push_ready) begin
         start_range = 1'b1;
       end
     end
@@ -227,7 +263,7 @@ module tsh_inflight
 
   assign o_append_ready = start_append;
   assign o_free_ready = start_free;
-  assign o_range_ready = start_range;
+  assign o_range_ready = start_range || start_urgent;
   assign requeue_pop = start_requeue;
   assign rsp_reset = (i_ctx_rsp_data.db.state == QPS_RESET);
 
@@ -335,9 +371,9 @@ module tsh_inflight
         end
       end
       S_IDLE: begin
-        if (start_flush || start_requeue || start_append || start_free) begin
+        if (start_flush || start_requeue || start_append || start_free || start_resume) begin
           state_nxt = S_REQ;
-        end else if (start_range) begin
+        end else if (start_range || start_urgent) begin
           state_nxt = i_range.probe ? S_IDLE : S_REQ;
         end
       end
@@ -392,10 +428,13 @@ module tsh_inflight
       S_RNG_READ: state_nxt = S_RNG_HAVE;
       S_RNG_HAVE: state_nxt = (walk_r != inf_r.tail) ? S_RNG_END : S_RNG_CMP;
       S_RNG_END: state_nxt = S_RNG_CMP;
-      S_RNG_CMP: state_nxt = S_RNG_EMIT;
+      S_RNG_CMP: state_nxt = S_RNG_CAP;
+      S_RNG_CAP: state_nxt = S_RNG_EMIT;
       S_RNG_EMIT: begin
-        if (walk_skip_r || !psn_lt(piece_start_r, piece_end_r) || piece_push_ready) begin
-          state_nxt = walk_stop_r ? S_RNG_LOCK : S_RNG_READ;
+        if (walk_yield) begin
+          state_nxt = S_RNG_LOCK;
+        end else if (emit_ok) begin
+          state_nxt = capped_r ? S_RNG_CMP : walk_stop_r ? S_RNG_LOCK : S_RNG_READ;
         end
       end
       S_RNG_LOCK: begin
@@ -447,7 +486,7 @@ module tsh_inflight
     end else begin
       if (start_requeue) begin
         fresh_turn_r <= 1'b1;
-      end else if (start_append || start_free || start_range) begin
+      end else if (start_append || start_free || start_range || start_resume) begin
         fresh_turn_r <= 1'b0;
       end
       if (start_flush) begin
@@ -464,7 +503,7 @@ module tsh_inflight
       end else if (start_append) begin
         op_r <= OP_APPEND;
         lock_r <= 1'b1;
-      end else if (start_range) begin
+      end else if (start_range || start_urgent || start_resume) begin
         op_r <= OP_RANGE;
         lock_r <= 1'b0;
       end else if (state_r == S_RNG_EMIT && state_nxt == S_RNG_LOCK) begin
@@ -500,7 +539,7 @@ module tsh_inflight
       psn_r <= i_append.psn;
       imm_r <= i_append.imm;
     end
-    if (start_range) begin
+    if (start_range || start_urgent) begin
       qp_r <= i_range.qp;
       psn_r <= i_range.psn_lo;
       psn_hi_end_r <= i_range.psn_hi + PSN_W'(1);
@@ -508,6 +547,15 @@ module tsh_inflight
       urgent_r <= i_range.urgent;
       path_known_r <= i_range.path_known;
       path_idx_r <= i_range.path_idx;
+    end
+    if (start_resume) begin
+      qp_r <= resume_qp_r;
+      psn_r <= resume_psn_r;
+      psn_hi_end_r <= resume_hi_end_r;
+      go_back_r <= 1'b0;
+      urgent_r <= 1'b0;
+      path_known_r <= 1'b1;
+      path_idx_r <= resume_path_r;
     end
 
     // Free stack successor, read in the cycle after the append was taken
@@ -622,6 +670,19 @@ module tsh_inflight
       walk_stop_r <= walk_open_r || !psn_lt(end_psn_r, psn_hi_end_r);
       piece_start_r <= psn_lt(psn_r, walk_entry_r.psn) ? walk_entry_r.psn : psn_r;
       piece_end_r <= (walk_open_r || !psn_lt(end_psn_r, psn_hi_end_r)) ? psn_hi_end_r : end_psn_r;
+      piece_cap_r <= psn_lt(psn_r, walk_entry_r.psn) ? walk_entry_r.psn + PSN_W'(PIECE_PKTS)
+                                                      : psn_r + PSN_W'(PIECE_PKTS);
+    end
+
+    // Cut at PIECE_PKTS, and walk on inside the WR from the cut
+    if (state_r == S_RNG_CAP) begin
+      capped_r <= !walk_skip_r && psn_lt(piece_cap_r, piece_end_r);
+      if (!walk_skip_r && psn_lt(piece_cap_r, piece_end_r)) begin
+        piece_end_r <= piece_cap_r;
+      end
+    end
+    if (state_r == S_RNG_EMIT && state_nxt == S_RNG_CMP) begin
+      psn_r <= piece_end_r;
     end
     if (state_r == S_RNG_EMIT && state_nxt == S_RNG_READ) begin
       walk_r <= walk_entry_r.next;
@@ -703,17 +764,30 @@ module tsh_inflight
     .o_count(cmpl_count)
   );
 
+  // Piece emit. An ordinary walk gives way to a waiting urgent range after its
+  // current piece, or before it when the piece queue is full, and parks the
+  // rest of its range; the cursor is written back as at the end of a walk.
+  assign piece_room = urgent_r ? !urgent_piece_valid_r : piece_push_ready;
+  assign emit_ok = walk_skip_r || !psn_lt(piece_start_r, piece_end_r) || piece_room;
+  assign emit_more = capped_r || !walk_stop_r;
+  assign walk_yield = (state_r == S_RNG_EMIT) && !urgent_r && urgent_waiting && (!emit_ok || emit_more);
+
   always_comb begin
     piece_push = 1'b0;
+    urgent_push = 1'b0;
     piece_push_data = '0;
-    if (start_range && i_range.probe) begin
-      piece_push = 1'b1;
+    if ((start_range || start_urgent) && i_range.probe) begin
+      piece_push = !i_range.urgent;
+      urgent_push = i_range.urgent;
       piece_push_data.qp = i_range.qp;
       piece_push_data.probe = 1'b1;
+      piece_push_data.urgent = i_range.urgent;
+      piece_push_data.path_idx = i_range.path_idx;
       piece_push_data.psn = i_range.psn_lo;
       piece_push_data.npkts = 16'd1;
     end else if (state_r == S_RNG_EMIT && !walk_skip_r && psn_lt(piece_start_r, piece_end_r)) begin
-      piece_push = piece_push_ready;
+      piece_push = !urgent_r && piece_push_ready;
+      urgent_push = urgent_r && !urgent_piece_valid_r;
       piece_push_data.qp = qp_r;
       piece_push_data.urgent = urgent_r;
       piece_push_data.path_idx = path_idx_r;
@@ -724,6 +798,46 @@ module tsh_inflight
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      resume_valid_r <= 1'b0;
+    end else if (walk_yield) begin
+      resume_valid_r <= 1'b1;
+    end else if (start_resume) begin
+      resume_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (walk_yield) begin
+      resume_qp_r <= qp_r;
+      resume_psn_r <= emit_ok ? piece_end_r : piece_start_r;
+      resume_hi_end_r <= psn_hi_end_r;
+      resume_path_r <= path_idx_r;
+    end
+  end
+
+  // Urgent pieces are offered ahead of the piece queue
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      urgent_piece_valid_r <= 1'b0;
+    end else if (urgent_push) begin
+      urgent_piece_valid_r <= 1'b1;
+    end else if (i_piece_ready) begin
+      urgent_piece_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (urgent_push) begin
+      urgent_piece_r <= piece_push_data;
+    end
+  end
+
+  assign o_piece_valid = urgent_piece_valid_r || piece_fifo_valid;
+  assign o_piece = urgent_piece_valid_r ? urgent_piece_r : piece_fifo_data;
+  assign piece_fifo_ready = i_piece_ready && !urgent_piece_valid_r;
+
   tsh_fifo #(
     .WIDTH($bits(retx_piece_t)),
     .DEPTH(OUT_DEPTH)
@@ -733,9 +847,9 @@ module tsh_inflight
     .i_push_valid(piece_push),
     .o_push_ready(piece_push_ready),
     .i_push_data(piece_push_data),
-    .o_pop_valid(o_piece_valid),
-    .i_pop_ready(i_piece_ready),
-    .o_pop_data(o_piece),
+    .o_pop_valid(piece_fifo_valid),
+    .i_pop_ready(piece_fifo_ready),
+    .o_pop_data(piece_fifo_data),
     .o_count(piece_count)
   );
 
@@ -798,7 +912,19 @@ module tsh_inflight
     lock_held_r |-> (lock_age_r < 4'(LOCK_CYCLES)));
 
   a_one_start : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $onehot0({start_flush, start_requeue, start_append, start_free, start_range}));
+    $onehot0({start_flush, start_urgent, start_requeue, start_append, start_free, start_resume, start_range}));
+
+  a_piece_cut : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (piece_push || urgent_push) |-> (piece_push_data.npkts != '0) && (piece_push_data.npkts <= 16'(PIECE_PKTS)));
+
+  a_urgent_one_source : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    urgent_push |-> !urgent_piece_valid_r && !piece_push);
+
+  a_urgent_piece_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (urgent_piece_valid_r && !i_piece_ready) |=> (urgent_piece_valid_r && $stable(urgent_piece_r)));
+
+  a_resume_one : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    walk_yield |-> !resume_valid_r);
 
   a_ready_idle : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_append_ready || o_free_ready || o_range_ready) |-> (state_r == S_IDLE));

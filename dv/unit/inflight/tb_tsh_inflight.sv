@@ -225,6 +225,7 @@ module tb_tsh_inflight;
   free_req_t free_q[$];
   loss_range_t range_q[$];
   retx_piece_t exp_piece_q[$];
+  retx_piece_t exp_urgent_q[$];
 
   always @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -261,7 +262,8 @@ module tb_tsh_inflight;
     end
   end
 
-  // Piece checker
+  // Piece checker. Urgent pieces may pass ordinary ones, so each kind keeps
+  // its own order.
   int pieces;
   always @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -269,11 +271,11 @@ module tb_tsh_inflight;
     end else begin
       if (piece_valid && piece_ready) begin
         pieces++;
-        if (exp_piece_q.size() == 0) begin
+        if ((piece.urgent ? exp_urgent_q.size() : exp_piece_q.size()) == 0) begin
           check(1'b0, "piece not expected");
         end else begin
           retx_piece_t e;
-          e = exp_piece_q.pop_front();
+          e = piece.urgent ? exp_urgent_q.pop_front() : exp_piece_q.pop_front();
           check(piece == e, $sformatf("piece qp %0d sq %0d psn %h n %0d, expected sq %0d psn %h n %0d",
                                       piece.qp, piece.sq_idx, piece.psn, piece.npkts,
                                       e.sq_idx, e.psn, e.npkts));
@@ -373,8 +375,11 @@ module tb_tsh_inflight;
       w = ref_wrs[q][i];
       s = serial_le(lo, w.psn) ? w.psn : lo;
       e = serial_le(w.end_psn, hi + 1'b1) ? w.end_psn : hi + 1'b1;
-      if (serial_le(s, e) && s != e) begin
+      // One piece per WR and at most 4 packets
+      while (serial_le(s, e) && s != e) begin
         retx_piece_t p;
+        logic [PSN_W-1:0] cut;
+        cut = serial_le(e, s + PSN_W'(4)) ? e : s + PSN_W'(4);
         p.qp = qp_of(q);
         p.probe = 1'b0;
         p.urgent = go_back;
@@ -382,8 +387,13 @@ module tb_tsh_inflight;
         p.sq_idx = w.sq_idx;
         p.wr_psn = w.psn;
         p.psn = s;
-        p.npkts = 16'(e - s);
-        exp_piece_q.push_back(p);
+        p.npkts = 16'(cut - s);
+        if (go_back) begin
+          exp_urgent_q.push_back(p);
+        end else begin
+          exp_piece_q.push_back(p);
+        end
+        s = cut;
       end
     end
     r.qp = qp_of(q);
@@ -537,7 +547,7 @@ module tb_tsh_inflight;
       end
       wait_quiet();
     end
-    check(exp_piece_q.size() == 0, "every expected piece seen");
+    check(exp_piece_q.size() == 0 && exp_urgent_q.size() == 0, "every expected piece seen");
 
     // Acknowledge everything
     for (int q = 0; q < TEST_QPS; q++) begin
