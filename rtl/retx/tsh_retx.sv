@@ -60,7 +60,7 @@ module tsh_retx
   localparam int US_W = DEADLINE_W;
   localparam int TICK_W = 12;
   localparam int OUT_DEPTH = 2;
-  localparam int RANGE_DEPTH = 4;
+  localparam int RANGE_DEPTH = 8;
   localparam int LOCK_LIMIT = 8;
   localparam int HEAD_W = QP_W + 1;
 
@@ -835,15 +835,12 @@ module tsh_retx
       res_target = visit_us_r;
     end
 
-    // A visit that needs range room and finds none is tried again at the
-    // next bucket, with the context as it was
+    // A visit that finds the range queue full still counts its expiry and
+    // moves the deadline, so the way to a migration keeps its pace, but its
+    // resend is dropped and the mark stays where it was.
     if ((op_r == DO_VISIT) && res_range && !res_migrate && !range_room) begin
-      new_ctx     = i_ctx_rsp_data;
-      res_range   = 1'b0;
-      res_path    = 1'b0;
-      res_expiry  = 1'b0;
-      res_link    = 1'b1;
-      res_target  = visit_us_r;
+      res_range = 1'b0;
+      new_ctx.retx.mark_offset = c.retx.mark_offset;
     end
 
     // The retransmit fields are written for every live QP; a stale or
