@@ -477,10 +477,12 @@ tracker:
   range is done.
 * An urgent piece leaves the in-flight tracker through its own output register, which the
   scheduler sees ahead of the ordinary piece queue.
-* A visit no longer waits for room in the range queue. A visit that finds the queue full
-  and would queue an ordinary resend or a probe is put back on the wheel one bucket later
-  instead, with nothing counted and the deadline unchanged. The migrating visit needs
-  no room in the queue.
+* A visit no longer waits for room in the 8-entry range queue. A visit that finds the
+  queue full still counts its retry and moves the deadline, so the migration keeps its
+  time, but its resend or probe is dropped and the mark stays where it was. The
+  migrating visit needs no room in the queue. Putting such a visit back on the wheel
+  instead was tried first, and at full load with 64 QPs it held one QP's third expiry
+  back for 34 us, which made the QP migrate an RTO late.
 
 Budget for a migration resend
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -514,6 +516,13 @@ visits, are spread by that much and meet at most two to a bucket. The bound does
 when more than about 22 QPs lost their last ACK within the same microsecond. The largest
 item is the new data already handed to the transmit builder, which the scheduler cannot
 overtake.
+
+``make test`` measures the result in ``ref_failover`` (8 QPs) and ``ref_failover_64``
+(64 QPs at full load), from the time the specification's rules last set each QP's
+deadline to its first packet on the new path. The worst QP takes 155.0 us and 155.9 us,
+so the migrating visit at 148 us is followed by its first packet within 7.9 us. With the
+migrating visit at the ordinary RTO_LEAD instead, the same tests gave 163.7 us and
+172.7 us, and 3 of the 8 QPs and most of the 64 missed 161 us.
 
 The bound is measured from the QP's last advancing ACK, or from its first send after
 an idle spell when nothing was outstanding. A QP that has nothing outstanding when the
