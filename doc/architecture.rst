@@ -413,8 +413,9 @@ ACK clears young_hold.
 In go-back-N mode an old ePSN resends everything from ePSN to next_psn, because the
 partner drops what follows a gap, and a sequence NAK resends from the PSN in the NAK. An
 RNR NAK sets rnr_wait and re-arms the QP at RNR_DELAY without counting a retry. An arm
-from the scheduler keeps a deadline that lies ahead by at most rto_us, so the first send
-after an idle spell does not push back the deadline of the last advancing ACK.
+from the scheduler (a send with nothing outstanding) sets the deadline to the send time
+plus rto_us. Keeping an earlier deadline of the last advancing ACK instead would let the
+first expiry find the new send young and cost a whole RTO before the first retry.
 
 *Example.* QP 17 has PSNs 200 to 219 outstanding, the last ACK reported ePSN 204 with
 an empty bitmap, and the scheduler's last job sent 212 to 219 seven microseconds before
@@ -447,10 +448,15 @@ default) ahead of its deadline instead of RTO_LEAD, because the first packet on 
 path needs more lead than an ordinary resend (see the budget below). The retransmit
 manager sees that the next expiry migrates when retry_count equals retry_limit, and links
 the QP at the earlier bucket. Every other expiry keeps RTO_LEAD, and the deadline itself
-still moves by exactly rto_us.
+still moves by exactly rto_us. The migrating visit goes on when the QP's priority is
+paused, and its resend waits in the scheduler like any paused piece. An ordinary visit
+under pause still only moves the deadline, because visiting paused QPs every bucket
+would take more wheel time than 1,024 QPs leave.
 
 At that visit the retransmit manager sends a retry-exceeded event and holds a one-packet
-resend of acked_psn, marked urgent (or, for a QP blocked on credit, a probe). The path
+resend of acked_psn, marked urgent (or, for a QP blocked on credit, a probe). The same
+write clears retry_count, young_hold and probe_pending, so the new path gets its own
+retry_limit expiries. The path
 manager moves path_idx to the next path, counts it in paths_tried and pulses
 o_migrate_done once its write is in the cache. Only then is the held resend released, so
 the scheduler, which reads path_idx when it builds each job, sends it on the new path.
@@ -462,7 +468,8 @@ status 5.
 
 The rest of the window is resent when the new path answers. The first accepted ACK of a
 QP with catch_up set queues an ordinary go-back range from the partner's ePSN to
-next_psn - 1 and clears catch_up. If that ACK is lost, the next expiry on the new path
+next_psn - 1 and clears catch_up. When that ePSN equals next_psn, everything has
+arrived and only catch_up is cleared. If that ACK is lost, the next expiry on the new path
 resends the old PSNs as usual. The scheduler drops every piece that was split before the
 move, because its path index is the old one.
 
@@ -510,10 +517,11 @@ Total, one migration in its bucket                                              
 =========================================  ==========================================  =======
 
 MIGRATE_LEAD plus the 1 us of slack in the requirement gives 13 us, which leaves 2.9 us,
-or about 22 more migrations in the same 1 us bucket. Under DRR at full load one QP sends
-its quantum every 2.7 us, so the last ACKs of the 64 QPs, and hence their migrating
-visits, are spread by that much and meet at most two to a bucket. The bound does not hold
-when more than about 22 QPs lost their last ACK within the same microsecond. The largest
+or about 22 more migrations in the same 1 us bucket. Under DRR at full load the QPs take
+their turns one after another, a quantum (2.7 us of line time) apart, so the sends and
+ACKs that set their deadlines, and hence their migrating visits, are spread by that much
+and meet at most two to a bucket. The bound does not hold when more than about 22 QPs
+had their deadlines set within the same microsecond. The largest
 item is the new data already handed to the transmit builder, which the scheduler cannot
 overtake.
 
@@ -526,7 +534,10 @@ migrating visit at the ordinary RTO_LEAD instead, the same tests gave 163.7 us a
 
 The bound is measured from the QP's last advancing ACK, or from its first send after
 an idle spell when nothing was outstanding. A QP that has nothing outstanding when the
-path dies starts its RTO only with its next send into the dead path.
+path dies starts its RTO only with its next send into the dead path, so measured from
+the death it resumes later by the time it waits for that turn (up to a DRR round, 174 us
+with 64 QPs at full load). Sharing a failed path among the QPs that use the same route
+would cure this, and it is not built.
 
 *Example.* With rto_us 40, retry_limit 3 and two paths, path 0 dies right after the last
 ACK at time 0. Visits come at 37, 77 and 117 us (the lead is 3 us) for expiries 1 to 3.

@@ -1020,8 +1020,7 @@ Loss recovery and failover
 
 The sender keeps a retransmit timeout (RTO) per QP. Its deadline is the time of the
 last ACK that advanced the QP plus RTO. When a packet is sent with nothing
-outstanding, that deadline is kept if it is still ahead, and otherwise the deadline
-becomes the send time plus RTO. A resend of the oldest outstanding PSN restarts the
+outstanding, the deadline becomes the send time plus RTO. A resend of the oldest outstanding PSN restarts the
 deadline. Each expiry moves the deadline by exactly RTO. The timer fires RTO_LEAD
 before the deadline so the resent packet can reach the wire by the deadline. The expiry
 that would pass the retry limit fires 4 x RTO_LEAD before its deadline (12 us by
@@ -1033,8 +1032,9 @@ once the PSNs that the bitmap shows missing below the highest received PSN. A PS
 known to be received when it is below the partner's ePSN or set in its bitmap. On a
 sequence NAK the sender resends from the NAK's ePSN.
 
-An expiry of a QP whose priority is paused only moves the deadline. Otherwise the
-first of these rules that applies is taken:
+An expiry of a QP whose priority is paused only moves the deadline, except the expiry
+that passes the retry limit, which migrates as below and whose resend then waits for
+the pause to end. Otherwise the first of these rules that applies is taken:
 
 #. Outstanding PSNs that are not known to be received and were sent at least half an
    RTO earlier are resent, starting at the partner's ePSN and ending at the lowest PSN
@@ -1057,19 +1057,20 @@ second expiry resends only the packet at the partner's ePSN. A QP whose last pac
 lost while its next turn's 16 packets are still in flight resends only the lost packet,
 because the 16 are younger than half an RTO.
 
-When the retry count passes the QP's retry limit, the QP moves to its next path. Every
-packet sent after the move carries the new path index. The first packet sent on the
-new path is a resend of the acknowledged PSN alone, and it goes ahead of every other
-resend that is queued. The first ACK accepted after the move resends everything from
-the partner's ePSN up to the newest PSN sent, with the same PSNs. If that ACK is lost,
+When the retry count passes the QP's retry limit, the QP moves to its next path and
+its retry count restarts at 0. Every packet sent after the move carries the new path
+index. The first packet sent on the new path is a resend of the acknowledged PSN alone,
+and it goes ahead of every other resend that is queued. The first ACK accepted after
+the move resends everything from the partner's ePSN up to the newest PSN sent, with the
+same PSNs, and nothing when that ePSN already equals the next PSN. If that ACK is lost,
 the next expiry resends as above. Resends of the QP that are still queued when it moves
 are dropped. When every path has failed without an ACK advancing, the QP goes to ERROR
 with status 5.
 
-With RTO 40 us, retry limit 3 and a migration in the same microsecond as at most 22
-others, traffic resumes on the next path within 4 RTOs plus 1 us of the last ACK that
-advanced the QP, or of its first send into the dead path when nothing was outstanding
-when the path died.
+With RTO 40 us and retry limit 3, traffic resumes on the next path within 4 RTOs plus
+1 us of the last ACK that advanced the QP, or of the later send that found nothing
+outstanding. A QP that has nothing outstanding when its path dies learns of the death
+only from its own next send, so for such a QP the bound runs from that send.
 
 A sender blocked on credit with nothing outstanding keeps its timer and sends a
 credit probe at each expiry. The responder answers a probe with an ACK on the probe's
