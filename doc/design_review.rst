@@ -4,6 +4,7 @@ Design review
 The architecture was reviewed before any RTL by reviewers who had no part in it and
 worked only from the requirements and the plan. They worked concrete cases through the
 plan and recomputed its budgets. A second reading of the plan added cases 12 to 17, and the protocol models (``doc/protocol_models.rst``) added cases 18 and 19.
+Cases 20 to 25 come from a review of the later recovery and migration rules.
 Each row gives the failing case, its severity, the fix now in the design, and the test
 or run that covers it. "No test yet" means exactly that.
 
@@ -91,9 +92,10 @@ or run that covers it. "No test yet" means exactly that.
      - At the fourth expiry the migrated packet waits behind 3.2 us of committed payload
        and misses the failover bound.
      - high
-     - Committed payload is capped at 40 KB and the timer fires 3 us before the deadline.
-       Migration drops the QP's queued resends.
-     - ``ref_failover``
+     - Committed payload is capped at 40 KB and the migrating expiry fires 12 us
+       (4 x RTO_LEAD) before the deadline. Migration drops the QP's queued resends and
+       sends one urgent packet ahead of every other resend.
+     - ``ref_failover``, ``ref_failover_64``
 
    * - 10
      - Pinning the oldest WQE of every timed-out QP starves the WQE slots and can
@@ -174,5 +176,54 @@ or run that covers it. "No test yet" means exactly that.
      - A credit probe counts a retry only while the previous probe is unanswered.
      - ``case_probe_retry``
 
-Every covering test above passes except ``ref_failover``, which still misses the
-failover bound of case 9 and is listed with its figure among the README's known issues.
+   * - 20
+     - With the deadline of the last advancing ACK kept across a later send, a QP that
+       sends into a dying path 17 to 37 us after that ACK finds the send young at its
+       first expiry. The expiry counts no retry, and the QP migrates a whole RTO late.
+     - high
+     - A send with nothing outstanding sets the deadline to the send time plus RTO.
+     - ``retx`` unit test (expiry on the send's deadline), ``ref_failover_64``
+   * - 21
+     - At full load most QPs have nothing outstanding when their path dies. Each learns
+       of the death only at its next DRR turn, up to 174 us later with 64 QPs, and
+       resumes up to about 317 us after the death.
+     - high
+     - Not fixed. A failed route shared among QPs is not built, for lack of time. The
+       bound is specified from the QP's first send into the dead path, and the miss
+       measured from the death is a known issue.
+     - ``ref_failover_64`` checks the bound from each QP's deadline and prints the time
+       from the death
+   * - 22
+     - A QP whose retry count was left at the limit by the migration fails at the first
+       lost packet on the new path, with that path alive.
+     - high
+     - The migrating write clears retry_count, young_hold and probe_pending, as the RTL
+       already did. The rule is now written down.
+     - ``retx`` unit test (retry count 0 after the migration)
+   * - 23
+     - Only the final ACK is lost, the migration resends the acknowledged PSN, and the
+       partner's ACK carries ePSN equal to next_psn. The catch-up range from ePSN to
+       next_psn - 1 is inverted.
+     - medium
+     - Catch-up queues a range only when ePSN is before next_psn. The RTL already had the
+       guard, and the rule is now written down.
+     - ``retx`` unit test (migration with everything received)
+   * - 24
+     - A pause of 1 us over the migrating visit moves the deadline by an RTO, so the QP
+       resumes 37 us late. A pause over any earlier visit costs the same.
+     - medium
+     - The migrating visit ignores the pause, and its resend waits in the scheduler. Not
+       fixed for the earlier visits, because revisiting every paused QP each bucket
+       costs more wheel time than 1,024 QPs leave.
+     - ``retx`` unit test (migration under pause)
+   * - 25
+     - A QP blocked on credit whose previous probe was answered counts no retry at the
+       first probe after its path dies, so it migrates one RTO later than a QP with data
+       outstanding.
+     - medium
+     - Not fixed. Counting every probe makes a credit-blocked QP survive one lost answer
+       fewer, which case 19 and its test rule out.
+     - ``case_probe_retry`` (the rule that causes the delay)
+
+Every covering test above passes. Cases 21, 24 and 25 are not fixed, or fixed only in
+part, and stand among the README's known issues.
