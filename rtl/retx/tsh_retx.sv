@@ -491,7 +491,6 @@ module tsh_retx
     logic             has_work;
     us_t              rto;
     us_t              deadline;
-    us_t              ahead;
     us_t              visit_lead;
     us_t              link_lead;
 
@@ -536,7 +535,6 @@ module tsh_retx
     epsn_rel       = '0;
     mark_rel       = '0;
     outstanding_new = next - acked;
-    ahead          = deadline - now_us;
 
     // Age of the scheduler's last new-data job. Half an RTO is compared in
     // ticks on the 12-bit field, which spans 512 us. From RTO 1,024 us on half
@@ -705,12 +703,10 @@ module tsh_retx
         end
       end
 
-      // First send with nothing outstanding: the deadline of the last
-      // advancing ACK stands while it is still ahead
+      // First send with nothing outstanding. The deadline restarts from the
+      // send, so the first expiry never finds that send young.
       DO_ARM: begin
-        if ((ahead == '0) || (ahead > rto)) begin
-          deadline = now_us + rto;
-        end
+        deadline = now_us + rto;
         new_ctx.retx.hole_length = '1;
         new_ctx.retx.young_hold  = 1'b0;
         if (!c.retx.on_wheel) begin
@@ -737,9 +733,11 @@ module tsh_retx
           end
           deadline = now_us + rto;
           res_link = 1'b1;
-        end else if (((outstanding_new != '0) || blocked) && xoff_r[c.cfg.prio]) begin
+        end else if (((outstanding_new != '0) || blocked) && xoff_r[c.cfg.prio]
+                     && (c.retx.retry_count != c.cfg.retry_limit)) begin
           // Paused priority: the expiry only re-arms, with no retry counted,
-          // because nothing of this QP could have left
+          // because nothing of this QP could have left. The migrating expiry
+          // goes on, and its resend waits in the scheduler like any other.
           res_link = 1'b1;
           deadline = deadline + rto;
         end else if ((outstanding_new != '0) || blocked) begin

@@ -548,20 +548,21 @@ module tb_tsh_retx;
     check(!u_ctx.mem[10'd24].retx.probe_pending && u_ctx.mem[10'd24].retx.retry_count == 3'd0,
           "the probe's answer left it pending");
 
-    // A send with nothing outstanding keeps the last ACK's deadline
+    // A send with nothing outstanding restarts the deadline from the send,
+    // even while the last ACK's deadline is still ahead
     set_qp(10'd25, 1'b0, 24'd8990, 24'd9000);
     send_arm(10'd25);
     send_ctrl(10'd25, OP_ACK, SYN_NONE, 24'd9000, 24'd9000, 16'd100, 1'b0, '0);
-    t_ack = now_us();  // when the ACK was taken
     settle(10 * US_CYCLES);
     c = u_ctx.mem[10'd25];
     c.sched.next_psn = 24'd9004;
     u_ctx.mem[10'd25] = c;
     send_arm(10'd25);
-    expect_range("expiry on the ACK's deadline", 10'd25, 1'b0, 1'b0, 24'd9000, 24'd9003, (RTO_US + 4) * US_CYCLES,
+    t_ack = now_us();  // when the send was armed
+    expect_range("expiry on the send's deadline", 10'd25, 1'b0, 1'b0, 24'd9000, 24'd9003, (RTO_US + 4) * US_CYCLES,
                  t_exp);
     check(t_exp >= t_ack + RTO_US - LEAD_US && t_exp <= t_ack + RTO_US - LEAD_US + 2,
-          $sformatf("expiry at %0d us, last ACK at %0d us", t_exp, t_ack));
+          $sformatf("expiry at %0d us, send at %0d us", t_exp, t_ack));
     settle(PROMPT_CYCLES);
     send_ctrl(10'd25, OP_ACK, SYN_NONE, 24'd9004, 24'd9004, 16'd100, 1'b0, '0);
     settle(PROMPT_CYCLES);
@@ -725,6 +726,43 @@ module tb_tsh_retx;
     expect_range("go-back-N expiry 2", 10'd28, 1'b0, 1'b1, 24'd7200, 24'd7200, (RTO_US + 4) * US_CYCLES, t_exp);
     settle(PROMPT_CYCLES);
     send_ctrl(10'd28, OP_ACK, SYN_NONE, 24'd7220, 24'd7220, 16'd100, 1'b0, '0);
+    settle(PROMPT_CYCLES);
+    frees.delete();
+    wakes.delete();
+    paths.delete();
+
+    // Everything received but the ACK lost: the first ACK after the
+    // migration finds ePSN at next_psn and resends nothing
+    set_qp(10'd29, 1'b0, 24'd9700, 24'd9704);
+    c = u_ctx.mem[10'd29];
+    c.cfg.retry_limit = 3'd0;
+    u_ctx.mem[10'd29] = c;
+    send_arm(10'd29);
+    expect_range("migration with everything received", 10'd29, 1'b0, 1'b1, 24'd9700, 24'd9700,
+                 (RTO_US + 4) * US_CYCLES, t_exp);
+    settle(PROMPT_CYCLES);
+    check(u_ctx.mem[10'd29].retx.catch_up && u_ctx.mem[10'd29].retx.retry_count == 3'd0,
+          "catch_up set and retry count cleared by the migration");
+    send_ctrl(10'd29, OP_ACK, SYN_NONE, 24'd9704, 24'd9704, 16'd100, 1'b0, '0);
+    settle(PROMPT_CYCLES);
+    check(ranges.size() == 0, "range from a catch-up ACK with ePSN at next_psn");
+    check(!u_ctx.mem[10'd29].retx.catch_up, "catch_up left set");
+    frees.delete();
+    wakes.delete();
+    paths.delete();
+
+    // A paused priority holds ordinary expiries but not the migrating one
+    set_qp(10'd30, 1'b0, 24'd9800, 24'd9802);
+    c = u_ctx.mem[10'd30];
+    c.cfg.retry_limit = 3'd0;
+    u_ctx.mem[10'd30] = c;
+    send_arm(10'd30);
+    xoff = '1;
+    expect_range("migration under pause", 10'd30, 1'b0, 1'b1, 24'd9800, 24'd9800, (RTO_US + 4) * US_CYCLES, t_exp);
+    expect_tag("migration under pause", 1'b1, 1'b0, 2'd0);
+    xoff = '0;
+    settle(PROMPT_CYCLES);
+    send_ctrl(10'd30, OP_ACK, SYN_NONE, 24'd9802, 24'd9802, 16'd100, 1'b0, '0);
     settle(PROMPT_CYCLES);
     frees.delete();
     wakes.delete();
