@@ -36,17 +36,25 @@ CPU time of a single-thread verifier is also given.
      - CPU time, one thread
      - Result
    * - ``selective_repeat``
-     - 2,466,219
-     - 12,595,779
-     - 79 s
-     - 91 s
-     - pass
+     - 2,274,657
+     - 11,526,384
+     - 418 s
+     - not measured
+     - no violation, but over the five-minute limit (see below)
    * - ``context_cache``
      - 1,024,471
      - 5,615,540
      - 91 s
      - 121 s
      - pass
+
+The ``selective_repeat`` figures are for the recovery rules with one
+packet after an unanswered expiry and the catch-up after a migration. Its
+run found no violation and reached every cover point, but it took 418 s on
+a machine with a load average near 55, most of it in the liveness proof,
+so ``run_models.sh`` stops it at 300 s and ``make model`` fails on time.
+The model has not yet been cut down to fit, and its single-thread CPU time
+was not measured. The ``context_cache`` figures are from the earlier run.
 
 The checks were also run on copies of the models with one rule removed,
 and each copy failed: an ACK that reports ePSN as its cumulative PSN, a
@@ -132,13 +140,14 @@ is sent at once.
    * - Progress
      - liveness: from every state a state is reachable in which every WR has completed or the QP is in ERROR, and no state lacks an enabled rule
    * - Corner cases reached
-     - cover points: resend across the PSN wrap, SACK recovery, a held immediate released by a resend on the second path, stale ACK dropped, duplicate behind ePSN, probe answered, QP finishing on the second path, QP failing
+     - cover points: resend across the PSN wrap, SACK recovery, catch-up after a migration, a held immediate released by a resend on the second path, stale ACK dropped, duplicate behind ePSN, probe answered, QP finishing on the second path, QP failing
 
 The model leaves out go-back-N mode, NAKs (sequence, RNR, remote access and
 remote operation), the SLVERR and ERROR flush paths of the responder, ECN
 and rate control, pause and the re-arm of an expiry under XOFF, pacing and
-the DRR quantum, bitmap and held-immediate
-pool exhaustion, CQ space, WQE refetch and the in-flight table, more than
+the DRR quantum, the earlier migrating visit (the model has no time),
+urgent resends passing ordinary ones, a full range queue, bitmap and
+held-immediate pool exhaustion, CQ space, WQE refetch and the in-flight table, more than
 one QP and more than two paths, and every timing value. RNR cannot occur
 while credits hold, so the model treats it as an error.
 
@@ -261,12 +270,15 @@ Sender
   is, because a lower limit only delays a start until the next ACK or
   probe.
 - PSNs below the latest ePSN and PSNs set in a bitmap count as known to be
-  received. An RTO expiry queues every outstanding PSN that is not known to
-  be received. A migration queues every outstanding PSN from the
-  acknowledged PSN, known ones included.
+  received. The first RTO expiry after an accepted ACK queues every
+  outstanding PSN that is not known to be received, and a later one only
+  the oldest such PSN. A migration queues the acknowledged PSN alone and
+  sets catch-up, and the first accepted ACK after it queues every
+  outstanding PSN from the ACK's ePSN, known ones included.
 - The retransmit mark is a PSN. SACK recovery resends lost PSNs at or above
   the mark and below the highest SACKed PSN, then raises the mark to the
-  highest SACKed PSN. An expiry or a migration sets the mark to next PSN.
+  highest SACKed PSN. An expiry, a migration or a catch-up sets the mark to
+  next PSN.
   Every accepted ACK raises the mark to at least the acknowledged PSN, which
   keeps its serial comparison inside the window. The mark is never lowered,
   and a recovery episode ends when the acknowledged PSN passes it. A PSN

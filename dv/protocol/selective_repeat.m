@@ -91,6 +91,7 @@ var
   queued: array [Seq] of boolean;
   probeDue: boolean;
   probeOut: boolean;
+  catchUp: boolean;
   retxMark: SeqCount;
   retry: 0..RETRY_LIMIT;
   failedPaths: 0..NUM_PATHS;
@@ -273,6 +274,7 @@ begin
   end;
   probeDue := false;
   probeOut := false;
+  catchUp := false;
   retry := 0;
   retxMark := una;
 end;
@@ -286,10 +288,24 @@ begin
   end;
 end;
 
+-- after an unanswered expiry only the oldest PSN not known to be received
+procedure queueOldest();
+var done: boolean;
+begin
+  done := false;
+  for s: Seq do
+    if !done & s >= una & s < nxt & !known[s] then
+      queued[s] := true;
+      done := true;
+    endif;
+  end;
+end;
+
 procedure expire();
 begin
   if retry = RETRY_LIMIT then
-    -- migrate with PSN continuity
+    -- migrate with PSN continuity: the acknowledged PSN alone, and the rest
+    -- of the window at the first ACK on the new path
     retry := 0;
     failedPaths := failedPaths + 1;
     for s: Seq do
@@ -299,11 +315,10 @@ begin
       enterError();
     else
       sPath := (sPath + 1) % NUM_PATHS;
-      for s: Seq do
-        if s >= una & s < nxt then
-          queued[s] := true;
-        endif;
-      end;
+      if una < nxt then
+        queued[una] := true;
+      endif;
+      catchUp := una + 1 < nxt;
       retxMark := nxt;
       probeOut := false;
       if una = nxt then
@@ -313,8 +328,12 @@ begin
   elsif una = nxt & PROBE_RETRY_WHEN_UNANSWERED & !probeOut then
     probeDue := true;
   else
+    if retry = 0 then
+      queueUnknown();
+    else
+      queueOldest();
+    endif;
     retry := retry + 1;
-    queueUnknown();
     retxMark := nxt;
     if una = nxt then
       probeDue := true;
@@ -377,6 +396,18 @@ begin
   endif;
   if retxMark < una then
     retxMark := una;
+  endif;
+
+  -- first ACK after a migration: go back over the window from its ePSN
+  if catchUp then
+    catchUp := false;
+    for s: Seq do
+      if s >= eAbs & s < nxt then
+        cover "catch-up resends a PSN" true;
+        queued[s] := true;
+      endif;
+    end;
+    retxMark := nxt;
   endif;
 
   if a.limit > limit then
@@ -468,6 +499,7 @@ begin
   end;
   probeDue := false;
   probeOut := false;
+  catchUp := false;
   retxMark := 0;
   retry := 0;
   failedPaths := 0;
