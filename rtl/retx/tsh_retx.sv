@@ -72,6 +72,8 @@ module tsh_retx
     ST_PREP_2,
     ST_REQ,
     ST_WAIT,
+    ST_DEC_1,
+    ST_DEC_2,
     ST_WRITE,
     ST_LINK_READ,
     ST_LINK_DATA,
@@ -286,9 +288,11 @@ module tsh_retx
       end
       ST_WAIT: begin
         if (i_ctx_rsp_valid) begin
-          state_nxt = ST_WRITE;
+          state_nxt = ST_DEC_1;
         end
       end
+      ST_DEC_1: state_nxt = ST_DEC_2;
+      ST_DEC_2: state_nxt = ST_WRITE;
       ST_WRITE: begin
         if (wr_fire) begin
           state_nxt = link_r ? ST_LINK_READ : ST_IDLE;
@@ -439,8 +443,81 @@ module tsh_retx
     end
   end
 
-  // Decision on the locked context
-  ctx_t            new_ctx;
+  // Decision on the locked context, in three stages. D1 registers the
+  // context with its wide sums and compares, D2 decides on narrow offsets
+  // (every outstanding count fits 9 bits because the window is 256), and D3
+  // adds the chosen offsets back to PSNs and picks the wheel bucket.
+  ctx_t            c_r;
+  logic [PSN_W-1:0] p_out;
+  logic [8:0]      p_out_adv;
+  logic            p_adv;
+  logic            p_accepted;
+  logic [PSN_W-1:0] p_epsn_rel;
+  logic [PSN_W-1:0] p_epsn_rel_adv;
+  logic [PSN_W-1:0] p_mark_rel_adv;
+  logic [PSN_W-1:0] p_start_rel;
+  logic [PSN_W-1:0] p_resend_lo;
+  logic [PSN_W-1:0] p_next_m1;
+  logic [PSN_W-1:0] p_acked_m1;
+  logic            p_nak_ok;
+  logic            p_nak_ok_adv;
+  logic            p_job_young;
+  logic            p_credit_up;
+  logic            p_blocked;
+  logic            p_blocked_new;
+  logic            p_due;
+  us_t             p_now_rto;
+  us_t             p_now_rnr;
+  us_t             p_deadline_rto;
+  us_t             now_lead_r;
+  us_t             now_migrate_r;
+
+  // Time sums do not depend on the QP, so they are kept ready
+  always_ff @(posedge i_clk) begin
+    now_lead_r    <= now_us + lead_us;
+    now_migrate_r <= now_us + migrate_lead_us;
+  end
+
+  // D1
+  always_ff @(posedge i_clk) begin
+    if ((state_r == ST_WAIT) && i_ctx_rsp_valid) begin
+      c_r            <= i_ctx_rsp_data;
+      p_out          <= i_ctx_rsp_data.sched.next_psn - i_ctx_rsp_data.retx.acked_psn;
+      p_out_adv      <= 9'(i_ctx_rsp_data.sched.next_psn - ctrl_r.ack_psn);
+      p_adv          <= psn_lt(i_ctx_rsp_data.retx.acked_psn, ctrl_r.ack_psn)
+                        && !psn_lt(i_ctx_rsp_data.sched.next_psn, ctrl_r.ack_psn);
+      p_accepted     <= !psn_lt(ctrl_r.ack_psn, i_ctx_rsp_data.retx.acked_psn);
+      p_epsn_rel     <= ctrl_r.epsn - i_ctx_rsp_data.retx.acked_psn;
+      p_epsn_rel_adv <= ctrl_r.epsn - ctrl_r.ack_psn;
+      p_mark_rel_adv <= i_ctx_rsp_data.retx.acked_psn + PSN_W'(i_ctx_rsp_data.retx.mark_offset) - ctrl_r.ack_psn;
+      p_start_rel    <= i_ctx_rsp_data.retx.acked_psn + PSN_W'(i_ctx_rsp_data.retx.mark_offset) - ctrl_r.epsn;
+      p_resend_lo    <= i_ctx_rsp_data.retx.acked_psn + PSN_W'(i_ctx_rsp_data.retx.peer_epsn_offset);
+      p_next_m1      <= i_ctx_rsp_data.sched.next_psn - PSN_W'(1);
+      p_acked_m1     <= i_ctx_rsp_data.retx.acked_psn - PSN_W'(1);
+      p_nak_ok       <= !psn_lt(ctrl_r.epsn, i_ctx_rsp_data.retx.acked_psn)
+                        && psn_lt(ctrl_r.epsn, i_ctx_rsp_data.sched.next_psn);
+      p_nak_ok_adv   <= !psn_lt(ctrl_r.epsn, ctrl_r.ack_psn) && psn_lt(ctrl_r.epsn, i_ctx_rsp_data.sched.next_psn);
+      // Half an RTO is compared in ticks on the 12-bit field, which spans
+      // 512 us. From RTO 1,024 us on half an RTO does not fit, so every job
+      // counts as old.
+      p_job_young    <= (i_ctx_rsp_data.cfg.rto_us[11:10] == 2'b00) && (i_ctx_rsp_data.sched.last_job_npkts != '0)
+                        && ({2'b00, i_time[TICK_W-1:0] - i_ctx_rsp_data.sched.token_time}
+                            < {i_ctx_rsp_data.cfg.rto_us, 2'b00});
+      p_credit_up    <= serial12_lt(i_ctx_rsp_data.retx.credit_limit, ctrl_r.credit_limit[RQ_CNT_W-1:0]);
+      p_blocked      <= !serial12_lt(i_ctx_rsp_data.sched.imm_started, i_ctx_rsp_data.retx.credit_limit);
+      p_blocked_new  <= !serial12_lt(i_ctx_rsp_data.sched.imm_started, ctrl_r.credit_limit[RQ_CNT_W-1:0]);
+      // The visit that would migrate comes earlier, to cover the new path's fetch
+      p_due          <= (i_ctx_rsp_data.retx.retry_count == i_ctx_rsp_data.cfg.retry_limit)
+                        ? serial_ge(now_migrate_r, i_ctx_rsp_data.retx.rto_deadline)
+                        : serial_ge(now_lead_r, i_ctx_rsp_data.retx.rto_deadline);
+      p_now_rto      <= now_us + us_t'(i_ctx_rsp_data.cfg.rto_us);
+      p_now_rnr      <= now_us + rnr_us;
+      p_deadline_rto <= i_ctx_rsp_data.retx.rto_deadline + us_t'(i_ctx_rsp_data.cfg.rto_us);
+    end
+  end
+
+  // D2
+  ctx_retx_t       new_retx;
   logic            live;
   logic            res_free;
   logic            res_range;
@@ -452,25 +529,33 @@ module tsh_retx
   logic            res_sack;
   logic            res_migrate;
   loss_range_t     res_range_data;
+  logic            res_hi_add;
+  logic [8:0]      res_hi_offset;
   path_event_t     res_path_data;
   err_req_t        res_err_data;
-  us_t             res_target;
+  us_t             res_deadline;
+  logic            res_migrate_lead;
   logic [8:0]      res_sack_start;
-  logic [7:0]      res_sack_end;
+
+  // Narrow form of a PSN distance: 0 when negative, 511 when past 9 bits
+  function automatic logic [9:0] clamp_rel(input logic [PSN_W-1:0] rel);
+    if (rel[PSN_W-1]) begin
+      return '0;
+    end
+    if (rel[PSN_W-2:9] != '0) begin
+      return 10'd511;
+    end
+    return {1'b0, rel[8:0]};
+  endfunction
 
   always_comb begin
     ctx_t c;
-    logic [PSN_W-1:0] acked;
-    logic [PSN_W-1:0] next;
-    logic [PSN_W-1:0] acked_new;
-    logic [PSN_W-1:0] outstanding_new;
-    logic [PSN_W-1:0] mark_abs;
-    logic [PSN_W-1:0] mark_rel;
-    logic [PSN_W-1:0] epsn_rel;
-    logic [PSN_W-1:0] sack_hi_rel;
-    logic [PSN_W-1:0] start_rel;
-    logic [PSN_W-1:0] resend_lo;
     logic [8:0]       outstanding;
+    logic [8:0]       outstanding_new;
+    logic [9:0]       epsn_rel;
+    logic [9:0]       mark_rel;
+    logic [9:0]       sack_hi_rel;
+    logic [9:0]       start_rel;
     logic [8:0]       epsn_off;
     logic [8:0]       young_count;
     logic [8:0]       old_end;
@@ -479,34 +564,22 @@ module tsh_retx
     logic [8:0]       resend_end_all;
     logic [8:0]       resend_cap;
     logic [8:0]       go_back_end;
-    logic [TICK_W-1:0] job_age;
-    logic [TICK_W+1:0] half_rto;
-    logic             job_young;
     logic             all_young;
     logic             count_retry;
     logic [3:0]       retry_next;
     logic             advanced;
-    logic             accepted;
     logic             blocked;
     logic             has_work;
-    us_t              rto;
     us_t              deadline;
-    us_t              visit_lead;
-    us_t              link_lead;
 
-    c         = i_ctx_rsp_data;
-    new_ctx   = i_ctx_rsp_data;
+    c         = c_r;
+    new_retx  = c_r.retx;
     live      = (c.db.state == QPS_RTS);
-    acked     = c.retx.acked_psn;
-    next      = c.sched.next_psn;
-    rto       = us_t'(c.cfg.rto_us);
     deadline  = c.retx.rto_deadline;
     has_work  = (c.sched.sq_ci != c.db.sq_pi) || c.sched.wr_active;
     advanced  = 1'b0;
-    accepted  = 1'b0;
     blocked   = 1'b0;
     count_retry = 1'b0;
-    acked_new = acked;
 
     res_free       = 1'b0;
     res_range      = 1'b0;
@@ -521,31 +594,24 @@ module tsh_retx
     res_range_data.qp = op_qp_r;
     res_range_data.path_known = 1'b1;
     res_range_data.path_idx = c.path.path_idx;
+    res_hi_add     = 1'b0;
+    res_hi_offset  = '0;
     res_path_data  = '0;
     res_path_data.qp = op_qp_r;
     res_err_data   = '0;
     res_err_data.qp = op_qp_r;
     res_sack_start = '0;
-    res_sack_end   = high;
     retry_next     = {1'b0, c.retx.retry_count} + 4'd1;
-    mark_abs       = acked + PSN_W'(c.retx.mark_offset);
-    resend_lo      = acked + PSN_W'(c.retx.peer_epsn_offset);
     sack_hi_rel    = '0;
     start_rel      = '0;
     epsn_rel       = '0;
     mark_rel       = '0;
-    outstanding_new = next - acked;
+    outstanding    = p_out[8:0];
+    outstanding_new = outstanding;
 
-    // Age of the scheduler's last new-data job. Half an RTO is compared in
-    // ticks on the 12-bit field, which spans 512 us. From RTO 1,024 us on half
-    // an RTO does not fit, so every job counts as old.
-    outstanding = 9'(outstanding_new);
-    epsn_off    = (c.retx.peer_epsn_offset > outstanding) ? outstanding : c.retx.peer_epsn_offset;
-    job_age     = i_time[TICK_W-1:0] - c.sched.token_time;
-    half_rto    = {c.cfg.rto_us, 2'b00};
-    job_young   = (c.cfg.rto_us[11:10] == 2'b00) && (c.sched.last_job_npkts != '0)
-                  && ({2'b00, job_age} < half_rto);
-    young_count = job_young ? min9(9'(c.sched.last_job_npkts), outstanding) : '0;
+    // Age of the scheduler's last new-data job
+    epsn_off    = min9(c.retx.peer_epsn_offset, outstanding);
+    young_count = p_job_young ? min9(9'(c.sched.last_job_npkts), outstanding) : '0;
     old_end     = outstanding - young_count;
 
     // Oldest loss run: up to the lowest PSN the bitmap showed, else everything
@@ -566,62 +632,49 @@ module tsh_retx
     end
     all_young      = (epsn_off != outstanding) && (epsn_off >= old_end);
 
-    // The visit that would migrate comes earlier, to cover the new path's fetch
-    visit_lead     = (c.retx.retry_count == c.cfg.retry_limit) ? migrate_lead_us : lead_us;
-
     case (op_r)
       DO_CTRL: begin
         // Cumulative part, carried by ACKs and NAKs alike
-        accepted = !psn_lt(ctrl_r.ack_psn, acked);
-        if (accepted) begin
-          new_ctx.retx.probe_pending = 1'b0;
+        if (p_accepted) begin
+          new_retx.probe_pending = 1'b0;
         end
-        if (psn_lt(acked, ctrl_r.ack_psn) && !psn_lt(next, ctrl_r.ack_psn)) begin
-          advanced  = 1'b1;
-          acked_new = ctrl_r.ack_psn;
-          new_ctx.retx.acked_psn   = acked_new;
-          new_ctx.retx.retry_count = '0;
-          new_ctx.retx.rnr_wait    = 1'b0;
-          new_ctx.retx.young_hold  = 1'b0;
-          deadline = now_us + rto;
+        if (p_adv) begin
+          advanced = 1'b1;
+          new_retx.acked_psn   = ctrl_r.ack_psn;
+          new_retx.retry_count = '0;
+          new_retx.rnr_wait    = 1'b0;
+          new_retx.young_hold  = 1'b0;
+          deadline = p_now_rto;
           res_free = 1'b1;
           res_wake = 1'b1;
+          outstanding_new = p_out_adv;
         end
-        outstanding_new = next - acked_new;
         // An ACK with nothing outstanding answers a probe.
         if (outstanding_new == '0) begin
-          new_ctx.retx.retry_count = '0;
+          new_retx.retry_count = '0;
         end
 
         // Credit limit
-        new_ctx.retx.credit_limit = ctrl_r.credit_limit[RQ_CNT_W-1:0];
-        if (serial12_lt(c.retx.credit_limit, ctrl_r.credit_limit[RQ_CNT_W-1:0])) begin
+        new_retx.credit_limit = ctrl_r.credit_limit[RQ_CNT_W-1:0];
+        if (p_credit_up) begin
           res_wake = 1'b1;
         end
 
         // Peer ePSN and retransmit mark, both kept relative to the acknowledged PSN
-        epsn_rel = ctrl_r.epsn - acked_new;
-        if (epsn_rel[PSN_W-1]) begin
-          epsn_rel = '0;
-        end else if (epsn_rel > outstanding_new) begin
-          epsn_rel = outstanding_new;
+        epsn_rel = clamp_rel(advanced ? p_epsn_rel_adv : p_epsn_rel);
+        if (epsn_rel > {1'b0, outstanding_new}) begin
+          epsn_rel = {1'b0, outstanding_new};
         end
-        new_ctx.retx.peer_epsn_offset = 9'(epsn_rel);
+        new_retx.peer_epsn_offset = epsn_rel[8:0];
 
-        mark_rel = mark_abs - acked_new;
-        if (mark_rel[PSN_W-1]) begin
-          mark_rel = '0;
-        end
+        mark_rel = advanced ? clamp_rel(p_mark_rel_adv) : {1'b0, c.retx.mark_offset};
 
         if ((ctrl_r.opcode == OP_ACK) && !c.cfg.gbn && high_any) begin
-          sack_hi_rel = epsn_rel + PSN_W'(high) + PSN_W'(1);
-          start_rel   = mark_abs - ctrl_r.epsn;
-          if (start_rel[PSN_W-1]) begin
-            start_rel = '0;
-          end
-          if ((start_rel < PSN_W'(high)) && (sack_hi_rel <= outstanding_new)) begin
+          sack_hi_rel = epsn_rel + 10'(high) + 10'd1;
+          start_rel   = clamp_rel(p_start_rel);
+          if ((start_rel < 10'(high)) && (sack_hi_rel <= {1'b0, outstanding_new})) begin
             res_sack       = 1'b1;
-            res_sack_start = 9'(start_rel);
+            res_sack_start = start_rel[8:0];
           end
           if (sack_hi_rel > mark_rel) begin
             mark_rel = sack_hi_rel;
@@ -631,15 +684,15 @@ module tsh_retx
         // Resending the oldest outstanding PSN restarts its timer, so an
         // expiry never repeats a SACK resend that is still on its way.
         if (res_sack && (start_rel == '0)) begin
-          deadline = now_us + rto;
+          deadline = p_now_rto;
         end
 
         // Lowest PSN that the bitmap shows received, if it is close enough
         // to be kept
         if ((ctrl_r.opcode == OP_ACK) && high_any && (low != 8'd0) && (low < 8'({HOLE_W{1'b1}}))) begin
-          new_ctx.retx.hole_length = HOLE_W'(low);
+          new_retx.hole_length = HOLE_W'(low);
         end else begin
-          new_ctx.retx.hole_length = '1;
+          new_retx.hole_length = '1;
         end
 
         res_path = (ctrl_r.opcode == OP_ACK);
@@ -649,17 +702,17 @@ module tsh_retx
         if (ctrl_r.opcode == OP_NAK) begin
           case (ctrl_r.syndrome)
             SYN_SEQUENCE: begin
-              if (!psn_lt(ctrl_r.epsn, acked_new) && psn_lt(ctrl_r.epsn, next)) begin
+              if (advanced ? p_nak_ok_adv : p_nak_ok) begin
                 res_range = 1'b1;
                 res_range_data.go_back = 1'b1;
                 res_range_data.psn_lo  = ctrl_r.epsn;
-                res_range_data.psn_hi  = next - PSN_W'(1);
-                mark_rel = outstanding_new;
+                res_range_data.psn_hi  = p_next_m1;
+                mark_rel = {1'b0, outstanding_new};
               end
             end
             SYN_RNR: begin
-              new_ctx.retx.rnr_wait = 1'b1;
-              deadline = now_us + rnr_us;
+              new_retx.rnr_wait = 1'b1;
+              deadline = p_now_rnr;
             end
             SYN_REMOTE_ACCESS: begin
               res_err = 1'b1;
@@ -673,32 +726,32 @@ module tsh_retx
           endcase
         end
 
-        if (mark_rel > outstanding_new) begin
-          mark_rel = outstanding_new;
+        if (mark_rel > {1'b0, outstanding_new}) begin
+          mark_rel = {1'b0, outstanding_new};
         end
-        new_ctx.retx.mark_offset = 9'(mark_rel);
+        new_retx.mark_offset = mark_rel[8:0];
 
         // First ACK after a migration: the rest of the window from the
         // partner's ePSN. A NAK's own resend already covers it.
-        if (accepted && c.retx.catch_up) begin
-          new_ctx.retx.catch_up = 1'b0;
-          if ((ctrl_r.opcode == OP_ACK) && (epsn_rel < outstanding_new)) begin
+        if (p_accepted && c.retx.catch_up) begin
+          new_retx.catch_up = 1'b0;
+          if ((ctrl_r.opcode == OP_ACK) && (epsn_rel < {1'b0, outstanding_new})) begin
             res_sack = 1'b0;
             res_range = 1'b1;
             res_range_data.go_back = 1'b1;
-            res_range_data.psn_lo  = (epsn_rel == '0) ? acked_new : ctrl_r.epsn;
-            res_range_data.psn_hi  = next - PSN_W'(1);
-            new_ctx.retx.mark_offset = 9'(outstanding_new);
+            res_range_data.psn_lo  = (epsn_rel == '0) ? new_retx.acked_psn : ctrl_r.epsn;
+            res_range_data.psn_hi  = p_next_m1;
+            new_retx.mark_offset = outstanding_new;
           end
         end
 
         // Blocked on credit with nothing outstanding: stays on the wheel for probes
-        blocked = has_work && !serial12_lt(c.sched.imm_started, new_ctx.retx.credit_limit);
-        if (!c.retx.on_wheel && ((outstanding_new != '0) || blocked || new_ctx.retx.rnr_wait)) begin
-          new_ctx.retx.on_wheel = 1'b1;
+        blocked = has_work && p_blocked_new;
+        if (!c.retx.on_wheel && ((outstanding_new != '0) || blocked || new_retx.rnr_wait)) begin
+          new_retx.on_wheel = 1'b1;
           res_link = 1'b1;
-          if (!advanced && !new_ctx.retx.rnr_wait) begin
-            deadline = now_us + rto;
+          if (!advanced && !new_retx.rnr_wait) begin
+            deadline = p_now_rto;
           end
         end
       end
@@ -706,70 +759,70 @@ module tsh_retx
       // First send with nothing outstanding. The deadline restarts from the
       // send, so the first expiry never finds that send young.
       DO_ARM: begin
-        deadline = now_us + rto;
-        new_ctx.retx.hole_length = '1;
-        new_ctx.retx.young_hold  = 1'b0;
+        deadline = p_now_rto;
+        new_retx.hole_length = '1;
+        new_retx.young_hold  = 1'b0;
         if (!c.retx.on_wheel) begin
-          new_ctx.retx.on_wheel = 1'b1;
+          new_retx.on_wheel = 1'b1;
           res_link = 1'b1;
         end
       end
 
       DO_VISIT: begin
-        blocked = has_work && !serial12_lt(c.sched.imm_started, c.retx.credit_limit);
+        blocked = has_work && p_blocked;
         if (!c.retx.on_wheel) begin
           // Stale link: nothing to do
         end else if (!live) begin
-          new_ctx.retx.on_wheel = 1'b0;
-        end else if (!serial_ge(now_us + visit_lead, deadline)) begin
+          new_retx.on_wheel = 1'b0;
+        end else if (!p_due) begin
           res_link = 1'b1;
         end else if (c.retx.rnr_wait) begin
-          new_ctx.retx.rnr_wait = 1'b0;
-          if (resend_lo != next) begin
+          new_retx.rnr_wait = 1'b0;
+          if (c.retx.peer_epsn_offset != outstanding) begin
             res_range = 1'b1;
             res_range_data.go_back = 1'b1;
-            res_range_data.psn_lo  = resend_lo;
-            res_range_data.psn_hi  = next - PSN_W'(1);
+            res_range_data.psn_lo  = p_resend_lo;
+            res_range_data.psn_hi  = p_next_m1;
           end
-          deadline = now_us + rto;
+          deadline = p_now_rto;
           res_link = 1'b1;
-        end else if (((outstanding_new != '0) || blocked) && xoff_r[c.cfg.prio]
+        end else if (((outstanding != '0) || blocked) && xoff_r[c.cfg.prio]
                      && (c.retx.retry_count != c.cfg.retry_limit)) begin
           // Paused priority: the expiry only re-arms, with no retry counted,
           // because nothing of this QP could have left. The migrating expiry
           // goes on, and its resend waits in the scheduler like any other.
           res_link = 1'b1;
-          deadline = deadline + rto;
-        end else if ((outstanding_new != '0) || blocked) begin
+          deadline = p_deadline_rto;
+        end else if ((outstanding != '0) || blocked) begin
           res_expiry = 1'b1;
           res_link   = 1'b1;
-          deadline   = deadline + rto;
-          if (outstanding_new == '0) begin
+          deadline   = p_deadline_rto;
+          if (outstanding == '0) begin
             // Credit probe, a retry only while the last one is unanswered
             res_range = 1'b1;
             res_range_data.probe  = 1'b1;
-            res_range_data.psn_lo = next;
-            res_range_data.psn_hi = next;
+            res_range_data.psn_lo = c.sched.next_psn;
+            res_range_data.psn_hi = c.sched.next_psn;
             count_retry = c.retx.probe_pending;
-            new_ctx.retx.probe_pending = 1'b1;
+            new_retx.probe_pending = 1'b1;
           end else if (epsn_off == outstanding) begin
             // Everything received, ackPSN behind: ask for a fresh ACK
             res_range = 1'b1;
             res_range_data.probe  = 1'b1;
-            res_range_data.psn_lo = next;
-            res_range_data.psn_hi = next;
+            res_range_data.psn_lo = c.sched.next_psn;
+            res_range_data.psn_hi = c.sched.next_psn;
             count_retry = 1'b1;
-            new_ctx.retx.probe_pending = 1'b1;
-            new_ctx.retx.young_hold    = 1'b0;
+            new_retx.probe_pending = 1'b1;
+            new_retx.young_hold    = 1'b0;
           end else if (all_young && !c.retx.young_hold) begin
             // Everything still to be received is young: wait one more RTO
             res_expiry = 1'b0;
-            new_ctx.retx.young_hold = 1'b1;
+            new_retx.young_hold = 1'b1;
           end else begin
             // A second young verdict on the same PSNs one RTO later can only
             // come from the 12-bit age wrapping, so young_hold makes them old.
             count_retry = 1'b1;
-            new_ctx.retx.young_hold = 1'b0;
+            new_retx.young_hold = 1'b0;
             if (all_young) begin
               resend_end = resend_end_all;
             end
@@ -777,68 +830,67 @@ module tsh_retx
               resend_end = resend_cap;
             end
             res_range = 1'b1;
-            res_range_data.psn_lo = resend_lo;
+            res_range_data.psn_lo = p_resend_lo;
+            res_hi_add = 1'b1;
             if (c.cfg.gbn) begin
               res_range_data.go_back = 1'b1;
-              res_range_data.psn_hi  = acked + PSN_W'(go_back_end) - PSN_W'(1);
-              new_ctx.retx.mark_offset = outstanding;
+              res_hi_offset = go_back_end;
+              new_retx.mark_offset = outstanding;
             end else begin
-              res_range_data.psn_hi = acked + PSN_W'(resend_end) - PSN_W'(1);
+              res_hi_offset = resend_end;
               if (resend_end > c.retx.mark_offset) begin
-                new_ctx.retx.mark_offset = resend_end;
+                new_retx.mark_offset = resend_end;
               end
             end
           end
           if (count_retry) begin
-            new_ctx.retx.retry_count = retry_next[2:0];
+            new_retx.retry_count = retry_next[2:0];
           end
           if (count_retry && (retry_next > {1'b0, c.cfg.retry_limit})) begin
             // Migration: the acknowledged PSN alone, or a probe, held until
             // the new path is written. The first ACK on the new path resends
             // the rest through catch_up.
-            new_ctx.retx.retry_count = '0;
+            new_retx.retry_count = '0;
             res_path    = 1'b1;
             res_path_data.retry_exceeded = 1'b1;
             res_migrate = 1'b1;
             res_range   = 1'b1;
+            res_hi_add  = 1'b0;
             res_range_data.path_known = 1'b0;
             res_range_data.urgent     = 1'b1;
-            if (outstanding_new != '0) begin
+            if (outstanding != '0) begin
               res_range_data.probe   = 1'b0;
               res_range_data.go_back = 1'b1;
-              res_range_data.psn_lo  = acked;
-              res_range_data.psn_hi  = acked;
-              new_ctx.retx.probe_pending    = 1'b0;
-              new_ctx.retx.mark_offset      = outstanding;
-              new_ctx.retx.peer_epsn_offset = '0;
-              new_ctx.retx.hole_length      = '1;
-              new_ctx.retx.young_hold       = 1'b0;
-              new_ctx.retx.catch_up         = (outstanding != 9'd1);
+              res_range_data.psn_lo  = c.retx.acked_psn;
+              res_range_data.psn_hi  = c.retx.acked_psn;
+              new_retx.probe_pending    = 1'b0;
+              new_retx.mark_offset      = outstanding;
+              new_retx.peer_epsn_offset = '0;
+              new_retx.hole_length      = '1;
+              new_retx.young_hold       = 1'b0;
+              new_retx.catch_up         = (outstanding != 9'd1);
             end
           end
         end else begin
-          new_ctx.retx.on_wheel = 1'b0;
+          new_retx.on_wheel = 1'b0;
         end
       end
 
       default: ;
     endcase
 
-    new_ctx.retx.rto_deadline = deadline;
-
-    // Bucket: the deadline less the lead, but never one already passed
-    link_lead  = (new_ctx.retx.retry_count == c.cfg.retry_limit) ? migrate_lead_us : lead_us;
-    res_target = deadline - link_lead;
-    if (!serial_ge(res_target, visit_us_r)) begin
-      res_target = visit_us_r;
-    end
+    new_retx.rto_deadline = deadline;
+    res_deadline     = deadline;
+    res_migrate_lead = (new_retx.retry_count == c.cfg.retry_limit);
 
     // A visit that finds the range queue full still counts its expiry and
     // moves the deadline, so the way to a migration keeps its pace, but its
-    // resend is dropped and the mark stays where it was.
+    // resend is dropped and the mark stays where it was. The queue only
+    // drains while an operation runs, so room seen here is still there at
+    // the push.
     if ((op_r == DO_VISIT) && res_range && !res_migrate && !range_room) begin
       res_range = 1'b0;
-      new_ctx.retx.mark_offset = c.retx.mark_offset;
+      new_retx.mark_offset = c.retx.mark_offset;
     end
 
     // The retransmit fields are written for every live QP; a stale or
@@ -863,11 +915,86 @@ module tsh_retx
       res_sack  = 1'b0;
       res_migrate = 1'b0;
     end
-
-    res_sack_end = high;
   end
 
-  logic write_enable;
+  // D2 registers
+  ctx_retx_t       d_retx;
+  logic            d_write;
+  logic            d_free;
+  logic            d_range;
+  logic            d_wake;
+  logic            d_path;
+  logic            d_err;
+  logic            d_link;
+  logic            d_expiry;
+  logic            d_sack;
+  logic            d_migrate;
+  loss_range_t     d_range_data;
+  logic            d_hi_add;
+  logic [8:0]      d_hi_offset;
+  path_event_t     d_path_data;
+  err_req_t        d_err_data;
+  us_t             d_deadline;
+  logic            d_migrate_lead;
+  logic [8:0]      d_sack_start;
+  logic [PATH_W-1:0] d_path_idx;
+  logic [PSN_W-1:0] d_acked_m1;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      d_free    <= 1'b0;
+      d_range   <= 1'b0;
+      d_wake    <= 1'b0;
+      d_path    <= 1'b0;
+      d_err     <= 1'b0;
+      d_link    <= 1'b0;
+      d_expiry  <= 1'b0;
+      d_sack    <= 1'b0;
+      d_migrate <= 1'b0;
+    end else if (state_r == ST_DEC_1) begin
+      d_free    <= res_free;
+      d_range   <= res_range;
+      d_wake    <= res_wake;
+      d_path    <= res_path;
+      d_err     <= res_err;
+      d_link    <= res_link;
+      d_expiry  <= res_expiry;
+      d_sack    <= res_sack;
+      d_migrate <= res_migrate;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == ST_DEC_1) begin
+      d_retx         <= new_retx;
+      d_write        <= (c_r.db.state != QPS_RESET) && ((c_r.db.state == QPS_RTS) || (op_r == DO_VISIT));
+      d_range_data   <= res_range_data;
+      d_hi_add       <= res_hi_add;
+      d_hi_offset    <= res_hi_offset;
+      d_path_data    <= res_path_data;
+      d_err_data     <= res_err_data;
+      d_deadline     <= res_deadline;
+      d_migrate_lead <= res_migrate_lead;
+      d_sack_start   <= res_sack_start;
+      d_path_idx     <= c_r.path.path_idx;
+      d_acked_m1     <= p_acked_m1;
+    end
+  end
+
+  // D3: PSN sums and the wheel bucket, never one already passed
+  us_t         target;
+  loss_range_t range_data;
+
+  always_comb begin
+    target = d_deadline - (d_migrate_lead ? migrate_lead_us : lead_us);
+    if (!serial_ge(target, visit_us_r)) begin
+      target = visit_us_r;
+    end
+    range_data = d_range_data;
+    if (d_hi_add) begin
+      range_data.psn_hi = d_acked_m1 + PSN_W'(d_hi_offset);
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -876,9 +1003,6 @@ module tsh_retx
       xoff_r <= i_xoff;
     end
   end
-
-  assign write_enable = (i_ctx_rsp_data.db.state != QPS_RESET)
-                        && ((i_ctx_rsp_data.db.state == QPS_RTS) || (op_r == DO_VISIT));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -891,44 +1015,46 @@ module tsh_retx
       sack_r       <= 1'b0;
       link_r       <= 1'b0;
       migrate_r    <= 1'b0;
-    end else if ((state_r == ST_WAIT) && i_ctx_rsp_valid) begin
-      push_free_r  <= res_free;
-      push_range_r <= res_range;
-      push_wake_r  <= res_wake;
-      push_path_r  <= res_path;
-      push_err_r   <= res_err;
-      expiry_r     <= res_expiry;
-      sack_r       <= res_sack;
-      link_r       <= res_link;
-      migrate_r    <= res_migrate;
+    end else if (state_r == ST_DEC_2) begin
+      push_free_r  <= d_free;
+      push_range_r <= d_range;
+      push_wake_r  <= d_wake;
+      push_path_r  <= d_path;
+      push_err_r   <= d_err;
+      expiry_r     <= d_expiry;
+      sack_r       <= d_sack;
+      link_r       <= d_link;
+      migrate_r    <= d_migrate;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if ((state_r == ST_WAIT) && i_ctx_rsp_valid) begin
-      wr_r.qp        <= op_qp_r;
-      wr_r.mask      <= write_enable ? CTX_MASK_RETX : '0;
-      wr_r.data      <= new_ctx;
-      free_r.qp      <= op_qp_r;
-      free_r.acked_psn <= new_ctx.retx.acked_psn;
-      range_r        <= res_range_data;
-      path_r         <= res_path_data;
-      err_r          <= res_err_data;
-      link_bucket_r  <= res_target[BUCKET_W-1:0];
-      sack_start_r   <= res_sack_start;
-      sack_end_r     <= res_sack_end;
-      if (res_sack) begin
-        sack_path_r <= i_ctx_rsp_data.path.path_idx;
+    if (state_r == ST_DEC_2) begin
+      wr_r.qp          <= op_qp_r;
+      wr_r.mask        <= d_write ? CTX_MASK_RETX : '0;
+      wr_r.data        <= '0;
+      wr_r.data.retx   <= d_retx;
+      free_r.qp        <= op_qp_r;
+      free_r.acked_psn <= d_retx.acked_psn;
+      range_r          <= range_data;
+      path_r           <= d_path_data;
+      err_r            <= d_err_data;
+      link_bucket_r    <= target[BUCKET_W-1:0];
+      sack_start_r     <= d_sack_start;
+      sack_end_r       <= high;
+      if (d_sack) begin
+        sack_path_r <= d_path_idx;
       end
     end
   end
 
+  // The lock is held from the response through the write-back
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       lock_age_r <= '0;
     end else if ((state_r == ST_WAIT) && i_ctx_rsp_valid) begin
       lock_age_r <= 4'd1;
-    end else if (state_r == ST_WRITE) begin
+    end else if ((state_r == ST_DEC_1) || (state_r == ST_DEC_2) || (state_r == ST_WRITE)) begin
       lock_age_r <= lock_age_r + 4'd1;
     end
   end
@@ -1149,6 +1275,9 @@ module tsh_retx
 
   a_done_expected : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_migrate_done |-> held_valid_r && !held_done_r);
+
+  a_window : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((state_r == ST_DEC_1) && (c_r.db.state == QPS_RTS)) |-> (p_out <= PSN_W'(256)));
 
   a_urgent_one_packet : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     urgent_out_valid_r |-> urgent_out_r.urgent && (urgent_out_r.psn_lo == urgent_out_r.psn_hi));
