@@ -397,8 +397,10 @@ An expiry then takes the first rule that fits:
   previous expiry went unanswered and the resend is cut to the one packet at ePSN.
 * When the partner's ePSN equals next_psn, everything has arrived and only ackPSN lags.
   A probe asks for a fresh ACK, and a retry is counted.
-* When ePSN is young, the deadline moves by rto_us and young_hold is set. No retry is
-  counted.
+* When ePSN is young, the deadline moves to rto_us after the last job (the job's age
+  is taken off now plus rto_us) and young_hold is set. No retry is counted. Moving it
+  a whole rto_us instead cost a send into a dying path, made soon after an ACK, a
+  whole RTO before its first retry.
 * A QP blocked on credit with nothing outstanding sends a probe. It counts a retry only
   while probe_pending shows that the previous probe has no answer yet. Every accepted
   ACK clears probe_pending.
@@ -413,9 +415,8 @@ ACK clears young_hold.
 In go-back-N mode an old ePSN resends everything from ePSN to next_psn, because the
 partner drops what follows a gap, and a sequence NAK resends from the PSN in the NAK. An
 RNR NAK sets rnr_wait and re-arms the QP at RNR_DELAY without counting a retry. An arm
-from the scheduler (a send with nothing outstanding) sets the deadline to the send time
-plus rto_us. Keeping an earlier deadline of the last advancing ACK instead would let the
-first expiry find the new send young and cost a whole RTO before the first retry.
+from the scheduler keeps a deadline that lies ahead by at most rto_us, so the first send
+after an idle spell does not push back the deadline of the last advancing ACK.
 
 *Example.* QP 17 has PSNs 200 to 219 outstanding, the last ACK reported ePSN 204 with
 an empty bitmap, and the scheduler's last job sent 212 to 219 seven microseconds before
@@ -532,8 +533,10 @@ so the migrating visit at 148 us is followed by its first packet within 7.9 us. 
 migrating visit at the ordinary RTO_LEAD instead, the same tests gave 163.7 us and
 172.7 us, and 3 of the 8 QPs and most of the 64 missed 161 us.
 
-The bound is measured from the QP's last advancing ACK, or from its first send after
-an idle spell when nothing was outstanding. A QP that has nothing outstanding when the
+The bound is measured from the later of the QP's last advancing ACK and its first send
+after that ACK with nothing outstanding. A young verdict at the first expiry moves the
+deadline to an RTO after the last job, so a second job sent more than 3 us after that
+first send can push the migration past the bound. A QP that has nothing outstanding when the
 path dies starts its RTO only with its next send into the dead path, so measured from
 the death it resumes later by the time it waits for that turn (up to a DRR round, 174 us
 with 64 QPs at full load). Sharing a failed path among the QPs that use the same route

@@ -181,8 +181,11 @@ or run that covers it. "No test yet" means exactly that.
        sends into a dying path 17 to 37 us after that ACK finds the send young at its
        first expiry. The expiry counts no retry, and the QP migrates a whole RTO late.
      - high
-     - A send with nothing outstanding sets the deadline to the send time plus RTO.
-     - ``retx`` unit test (expiry on the send's deadline), ``ref_failover_64``
+     - A young verdict moves the deadline to one RTO after the young job instead of by
+       a whole RTO, and the failover bound runs from the later of the last advancing
+       ACK and the first send after it. Restarting the deadline at every send with
+       nothing outstanding was tried first and made ``ref_failover`` 7 us slower.
+     - ``retx`` unit test (rule 3 deadline after the young job)
    * - 21
      - At full load most QPs have nothing outstanding when their path dies. Each learns
        of the death only at its next DRR turn, up to 174 us later with 64 QPs, and

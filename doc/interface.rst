@@ -1020,7 +1020,8 @@ Loss recovery and failover
 
 The sender keeps a retransmit timeout (RTO) per QP. Its deadline is the time of the
 last ACK that advanced the QP plus RTO. When a packet is sent with nothing
-outstanding, the deadline becomes the send time plus RTO. A resend of the oldest outstanding PSN restarts the
+outstanding, that deadline is kept if it is still ahead, and otherwise the deadline
+becomes the send time plus RTO. A resend of the oldest outstanding PSN restarts the
 deadline. Each expiry moves the deadline by exactly RTO. The timer fires RTO_LEAD
 before the deadline so the resent packet can reach the wire by the deadline. The expiry
 that would pass the retry limit fires 4 x RTO_LEAD before its deadline (12 us by
@@ -1046,7 +1047,7 @@ the pause to end. Otherwise the first of these rules that applies is taken:
    was lost or the partner's writes were slow. A probe is sent, which the responder
    answers with an ACK, and a retry is counted.
 #. Every outstanding PSN was sent less than half an RTO earlier. The deadline moves
-   and no retry is counted.
+   to one RTO after the newest send, and no retry is counted.
 #. Nothing is outstanding and the QP is blocked on receive credit. A credit probe is
    sent. A retry is counted only when the previous probe has not been answered.
 #. Otherwise the QP leaves the timer.
@@ -1068,9 +1069,10 @@ are dropped. When every path has failed without an ACK advancing, the QP goes to
 with status 5.
 
 With RTO 40 us and retry limit 3, traffic resumes on the next path within 4 RTOs plus
-1 us of the last ACK that advanced the QP, or of the later send that found nothing
-outstanding. A QP that has nothing outstanding when its path dies learns of the death
-only from its own next send, so for such a QP the bound runs from that send.
+1 us of the later of the last ACK that advanced the QP and the first send after it that
+found nothing outstanding. A QP that has nothing outstanding when its path dies learns
+of the death only from its own next send, so for such a QP the bound runs from that
+send.
 
 A sender blocked on credit with nothing outstanding keeps its timer and sends a
 credit probe at each expiry. The responder answers a probe with an ACK on the probe's

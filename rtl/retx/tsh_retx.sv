@@ -462,6 +462,9 @@ module tsh_retx
   logic            p_nak_ok;
   logic            p_nak_ok_adv;
   logic            p_job_young;
+  logic [TICK_W-4:0] p_job_age;
+  logic [TICK_W-1:0] job_age_ticks;
+  us_t             p_ahead;
   logic            p_credit_up;
   logic            p_blocked;
   logic            p_blocked_new;
@@ -477,6 +480,8 @@ module tsh_retx
     now_lead_r    <= now_us + lead_us;
     now_migrate_r <= now_us + migrate_lead_us;
   end
+
+  assign job_age_ticks = i_time[TICK_W-1:0] - i_ctx_rsp_data.sched.token_time;
 
   // D1
   always_ff @(posedge i_clk) begin
@@ -501,8 +506,7 @@ module tsh_retx
       // 512 us. From RTO 1,024 us on half an RTO does not fit, so every job
       // counts as old.
       p_job_young    <= (i_ctx_rsp_data.cfg.rto_us[11:10] == 2'b00) && (i_ctx_rsp_data.sched.last_job_npkts != '0)
-                        && ({2'b00, i_time[TICK_W-1:0] - i_ctx_rsp_data.sched.token_time}
-                            < {i_ctx_rsp_data.cfg.rto_us, 2'b00});
+                        && ({2'b00, job_age_ticks} < {i_ctx_rsp_data.cfg.rto_us, 2'b00});
       p_credit_up    <= serial12_lt(i_ctx_rsp_data.retx.credit_limit, ctrl_r.credit_limit[RQ_CNT_W-1:0]);
       p_blocked      <= !serial12_lt(i_ctx_rsp_data.sched.imm_started, i_ctx_rsp_data.retx.credit_limit);
       p_blocked_new  <= !serial12_lt(i_ctx_rsp_data.sched.imm_started, ctrl_r.credit_limit[RQ_CNT_W-1:0]);
@@ -510,6 +514,8 @@ module tsh_retx
       p_due          <= (i_ctx_rsp_data.retx.retry_count == i_ctx_rsp_data.cfg.retry_limit)
                         ? serial_ge(now_migrate_r, i_ctx_rsp_data.retx.rto_deadline)
                         : serial_ge(now_lead_r, i_ctx_rsp_data.retx.rto_deadline);
+      p_job_age      <= job_age_ticks[TICK_W-1:3];
+      p_ahead        <= i_ctx_rsp_data.retx.rto_deadline - now_us;
       p_now_rto      <= now_us + us_t'(i_ctx_rsp_data.cfg.rto_us);
       p_now_rnr      <= now_us + rnr_us;
       p_deadline_rto <= i_ctx_rsp_data.retx.rto_deadline + us_t'(i_ctx_rsp_data.cfg.rto_us);
@@ -756,10 +762,12 @@ module tsh_retx
         end
       end
 
-      // First send with nothing outstanding. The deadline restarts from the
-      // send, so the first expiry never finds that send young.
+      // First send with nothing outstanding: the deadline of the last
+      // advancing ACK stands while it is still ahead
       DO_ARM: begin
-        deadline = p_now_rto;
+        if ((p_ahead == '0) || (p_ahead > us_t'(c.cfg.rto_us))) begin
+          deadline = p_now_rto;
+        end
         new_retx.hole_length = '1;
         new_retx.young_hold  = 1'b0;
         if (!c.retx.on_wheel) begin
@@ -815,8 +823,11 @@ module tsh_retx
             new_retx.probe_pending = 1'b1;
             new_retx.young_hold    = 1'b0;
           end else if (all_young && !c.retx.young_hold) begin
-            // Everything still to be received is young: wait one more RTO
+            // Everything still to be received is young: the deadline moves
+            // to an RTO after that job, not a whole RTO on, so a send into a
+            // dying path soon after an ACK does not delay the retries by an RTO.
             res_expiry = 1'b0;
+            deadline   = p_now_rto - us_t'(p_job_age);
             new_retx.young_hold = 1'b1;
           end else begin
             // A second young verdict on the same PSNs one RTO later can only

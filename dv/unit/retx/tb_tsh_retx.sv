@@ -486,28 +486,30 @@ module tb_tsh_retx;
     // Rule 3: all young moves the deadline only. The same PSNs looking young
     // one RTO later, with no new job, stands for the age field wrapping, and
     // they go as old.
+    // The young verdict moves the deadline to an RTO after the young job.
     begin
-      int d0;
+      int t_job;
+      int gap;
       set_qp(10'd21, 1'b0, 24'd6000, 24'd6008);
       send_arm(10'd21);
-      t_ack = now_us();
       settle(PROMPT_CYCLES);
-      d0 = int'(u_ctx.mem[10'd21].retx.rto_deadline);
       settle((RTO_US * 3 / 4) * US_CYCLES);
       set_last_job(10'd21, 8);
+      t_job = now_us();
       settle((RTO_US / 2) * US_CYCLES);
       c = u_ctx.mem[10'd21];
+      gap = (int'(c.retx.rto_deadline) - t_job) & 16'h3FFF;
       check(ranges.size() == 0, "range for young PSNs");
       check(c.retx.retry_count == 3'd0 && c.retx.on_wheel && c.retx.young_hold
-            && ((int'(c.retx.rto_deadline) - d0) & 16'h3FFF) == RTO_US,
-            $sformatf("rule 3: retry %0d, deadline %0d us after %0d us", c.retx.retry_count,
-                      c.retx.rto_deadline, d0));
-      settle((RTO_US / 2) * US_CYCLES);
+            && gap >= RTO_US - 1 && gap <= RTO_US,
+            $sformatf("rule 3: retry %0d, deadline %0d us, job at %0d us", c.retx.retry_count,
+                      c.retx.rto_deadline, t_job));
+      settle((RTO_US / 4) * US_CYCLES);
       set_last_job(10'd21, 8);
       expect_range("young again one RTO later", 10'd21, 1'b0, 1'b0, 24'd6000, 24'd6007, (RTO_US + 4) * US_CYCLES,
                    t_exp);
-      check(t_exp >= t_ack + 2 * RTO_US - LEAD_US && t_exp <= t_ack + 2 * RTO_US - LEAD_US + 2,
-            $sformatf("second expiry at %0d us, armed at %0d us", t_exp, t_ack));
+      check(t_exp >= t_job + RTO_US - LEAD_US - 1 && t_exp <= t_job + RTO_US - LEAD_US + 2,
+            $sformatf("second expiry at %0d us, young job at %0d us", t_exp, t_job));
       settle(PROMPT_CYCLES);
       c = u_ctx.mem[10'd21];
       check(c.retx.retry_count == 3'd1 && !c.retx.young_hold, "rule 1 after the hold");
@@ -548,21 +550,20 @@ module tb_tsh_retx;
     check(!u_ctx.mem[10'd24].retx.probe_pending && u_ctx.mem[10'd24].retx.retry_count == 3'd0,
           "the probe's answer left it pending");
 
-    // A send with nothing outstanding restarts the deadline from the send,
-    // even while the last ACK's deadline is still ahead
+    // A send with nothing outstanding keeps the last ACK's deadline
     set_qp(10'd25, 1'b0, 24'd8990, 24'd9000);
     send_arm(10'd25);
     send_ctrl(10'd25, OP_ACK, SYN_NONE, 24'd9000, 24'd9000, 16'd100, 1'b0, '0);
+    t_ack = now_us();  // when the ACK was taken
     settle(10 * US_CYCLES);
     c = u_ctx.mem[10'd25];
     c.sched.next_psn = 24'd9004;
     u_ctx.mem[10'd25] = c;
     send_arm(10'd25);
-    t_ack = now_us();  // when the send was armed
-    expect_range("expiry on the send's deadline", 10'd25, 1'b0, 1'b0, 24'd9000, 24'd9003, (RTO_US + 4) * US_CYCLES,
+    expect_range("expiry on the ACK's deadline", 10'd25, 1'b0, 1'b0, 24'd9000, 24'd9003, (RTO_US + 4) * US_CYCLES,
                  t_exp);
     check(t_exp >= t_ack + RTO_US - LEAD_US && t_exp <= t_ack + RTO_US - LEAD_US + 2,
-          $sformatf("expiry at %0d us, send at %0d us", t_exp, t_ack));
+          $sformatf("expiry at %0d us, last ACK at %0d us", t_exp, t_ack));
     settle(PROMPT_CYCLES);
     send_ctrl(10'd25, OP_ACK, SYN_NONE, 24'd9004, 24'd9004, 16'd100, 1'b0, '0);
     settle(PROMPT_CYCLES);
