@@ -36,11 +36,11 @@ CPU time of a single-thread verifier is also given.
      - CPU time, one thread
      - Result
    * - ``selective_repeat``
-     - 2,274,657
-     - 11,526,384
-     - 418 s
+     - 521,486
+     - 2,279,070
+     - 43 s
      - not measured
-     - no violation, but over the five-minute limit (see below)
+     - pass
    * - ``context_cache``
      - 1,024,471
      - 5,615,540
@@ -49,12 +49,15 @@ CPU time of a single-thread verifier is also given.
      - pass
 
 The ``selective_repeat`` figures are for the recovery rules with one
-packet after an unanswered expiry and the catch-up after a migration. Its
-run found no violation and reached every cover point, but it took 418 s on
-a machine with a load average near 55, most of it in the liveness proof,
-so ``run_models.sh`` stops it at 300 s and ``make model`` fails on time.
-The model has not yet been cut down to fit, and its single-thread CPU time
-was not measured. The ``context_cache`` figures are from the earlier run.
+packet after an unanswered expiry and the catch-up after a migration, run
+by hand on a machine with a load average near 45. With the fabric allowed
+one duplicated packet (``DUP_BUDGET`` 1) the model found no violation and
+reached every cover point in 2,274,657 states, but took 418 s, most of it
+in the liveness proof, which is past the five-minute limit. ``make model``
+therefore runs it without duplication (``DUP_BUDGET`` 0), which leaves
+duplicated data packets and ACKs to the ``ref_duplicates`` test. Its
+single-thread CPU time was not measured. The ``context_cache`` figures are
+from the earlier run.
 
 The checks were also run on copies of the models with one rule removed,
 and each copy failed: an ACK that reports ePSN as its cumulative PSN, a

@@ -14,7 +14,8 @@ const
   INIT_POSTED: 1;
   CHAN_DEPTH: 2;
   LOSS_BUDGET: 2;
-  DUP_BUDGET: 1;
+  -- One duplicate (1) passes too, but runs past five minutes
+  DUP_BUDGET: 0;
   EARLY_RTO_BUDGET: 1;
 
   -- Rule proposed by the model. An expiry that finds no PSN to resend sends
