@@ -127,7 +127,8 @@ or run that covers it. "No test yet" means exactly that.
      - high
      - The completion unit marks the QP failed in the cycle of the error response and
        discards its later events.
-     - ``case_slverr_then_imm``, ``ref_slverr_write``; ``cmpl`` unit test
+     - ``case_slverr_then_imm``, ``ref_slverr_write``, ``case_slverr_16qp`` (16 QPs
+       within 1 us); ``cmpl`` unit test
 
    * - 14
      - 56 QPs blocked on receive credit hold every new-data WQE slot and stop all other
@@ -191,9 +192,9 @@ or run that covers it. "No test yet" means exactly that.
        of the death only at its next DRR turn, up to 174 us later with 64 QPs, and
        resumes up to about 317 us after the death.
      - high
-     - Not fixed. A failed route shared among QPs is not built, for lack of time. The
-       bound is specified from the QP's first send into the dead path, and the miss
-       measured from the death is a known issue.
+     - Not fixed. A failed route shared among QPs is not built. The bound is specified
+       from the QP's first send into the dead path, and the miss measured from the death
+       is a known issue.
      - ``ref_failover_64`` checks the bound from each QP's deadline and prints the time
        from the death
    * - 22
@@ -228,5 +229,6 @@ or run that covers it. "No test yet" means exactly that.
        fewer, which case 19 and its test rule out.
      - ``case_probe_retry`` (the rule that causes the delay)
 
-Every covering test above passes. Cases 21, 24 and 25 are not fixed, or fixed only in
-part, and stand among the README's known issues.
+Every covering test above passes except ``case_slverr_16qp``, whose 16 failed QPs
+overflow the completion unit's table of 8 in case 13. Cases 21, 24 and 25 are not
+fixed, or fixed only in part. All of these stand among the README's known issues.

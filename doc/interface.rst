@@ -334,7 +334,8 @@ Port registers
      - RW
      - 0x10000
      - [16:0] payload bytes added to a QP's deficit at each scheduler turn. A value
-       below 4,096 is stored as 4,096.
+       below 4,096 is stored as 4,096. The scheduler uses bits 16:9 (see Deficit
+       round robin).
    * - 0x044
      - RTO_LEAD
      - RW
@@ -448,6 +449,8 @@ A tick is 125 ns, 60 cycles of the 480 MHz clock.
      - ACK or NAK frames dropped because the control queue was full
    * - 23
      - RNR NAKs sent
+   * - 24
+     - resent packets dropped before the wire because a cumulative ACK covered them
 
 Context window and qp_modify
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -972,17 +975,190 @@ each WR's packets. A QP sends while all of these hold:
 * the QP's token bucket allows it (rate times the pacing base);
 * its priority is not paused.
 
-The scheduler serves ready QPs in deficit round robin. Each turn adds DRR_QUANTUM
-bytes to the QP's deficit, the QP sends whole packets while their payload fits in it,
-and what is left carries to the QP's next turn. A QP that leaves the ready list with
-nothing to send loses its deficit. Lost packets are resent ahead of new data and are
-charged to the deficit like new data.
+A send completion is written when the partner's ackPSN passes the WR's last PSN. Send
+completions of a QP are written in ring order.
 
-A paced QP sends payload at rate / 65,536 of the pacing base (100 or 200 Gb/s, CTRL
-bit 2), where rate is the QP's rate field. A QP whose rate is 0xFFFF is not paced, and
-paced QPs never delay QPs that are not. A send completion is written when the
-partner's ackPSN passes the WR's last PSN. Send completions of a QP are written in
-ring order.
+Deficit round robin
+~~~~~~~~~~~~~~~~~~~
+
+QPs with work wait in one ready list and are served in deficit round robin. Each QP
+has a deficit, counted in units of 512 payload bytes. A turn comes when the QP reaches
+the head of the list and can send. The turn adds the quantum, DRR_QUANTUM bits 16:9
+(the register rounded down to a multiple of 512 bytes, at least 8 units), and one job
+then takes whole packets of the current WR while their units fit the deficit. Every
+packet but the last of a WR is charged MTU / 512 units, and the last one its payload
+rounded up to 512 bytes. A job also stops at the end of the WR, at the window, and at
+the token bucket of a paced QP. What is left carries to the QP's next turn, up to 7
+units (3,584 bytes). A QP that leaves the ready list because its last posted WR is
+done loses its deficit.
+
+For example, with MTU 4,096 and the default quantum of 65,536 bytes (128 units), a QP
+with a deficit of 3 units sends a job of 16 packets from a long WR and keeps 3 units.
+If its WR had 10,000 bytes left (two full packets and 1,808 bytes), the job would send
+those 3 packets for 8 + 8 + 4 units and carry min(131 - 20, 7) = 7 units.
+
+Lost packets are resent ahead of new data, without waiting for a turn, and each resend
+job is charged to the deficit in the same way. A resend job is at most the quantum's
+worth of full packets (DRR_QUANTUM divided by the MTU, rounded down). The deficit can
+go negative, down to -128 units (-65,536 bytes), and a charge below that floor is not
+kept. A QP in debt takes turns without a job, each adding the quantum, until its
+deficit covers one packet. A QP in recovery therefore gets no more of the link than
+its quantum per round of the ready list, beyond the one debt floor.
+
+The 512-byte unit and the carry cap make the share differ from byte-exact deficit round
+robin. A QP is charged up to 511 bytes more than it sent for the last packet of each
+WR, and a job that ends at a WR, the window or the bucket drops whatever deficit it left
+above 3,584 bytes. A QP whose WRs are at least one quantum long loses neither, and its
+payload over n turns is within 3,584 bytes of n quanta.
+
+A QP that cannot send when it is reached keeps what the table says. Send CQEs are
+reserved when the doorbell is taken, so no QP waits for CQ space in the scheduler.
+
+.. list-table::
+   :header-rows: 1
+
+   * - QP reached at the head of the ready list
+     - Where it goes
+     - Deficit
+     - Tokens
+   * - Priority paused
+     - tail of the ready list
+     - kept, no quantum added
+     - kept
+   * - Window full, or a write-with-immediate without receive credit
+     - off the lists until an ACK wakes it, then the WQE is read again
+     - kept
+     - kept
+   * - Paced and the bucket does not cover one full packet
+     - parked on the pacing wheel, then the WQE is read again unless the wait was two
+       slots or less
+     - kept
+     - kept
+   * - Deficit below one full packet after the quantum is added
+     - tail of the ready list
+     - quantum added and kept
+     - kept
+   * - Job sent, WR not finished
+     - tail of the ready list
+     - carried
+     - charged
+   * - Job sent, WR finished, more WRs posted
+     - fetch queue for the next WQE
+     - carried
+     - charged
+   * - Job sent, last posted WR finished
+     - off the lists
+     - cleared
+     - charged
+
+Pacing
+~~~~~~
+
+A QP whose rate field is below 0xFFFF is paced. It sends payload at rate / 65,536 of
+the pacing base (100 or 200 Gb/s, CTRL bit 2), less the 0.14% that the token arithmetic
+below loses. A QP whose rate is 0xFFFF is not paced. A parked QP holds no place in the
+ready list, and a QP parked for more than two slots (its shortfall above rate / 16
+tokens at the 200 Gb/s base, rate / 32 at 100 Gb/s) holds no WQE slot either, so paced
+QPs never block QPs that are not paced. Its WQE is read again when it leaves the wheel,
+and those reads come after the WQE reads of every QP that is not waking.
+
+Each paced QP has a token bucket. A token is 128/21 payload bytes (about 6.095), so a
+packet costs ceil(payload x 21 / 128) tokens and a full 1,024-byte packet costs 168. The
+bucket is refilled when the QP is reached, by floor(rate x ticks / 128) tokens at the
+200 Gb/s base or floor(rate x ticks / 256) at the 100 Gb/s base, where ticks is the time
+since the QP's last job in 125 ns ticks, and it is capped at 8,192 payload bytes plus
+two wheel slots of refill: 1,344 + rate / 16 tokens (rate / 32 at 100 Gb/s).
+Because the refill is counted from the last job and not from the last visit, it is
+rounded once per job. A job of a paced QP is cut to the full packets that
+floor(tokens x 195 / 32) bytes cover, and its packets are then charged to the bucket.
+Resends are charged to the bucket too, but never wait for it, and the bucket stops at
+zero.
+
+A paced QP whose bucket holds fewer than 168 x MTU / 1,024 + 1 tokens is parked on the
+pacing wheel until the refill covers one full packet. The wheel has 256 slots of 4 ticks
+(500 ns), so a wait can reach 255 slots (127.5 us) ahead. The slot for a shortfall of S
+tokens is
+
+   now + 1 + min(254, floor(S x R(m) / 2^(e + 4)))
+
+at the 200 Gb/s base, with 2^(e + 3) at the 100 Gb/s base. Here now is the slot that
+came last, e is the position of the rate's highest set bit (0 to 15), m is the 8 bits of
+the rate from that bit down (128 to 255), and R is the reciprocal table R(m) =
+ceil(65,536 / m). A rate of 0 parks the QP 255 slots ahead. Slot boundaries come every
+4 ticks from reset. When its slot comes, the QP joins a wake queue, whose QPs have their
+WQE read only when no other QP waits for one, and its bucket is computed afresh at its
+next turn. A wait past the span parks it at the far end, where it is computed again. A
+QP that finds its bucket still short, because the slot rounds down, is parked once
+more.
+
+For example, a QP with rate 0x0400 (1/64 of the base, 3.125 Gb/s at 200 Gb/s) and MTU
+4,096 that has just sent a full packet with an empty bucket is short by S = 673 tokens.
+Here e = 10, m = 128 and R(m) = 512, so it is parked floor(673 x 512 / 2^14) + 1 = 22
+slots ahead and leaves the wheel 84 to 88 ticks after its last job, when its bucket has
+gained 672 to 704 tokens. Its shortfall was above rate / 16 = 64 tokens, so it gave its
+WQE slot back and its WQE is read again before its next turn.
+
+A paced QP that is woken with nothing outstanding starts from a bucket of one full
+packet (168 x MTU / 1,024 + 1 tokens) stamped at the wake, so it sends one packet at
+once and is paced from there. The 12-bit tick stamp of the last job spans 512 us. The
+engine moves the stamp when a parked QP's last job is 1,024 ticks or more behind, so a
+QP that keeps waiting on the wheel never outruns it. A QP blocked on the window for
+longer than 512 us starts with a refill from the stamp's wrapped distance, which can be
+smaller than the cap.
+
+A paced QP keeps its rate while each turn comes round within the time that its bucket
+cap covers. When the ready list holds many unpaced QPs with large quanta, so that one
+round takes longer than that, the paced QP sends less than its rate.
+
+Scheduler context
+~~~~~~~~~~~~~~~~~
+
+The scheduler keeps these fields in the QP context, as read through CTX_READ0 to 19
+(bit 0 is bit 0 of byte 0). A qp_modify that leaves RESET writes zero in all of them
+except the next PSN.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 319:312
+     - last_job_npkts
+     - Packets of the last new-data job
+   * - 331:320
+     - token_time
+     - Low 12 bits of the tick count at the last job
+   * - 345:332
+     - tokens
+     - Token bucket, in tokens of 128/21 bytes
+   * - 347:346
+     - list
+     - 0 on no list, 1 fetch queue, 2 ready list, 3 pacing wheel or wake queue
+   * - 359:348
+     - imm_started
+     - Write-with-immediates started, 12-bit count
+   * - 365:360
+     - slot
+     - WQE slot held
+   * - 366
+     - slot_valid
+     - A WQE slot is held
+   * - 367
+     - wr_active
+     - The current WR has started
+   * - 391:368
+     - wr_psn
+     - First PSN of the current WR
+   * - 407:392
+     - sq_ci
+     - Send ring consumer index
+   * - 431:408
+     - next_psn
+     - Next PSN to send
+   * - 639:632
+     - deficit
+     - DRR deficit in units of 512 bytes, two's complement
 
 Receiving
 ---------
@@ -1029,7 +1205,16 @@ default) instead, because the first packet on the next path needs a WQE fetch an
 payload read that wait behind new data already handed to the transmit builder.
 
 On an ACK the sender frees every WR the ackPSN covers and, in selective mode, resends
-once the PSNs that the bitmap shows missing below the highest received PSN. A PSN is
+once the PSNs that the bitmap shows missing below the highest received PSN.
+
+A resent packet that a cumulative ACK covers is not sent. A resend is trimmed when the
+scheduler builds its job, and a resend already cut into frames is dropped before its
+first byte when an ACK whose ackPSN is past its PSN is taken while it waits (counter
+24). Only a frame whose start was already decided when the ACK arrived still goes out.
+A resend cut after an ACK of another QP was taken can also still go out, because the
+builder checks new frames against the latest ACK only, and the partner drops it as a
+duplicate. The resend ratio counts resent packets that reach the wire (counter 11), so
+dropped resends are not in it. A PSN is
 known to be received when it is below the partner's ePSN or set in its bitmap. On a
 sequence NAK the sender resends from the NAK's ePSN.
 
@@ -1132,8 +1317,9 @@ Errors
    * - Write-with-immediate with no posted slot
      - Dropped, RNR NAK
    * - Error response to a placement write
-     - NAK (remote operation), responder QP to ERROR. No later completion of the QP is
-       reported as successful.
+     - One NAK (remote operation) and the responder QP to ERROR. From that write on,
+       the QP writes no receive completion and its ackPSN does not advance until the
+       QP is reset.
    * - Error response to a WQE or payload read, malformed WQE
      - The packet is not sent, the QP goes to ERROR and the WR completes with status
        1 or 2
@@ -1182,6 +1368,12 @@ Where requests meet
        after XOFF is sampled.
    * - An ACK and a retransmit timer expiry on one QP
      - Serialized by the context lock. The later one sees the earlier one's result.
+   * - Error responses to placement writes of many QPs at once
+     - Each QP is handled alone, with no limit on how many fail together. For
+       example, when 16 QPs each have a write-with-immediate behind an earlier write
+       and all 16 earlier writes fail within 1 us, each QP sends one NAK and no
+       receive completion of the 16 is written. The NAKs of different QPs leave in
+       any order.
 
 Numbers
 -------

@@ -24,6 +24,8 @@
 #define TSH_VLAN                0x00034u
 #define TSH_DSCP                0x00038u
 #define TSH_DRR_QUANTUM         0x00040u
+#define TSH_DRR_QUANTUM_MIN     4096u
+#define TSH_DRR_QUANTUM_MASK    0x1FFFFu
 #define TSH_RTO_LEAD            0x00044u
 #define TSH_RNR_DELAY           0x00048u
 #define TSH_ACK_COUNT           0x0004Cu
@@ -64,7 +66,8 @@ enum tsh_counter {
   TSH_CNT_MSI_SENT = 21,
   TSH_CNT_RX_CTRL_DROP = 22,
   TSH_CNT_RNR_NAK_SENT = 23,
-  TSH_NUM_COUNTERS = 24
+  TSH_CNT_TX_RETX_COVERED = 24,
+  TSH_NUM_COUNTERS = 25
 };
 
 /* Context window and qp_modify */
