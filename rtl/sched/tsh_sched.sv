@@ -307,6 +307,8 @@ module tsh_sched
   fetch_req_t fetch_r;
   logic urgent_fetch_valid_r;
   fetch_req_t urgent_fetch_r;
+  logic retx_fetch_valid_r;
+  fetch_req_t retx_fetch_r;
   logic slot_free_valid_r;
   logic [SLOT_W-1:0] slot_free_slot_r;
   logic append_push_ready;
@@ -385,7 +387,7 @@ module tsh_sched
         start_probe = 1'b1;
       end else if (work_enable && i_piece_valid && !i_piece.probe
                    && (i_piece.urgent ? (!urgent_fetch_valid_r && urgent_pending_push_ready)
-                                      : (!fetch_valid_r && pending_push_ready))) begin
+                                      : (!retx_fetch_valid_r && pending_push_ready))) begin
         start_piece = 1'b1;
       end else if (pick_turn_r && can_pick) begin
         start_pick = 1'b1;
@@ -1186,6 +1188,7 @@ module tsh_sched
       job_valid_r <= 1'b0;
       fetch_valid_r <= 1'b0;
       urgent_fetch_valid_r <= 1'b0;
+      retx_fetch_valid_r <= 1'b0;
       slot_free_valid_r <= 1'b0;
       retx_cur_valid_r <= 1'b0;
       urgent_cur_valid_r <= 1'b0;
@@ -1195,10 +1198,15 @@ module tsh_sched
       end else if (i_job_ready) begin
         job_valid_r <= 1'b0;
       end
-      if (state_r == S_DECIDE && dec_fetch && !dec_fetch_data.urgent) begin
+      if (state_r == S_DECIDE && dec_fetch && !dec_fetch_data.retx) begin
         fetch_valid_r <= 1'b1;
-      end else if (i_fetch_ready && !urgent_fetch_valid_r) begin
+      end else if (i_fetch_ready && !urgent_fetch_valid_r && !retx_fetch_valid_r) begin
         fetch_valid_r <= 1'b0;
+      end
+      if (state_r == S_DECIDE && dec_fetch && dec_fetch_data.retx && !dec_fetch_data.urgent) begin
+        retx_fetch_valid_r <= 1'b1;
+      end else if (i_fetch_ready && !urgent_fetch_valid_r) begin
+        retx_fetch_valid_r <= 1'b0;
       end
       if (state_r == S_DECIDE && dec_fetch && dec_fetch_data.urgent) begin
         urgent_fetch_valid_r <= 1'b1;
@@ -1223,6 +1231,8 @@ module tsh_sched
       end
       if (dec_fetch && dec_fetch_data.urgent) begin
         urgent_fetch_r <= dec_fetch_data;
+      end else if (dec_fetch && dec_fetch_data.retx) begin
+        retx_fetch_r <= dec_fetch_data;
       end else if (dec_fetch) begin
         fetch_r <= dec_fetch_data;
       end
@@ -1237,11 +1247,14 @@ module tsh_sched
 
   assign o_job_valid = job_valid_r;
   assign o_job = job_r;
-  // An urgent fetch is offered ahead of an ordinary one that is still
-  // waiting, so the offer may change from ordinary to urgent before it is
-  // taken.
-  assign o_fetch_valid = fetch_valid_r || urgent_fetch_valid_r;
-  assign o_fetch = urgent_fetch_valid_r ? urgent_fetch_r : fetch_r;
+  // Urgent, resend and new-data fetches have registers of their own and are
+  // offered in that order, so the offer may change to a higher class before
+  // it is taken. A resend fetch must never wait behind a new-data fetch: that
+  // one can wait for a slot that only a pick frees, while picks can wait on
+  // the arm queue and so on the retransmit manager, which waits for the
+  // scheduler to take its pieces.
+  assign o_fetch_valid = fetch_valid_r || retx_fetch_valid_r || urgent_fetch_valid_r;
+  assign o_fetch = urgent_fetch_valid_r ? urgent_fetch_r : (retx_fetch_valid_r ? retx_fetch_r : fetch_r);
   assign o_slot_free_valid = slot_free_valid_r;
   assign o_slot_free_slot = slot_free_slot_r;
 
@@ -1425,7 +1438,10 @@ module tsh_sched
     (o_job_valid && !i_job_ready) |=> (o_job_valid && $stable(o_job)));
 
   a_fetch_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_fetch_valid && !i_fetch_ready) |=> (o_fetch_valid && ($stable(o_fetch) || o_fetch.urgent)));
+    (o_fetch_valid && !i_fetch_ready) |=> (o_fetch_valid && ($stable(o_fetch) || o_fetch.retx)));
+
+  a_retx_fetch_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (retx_fetch_valid_r && !i_fetch_ready) |=> (retx_fetch_valid_r && $stable(retx_fetch_r)));
 
   a_urgent_fetch_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (urgent_fetch_valid_r && !i_fetch_ready) |=> (urgent_fetch_valid_r && $stable(urgent_fetch_r)));
