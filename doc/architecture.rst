@@ -372,10 +372,13 @@ The mark (kept relative to acked_psn) then moves to the highest SACKed PSN, so a
 does not resend the same run. The in-flight tracker splits each range at WR boundaries
 outside any lock, stepping from the per-QP cursor, and emits one piece per WR. The
 scheduler fetches the WQE again into one of the 8 retransmit slots and issues retransmit
-jobs ahead of new data. An urgent piece (the start of a migration resend) has a fetch
-register and a pending queue of its own, so it is taken while an ordinary fetch waits
-for a slot, its fetch is offered to ``tsh_wqe`` in place of the ordinary one, and its
-job goes ahead of ordinary resends. Any part of a piece that acked_psn already covers is skipped when
+jobs ahead of new data. Urgent pieces (the start of a migration resend), ordinary
+pieces and new data each have a fetch register of their own, offered to ``tsh_wqe`` in
+that order, and urgent pieces also have a pending queue of their own. A resend fetch
+never waits behind a new-data fetch, because that one can wait for a WQE slot that only
+a pick frees, a pick can wait for room in the arm queue, and the retransmit manager
+takes arms only while the in-flight tracker, and so the scheduler, takes its pieces.
+Any part of a piece that acked_psn already covers is skipped when
 the job is built.
 
 An expiry needs the age of what is outstanding. The scheduler keeps the packet count of
