@@ -401,10 +401,14 @@ outside any lock, stepping from the per-QP cursor, and emits one piece per WR an
 most PIECE_PKTS (4) packets, so a long range becomes several pieces. The scheduler
 fetches the WQE again into one of the 8 retransmit slots and issues retransmit jobs ahead
 of new data. A slot is freed once its piece is issued, so no piece holds a slot for more
-than 4 packets. An urgent piece (the start of a migration resend) has a fetch register
-and a pending queue of its own, so it is taken while an ordinary fetch waits for a slot,
-its fetch is offered to ``tsh_wqe`` in place of the ordinary one, and its job goes ahead
-of ordinary resends. Any part of a piece that acked_psn already covers is skipped when
+than 4 packets. Urgent pieces (the start of a migration resend), ordinary pieces and new
+data each have a fetch register of their own, offered to ``tsh_wqe`` in that order, and
+urgent pieces also have a pending queue of their own, so an urgent piece is taken while
+an ordinary fetch waits for a slot and its job goes ahead of ordinary resends. A resend
+fetch never waits behind a new-data fetch, because that one can wait for a WQE slot that
+only a pick frees, a pick can wait for room in the arm queue, and the retransmit manager
+takes arms only while the in-flight tracker, and so the scheduler, takes its pieces.
+Any part of a piece that acked_psn already covers is skipped when
 the job is built.
 
 An expiry needs the age of what is outstanding. The scheduler keeps the packet count of
