@@ -24,6 +24,7 @@ package tsh_tests_scale_pkg;
         "ref_failover_64",
         "case_slverr_16qp",
         "case_evict_expiry",
+        "case_evict_sets",
         "ref_scale_1024",
         "ref_loss_long": begin
         end
@@ -40,6 +41,7 @@ package tsh_tests_scale_pkg;
         "ref_failover_64": test_failover_64();
         "case_slverr_16qp": test_slverr_16qp();
         "case_evict_expiry": test_evict_expiry();
+        "case_evict_sets": test_evict_sets();
         "ref_scale_1024": test_scale_1024();
         "ref_loss_long": test_loss_long();
         default: begin
@@ -390,6 +392,65 @@ package tsh_tests_scale_pkg;
                               QPS * WAVES));
       tb_env::check(expiries >= QPS, $sformatf("%0d timer expiries for %0d QPs that each lost a tail",
                                                expiries, QPS));
+      tb_env::check(errors == 0, $sformatf("%0d QPs moved to ERROR", errors));
+    endtask
+
+    // Sets of 36 to 96 QPs, a little over the cache's 32 lines, send short writes in rounds.
+    // With this few QPs a line reaches the end of the cache at about the time its own
+    // timer or ACK comes back, which the 384 QPs of case_evict_expiry pass far too quickly.
+    // Half of the writes lose their last packet's first copy, and 2% of all data is lost.
+    static task test_evict_sets();
+      localparam int QPS = 192;
+      localparam int RTO_US = 10;
+      localparam int SET_SIZES[8] = '{36, 40, 44, 48, 56, 64, 80, 96};
+      localparam int ROUNDS = 3;
+      localparam int MAX_BYTES = 4096;
+      int qps[$];
+      int planned = 0;
+      int expiries;
+      int migrations;
+      int errors;
+
+      tsh_ref_tests::setup_pair(12, 12);
+      for (int i = 0; i < QPS; i++) begin
+        int qp = (i * 37 + 5) % 1024;
+        connect_pair(qp, int'(tsh_ref_tests::rng.range(0, 2)), i % 2 == 1, 2, i % 8 == 7, RTO_US, 7);
+        qps.push_back(qp);
+      end
+      tb_env::fabric.drop_ppm[0] = 20_000;
+
+      foreach (SET_SIZES[k]) begin
+        qps.shuffle();
+        $display("evict_sets: set of %0d QPs from %0.2f us", SET_SIZES[k], $realtime / 1.0e6);
+        for (int round = 0; round < ROUNDS; round++) begin
+          for (int i = 0; i < SET_SIZES[k]; i++) begin
+            tb_wqe wqes[$];
+            tsh_ref_qp q;
+            wqes.push_back(tsh_ref_tests::make_wr(0, int'(tsh_ref_tests::rng.range(0, MAX_BYTES)), 1'b0, 0,
+                                                  1'b1));
+            post_ok(0, qps[i], wqes);
+            if (tsh_ref_tests::rng.range(0, 1) == 1) begin
+              q = model().find_qp(0, qps[i]);
+              tsh_ref_tests::faults.drop(0, qps[i], q.sends[q.sends.size() - 1].last_psn, 1);
+              planned++;
+            end
+          end
+          tsh_ref_tests::wait_us(real'(tsh_ref_tests::rng.range(2, 10)));
+        end
+        tsh_ref_tests::wait_us(25.0);
+      end
+
+      tsh_ref_tests::finish(1000.0);
+
+      counter(0, CNT_RTO_EXPIRY, expiries);
+      counter(0, CNT_MIGRATION, migrations);
+      counter(0, CNT_QP_ERROR, errors);
+      $display("evict_sets: %0d timer expiries, %0d migrations, %0d data frames lost, %0d of them on purpose",
+               expiries, migrations, tb_env::fabric.dropped(0), planned);
+      tb_env::check(tsh_ref_tests::faults.dropped == planned,
+                    $sformatf("%0d of %0d last packets lost on purpose", tsh_ref_tests::faults.dropped,
+                              planned));
+      tb_env::check(expiries > 0, "no timer expiry");
       tb_env::check(errors == 0, $sformatf("%0d QPs moved to ERROR", errors));
     endtask
 
