@@ -612,8 +612,9 @@ The clock period is 2.08 ns. The RTL follows these rules so that every stage fit
 * RAM read data arrives the cycle after the read. The macro output is held in flops
   because it is undefined after a write.
 
-None of this has been timed yet. ``make synth`` and ``make pnr`` report the paths at
-480 MHz.
+``make synth`` times the whole design before layout, and ``make pnr`` times each unit
+after layout at both corners. ``doc/layout.rst`` describes the units, the constraints
+and the results.
 
 Not built yet
 -------------
