@@ -801,8 +801,9 @@ The clock period is 2.08 ns. The RTL follows these rules so that every stage fit
   256), and the third adds the chosen offset back to a PSN and picks the wheel bucket.
   The write-back leaves 3 cycles after the response.
 
-None of this has been timed yet. ``make synth`` and ``make pnr`` report the paths at
-480 MHz.
+``make synth`` times the whole design before layout, and ``make pnr`` times each unit
+after layout at both corners. ``doc/layout.rst`` describes the units, the constraints
+and the results.
 
 Not built yet
 -------------
