@@ -53,6 +53,10 @@ class tb_frame;
     return has_transport() ? int'(data[transport_offset() + 1][7:6]) : 0;
   endfunction
 
+  function bit [15:0] udp_sport();
+    return get16(udp_offset());
+  endfunction
+
   function bit is_data();
     return opcode() <= OP_WRITE_ONLY_IMM;
   endfunction
@@ -97,6 +101,10 @@ class tb_frame;
 
   function bit [23:0] ack_epsn();
     return get32(transport_offset() + 12);
+  endfunction
+
+  function bit ecn_echo();
+    return has_transport() && data[transport_offset() + 1][5];
   endfunction
 
   function bit [7:0] syndrome();

@@ -168,6 +168,7 @@ package tb_pkg;
   `include "tb_qp_cfg.svh"
   `include "tb_frame_builder.svh"
   `include "tb_observer.svh"
+  `include "tb_wire_meter.svh"
   `include "tb_hooks.svh"
   `include "tb_memory.svh"
   `include "tb_mac_ctrl.svh"
