@@ -14,6 +14,11 @@ class tb_fabric;
   int mac_error_next[2];
   bit dead_path[4];
   int drop_next_data[2];
+
+  // Data frames from one UDP source port are marked from one time up to another
+  int ecn_window_sport = -1;
+  realtime ecn_window_from;
+  realtime ecn_window_until;
   tb_frame_filter filters[$];
 
   tb_rng drop_rng[2];
@@ -33,6 +38,7 @@ class tb_fabric;
   int dropped_directed[2];
   int duplicated[2];
   int marked[2];
+  int marked_in_window[2];
   int corrupted[2];
   int delivered[2];
 
@@ -59,6 +65,17 @@ class tb_fabric;
   function int dropped(int direction);
     return dropped_random[direction] + dropped_burst[direction] + dropped_dead[direction] +
            dropped_directed[direction];
+  endfunction
+
+  function void mark_sport(int sport, realtime from, realtime stop);
+    ecn_window_sport = sport;
+    ecn_window_from = from;
+    ecn_window_until = stop;
+  endfunction
+
+  function bit in_ecn_window(tb_frame item, realtime now);
+    return ecn_window_sport >= 0 && item.is_data() && int'(item.udp_sport()) == ecn_window_sport &&
+           now >= ecn_window_from && now < ecn_window_until;
   endfunction
 
   function void insert(int direction, tb_frame item, realtime when);
@@ -109,7 +126,10 @@ class tb_fabric;
     item = sent_frame.copy();
     item.dir = TB_DIR_RX;
     item.engine = 1 - direction;
-    if (ecn_rng[direction].chance_ppm(ecn_ppm[direction])) begin
+    if (ecn_rng[direction].chance_ppm(ecn_ppm[direction]) || in_ecn_window(item, now)) begin
+      if (in_ecn_window(item, now)) begin
+        marked_in_window[direction]++;
+      end
       if (ecn_by_pin) begin
         item.ecn_pin = 1'b1;
       end else begin
