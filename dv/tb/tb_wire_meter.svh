@@ -1,6 +1,6 @@
-// Per-QP payload and frame times at one engine's MAC transmit, and the ECN echoes it receives
+// Per-QP payload and frame times at one engine's MAC transmit, and the ACKs it receives
 class tb_wire_meter extends tb_observer;
-  int engine;
+  int measured_engine;
 
   // Every frame sent, data or not
   int frame_qp[$];
@@ -11,24 +11,28 @@ class tb_wire_meter extends tb_observer;
   int frame_priority[$];
   realtime frame_start[$];
 
-  // ACKs and NAKs received with the ECN echo flag
-  int echo_qp[$];
-  realtime echo_time[$];
+  // ACKs and NAKs received
+  int ack_qp[$];
+  realtime ack_time[$];
+  bit ack_echo[$];
+  bit ack_is_nak[$];
 
   int sent_copies[longint];
 
   function new(int engine_index);
-    engine = engine_index;
+    measured_engine = engine_index;
   endfunction
 
-  virtual function void frame(int engine_index, int dir, tb_frame captured);
-    if (engine_index != engine) begin
+  virtual function void frame(int engine, int dir, tb_frame captured);
+    if (engine != measured_engine) begin
       return;
     end
     if (dir == TB_DIR_RX) begin
-      if (captured.is_ack_or_nak() && captured.ecn_echo()) begin
-        echo_qp.push_back(captured.dest_qp());
-        echo_time.push_back(captured.t_end);
+      if (captured.is_ack_or_nak()) begin
+        ack_qp.push_back(captured.dest_qp());
+        ack_time.push_back(captured.t_end);
+        ack_echo.push_back(captured.ecn_echo());
+        ack_is_nak.push_back(captured.opcode() == OP_NAK);
       end
       return;
     end
