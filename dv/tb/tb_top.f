@@ -13,5 +13,6 @@ dv/ref/tsh_ref_pkg.sv
 dv/tests/tsh_tests_ref.sv
 dv/tests/tsh_tests_cases.sv
 dv/tests/tsh_tests_cover.sv
+dv/tests/tsh_tests_sched.sv
 dv/tests/tsh_tests.sv
 dv/tb/tb_top.sv

@@ -1172,6 +1172,7 @@ module tsh_tests
         tsh_tests_ref_pkg::tsh_ref_tests::run(tb_env::test_name, known);
         tsh_tests_cases_pkg::tsh_case_tests::run(tb_env::test_name, known);
         tsh_tests_cover_pkg::tsh_cover_tests::run(tb_env::test_name, known);
+        tsh_tests_sched_pkg::tsh_sched_tests::run(tb_env::test_name, known);
         if (!known) begin
           tb_env::error($sformatf("unknown test '%s'", tb_env::test_name));
         end

@@ -1,0 +1,850 @@
+// Top-level tests of deficit round robin, pacing and AIMD rate control, chosen with +TEST=sched_<name>
+`timescale 1ps / 1ps
+package tsh_tests_sched_pkg;
+  import tb_pkg::*;
+  import tsh_ref_pkg::*;
+  import tsh_tests_ref_pkg::*;
+
+  localparam bit [19:0] REG_DRR_QUANTUM = 20'h00040;
+  localparam bit [19:0] REG_AIMD_DEC_SHIFT = 20'h00054;
+  localparam bit [19:0] REG_AIMD_INC_STEP = 20'h00058;
+  localparam bit [19:0] REG_AIMD_DEC_INTERVAL = 20'h0005C;
+  localparam bit [19:0] REG_AIMD_INC_INTERVAL = 20'h00060;
+  localparam bit [19:0] REG_RATE_MIN = 20'h00064;
+  localparam bit [19:0] REG_CTX_READ4 = 20'h01090;
+
+  // Drops a share of the first copies of one QP's data frames; resends always pass
+  class tsh_sched_first_copy_loss extends tb_frame_filter;
+    int qp;
+    int ppm;
+    tb_rng rng;
+    bit seen[int];
+    int dropped;
+
+    function new(int lossy_qp, int loss_ppm, bit [63:0] seed);
+      qp = lossy_qp;
+      ppm = loss_ppm;
+      rng = new(seed);
+    endfunction
+
+    virtual function bit drop(int direction, tb_frame item);
+      int psn;
+      if (direction != 0 || !item.is_data() || item.dest_qp() != qp) begin
+        return 0;
+      end
+      psn = int'(item.psn());
+      if (seen.exists(psn)) begin
+        return 0;
+      end
+      seen[psn] = 1;
+      if (rng.chance_ppm(ppm)) begin
+        dropped++;
+        return 1;
+      end
+      return 0;
+    endfunction
+  endclass
+
+  class tsh_sched_tests;
+    localparam real CYCLES_PER_US = 480.0;
+    localparam real US = 1.0e6;
+    localparam int FRAME_OVERHEAD_BYTES = 82;
+    localparam bit [15:0] NOT_PACED = 16'hFFFF;
+
+    // Tolerances of the work item
+    localparam real SHARE_TOLERANCE = 0.05;
+    localparam real RATE_TOLERANCE = 0.03;
+    localparam int MIN_RATE_PACKETS = 100;
+    localparam real LINE_SHARE_TARGET = 0.95;
+
+    static tb_fw fw[2];
+    static tb_memory mem[2];
+    static tb_sys sys;
+    static tb_rng rng;
+    static tb_wire_meter meter;
+
+    static task run(string name, inout bit known);
+      if (known) begin
+        return;
+      end
+      known = 1;
+      case (name)
+        "sched_drr_fair",
+        "sched_drr_fair_loss",
+        "sched_pace_200g",
+        "sched_pace_100g",
+        "sched_pace_256",
+        "sched_aimd",
+        "sched_xoff_paced",
+        "sched_perf_mtu1024",
+        "sched_perf_mtu2048": begin
+        end
+        default: begin
+          known = 0;
+          return;
+        end
+      endcase
+
+      start();
+      case (name)
+        "sched_drr_fair": test_drr_fair(1'b0);
+        "sched_drr_fair_loss": test_drr_fair(1'b1);
+        "sched_pace_200g": test_pace(1'b1);
+        "sched_pace_100g": test_pace(1'b0);
+        "sched_pace_256": test_pace_256();
+        "sched_aimd": test_aimd();
+        "sched_xoff_paced": test_xoff_paced();
+        "sched_perf_mtu1024": test_perf_mtu(MTU_1024);
+        "sched_perf_mtu2048": test_perf_mtu(MTU_2048);
+        default: begin
+        end
+      endcase
+      tsh_ref_tests::sb.final_check();
+    endtask
+
+    // The reference tests' model, scoreboard and set-up, plus a wire meter on engine A
+    static function void start();
+      tsh_ref_tests::start();
+      for (int engine = 0; engine < 2; engine++) begin
+        fw[engine] = tb_env::fw[engine];
+        mem[engine] = tb_env::mem[engine];
+      end
+      sys = tb_env::sys;
+      rng = new(tb_env::seed ^ 64'h5C4E_D001);
+      meter = new(0);
+      tb_hooks::add_observer(meter);
+
+      // Frames are measured by the meter; keeping every byte of them only costs memory
+      tb_env::keep_frames = 0;
+    endfunction
+
+    // ----------------------------------------------------------------------------------------
+    // Set-up
+
+    static task setup(int send_log2, bit pace_200g);
+      tsh_ref_tests::setup_pair(send_log2, 10);
+      if (!pace_200g) begin
+        fw[0].write_ok(REG_CTRL, CTRL_ENABLE);
+        fw[1].write_ok(REG_CTRL, CTRL_ENABLE);
+      end
+    endtask
+
+    // Both ends of one QP, RESET to RTS, with its own rate, priority and UDP source ports
+    static task connect(int qp, int mtu_code, bit ipv6, bit [15:0] rate, int prio = 0,
+                        bit [15:0] sport = 16'hC101);
+      for (int engine = 0; engine < 2; engine++) begin
+        tb_qp_cfg cfg = new();
+        int result;
+        cfg.mtu_code = mtu_code;
+        cfg.ipv6 = ipv6;
+        cfg.prio = prio;
+        cfg.num_paths = 2;
+        cfg.sq_log2 = 8;
+        cfg.rto_us = 40;
+        cfg.retry_limit = 3;
+        cfg.send_cq = tsh_ref_tests::SEND_CQ;
+        cfg.recv_cq = tsh_ref_tests::RECV_CQ;
+        cfg.dest_qp = qp;
+        cfg.sq_base = tsh_ref_tests::SQ_REGION + tsh_ref_tests::SQ_STRIDE * 48'(qp);
+        for (int path = 0; path < 4; path++) begin
+          cfg.sport[path] = sport + 16'(path);
+          cfg.route[path] = (ipv6 ? 2 : 0) + (path % 2);
+        end
+        cfg.sq_psn = tsh_ref_tests::default_psn(engine, qp);
+        cfg.rq_psn = tsh_ref_tests::default_psn(1 - engine, qp);
+        cfg.rate = rate;
+        fw[engine].qp_modify(qp, QPS_RTS, cfg, result);
+        tb_env::check(result == MOD_OK, $sformatf("engine %s QP %0d: RESET to RTS gave %0d",
+                                                  tb_env::engine_name(engine), qp, result));
+        tsh_ref_tests::cfgs[engine][qp] = cfg;
+      end
+    endtask
+
+    // Plain writes from engine A of random lengths in [low, high] until total bytes are posted
+    static task post_bytes(int qp, longint total, int low, int high);
+      tb_wqe wqes[$];
+      bit [1:0] resp;
+      longint posted = 0;
+      while (posted < total) begin
+        int length = int'(rng.range(low, high));
+        wqes.push_back(tsh_ref_tests::make_wr(0, length, 1'b0, 0));
+        posted += length;
+      end
+      tsh_ref_tests::post(0, qp, wqes, resp);
+      tb_env::check(resp == RESP_OKAY, $sformatf("QP %0d: doorbell for %0d WRs answered %0d", qp,
+                                                 wqes.size(), resp));
+    endtask
+
+    // A length in [low, high] that is not a whole number of MTUs, so the last packet is short
+    static function int short_tail_length(int mtu, int low_packets, int high_packets);
+      int length = int'(rng.range(low_packets * mtu + 1, high_packets * mtu - 1));
+      if (length % mtu == 0) begin
+        length++;
+      end
+      return length;
+    endfunction
+
+    // Payload rate of the pacing base for a rate field, from the specification's rule
+    static function real paced_gbps(bit [15:0] rate, bit pace_200g);
+      return real'(rate) / 65536.0 * (pace_200g ? 200.0 : 100.0);
+    endfunction
+
+    // Payload that the 200 Gb/s line carries at one MTU over IPv4, from the frame length
+    static function real line_payload_gbps(int mtu);
+      return 200.0 * real'(mtu) / real'(mtu + FRAME_OVERHEAD_BYTES + WIRE_OVERHEAD_BYTES);
+    endfunction
+
+    static function real to_us(realtime value);
+      return value / US;
+    endfunction
+
+    // One QP's payload rate over a window against an expected rate; returns 1 if checked
+    static function bit check_rate(string what, int qp, realtime from, realtime stop,
+                                   real expected_gbps);
+      int count = meter.packets(qp, from, stop);
+      real measured = meter.gbps(qp, from, stop);
+      real error = expected_gbps > 0.0 ? (measured - expected_gbps) / expected_gbps : 1.0;
+      $display("SCHED %s qp=%0d window=%0.1f..%0.1f us packets=%0d measured_gbps=%0.3f expected_gbps=%0.3f error_pct=%0.2f",
+               what, qp, to_us(from), to_us(stop), count, measured, expected_gbps, 100.0 * error);
+      tb_env::check(count >= MIN_RATE_PACKETS,
+                    $sformatf("%s, QP %0d: the window holds %0d packets, fewer than %0d", what, qp,
+                              count, MIN_RATE_PACKETS));
+      tb_env::check(error <= RATE_TOLERANCE && error >= -RATE_TOLERANCE,
+                    $sformatf("%s, QP %0d: %0.3f Gb/s, expected %0.3f within %0.0f%%", what, qp,
+                              measured, expected_gbps, 100.0 * RATE_TOLERANCE));
+      return count >= MIN_RATE_PACKETS;
+    endfunction
+
+    // ----------------------------------------------------------------------------------------
+    // Deficit round robin
+
+    // Six backlogged QPs of the three MTUs, IPv4 and IPv6, each with WRs that end in a short
+    // packet. Every QP must get the same payload bytes within 5% over the window in which all
+    // of them have data. With loss, the MTU 2,048 QP loses 5% of its first copies all along,
+    // and its resends count toward its share.
+    static task test_drr_fair(bit with_loss);
+      localparam int QPS = 6;
+      localparam int FIRST_QP = 400;
+      localparam int LOSSY_QP = 401;
+      localparam int LOSS_PPM = 50_000;
+      localparam real WARMUP_US = 10.0;
+      localparam real MIN_WINDOW_US = 50.0;
+      int mtu_codes[QPS] = '{MTU_1024, MTU_2048, MTU_4096, MTU_1024, MTU_2048, MTU_4096};
+      int quantum = 6000;
+      int kb_per_qp = 768;
+      longint share[QPS];
+      longint total = 0;
+      real mean;
+      realtime from = 0;
+      realtime stop = -1;
+      tsh_sched_first_copy_loss loss;
+
+      void'($value$plusargs("SCHED_QUANTUM=%d", quantum));
+      void'($value$plusargs("SCHED_KB_PER_QP=%d", kb_per_qp));
+      setup(10, 1'b1);
+      fw[0].write_ok(REG_DRR_QUANTUM, 32'(quantum));
+      for (int i = 0; i < QPS; i++) begin
+        connect(FIRST_QP + i, mtu_codes[i], i >= 3, NOT_PACED);
+      end
+      if (with_loss) begin
+        loss = new(LOSSY_QP, LOSS_PPM, tb_env::seed ^ 64'h1055);
+        tb_env::fabric.filters.push_back(loss);
+      end
+
+      for (int i = 0; i < QPS; i++) begin
+        int mtu = 1024 << mtu_codes[i];
+        tb_wqe wqes[$];
+        bit [1:0] resp;
+        longint posted = 0;
+        while (posted < longint'(kb_per_qp) * 1024) begin
+          int length = short_tail_length(mtu, 2, 12);
+          wqes.push_back(tsh_ref_tests::make_wr(0, length, 1'b0, 0));
+          posted += length;
+        end
+        tsh_ref_tests::post(0, FIRST_QP + i, wqes, resp);
+        tb_env::check(resp == RESP_OKAY, $sformatf("QP %0d: doorbell answered %0d", FIRST_QP + i, resp));
+      end
+      tsh_ref_tests::finish(3000.0);
+
+      // Window: every QP has started and none has sent its last packet
+      for (int i = 0; i < QPS; i++) begin
+        realtime first = meter.first_start(FIRST_QP + i);
+        realtime last = meter.last_start(FIRST_QP + i);
+        if (first > from) begin
+          from = first;
+        end
+        if (stop < 0 || last < stop) begin
+          stop = last;
+        end
+      end
+      from += WARMUP_US * US;
+      $display("SCHED drr window=%0.1f..%0.1f us quantum=%0d", to_us(from), to_us(stop), quantum);
+      if (stop - from < MIN_WINDOW_US * US) begin
+        tb_env::error($sformatf("the window in which every QP has data is %0.1f us, under %0.0f us",
+                                to_us(stop - from), MIN_WINDOW_US));
+        return;
+      end
+
+      for (int i = 0; i < QPS; i++) begin
+        share[i] = meter.payload(FIRST_QP + i, from, stop);
+        total += share[i];
+      end
+      mean = real'(total) / real'(QPS);
+      for (int i = 0; i < QPS; i++) begin
+        real error = (real'(share[i]) - mean) / mean;
+        $display("SCHED drr qp=%0d mtu=%0d payload_bytes=%0d packets=%0d resends=%0d share_error_pct=%0.2f",
+                 FIRST_QP + i, 1024 << mtu_codes[i], share[i],
+                 meter.packets(FIRST_QP + i, from, stop), meter.repeats(FIRST_QP + i, from, stop),
+                 100.0 * error);
+        tb_env::check(error <= SHARE_TOLERANCE && error >= -SHARE_TOLERANCE,
+                      $sformatf("QP %0d (MTU %0d) sent %0d payload bytes in the window, %0.1f%% off the equal share",
+                                FIRST_QP + i, 1024 << mtu_codes[i], share[i], 100.0 * error));
+      end
+      if (with_loss) begin
+        int resent = meter.repeats(LOSSY_QP, from, stop);
+        $display("SCHED drr lossy_qp=%0d dropped=%0d resends_in_window=%0d", LOSSY_QP,
+                 loss.dropped, resent);
+        tb_env::check(resent > 0, "the lossy QP resent nothing inside the window");
+      end
+    endtask
+
+    // ----------------------------------------------------------------------------------------
+    // Pacing
+
+    // Four QPs at 1/2, 1/4, 1/10 and 1/50 of the base, each measured from 20 us after its
+    // first packet to its last, which must hold at least 100 of its packets.
+    static task test_pace(bit pace_200g);
+      localparam int QPS = 4;
+      localparam int FIRST_QP = 420;
+      localparam real WARMUP_US = 20.0;
+      bit [15:0] rates[QPS] = '{16'h8000, 16'h4000, 16'h199A, 16'h051F};
+      int mtu_codes[QPS] = '{MTU_4096, MTU_4096, MTU_1024, MTU_1024};
+      real run_us = pace_200g ? 300.0 : 560.0;
+
+      setup(10, pace_200g);
+      for (int i = 0; i < QPS; i++) begin
+        connect(FIRST_QP + i, mtu_codes[i], 1'b0, rates[i]);
+      end
+
+      // Each QP gets what its rate carries in the run, so all stay backlogged to the end
+      for (int i = 0; i < QPS; i++) begin
+        int mtu = 1024 << mtu_codes[i];
+        longint bytes = longint'(paced_gbps(rates[i], pace_200g) * run_us * 1000.0 / 8.0);
+        post_bytes(FIRST_QP + i, bytes, 4 * mtu + 1, 16 * mtu - 1);
+      end
+      tsh_ref_tests::finish(3000.0);
+
+      for (int i = 0; i < QPS; i++) begin
+        realtime from = meter.first_start(FIRST_QP + i) + WARMUP_US * US;
+        realtime stop = meter.last_start(FIRST_QP + i);
+        void'(check_rate($sformatf("pace base=%0d rate=0x%04h", pace_200g ? 200 : 100, rates[i]),
+                         FIRST_QP + i, from, stop, paced_gbps(rates[i], pace_200g)));
+      end
+    endtask
+
+    // 256 QPs paced at 192/65536 of the 200 Gb/s base (150 Gb/s together) beside four
+    // unpaced QPs. Over the window in which every QP has data, each paced QP keeps its rate
+    // and the unpaced ones fill the rest of the line.
+    static task test_pace_256();
+      localparam int PACED = 256;
+      localparam int UNPACED = 4;
+      localparam int FIRST_PACED = 512;
+      localparam int FIRST_UNPACED = 480;
+      localparam bit [15:0] RATE = 16'h00C0;
+      localparam int PACED_WRS = 13;
+      localparam int PACED_WR_BYTES = 10_000;
+      localparam real WARMUP_US = 20.0;
+      localparam longint UNPACED_BYTES = 2_600_000;
+      realtime from = 0;
+      realtime stop = -1;
+      realtime unpaced_until;
+      real expected = paced_gbps(RATE, 1'b1);
+      real paced_total_gbps;
+      real expected_unpaced;
+      longint paced_wire;
+      longint unpaced_payload;
+      int failed = 0;
+      int checked = 0;
+
+      setup(13, 1'b1);
+      for (int i = 0; i < UNPACED; i++) begin
+        connect(FIRST_UNPACED + i, MTU_4096, 1'b0, NOT_PACED);
+      end
+      for (int i = 0; i < PACED; i++) begin
+        connect(FIRST_PACED + i, MTU_1024, i % 2 == 1, RATE);
+      end
+
+      for (int i = 0; i < PACED; i++) begin
+        tb_wqe wqes[$];
+        bit [1:0] resp;
+        for (int w = 0; w < PACED_WRS; w++) begin
+          wqes.push_back(tsh_ref_tests::make_wr(0, PACED_WR_BYTES, 1'b0, 0));
+        end
+        tsh_ref_tests::post(0, FIRST_PACED + i, wqes, resp);
+        tb_env::check(resp == RESP_OKAY, $sformatf("QP %0d: doorbell answered %0d", FIRST_PACED + i, resp));
+      end
+      for (int i = 0; i < UNPACED; i++) begin
+        post_bytes(FIRST_UNPACED + i, UNPACED_BYTES, 48 * 1024 + 1, 64 * 1024 - 1);
+      end
+      tsh_ref_tests::finish(6000.0);
+
+      for (int i = 0; i < PACED; i++) begin
+        realtime first = meter.first_start(FIRST_PACED + i);
+        realtime last = meter.last_start(FIRST_PACED + i);
+        if (first > from) begin
+          from = first;
+        end
+        if (stop < 0 || last < stop) begin
+          stop = last;
+        end
+      end
+      from += WARMUP_US * US;
+      unpaced_until = stop;
+      for (int i = 0; i < UNPACED; i++) begin
+        realtime last = meter.last_start(FIRST_UNPACED + i);
+        if (last < unpaced_until) begin
+          unpaced_until = last;
+        end
+      end
+      $display("SCHED pace256 window=%0.1f..%0.1f us unpaced stop %0.1f us", to_us(from),
+               to_us(stop), to_us(unpaced_until));
+
+      // Each paced QP, then all of them together
+      for (int i = 0; i < PACED; i++) begin
+        int count = meter.packets(FIRST_PACED + i, from, stop);
+        real measured = meter.gbps(FIRST_PACED + i, from, stop);
+        real error = (measured - expected) / expected;
+        checked++;
+        if (count < MIN_RATE_PACKETS || error > RATE_TOLERANCE || error < -RATE_TOLERANCE) begin
+          failed++;
+          if (failed <= 8) begin
+            tb_env::error($sformatf("paced QP %0d: %0.3f Gb/s over %0d packets, expected %0.3f within %0.0f%% over at least %0d",
+                                    FIRST_PACED + i, measured, count, expected,
+                                    100.0 * RATE_TOLERANCE, MIN_RATE_PACKETS));
+          end
+        end
+      end
+      tb_env::check(failed == 0, $sformatf("%0d of %0d paced QPs off their rate", failed, checked));
+      paced_total_gbps = 0.0;
+      for (int i = 0; i < PACED; i++) begin
+        paced_total_gbps += meter.gbps(FIRST_PACED + i, from, stop);
+      end
+      $display("SCHED pace256 paced_qps_off=%0d paced_total_gbps=%0.2f expected=%0.2f", failed,
+               paced_total_gbps, expected * PACED);
+      tb_env::check(paced_total_gbps <= expected * PACED * (1.0 + RATE_TOLERANCE) &&
+                    paced_total_gbps >= expected * PACED * (1.0 - RATE_TOLERANCE),
+                    $sformatf("paced QPs together %0.2f Gb/s, expected %0.2f", paced_total_gbps,
+                              expected * PACED));
+
+      // Unpaced: the line time the paced frames leave, at the MTU 4,096 payload share
+      if (unpaced_until - from < 100.0 * US) begin
+        tb_env::error($sformatf("the unpaced QPs ran out of data %0.1f us into the window",
+                                to_us(unpaced_until - from)));
+        return;
+      end
+      paced_wire = 0;
+      unpaced_payload = 0;
+      for (int i = 0; i < PACED; i++) begin
+        paced_wire += longint'(meter.packets(FIRST_PACED + i, from, unpaced_until)) *
+                      (FRAME_OVERHEAD_BYTES + WIRE_OVERHEAD_BYTES) +
+                      meter.payload(FIRST_PACED + i, from, unpaced_until);
+      end
+      for (int i = 0; i < PACED; i++) begin
+        if (i % 2 == 1) begin
+          paced_wire += 20 * longint'(meter.packets(FIRST_PACED + i, from, unpaced_until));
+        end
+      end
+      for (int i = 0; i < UNPACED; i++) begin
+        unpaced_payload += meter.payload(FIRST_UNPACED + i, from, unpaced_until);
+      end
+      expected_unpaced = (200.0 * to_us(unpaced_until - from) * 1000.0 / 8.0 - real'(paced_wire)) *
+                         line_payload_gbps(4096) / 200.0;
+      $display("SCHED pace256 unpaced_payload_bytes=%0d expected_bytes=%0.0f ratio=%0.4f",
+               unpaced_payload, expected_unpaced, real'(unpaced_payload) / expected_unpaced);
+      tb_env::check(real'(unpaced_payload) >= expected_unpaced * (1.0 - RATE_TOLERANCE),
+                    $sformatf("unpaced QPs sent %0d payload bytes beside the paced ones, expected %0.0f within %0.0f%%",
+                              unpaced_payload, expected_unpaced, 100.0 * RATE_TOLERANCE));
+    endtask
+
+    // ----------------------------------------------------------------------------------------
+    // AIMD
+
+    // Context read of a QP on engine A; the rate field is CTX_READ4 [26:11]
+    static task read_rate(int qp, output bit [15:0] rate, output bit ok);
+      bit [31:0] status;
+      bit [31:0] word;
+      int polls = 0;
+      fw[0].write_ok(REG_QP_CMD, 32'(qp & 10'h3FF));
+      do begin
+        fw[0].read_ok(REG_QP_CMD_STATUS, status);
+        polls++;
+      end while (status[0] && polls < 1000);
+      ok = !status[0] && status[7:4] == MOD_OK;
+      fw[0].read_ok(REG_CTX_READ4, word);
+      rate = word[26:11];
+    endtask
+
+    // QP 440 (MTU 1,024, not paced at first) has its data ECN-marked by the fabric for 100 us.
+    // QP 441 (MTU 4,096, rate 0x4000) uses another source port and is never marked. The
+    // expected rate of QP 440 is worked out from the ACKs engine A receives, by the rate
+    // control rules of the specification on 12-bit tick stamps that start at zero: an ACK
+    // with the echo cuts to rate >> shift, floored at RATE_MIN, once DEC_INTERVAL ticks have
+    // passed since the last cut, and one without it adds the step once INC_INTERVAL ticks
+    // have passed since the last increase. Each stretch of constant expected rate, less a
+    // guard at either end, is checked like a pacing rate, and the rate field read through
+    // CTX_READ every few microseconds must equal the expected rate away from a change.
+    static task test_aimd();
+      localparam int MARKED_QP = 440;
+      localparam int CLEAN_QP = 441;
+      localparam bit [15:0] MARKED_SPORT = 16'hC440;
+      localparam bit [15:0] CLEAN_SPORT = 16'hC441;
+      localparam bit [15:0] CLEAN_RATE = 16'h4000;
+      localparam int DEC_SHIFT = 1;
+      localparam bit [15:0] INC_STEP = 16'h1000;
+      localparam int DEC_TICKS = 160;
+      localparam int INC_TICKS = 480;
+      localparam bit [15:0] RATE_MIN = 16'h2000;
+      localparam int INC_STEPS_CHECKED = 3;
+      localparam real TICK_PS = 125_000.0;
+      localparam real MARK_AFTER_US = 50.0;
+      localparam real MARK_US = 100.0;
+      localparam real WARMUP_US = 10.0;
+      localparam real GUARD_US = 3.0;
+      localparam real SAMPLE_US = 4.0;
+      realtime mark_on;
+      realtime horizon;
+      realtime change_time[$];
+      bit [15:0] change_rate[$];
+      bit [15:0] rate = NOT_PACED;
+      int last_cut_tick = 0;
+      int last_inc_tick = 0;
+      int cuts = 0;
+      int increases = 0;
+      int checked = 0;
+      int clean_echoes = 0;
+      realtime sample_time[$];
+      bit [15:0] sample_rate[$];
+      bit sample_ok[$];
+      bit sampling = 1;
+      int sample_mismatches = 0;
+      int samples_compared = 0;
+
+      setup(10, 1'b1);
+      fw[0].write_ok(REG_AIMD_DEC_SHIFT, DEC_SHIFT);
+      fw[0].write_ok(REG_AIMD_INC_STEP, 32'(INC_STEP));
+      fw[0].write_ok(REG_AIMD_DEC_INTERVAL, DEC_TICKS);
+      fw[0].write_ok(REG_AIMD_INC_INTERVAL, INC_TICKS);
+      fw[0].write_ok(REG_RATE_MIN, 32'(RATE_MIN));
+      connect(MARKED_QP, MTU_1024, 1'b0, NOT_PACED, 0, MARKED_SPORT);
+      connect(CLEAN_QP, MTU_4096, 1'b0, CLEAN_RATE, 0, CLEAN_SPORT);
+
+      post_bytes(MARKED_QP, 3_500_000, 20_001, 40_000);
+      post_bytes(CLEAN_QP, 3_300_000, 48 * 1024 + 1, 64 * 1024 - 1);
+
+      // Rate field samples through the context read, all through the run
+      fork
+        while (sampling) begin
+          bit [15:0] value;
+          bit ok;
+          realtime at = $realtime;
+          read_rate(MARKED_QP, value, ok);
+          sample_time.push_back(at);
+          sample_rate.push_back(value);
+          sample_ok.push_back(ok);
+          sys.wait_cycles(int'(SAMPLE_US * CYCLES_PER_US));
+        end
+      join_none
+
+      while (meter.first_start(MARKED_QP) < 0) begin
+        sys.wait_cycles(100);
+      end
+      sys.wait_cycles(int'((meter.first_start(MARKED_QP) + MARK_AFTER_US * US - $realtime) / US *
+                           CYCLES_PER_US));
+      mark_on = $realtime;
+      horizon = mark_on + (MARK_US + (INC_STEPS_CHECKED + 1) * INC_TICKS * TICK_PS / US) * US;
+      tb_env::fabric.mark_sport(int'(MARKED_SPORT), mark_on, mark_on + MARK_US * US);
+      sys.wait_cycles(int'((horizon - $realtime) / US * CYCLES_PER_US));
+      sampling = 0;
+      tsh_ref_tests::finish(3000.0);
+      tb_env::check(tb_env::fabric.marked_in_window[0] > 0, "the fabric marked no frame");
+
+      // Expected rate from the ACKs engine A received
+      foreach (meter.ack_time[i]) begin
+        int tick = int'((meter.ack_time[i] - 16 * CLOCK_PERIOD_PS) / TICK_PS);
+        bit [15:0] previous = rate;
+        if (meter.ack_qp[i] == CLEAN_QP && meter.ack_echo[i]) begin
+          clean_echoes++;
+        end
+        if (meter.ack_qp[i] != MARKED_QP || meter.ack_is_nak[i]) begin
+          continue;
+        end
+        if (meter.ack_echo[i]) begin
+          if (((tick - last_cut_tick) & 12'hFFF) >= DEC_TICKS) begin
+            rate = rate >> DEC_SHIFT;
+            if (rate < RATE_MIN) begin
+              rate = RATE_MIN;
+            end
+            last_cut_tick = tick;
+            cuts++;
+          end
+        end else if (((tick - last_inc_tick) & 12'hFFF) >= INC_TICKS) begin
+          rate = int'(rate) + int'(INC_STEP) > 16'hFFFF ? 16'hFFFF : rate + INC_STEP;
+          last_inc_tick = tick;
+          if (meter.ack_time[i] > mark_on) begin
+            increases++;
+          end
+        end
+        if (rate != previous) begin
+          change_time.push_back(meter.ack_time[i]);
+          change_rate.push_back(rate);
+        end
+      end
+      $display("SCHED aimd mark_on=%0.1f us horizon=%0.1f us cuts=%0d increases_after_marking=%0d rate_changes=%0d marked_frames=%0d",
+               to_us(mark_on), to_us(horizon), cuts, increases, change_time.size(),
+               tb_env::fabric.marked_in_window[0]);
+      tb_env::check(clean_echoes == 0, $sformatf("QP %0d on the unmarked path got %0d ECN echoes",
+                                                 CLEAN_QP, clean_echoes));
+      if (cuts == 0) begin
+        tb_env::error("engine A received no ECN echo for the marked QP");
+        return;
+      end
+      change_time.push_back(horizon);
+      change_rate.push_back(rate);
+
+      // Wire rate over each stretch of constant expected rate
+      for (int i = 0; i + 1 < change_time.size(); i++) begin
+        realtime from = change_time[i] + GUARD_US * US;
+        realtime stop = change_time[i+1] - GUARD_US * US;
+        string what = $sformatf("aimd rate=0x%04h from %0.1f us", change_rate[i], to_us(change_time[i]));
+        int count = meter.packets(MARKED_QP, from, stop);
+        if (change_rate[i] == NOT_PACED || count < MIN_RATE_PACKETS) begin
+          $display("SCHED %s: %s, not checked", what,
+                   change_rate[i] == NOT_PACED ? "not paced" : $sformatf("%0d packets", count));
+          continue;
+        end
+        void'(check_rate(what, MARKED_QP, from, stop, paced_gbps(change_rate[i], 1'b1)));
+        checked++;
+      end
+      tb_env::check(checked >= INC_STEPS_CHECKED + 2,
+                    $sformatf("only %0d stretches of the marked QP were long enough to check", checked));
+      tb_env::check(meter.last_start(MARKED_QP) >= horizon,
+                    "the marked QP ran out of data before the checked increases ended");
+
+      // Rate field read back, away from the expected changes
+      foreach (sample_time[i]) begin
+        int segment = -1;
+        bit near_change = 0;
+        foreach (change_time[c]) begin
+          if (sample_time[i] > change_time[c] - GUARD_US * US &&
+              sample_time[i] < change_time[c] + GUARD_US * US) begin
+            near_change = 1;
+          end
+          if (change_time[c] <= sample_time[i]) begin
+            segment = c;
+          end
+        end
+        if (near_change || sample_time[i] >= horizon || sample_time[i] < mark_on) begin
+          continue;
+        end
+        samples_compared++;
+        if (!sample_ok[i] || segment < 0 || sample_rate[i] != change_rate[segment]) begin
+          sample_mismatches++;
+          if (sample_mismatches <= 6) begin
+            tb_env::error($sformatf("rate field 0x%04h at %0.1f us (read %s), expected 0x%04h",
+                                    sample_rate[i], to_us(sample_time[i]),
+                                    sample_ok[i] ? "ok" : "failed",
+                                    segment < 0 ? NOT_PACED : change_rate[segment]));
+          end
+        end
+      end
+      $display("SCHED aimd rate_field samples=%0d compared=%0d mismatches=%0d", sample_time.size(),
+               samples_compared, sample_mismatches);
+      tb_env::check(samples_compared >= 40, $sformatf("only %0d rate field samples compared",
+                                                      samples_compared));
+      tb_env::check(sample_mismatches == 0, $sformatf("%0d rate field samples off the expected rate",
+                                                      sample_mismatches));
+
+      // The unmarked QP keeps its own rate throughout
+      void'(check_rate("aimd unmarked", CLEAN_QP, meter.first_start(CLEAN_QP) + WARMUP_US * US,
+                       horizon < meter.last_start(CLEAN_QP) ? horizon : meter.last_start(CLEAN_QP),
+                       paced_gbps(CLEAN_RATE, 1'b1)));
+    endtask
+
+    // ----------------------------------------------------------------------------------------
+    // XOFF
+
+    // Sixteen QPs of priority 3 paced at 1/64 of the base, so most of the time they wait on
+    // the wheel, beside one unpaced QP of priority 5. Priority 3 is paused at random; the MAC
+    // model fails any priority 3 frame that starts more than 4 cycles after the pause.
+    static task test_xoff_paced();
+      localparam int PACED = 16;
+      localparam int FIRST_PACED = 450;
+      localparam int OTHER_QP = 470;
+      localparam int PAUSED_PRIO = 3;
+      localparam int OTHER_PRIO = 5;
+      localparam bit [15:0] RATE = 16'h0400;
+      localparam int PACED_BYTES = 48 * 1024;
+      localparam real RUN_LIMIT_US = 1000.0;
+      tb_mac_ctrl mac = tb_env::mac[0];
+      int pauses = 0;
+      int busy_pauses = 0;
+      int others_in_pause = 0;
+      int backlogged_pauses = 0;
+      bit complete = 0;
+      realtime limit;
+
+      setup(10, 1'b1);
+      for (int i = 0; i < PACED; i++) begin
+        connect(FIRST_PACED + i, MTU_4096, i % 2 == 1, RATE, PAUSED_PRIO);
+      end
+      connect(OTHER_QP, MTU_4096, 1'b0, NOT_PACED, OTHER_PRIO);
+      for (int i = 0; i < PACED; i++) begin
+        post_bytes(FIRST_PACED + i, PACED_BYTES, 8 * 1024 + 1, 16 * 1024 - 1);
+      end
+      post_bytes(OTHER_QP, 2_000_000, 48 * 1024 + 1, 64 * 1024 - 1);
+
+      limit = $realtime + RUN_LIMIT_US * US;
+      while (!complete && $realtime < limit) begin
+        int paused_count = mac.frames_started[PAUSED_PRIO];
+        int others_count;
+        sys.wait_cycles(int'(rng.range(50, 400)));
+        if (mac.frames_started[PAUSED_PRIO] > paused_count) begin
+          busy_pauses++;
+        end
+        mac.pause(PAUSED_PRIO);
+        pauses++;
+        others_count = mac.frames_started[OTHER_PRIO];
+        sys.wait_cycles(int'(rng.range(100, 600)));
+        if (mac.frames_started[OTHER_PRIO] > others_count) begin
+          others_in_pause++;
+        end
+        mac.resume(PAUSED_PRIO);
+
+        // Paced data still to send means some paced QP was waiting through the pause
+        complete = 1;
+        for (int i = 0; i < PACED; i++) begin
+          if (meter.payload(FIRST_PACED + i, 0, $realtime) < PACED_BYTES) begin
+            complete = 0;
+          end
+        end
+        if (!complete) begin
+          backlogged_pauses++;
+        end
+      end
+      $display("SCHED xoff pauses=%0d with_paced_backlog=%0d busy=%0d others_sent_in_pause=%0d violations=%0d",
+               pauses, backlogged_pauses, busy_pauses, others_in_pause, mac.xoff_violations);
+      tb_env::check(complete, "the paced QPs did not finish inside the run limit");
+      tb_env::check(backlogged_pauses >= 20, $sformatf("only %0d pauses fell while paced QPs had data",
+                                                       backlogged_pauses));
+      tb_env::check(busy_pauses > 0, "no pause fell in the middle of paced traffic");
+      tb_env::check(others_in_pause > 0, "the unpaced priority sent nothing during any pause");
+      tb_env::check(mac.xoff_violations == 0,
+                    $sformatf("%0d frames started after the pause reaction time", mac.xoff_violations));
+      tsh_ref_tests::finish(2000.0);
+    endtask
+
+    // ----------------------------------------------------------------------------------------
+    // Payload rate at the smaller MTUs
+
+    // 64 QPs, four 16 KB WRs each, 1 us memory latency, no loss, as the MTU 4,096 target test.
+    // The rate is measured between 10% and 90% of the payload leaving engine A, against 95% of
+    // the payload that the line carries at this MTU. Payload reads outstanding at the memory
+    // port are sampled in the window so a shortfall can be placed.
+    static task test_perf_mtu(int mtu_code);
+      localparam int QPS = 64;
+      localparam int FIRST_QP = 100;
+      localparam int WRS = 4;
+      localparam int WR_BYTES = 16384;
+      localparam int MAX_PAYLOAD_READS = 16;
+      int mtu = 1024 << mtu_code;
+      real target = LINE_SHARE_TARGET * line_payload_gbps(mtu);
+      longint total = longint'(QPS) * WRS * WR_BYTES;
+      realtime from = -1;
+      realtime stop = -1;
+      longint cumulative = 0;
+      real gbps;
+      byte unsigned outstanding[$];
+      realtime trace_start = -1;
+      longint samples = 0;
+      longint full_samples = 0;
+      longint outstanding_sum = 0;
+      longint read_bytes = 0;
+      int read_count = 0;
+      bit sampling = 1;
+
+      mem[0].latency_mean_ns = 1000;
+      mem[1].latency_mean_ns = 1000;
+      mem[0].latency_jitter_pct = 0;
+      mem[1].latency_jitter_pct = 0;
+      setup(12, 1'b1);
+      for (int q = 0; q < QPS; q++) begin
+        connect(FIRST_QP + q, mtu_code, 1'b0, NOT_PACED);
+      end
+      for (int q = 0; q < QPS; q++) begin
+        tb_wqe wqes[$];
+        bit [1:0] resp;
+        for (int w = 0; w < WRS; w++) begin
+          wqes.push_back(tsh_ref_tests::make_wr(0, WR_BYTES, 1'b0, 0));
+        end
+        tsh_ref_tests::post(0, FIRST_QP + q, wqes, resp);
+      end
+
+      fork
+        while (sampling) begin
+          sys.wait_cycles(1);
+          if (meter.frame_start.size() > 0) begin
+            if (trace_start < 0) begin
+              trace_start = $realtime;
+            end
+            outstanding.push_back(8'(mem[0].reads_outstanding[1]));
+          end
+        end
+      join_none
+      tsh_ref_tests::finish(2000.0);
+      sampling = 0;
+
+      foreach (meter.frame_start[i]) begin
+        if (!meter.frame_is_data[i]) begin
+          continue;
+        end
+        cumulative += meter.frame_payload[i];
+        if (from < 0 && cumulative >= total / 10) begin
+          from = meter.frame_start[i];
+        end
+        if (stop < 0 && cumulative >= total * 9 / 10) begin
+          stop = meter.frame_start[i];
+        end
+      end
+      if (from < 0 || stop <= from) begin
+        tb_env::error("throughput window not reached");
+        return;
+      end
+      gbps = meter.gbps(-1, from, stop);
+      foreach (outstanding[i]) begin
+        realtime at = trace_start + i * CLOCK_PERIOD_PS;
+        if (at >= from && at < stop) begin
+          samples++;
+          outstanding_sum += outstanding[i];
+          if (outstanding[i] >= MAX_PAYLOAD_READS) begin
+            full_samples++;
+          end
+        end
+      end
+      foreach (mem[0].reads[i]) begin
+        if (mem[0].reads[i].id == 1 && mem[0].reads[i].ar_time >= from &&
+            mem[0].reads[i].ar_time < stop) begin
+          read_bytes += mem[0].reads[i].beats * BEAT_BYTES;
+          read_count++;
+        end
+      end
+      $display("PERF mtu=%0d payload_gbps=%0.1f line_payload_gbps=%0.1f target=%0.1f", mtu, gbps,
+               line_payload_gbps(mtu), target);
+      $display("SCHED perf payload reads in the window: %0d, %0.0f bytes each on average, %0.1f outstanding on average, 16 outstanding in %0.1f%% of cycles",
+               read_count, read_count > 0 ? real'(read_bytes) / real'(read_count) : 0.0,
+               samples > 0 ? real'(outstanding_sum) / real'(samples) : 0.0,
+               samples > 0 ? 100.0 * real'(full_samples) / real'(samples) : 0.0);
+      tb_env::check(gbps >= target, $sformatf("payload rate %0.1f Gb/s at MTU %0d, under %0.1f (95%% of the line's %0.1f)",
+                                              gbps, mtu, target, line_payload_gbps(mtu)));
+    endtask
+  endclass
+endpackage
