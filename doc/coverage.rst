@@ -123,3 +123,46 @@ The test plan's cover points are cover properties in ``dv/coverage/cover_tsh_rdm
 Whether each point is reached is read from ``cover_points.txt`` and printed at the end of the run, and a point that no test reaches is listed there by name. A cover point that is not reached does not fail the run on its own.
 
 The following cases of the test plan have no cover property yet and rest on the named test only: PSN wrap during a loss burst (``ref_psn_wrap_loss``), each NAK syndrome separately, each error status of an error completion, and a timer firing while its context is evicted from the cache under a lock wait.
+
+Scheduler and rate control tests
+--------------------------------
+
+The tests in ``dv/tests/tsh_tests_sched.sv`` measure the scheduler from the wire. A meter in the testbench (``tb_wire_meter``) records every frame that leaves engine A at its MAC with its QP, payload length and start time, and every ACK that engine A receives with its ECN echo flag. A QP's rate over a window is the payload of its frames that start in the window divided by the window's length. Expected shares and rates come from the specification's rules worked out in the test, never from the design, and the reference model and scoreboard check the data and completions of every run as in the ``ref_`` tests.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Window
+     - Expected
+   * - ``sched_drr_fair``
+     - Six unpaced QPs, two each of MTU 1,024, 2,048 and 4,096, half of them IPv6, with WRs of 2 to 12 MTUs that end in a short packet, and DRR_QUANTUM 6,000
+     - From 10 us after the last QP starts to the first QP's last packet, at least 50 us
+     - Equal payload bytes per QP within 5% of the mean
+   * - ``sched_drr_fair_loss``
+     - The same, with 5% of the first copies of the MTU 2,048 QP's packets dropped, so it resends all along
+     - The same
+     - The same, resends counted, and at least one resend in the window
+   * - ``sched_pace_200g``, ``sched_pace_100g``
+     - Four QPs with rate fields 0x8000, 0x4000, 0x199A and 0x051F (1/2, 1/4, 1/10 and 1/50) under each pacing base, each backlogged to the end
+     - Per QP, from 20 us after its first packet to its last, holding at least 100 of its packets
+     - rate / 65,536 of the base within 3%
+   * - ``sched_pace_256``
+     - 256 QPs of MTU 1,024 at rate 0x00C0 (150 Gb/s together) beside four unpaced QPs of MTU 4,096
+     - From 20 us after the last paced QP starts to the first paced QP's last packet
+     - Each paced QP and their sum within 3% of the rate, each over at least 100 packets, and the unpaced QPs' payload at least 97% of what the line time left by the paced frames carries at MTU 4,096
+   * - ``sched_aimd``
+     - One QP (not paced at first) has its data ECN-marked for 100 us on its source port, with shift 1, DRR step 0x1000, intervals of 160 and 480 ticks and RATE_MIN 0x2000. A second QP at 0x4000 uses another port.
+     - Each stretch of constant expected rate less 3 us at either end, checked when it holds at least 100 packets
+     - The expected rate worked out from the ACKs engine A receives by the rate control rules, within 3%. The rate field read through CTX_READ every 4 us equals it away from a change. The unmarked QP keeps 0x4000 within 3% and gets no echo.
+   * - ``sched_xoff_paced``
+     - Sixteen QPs of priority 3 paced at 0x0400 beside an unpaced QP of priority 5, with priority 3 paused at random
+     - The whole run
+     - No priority 3 frame starts more than 4 cycles after its pause is sampled, at least 20 pauses fall while paced QPs have data, and priority 5 keeps sending during pauses
+   * - ``sched_perf_mtu1024``, ``sched_perf_mtu2048``
+     - 64 QPs, four 16 KB writes each, 1 us memory latency, no loss
+     - From 10% to 90% of the payload leaving engine A
+     - At least 95% of the payload the line carries at that MTU, 200 x MTU / (MTU + 106) Gb/s for IPv4 frames with preamble, FCS and gap
+
+The pacing windows are long enough that one packet more or less changes a rate by at most 1%. The performance tests also sample the payload reads outstanding at the memory port in their window, so a shortfall can be placed.
