@@ -243,6 +243,12 @@ package tsh_tests_sched_pkg;
       void'($value$plusargs("SCHED_KB_PER_QP=%d", kb_per_qp));
       setup(10, 1'b1);
       fw[0].write_ok(REG_DRR_QUANTUM, 32'(quantum));
+      begin
+        bit [31:0] stored;
+        fw[0].read_ok(REG_DRR_QUANTUM, stored);
+        tb_env::check(stored == (32'(quantum < 4096 ? 4096 : quantum) & 32'h1FFFF),
+                      $sformatf("DRR_QUANTUM reads 0x%05h after 0x%05h was written", stored, quantum));
+      end
       for (int i = 0; i < QPS; i++) begin
         connect(FIRST_QP + i, mtu_codes[i], i >= 3, NOT_PACED);
       end
@@ -528,6 +534,8 @@ package tsh_tests_sched_pkg;
       bit sampling = 1;
       int sample_mismatches = 0;
       int samples_compared = 0;
+      realtime last_sampled_cut = -1;
+      realtime last_sampled_increase = -1;
 
       setup(10, 1'b1);
       fw[0].write_ok(REG_AIMD_DEC_SHIFT, DEC_SHIFT);
@@ -659,6 +667,38 @@ package tsh_tests_sched_pkg;
       end
       $display("SCHED aimd rate_field samples=%0d compared=%0d mismatches=%0d", sample_time.size(),
                samples_compared, sample_mismatches);
+
+      // The same samples on their own: every fall is one cut, every rise one step
+      for (int i = 1; i < sample_time.size(); i++) begin
+        bit [15:0] was = sample_rate[i-1];
+        bit [15:0] now_rate = sample_rate[i];
+        bit [15:0] cut = was >> DEC_SHIFT < RATE_MIN ? RATE_MIN : was >> DEC_SHIFT;
+        bit [15:0] raised = int'(was) + int'(INC_STEP) > 16'hFFFF ? 16'hFFFF : was + INC_STEP;
+        if (!sample_ok[i] || !sample_ok[i-1] || now_rate == was) begin
+          continue;
+        end
+        if (now_rate < was) begin
+          tb_env::check(now_rate == cut, $sformatf("rate field fell from 0x%04h to 0x%04h by %0.1f us, one cut gives 0x%04h",
+                                                   was, now_rate, to_us(sample_time[i]), cut));
+          if (last_sampled_cut >= 0) begin
+            tb_env::check(sample_time[i] - last_sampled_cut > DEC_TICKS * TICK_PS - SAMPLE_US * US,
+                          $sformatf("two cuts within %0.1f us, by %0.1f us",
+                                    to_us(sample_time[i] - last_sampled_cut), to_us(sample_time[i])));
+          end
+          last_sampled_cut = sample_time[i];
+        end else begin
+          tb_env::check(now_rate == raised, $sformatf("rate field rose from 0x%04h to 0x%04h by %0.1f us, one step gives 0x%04h",
+                                                      was, now_rate, to_us(sample_time[i]), raised));
+          if (last_sampled_increase >= 0) begin
+            tb_env::check(sample_time[i] - last_sampled_increase > INC_TICKS * TICK_PS - SAMPLE_US * US,
+                          $sformatf("two increases within %0.1f us, by %0.1f us",
+                                    to_us(sample_time[i] - last_sampled_increase), to_us(sample_time[i])));
+          end
+          last_sampled_increase = sample_time[i];
+        end
+        tb_env::check(now_rate >= RATE_MIN, $sformatf("rate field 0x%04h under RATE_MIN by %0.1f us",
+                                                      now_rate, to_us(sample_time[i])));
+      end
       tb_env::check(samples_compared >= 40, $sformatf("only %0d rate field samples compared",
                                                       samples_compared));
       tb_env::check(sample_mismatches == 0, $sformatf("%0d rate field samples off the expected rate",
