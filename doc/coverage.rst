@@ -137,7 +137,7 @@ The tests in ``dv/tests/tsh_tests_sched.sv`` measure the scheduler from the wire
      - Window
      - Expected
    * - ``sched_drr_fair``
-     - Six unpaced QPs, two each of MTU 1,024, 2,048 and 4,096, half of them IPv6, with WRs of 2 to 12 MTUs that end in a short packet, and DRR_QUANTUM 6,000
+     - Six unpaced QPs, two each of MTU 1,024, 2,048 and 4,096, half of them IPv6, and DRR_QUANTUM 6,000 (1,000 in ``sched_drr_fair_q4096``, stored as 4,096). Every WR ends in a short packet and is at least one quantum long, because a job stops at the end of a WR.
      - From 10 us after the last QP starts to the first QP's last packet, at least 50 us
      - Equal payload bytes per QP within 5% of the mean
    * - ``sched_drr_fair_loss``
@@ -147,9 +147,9 @@ The tests in ``dv/tests/tsh_tests_sched.sv`` measure the scheduler from the wire
    * - ``sched_pace_200g``, ``sched_pace_100g``
      - Four QPs with rate fields 0x8000, 0x4000, 0x199A and 0x051F (1/2, 1/4, 1/10 and 1/50) under each pacing base, each backlogged to the end
      - Per QP, from 20 us after its first packet to its last, holding at least 100 of its packets
-     - rate / 65,536 of the base within 3%
+     - rate / 65,536 of the base, less the 0.14% that the token arithmetic loses, within 3%
    * - ``sched_pace_256``
-     - 256 QPs of MTU 1,024 at rate 0x00C0 (150 Gb/s together) beside four unpaced QPs of MTU 4,096
+     - 256 QPs of MTU 1,024 at rate 0x00C0 (150 Gb/s together) beside four unpaced QPs of MTU 4,096, with DRR_QUANTUM 4,096 so that a round of the ready list stays within the time the paced QPs' bucket cap covers
      - From 20 us after the last paced QP starts to the first paced QP's last packet
      - Each paced QP and their sum within 3% of the rate, each over at least 100 packets, and the unpaced QPs' payload at least 97% of what the line time left by the paced frames carries at MTU 4,096
    * - ``sched_aimd``

@@ -184,9 +184,12 @@ package tsh_tests_sched_pkg;
       return length;
     endfunction
 
-    // Payload rate of the pacing base for a rate field, from the specification's rule
+    // Payload rate of a rate field by the specification's token arithmetic: rate / 128
+    // tokens a tick at the 200 Gb/s base (rate / 256 at 100 Gb/s), each token 128/21 bytes,
+    // which is rate / 65,536 of the base less 0.14%
     static function real paced_gbps(bit [15:0] rate, bit pace_200g);
-      return real'(rate) / 65536.0 * (pace_200g ? 200.0 : 100.0);
+      real bytes_per_tick = real'(rate) / (pace_200g ? 128.0 : 256.0) * 128.0 / 21.0;
+      return bytes_per_tick * 8.0 / 125.0;
     endfunction
 
     // Payload that the 200 Gb/s line carries at one MTU over IPv4, from the frame length
@@ -220,8 +223,10 @@ package tsh_tests_sched_pkg;
 
     // Six backlogged QPs of the three MTUs, IPv4 and IPv6, each with WRs that end in a short
     // packet. Every QP must get the same payload bytes within 5% over the window in which all
-    // of them have data. With loss, the MTU 2,048 QP loses 5% of its first copies all along,
-    // and its resends count toward its share.
+    // of them have data. A job stops at the end of a WR, so every WR is at least one quantum
+    // long, the case in which the specification keeps a QP within 3,584 bytes of its quanta.
+    // With loss, the MTU 2,048 QP loses 5% of its first copies all along, and its resends
+    // count toward its share.
     static task test_drr_fair(bit with_loss);
       localparam int QPS = 6;
       localparam int FIRST_QP = 400;
@@ -259,11 +264,13 @@ package tsh_tests_sched_pkg;
 
       for (int i = 0; i < QPS; i++) begin
         int mtu = 1024 << mtu_codes[i];
+        int used_quantum = quantum < 4096 ? 4096 : quantum / 512 * 512;
+        int low_packets = (used_quantum + mtu - 1) / mtu > 2 ? (used_quantum + mtu - 1) / mtu : 2;
         tb_wqe wqes[$];
         bit [1:0] resp;
         longint posted = 0;
         while (posted < longint'(kb_per_qp) * 1024) begin
-          int length = short_tail_length(mtu, 2, 12);
+          int length = short_tail_length(mtu, low_packets, low_packets + 10);
           wqes.push_back(tsh_ref_tests::make_wr(0, length, 1'b0, 0));
           posted += length;
         end
@@ -338,14 +345,16 @@ package tsh_tests_sched_pkg;
         longint bytes = longint'(paced_gbps(rates[i], pace_200g) * run_us * 1000.0 / 8.0);
         post_bytes(FIRST_QP + i, bytes, 4 * mtu + 1, 16 * mtu - 1);
       end
-      tsh_ref_tests::finish(3000.0);
 
+      // Measured when the run should be over; a QP still sending is measured up to now
+      sys.wait_cycles(int'((run_us + 20.0) * CYCLES_PER_US));
       for (int i = 0; i < QPS; i++) begin
         realtime from = meter.first_start(FIRST_QP + i) + WARMUP_US * US;
         realtime stop = meter.last_start(FIRST_QP + i);
         void'(check_rate($sformatf("pace base=%0d rate=0x%04h", pace_200g ? 200 : 100, rates[i]),
                          FIRST_QP + i, from, stop, paced_gbps(rates[i], pace_200g)));
       end
+      tsh_ref_tests::finish(run_us);
     endtask
 
     // 256 QPs paced at 192/65536 of the 200 Gb/s base (150 Gb/s together) beside four
@@ -361,6 +370,7 @@ package tsh_tests_sched_pkg;
       localparam int PACED_WR_BYTES = 10_000;
       localparam real WARMUP_US = 20.0;
       localparam longint UNPACED_BYTES = 2_600_000;
+      localparam real RUN_US = 2100.0;
       realtime from = 0;
       realtime stop = -1;
       realtime unpaced_until;
@@ -372,7 +382,10 @@ package tsh_tests_sched_pkg;
       int failed = 0;
       int checked = 0;
 
+      // The smallest quantum keeps a round of the ready list far shorter than the time the
+      // paced QPs' bucket cap covers, which the specification needs for them to keep rate
       setup(13, 1'b1);
+      fw[0].write_ok(REG_DRR_QUANTUM, 4096);
       for (int i = 0; i < UNPACED; i++) begin
         connect(FIRST_UNPACED + i, MTU_4096, 1'b0, NOT_PACED);
       end
@@ -392,7 +405,9 @@ package tsh_tests_sched_pkg;
       for (int i = 0; i < UNPACED; i++) begin
         post_bytes(FIRST_UNPACED + i, UNPACED_BYTES, 48 * 1024 + 1, 64 * 1024 - 1);
       end
-      tsh_ref_tests::finish(6000.0);
+
+      // Measured when the paced QPs should be done; one still sending is measured up to now
+      sys.wait_cycles(int'(RUN_US * CYCLES_PER_US));
 
       for (int i = 0; i < PACED; i++) begin
         realtime first = meter.first_start(FIRST_PACED + i);
@@ -446,6 +461,7 @@ package tsh_tests_sched_pkg;
       if (unpaced_until - from < 100.0 * US) begin
         tb_env::error($sformatf("the unpaced QPs ran out of data %0.1f us into the window",
                                 to_us(unpaced_until - from)));
+        tsh_ref_tests::finish(500.0);
         return;
       end
       paced_wire = 0;
@@ -470,6 +486,7 @@ package tsh_tests_sched_pkg;
       tb_env::check(real'(unpaced_payload) >= expected_unpaced * (1.0 - RATE_TOLERANCE),
                     $sformatf("unpaced QPs sent %0d payload bytes beside the paced ones, expected %0.0f within %0.0f%%",
                               unpaced_payload, expected_unpaced, 100.0 * RATE_TOLERANCE));
+      tsh_ref_tests::finish(500.0);
     endtask
 
     // ----------------------------------------------------------------------------------------
@@ -537,7 +554,9 @@ package tsh_tests_sched_pkg;
       realtime last_sampled_cut = -1;
       realtime last_sampled_increase = -1;
 
+      // Smallest quantum, so the unmarked QP's turn comes round within its bucket cap
       setup(10, 1'b1);
+      fw[0].write_ok(REG_DRR_QUANTUM, 4096);
       fw[0].write_ok(REG_AIMD_DEC_SHIFT, DEC_SHIFT);
       fw[0].write_ok(REG_AIMD_INC_STEP, 32'(INC_STEP));
       fw[0].write_ok(REG_AIMD_DEC_INTERVAL, DEC_TICKS);
