@@ -371,6 +371,8 @@ package tsh_tests_sched_pkg;
       localparam real WARMUP_US = 20.0;
       localparam longint UNPACED_BYTES = 2_600_000;
       localparam real RUN_US = 2100.0;
+      int quantum = 4096;
+      int started = 0;
       realtime from = 0;
       realtime stop = -1;
       realtime unpaced_until;
@@ -384,8 +386,9 @@ package tsh_tests_sched_pkg;
 
       // The smallest quantum keeps a round of the ready list far shorter than the time the
       // paced QPs' bucket cap covers, which the specification needs for them to keep rate
+      void'($value$plusargs("SCHED_QUANTUM=%d", quantum));
       setup(13, 1'b1);
-      fw[0].write_ok(REG_DRR_QUANTUM, 4096);
+      fw[0].write_ok(REG_DRR_QUANTUM, 32'(quantum));
       for (int i = 0; i < UNPACED; i++) begin
         connect(FIRST_UNPACED + i, MTU_4096, 1'b0, NOT_PACED);
       end
@@ -427,8 +430,15 @@ package tsh_tests_sched_pkg;
           unpaced_until = last;
         end
       end
-      $display("SCHED pace256 window=%0.1f..%0.1f us unpaced stop %0.1f us", to_us(from),
-               to_us(stop), to_us(unpaced_until));
+      for (int i = 0; i < PACED; i++) begin
+        if (meter.first_start(FIRST_PACED + i) >= 0) begin
+          started++;
+        end
+      end
+      $display("SCHED pace256 window=%0.1f..%0.1f us unpaced stop %0.1f us, %0d frames sent, the last at %0.1f us, %0d paced QPs started",
+               to_us(from), to_us(stop), to_us(unpaced_until), meter.frame_start.size(),
+               meter.frame_start.size() > 0 ? to_us(meter.frame_start[meter.frame_start.size() - 1]) : 0.0,
+               started);
 
       // Each paced QP, then all of them together
       for (int i = 0; i < PACED; i++) begin
