@@ -3,7 +3,7 @@
 // buckets of the pacing wheel; the context's list field says which, so a stale
 // link is skipped when reached. One sequencer serves wakes, fetch results,
 // fetches, picks and retransmit pieces, each under its own context access, and
-// a pick or a resend runs through a five-stage pipeline that sizes the job by
+// a pick or a resend runs through a four-stage pipeline that sizes the job by
 // deficit, tokens and window before the context is written back.
 module tsh_sched
   import tsh_pkg::*;
@@ -78,7 +78,7 @@ module tsh_sched
   localparam int RETX_DEPTH = WQE_SLOTS_RETX;
   localparam int URGENT_DEPTH = 4;
   localparam int OUT_DEPTH = 2;
-  localparam int JOB_STAGES = 5;
+  localparam int JOB_STAGES = 4;
   localparam int CTRL_STAGES = 2;
   localparam int LOCK_CYCLES = 8;
   localparam logic [15:0] RATE_FULL = 16'hFFFF;
@@ -241,8 +241,7 @@ module tsh_sched
   logic [BUDGET_W-1:0] j_unit_charge_r;
   logic [WHEEL_W-1:0] j_wake_slots_r;
   logic j_tokens_short_r;
-  logic [7:0] j_count4_r;
-  logic j_fits4_r;
+  logic j_short_wait_r;
   logic [15:0] j_local_hi_inc_r;
   logic [31:0] j_remote_hi_inc_r;
   logic [SQ_IDX_W-1:0] j_sq_ci_inc_r;
@@ -282,13 +281,11 @@ module tsh_sched
   logic dec_paused;
 
   ctx_sched_ext_t dec_ext;
-  logic [WHEEL_W-1:0] dec_park_slot;
 
   ctx_mask_t wr_mask_r;
   ctx_sched_t wr_sched_r;
   ctx_sched_ext_t wr_ext_r;
   push_e push_r;
-  logic [WHEEL_W-1:0] park_slot_r;
 
   // Pacing wheel
   logic wheel_due;
@@ -298,12 +295,15 @@ module tsh_sched
   logic [WHEEL_W-1:0] wheel_now;
   logic wheel_park_nonempty;
   logic [QP_W-1:0] wheel_park_tail;
+  logic [WHEEL_W-1:0] park_slot;
 
   // Outputs
   logic job_valid_r;
   tx_job_t job_r;
   logic fetch_valid_r;
   fetch_req_t fetch_r;
+  logic urgent_fetch_valid_r;
+  fetch_req_t urgent_fetch_r;
   logic slot_free_valid_r;
   logic [SLOT_W-1:0] slot_free_slot_r;
   logic append_push_ready;
@@ -316,6 +316,11 @@ module tsh_sched
   logic pending_push_ready;
   logic pending_valid;
   retx_entry_t pending_head;
+  logic urgent_pending_push_ready;
+  logic urgent_pending_valid;
+  retx_entry_t urgent_pending_head;
+  logic [$clog2(URGENT_DEPTH+1)-1:0] urgent_pending_count;
+  retx_entry_t fetched_piece;
   logic [$clog2(RETX_DEPTH+1)-1:0] pending_count;
   logic rready_push;
   logic rready_push_ready;
@@ -345,8 +350,10 @@ module tsh_sched
   assign can_pick = work_enable && ready_list_r.nonempty && !job_valid_r
                  && append_push_ready && arm_push_ready;
   assign can_fetch = work_enable && fetch_list_r.nonempty && !fetch_valid_r;
-  assign fetched_retx_fire = i_fetched_valid && i_fetched.retx && pending_valid
-                          && (pending_head.urgent ? urgent_push_ready : rready_push_ready);
+  assign fetched_retx_fire = i_fetched_valid && i_fetched.retx
+                          && (i_fetched.urgent ? (urgent_pending_valid && urgent_push_ready)
+                                               : (pending_valid && rready_push_ready));
+  assign fetched_piece = i_fetched.urgent ? urgent_pending_head : pending_head;
 
   always_comb begin
     start_splice = 1'b0;
@@ -369,8 +376,9 @@ module tsh_sched
       end else if (work_enable && i_piece_valid && i_piece.probe && !fetched_retx_fire
                    && rready_push_ready) begin
         start_probe = 1'b1;
-      end else if (work_enable && i_piece_valid && !i_piece.probe && !fetch_valid_r
-                   && pending_push_ready) begin
+      end else if (work_enable && i_piece_valid && !i_piece.probe
+                   && (i_piece.urgent ? (!urgent_fetch_valid_r && urgent_pending_push_ready)
+                                      : (!fetch_valid_r && pending_push_ready))) begin
         start_piece = 1'b1;
       end else if (pick_turn_r && can_pick) begin
         start_pick = 1'b1;
@@ -578,6 +586,8 @@ module tsh_sched
     .o_rdata(link_rdata)
   );
 
+  assign park_slot = wheel_now + j_wake_slots_r;
+
   tsh_sched_wheel #(
     .SLOTS(WHEEL_SLOTS),
     .TICKS_PER_SLOT(TICKS_PER_SLOT)
@@ -591,7 +601,7 @@ module tsh_sched
     .o_due_tail(wheel_due_tail),
     .i_due_taken(start_splice),
     .o_now(wheel_now),
-    .i_park_slot(park_slot_r),
+    .i_park_slot(park_slot),
     .o_park_nonempty(wheel_park_nonempty),
     .o_park_tail(wheel_park_tail),
     .i_park_valid(state_r == S_PUSH && push_r == PUSH_WHEEL),
@@ -809,41 +819,52 @@ module tsh_sched
     j_recip_r <= recip;
   end
 
-  // Stage 4: packet count, wake product alone in its stage
+  // Stage 4: packet count and its charges, wake product alone in its stage.
+  // A packet that ends its WR is charged its own bytes, every other one a full
+  // MTU. A count cut short of the WR's end never holds its last packet, so
+  // both charges are formed at once and the fit picks one.
   logic [PSN_W-1:0] avail;
   logic [7:0] token_pkts;
   logic [7:0] lim_tokens;
+  logic fits;
+  logic avail_last;
+  logic [7:0] avail_full;
+  logic [BUDGET_W-1:0] units_fit;
+  logic [BUDGET_W-1:0] units_cut;
+  logic [15:0] tokens_fit;
+  logic [15:0] tokens_cut;
 
   assign avail = (op_r == OP_RETX) ? j_retx_avail_r : PSN_W'(j_left_r);
   assign token_pkts = 8'(j_token_bytes_r >> (10 + int'(c_mtu)));
   assign lim_tokens = (c_paced && op_r == OP_PICK && token_pkts < j_lim_room_r) ? token_pkts : j_lim_room_r;
+  assign fits = (avail[PSN_W-1:8] == '0) && (avail[7:0] <= lim_tokens);
+  assign avail_last = (j_left_r == pkts_t'(avail));
+  assign avail_full = avail[7:0] - 8'(avail_last);
+  assign units_fit = (BUDGET_W'(avail_full) << (1 + int'(c_mtu))) + (avail_last ? BUDGET_W'(j_last_units_r) : '0);
+  assign units_cut = BUDGET_W'(lim_tokens) << (1 + int'(c_mtu));
+  assign tokens_fit = (((16'(avail_full) << 7) + (16'(avail_full) << 5) + (16'(avail_full) << 3)) << c_mtu)
+                    + (avail_last ? 16'(j_last_tokens_r) : '0);
+  assign tokens_cut = ((16'(lim_tokens) << 7) + (16'(lim_tokens) << 5) + (16'(lim_tokens) << 3)) << c_mtu;
 
   always_ff @(posedge i_clk) begin
-    j_fits4_r <= (avail[PSN_W-1:8] == '0) && (avail[7:0] <= lim_tokens);
-    j_count4_r <= ((avail[PSN_W-1:8] == '0) && (avail[7:0] <= lim_tokens)) ? avail[7:0] : lim_tokens;
+    j_fits_r <= fits;
+    j_count_r <= fits ? avail[7:0] : lim_tokens;
+    j_unit_charge_r <= fits ? units_fit : units_cut;
+    j_token_charge_r <= fits ? tokens_fit : tokens_cut;
+    j_short_wait_r <= ({6'd0, j_shortfall_r} <= (i_cfg.pace_200g ? (c_rate >> 4) : (c_rate >> 5)));
     j_wake_prod_r <= j_shortfall_r * j_recip_r;
     j_bytes_left_r <= j_wqe_r.length - j_offset_r;
     j_local_lo_r <= {1'b0, j_wqe_r.local_addr[31:0]} + {1'b0, j_offset_r};
     j_remote_lo_r <= {1'b0, j_wqe_r.remote_addr[31:0]} + {1'b0, j_offset_r};
   end
 
-  // Stage 5: charges of the job and the wake slot. A packet that ends its WR
-  // is charged its own bytes, every other one a full MTU.
-  logic with_last;
-  logic [7:0] full_pkts;
+  // Stage 5: the wake slot, needed only when the QP is pushed after the
+  // write-back
   logic [19:0] wake_slots;
 
-  assign with_last = (j_left_r == pkts_t'(j_count4_r));
-  assign full_pkts = j_count4_r - 8'(with_last);
   assign wake_slots = j_wake_prod_r >> ({1'b0, j_rate_exp_r} + (i_cfg.pace_200g ? 5'd4 : 5'd3));
 
   always_ff @(posedge i_clk) begin
-    j_fits_r <= j_fits4_r;
-    j_count_r <= j_count4_r;
-    j_unit_charge_r <= (BUDGET_W'(full_pkts) << (1 + int'(c_mtu)))
-                     + (with_last ? BUDGET_W'(j_last_units_r) : '0);
-    j_token_charge_r <= (((16'(full_pkts) << 7) + (16'(full_pkts) << 5) + (16'(full_pkts) << 3)) << c_mtu)
-                      + (with_last ? 16'(j_last_tokens_r) : '0);
     if (c_rate == '0 || wake_slots >= 20'(WAKE_SLOTS_MAX)) begin
       j_wake_slots_r <= WAKE_SLOTS_MAX + WHEEL_W'(1);
     end else begin
@@ -851,7 +872,7 @@ module tsh_sched
     end
   end
 
-  // Stage 5 results used directly; the high address halves pick their carry
+  // Stage 4 results used directly; the high address halves pick their carry
   assign npkts = j_count_r;
   assign local_hi = j_local_lo_r[32] ? j_local_hi_inc_r : j_wqe_r.local_addr[47:32];
   assign remote_hi = j_remote_lo_r[32] ? j_remote_hi_inc_r : j_wqe_r.remote_addr[63:32];
@@ -869,7 +890,6 @@ module tsh_sched
   assign tokens_left = j_balance_r - TOKEN_W'(j_token_charge_r);
   assign tokens_charged = (16'(c_sched.tokens) > j_token_charge_r) ? c_sched.tokens - TOKEN_W'(j_token_charge_r) : '0;
   assign park_fold = (c_elapsed[11:10] != 2'b00);
-  assign dec_park_slot = wheel_now + j_wake_slots_r;
   assign list_now = c_sched.list;
   assign dec_paused = i_xoff[c_prio];
 
@@ -888,6 +908,7 @@ module tsh_sched
     dec_fetch_data.addr = j_addr_r;
     dec_fetch_data.sq_idx = c_sched.sq_ci;
     dec_fetch_data.retx = 1'b0;
+    dec_fetch_data.urgent = 1'b0;
     dec_retx_pop = 1'b0;
     dec_retx_advance = 1'b0;
     dec_pending_push = 1'b0;
@@ -925,6 +946,14 @@ module tsh_sched
           dec_slot_free = 1'b1;
         end else if (c_rts && list_now == LIST_NONE && c_has_work) begin
           dec_mask = CTX_MASK_SCHED;
+          // A QP with nothing outstanding starts from a bucket of one full
+          // packet, so a stamp that the 12-bit time has wrapped past cannot
+          // hand it a burst.
+          if (c_idle) begin
+            dec_sched.tokens = need;
+            dec_sched.token_time = c_now;
+            dec_sched.last_job_npkts = '0;
+          end
           if (c_sched.slot_valid) begin
             dec_sched.list = LIST_READY;
             dec_push = PUSH_READY;
@@ -959,6 +988,9 @@ module tsh_sched
           dec_mask = CTX_MASK_SCHED;
           if (!c_rts) begin
             dec_sched.list = LIST_NONE;
+            dec_sched.slot_valid = 1'b0;
+            dec_sched.wr_active = 1'b0;
+            dec_slot_free = c_sched.slot_valid;
           end else if (c_sched.slot_valid) begin
             dec_sched.list = LIST_READY;
             dec_push = PUSH_READY;
@@ -978,6 +1010,7 @@ module tsh_sched
           dec_fetch = 1'b1;
           dec_fetch_data.sq_idx = piece_r.sq_idx;
           dec_fetch_data.retx = 1'b1;
+          dec_fetch_data.urgent = piece_r.urgent;
           dec_pending_push = 1'b1;
         end
       end
@@ -1041,16 +1074,18 @@ module tsh_sched
             dec_slot_free = 1'b1;
             dec_arm = j_window_ok_r && c_idle;
           end else if (c_paced && j_tokens_short_r) begin
-            // A parked QP gives its WQE slot back like a blocked one, so
-            // paced QPs cannot hold the slots that unpaced ones need.
-            // Parking keeps token_time at the last job, so the refill is
-            // rounded once per job. Only a stamp that the 12-bit elapsed time
-            // could outrun is moved, and then the retransmit manager must
-            // count the last job as old.
+            // A QP parked for more than two slots gives its WQE slot back like
+            // a blocked one, so paced QPs cannot hold the slots that unpaced
+            // ones need. Parking keeps token_time at the last job, so the
+            // refill is rounded once per job. Only a stamp that the 12-bit
+            // elapsed time could outrun is moved, and then the retransmit
+            // manager must count the last job as old.
             dec_sched.list = LIST_WHEEL;
-            dec_sched.slot_valid = 1'b0;
-            dec_slot_free = 1'b1;
             dec_push = PUSH_WHEEL;
+            if (!j_short_wait_r) begin
+              dec_sched.slot_valid = 1'b0;
+              dec_slot_free = 1'b1;
+            end
             if (park_fold) begin
               dec_sched.tokens = j_balance_r;
               dec_sched.token_time = c_now;
@@ -1111,7 +1146,6 @@ module tsh_sched
       wr_sched_r <= dec_sched;
       wr_ext_r <= dec_ext;
       push_r <= dec_push;
-      park_slot_r <= dec_park_slot;
     end
   end
 
@@ -1139,6 +1173,7 @@ module tsh_sched
     if (!i_rst_n) begin
       job_valid_r <= 1'b0;
       fetch_valid_r <= 1'b0;
+      urgent_fetch_valid_r <= 1'b0;
       slot_free_valid_r <= 1'b0;
       retx_cur_valid_r <= 1'b0;
       urgent_cur_valid_r <= 1'b0;
@@ -1148,10 +1183,15 @@ module tsh_sched
       end else if (i_job_ready) begin
         job_valid_r <= 1'b0;
       end
-      if (state_r == S_DECIDE && dec_fetch) begin
+      if (state_r == S_DECIDE && dec_fetch && !dec_fetch_data.urgent) begin
         fetch_valid_r <= 1'b1;
-      end else if (i_fetch_ready) begin
+      end else if (i_fetch_ready && !urgent_fetch_valid_r) begin
         fetch_valid_r <= 1'b0;
+      end
+      if (state_r == S_DECIDE && dec_fetch && dec_fetch_data.urgent) begin
+        urgent_fetch_valid_r <= 1'b1;
+      end else if (i_fetch_ready) begin
+        urgent_fetch_valid_r <= 1'b0;
       end
       slot_free_valid_r <= (state_r == S_DECIDE) && dec_slot_free;
       if (state_r == S_DECIDE && (dec_retx_pop || dec_retx_advance)) begin
@@ -1169,7 +1209,9 @@ module tsh_sched
       if (dec_job) begin
         job_r <= dec_job_data;
       end
-      if (dec_fetch) begin
+      if (dec_fetch && dec_fetch_data.urgent) begin
+        urgent_fetch_r <= dec_fetch_data;
+      end else if (dec_fetch) begin
         fetch_r <= dec_fetch_data;
       end
       slot_free_slot_r <= dec_slot_free_slot;
@@ -1183,8 +1225,11 @@ module tsh_sched
 
   assign o_job_valid = job_valid_r;
   assign o_job = job_r;
-  assign o_fetch_valid = fetch_valid_r;
-  assign o_fetch = fetch_r;
+  // An urgent fetch is offered ahead of an ordinary one that is still
+  // waiting, so the offer may change from ordinary to urgent before it is
+  // taken.
+  assign o_fetch_valid = fetch_valid_r || urgent_fetch_valid_r;
+  assign o_fetch = urgent_fetch_valid_r ? urgent_fetch_r : fetch_r;
   assign o_slot_free_valid = slot_free_valid_r;
   assign o_slot_free_slot = slot_free_slot_r;
 
@@ -1230,13 +1275,28 @@ module tsh_sched
   ) u_pending (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
-    .i_push_valid(state_r == S_DECIDE && dec_pending_push),
+    .i_push_valid(state_r == S_DECIDE && dec_pending_push && !piece_r.urgent),
     .o_push_ready(pending_push_ready),
     .i_push_data(piece_r),
     .o_pop_valid(pending_valid),
-    .i_pop_ready(fetched_retx_fire),
+    .i_pop_ready(fetched_retx_fire && !i_fetched.urgent),
     .o_pop_data(pending_head),
     .o_count(pending_count)
+  );
+
+  tsh_fifo #(
+    .WIDTH($bits(retx_entry_t)),
+    .DEPTH(URGENT_DEPTH)
+  ) u_urgent_pending (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_push_valid(state_r == S_DECIDE && dec_pending_push && piece_r.urgent),
+    .o_push_ready(urgent_pending_push_ready),
+    .i_push_data(piece_r),
+    .o_pop_valid(urgent_pending_valid),
+    .i_pop_ready(fetched_retx_fire && i_fetched.urgent),
+    .o_pop_data(urgent_pending_head),
+    .o_count(urgent_pending_count)
   );
 
   always_comb begin
@@ -1244,9 +1304,9 @@ module tsh_sched
     urgent_push = 1'b0;
     rready_push_data = '0;
     if (fetched_retx_fire) begin
-      rready_push = (i_fetched.status == ST_OK) && !pending_head.urgent;
-      urgent_push = (i_fetched.status == ST_OK) && pending_head.urgent;
-      rready_push_data.piece = pending_head;
+      rready_push = (i_fetched.status == ST_OK) && !i_fetched.urgent;
+      urgent_push = (i_fetched.status == ST_OK) && i_fetched.urgent;
+      rready_push_data.piece = fetched_piece;
       rready_push_data.slot = i_fetched.slot;
     end else if (start_probe) begin
       rready_push = 1'b1;
@@ -1353,14 +1413,21 @@ module tsh_sched
     (o_job_valid && !i_job_ready) |=> (o_job_valid && $stable(o_job)));
 
   a_fetch_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_fetch_valid && !i_fetch_ready) |=> (o_fetch_valid && $stable(o_fetch)));
+    (o_fetch_valid && !i_fetch_ready) |=> (o_fetch_valid && ($stable(o_fetch) || o_fetch.urgent)));
+
+  a_urgent_fetch_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (urgent_fetch_valid_r && !i_fetch_ready) |=> (urgent_fetch_valid_r && $stable(urgent_fetch_r)));
+
+  a_fetched_retx_matched : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_fetched_valid && i_fetched.retx) |-> (i_fetched.urgent ? urgent_pending_valid : pending_valid));
 
   a_one_start : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     $onehot0({start_splice, start_fetched, start_retx, start_piece, start_probe, start_wake,
               start_ack_wake, start_fetch, start_pick}));
 
   a_retx_credits : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (int'(pending_count) + int'(rready_count) + int'(urgent_count) <= 2 * RETX_DEPTH + URGENT_DEPTH)
+    (int'(pending_count) + int'(rready_count) + int'(urgent_count) + int'(urgent_pending_count)
+     <= 2 * RETX_DEPTH + 2 * URGENT_DEPTH)
     && (int'(append_count) <= OUT_DEPTH) && (int'(arm_count) <= OUT_DEPTH));
 
 endmodule
