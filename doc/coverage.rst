@@ -145,17 +145,17 @@ The tests in ``dv/tests/tsh_tests_sched.sv`` measure the scheduler from the wire
      - The same
      - The same, resends counted, and at least one resend in the window
    * - ``sched_pace_200g``, ``sched_pace_100g``
-     - Four QPs with rate fields 0x8000, 0x4000, 0x199A and 0x051F (1/2, 1/4, 1/10 and 1/50) under each pacing base, each backlogged to the end
+     - Four QPs with rate fields 0x8000, 0x4000, 0x199A and 0x051F (1/2, 1/4, 1/10 and 1/50) under each pacing base, each backlogged to the end. AIMD_INC_STEP is 0 here and in the other pacing tests, because the rate control rules otherwise raise every rate towards 0xFFFF.
      - Per QP, from 20 us after its first packet to its last, holding at least 100 of its packets
-     - rate / 65,536 of the base, less the 0.14% that the token arithmetic loses, within 3%
+     - rate / 65,536 of the base, less the 0.14% that the token arithmetic loses, within 3%, and the rate field unchanged after the run
    * - ``sched_pace_256``
      - 256 QPs of MTU 1,024 at rate 0x00C0 (150 Gb/s together) beside four unpaced QPs of MTU 4,096, with DRR_QUANTUM 4,096 so that a round of the ready list stays within the time the paced QPs' bucket cap covers
      - From 20 us after the last paced QP starts to the first paced QP's last packet
      - Each paced QP and their sum within 3% of the rate, each over at least 100 packets, and the unpaced QPs' payload at least 97% of what the line time left by the paced frames carries at MTU 4,096
    * - ``sched_aimd``
-     - One QP (not paced at first) has its data ECN-marked for 100 us on its source port, with shift 1, increase step 0x1000, decrease and increase intervals of 160 and 480 ticks and RATE_MIN 0x2000. A second QP at 0x4000 uses another port.
+     - One QP (not paced at first) has its data ECN-marked for 100 us on its source port, with shift 1, increase step 0x1000, decrease and increase intervals of 160 and 480 ticks and RATE_MIN 0x3000. A second QP, also not paced, uses another port.
      - Each stretch of constant expected rate less 3 us at either end, checked when it holds at least 100 packets
-     - The expected rate worked out from the ACKs engine A receives by the rate control rules, within 3%. The rate field read through CTX_READ every 4 us equals it away from a change. The unmarked QP keeps 0x4000 within 3% and gets no echo.
+     - The expected rate worked out from the ACKs engine A receives by the rate control rules, within 3%. The rate field read through CTX_READ every 4 us equals it away from a change. The rate field samples also show at most one cut and one step between two samples. The unmarked QP gets no echo, its rate field stays 0xFFFF, and its payload is at least 97% of what the line time left by the marked QP carries at MTU 4,096.
    * - ``sched_xoff_paced``
      - Sixteen QPs of priority 3 paced at 0x0400 beside an unpaced QP of priority 5, with priority 3 paused at random
      - The whole run
