@@ -604,7 +604,7 @@ package tsh_tests_sched_pkg;
       connect(MARKED_QP, MTU_1024, 1'b0, NOT_PACED, 0, MARKED_SPORT);
       connect(CLEAN_QP, MTU_4096, 1'b0, NOT_PACED, 0, CLEAN_SPORT);
 
-      post_bytes(MARKED_QP, 3_500_000, 20_001, 40_000);
+      post_bytes(MARKED_QP, 4_500_000, 20_001, 40_000);
       offer_start = $realtime;
       offer_until = offer_start + 560.0 * US;
 
