@@ -449,6 +449,8 @@ A tick is 125 ns, 60 cycles of the 480 MHz clock.
      - ACK or NAK frames dropped because the control queue was full
    * - 23
      - RNR NAKs sent
+   * - 24
+     - resent packets dropped before the wire because a cumulative ACK covered them
 
 Context window and qp_modify
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1058,14 +1060,14 @@ below loses. A QP whose rate is 0xFFFF is not paced. A parked QP holds no place 
 ready list, and a QP parked for more than two slots (its shortfall above rate / 16
 tokens at the 200 Gb/s base, rate / 32 at 100 Gb/s) holds no WQE slot either, so paced
 QPs never block QPs that are not paced. Its WQE is read again when it leaves the wheel,
-and those reads share the WQE fetch with every other QP.
+and those reads come after the WQE reads of every QP that is not waking.
 
 Each paced QP has a token bucket. A token is 128/21 payload bytes (about 6.095), so a
 packet costs ceil(payload x 21 / 128) tokens and a full 1,024-byte packet costs 168. The
 bucket is refilled when the QP is reached, by floor(rate x ticks / 128) tokens at the
 200 Gb/s base or floor(rate x ticks / 256) at the 100 Gb/s base, where ticks is the time
-since the QP's last job in 125 ns ticks, and it is capped at two full packets plus two
-wheel slots of refill: 336 x MTU / 1,024 + rate / 16 tokens (rate / 32 at 100 Gb/s).
+since the QP's last job in 125 ns ticks, and it is capped at 8,192 payload bytes plus
+two wheel slots of refill: 1,344 + rate / 16 tokens (rate / 32 at 100 Gb/s).
 Because the refill is counted from the last job and not from the last visit, it is
 rounded once per job. A job of a paced QP is cut to the full packets that
 floor(tokens x 195 / 32) bytes cover, and its packets are then charged to the bucket.
@@ -1083,16 +1085,18 @@ at the 200 Gb/s base, with 2^(e + 3) at the 100 Gb/s base. Here now is the slot 
 came last, e is the position of the rate's highest set bit (0 to 15), m is the 8 bits of
 the rate from that bit down (128 to 255), and R is the reciprocal table R(m) =
 ceil(65,536 / m). A rate of 0 parks the QP 255 slots ahead. Slot boundaries come every
-4 ticks from reset. When its slot comes, the QP's WQE is read again and its bucket is
-computed afresh at its next turn. A wait past the span parks it at the far end, where it
-is computed again. A QP that finds its bucket still short, because the slot rounds down,
-is parked once more.
+4 ticks from reset. When its slot comes, the QP joins a wake queue, whose QPs have their
+WQE read only when no other QP waits for one, and its bucket is computed afresh at its
+next turn. A wait past the span parks it at the far end, where it is computed again. A
+QP that finds its bucket still short, because the slot rounds down, is parked once
+more.
 
 For example, a QP with rate 0x0400 (1/64 of the base, 3.125 Gb/s at 200 Gb/s) and MTU
 4,096 that has just sent a full packet with an empty bucket is short by S = 673 tokens.
 Here e = 10, m = 128 and R(m) = 512, so it is parked floor(673 x 512 / 2^14) + 1 = 22
-slots ahead and leaves the wheel 84 to 88 ticks after its last job, with 672 to 704
-tokens. With 672 it is one token short and is parked again, one slot ahead.
+slots ahead and leaves the wheel 84 to 88 ticks after its last job, when its bucket has
+gained 672 to 704 tokens. Its shortfall was above rate / 16 = 64 tokens, so it gave its
+WQE slot back and its WQE is read again before its next turn.
 
 A paced QP that is woken with nothing outstanding starts from a bucket of one full
 packet (168 x MTU / 1,024 + 1 tokens) stamped at the wake, so it sends one packet at
@@ -1130,7 +1134,7 @@ except the next PSN.
      - Token bucket, in tokens of 128/21 bytes
    * - 347:346
      - list
-     - 0 on no list, 1 fetch queue, 2 ready list, 3 pacing wheel
+     - 0 on no list, 1 fetch queue, 2 ready list, 3 pacing wheel or wake queue
    * - 359:348
      - imm_started
      - Write-with-immediates started, 12-bit count
@@ -1198,7 +1202,16 @@ deadline. Each expiry moves the deadline by exactly RTO. The timer fires RTO_LEA
 before the deadline so the resent packet can reach the wire by the deadline.
 
 On an ACK the sender frees every WR the ackPSN covers and, in selective mode, resends
-once the PSNs that the bitmap shows missing below the highest received PSN. A PSN is
+once the PSNs that the bitmap shows missing below the highest received PSN.
+
+A resent packet that a cumulative ACK covers is not sent. A resend is trimmed when the
+scheduler builds its job, and a resend already cut into frames is dropped before its
+first byte when an ACK whose ackPSN is past its PSN is taken while it waits (counter
+24). Only a frame whose start was already decided when the ACK arrived still goes out.
+A resend cut after an ACK of another QP was taken can also still go out, because the
+builder checks new frames against the latest ACK only, and the partner drops it as a
+duplicate. The resend ratio counts resent packets that reach the wire (counter 11), so
+dropped resends are not in it. A PSN is
 known to be received when it is below the partner's ePSN or set in its bitmap. On a
 sequence NAK the sender resends from the NAK's ePSN.
 
@@ -1261,8 +1274,9 @@ Errors
    * - Write-with-immediate with no posted slot
      - Dropped, RNR NAK
    * - Error response to a placement write
-     - NAK (remote operation), responder QP to ERROR. No later completion of the QP is
-       reported as successful.
+     - One NAK (remote operation) and the responder QP to ERROR. From that write on,
+       the QP writes no receive completion and its ackPSN does not advance until the
+       QP is reset.
    * - Error response to a WQE or payload read, malformed WQE
      - The packet is not sent, the QP goes to ERROR and the WR completes with status
        1 or 2
@@ -1311,6 +1325,12 @@ Where requests meet
        after XOFF is sampled.
    * - An ACK and a retransmit timer expiry on one QP
      - Serialized by the context lock. The later one sees the earlier one's result.
+   * - Error responses to placement writes of many QPs at once
+     - Each QP is handled alone, with no limit on how many fail together. For
+       example, when 16 QPs each have a write-with-immediate behind an earlier write
+       and all 16 earlier writes fail within 1 us, each QP sends one NAK and no
+       receive completion of the 16 is written. The NAKs of different QPs leave in
+       any order.
 
 Numbers
 -------

@@ -266,7 +266,8 @@ package tsh_pkg;
     logic [PSN_W-1:0] ack_psn;
     logic flush_done;
     logic err_cqe_used;
-    logic [5:0] rsvd;
+    logic place_failed;
+    logic [4:0] rsvd;
   } ctx_cmpl_t;
 
   // Acknowledgment
@@ -686,9 +687,10 @@ package tsh_pkg;
     CNT_CQE_WRITTEN = 20,
     CNT_MSI_SENT = 21,
     CNT_RX_CTRL_DROP = 22,
-    CNT_RNR_NAK_SENT = 23
+    CNT_RNR_NAK_SENT = 23,
+    CNT_TX_RETX_COVERED = 24
   } counter_e;
-  localparam int NUM_CNT = 24;
+  localparam int NUM_CNT = 25;
   typedef logic [NUM_CNT-1:0] cnt_vec_t;
 
   // PSN serial arithmetic

@@ -28,15 +28,28 @@ foreach lib $libs {
   read_liberty $lib
 }
 set_design_rules -same_polarity
-read_rtl -top $top -ignore_assertions {*}[read_filelist $filelist]
+# Submodules laid out on their own are left as black boxes
+set blackboxes {}
+if {[info exists ::env(SYNTH_BLACKBOXES)]} {
+  foreach module $::env(SYNTH_BLACKBOXES) {
+    lappend blackboxes -blackbox $module
+  }
+}
+read_rtl -top $top -ignore_assertions {*}$blackboxes {*}[read_filelist $filelist]
 link_design $top
 read_sdc $sdc
-synthesize -effort medium -goal balanced
+# Inner stages guide the equivalence check of the layout
+if {[info exists ::env(SYNTH_STAGES_DIR)] && $::env(SYNTH_STAGES_DIR) ne ""} {
+  synthesize -effort medium -goal balanced -stages $::env(SYNTH_STAGES_DIR)
+} else {
+  synthesize -effort medium -goal balanced
+}
 write_verilog $outdir/$top.v
 
 set report [open $outdir/results.txt w]
 puts $report [report_results]
 close $report
 report_results
+report_estimate -path_count 4
 report_cell_usage
 report_memories
