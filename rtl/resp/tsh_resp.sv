@@ -913,6 +913,9 @@ module tsh_resp
   a_lock_returned : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     lock_age_r <= 4'(LOCK_LIMIT));
 
+  a_write_back_held : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_ctx_wr_valid && !ctx_wr_fire) |=> (o_ctx_wr_valid && $stable(o_ctx_wr)));
+
   a_pool_credit_loop : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ($countones(free_mask_r) + 32'(in_use_r)) == NUM_BITMAPS);
 
