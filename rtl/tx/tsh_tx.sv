@@ -201,6 +201,8 @@ module tsh_tx
   logic                    done_covered;
   logic                    covered_release;
   logic [SLOTS-1:0]        drop_hit;
+  logic [SLOTS-1:0]        flush_release_r;
+  logic [SLOTS-1:0]        release_hit;
 
   // Reports
   logic                    err_push;
@@ -267,7 +269,7 @@ module tsh_tx
 
   // Fill completions
   assign done_killed = kill_valid_r && (desc[done.slot].job_tag == kill_tag_r);
-  assign done_drop   = done_valid && (done.err || done_killed || done_failed || done_flushed || done_covered);
+  assign done_drop   = done_valid && (done.err || done_killed || done_failed || done_covered);
   assign done_report = done_valid && done.err && !done_killed && !done_failed && !done_flushed;
   assign sent_data   = sent_valid && !sent_ack;
 
@@ -381,21 +383,34 @@ module tsh_tx
   assign done_covered = covered_r[done.slot];
 
   // Staged frames of the flushed QP and covered resends, released like a
-  // discard but not reported
+  // discard but not reported. The flush match is registered first, to keep
+  // the path manager's flush register off the page free list. A packet of the
+  // flushed QP that completes meanwhile is staged, never chosen and released
+  // here, and the flush is held until then.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      flush_release_r <= '0;
+    end else begin
+      flush_release_r <= flush_hit;
+    end
+  end
+
+  assign release_hit = (flush_release_r | covered_r) & complete_r & ~selected_r;
+
   always_comb begin
     staged_drop_slot = '0;
     for (int s = SLOTS - 1; s >= 0; s--) begin
-      if (drop_hit[s] && complete_r[s] && !selected_r[s]) begin
+      if (release_hit[s]) begin
         staged_drop_slot = SLOT_IDX_W'(s);
       end
     end
   end
 
-  assign staged_drop  = !discard && (drop_hit & complete_r & ~selected_r) != '0;
+  assign staged_drop  = !discard && (release_hit != '0);
   assign release_slot = discard || staged_drop;
   assign release_idx  = discard ? discard_slot : staged_drop_slot;
 
-  assign covered_release = (staged_drop && covered_r[staged_drop_slot] && !flush_hit[staged_drop_slot])
+  assign covered_release = (staged_drop && covered_r[staged_drop_slot] && !flush_release_r[staged_drop_slot])
                            || (done_valid && done_covered && !done.err && !done_killed && !done_failed
                                && !done_flushed);
 
