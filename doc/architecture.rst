@@ -817,7 +817,39 @@ estimate. Synthesis trades any spare time for area, so paths that are not the la
 come out close to the clock as well, and the estimate alone cannot show a 10% margin.
 The figures below are from ``make synth``.
 
-FIGURES_PLACEHOLDER
+=====================================  ==================  ==================
+Figure (``make synth``)                Before the repairs  After the repairs
+=====================================  ==================  ==================
+Layout estimate after repair           +62 ps              +8 ps
+Ideal clocks, before repair            -3,054 ps           -3,174 ps
+Cells                                  309,003             342,395
+On-chip RAM                            155.89 KB           155.89 KB
+=====================================  ==================  ==================
+
+The run after the repairs also holds the new scheduler and the three-stage retransmit
+decision, which account for most of the added cells. Its latest paths are:
+
+==================================  ================================  ========
+Start                               End                               Slack
+==================================  ================================  ========
+``u_inflight.qp_r``                 ``u_ctx.s1_op_r`` (write data)    8
+``u_path.pending_data_r`` (flush)   ``u_tx.page_free_r``              8
+``u_resp.state_r``                  ``u_cmpl.owed_r``                 10
+``u_ctx.u_line_ram`` row select     ``u_retx.p_epsn_rel``             10
+``u_mem_mux.u_r_skid``              ``o_mem_rready``                  57
+==================================  ================================  ========
+
+Slacks are in picoseconds. Before the repairs the latest paths ran from the cache's
+forward select into the retransmit manager (62 to 74), from ``i_xoff`` through the
+scheduler's write-back data into the cache's port select (122 to 178), and from the
+memory port to ``o_mem_wdata`` (187 to 198) and ``o_mem_rready`` (110). The memory
+port's skid buffers removed its two, and the transmit builder's flush release and
+commit return were registered. Three paths under 208 ps (a tenth of the period) are
+still in units of this list: the flush request reaches the page free list through the
+transmit builder's discard choice, the cache's write grant reaches the completion
+unit's owed bits through its write-back handshake, and the in-flight tracker's
+write-back data is formed in the cycle it is offered. No make target measures the
+margin of the paths that the log does not list.
 
 Not built yet
 -------------
