@@ -199,9 +199,12 @@ one lock per port, one port per locked QP, the 8-cycle return, own-group masks a
 unique tags.
 
 The 8 cycles run from the response to the cycle in which the unit presents its
-write-back. The grant can come later, because write-backs are taken round robin and up
-to seven others can be ahead, and a miss holds the pipeline for a few cycles. The
-acknowledgment, completion and responder units count their own lock age the same way.
+write-back, which it then holds until taken. The grant can come later, because
+write-backs are taken round robin and up to seven others can be ahead, and a miss in
+progress holds the pipeline for up to 3 cycles. No new request is taken while a
+write-back waits, so every presented write-back is granted within 10 cycles, and
+``tsh_ctx`` asserts that bound. The units count their own lock age to the presented
+write-back too.
 
 Send path
 ---------

@@ -28,6 +28,11 @@ module tsh_ctx
 );
 
   localparam int WAY_W = $clog2(LINES);
+  // An offered write-back waits at most for the miss in progress (read and
+  // fill, and the cycle that starts them) and one grant to each other port,
+  // because no new request is taken while a write-back is offered.
+  localparam int MISS_HOLD = 3;
+  localparam int WRITE_WAIT = MISS_HOLD + NUM_CTX_PORTS - 1;
   localparam int PORT_W = $clog2(NUM_CTX_PORTS);
   localparam int OUTSTANDING_W = 4;
 
@@ -570,6 +575,9 @@ module tsh_ctx
 
     a_lock_returned : assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (o_rsp_valid[p] && s3_op_r.lock) |-> ##[1:LOCK_CYCLES] i_wr_valid[p]);
+
+    a_write_granted : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_wr_valid[p] |-> ##[0:WRITE_WAIT] wr_grant[p]);
 
     a_write_holds_lock : assert property (@(posedge i_clk) disable iff (!i_rst_n)
       wr_grant[p] |-> (lock_valid_r[p] && (lock_qp_r[p] == i_wr[p].qp)));
