@@ -68,7 +68,9 @@ module tsh_wqe
   logic new_found;
   logic [SLOT_W-1:0] new_slot;
   logic retx_found;
+  logic retx_spare;
   logic [SLOT_W-1:0] retx_slot;
+  logic [WQE_SLOTS_RETX-1:0] retx_free;
   logic kind_found;
   logic [SLOT_W-1:0] alloc_slot;
 
@@ -132,7 +134,11 @@ module tsh_wqe
     end
   end
 
-  assign kind_found = i_fetch.retx ? retx_found : new_found;
+  // The last free retransmit slot is kept for an urgent fetch (a migration
+  // resend), so that fetch never waits for an ordinary piece to finish.
+  assign retx_free  = free_r[WQE_SLOTS-1:NEW_SLOTS];
+  assign retx_spare = ((retx_free & (retx_free - 1'b1)) != '0);
+  assign kind_found = !i_fetch.retx ? new_found : i_fetch.urgent ? retx_found : retx_spare;
   assign alloc_slot = i_fetch.retx ? retx_slot : new_slot;
 
   // Fetch accept: a slot of the kind, a read tag and an empty AR register
@@ -343,6 +349,9 @@ module tsh_wqe
 
   a_slot_kind : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     fetch_fire |-> ((int'(alloc_slot) >= NEW_SLOTS) == i_fetch.retx) && free_r[alloc_slot]);
+
+  a_urgent_slot_kept : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (fetch_fire && i_fetch.retx && !i_fetch.urgent) |-> ($countones(retx_free) >= 2));
 
   a_free_occupied : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_slot_free_valid |-> occupied_r[i_slot_free_slot]);

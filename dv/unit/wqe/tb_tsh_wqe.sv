@@ -12,6 +12,7 @@ module tb_tsh_wqe;
     logic [QP_W-1:0] qp;
     logic [SQ_IDX_W-1:0] sq_idx;
     logic retx;
+    logic urgent;
     int image;
   } fetch_t;
 
@@ -246,6 +247,7 @@ module tb_tsh_wqe;
           fetch.qp <= plan_q[0].qp;
           fetch.sq_idx <= plan_q[0].sq_idx;
           fetch.retx <= plan_q[0].retx;
+          fetch.urgent <= plan_q[0].urgent;
           fetch.addr <= RING_BASE + ADDR_W'(plan_q[0].image * WQE_BYTES);
         end
       end
@@ -333,11 +335,12 @@ module tb_tsh_wqe;
     end
   end
 
-  task automatic plan_fetch(input logic retx, input int image);
+  task automatic plan_fetch(input logic retx, input int image, input logic urgent = 1'b0);
     fetch_t f;
     f.qp = QP_W'($urandom);
     f.sq_idx = SQ_IDX_W'($urandom);
     f.retx = retx;
+    f.urgent = urgent;
     f.image = image;
     plan_q.push_back(f);
   endtask
@@ -391,16 +394,18 @@ module tb_tsh_wqe;
 
     // Random traffic
     for (int n = 0; n < NUM_FETCHES; n++) begin
-      plan_fetch(($urandom_range(0, 4) == 0), $urandom_range(0, NUM_IMAGES - 1));
+      plan_fetch(($urandom_range(0, 4) == 0), $urandom_range(0, NUM_IMAGES - 1), ($urandom_range(0, 15) == 0));
     end
     wait_drained();
     repeat (400) @(posedge i_clk);
     check(held_count(0) == 0 && held_count(1) == 0, "every slot returned after traffic");
 
-    // Credit limit: hold every slot, then release one of each kind
+    // Credit limit: hold every slot, then release one of each kind. Ordinary
+    // retransmit fetches leave the last retransmit slot to an urgent one.
     hold_mode = 1'b1;
     for (int n = 0; n < NEW_SLOTS; n++) plan_fetch(1'b0, good_images[n % good_images.size()]);
-    for (int n = 0; n < WQE_SLOTS_RETX; n++) plan_fetch(1'b1, good_images[n]);
+    for (int n = 0; n < WQE_SLOTS_RETX - 1; n++) plan_fetch(1'b1, good_images[n]);
+    plan_fetch(1'b1, good_images[WQE_SLOTS_RETX - 1], 1'b1);
     plan_fetch(1'b0, good_images[1]);
     plan_fetch(1'b1, good_images[2]);
     repeat (2000) @(posedge i_clk);
@@ -414,9 +419,13 @@ module tb_tsh_wqe;
     check(plan_q.size() == 1 && fetch_valid && !fetch_ready && fetch.retx,
           "retransmit fetch held back with no free slot");
     free_at[60] = cycle;
+    repeat (500) @(posedge i_clk);
+    check(held_count(1) == WQE_SLOTS_RETX - 1 && plan_q.size() == 1 && fetch_valid && !fetch_ready,
+          "ordinary retransmit fetch took the last free retransmit slot");
+    free_at[61] = cycle;
     wait_drained();
     repeat (200) @(posedge i_clk);
-    check(held_count(1) == WQE_SLOTS_RETX, "freed retransmit slot taken again");
+    check(held_count(1) == WQE_SLOTS_RETX - 1, "freed retransmit slot taken again");
     hold_mode = 1'b0;
     for (int s = 0; s < WQE_SLOTS; s++) if (held[s]) free_at[s] = cycle + 10;
     repeat (600) @(posedge i_clk);
