@@ -38,26 +38,26 @@ CPU time of a single-thread verifier is also given.
    * - ``selective_repeat``
      - 521,486
      - 2,279,070
-     - 43 s
+     - 34 s
      - not measured
      - pass
    * - ``context_cache``
      - 1,024,471
      - 5,615,540
-     - 91 s
+     - 189 s
      - 121 s
      - pass
 
-The ``selective_repeat`` figures are for the recovery rules with one
-packet after an unanswered expiry and the catch-up after a migration, run
-by hand on a machine with a load average near 45. With the fabric allowed
+Both rows are from one ``make model`` run on a machine with a load average
+near 45, with the recovery rules of one packet after an unanswered expiry
+and the catch-up after a migration. With the fabric allowed
 one duplicated packet (``DUP_BUDGET`` 1) the model found no violation and
 reached every cover point in 2,274,657 states, but took 418 s, most of it
 in the liveness proof, which is past the five-minute limit. ``make model``
 therefore runs it without duplication (``DUP_BUDGET`` 0), which leaves
 duplicated data packets and ACKs to the ``ref_duplicates`` test. Its
-single-thread CPU time was not measured. The ``context_cache`` figures are
-from the earlier run.
+single-thread CPU time was not measured, and the context cache's is from an
+earlier run.
 
 The checks were also run on copies of the models with one rule removed,
 and each copy failed: an ACK that reports ePSN as its cumulative PSN, a
