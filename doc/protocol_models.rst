@@ -22,7 +22,7 @@ Results
 -------
 
 Measured with ``dv/protocol/run_models.sh`` (8 verifier threads on a
-shared, loaded machine, 3 min 8 s for both models with compilation). State
+shared, loaded machine, about 4 min for both models with compilation). State
 counts are exact and repeat from run to run. Times vary with load, so the
 CPU time of a single-thread verifier is also given.
 
