@@ -515,6 +515,8 @@ tracker:
   range is done.
 * An urgent piece leaves the in-flight tracker through its own output register, which the
   scheduler sees ahead of the ordinary piece queue.
+* The scheduler takes an urgent piece while an ordinary fetch waits, and the WQE fetch
+  keeps the last free retransmit slot for an urgent fetch.
 * A visit no longer waits for room in the 8-entry range queue. A visit that finds the
   queue full still counts its retry and moves the deadline, so the migration keeps its
   time, but its resend or probe is dropped and the mark stays where it was. The
@@ -536,22 +538,24 @@ Visit, path write and release              about 64 cycles, times the migrations
                                            ahead of it in the same bucket              each
 In-flight tracker                          one ordinary piece step, then the urgent    0.1 us
                                            walk
-Retransmit slot                            the piece whose fetch waits and then the    1.4 us
-                                           urgent piece each need one slot, and a
-                                           slot frees within 4 packets
+Retransmit slot                            the WQE fetch keeps the last free           0.2 us
+                                           retransmit slot for urgent fetches, and
+                                           the scheduler takes an urgent piece while
+                                           an ordinary fetch waits, so only another
+                                           one-packet urgent piece can hold it
 WQE read                                   1 us memory latency, reads in order         1.1 us
 Urgent pieces ahead                        up to 4 one-packet urgent jobs              0.7 us
 Job register, job being cut, committed     64 KB + 64 KB + 40 KB of new data at        6.7 us
 payload                                    25 GB/s, which already covers the payload
                                            read of the urgent packet
-Total, one migration in its bucket                                                     10.1 us
+Total, one migration in its bucket                                                     8.9 us
 =========================================  ==========================================  =======
 
-MIGRATE_LEAD plus the 1 us of slack in the requirement gives 13 us, which leaves 2.9 us,
-or about 22 more migrations in the same 1 us bucket. Under DRR at full load the QPs take
+MIGRATE_LEAD plus the 1 us of slack in the requirement gives 13 us, which leaves 4.1 us,
+or about 31 more migrations in the same 1 us bucket. Under DRR at full load the QPs take
 their turns one after another, a quantum (2.7 us of line time) apart, so the sends and
 ACKs that set their deadlines, and hence their migrating visits, are spread by that much
-and meet at most two to a bucket. The bound does not hold when more than about 22 QPs
+and meet at most two to a bucket. The bound does not hold when more than about 31 QPs
 had their deadlines set within the same microsecond. The largest
 item is the new data already handed to the transmit builder, which the scheduler cannot
 overtake.
@@ -576,7 +580,7 @@ would cure this, and it is not built.
 ACK at time 0. Visits come at 37, 77 and 117 us (the lead is 3 us) for expiries 1 to 3.
 The first resends the old PSNs, the second and third one packet each. After the third,
 retry_count equals 3, so the fourth visit comes at 160 - 12 = 148 us. It migrates to
-path 1 and releases the urgent resend of acked_psn, which leaves within the 10.1 us of
+path 1 and releases the urgent resend of acked_psn, which leaves within the 8.9 us of
 the budget, by 158 us. The ACK from path 1 then queues the rest of the window.
 
 Errors and flush
