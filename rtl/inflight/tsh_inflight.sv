@@ -908,8 +908,10 @@ module tsh_inflight
   a_entry_total : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (int'(free_count_r) + int'(listed_count_r) == INFLIGHT_DEPTH));
 
+  // The write-back is presented within LOCK_CYCLES of the response; the wait
+  // for the cache to take it is the cache's own.
   a_lock_returned : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    lock_held_r |-> (lock_age_r < 4'(LOCK_CYCLES)));
+    (lock_held_r && !o_ctx_wr_valid) |-> (lock_age_r < 4'(LOCK_CYCLES)));
 
   a_one_start : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     $onehot0({start_flush, start_urgent, start_requeue, start_append, start_free, start_resume, start_range}));

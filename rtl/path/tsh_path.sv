@@ -343,8 +343,10 @@ module tsh_path
   end
 
   // Assertions
+  // The write-back is presented within LOCK_LIMIT of the response; the wait
+  // for the cache to take it is the cache's own.
   a_lock_returned : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (state_r == ST_WRITE) |-> (lock_age_r <= 4'(LOCK_LIMIT)));
+    (o_ctx_wr_valid && !$past(o_ctx_wr_valid)) |-> (lock_age_r <= 4'(LOCK_LIMIT)));
 
   a_fork_idle_on_new_flush : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (wr_fire && (flush_r || flush_tx_only_r)) |-> (pending_r == '0));

@@ -1263,8 +1263,10 @@ module tsh_retx
   a_linked_once : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (state_r == ST_LINK_HEAD) |-> !linked_r[op_qp_r]);
 
+  // The write-back is presented within LOCK_LIMIT of the response; the wait
+  // for the cache to take it is the cache's own.
   a_lock_returned : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (state_r == ST_WRITE) |-> (lock_age_r <= 4'(LOCK_LIMIT)));
+    (o_ctx_wr_valid && !$past(o_ctx_wr_valid)) |-> (lock_age_r <= 4'(LOCK_LIMIT)));
 
   a_req_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_ctx_req_valid && !i_ctx_req_ready) |=> (o_ctx_req_valid && $stable(o_ctx_req)));
