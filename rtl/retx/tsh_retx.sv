@@ -66,12 +66,13 @@ module tsh_retx
 
   typedef logic [US_W-1:0] us_t;
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     ST_IDLE,
     ST_PREP_1,
     ST_PREP_2,
     ST_REQ,
     ST_WAIT,
+    ST_DEC_0,
     ST_DEC_1,
     ST_DEC_2,
     ST_WRITE,
@@ -288,9 +289,10 @@ module tsh_retx
       end
       ST_WAIT: begin
         if (i_ctx_rsp_valid) begin
-          state_nxt = ST_DEC_1;
+          state_nxt = ST_DEC_0;
         end
       end
+      ST_DEC_0: state_nxt = ST_DEC_1;
       ST_DEC_1: state_nxt = ST_DEC_2;
       ST_DEC_2: state_nxt = ST_WRITE;
       ST_WRITE: begin
@@ -443,8 +445,8 @@ module tsh_retx
     end
   end
 
-  // Decision on the locked context, in three stages. D1 registers the
-  // context with its wide sums and compares, D2 decides on narrow offsets
+  // Decision on the locked context, in four stages. D0 registers the
+  // context, D1 its wide sums and compares, D2 decides on narrow offsets
   // (every outstanding count fits 9 bits because the window is 256), and D3
   // adds the chosen offsets back to PSNs and picks the wheel bucket.
   ctx_t            c_r;
@@ -462,8 +464,9 @@ module tsh_retx
   logic            p_nak_ok;
   logic            p_nak_ok_adv;
   logic            p_job_young;
-  logic [TICK_W-4:0] p_job_age;
+  us_t             p_young_deadline;
   logic [TICK_W-1:0] job_age_ticks;
+  logic [US_W+2:0] job_time_ticks;
   us_t             p_ahead;
   logic            p_credit_up;
   logic            p_blocked;
@@ -481,44 +484,52 @@ module tsh_retx
     now_migrate_r <= now_us + migrate_lead_us;
   end
 
-  assign job_age_ticks = i_time[TICK_W-1:0] - i_ctx_rsp_data.sched.token_time;
+  assign job_age_ticks  = i_time[TICK_W-1:0] - c_r.sched.token_time;
+  assign job_time_ticks = i_time[US_W+2:0] - (US_W+3)'(job_age_ticks);
+
+  // D0: the context alone, because the cache's forward select eats most of
+  // the response cycle
+  always_ff @(posedge i_clk) begin
+    if ((state_r == ST_WAIT) && i_ctx_rsp_valid) begin
+      c_r <= i_ctx_rsp_data;
+    end
+  end
 
   // D1
   always_ff @(posedge i_clk) begin
-    if ((state_r == ST_WAIT) && i_ctx_rsp_valid) begin
-      c_r            <= i_ctx_rsp_data;
-      p_out          <= i_ctx_rsp_data.sched.next_psn - i_ctx_rsp_data.retx.acked_psn;
-      p_out_adv      <= 9'(i_ctx_rsp_data.sched.next_psn - ctrl_r.ack_psn);
-      p_adv          <= psn_lt(i_ctx_rsp_data.retx.acked_psn, ctrl_r.ack_psn)
-                        && !psn_lt(i_ctx_rsp_data.sched.next_psn, ctrl_r.ack_psn);
-      p_accepted     <= !psn_lt(ctrl_r.ack_psn, i_ctx_rsp_data.retx.acked_psn);
-      p_epsn_rel     <= ctrl_r.epsn - i_ctx_rsp_data.retx.acked_psn;
+    if (state_r == ST_DEC_0) begin
+      p_out          <= c_r.sched.next_psn - c_r.retx.acked_psn;
+      p_out_adv      <= 9'(c_r.sched.next_psn - ctrl_r.ack_psn);
+      p_adv          <= psn_lt(c_r.retx.acked_psn, ctrl_r.ack_psn)
+                        && !psn_lt(c_r.sched.next_psn, ctrl_r.ack_psn);
+      p_accepted     <= !psn_lt(ctrl_r.ack_psn, c_r.retx.acked_psn);
+      p_epsn_rel     <= ctrl_r.epsn - c_r.retx.acked_psn;
       p_epsn_rel_adv <= ctrl_r.epsn - ctrl_r.ack_psn;
-      p_mark_rel_adv <= i_ctx_rsp_data.retx.acked_psn + PSN_W'(i_ctx_rsp_data.retx.mark_offset) - ctrl_r.ack_psn;
-      p_start_rel    <= i_ctx_rsp_data.retx.acked_psn + PSN_W'(i_ctx_rsp_data.retx.mark_offset) - ctrl_r.epsn;
-      p_resend_lo    <= i_ctx_rsp_data.retx.acked_psn + PSN_W'(i_ctx_rsp_data.retx.peer_epsn_offset);
-      p_next_m1      <= i_ctx_rsp_data.sched.next_psn - PSN_W'(1);
-      p_acked_m1     <= i_ctx_rsp_data.retx.acked_psn - PSN_W'(1);
-      p_nak_ok       <= !psn_lt(ctrl_r.epsn, i_ctx_rsp_data.retx.acked_psn)
-                        && psn_lt(ctrl_r.epsn, i_ctx_rsp_data.sched.next_psn);
-      p_nak_ok_adv   <= !psn_lt(ctrl_r.epsn, ctrl_r.ack_psn) && psn_lt(ctrl_r.epsn, i_ctx_rsp_data.sched.next_psn);
+      p_mark_rel_adv <= c_r.retx.acked_psn + PSN_W'(c_r.retx.mark_offset) - ctrl_r.ack_psn;
+      p_start_rel    <= c_r.retx.acked_psn + PSN_W'(c_r.retx.mark_offset) - ctrl_r.epsn;
+      p_resend_lo    <= c_r.retx.acked_psn + PSN_W'(c_r.retx.peer_epsn_offset);
+      p_next_m1      <= c_r.sched.next_psn - PSN_W'(1);
+      p_acked_m1     <= c_r.retx.acked_psn - PSN_W'(1);
+      p_nak_ok       <= !psn_lt(ctrl_r.epsn, c_r.retx.acked_psn)
+                        && psn_lt(ctrl_r.epsn, c_r.sched.next_psn);
+      p_nak_ok_adv   <= !psn_lt(ctrl_r.epsn, ctrl_r.ack_psn) && psn_lt(ctrl_r.epsn, c_r.sched.next_psn);
       // Half an RTO is compared in ticks on the 12-bit field, which spans
       // 512 us. From RTO 1,024 us on half an RTO does not fit, so every job
       // counts as old.
-      p_job_young    <= (i_ctx_rsp_data.cfg.rto_us[11:10] == 2'b00) && (i_ctx_rsp_data.sched.last_job_npkts != '0)
-                        && ({2'b00, job_age_ticks} < {i_ctx_rsp_data.cfg.rto_us, 2'b00});
-      p_credit_up    <= serial12_lt(i_ctx_rsp_data.retx.credit_limit, ctrl_r.credit_limit[RQ_CNT_W-1:0]);
-      p_blocked      <= !serial12_lt(i_ctx_rsp_data.sched.imm_started, i_ctx_rsp_data.retx.credit_limit);
-      p_blocked_new  <= !serial12_lt(i_ctx_rsp_data.sched.imm_started, ctrl_r.credit_limit[RQ_CNT_W-1:0]);
+      p_job_young    <= (c_r.cfg.rto_us[11:10] == 2'b00) && (c_r.sched.last_job_npkts != '0)
+                        && ({2'b00, job_age_ticks} < {c_r.cfg.rto_us, 2'b00});
+      p_credit_up    <= serial12_lt(c_r.retx.credit_limit, ctrl_r.credit_limit[RQ_CNT_W-1:0]);
+      p_blocked      <= !serial12_lt(c_r.sched.imm_started, c_r.retx.credit_limit);
+      p_blocked_new  <= !serial12_lt(c_r.sched.imm_started, ctrl_r.credit_limit[RQ_CNT_W-1:0]);
       // The visit that would migrate comes earlier, to cover the new path's fetch
-      p_due          <= (i_ctx_rsp_data.retx.retry_count == i_ctx_rsp_data.cfg.retry_limit)
-                        ? serial_ge(now_migrate_r, i_ctx_rsp_data.retx.rto_deadline)
-                        : serial_ge(now_lead_r, i_ctx_rsp_data.retx.rto_deadline);
-      p_job_age      <= job_age_ticks[TICK_W-1:3];
-      p_ahead        <= i_ctx_rsp_data.retx.rto_deadline - now_us;
-      p_now_rto      <= now_us + us_t'(i_ctx_rsp_data.cfg.rto_us);
+      p_due          <= (c_r.retx.retry_count == c_r.cfg.retry_limit)
+                        ? serial_ge(now_migrate_r, c_r.retx.rto_deadline)
+                        : serial_ge(now_lead_r, c_r.retx.rto_deadline);
+      p_young_deadline <= us_t'(job_time_ticks >> 3) + us_t'(c_r.cfg.rto_us);
+      p_ahead        <= c_r.retx.rto_deadline - now_us;
+      p_now_rto      <= now_us + us_t'(c_r.cfg.rto_us);
       p_now_rnr      <= now_us + rnr_us;
-      p_deadline_rto <= i_ctx_rsp_data.retx.rto_deadline + us_t'(i_ctx_rsp_data.cfg.rto_us);
+      p_deadline_rto <= c_r.retx.rto_deadline + us_t'(c_r.cfg.rto_us);
     end
   end
 
@@ -827,7 +838,7 @@ module tsh_retx
             // to an RTO after that job, not a whole RTO on, so a send into a
             // dying path soon after an ACK does not delay the retries by an RTO.
             res_expiry = 1'b0;
-            deadline   = p_now_rto - us_t'(p_job_age);
+            deadline   = p_young_deadline;
             new_retx.young_hold = 1'b1;
           end else begin
             // A second young verdict on the same PSNs one RTO later can only
@@ -1065,7 +1076,7 @@ module tsh_retx
       lock_age_r <= '0;
     end else if ((state_r == ST_WAIT) && i_ctx_rsp_valid) begin
       lock_age_r <= 4'd1;
-    end else if ((state_r == ST_DEC_1) || (state_r == ST_DEC_2) || (state_r == ST_WRITE)) begin
+    end else if ((state_r == ST_DEC_0) || (state_r == ST_DEC_1) || (state_r == ST_DEC_2) || (state_r == ST_WRITE)) begin
       lock_age_r <= lock_age_r + 4'd1;
     end
   end

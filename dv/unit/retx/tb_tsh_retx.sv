@@ -331,6 +331,7 @@ module tb_tsh_retx;
 
   initial begin
     int t_ack;
+    int d_ack;
     int t_exp;
     int t_prev;
     ctx_t c;
@@ -368,8 +369,8 @@ module tb_tsh_retx;
     u_ctx.mem[10'd12].path.path_idx = 2'd2;
     send_arm(10'd12);
     settle(5 * US_CYCLES);
-    t_ack = now_us();
     send_ctrl(10'd12, OP_ACK, SYN_NONE, 24'd1005, 24'd1005, 16'd20, 1'b0, '0);
+    t_ack = now_us();  // when the ACK was taken
     settle(PROMPT_CYCLES);
     check(frees.size() == 1 && wakes.size() == 1 && paths.size() == 1, "ACK outputs");
     if (frees.size() > 0) begin
@@ -384,6 +385,9 @@ module tb_tsh_retx;
     c = u_ctx.mem[10'd12];
     check(c.retx.acked_psn == 24'd1005 && c.retx.credit_limit == 12'd20 && c.retx.on_wheel,
           "retransmit fields after the ACK");
+    d_ack = int'(c.retx.rto_deadline);
+    check(d_ack >= t_ack + RTO_US && d_ack <= t_ack + RTO_US + 1,
+          $sformatf("deadline %0d us after an ACK at %0d us", d_ack, t_ack));
     check(ranges.size() == 0, "range before any expiry");
 
     t_prev = t_ack;
@@ -391,9 +395,9 @@ module tb_tsh_retx;
       expect_range($sformatf("expiry %0d", k), 10'd12, 1'b0, (k == 4), 24'd1005, (k == 1) ? 24'd1009 : 24'd1005,
                    (RTO_US + 4) * US_CYCLES, t_exp);
       expect_tag($sformatf("expiry %0d", k), (k == 4), (k != 4), 2'd2);
-      check(t_exp >= t_ack + k * RTO_US - ((k == 4) ? MIGRATE_LEAD_US : LEAD_US)
-            && t_exp <= t_ack + k * RTO_US - ((k == 4) ? MIGRATE_LEAD_US : LEAD_US) + 2,
-            $sformatf("expiry %0d at %0d us, ACK at %0d us", k, t_exp, t_ack));
+      check(t_exp >= d_ack + (k - 1) * RTO_US - ((k == 4) ? MIGRATE_LEAD_US : LEAD_US)
+            && t_exp <= d_ack + (k - 1) * RTO_US - ((k == 4) ? MIGRATE_LEAD_US : LEAD_US) + 2,
+            $sformatf("expiry %0d at %0d us, ACK's deadline %0d us", k, t_exp, d_ack));
       settle(PROMPT_CYCLES);
       c = u_ctx.mem[10'd12];
       check(c.retx.retry_count == 3'((k == 4) ? 0 : k), $sformatf("retry count %0d after expiry %0d", c.retx.retry_count, k));
