@@ -795,11 +795,12 @@ The clock period is 2.08 ns. The RTL follows these rules so that every stage fit
 * A unit returns a locked context within 8 cycles of the response.
 * RAM read data arrives the cycle after the read. The macro output is held in flops
   because it is undefined after a write.
-* The retransmit manager decides on a locked context in three registered stages. The
-  first takes the context with every 24-bit difference and compare it needs, the
-  second decides on 9-bit offsets (the window keeps every outstanding count within
-  256), and the third adds the chosen offset back to a PSN and picks the wheel bucket.
-  The write-back leaves 3 cycles after the response.
+* The retransmit manager decides on a locked context in four registered stages. The
+  first takes the context alone, because the cache's forward select fills most of the
+  response cycle. The second forms every 24-bit difference and compare the decision
+  needs, the third decides on 9-bit offsets (the window keeps every outstanding count
+  within 256), and the fourth adds the chosen offset back to a PSN and picks the wheel
+  bucket. The write-back is presented 4 cycles after the response.
 
 None of this has been timed yet. ``make synth`` and ``make pnr`` report the paths at
 480 MHz.
