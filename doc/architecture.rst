@@ -562,8 +562,8 @@ overtake.
 
 ``make test`` measures the result in ``ref_failover`` (8 QPs) and ``ref_failover_64``
 (64 QPs at full load), from the time the specification's rules last set each QP's
-deadline to its first packet on the new path. The worst QP takes 155.0 us and 155.9 us,
-so the migrating visit at 148 us is followed by its first packet within 7.9 us. With the
+deadline to its first packet on the new path. The worst QP takes 153.5 us and 153.3 us,
+so the migrating visit at 148 us is followed by its first packet within 5.5 us. With the
 migrating visit at the ordinary RTO_LEAD instead, the same tests gave 163.7 us and
 172.7 us, and 3 of the 8 QPs and most of the 64 missed 161 us.
 
