@@ -385,6 +385,7 @@ package tsh_tests_sched_pkg;
       localparam real RUN_US = 2100.0;
       int quantum = 4096;
       int started = 0;
+      int stalled = 0;
       realtime from = 0;
       realtime stop = -1;
       realtime unpaced_until;
@@ -452,6 +453,26 @@ package tsh_tests_sched_pkg;
                to_us(from), to_us(stop), to_us(unpaced_until), meter.frame_start.size(),
                meter.frame_start.size() > 0 ? to_us(meter.frame_start[meter.frame_start.size() - 1]) : 0.0,
                started);
+
+      // A paced QP that stopped short of its data leaves no window to measure
+      for (int i = 0; i < PACED; i++) begin
+        longint sent = meter.payload(FIRST_PACED + i, 0, $realtime);
+        if (sent < longint'(PACED_WRS) * PACED_WR_BYTES &&
+            meter.last_start(FIRST_PACED + i) < $realtime - 100.0 * US) begin
+          stalled++;
+          if (stalled <= 4) begin
+            $display("SCHED pace256 paced QP %0d sent %0d of %0d bytes, the last packet at %0.1f us",
+                     FIRST_PACED + i, sent, PACED_WRS * PACED_WR_BYTES,
+                     to_us(meter.last_start(FIRST_PACED + i)));
+          end
+        end
+      end
+      if (stalled > 0 || stop - from < 100.0 * US) begin
+        tb_env::error($sformatf("%0d paced QPs stopped sending for 100 us or more with data left, and the window is %0.1f us",
+                                stalled, to_us(stop - from)));
+        tsh_ref_tests::finish(500.0);
+        return;
+      end
 
       // Each paced QP, then all of them together
       for (int i = 0; i < PACED; i++) begin
