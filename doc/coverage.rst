@@ -153,7 +153,7 @@ The tests in ``dv/tests/tsh_tests_sched.sv`` measure the scheduler from the wire
      - From 20 us after the last paced QP starts to the first paced QP's last packet
      - Each paced QP and their sum within 3% of the rate, each over at least 100 packets, and the unpaced QPs' payload at least 97% of what the line time left by the paced frames carries at MTU 4,096
    * - ``sched_aimd``
-     - One QP (not paced at first) has its data ECN-marked for 100 us on its source port, with shift 1, increase step 0x1000, decrease and increase intervals of 160 and 480 ticks and RATE_MIN 0x3000. A second QP, also not paced, uses another port and is offered 40 Gb/s in 16 KB writes.
+     - One QP (not paced at first) has its data ECN-marked for 100 us on its source port, with shift 1, increase step 0x1000, decrease and increase intervals of 160 and 960 ticks and RATE_MIN 0x3000. A second QP, also not paced, uses another port and is offered 40 Gb/s in 16 KB writes.
      - Each stretch of constant expected rate less 3 us at either end, checked when it holds at least 100 packets
      - The expected rate worked out from the ACKs engine A receives by the rate control rules, within 3%. The rate field read through CTX_READ every 4 us equals it away from a change. The rate field samples also show at most one cut and one step between two samples. The unmarked QP gets no echo, its rate field stays 0xFFFF, and it sends its 40 Gb/s within 3%.
    * - ``sched_xoff_paced``

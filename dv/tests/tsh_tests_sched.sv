@@ -577,7 +577,7 @@ package tsh_tests_sched_pkg;
       localparam int DEC_SHIFT = 1;
       localparam bit [15:0] INC_STEP = 16'h1000;
       localparam int DEC_TICKS = 160;
-      localparam int INC_TICKS = 480;
+      localparam int INC_TICKS = 960;
       localparam bit [15:0] RATE_MIN = 16'h3000;
       localparam int INC_STEPS_CHECKED = 3;
       localparam real TICK_PS = 125_000.0;
@@ -625,9 +625,9 @@ package tsh_tests_sched_pkg;
       connect(MARKED_QP, MTU_1024, 1'b0, NOT_PACED, 0, MARKED_SPORT);
       connect(CLEAN_QP, MTU_4096, 1'b0, NOT_PACED, 0, CLEAN_SPORT);
 
-      post_bytes(MARKED_QP, 4_500_000, 20_001, 40_000);
+      post_bytes(MARKED_QP, 6_500_000, 20_001, 40_000);
       offer_start = $realtime;
-      offer_until = offer_start + 560.0 * US;
+      offer_until = offer_start + 720.0 * US;
 
       // The unmarked QP is offered 40 Gb/s, one 16 KB write every 3.28 us, so the line never
       // fills and queueing behind it cannot disturb the marked QP's measured rate
