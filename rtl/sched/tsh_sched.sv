@@ -244,7 +244,6 @@ module tsh_sched
   logic [BUDGET_W-1:0] j_unit_charge_r;
   logic [WHEEL_W-1:0] j_wake_slots_r;
   logic j_tokens_short_r;
-  logic j_short_wait_r;
   logic [15:0] j_local_hi_inc_r;
   logic [31:0] j_remote_hi_inc_r;
   logic [SQ_IDX_W-1:0] j_sq_ci_inc_r;
@@ -865,7 +864,6 @@ module tsh_sched
     j_count_r <= fits ? avail[7:0] : lim_tokens;
     j_unit_charge_r <= fits ? units_fit : units_cut;
     j_token_charge_r <= fits ? tokens_fit : tokens_cut;
-    j_short_wait_r <= ({6'd0, j_shortfall_r} <= (i_cfg.pace_200g ? (c_rate >> 4) : (c_rate >> 5)));
     j_wake_prod_r <= j_shortfall_r * j_recip_r;
     j_bytes_left_r <= j_wqe_r.length - j_offset_r;
     j_local_lo_r <= {1'b0, j_wqe_r.local_addr[31:0]} + {1'b0, j_offset_r};
@@ -1088,18 +1086,17 @@ module tsh_sched
             dec_slot_free = 1'b1;
             dec_arm = j_window_ok_r && c_idle;
           end else if (c_paced && j_tokens_short_r) begin
-            // A QP parked for more than two slots gives its WQE slot back like
-            // a blocked one, so paced QPs cannot hold the slots that unpaced
-            // ones need. Parking keeps token_time at the last job, so the
-            // refill is rounded once per job. Only a stamp that the 12-bit
-            // elapsed time could outrun is moved, and then the retransmit
-            // manager must count the last job as old.
+            // A parked QP gives its WQE slot back like a blocked one. A slot
+            // held on the wheel could be the last one that a waiting fetch
+            // needs, while the fetch blocks the wake queue that would return
+            // it. Parking keeps token_time at the last job, so the refill is
+            // rounded once per job. Only a stamp that the 12-bit elapsed time
+            // could outrun is moved, and then the retransmit manager must
+            // count the last job as old.
             dec_sched.list = LIST_WHEEL;
+            dec_sched.slot_valid = 1'b0;
+            dec_slot_free = 1'b1;
             dec_push = PUSH_WHEEL;
-            if (!j_short_wait_r) begin
-              dec_sched.slot_valid = 1'b0;
-              dec_slot_free = 1'b1;
-            end
             if (park_fold) begin
               dec_sched.tokens = j_balance_r;
               dec_sched.token_time = c_now;
