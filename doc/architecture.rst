@@ -583,11 +583,11 @@ A paced QP short of one full packet is parked on the pacing wheel (``tsh_sched_w
 scheduler's link RAM. Each slot boundary makes the next bucket due, and the sequencer
 splices it whole onto a wake queue in one link write, ahead of any other op. The wake
 queue is served only when the fetch queue is empty, so WQE reads for paced QPs come
-after those of QPs waiting for their next WR. A QP
-parked for more than two slots gives its WQE slot back, like a QP blocked on window, so
-its WQE is read again when it wakes and paced QPs cannot hold the slots that unpaced
-ones need for long. A QP whose bucket fills within two slots keeps its slot, and the
-wake queue passes it straight to the ready list. The bucket cap of 8 KB plus two slots of
+after those of QPs waiting for their next WR. A
+parked QP gives its WQE slot back, like a QP blocked on window, so its WQE is read
+again when it wakes. A slot held on the wheel could be the one that a waiting new-data
+fetch needs, while that fetch holds up the wake queue that would return it, and with
+256 paced QPs that loop closed. The bucket cap of 8 KB plus two slots of
 refill is the same at every MTU, so a QP with 1 KB packets that waited long for its WQE
 catches up in one job of up to 8 packets. The
 wait in slots is the shortfall times the reciprocal of the rate. The rate is

@@ -1028,8 +1028,7 @@ reserved when the doorbell is taken, so no QP waits for CQ space in the schedule
      - kept
      - kept
    * - Paced and the bucket does not cover one full packet
-     - parked on the pacing wheel, then the WQE is read again unless the wait was two
-       slots or less
+     - parked on the pacing wheel, then the WQE is read again
      - kept
      - kept
    * - Deficit below one full packet after the quantum is added
@@ -1054,11 +1053,10 @@ Pacing
 
 A QP whose rate field is below 0xFFFF is paced. It sends payload at rate / 65,536 of
 the pacing base (100 or 200 Gb/s, CTRL bit 2), less the 0.14% that the token arithmetic
-below loses. A QP whose rate is 0xFFFF is not paced. A parked QP holds no place in the
-ready list, and a QP parked for more than two slots (its shortfall above rate / 16
-tokens at the 200 Gb/s base, rate / 32 at 100 Gb/s) holds no WQE slot either, so paced
-QPs never block QPs that are not paced. Its WQE is read again when it leaves the wheel,
-and those reads come after the WQE reads of every QP that is not waking.
+below loses. A QP whose rate is 0xFFFF is not paced. A parked QP holds neither a place
+in the ready list nor a WQE slot, so paced QPs never block QPs that are not paced. Its
+WQE is read again when it leaves the wheel, and those reads come after the WQE reads of
+every QP that is not waking.
 
 Each paced QP has a token bucket. A token is 128/21 payload bytes (about 6.095), so a
 packet costs ceil(payload x 21 / 128) tokens and a full 1,024-byte packet costs 168. The
@@ -1093,8 +1091,7 @@ For example, a QP with rate 0x0400 (1/64 of the base, 3.125 Gb/s at 200 Gb/s) an
 4,096 that has just sent a full packet with an empty bucket is short by S = 673 tokens.
 Here e = 10, m = 128 and R(m) = 512, so it is parked floor(673 x 512 / 2^14) + 1 = 22
 slots ahead and leaves the wheel 84 to 88 ticks after its last job, when its bucket has
-gained 672 to 704 tokens. Its shortfall was above rate / 16 = 64 tokens, so it gave its
-WQE slot back and its WQE is read again before its next turn.
+gained 672 to 704 tokens. Its WQE is read again before its next turn.
 
 A paced QP that is woken with nothing outstanding starts from a bucket of one full
 packet (168 x MTU / 1,024 + 1 tokens) stamped at the wake, so it sends one packet at
