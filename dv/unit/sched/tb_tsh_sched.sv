@@ -417,8 +417,7 @@ module tb_tsh_sched;
           k.shortfall = need_tokens(q) - balance_at_read(q);
           k.slots = wake_slots(q, k.shortfall);
           check(k.shortfall > 0, $sformatf("qp %0d parked with %0d tokens", q, balance_at_read(q)));
-          check(ctx_wr.data.sched.slot_valid == (k.shortfall <= (int'(seen_ctx[q].path.rate) >> (cfg.pace_200g ? 4 : 5))),
-                "a QP parked for more than two slots gives its WQE slot back, and only such a QP");
+          check(!ctx_wr.data.sched.slot_valid, "a parked QP gives its WQE slot back");
           parks.push_back(k);
           if (((int'(seen_now[q][11:0]) - m_token_time[q]) & 12'hFFF) >= 1024) begin
             m_tokens[q] = balance_at_read(q);
