@@ -176,6 +176,9 @@ module tb_tsh_sched;
   endfunction
 
 
+  ctx_t ctx_mem [NUM_QP];
+  bit locked [NUM_QP];
+
   // Deficit and token model, written from the specification: deficits in
   // units of 512 bytes, tokens of 128/21 bytes, the wheel in slots of four
   // ticks with the reciprocal ceil(65536 / m)
@@ -259,14 +262,13 @@ module tb_tsh_sched;
 
   // Expected new-data job and the model's state after it. Turns that a QP in
   // debt takes without a job come first.
-  function automatic int model_new_job(input int qp, input int left, input int length, input int sent_pkts,
-                                       input int npkts, input bit last_wr, output int budget);
+  task automatic model_new_job(input int qp, input int left, input int length, input int sent_pkts,
+                               input int npkts, input bit last_wr, output int budget, output int expect_n);
     int mtu;
     int mu;
     int deficit_pkts;
     int token_pkts;
     int bal;
-    int expect_n;
     bit with_last;
     int last_len;
     mtu = int'(seen_ctx[qp].cfg.mtu);
@@ -292,8 +294,7 @@ module tb_tsh_sched;
       m_tokens[qp] = bal - tokens_charged(mtu, npkts, with_last, last_len);
       m_token_time[qp] = int'(seen_now[qp][11:0]);
     end
-    return expect_n;
-  endfunction
+  endtask
 
   // A resend job is charged without a turn, down to the floor
   task automatic model_resend(input int qp, input int npkts, input bit with_last, input int length);
@@ -347,8 +348,6 @@ module tb_tsh_sched;
   int fetch_cycles [NUM_QP][$];
 
   // Context model: behavioral array, one port, random latency
-  ctx_t ctx_mem [NUM_QP];
-  bit locked [NUM_QP];
   int locked_qp;
   int lock_cycle;
   int wr_wait;
@@ -690,8 +689,8 @@ module tb_tsh_sched;
           end else begin
             check(job.psn == directed_next[qp] && idx == int'(seen_ctx[qp].sched.sq_ci),
                   "directed QP job at its next PSN and WR");
-            expect_n = model_new_job(qp, total - directed_sent[qp], int'(w.length), directed_sent[qp],
-                                     int'(job.npkts), int'(seen_ctx[qp].db.sq_pi) == idx + 1, budget);
+            model_new_job(qp, total - directed_sent[qp], int'(w.length), directed_sent[qp], int'(job.npkts),
+                          int'(seen_ctx[qp].db.sq_pi) == idx + 1, budget, expect_n);
             check(int'(job.npkts) == expect_n, $sformatf("directed qp %0d job of %0d packets, model %0d", qp,
                                                           job.npkts, expect_n));
             directed_sent[qp] += int'(job.npkts);
@@ -742,8 +741,8 @@ module tb_tsh_sched;
           int budget;
           w = ring[q][ref_idx[q]];
           remaining = w.total - ref_sent[q];
-          expect_n = model_new_job(int'(job.qp), remaining, int'(w.wqe.length), ref_sent[q], int'(job.npkts),
-                                   int'(seen_ctx[job.qp].db.sq_pi) == ref_idx[q] + 1, budget);
+          model_new_job(int'(job.qp), remaining, int'(w.wqe.length), ref_sent[q], int'(job.npkts),
+                        int'(seen_ctx[job.qp].db.sq_pi) == ref_idx[q] + 1, budget, expect_n);
           expect_state(int'(job.qp));
           new_jobs[q]++;
           check(job.psn == ref_next[q] && int'(job.sq_idx) == ref_idx[q],
