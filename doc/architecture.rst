@@ -583,14 +583,17 @@ A paced QP short of one full packet is parked on the pacing wheel (``tsh_sched_w
 scheduler's link RAM. Each slot boundary makes the next bucket due, and the sequencer
 splices it whole onto a wake queue in one link write, ahead of any other op. The wake
 queue is served only when the fetch queue is empty, so WQE reads for paced QPs come
-after those of QPs waiting for their next WR. A
-parked QP gives its WQE slot back, like a QP blocked on window, so its WQE is read
-again when it wakes. A slot held on the wheel could be the one that a waiting new-data
-fetch needs, while that fetch holds up the wake queue that would return it, and with
-256 paced QPs that loop closed. The bucket cap of 8 KB plus two slots of
-refill is the same at every MTU, so a QP with 1 KB packets that waited long for its WQE
-catches up in one job of up to 8 packets. The
-wait in slots is the shortfall times the reciprocal of the rate. The rate is
+after those of QPs waiting for their next WR. A parked QP gives its WQE slot back, like
+a QP blocked on window, so its WQE is read again when it wakes. We tried letting QPs
+parked for a slot or two keep theirs, but a slot held on the wheel can be the one that
+a waiting new-data fetch needs, while that fetch holds up the wake queue that would
+return it, and with 256 paced QPs that loop closed. The bucket cap of 8 KB plus two
+slots of refill is the same at every MTU, so a QP with 1 KB packets that waited long for
+its WQE catches up in one job of up to 8 packets. A QP woken with nothing outstanding
+starts from one full packet, because its stamp may be older than the 12-bit time
+reaches.
+
+The wait in slots is the shortfall times the reciprocal of the rate. The rate is
 normalized to an 8-bit mantissa m and an exponent, the 128-entry table
 (``tsh_sched_recip``, written by ``rtl/sched/gen_recip.py``) gives ceil(65,536 / m),
 and the product is shifted by the exponent. The mantissa is truncated and the table
