@@ -176,6 +176,5 @@ or run that covers it. "No test yet" means exactly that.
      - ``case_probe_retry``
 
 Every covering test above passes except ``ref_failover`` and ``ref_failover_64``, which
-still miss the failover bound of case 9, and ``case_slverr_16qp``, whose 16 failed QPs
-overflow the completion unit's table of 8 in case 13. All three are listed with their
-figures among the README's known issues.
+still miss the failover bound of case 9 and are listed with their figures among the
+README's known issues.
