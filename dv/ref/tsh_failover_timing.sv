@@ -1,9 +1,8 @@
 // Failover time of one QP, replayed from the frames at its sender's MAC.
-// The specification's bound runs from the moment the retransmit deadline was last set
-// before the first expiry: the last ACK that advanced the QP, or a send with nothing
-// outstanding after the old deadline had passed. The replay applies those two rules to
-// the ACKs received and the data sent, up to the QP's first resend after the path died,
-// and then finds the QP's first data frame on the new path.
+// The specification's bound runs from the later of the last ACK that advanced the QP and
+// the first send after it that found nothing outstanding. The replay follows the ACKs
+// received and the data sent up to the QP's first resend after the path died, and then
+// finds the QP's first data frame on the new path.
 
 class tsh_failover_timing;
   int engine;
@@ -11,8 +10,8 @@ class tsh_failover_timing;
   real rto_us;
   realtime dead_time;
 
-  realtime deadline_set = -1;
-  bit set_by_send;
+  realtime bound_start = -1;
+  bit started_by_send;
   realtime resumed = -1;
   bit [23:0] resumed_psn;
   bit finished_early;
@@ -35,9 +34,8 @@ class tsh_failover_timing;
     int rx_index = 0;
     bit [23:0] acked = first_psn;
     bit [23:0] next = first_psn;
-    realtime deadline = -1;
+    bit sent_since_ack = 0;
     bit open = 1;
-    realtime rto = rto_us * 1.0e6;
     int tx_count = tb_env::frames[engine][TB_DIR_TX].size();
     int rx_count = tb_env::frames[engine][TB_DIR_RX].size();
 
@@ -50,10 +48,10 @@ class tsh_failover_timing;
         if (received.has_transport() && received.is_ack_or_nak() && received.dest_qp() == qp &&
             !received.corrupted && !received.tuser && psn_ahead(received.ack_psn(), acked)) begin
           acked = received.ack_psn();
+          sent_since_ack = 0;
           if (open) begin
-            deadline = received.t_end + rto;
-            deadline_set = received.t_end;
-            set_by_send = 0;
+            bound_start = received.t_end;
+            started_by_send = 0;
           end
         end
         continue;
@@ -69,11 +67,11 @@ class tsh_failover_timing;
         return;
       end
       if (sent.psn() == next || psn_ahead(sent.psn(), next)) begin
-        if (open && acked == next && (deadline < 0 || deadline <= sent.t_start)) begin
-          deadline = sent.t_start + rto;
-          deadline_set = sent.t_start;
-          set_by_send = 1;
+        if (open && !sent_since_ack && acked == next) begin
+          bound_start = sent.t_start;
+          started_by_send = 1;
         end
+        sent_since_ack = 1;
         next = sent.psn() + 24'd1;
       end else if (sent.t_start >= dead_time) begin
         open = 0;
@@ -82,8 +80,8 @@ class tsh_failover_timing;
     finished_early = acked == next;
   endfunction
 
-  function real from_deadline_us();
-    return (resumed - deadline_set) / 1.0e6;
+  function real from_start_us();
+    return (resumed - bound_start) / 1.0e6;
   endfunction
 
   function real from_death_us();
@@ -95,10 +93,10 @@ class tsh_failover_timing;
   endfunction
 
   // One line per QP, then the worst of each figure; returns the number over the bound
-  static function int report(string test, tsh_failover_timing timings[$], output real worst_deadline_us,
+  static function int report(string test, tsh_failover_timing timings[$], output real worst_start_us,
                              output real worst_death_us);
     int over = 0;
-    worst_deadline_us = 0.0;
+    worst_start_us = 0.0;
     worst_death_us = 0.0;
     foreach (timings[i]) begin
       tsh_failover_timing t = timings[i];
@@ -107,16 +105,16 @@ class tsh_failover_timing;
                  t.finished_early ? " (all its data was acknowledged before the path died)" : "");
         continue;
       end
-      $display("%s: QP %0d resumed at %0.3f us with PSN %0d, %0.3f us after its deadline was set by %s, %0.3f us after the path died",
-               test, t.qp, t.resumed / 1.0e6, t.resumed_psn, t.from_deadline_us(),
-               t.set_by_send ? "a send" : "an ACK", t.from_death_us());
-      if (t.from_deadline_us() > worst_deadline_us) begin
-        worst_deadline_us = t.from_deadline_us();
+      $display("%s: QP %0d resumed at %0.3f us with PSN %0d, %0.3f us after the bound's start (%s), %0.3f us after the path died",
+               test, t.qp, t.resumed / 1.0e6, t.resumed_psn, t.from_start_us(),
+               t.started_by_send ? "a send" : "an ACK", t.from_death_us());
+      if (t.from_start_us() > worst_start_us) begin
+        worst_start_us = t.from_start_us();
       end
       if (t.from_death_us() > worst_death_us) begin
         worst_death_us = t.from_death_us();
       end
-      if (t.from_deadline_us() > t.bound_us()) begin
+      if (t.from_start_us() > t.bound_us()) begin
         over++;
       end
     end

@@ -398,9 +398,9 @@ package tsh_tests_ref_pkg;
       return -1;
     endfunction
 
-    // Per-QP failover figures, from the set deadline and from the path's death
+    // Per-QP failover figures, from the start of the bound and from the path's death
     static function int report_failover(string test, int first_qp, int count, real rto_us,
-                                        realtime t_dead, output real worst_deadline_us,
+                                        realtime t_dead, output real worst_start_us,
                                         output real worst_death_us);
       tsh_failover_timing timings[$];
       for (int i = 0; i < count; i++) begin
@@ -408,7 +408,7 @@ package tsh_tests_ref_pkg;
         timing.measure(cfgs[0][first_qp + i].sq_psn, 1);
         timings.push_back(timing);
       end
-      return tsh_failover_timing::report(test, timings, worst_deadline_us, worst_death_us);
+      return tsh_failover_timing::report(test, timings, worst_start_us, worst_death_us);
     endfunction
 
     // ----------------------------------------------------------------------------------------
@@ -556,12 +556,14 @@ package tsh_tests_ref_pkg;
       end
       $display("PERF failover_us=%0.1f target=%0d", worst_us, int'(TARGET_FAILOVER_US));
       begin
-        real worst_deadline_us;
+        real worst_start_us;
         real worst_death_us;
-        int over = report_failover("ref_failover", 200, QPS, 40.0, t_dead, worst_deadline_us,
+        int over = report_failover("ref_failover", 200, QPS, 40.0, t_dead, worst_start_us,
                                    worst_death_us);
-        $display("ref_failover: worst %0.1f us from the set deadline, %0d of %0d QPs over %0.0f us",
-                 worst_deadline_us, over, QPS, TARGET_FAILOVER_US);
+        $display("ref_failover: worst %0.1f us from the start of the bound, %0d of %0d QPs over %0.0f us",
+                 worst_start_us, over, QPS, TARGET_FAILOVER_US);
+        tb_env::check(over == 0, $sformatf("%0d QPs resumed later than %0.0f us after the start of their bound, worst %0.1f us",
+                                           over, TARGET_FAILOVER_US, worst_start_us));
       end
       tb_env::check(moved > 0, "no QP moved to path 1");
       tb_env::check(worst_us <= TARGET_FAILOVER_US, $sformatf("traffic resumed %0.1f us after the path died, target %0.0f",

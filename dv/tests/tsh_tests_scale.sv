@@ -154,7 +154,8 @@ package tsh_tests_scale_pkg;
     // Tests
 
     // 64 QPs send at line rate on path 0 when it dies. Every QP must send on path 1 within
-    // 4 RTOs plus 1 us of the moment its retransmit deadline was last set.
+    // 4 RTOs plus 1 us of its last advancing ACK, or of its first send after that ACK when
+    // the send found nothing outstanding.
     static task test_failover_64();
       localparam int QPS = 64;
       localparam int FIRST_QP = 640;
@@ -166,7 +167,7 @@ package tsh_tests_scale_pkg;
       tsh_failover_timing timings[$];
       realtime t_dead;
       real load_gbps;
-      real worst_deadline_us;
+      real worst_start_us;
       real worst_death_us;
       int over;
       int resumed = 0;
@@ -203,20 +204,20 @@ package tsh_tests_scale_pkg;
           resumed++;
         end
       end
-      over = tsh_failover_timing::report("failover_64", timings, worst_deadline_us, worst_death_us);
+      over = tsh_failover_timing::report("failover_64", timings, worst_start_us, worst_death_us);
 
       // Every frame of the latest QP, for the owner of the miss
       if (over > 0) begin
         int worst = -1;
         foreach (timings[i]) begin
           if (timings[i].resumed >= 0 &&
-              (worst < 0 || timings[i].from_deadline_us() > timings[worst].from_deadline_us())) begin
+              (worst < 0 || timings[i].from_start_us() > timings[worst].from_start_us())) begin
             worst = i;
           end
         end
         tsh_case_tests::show_timeline("failover_64", timings[worst].qp);
       end
-      $display("PERF failover64_us=%0.1f target=%0d", worst_deadline_us, int'(TARGET_FAILOVER_US));
+      $display("PERF failover64_us=%0.1f target=%0d", worst_start_us, int'(TARGET_FAILOVER_US));
       $display("PERF failover64_from_death_us=%0.1f", worst_death_us);
       counter(0, CNT_MIGRATION, migrations);
       counter(0, CNT_QP_ERROR, errors);
@@ -226,9 +227,9 @@ package tsh_tests_scale_pkg;
       tb_env::check(resumed == QPS, $sformatf("%0d of %0d QPs sent on path 1", resumed, QPS));
       foreach (timings[i]) begin
         if (timings[i].resumed >= 0) begin
-          tb_env::check(timings[i].from_deadline_us() <= TARGET_FAILOVER_US,
-                        $sformatf("QP %0d resumed on path 1 %0.1f us after its deadline was set, target %0.0f us",
-                                  timings[i].qp, timings[i].from_deadline_us(), TARGET_FAILOVER_US));
+          tb_env::check(timings[i].from_start_us() <= TARGET_FAILOVER_US,
+                        $sformatf("QP %0d resumed on path 1 %0.1f us after the start of its bound, target %0.0f us",
+                                  timings[i].qp, timings[i].from_start_us(), TARGET_FAILOVER_US));
         end
       end
       tb_env::check(migrations == QPS, $sformatf("%0d path migrations for %0d QPs", migrations, QPS));
