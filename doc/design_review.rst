@@ -229,6 +229,5 @@ or run that covers it. "No test yet" means exactly that.
        fewer, which case 19 and its test rule out.
      - ``case_probe_retry`` (the rule that causes the delay)
 
-Every covering test above passes except ``case_slverr_16qp``, whose 16 failed QPs
-overflow the completion unit's table of 8 in case 13. Cases 21, 24 and 25 are not
-fixed, or fixed only in part. All of these stand among the README's known issues.
+Every covering test above passes. Cases 21, 24 and 25 are not fixed, or fixed only in
+part, and stand among the README's known issues.
