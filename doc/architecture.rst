@@ -198,6 +198,11 @@ units do, and a waiting request waits at most for one write-back. With 8 ports a
 one lock per port, one port per locked QP, the 8-cycle return, own-group masks and
 unique tags.
 
+The 8 cycles run from the response to the cycle in which the unit presents its
+write-back. The grant can come later, because write-backs are taken round robin and up
+to seven others can be ahead, and a miss holds the pipeline for a few cycles. The
+acknowledgment, completion and responder units count their own lock age the same way.
+
 Send path
 ---------
 
@@ -798,6 +803,8 @@ The clock period is 2.08 ns. The RTL follows these rules so that every stage fit
 * A unit returns a locked context within 8 cycles of the response.
 * RAM read data arrives the cycle after the read. The macro output is held in flops
   because it is undefined after a write.
+* Every AXI channel of the memory port passes a two-entry skid buffer, so no client's
+  ready or data logic reaches a port.
 * The retransmit manager decides on a locked context in three registered stages. The
   first takes the context with every 24-bit difference and compare it needs, the
   second decides on 9-bit offsets (the window keeps every outstanding count within
@@ -807,6 +814,13 @@ The clock period is 2.08 ns. The RTL follows these rules so that every stage fit
 ``make synth`` times the whole design before layout, and ``make pnr`` times each unit
 after layout at both corners. ``doc/layout.rst`` describes the units, the constraints
 and the results.
+
+The log of ``make synth`` lists the four latest paths of each kind by the layout
+estimate. Synthesis trades any spare time for area, so paths that are not the latest
+come out close to the clock as well, and the estimate alone cannot show a 10% margin.
+The figures below are from ``make synth``.
+
+FIGURES_PLACEHOLDER
 
 Not built yet
 -------------
