@@ -198,6 +198,11 @@ units do, and a waiting request waits at most for one write-back. With 8 ports a
 one lock per port, one port per locked QP, the 8-cycle return, own-group masks and
 unique tags.
 
+The 8 cycles run from the response to the cycle in which the unit presents its
+write-back. The grant can come later, because write-backs are taken round robin and up
+to seven others can be ahead, and a miss holds the pipeline for a few cycles. The
+acknowledgment, completion and responder units count their own lock age the same way.
+
 Send path
 ---------
 
@@ -401,10 +406,14 @@ outside any lock, stepping from the per-QP cursor, and emits one piece per WR an
 most PIECE_PKTS (4) packets, so a long range becomes several pieces. The scheduler
 fetches the WQE again into one of the 8 retransmit slots and issues retransmit jobs ahead
 of new data. A slot is freed once its piece is issued, so no piece holds a slot for more
-than 4 packets. An urgent piece (the start of a migration resend) has a fetch register
-and a pending queue of its own, so it is taken while an ordinary fetch waits for a slot,
-its fetch is offered to ``tsh_wqe`` in place of the ordinary one, and its job goes ahead
-of ordinary resends. Any part of a piece that acked_psn already covers is skipped when
+than 4 packets. Urgent pieces (the start of a migration resend), ordinary pieces and new
+data each have a fetch register of their own, offered to ``tsh_wqe`` in that order, and
+urgent pieces also have a pending queue of their own, so an urgent piece is taken while
+an ordinary fetch waits for a slot and its job goes ahead of ordinary resends. A resend
+fetch never waits behind a new-data fetch, because that one can wait for a WQE slot that
+only a pick frees, a pick can wait for room in the arm queue, and the retransmit manager
+takes arms only while the in-flight tracker, and so the scheduler, takes its pieces.
+Any part of a piece that acked_psn already covers is skipped when
 the job is built.
 
 An expiry needs the age of what is outstanding. The scheduler keeps the packet count of
@@ -719,14 +728,17 @@ A paced QP short of one full packet is parked on the pacing wheel (``tsh_sched_w
 scheduler's link RAM. Each slot boundary makes the next bucket due, and the sequencer
 splices it whole onto a wake queue in one link write, ahead of any other op. The wake
 queue is served only when the fetch queue is empty, so WQE reads for paced QPs come
-after those of QPs waiting for their next WR. A QP
-parked for more than two slots gives its WQE slot back, like a QP blocked on window, so
-its WQE is read again when it wakes and paced QPs cannot hold the slots that unpaced
-ones need for long. A QP whose bucket fills within two slots keeps its slot, and the
-wake queue passes it straight to the ready list. The bucket cap of 8 KB plus two slots of
-refill is the same at every MTU, so a QP with 1 KB packets that waited long for its WQE
-catches up in one job of up to 8 packets. The
-wait in slots is the shortfall times the reciprocal of the rate. The rate is
+after those of QPs waiting for their next WR. A parked QP gives its WQE slot back, like
+a QP blocked on window, so its WQE is read again when it wakes. We tried letting QPs
+parked for a slot or two keep theirs, but a slot held on the wheel can be the one that
+a waiting new-data fetch needs, while that fetch holds up the wake queue that would
+return it, and with 256 paced QPs that loop closed. The bucket cap of 8 KB plus two
+slots of refill is the same at every MTU, so a QP with 1 KB packets that waited long for
+its WQE catches up in one job of up to 8 packets. A QP woken with nothing outstanding
+starts from one full packet, because its stamp may be older than the 12-bit time
+reaches.
+
+The wait in slots is the shortfall times the reciprocal of the rate. The rate is
 normalized to an 8-bit mantissa m and an exponent, the 128-entry table
 (``tsh_sched_recip``, written by ``rtl/sched/gen_recip.py``) gives ceil(65,536 / m),
 and the product is shifted by the exponent. The mantissa is truncated and the table
@@ -795,6 +807,8 @@ The clock period is 2.08 ns. The RTL follows these rules so that every stage fit
 * A unit returns a locked context within 8 cycles of the response.
 * RAM read data arrives the cycle after the read. The macro output is held in flops
   because it is undefined after a write.
+* Every AXI channel of the memory port passes a two-entry skid buffer, so no client's
+  ready or data logic reaches a port.
 * The retransmit manager decides on a locked context in four registered stages. The
   first takes the context alone, because the cache's forward select fills most of the
   response cycle. The second forms every 24-bit difference and compare the decision
@@ -802,8 +816,16 @@ The clock period is 2.08 ns. The RTL follows these rules so that every stage fit
   within 256), and the fourth adds the chosen offset back to a PSN and picks the wheel
   bucket. The write-back is presented 4 cycles after the response.
 
-None of this has been timed yet. ``make synth`` and ``make pnr`` report the paths at
-480 MHz.
+``make synth`` times the whole design before layout, and ``make pnr`` times each unit
+after layout at both corners. ``doc/layout.rst`` describes the units, the constraints
+and the results.
+
+The log of ``make synth`` lists the four latest paths of each kind by the layout
+estimate. Synthesis trades any spare time for area, so paths that are not the latest
+come out close to the clock as well, and the estimate alone cannot show a 10% margin.
+The figures below are from ``make synth``.
+
+FIGURES_PLACEHOLDER
 
 Not built yet
 -------------

@@ -244,7 +244,6 @@ module tsh_sched
   logic [BUDGET_W-1:0] j_unit_charge_r;
   logic [WHEEL_W-1:0] j_wake_slots_r;
   logic j_tokens_short_r;
-  logic j_short_wait_r;
   logic [15:0] j_local_hi_inc_r;
   logic [31:0] j_remote_hi_inc_r;
   logic [SQ_IDX_W-1:0] j_sq_ci_inc_r;
@@ -307,6 +306,8 @@ module tsh_sched
   fetch_req_t fetch_r;
   logic urgent_fetch_valid_r;
   fetch_req_t urgent_fetch_r;
+  logic retx_fetch_valid_r;
+  fetch_req_t retx_fetch_r;
   logic slot_free_valid_r;
   logic [SLOT_W-1:0] slot_free_slot_r;
   logic append_push_ready;
@@ -385,7 +386,7 @@ module tsh_sched
         start_probe = 1'b1;
       end else if (work_enable && i_piece_valid && !i_piece.probe
                    && (i_piece.urgent ? (!urgent_fetch_valid_r && urgent_pending_push_ready)
-                                      : (!fetch_valid_r && pending_push_ready))) begin
+                                      : (!retx_fetch_valid_r && pending_push_ready))) begin
         start_piece = 1'b1;
       end else if (pick_turn_r && can_pick) begin
         start_pick = 1'b1;
@@ -863,7 +864,6 @@ module tsh_sched
     j_count_r <= fits ? avail[7:0] : lim_tokens;
     j_unit_charge_r <= fits ? units_fit : units_cut;
     j_token_charge_r <= fits ? tokens_fit : tokens_cut;
-    j_short_wait_r <= ({6'd0, j_shortfall_r} <= (i_cfg.pace_200g ? (c_rate >> 4) : (c_rate >> 5)));
     j_wake_prod_r <= j_shortfall_r * j_recip_r;
     j_bytes_left_r <= j_wqe_r.length - j_offset_r;
     j_local_lo_r <= {1'b0, j_wqe_r.local_addr[31:0]} + {1'b0, j_offset_r};
@@ -1086,18 +1086,17 @@ module tsh_sched
             dec_slot_free = 1'b1;
             dec_arm = j_window_ok_r && c_idle;
           end else if (c_paced && j_tokens_short_r) begin
-            // A QP parked for more than two slots gives its WQE slot back like
-            // a blocked one, so paced QPs cannot hold the slots that unpaced
-            // ones need. Parking keeps token_time at the last job, so the
-            // refill is rounded once per job. Only a stamp that the 12-bit
-            // elapsed time could outrun is moved, and then the retransmit
-            // manager must count the last job as old.
+            // A parked QP gives its WQE slot back like a blocked one. A slot
+            // held on the wheel could be the last one that a waiting fetch
+            // needs, while the fetch blocks the wake queue that would return
+            // it. Parking keeps token_time at the last job, so the refill is
+            // rounded once per job. Only a stamp that the 12-bit elapsed time
+            // could outrun is moved, and then the retransmit manager must
+            // count the last job as old.
             dec_sched.list = LIST_WHEEL;
+            dec_sched.slot_valid = 1'b0;
+            dec_slot_free = 1'b1;
             dec_push = PUSH_WHEEL;
-            if (!j_short_wait_r) begin
-              dec_sched.slot_valid = 1'b0;
-              dec_slot_free = 1'b1;
-            end
             if (park_fold) begin
               dec_sched.tokens = j_balance_r;
               dec_sched.token_time = c_now;
@@ -1186,6 +1185,7 @@ module tsh_sched
       job_valid_r <= 1'b0;
       fetch_valid_r <= 1'b0;
       urgent_fetch_valid_r <= 1'b0;
+      retx_fetch_valid_r <= 1'b0;
       slot_free_valid_r <= 1'b0;
       retx_cur_valid_r <= 1'b0;
       urgent_cur_valid_r <= 1'b0;
@@ -1195,10 +1195,15 @@ module tsh_sched
       end else if (i_job_ready) begin
         job_valid_r <= 1'b0;
       end
-      if (state_r == S_DECIDE && dec_fetch && !dec_fetch_data.urgent) begin
+      if (state_r == S_DECIDE && dec_fetch && !dec_fetch_data.retx) begin
         fetch_valid_r <= 1'b1;
-      end else if (i_fetch_ready && !urgent_fetch_valid_r) begin
+      end else if (i_fetch_ready && !urgent_fetch_valid_r && !retx_fetch_valid_r) begin
         fetch_valid_r <= 1'b0;
+      end
+      if (state_r == S_DECIDE && dec_fetch && dec_fetch_data.retx && !dec_fetch_data.urgent) begin
+        retx_fetch_valid_r <= 1'b1;
+      end else if (i_fetch_ready && !urgent_fetch_valid_r) begin
+        retx_fetch_valid_r <= 1'b0;
       end
       if (state_r == S_DECIDE && dec_fetch && dec_fetch_data.urgent) begin
         urgent_fetch_valid_r <= 1'b1;
@@ -1223,6 +1228,8 @@ module tsh_sched
       end
       if (dec_fetch && dec_fetch_data.urgent) begin
         urgent_fetch_r <= dec_fetch_data;
+      end else if (dec_fetch && dec_fetch_data.retx) begin
+        retx_fetch_r <= dec_fetch_data;
       end else if (dec_fetch) begin
         fetch_r <= dec_fetch_data;
       end
@@ -1237,11 +1244,14 @@ module tsh_sched
 
   assign o_job_valid = job_valid_r;
   assign o_job = job_r;
-  // An urgent fetch is offered ahead of an ordinary one that is still
-  // waiting, so the offer may change from ordinary to urgent before it is
-  // taken.
-  assign o_fetch_valid = fetch_valid_r || urgent_fetch_valid_r;
-  assign o_fetch = urgent_fetch_valid_r ? urgent_fetch_r : fetch_r;
+  // Urgent, resend and new-data fetches have registers of their own and are
+  // offered in that order, so the offer may change to a higher class before
+  // it is taken. A resend fetch must never wait behind a new-data fetch: that
+  // one can wait for a slot that only a pick frees, while picks can wait on
+  // the arm queue and so on the retransmit manager, which waits for the
+  // scheduler to take its pieces.
+  assign o_fetch_valid = fetch_valid_r || retx_fetch_valid_r || urgent_fetch_valid_r;
+  assign o_fetch = urgent_fetch_valid_r ? urgent_fetch_r : (retx_fetch_valid_r ? retx_fetch_r : fetch_r);
   assign o_slot_free_valid = slot_free_valid_r;
   assign o_slot_free_slot = slot_free_slot_r;
 
@@ -1425,7 +1435,10 @@ module tsh_sched
     (o_job_valid && !i_job_ready) |=> (o_job_valid && $stable(o_job)));
 
   a_fetch_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_fetch_valid && !i_fetch_ready) |=> (o_fetch_valid && ($stable(o_fetch) || o_fetch.urgent)));
+    (o_fetch_valid && !i_fetch_ready) |=> (o_fetch_valid && ($stable(o_fetch) || o_fetch.retx)));
+
+  a_retx_fetch_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (retx_fetch_valid_r && !i_fetch_ready) |=> (retx_fetch_valid_r && $stable(retx_fetch_r)));
 
   a_urgent_fetch_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (urgent_fetch_valid_r && !i_fetch_ready) |=> (urgent_fetch_valid_r && $stable(urgent_fetch_r)));
