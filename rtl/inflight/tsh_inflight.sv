@@ -126,7 +126,7 @@ module tsh_inflight
   logic wr_active_r;
   logic [PSN_W-1:0] acked_r;
   logic [SQ_IDX_W-1:0] sq_pi_r;
-  logic [SQ_IDX_W-1:0] sq_last_r;
+  logic [SQ_IDX_W-1:0] sq_next_done;
   ctx_mask_t wr_mask_r;
 
   // Free stack
@@ -272,6 +272,10 @@ module tsh_inflight
   assign rsp_skip = rsp_reset
                  || ((i_ctx_rsp_data.db.state == QPS_ERROR) && (op_r == OP_APPEND || op_r == OP_FREE));
   assign unstarted = (state_r == S_FLUSH_SQ) && (inf_r.sq_done != sq_pi_r);
+
+  // More to flush after this pop: compared as sq_done + 1 against sq_pi, so
+  // the sum is formed from registers and not on the context response.
+  assign sq_next_done = inf_r.sq_done + SQ_IDX_W'(1);
   assign ctx_wr_fire = o_ctx_wr_valid && i_ctx_wr_ready;
 
   // Table port: one access a cycle, chosen by the state
@@ -572,7 +576,6 @@ module tsh_inflight
       wr_active_r <= i_ctx_rsp_data.sched.wr_active;
       acked_r <= i_ctx_rsp_data.retx.acked_psn;
       sq_pi_r <= i_ctx_rsp_data.db.sq_pi;
-      sq_last_r <= i_ctx_rsp_data.db.sq_pi - SQ_IDX_W'(1);
       pop_r <= 1'b0;
       if (rsp_reset) begin
         wr_mask_r <= '0;
@@ -630,7 +633,7 @@ module tsh_inflight
       pop_r <= end_valid_r && !psn_lt(psn_r, end_psn_r);
     end
     if (state_r == S_FREE_POP && pop_r) begin
-      flush_more_r <= (inf_r.head != inf_r.tail) || (inf_r.sq_done != sq_last_r);
+      flush_more_r <= (inf_r.head != inf_r.tail) || (sq_next_done != sq_pi_r);
       wr_mask_r <= CTX_MASK_INFLIGHT;
       inf_new_r.head <= head_entry_r.next;
       inf_new_r.nonempty <= (inf_r.head != inf_r.tail);
@@ -646,7 +649,7 @@ module tsh_inflight
     // Flush: posted WRs that never started, one per lock
     if (state_r == S_FLUSH_SQ) begin
       pop_r <= unstarted;
-      flush_more_r <= (inf_r.sq_done != sq_last_r);
+      flush_more_r <= (sq_next_done != sq_pi_r);
       if (unstarted) begin
         wr_mask_r <= CTX_MASK_INFLIGHT;
         inf_new_r.sq_done <= inf_r.sq_done + SQ_IDX_W'(1);
