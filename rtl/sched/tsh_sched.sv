@@ -163,6 +163,8 @@ module tsh_sched
   logic pop_apply_r;
   logic pop_ready_r;
   logic pop_wake_r;
+  logic wake_turn_r;
+  logic fetch_from_wake;
 
   // Link RAM
   logic link_en;
@@ -347,7 +349,6 @@ module tsh_sched
   logic use_urgent_r;
   retx_ready_t retx_head;
 
-  logic ctx_wr_fire;
 
   // Op selection
   assign work_enable = run_r && i_cfg.enable && !i_cfg.quiesce;
@@ -355,9 +356,11 @@ module tsh_sched
                  && append_push_ready && arm_push_ready;
   assign can_fetch = work_enable && (fetch_list_r.nonempty || wake_list_r.nonempty) && !fetch_valid_r;
 
-  // QPs back from the wheel are fetched only when no other QP waits for its
-  // WQE, so paced QPs never hold up the WQE reads of unpaced ones.
-  assign fetch_head = fetch_list_r.nonempty ? fetch_list_r.head : wake_list_r.head;
+  // When both queues wait, fetches alternate between them, so a QP back from
+  // the wheel waits behind at most one fetch-queue QP for each wake-queue QP
+  // ahead of it, and the fetch queue is never held up for longer than that.
+  assign fetch_from_wake = wake_list_r.nonempty && (!fetch_list_r.nonempty || wake_turn_r);
+  assign fetch_head = fetch_from_wake ? wake_list_r.head : fetch_list_r.head;
   assign fetched_retx_fire = i_fetched_valid && i_fetched.retx
                           && (i_fetched.urgent ? (urgent_pending_valid && urgent_push_ready)
                                                : (pending_valid && rready_push_ready));
@@ -503,7 +506,7 @@ module tsh_sched
       end
       if (start_pick) begin
         pick_turn_r <= 1'b0;
-      end else if (start_wake || start_ack_wake || start_fetch || start_fetched || start_retx) begin
+      end else if (start_wake || start_ack_wake || start_fetch || start_fetched) begin
         pick_turn_r <= 1'b1;
       end
     end
@@ -643,10 +646,14 @@ module tsh_sched
       pop_apply_r <= 1'b0;
       pop_ready_r <= 1'b0;
       pop_wake_r <= 1'b0;
+      wake_turn_r <= 1'b0;
     end else begin
       pop_apply_r <= start_pick || start_fetch;
       pop_ready_r <= start_pick;
-      pop_wake_r <= start_fetch && !fetch_list_r.nonempty;
+      pop_wake_r <= start_fetch && fetch_from_wake;
+      if (start_fetch && fetch_list_r.nonempty && wake_list_r.nonempty) begin
+        wake_turn_r <= !fetch_from_wake;
+      end
       if (pop_apply_r) begin
         if (pop_wake_r) begin
           wake_list_r <= list_popped(wake_list_r, link_rdata);
@@ -1162,7 +1169,6 @@ module tsh_sched
 
   // The write-back leaves straight from the decision to keep the lock short,
   // and from the registered copy if the cache does not take it at once.
-  assign ctx_wr_fire = o_ctx_wr_valid && i_ctx_wr_ready;
   assign o_ctx_wr_valid = (state_r == S_CTX_WR) || (state_r == S_DECIDE && lock_r);
 
   always_comb begin
@@ -1383,7 +1389,7 @@ module tsh_sched
       if (i_ctx_rsp_valid && lock_r) begin
         lock_held_r <= 1'b1;
         lock_age_r <= '0;
-      end else if (ctx_wr_fire) begin
+      end else if (o_ctx_wr_valid && i_ctx_wr_ready) begin
         lock_held_r <= 1'b0;
       end else if (lock_held_r) begin
         lock_age_r <= lock_age_r + 4'd1;
