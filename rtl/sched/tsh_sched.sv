@@ -1389,7 +1389,7 @@ module tsh_sched
       if (i_ctx_rsp_valid && lock_r) begin
         lock_held_r <= 1'b1;
         lock_age_r <= '0;
-      end else if (o_ctx_wr_valid && i_ctx_wr_ready) begin
+      end else if (o_ctx_wr_valid) begin
         lock_held_r <= 1'b0;
       end else if (lock_held_r) begin
         lock_age_r <= lock_age_r + 4'd1;
@@ -1436,6 +1436,9 @@ module tsh_sched
 
   a_lock_returned : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     lock_held_r |-> (lock_age_r < 4'(LOCK_CYCLES)));
+
+  a_ctx_wr_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_ctx_wr_valid && !i_ctx_wr_ready) |=> (o_ctx_wr_valid && $stable(o_ctx_wr)));
 
   a_job_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_job_valid && !i_job_ready) |=> (o_job_valid && $stable(o_job)));
