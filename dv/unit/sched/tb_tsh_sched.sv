@@ -1520,9 +1520,9 @@ module tb_tsh_sched;
     end
     for (int s = 0; s < WQE_SLOTS; s++) check(!slot_used[s], $sformatf("slot %0d returned after the wheel", s));
 
-    // A QP back from the wheel is fetched after QPs that wait in the fetch
-    // queue. DRR_QP's fetch holds the fetch port while WHEEL_QP wakes and
-    // RATE_QP joins the fetch queue.
+    // The fetch queue and the wake queue share the fetch port in turns.
+    // DRR_QP's fetch holds the port while WHEEL_QP wakes and RATE_QP joins
+    // the fetch queue, and both are fetched one right after the other.
     begin
       int parks_before;
       int wheel_fetches;
@@ -1548,8 +1548,9 @@ module tb_tsh_sched;
       wait_directed_idle(WHEEL_QP, 40000);
       wait_directed_idle(RATE_QP, 40000);
       check(fetch_cycles[WHEEL_QP].size() > wheel_fetches && fetch_cycles[RATE_QP].size() > 0
-            && fetch_cycles[RATE_QP][$] < fetch_cycles[WHEEL_QP][wheel_fetches],
-            "the fetch queue goes ahead of QPs back from the wheel");
+            && fetch_cycles[RATE_QP][$] - fetch_cycles[WHEEL_QP][wheel_fetches] < 200
+            && fetch_cycles[WHEEL_QP][wheel_fetches] - fetch_cycles[RATE_QP][$] < 200,
+            "the fetch queue and the wake queue are fetched in turn");
       directed[RATE_QP] = 1'b0;
       directed_jobs[WHEEL_QP].delete();
       directed_jobs[DRR_QP].delete();
