@@ -132,14 +132,15 @@ group, counted from the least significant byte.
 Group     Bytes     Fields                                              Writer
 ========  ========  ==================================================  ==============
 ack       0 to 3    ack_psn_sent, pkt_count, ecn_pending, timer_queued  acknowledgment
-cmpl      4 to 7    ack_psn, flush_done, err_cqe_used                   completion
+cmpl      4 to 7    ack_psn, flush_done, err_cqe_used, place_failed     completion
 resp      8 to 13   epsn, bitmap_valid, bitmap_idx, rq_consumed,        responder
                     ack_path, nak_gap
 path      14 to 19  path_idx, paths_tried, rate, last_decrease,         path manager
                     last_increase
 retx      20 to 29  acked_psn, credit_limit, retry_count, mark_offset,  retransmit
                     peer_epsn_offset, rto_deadline, on_wheel,           manager
-                    rnr_wait, probe_pending, young_hold, hole_length
+                    rnr_wait, probe_pending, young_hold, hole_length,
+                    catch_up
 inflight  30 to 38  head, tail, nonempty, cursor, cursor_valid,         in-flight
                     cursor_idx, sq_done                                 tracker
 sched     39 to 53  next_psn, sq_ci, wr_psn, wr_active, slot_valid,     scheduler
@@ -197,6 +198,11 @@ units do, and a waiting request waits at most for one write-back. With 8 ports a
 one lock per port, one port per locked QP, the 8-cycle return, own-group masks and
 unique tags.
 
+The 8 cycles run from the response to the cycle in which the unit presents its
+write-back. The grant can come later, because write-backs are taken round robin and up
+to seven others can be ahead, and a miss holds the pipeline for a few cycles. The
+acknowledgment, completion and responder units count their own lock age the same way.
+
 Send path
 ---------
 
@@ -234,6 +240,15 @@ and its CRC is known, so a read error stops the packet before its first byte. Th
 sends ACK and NAK frames first, then the oldest complete data frame whose priority is
 not paused. If staging is full of paused frames and nothing can drain, the newest paused
 frame is discarded and its PSNs are reported to the retransmit manager as a local loss.
+
+Every cumulative ACK that the retransmit manager hands to the in-flight tracker is also
+seen by the builder, a cycle later. Each frame slot that holds a resend of that QP below
+the new ackPSN is marked covered. A covered frame is never chosen. If it is still
+filling its pages are freed when its payload is complete, and if it is staged it is
+released like a flushed frame, in both cases without a loss report. A frame in the
+output's prepare stage is handed back the same way. The segmenter's new packets are
+compared against the latest ACK only, which keeps the cost at 16 PSN compares and one
+more. The cost of a miss is one duplicate at the partner.
 
 *Example.* QP 17 has next PSN 0x000200, MTU 4,096 and DRR_QUANTUM 65,536. Firmware posts one
 10,000-byte write-with-immediate (imm 0x5A01) and writes producer index 1. The register
@@ -314,9 +329,26 @@ same locked path, and ``tsh_cmpl_cqe`` writes each 32-byte entry as one 64-byte 
 ring space. Once the CQE's B response is back, the register port sends an MSI if the CQ
 is armed.
 
-A placement SLVERR is charged to the first event stamped at or beyond the failing B. The
-QP is entered in a table of 8 failed QPs, its later events are discarded, and a remote
-operation NAK and an error request go out.
+A placement SLVERR is charged to the first event stamped at or beyond the failing B.
+Its number waits in a 64-entry FIFO until that event reaches the head. The unit then
+locks the QP's context and sets place_failed in the completion group, and only if the
+bit was clear does it owe the QP a remote operation NAK and an error request. Every later
+event of the QP takes the lock like any other, finds place_failed and is discarded
+without a CQE or an ackPSN update. The bit lives in the context, so any number of QPs
+can fail at once and none is forgotten while its events are still in flight. It is
+cleared when the register port zeroes the context at ERROR to RESET.
+
+Owed reports are one bit per QP (1,024 flops). A scan takes one group of 32 QPs a cycle
+and moves the first owed QP it finds into a report register, from which the NAK and the
+error request leave together. Events never wait for a report. That matters because the
+path manager's flush for one failed QP waits for the responder, whose output waits on
+placement and on our event queue, so a unit that stopped its events until the path
+manager took its next error request could deadlock, and did with 16 QPs failing at once.
+
+The FIFO holds the failing B numbers above the stamp of the last event that left.
+Placement stops issuing bursts once its own 8 events and our 16 are queued, every
+packet has at most two bursts, and every packet that writes also sends an event, so at
+most 52 can wait there.
 
 *Example.* Suppose placement had issued 40 bursts before QP 17's packets. The three
 packets are one burst each (4,096 bytes on a 4 KB boundary, then 4,096, then 1,808), so
@@ -370,13 +402,16 @@ while the context is fetched, and after the write-back the range engine walks th
 runs below it, starting at the retransmit mark, and emits each run as one loss range.
 The mark (kept relative to acked_psn) then moves to the highest SACKed PSN, so a later ACK
 does not resend the same run. The in-flight tracker splits each range at WR boundaries
-outside any lock, stepping from the per-QP cursor, and emits one piece per WR. The
-scheduler fetches the WQE again into one of the 8 retransmit slots and issues retransmit
-jobs ahead of new data. Urgent pieces (the start of a migration resend), ordinary
-pieces and new data each have a fetch register of their own, offered to ``tsh_wqe`` in
-that order, and urgent pieces also have a pending queue of their own. A resend fetch
-never waits behind a new-data fetch, because that one can wait for a WQE slot that only
-a pick frees, a pick can wait for room in the arm queue, and the retransmit manager
+outside any lock, stepping from the per-QP cursor, and emits one piece per WR and at
+most PIECE_PKTS (4) packets, so a long range becomes several pieces. The scheduler
+fetches the WQE again into one of the 8 retransmit slots and issues retransmit jobs ahead
+of new data. A slot is freed once its piece is issued, so no piece holds a slot for more
+than 4 packets. Urgent pieces (the start of a migration resend), ordinary pieces and new
+data each have a fetch register of their own, offered to ``tsh_wqe`` in that order, and
+urgent pieces also have a pending queue of their own, so an urgent piece is taken while
+an ordinary fetch waits for a slot and its job goes ahead of ordinary resends. A resend
+fetch never waits behind a new-data fetch, because that one can wait for a WQE slot that
+only a pick frees, a pick can wait for room in the arm queue, and the retransmit manager
 takes arms only while the in-flight tracker, and so the scheduler, takes its pieces.
 Any part of a piece that acked_psn already covers is skipped when
 the job is built.
@@ -397,11 +432,14 @@ An expiry then takes the first rule that fits:
   that the last bitmap showed received, and a retry is counted. hole_length keeps that
   distance in 4 bits. All ones means the bitmap showed nothing within 14 PSNs of ePSN,
   and the resend then runs to the newest old PSN, which can repeat PSNs that the partner
-  already holds in a long run of losses.
+  already holds in a long run of losses. When retry_count is already above 0, the
+  previous expiry went unanswered and the resend is cut to the one packet at ePSN.
 * When the partner's ePSN equals next_psn, everything has arrived and only ackPSN lags.
   A probe asks for a fresh ACK, and a retry is counted.
-* When ePSN is young, the deadline moves by rto_us and young_hold is set. No retry is
-  counted.
+* When ePSN is young, the deadline moves to rto_us after the last job (the job's age
+  is taken off now plus rto_us) and young_hold is set. No retry is counted. Moving it
+  a whole rto_us instead cost a send into a dying path, made soon after an ACK, a
+  whole RTO before its first retry.
 * A QP blocked on credit with nothing outstanding sends a probe. It counts a retry only
   while probe_pending shows that the previous probe has no answer yet. Every accepted
   ACK clears probe_pending.
@@ -424,28 +462,135 @@ an empty bitmap, and the scheduler's last job sent 212 to 219 seven microseconds
 the expiry (RTO 40 us). The expiry resends 204 to 211 and leaves 212 to 219 to the
 ACKs that are still on their way.
 
-When the retry count passes retry_limit, the retransmit manager sends a retry-exceeded
-event and holds a go-back range from acked_psn to next_psn (or, for a QP blocked on
-credit, a probe). The path manager moves path_idx to the next path, counts it in
-paths_tried and pulses o_migrate_done once its write is in the cache. Only then is the
-held range queued, so the scheduler, which reads path_idx when it builds each job, sends
-every resend after the move on the new path, with the same PSNs. While a range is held
-the wheel waits, but ACKs and arms go on, because the path manager can wait on flush
-consumers that in turn wait on the retransmit manager. Progress clears paths_tried.
-When paths_tried would pass path_count_m1, the QP goes to ERROR with status 5.
+Why a dead path gets at most one packet per RTO
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-*Example.* QP 17 sends PSNs 100 to 107 and 102 and 103 are lost. PSN 104 arrives as a new
-gap, so the partner takes a bitmap, sets bit 2 and ACKs at once with ePSN 102. The sender
-finds the zero run 102 to 103 below the highest set bit, raises the mark to 105 and emits
-the range {102, 103}. Both lie in one WR, so one piece becomes one retransmit job of 2
-packets. At the partner 102 moves ePSN to 103, and 103 moves it past the set bits 104
-to 107 to 108 and frees the bitmap.
+The cut after an unanswered expiry is what keeps a dead path from eating the line.
+Suppose 64 QPs share a path that dies at full load. An unanswered expiry of each QP
+costs one 4 KB packet, 64 packets or 10.9 us of line time per 40 us RTO. If every QP
+resent a DRR quantum (65,536 bytes) instead, the same RTO would cost 4 MB, or 168 us of
+line time, and the retransmit queues would still be full of dead-path resends when the
+QPs migrate. The first expiry is not cut, because it resends only PSNs that are older
+than half an RTO and still unacknowledged. For all QPs together those were sent within
+about RTO/2 plus one round trip before the expiries, so they take about as long to
+resend (roughly 25 us of a 40 us RTO) and are gone before the second expiry.
+
+On a live path the cut only slows a rare case. When a whole resend is lost again, the
+second expiry sends the packet at ePSN, and its ACK brings the bitmap that lets SACK
+recovery resend the rest. In go-back-N mode the rest waits for the next expiry, because
+the advancing ACK clears the retry count.
+
+Migration
+~~~~~~~~~
+
+The expiry that would pass retry_limit is visited MIGRATE_LEAD (4 x RTO_LEAD, 12 us by
+default) ahead of its deadline instead of RTO_LEAD, because the first packet on the new
+path needs more lead than an ordinary resend (see the budget below). The retransmit
+manager sees that the next expiry migrates when retry_count equals retry_limit, and links
+the QP at the earlier bucket. Every other expiry keeps RTO_LEAD, and the deadline itself
+still moves by exactly rto_us. The migrating visit goes on when the QP's priority is
+paused, and its resend waits in the scheduler like any paused piece. An ordinary visit
+under pause still only moves the deadline, because visiting paused QPs every bucket
+would take more wheel time than 1,024 QPs leave.
+
+At that visit the retransmit manager sends a retry-exceeded event and holds a one-packet
+resend of acked_psn, marked urgent (or, for a QP blocked on credit, a probe). The same
+write clears retry_count, young_hold and probe_pending, so the new path gets its own
+retry_limit expiries. The path
+manager moves path_idx to the next path, counts it in paths_tried and pulses
+o_migrate_done once its write is in the cache. Only then is the held resend released, so
+the scheduler, which reads path_idx when it builds each job, sends it on the new path.
+The visit also sets catch_up and moves the mark to the end of the window. While the
+resend is held the wheel waits, but ACKs and arms go on, because the path manager can
+wait on flush consumers that in turn wait on the retransmit manager. Progress clears
+paths_tried. When paths_tried would pass path_count_m1, the QP goes to ERROR with
+status 5.
+
+The rest of the window is resent when the new path answers. The first accepted ACK of a
+QP with catch_up set queues an ordinary go-back range from the partner's ePSN to
+next_psn - 1 and clears catch_up. When that ePSN equals next_psn, everything has
+arrived and only catch_up is cleared. If that ACK is lost, the next expiry on the new path
+resends the old PSNs as usual. The scheduler drops every piece that was split before the
+move, because its path index is the old one.
+
+Urgent work never waits behind ordinary work in the retransmit manager or the in-flight
+tracker:
+
+* The urgent resend leaves the retransmit manager through a register of its own that is
+  offered ahead of the range queue.
+* The in-flight tracker takes an urgent range ahead of ordinary ranges. A walk of an
+  ordinary range that finds an urgent range waiting stops after its current piece, keeps
+  the rest of its range in a resume register and goes on from the cursor once the urgent
+  range is done.
+* An urgent piece leaves the in-flight tracker through its own output register, which the
+  scheduler sees ahead of the ordinary piece queue.
+* The scheduler takes an urgent piece while an ordinary fetch waits, and the WQE fetch
+  keeps the last free retransmit slot for an urgent fetch.
+* A visit no longer waits for room in the 8-entry range queue. A visit that finds the
+  queue full still counts its retry and moves the deadline, so the migration keeps its
+  time, but its resend or probe is dropped and the mark stays where it was. The
+  migrating visit needs no room in the queue. Putting such a visit back on the wheel
+  instead was tried first, and at full load with 64 QPs it held one QP's third expiry
+  back for 34 us, which made the QP migrate an RTO late.
+
+Budget for a migration resend
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The table bounds the time from the migrating visit to the first packet of the QP on the
+new path, at RTO 40 us, retry limit 3, DRR quantum 65,536 bytes and MTU 4,096, with 64 QPs
+at full load on the dying path. A 4 KB packet takes 0.17 us on the 200 Gb/s line.
+
+=========================================  ==========================================  =======
+Step                                       Bound                                       Time
+=========================================  ==========================================  =======
+Visit, path write and release              about 64 cycles, times the migrations       0.13 us
+                                           ahead of it in the same bucket              each
+In-flight tracker                          one ordinary piece step, then the urgent    0.1 us
+                                           walk
+Retransmit slot                            the WQE fetch keeps the last free           0.2 us
+                                           retransmit slot for urgent fetches, and
+                                           the scheduler takes an urgent piece while
+                                           an ordinary fetch waits, so only another
+                                           one-packet urgent piece can hold it
+WQE read                                   1 us memory latency, reads in order         1.1 us
+Urgent pieces ahead                        up to 4 one-packet urgent jobs              0.7 us
+Job register, job being cut, committed     64 KB + 64 KB + 40 KB of new data at        6.7 us
+payload                                    25 GB/s, which already covers the payload
+                                           read of the urgent packet
+Total, one migration in its bucket                                                     8.9 us
+=========================================  ==========================================  =======
+
+MIGRATE_LEAD plus the 1 us of slack in the requirement gives 13 us, which leaves 4.1 us,
+or about 31 more migrations in the same 1 us bucket. Under DRR at full load the QPs take
+their turns one after another, a quantum (2.7 us of line time) apart, so the sends and
+ACKs that set their deadlines, and hence their migrating visits, are spread by that much
+and meet at most two to a bucket. The bound does not hold when more than about 31 QPs
+had their deadlines set within the same microsecond. The largest
+item is the new data already handed to the transmit builder, which the scheduler cannot
+overtake.
+
+``make test`` measures the result in ``ref_failover`` (8 QPs) and ``ref_failover_64``
+(64 QPs at full load), from the time the specification's rules last set each QP's
+deadline to its first packet on the new path. The worst QP takes 155.0 us and 155.9 us,
+so the migrating visit at 148 us is followed by its first packet within 7.9 us. With the
+migrating visit at the ordinary RTO_LEAD instead, the same tests gave 163.7 us and
+172.7 us, and 3 of the 8 QPs and most of the 64 missed 161 us.
+
+The bound is measured from the later of the QP's last advancing ACK and its first send
+after that ACK with nothing outstanding. A young verdict at the first expiry moves the
+deadline to an RTO after the last job, so a second job sent more than 3 us after that
+first send can push the migration past the bound. A QP that has nothing outstanding when the
+path dies starts its RTO only with its next send into the dead path, so measured from
+the death it resumes later by the time it waits for that turn (up to a DRR round, 174 us
+with 64 QPs at full load). Sharing a failed path among the QPs that use the same route
+would cure this, and it is not built.
 
 *Example.* With rto_us 40, retry_limit 3 and two paths, path 0 dies right after the last
-ACK at time 0. Visits come at 37, 77 and 117 us (the lead is 3 us) for expiries 1 to 3,
-and the fourth at 157 us passes the limit and migrates to path 1. The first packet on
-path 1 then leaves after one WQE fetch and payload read. The specification's bound is
-4 x RTO + 1 us, and this case has not been measured.
+ACK at time 0. Visits come at 37, 77 and 117 us (the lead is 3 us) for expiries 1 to 3.
+The first resends the old PSNs, the second and third one packet each. After the third,
+retry_count equals 3, so the fourth visit comes at 160 - 12 = 148 us. It migrates to
+path 1 and releases the urgent resend of acked_psn, which leaves within the 8.9 us of
+the budget, by 158 us. The ACK from path 1 then queues the rest of the window.
 
 Errors and flush
 ----------------
@@ -662,23 +807,33 @@ The clock period is 2.08 ns. The RTL follows these rules so that every stage fit
 * A unit returns a locked context within 8 cycles of the response.
 * RAM read data arrives the cycle after the read. The macro output is held in flops
   because it is undefined after a write.
+* Every AXI channel of the memory port passes a two-entry skid buffer, so no client's
+  ready or data logic reaches a port.
+* The retransmit manager decides on a locked context in four registered stages. The
+  first takes the context alone, because the cache's forward select fills most of the
+  response cycle. The second forms every 24-bit difference and compare the decision
+  needs, the third decides on 9-bit offsets (the window keeps every outstanding count
+  within 256), and the fourth adds the chosen offset back to a PSN and picks the wheel
+  bucket. The write-back is presented 4 cycles after the response.
 
-None of this has been timed yet. ``make synth`` and ``make pnr`` report the paths at
-480 MHz.
+``make synth`` times the whole design before layout, and ``make pnr`` times each unit
+after layout at both corners. ``doc/layout.rst`` describes the units, the constraints
+and the results.
+
+The log of ``make synth`` lists the four latest paths of each kind by the layout
+estimate. Synthesis trades any spare time for area, so paths that are not the latest
+come out close to the clock as well, and the estimate alone cannot show a 10% margin.
+The figures below are from ``make synth``.
+
+FIGURES_PLACEHOLDER
 
 Not built yet
 -------------
 
 The RTL differs from the plan, or stops short of the specification, in these points.
 
-* Retransmitted packets that a cumulative ACK covers are trimmed only when the job is
-  built. Packets already cut by the transmit builder still go out.
-* After a migration, the first resend of a QP goes ahead of resends queued in the
-  scheduler, but not of pieces that the in-flight tracker or a WQE fetch already holds,
-  so the failover bound is missed when several QPs migrate together (the README gives
-  the figure).
-* The completion unit remembers 8 QPs failed by placement errors. With more at once the
-  oldest entry is reused, and what then happens to that QP's later events is not
-  verified.
+* A failed route is not shared among the QPs that use it (design review case 21), so a
+  QP with nothing outstanding when its path dies learns of the death only at its next
+  send.
 
 The measured figures are in the README, each with the target that measured it.

@@ -449,6 +449,8 @@ A tick is 125 ns, 60 cycles of the 480 MHz clock.
      - ACK or NAK frames dropped because the control queue was full
    * - 23
      - RNR NAKs sent
+   * - 24
+     - resent packets dropped before the wire because a cumulative ACK covered them
 
 Context window and qp_modify
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1194,50 +1196,102 @@ last ACK that advanced the QP plus RTO. When a packet is sent with nothing
 outstanding, that deadline is kept if it is still ahead, and otherwise the deadline
 becomes the send time plus RTO. A resend of the oldest outstanding PSN restarts the
 deadline. Each expiry moves the deadline by exactly RTO. The timer fires RTO_LEAD
-before the deadline so the resent packet can reach the wire by the deadline.
+before the deadline so the resent packet can reach the wire by the deadline. The expiry
+that would pass the retry limit fires 4 x RTO_LEAD before its deadline (12 us by
+default) instead, because the first packet on the next path needs a WQE fetch and a
+payload read that wait behind new data already handed to the transmit builder.
 
 On an ACK the sender frees every WR the ackPSN covers and, in selective mode, resends
-once the PSNs that the bitmap shows missing below the highest received PSN. A PSN is
+once the PSNs that the bitmap shows missing below the highest received PSN.
+
+A resent packet that a cumulative ACK covers is not sent. A resend is trimmed when the
+scheduler builds its job, and a resend already cut into frames is dropped before its
+first byte when an ACK whose ackPSN is past its PSN is taken while it waits (counter
+24). Only a frame whose start was already decided when the ACK arrived still goes out.
+A resend cut after an ACK of another QP was taken can also still go out, because the
+builder checks new frames against the latest ACK only, and the partner drops it as a
+duplicate. The resend ratio counts resent packets that reach the wire (counter 11), so
+dropped resends are not in it. A PSN is
 known to be received when it is below the partner's ePSN or set in its bitmap. On a
 sequence NAK the sender resends from the NAK's ePSN.
 
-An expiry of a QP whose priority is paused only moves the deadline. Otherwise the
-first of these rules that applies is taken:
+An expiry of a QP whose priority is paused only moves the deadline, except the expiry
+that passes the retry limit, which migrates as below and whose resend then waits for
+the pause to end. Otherwise the first of these rules that applies is taken:
 
 #. Outstanding PSNs that are not known to be received and were sent at least half an
    RTO earlier are resent, starting at the partner's ePSN and ending at the lowest PSN
    the bitmap shows received, or at the newest such PSN when the bitmap shows none.
    When the retry count is already above 0, so the previous expiry went unanswered,
-   the resend is cut to one DRR quantum from the partner's ePSN. This holds in
-   go-back-N mode too. A retry is counted. SACK recovery resends the rest.
+   only the one packet at the partner's ePSN is resent. This holds in go-back-N mode
+   too. A retry is counted. SACK recovery resends the rest.
 #. Every outstanding PSN is known to be received but ackPSN is behind, because an ACK
    was lost or the partner's writes were slow. A probe is sent, which the responder
    answers with an ACK, and a retry is counted.
 #. Every outstanding PSN was sent less than half an RTO earlier. The deadline moves
-   and no retry is counted.
+   to one RTO after the newest send, and no retry is counted.
 #. Nothing is outstanding and the QP is blocked on receive credit. A credit probe is
    sent. A retry is counted only when the previous probe has not been answered.
 #. Otherwise the QP leaves the timer.
 
 For example, with RTO 40 us and a tail of 64 packets lost in a burst, the first expiry
-resends all 64, because none of them is known to be received. If nothing answers,
-the second expiry resends only the first 16 (DRR quantum 16). A QP whose last packet
-was lost while its next turn's 16 packets are still in flight resends only the lost
-packet, because the 16 are younger than half an RTO.
+resends all 64, because none of them is known to be received. If nothing answers, the
+second expiry resends only the packet at the partner's ePSN. A QP whose last packet was
+lost while its next turn's 16 packets are still in flight resends only the lost packet,
+because the 16 are younger than half an RTO.
 
-When the retry count passes the QP's retry limit, the QP moves to its next path. Every
-packet resent after the move carries the new path index, and the resend starts at the
-acknowledged PSN with the same PSNs. Resends of the QP that are still queued when it
-moves are dropped. The first DRR quantum of the migration resend is sent ahead of the
-ordinary resends already queued for transmission, and the rest of it follows in order
-with them. When every path has failed without an ACK advancing, the QP goes to ERROR
-with status 5. With RTO 40 us and retry limit 3, the
-fourth expiry migrates, so traffic resumes on the next path within 4 RTOs plus 1 us of
-the last ACK that advanced the QP.
+When the retry count passes the QP's retry limit, the QP moves to its next path and
+its retry count restarts at 0. Every packet sent after the move carries the new path
+index. The first packet sent on the new path is a resend of the acknowledged PSN alone,
+and it goes ahead of every other resend that is queued. The first ACK accepted after
+the move resends everything from the partner's ePSN up to the newest PSN sent, with the
+same PSNs, and nothing when that ePSN already equals the next PSN. If that ACK is lost,
+the next expiry resends as above. Resends of the QP that are still queued when it moves
+are dropped. When every path has failed without an ACK advancing, the QP goes to ERROR
+with status 5.
+
+With RTO 40 us and retry limit 3, traffic resumes on the next path within 4 RTOs plus
+1 us of the later of the last ACK that advanced the QP and the first send after it that
+found nothing outstanding. A QP that has nothing outstanding when its path dies learns
+of the death only from its own next send, so for such a QP the bound runs from that
+send.
 
 A sender blocked on credit with nothing outstanding keeps its timer and sends a
 credit probe at each expiry. The responder answers a probe with an ACK on the probe's
 own path.
+
+Rate control
+~~~~~~~~~~~~
+
+Each ACK (not a NAK) adjusts the QP's rate, the same 16-bit field that QP_RATE
+initializes. An ACK with the ECN echo sets the rate to rate >> AIMD_DEC_SHIFT, but not
+below RATE_MIN, if at least AIMD_DEC_INTERVAL ticks have passed since the last cut. An
+ACK without the echo adds AIMD_INC_STEP, saturating at 0xFFFF, if at least
+AIMD_INC_INTERVAL ticks have passed since the last increase. The two intervals are kept
+apart, so a cut does not restart the increase interval. The increase runs up to 0xFFFF
+whatever QP_RATE was written, and a QP that reaches 0xFFFF is no longer paced. A QP at
+0xFFFF that gets an echo is cut (to 0x7FFF with shift 1) and becomes paced. Intervals are
+measured on 12-bit tick stamps, so a gap of more than 4,095 ticks (512 us) since the last
+cut or increase counts modulo 4,096.
+
+The rate and its stamps can be read back through CTX_READ. They sit in context bytes 14
+to 19, which CTX_READ3 and CTX_READ4 hold.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Register and bits
+   * - Active path index
+     - CTX_READ4 [31:30]
+   * - Paths tried since the last advancing ACK
+     - CTX_READ4 [29:27]
+   * - Rate
+     - CTX_READ4 [26:11]
+   * - Tick stamp of the last cut
+     - CTX_READ4 [10:0] and CTX_READ3 [31], low bit in CTX_READ3
+   * - Tick stamp of the last increase
+     - CTX_READ3 [30:19]
 
 Errors
 ------
@@ -1260,8 +1314,9 @@ Errors
    * - Write-with-immediate with no posted slot
      - Dropped, RNR NAK
    * - Error response to a placement write
-     - NAK (remote operation), responder QP to ERROR. No later completion of the QP is
-       reported as successful.
+     - One NAK (remote operation) and the responder QP to ERROR. From that write on,
+       the QP writes no receive completion and its ackPSN does not advance until the
+       QP is reset.
    * - Error response to a WQE or payload read, malformed WQE
      - The packet is not sent, the QP goes to ERROR and the WR completes with status
        1 or 2
@@ -1310,6 +1365,12 @@ Where requests meet
        after XOFF is sampled.
    * - An ACK and a retransmit timer expiry on one QP
      - Serialized by the context lock. The later one sees the earlier one's result.
+   * - Error responses to placement writes of many QPs at once
+     - Each QP is handled alone, with no limit on how many fail together. For
+       example, when 16 QPs each have a write-with-immediate behind an earlier write
+       and all 16 earlier writes fail within 1 us, each QP sends one NAK and no
+       receive completion of the 16 is written. The NAKs of different QPs leave in
+       any order.
 
 Numbers
 -------

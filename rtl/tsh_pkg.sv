@@ -222,9 +222,11 @@ package tsh_pkg;
   // means the bitmap showed none, or none closer than 15, and an expiry then
   // runs to the newest old PSN. probe_pending marks a probe not yet answered
   // by an accepted ACK. young_hold marks an expiry that found every PSN
-  // still to be received in the scheduler's last job and young.
+  // still to be received in the scheduler's last job and young. catch_up
+  // marks a migration whose window is resent at the first ACK on the new path.
+  // The 14-bit deadline in microseconds still spans twice the largest RTO.
   localparam int HOLE_W = 4;
-  localparam int DEADLINE_W = 15;
+  localparam int DEADLINE_W = 14;
 
   typedef struct packed {
     logic [PSN_W-1:0] acked_psn;
@@ -237,6 +239,7 @@ package tsh_pkg;
     logic rnr_wait;
     logic probe_pending;
     logic young_hold;
+    logic catch_up;
     logic [HOLE_W-1:0] hole_length;
   } ctx_retx_t;
 
@@ -266,7 +269,8 @@ package tsh_pkg;
     logic [PSN_W-1:0] ack_psn;
     logic flush_done;
     logic err_cqe_used;
-    logic [5:0] rsvd;
+    logic place_failed;
+    logic [4:0] rsvd;
   } ctx_cmpl_t;
 
   // Acknowledgment
@@ -686,9 +690,10 @@ package tsh_pkg;
     CNT_CQE_WRITTEN = 20,
     CNT_MSI_SENT = 21,
     CNT_RX_CTRL_DROP = 22,
-    CNT_RNR_NAK_SENT = 23
+    CNT_RNR_NAK_SENT = 23,
+    CNT_TX_RETX_COVERED = 24
   } counter_e;
-  localparam int NUM_CNT = 24;
+  localparam int NUM_CNT = 25;
   typedef logic [NUM_CNT-1:0] cnt_vec_t;
 
   // PSN serial arithmetic
