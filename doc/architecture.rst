@@ -696,8 +696,9 @@ turn adds DRR_QUANTUM bits 16:9 and the carry is held to 7 units. Retransmit pie
 ahead of picks and are charged to the same deficit, which may go down to -128 units. A
 paused retransmit piece stays at the head while new data gets the next turn.
 
-The job pipeline sizes each job in four stages after the context arrives, so the lock
-is returned 5 cycles after the response when the cache takes the write at once. The
+The job pipeline sizes each job in four stages after the context arrives, so the
+write-back is offered 5 cycles after the response and held, valid and unchanged, until
+the cache takes it. The lock-age assertion counts to the offer. The
 wake slot of a parked QP is finished in a fifth stage, which is needed only when the
 QP is pushed after the write-back.
 
@@ -726,9 +727,10 @@ rounded once per job.
 A paced QP short of one full packet is parked on the pacing wheel (``tsh_sched_wheel``),
 256 buckets of 4 ticks whose heads and tails sit in flops and whose links share the
 scheduler's link RAM. Each slot boundary makes the next bucket due, and the sequencer
-splices it whole onto a wake queue in one link write, ahead of any other op. The wake
-queue is served only when the fetch queue is empty, so WQE reads for paced QPs come
-after those of QPs waiting for their next WR. A parked QP gives its WQE slot back, like
+splices it whole onto a wake queue in one link write, ahead of any other op. While
+both the wake queue and the fetch queue hold QPs, WQE reads alternate between them.
+Serving the wake queue only when the fetch queue was empty let four unpaced QPs that
+kept ending WRs hold 256 paced QPs back for good. A parked QP gives its WQE slot back, like
 a QP blocked on window, so its WQE is read again when it wakes. We tried letting QPs
 parked for a slot or two keep theirs, but a slot held on the wheel can be the one that
 a waiting new-data fetch needs, while that fetch holds up the wake queue that would

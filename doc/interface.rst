@@ -1057,8 +1057,8 @@ A QP whose rate field is below 0xFFFF is paced. It sends payload at rate / 65,53
 the pacing base (100 or 200 Gb/s, CTRL bit 2), less the 0.14% that the token arithmetic
 below loses. A QP whose rate is 0xFFFF is not paced. A parked QP holds neither a place
 in the ready list nor a WQE slot, so paced QPs never block QPs that are not paced. Its
-WQE is read again when it leaves the wheel, and those reads come after the WQE reads of
-every QP that is not waking.
+WQE is read again when it leaves the wheel, and those reads take turns with the WQE reads
+of QPs that are not waking.
 
 Each paced QP has a token bucket. A token is 128/21 payload bytes (about 6.095), so a
 packet costs ceil(payload x 21 / 128) tokens and a full 1,024-byte packet costs 168. The
@@ -1083,9 +1083,9 @@ at the 200 Gb/s base, with 2^(e + 3) at the 100 Gb/s base. Here now is the slot 
 came last, e is the position of the rate's highest set bit (0 to 15), m is the 8 bits of
 the rate from that bit down (128 to 255), and R is the reciprocal table R(m) =
 ceil(65,536 / m). A rate of 0 parks the QP 255 slots ahead. Slot boundaries come every
-4 ticks from reset. When its slot comes, the QP joins a wake queue, whose QPs have their
-WQE read only when no other QP waits for one, and its bucket is computed afresh at its
-next turn. A wait past the span parks it at the far end, where it is computed again. A
+4 ticks from reset. When its slot comes, the QP joins a wake queue. WQE reads alternate
+between the wake queue and the fetch queue while both hold QPs, and the QP's bucket is
+computed afresh at its next turn. A wait past the span parks it at the far end, where it is computed again. A
 QP that finds its bucket still short, because the slot rounds down, is parked once
 more.
 
