@@ -36,6 +36,57 @@ resp      2 QPs, descriptors at ePSN -4 to +8 and +248 to +260, every opcode,
           selective and go-back-N QPs, flushes, bitmap reads by the ACK unit
 ========  ========================================================================
 
+Depth
+-----
+
+A bounded check can only fail on a run that fits in its depth, so the depth has to reach
+the longest sequence that a property needs. Step 0 is the reset cycle and a job of
+depth N checks steps 0 to N-1. An input that the harness offers at step 1 is seen by
+the unit at step 2. Each unit runs one locked operation at a time, and with every ready
+high an operation takes a fixed number of steps. We counted them from the units' state
+machines:
+
+* ``tsh_cmpl`` takes an event, requests the context, waits for it and writes it back,
+  which is 4 steps. An event enters the event queue at step 2, so events are taken at
+  steps 3, 7, 11 and 15. An event is released when its locked read returns, 2 steps
+  after it is taken, and its receive CQE is written 4 steps after that.
+* ``tsh_ack`` needs the same 4 steps for an operation. It would need 2 more for a bitmap
+  read, but the harness contexts hold no bitmap. Its inputs are taken at steps 2, 6 and
+  10, and the frame that the third one causes leaves at step 14.
+* ``tsh_resp`` needs 9 steps for an accepted packet with placement items (request, wait,
+  check, decide, update, write, emit). A descriptor is taken at step 2 and written back
+  at step 8, and the next one is taken at step 11 and written back at step 17. A dropped
+  packet has no placement items, and the next descriptor is then written back at step 16.
+
+This gives the following reach. No depth reaches the longest sequence of its harness.
+The ``ack`` job comes closest, with every input processed.
+
+========  =====  ===========================================  ==================================================
+Job       Depth  Reached within the depth                     Not reached
+========  =====  ===========================================  ==================================================
+cmpl      16     four events taken, three released and two    the last three CQEs of the five events (steps 17,
+                 receive CQEs written (steps 9 and 13), so    21 and 25). ``cqe_in_time`` cannot fail, because a
+                 ordering, the B rule and the SLVERR rule     watched event is released at step 5 at the
+                 are checked over two to four events          earliest, and its bound of 12 is first exceeded
+                                                              at step 18.
+ack       16     all three inputs and the frame of the third  an ACK sent by the timer after the third input,
+                 (step 14), ``ack_count`` of 0 to 3 and the   which needs one more operation after step 13,
+                 timer queue pushes                           and ``ack_count`` above 3. ``nak_sent`` can fail
+                                                              only for a NAK taken at step 2, because its bound
+                                                              of 12 is first exceeded at step 15.
+resp      17     one accepted descriptor with its placement   a second accepted descriptor, so a bitmap is taken
+                 items, or a dropped one followed by a        but never returned within the depth.
+                 second, bitmap allocation and the pool       ``accept_once`` is checked only against the four
+                 count                                        offsets counted as received long ago, and
+                                                              ``placed_once`` cannot fail.
+========  =====  ===========================================  ==================================================
+
+The five events of ``cmpl`` need depth 26 for the fifth CQE. The ``resp`` harness has no
+input budget, so its properties set the length it needs: a bitmap taken and returned
+needs depth 18, the placement items of the second packet a few steps more. At about 2.5
+times the run time per extra step, and with the ``cmpl`` job already at two thirds of
+its time limit, neither fits in CI.
+
 Completion ordering
 -------------------
 
@@ -121,14 +172,14 @@ Property                   Meaning
 Results
 -------
 
-All three jobs are bounded model checks with ``abc bmc3``, counted in cycles from the
-end of reset. The induction step was not attempted, so no property is proved for all
-time. The figures below are from ``make formal``, with the three jobs in parallel on
-an 8-core machine. The cmpl figure is from the job run alone (``FORMAL_JOBS=cmpl``)
-on a loaded machine, after the failed-QP bit moved into the context, the
-pending-failure FIFO grew to 64 entries and the owed reports became one bit per QP.
-Those 2,048 extra state bits more than doubled the time, which now takes about
-two thirds of the job's 1,500-second limit.
+All three jobs are bounded model checks with ``abc bmc3``, counted in steps from the
+reset cycle. No property is proved for all time (see Induction below). The figures
+below are from ``make formal``, with the three jobs in parallel on an 8-core machine.
+The cmpl figure is from the job run alone (``FORMAL_JOBS=cmpl``) on a loaded machine,
+after the failed-QP bit moved into the context, the pending-failure FIFO grew to 64
+entries and the owed reports became one bit per QP. Those 2,048 extra state bits more
+than doubled the time, which now takes about two thirds of the job's 1,500-second
+limit.
 
 ========  ===========  =====  =========================  ========
 Job       Engine       Depth  Result                     Time (s)
@@ -141,9 +192,9 @@ resp      abc bmc3     17     every property holds       513
 Deeper runs take about 2.5 times longer per extra cycle. The ``ack`` job was also run
 to depth 18 once and held, in about 12 minutes on a loaded machine.
 
-The latency bounds (``cqe_in_time``, ``nak_sent``, ``news_in_time``) were chosen so that
-a violation can show within these depths. A property counts as failing on any
-counterexample, and a job that times out counts as failing.
+A property counts as failing on any counterexample, and a job that times out counts as
+failing. The Depth section above says which latency bounds can show a violation within
+these depths.
 
 To show that a property can fail, a one-line fault is planted in a copy of the RTL in
 the build folder and the job is run with every other assertion removed
@@ -168,6 +219,25 @@ Checker assertion                Planted fault
 ``a_fv_pool_credit``             a freed bitmap is not taken off the in-use count
 ===============================  ===================================================
 
+Induction
+---------
+
+An induction step would prove a property for every reachable state, not only for the
+first 16 or 17 steps. It does not close for these harnesses as they stand. The harness
+reference models (the event stamps and tags of ``cmpl``, the counted reports and timer
+shadows of ``ack``, the received offsets of ``resp``) are not tied to the unit's own
+queues and counters by any assertion, so an induction step may start from a state in
+which the two disagree and then fail although no run from reset reaches that state.
+Closing it needs strengthening invariants that relate each shadow to the unit's
+registers, which have not been written.
+
+We also ran the ``ack`` job with property-directed reachability (``abc pdr`` in
+``mode prove``), which finds such invariants itself when the state is small enough. It
+ran for 54 minutes on a shared, heavily loaded machine, proved none of the six
+properties and was stopped. The ``cmpl`` and ``resp`` jobs, whose harness state is
+larger, were not run that way to the end. So all three jobs stay bounded model checks,
+and no ``.sby`` file has a prove mode.
+
 Simulation
 ----------
 
@@ -180,8 +250,8 @@ What is left out
 ----------------
 
 The proofs are bounded. They show that no violation exists within the depth from reset,
-not for every reachable state. The induction step would need strengthening invariants
-for the harness reference models. The 16-bit stamp wrap of
+not for every reachable state, and the Depth section says which sequences fit in that
+depth. The 16-bit stamp wrap of
 ``tsh_cmpl`` is not reached, because its B counter starts from zero at reset. The ACK
 timer queue and the bitmap RAMs are the unit's own, but only a few of their rows are
 used within the depth. The frame contents that the ACK unit copies from the context
