@@ -1,23 +1,62 @@
 Coverage
 ========
 
-Code coverage is measured with Verilator, because the simulator we run the tests in counts no line or branch coverage. ``make coverage`` builds every testbench of ``dv/tests.list`` once in Verilator with line, branch and user (cover property) coverage, runs each test at its listed seeds, merges the results and sums them over the RTL. It fails if any build or listed test fails, or if the total falls under 90% of lines or 90% of branches.
+Code coverage is measured with Verilator, because the simulator we run the tests in
+counts no line or branch coverage. ``make coverage`` builds each testbench of the coverage
+set once in Verilator with line, branch and user (cover property) coverage, runs every
+test of the set at its seeds, merges the results and sums them over the RTL. It is part
+of the CI test command.
+
+The run fails when any of these holds:
+
+* a testbench does not build, or a test of the set that is listed to pass fails;
+* lines or branches of ``rtl/`` fall under 90% in total;
+* a cover point of the test plan is not reached, or is missing from the merged data;
+* an exclusion removes nothing;
+* a design file with procedural code has no data, so a unit cannot drop out of the
+  total unnoticed.
+
+The coverage set
+----------------
+
+The set is ``dv/coverage/tests.txt``, one test name of ``dv/tests.list`` a line, with
+the seeds to run where they differ from the list. Everything else (testbench, file
+list, plusargs, expected result) comes from ``dv/tests.list``, so the two cannot drift
+apart. A name that is not in the list fails the run.
+
+The set holds every unit test at its listed seeds and every top-level test that is
+listed to pass at its first seed, except the long throughput and failover runs
+(``perf_64qp_1us``, ``ref_loss_perf``, ``ref_one_qp_1mib``, ``ref_failover``,
+``ref_failover_64``, ``sched_perf_mtu2048`` and ``random_start_mixed``). The testbench
+self-test is left out because it contains no RTL, and the formal checker tests
+(``fv_cmpl``, ``fv_ack``, ``fv_resp``) because they replay the unit tests of the same
+units with the same seeds, so they add checkers but no coverage. Known failures are not
+in the set. ``make coverage COVERAGE_TESTS=`` runs the whole of ``dv/tests.list`` at its
+listed seeds.
+
+When a known failure is run (with the whole list, for example), its data is dropped
+unless it passes, so only passing runs are merged.
 
 What is counted
 ---------------
 
-Only files under ``rtl/`` are counted. The models under ``rtl/macros/`` are left out because they stand in for the PDK's RAM macros in simulation and are never synthesized. Testbench, reference model and checker code is not counted either.
+Only files under ``rtl/`` are counted. The models under ``rtl/macros/`` are left out,
+because they stand in for the PDK's RAM macros in simulation and are never synthesized.
+Testbench, reference model and checker code is not counted either.
 
-Verilator records a coverage point for every statement block and for every arm of an ``if``, ``case`` and ``?:``. We merge points by source position, so a line counts as hit when any instance of its module, at any parameter setting, executes it in any passing test. The two figures are:
+Verilator records a coverage point for every statement block and for every arm of an
+``if``, ``case`` and ``?:``. We merge points by source position, so a line counts as hit
+when any instance of its module, at any parameter setting, executes it in any passing
+test. The two figures are:
 
-- lines: source lines spanned by at least one point, hit when one of those points has a nonzero count;
-- branches: arms of ``if``, ``case`` and ``?:``, each counted once per source position.
+* lines: source lines spanned by at least one point, hit when one of those points has a
+  nonzero count;
+* branches: arms of ``if``, ``case`` and ``?:``, each counted once per source position.
 
-A line that holds a whole ``if`` and its statement counts as hit when its condition is evaluated, so the branch figure is the stricter one. Code in a generate branch that no testbench elaborates has no points at all and does not show in either figure.
-
-A design file with procedural code that no passing run elaborates fails the run, so a unit cannot drop out of the total unnoticed. Files of pure wiring such as ``tsh_rdma.sv`` carry no points and are not checked.
-
-Only passing runs are merged. A test listed as a known failure is still run, but its data is dropped unless it passes.
+A line that holds a whole ``if`` and its statement counts as hit when its condition is
+evaluated, so the branch figure is the stricter one. Code in a generate branch that no
+testbench elaborates has no points at all and does not show in either figure. Files of
+pure wiring such as ``tsh_rdma.sv`` carry no points.
 
 Running it
 ----------
@@ -26,6 +65,7 @@ Running it
 
    make coverage
    make coverage BUILD_DIR=/tmp/cov NPROC=4
+   make coverage COVERAGE_TESTS=
 
 The script is ``dv/coverage/run_coverage.sh``. It writes into ``$BUILD_DIR/coverage/``:
 
@@ -40,21 +80,26 @@ The script is ``dv/coverage/run_coverage.sh``. It writes into ``$BUILD_DIR/cover
      - every line and branch of ``rtl/`` that no test reaches, with its source text
    * - ``cover_points.txt``
      - hit count of every cover point
+   * - ``tests.list``
+     - the lines of ``dv/tests.list`` that were run
    * - ``annotated/``
      - sources annotated by ``verilator_coverage``
    * - ``merged.dat``
      - merged coverage data, readable by ``verilator_coverage``
    * - ``logs/``
-     - build and run logs
+     - build and run logs, and ``seconds.txt`` with the run time of each test
 
-A unit is the directory under ``rtl/`` (``top`` for ``tsh_rdma.sv`` and the package). The table gives, per unit and in total, lines hit over lines counted and branches hit over branches counted, each with its percentage.
+A unit is the directory under ``rtl/`` (``top`` for ``tsh_rdma.sv`` and the package).
 
-The tests run under Verilator with ``+verilator+seed+N``, so a seed reproduces in Verilator but draws different numbers from the same seed in the simulator. Each run writes its pcap files under ``$BUILD_DIR/coverage/pcap/``.
+The tests run under Verilator with ``+verilator+seed+N``, so a seed reproduces in
+Verilator but draws different numbers from the same seed in the simulator. Each run
+writes its pcap files under ``$BUILD_DIR/coverage/pcap/``.
 
 Exclusions
 ----------
 
-``dv/coverage/exclusions.txt`` holds one entry a line, each with its reason. An entry that removes nothing fails the run, so stale entries do not pile up. The kinds are:
+``dv/coverage/exclusions.txt`` holds one entry a line, each with its reason. The kinds
+are:
 
 .. list-table::
    :header-rows: 1
@@ -75,54 +120,173 @@ Exclusions
      - ``testbench tb_top``
      - a testbench from the measurement, with all its tests
 
-An exclusion is meant for logic that cannot be reached or is never built into silicon, such as assertion-only code and unreachable defaults. Reachable logic that no test reaches needs a test, not an entry. The current entries are:
+An exclusion is meant for logic that cannot be reached or is never built into silicon,
+such as assertion-only code and unreachable defaults. Reachable logic that no test
+reaches needs a test, not an entry. Because other work moves the RTL, entries name
+their code by a pattern (``match`` or ``region``) rather than by line numbers wherever
+they can, and an entry that stops matching fails the run instead of going stale.
 
-- The ``ifndef SYNTHESIS`` regions. They hold the shadow counters behind the concurrent assertions and are not synthesized.
-- The top-level testbench and ``tb_tsh_cmpl``, for now, because neither builds in Verilator. The unit testbench writes its expected error completions as ``'{qp: QP_B, status: ST_REMOTE_OP_ERR}``, which leaves out two members of ``err_req_t``. Adding ``default: '0`` to the pattern fixes it.
-- In the top-level testbench, Verilator 5.052 generates C++ that does not compile for ``foreach (qps[engine, qp])`` over the reference model's array of associative arrays (``tsh_ref_qp qps[2][int]``). Writing the loop as ``foreach (qps[engine]) foreach (qps[engine][qp])`` builds and runs. The entry goes when the reference model and the scoreboard use the nested form.
+The current entries are:
+
+* the ``ifndef SYNTHESIS`` regions, which hold the shadow counters behind the concurrent
+  assertions and are not synthesized;
+* the constant functions of ``tsh_crc32`` and of the RAM wrappers, which compute the
+  CRC matrices and the macro tiling at elaboration. Verilator gives them coverage
+  points, but they never run in simulation and build no logic.
 
 Cover points
 ------------
 
-The test plan's cover points are cover properties in ``dv/coverage/cover_tsh_rdma.sv``, bound into every ``tsh_rdma`` instance. Most of them watch the event pulses that feed the statistics counters, so a cover point and its counter agree. The script adds a bind file to a build only when the testbench contains the module it binds to, so today only the top-level testbench carries them.
+The test plan's cover points are cover properties in ``dv/coverage/cover_tsh_rdma.sv``,
+bound into every ``tsh_rdma`` instance of the top-level testbench. Most of them watch the
+event pulses that feed the statistics counters, so a cover point and its counter agree.
+The script adds a bind file to a build only when the testbench contains the module it
+binds to.
 
 .. list-table::
    :header-rows: 1
 
    * - Cover point
      - Property
+     - Reached by
    * - receive buffer full
      - ``c_rx_drop_full``
+     - ``rx_buffer_full``, ``quiesce``
    * - MAC error, bad header, bad CRC
      - ``c_rx_drop_mac_err``, ``c_rx_drop_header``, ``c_rx_drop_crc``
+     - ``ref_lost_ack_retx``, ``reset_mid_traffic``, ``crc_error``
    * - QP out of range, QP not ready
      - ``c_rx_drop_qp_range``, ``c_rx_drop_qp_state``
-   * - bitmap pool empty
+     - ``cover_rx_events``, ``slverr_write`` and four more
+   * - bitmap pool empty or held immediates full
      - ``c_rx_drop_no_bitmap``
+     - ``cover_rx_events``
    * - control frame dropped
      - ``c_rx_ctrl_drop``
+     - ``cover_rx_events``, ``case_evict_expiry``
    * - duplicate arrival
      - ``c_rx_duplicate``
+     - ``ref_duplicates`` and five more
    * - ECN-marked arrival
      - ``c_rx_ecn``, ``c_rx_ecn_marked_last``
+     - ``cover_rx_events``
    * - NAK sent, RNR NAK sent
      - ``c_nak_sent``, ``c_rnr_nak_sent``
+     - ``ref_bad_key`` and eight more, ``cover_rx_events``
    * - retransmission, local loss
      - ``c_tx_retx``, ``c_tx_local_loss``
+     - ``case_lost_tail`` and ten more, ``xoff``
    * - RTO expiry, path migration, QP error
      - ``c_rto_expiry``, ``c_migration``, ``c_qp_error``
+     - ``ref_last_path_exhausted`` and others
+   * - RTO expiry while its QP's context line is being evicted or waits in the eviction
+       buffer
+     - ``c_expiry_meets_eviction``
+     - ``case_evict_expiry``
+   * - ACK whose context access finds its QP in the eviction buffer
+     - ``c_ack_meets_eviction_buffer``
+     - ``case_evict_expiry``
    * - doorbell ignored or refused
      - ``c_db_ignored``, ``c_db_refused``
+     - ``cover_rx_events``, ``cq_full`` and three more
    * - interrupt write
      - ``c_msi_sent``
+     - most top-level tests
    * - XOFF during a frame
      - ``c_xoff_in_frame``
-   * - transmit stall in a frame, receive backpressure
-     - ``c_tx_stall_in_frame``, ``c_rx_backpressure``
+     - ``xoff``
+   * - transmit stall in a frame
+     - ``c_tx_stall_in_frame``
+     - ``backpressure``
 
-Whether each point is reached is read from ``cover_points.txt`` and printed at the end of the run, and a point that no test reaches is listed there by name. A cover point that is not reached does not fail the run on its own.
+The two eviction points watch the retransmit manager's port of the context store. An
+operation of the manager is one locked read and one write-back, and an operation is
+marked when its read request is pending while the cache is filling a miss whose victim
+line belongs to the same QP, or while that QP's context waits in the eviction buffer.
+Such a request misses and is filled from the buffer, or from the SRAM after the victim
+is written back. The expiry point counts the marked operations that end in an RTO
+expiry, and the ACK point the ACK operations whose request finds the QP in the buffer.
+The evictions of interest come from other QPs' misses, so the test keeps more QPs busy
+than the cache has lines.
 
-The following cases of the test plan have no cover property yet and rest on the named test only: PSN wrap during a loss burst (``ref_psn_wrap_loss``), each NAK syndrome separately, each error status of an error completion, and a timer firing while its context is evicted from the cache under a lock wait.
+Receive backpressure was a cover point and was removed. ``o_rx_tready`` is low only in
+reset and rises at the first clock edge after it, which is the earliest edge at which
+an AXI4-Stream master may raise ``tvalid``. The specification states that receive never
+back-pressures the MAC, so the point could only be reached by a MAC that breaks the
+protocol. The top-level MAC model instead flags ``tready`` low in any cycle after the
+first one out of reset.
+
+The following cases of the test plan have no cover property and rest on the named test
+only: PSN wrap during a loss burst (``ref_psn_wrap_loss``), each NAK syndrome
+separately, and each error status of an error completion.
+
+Results
+-------
+
+The figures below are from one ``make coverage`` run with ``NPROC=3`` on a shared
+8-core machine whose load average was 30 to 60 throughout, with the coverage set as it
+stood before the second eviction test and the scheduler tests joined it. It passed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines hit
+     - Branches hit
+   * - ack
+     - 186 of 196 (94.9%)
+     - 49 of 50 (98.0%)
+   * - cmpl
+     - 217 of 220 (98.6%)
+     - 60 of 60 (100%)
+   * - common
+     - 154 of 232 (66.4%)
+     - 59 of 100 (59.0%)
+   * - ctx
+     - 239 of 241 (99.2%)
+     - 102 of 104 (98.1%)
+   * - inflight
+     - 336 of 339 (99.1%)
+     - 132 of 134 (98.5%)
+   * - mem
+     - 84 of 84 (100%)
+     - 20 of 20 (100%)
+   * - path
+     - 154 of 155 (99.4%)
+     - 54 of 54 (100%)
+   * - place
+     - 153 of 155 (98.7%)
+     - 69 of 70 (98.6%)
+   * - regs
+     - 760 of 761 (99.9%)
+     - 231 of 236 (97.9%)
+   * - resp
+     - 390 of 392 (99.5%)
+     - 121 of 124 (97.6%)
+   * - retx
+     - 637 of 641 (99.4%)
+     - 167 of 170 (98.2%)
+   * - rx
+     - 364 of 365 (99.7%)
+     - 115 of 118 (97.5%)
+   * - sched
+     - 497 of 534 (93.1%)
+     - 165 of 172 (95.9%)
+   * - tx
+     - 733 of 736 (99.6%)
+     - 244 of 250 (97.6%)
+   * - wqe
+     - 81 of 81 (100%)
+     - 28 of 28 (100%)
+   * - total
+     - 4,985 of 5,132 (97.1%)
+     - 1,616 of 1,690 (95.6%)
+
+All 25 cover points of the test plan were reached, and the one exclusion of that time
+(the ``ifndef SYNTHESIS`` regions) removed 30 lines and 18 branches. The low figure of
+``common`` comes from the constant functions that are now excluded. The run took 34 minutes, most of it building: the 20 builds took 5,048 seconds
+together and the test runs 347 seconds. No run on an idle machine with CI's job count
+has been timed.
 
 Scheduler and rate control tests
 --------------------------------
