@@ -154,13 +154,13 @@ module tb_tsh_sched;
     end
   end
 
-  task automatic check(input bit ok, input string what);
+  function automatic void check(input bit ok, input string what);
     checks++;
     if (!ok) begin
       errors++;
       $error("check failed at cycle %0d: %s", cycle, what);
     end
-  endtask
+  endfunction
 
   function automatic logic [QP_W-1:0] qp_of(input int q);
     return QP_W'(100 + q * 53);
