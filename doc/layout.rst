@@ -1,0 +1,209 @@
+Layout
+======
+
+The whole engine synthesizes to about 309,000 cells, far past the 40,000 at which a
+block is still laid out in one piece, so we lay it out unit by unit. Every unit is
+synthesized on its own from the same file list, then placed and routed from one
+configuration, ``syn/config.mk``, and one SDC, ``syn/constraints.sdc``, which
+``make synth`` also uses for the whole design. ``make pnr`` passes the unit's module as
+``DESIGN_NAME`` and its netlist as ``SYNTH_NETLIST_FILES``, and nothing else changes
+from one unit to the next. The team tools behind each step are listed in
+``tools/README.rst``.
+
+Units
+-----
+
+Each unit is one module of ``rtl/`` with everything below it. The counts are cells
+after synthesis of the unit alone, before layout adds buffers, and come from
+``make pnr`` on the RTL of the results below.
+
+================  ===========================================  ========
+Layout unit       Modules                                      Cells
+================  ===========================================  ========
+``tsh_time``      time base                                    158
+``tsh_path``      path manager                                 2,900
+``tsh_mem_mux``   memory port sharing                          2,955
+``tsh_wqe``       WQE fetch                                    3,675
+``tsh_ack``       acknowledgment                               5,714
+``tsh_inflight``  in-flight tracker                            5,961
+``tsh_sched``     scheduler                                    13,243
+``tsh_cmpl``      completion                                   15,288
+``tsh_retx``      retransmit manager                           21,175
+``tsh_ctx``       context store and cache                      22,769
+``tsh_place``     placement                                    23,686
+``tsh_resp``      responder                                    29,278
+``tsh_regs``      register and doorbell port                   36,135
+``tsh_rx``        receive parser                               41,915
+``tsh_tx_seg``    transmit segmentation                        2,343
+``tsh_tx_ackq``   transmit ACK queues                          23,252
+``tsh_tx_out``    transmit output                              24,094
+``tsh_tx_fill``   transmit fill and CRC                        26,990
+``tsh_tx``        transmit builder without the four above      27,425
+================  ===========================================  ========
+
+The transmit builder is 100,847 cells whole, so its four submodules are laid out as
+units of their own. What is left of ``tsh_tx`` (frame slot descriptors, staging RAM,
+FIFOs and the glue) is synthesized with the four as black boxes, and the pins of each
+black box are then made ports of the unit, so that it can be laid out alone. The
+receive parser has no submodule to split at and is laid out whole, slightly over the
+40,000 mark. Only the OR of the units' counter strobes in ``tsh_rdma`` itself lies
+outside every unit.
+
+Constraints
+-----------
+
+There is one clock, ``i_clk``, at 480 MHz (2,083 ps) with 50 ps of uncertainty for
+setup and hold. Every other port has its own minimum and maximum delay, and a unit
+port is constrained as if it were a top-level port.
+
+==========  ===============  ============  =============
+Port        Delay            Share of       Value
+                             the period
+==========  ===============  ============  =============
+Input       maximum          30 %          625 ps
+Input       minimum          5 %           104 ps
+Output      maximum          30 %          625 ps
+Output      minimum          -5 %          -104 ps
+==========  ===============  ============  =============
+
+Two units joined by a net thus share one period: the driver gets 70 % up to its output
+and the receiver 70 % from its input, so a path through both is covered as long as
+neither unit puts more than 40 % of the period between a port and a register. A
+combinational path from an input port to an output port gets 40 %. For hold, the
+driver must keep its output for 104 ps after the edge, which is exactly what the
+receiver assumes of its inputs.
+
+The only timing exception is a false path from ``i_rst_n``, and it applies to
+synthesis alone (``SDC_PRE_PLACEMENT=1``). The reset net is buffered only during
+placement, so before that its fan-out of tens of thousands of registers would look
+like one slow wire. In layout the reset is timed like any other input.
+
+Settings
+--------
+
+All settings are variables of the stock flow.
+
+==========================  ==========================================================
+Setting                     Value and reason
+==========================  ==========================================================
+``CORNERS``                 ``WC BC``, the slow and the fast corner of the platform,
+                            with the macros' libraries added to both
+``CORE_UTILIZATION``        45 %, except for units whose ports need a longer edge
+                            than their cells: 20 % for ``tsh_tx`` (about 14,000
+                            port bits with the cut submodules), 25 % for
+                            ``tsh_path`` and 5 % for ``tsh_mem_mux`` and
+                            ``tsh_time``
+``CORE_ASPECT_RATIO``       1, except 2 at 20 % utilization for ``tsh_inflight``,
+                            whose 2,048 x 39 macro is 167 um tall
+``PLACE_DENSITY``           0.60
+``IO_PLACER_H``,            pins on M4 and M6, and on M5 and M7, because several
+``IO_PLACER_V``             units have thousands of port bits
+``MACRO_PLACE_HALO``        2 um around every RAM macro
+``ADDITIONAL_LEFS``,        the macros that the unit's netlist instantiates, and no
+``ADDITIONAL_LIBS``         others
+``HOLD_SLACK_MARGIN``       10 ps
+``POST_CTS_TCL``            ``syn/repair_hold.tcl``, a second hold repair after the
+                            clock tree with no cap on the buffers it may add
+``GDS_ALLOW_EMPTY``         ``fake.*``, because the platform's RAM macros have no
+                            layout
+==========================  ==========================================================
+
+The second hold repair is needed because every output port must hold for 104 ps plus
+the uncertainty at the fast corner. A unit with a wide registered output, such as the
+640-bit context write of ``tsh_path``, needs several buffers on each of those bits,
+which is more than the fifth of the cell count that the repair of the stock flow
+allows.
+
+Checks
+------
+
+For every unit ``make pnr`` runs the flow to the final layout, then
+``syn/layout_timing.tcl`` in the router on the routed design with its extracted
+parasitics, then the equivalence check. ``syn/layout_report.sh`` reads what these
+wrote into one table and fails on any of the following:
+
+* a missing or unreadable figure, including a unit whose flow stopped early,
+* negative setup or hold slack at either corner,
+* a signal net with two or more pins and no wire,
+* a violation left by the detailed router,
+* an equivalence check that does not end with the two designs proved equal.
+
+Each failing path is listed below the table with its unit, corner, start and end point
+and slack. The equivalence check compares the routed netlist with the RTL of the unit,
+with the RAM macros compared at their pins. For ``tsh_tx`` it takes two steps: the
+synthesized netlist with its four black boxes against the RTL with the same black
+boxes, and then the routed netlist against that netlist cut in the same way.
+
+Results
+-------
+
+These are the figures of ``make pnr`` at 480 MHz on the RTL as it stood before the
+scheduler's timing wheel, the four-stage retransmit decision and the changes merged
+with them. They have not been measured on the current RTL. Cells are counted after
+layout, without fillers and taps, so they include the buffers that layout adds.
+Slacks are in picoseconds at the slow (WC) and the fast (BC) corner. Every unit but
+``tsh_tx`` has every net routed and no violation left by the detailed router, and its
+routed netlist was proved equal to its RTL.
+
+================  =======  ==========  =========  ==========  =========
+Unit              Cells    Setup, WC   Hold, WC   Setup, BC   Hold, BC
+================  =======  ==========  =========  ==========  =========
+``tsh_time``      473      103.1       84.4       1,097.8     11.6
+``tsh_path``      8,525    373.0       20.8       585.2       5.4
+``tsh_mem_mux``   11,170   380.4       14.9       593.7       9.5
+``tsh_wqe``       8,078    574.8       36.2       686.7       3.0
+``tsh_ack``       14,812   477.6       27.7       632.1       4.6
+``tsh_inflight``  10,842   421.6       29.9       617.3       4.0
+``tsh_sched``     26,567   176.6       22.4       530.9       2.4
+``tsh_cmpl``      32,510   269.7       34.6       571.2       7.4
+``tsh_retx``      38,348   99.5        27.6       468.8       1.8
+``tsh_ctx``       51,461   165.6       26.6       488.7       3.6
+``tsh_place``     43,934   614.1       49.9       703.8       2.5
+``tsh_resp``      58,523   51.2        31.5       637.1       9.6
+``tsh_regs``      70,598   298.1       31.1       949.1       7.4
+``tsh_rx``        77,262   429.3       46.2       913.8       5.2
+``tsh_tx_seg``    5,619    388.5       17.8       596.0       7.3
+``tsh_tx_ackq``   49,037   194.0       41.3       486.2       3.2
+``tsh_tx_out``    55,713   436.9       42.2       618.6       6.5
+``tsh_tx_fill``   43,840   422.9       23.0       614.7       5.1
+``tsh_tx``        stopped at hold repair after the clock tree
+================  =======  ==========  =========  ==========  =========
+
+``tsh_tx`` does not finish. Its clock tree, in a die sized for about 14,000 port bits,
+is 433 ps deep at the slow corner, but the minimum input delay of 104 ps is counted
+from the ideal clock edge. About 13,000 input bits therefore miss hold by up to 344 ps
+(``i_xoff[7]`` to ``xoff_r[7]``), and hold repair stops at its buffer limit after
+adding some 45,000 buffers. In the assembled chip the driving unit's clock is just as
+late, so this is a fault of the constraints, not of the RTL. The port delays should be
+taken against a clock that follows the tree, for every unit, and every unit then laid
+out again.
+
+The tightest setup paths are in the responder (51.2 ps) and the retransmit manager
+(99.5 ps). Hold is tightest at the fast corner, where the repair stops a few
+picoseconds above zero by design. The 12 units whose RTL holds an x somewhere
+(``tsh_ack``, ``tsh_cmpl``, ``tsh_ctx``, ``tsh_mem_mux``, ``tsh_path``, ``tsh_place``,
+``tsh_regs``, ``tsh_resp``, ``tsh_retx``, ``tsh_sched``, ``tsh_tx_ackq`` and
+``tsh_tx_out``) were proved with that x free to take any value.
+
+A unit takes 3 to 10 minutes of layout on three cores of a shared machine, and one to
+three minutes each for its synthesis and its equivalence check. ``make pnr`` over the
+other 18 units took 91 minutes, 11 of them for the synthesis of the whole design.
+``tsh_inflight`` first stopped at the floorplan, because its macro did not fit a square
+core, and was laid out again alone (``make pnr-unit PNR_UNIT=tsh_inflight``) once its
+core was made taller, in 4 minutes. ``tsh_tx`` was run alone in the same way.
+
+Netlist simulation
+------------------
+
+``make gls`` synthesizes the whole design and runs two tests on the netlist with the
+PDK's cell models and RAM models of ``rtl/macros``, without delays. The first is
+``e2e_one_qp`` of the two-engine testbench with both engines replaced by the netlist.
+The second, ``dv/gls/tb_reset_x.sv``, starts the netlist with every register unknown,
+holds reset for 16 cycles with every input idle, and then checks for 2,200 cycles,
+past the 2,048-cycle sweep of the in-flight table, that every valid and ready at the
+ports is known and that no valid is asserted. A ``tlast`` or ``wlast`` is checked only
+while its valid is high.
+
+On the same RTL as the layout results both tests pass (``make gls``). In ``e2e_one_qp`` the reference
+model made 878 checks with no error, and the 300 frames captured in each direction
+have clean framing. The two tests ran side by side in six and a half minutes.
