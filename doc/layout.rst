@@ -1,7 +1,7 @@
 Layout
 ======
 
-The whole engine synthesizes to about 309,000 cells, far past the 40,000 at which a
+The whole engine synthesizes to about 345,000 cells (``make synth``), far past the 40,000 at which a
 block is still laid out in one piece, so we lay it out unit by unit. Every unit is
 synthesized on its own from the same file list, then placed and routed from one
 configuration, ``syn/config.mk``, and one SDC, ``syn/constraints.sdc``, which
