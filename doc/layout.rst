@@ -179,7 +179,16 @@ taken against a clock that follows the tree, for every unit, and every unit then
 out again.
 
 The tightest setup paths are in the responder (51.2 ps) and the retransmit manager
-(99.5 ps). Hold is tightest at the fast corner, where the repair stops a few
+(99.5 ps).
+
+The units below were laid out again alone on the current RTL
+(``make pnr-unit PNR_UNIT=UNIT``), with the same checks, and pass them all.
+
+================  =======  ==========  =========  ==========  =========
+Unit              Cells    Setup, WC   Hold, WC   Setup, BC   Hold, BC
+================  =======  ==========  =========  ==========  =========
+``tsh_retx``      38,546   175.4       65.9       491.9       7.5
+================  =======  ==========  =========  ==========  ========= Hold is tightest at the fast corner, where the repair stops a few
 picoseconds above zero by design. The 12 units whose RTL holds an x somewhere
 (``tsh_ack``, ``tsh_cmpl``, ``tsh_ctx``, ``tsh_mem_mux``, ``tsh_path``, ``tsh_place``,
 ``tsh_regs``, ``tsh_resp``, ``tsh_retx``, ``tsh_sched``, ``tsh_tx_ackq`` and
@@ -204,6 +213,7 @@ past the 2,048-cycle sweep of the in-flight table, that every valid and ready at
 ports is known and that no valid is asserted. A ``tlast`` or ``wlast`` is checked only
 while its valid is high.
 
-On the same RTL as the layout results both tests pass (``make gls``). In ``e2e_one_qp`` the reference
-model made 878 checks with no error, and the 300 frames captured in each direction
-have clean framing. The two tests ran side by side in six and a half minutes.
+On the current RTL both tests pass (``make gls``), as they did on the RTL of the
+layout results. In ``e2e_one_qp`` the reference model made 878 checks with no error,
+and the 300 frames captured in each direction have clean framing. The two tests ran
+side by side in six to seven minutes, after five to eleven minutes of synthesis.
