@@ -189,6 +189,8 @@ Unit              Cells    Setup, WC   Hold, WC   Setup, BC   Hold, BC
 ================  =======  ==========  =========  ==========  =========
 ``tsh_retx``      38,546   175.4       65.9       491.9       7.5
 ``tsh_sched``     62,508   181.6       43.1       501.6       9.7
+``tsh_inflight``  11,782   413.5       49.8       604.7       3.2
+``tsh_cmpl``      42,526   264.4       35.3       571.5       5.7
 ================  =======  ==========  =========  ==========  ========= Hold is tightest at the fast corner, where the repair stops a few
 picoseconds above zero by design. The 12 units whose RTL holds an x somewhere
 (``tsh_ack``, ``tsh_cmpl``, ``tsh_ctx``, ``tsh_mem_mux``, ``tsh_path``, ``tsh_place``,
