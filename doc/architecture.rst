@@ -527,6 +527,8 @@ tracker:
   range is done.
 * An urgent piece leaves the in-flight tracker through its own output register, which the
   scheduler sees ahead of the ordinary piece queue.
+* The scheduler takes an urgent piece while an ordinary fetch waits, and the WQE fetch
+  keeps the last free retransmit slot for an urgent fetch.
 * A visit no longer waits for room in the 8-entry range queue. A visit that finds the
   queue full still counts its retry and moves the deadline, so the migration keeps its
   time, but its resend or probe is dropped and the mark stays where it was. The
@@ -548,30 +550,32 @@ Visit, path write and release              about 64 cycles, times the migrations
                                            ahead of it in the same bucket              each
 In-flight tracker                          one ordinary piece step, then the urgent    0.1 us
                                            walk
-Retransmit slot                            the piece whose fetch waits and then the    1.4 us
-                                           urgent piece each need one slot, and a
-                                           slot frees within 4 packets
+Retransmit slot                            the WQE fetch keeps the last free           0.2 us
+                                           retransmit slot for urgent fetches, and
+                                           the scheduler takes an urgent piece while
+                                           an ordinary fetch waits, so only another
+                                           one-packet urgent piece can hold it
 WQE read                                   1 us memory latency, reads in order         1.1 us
 Urgent pieces ahead                        up to 4 one-packet urgent jobs              0.7 us
 Job register, job being cut, committed     64 KB + 64 KB + 40 KB of new data at        6.7 us
 payload                                    25 GB/s, which already covers the payload
                                            read of the urgent packet
-Total, one migration in its bucket                                                     10.1 us
+Total, one migration in its bucket                                                     8.9 us
 =========================================  ==========================================  =======
 
-MIGRATE_LEAD plus the 1 us of slack in the requirement gives 13 us, which leaves 2.9 us,
-or about 22 more migrations in the same 1 us bucket. Under DRR at full load the QPs take
+MIGRATE_LEAD plus the 1 us of slack in the requirement gives 13 us, which leaves 4.1 us,
+or about 31 more migrations in the same 1 us bucket. Under DRR at full load the QPs take
 their turns one after another, a quantum (2.7 us of line time) apart, so the sends and
 ACKs that set their deadlines, and hence their migrating visits, are spread by that much
-and meet at most two to a bucket. The bound does not hold when more than about 22 QPs
+and meet at most two to a bucket. The bound does not hold when more than about 31 QPs
 had their deadlines set within the same microsecond. The largest
 item is the new data already handed to the transmit builder, which the scheduler cannot
 overtake.
 
 ``make test`` measures the result in ``ref_failover`` (8 QPs) and ``ref_failover_64``
 (64 QPs at full load), from the time the specification's rules last set each QP's
-deadline to its first packet on the new path. The worst QP takes 155.0 us and 155.9 us,
-so the migrating visit at 148 us is followed by its first packet within 7.9 us. With the
+deadline to its first packet on the new path. The worst QP takes 153.5 us and 153.3 us,
+so the migrating visit at 148 us is followed by its first packet within 5.5 us. With the
 migrating visit at the ordinary RTO_LEAD instead, the same tests gave 163.7 us and
 172.7 us, and 3 of the 8 QPs and most of the 64 missed 161 us.
 
@@ -588,7 +592,7 @@ would cure this, and it is not built.
 ACK at time 0. Visits come at 37, 77 and 117 us (the lead is 3 us) for expiries 1 to 3.
 The first resends the old PSNs, the second and third one packet each. After the third,
 retry_count equals 3, so the fourth visit comes at 160 - 12 = 148 us. It migrates to
-path 1 and releases the urgent resend of acked_psn, which leaves within the 10.1 us of
+path 1 and releases the urgent resend of acked_psn, which leaves within the 8.9 us of
 the budget, by 158 us. The ACK from path 1 then queues the rest of the window.
 
 Errors and flush
@@ -695,8 +699,9 @@ turn adds DRR_QUANTUM bits 16:9 and the carry is held to 7 units. Retransmit pie
 ahead of picks and are charged to the same deficit, which may go down to -128 units. A
 paused retransmit piece stays at the head while new data gets the next turn.
 
-The job pipeline sizes each job in four stages after the context arrives, so the lock
-is returned 5 cycles after the response when the cache takes the write at once. The
+The job pipeline sizes each job in four stages after the context arrives, so the
+write-back is offered 5 cycles after the response and held, valid and unchanged, until
+the cache takes it. The lock-age assertion counts to the offer. The
 wake slot of a parked QP is finished in a fifth stage, which is needed only when the
 QP is pushed after the write-back.
 
@@ -725,16 +730,20 @@ rounded once per job.
 A paced QP short of one full packet is parked on the pacing wheel (``tsh_sched_wheel``),
 256 buckets of 4 ticks whose heads and tails sit in flops and whose links share the
 scheduler's link RAM. Each slot boundary makes the next bucket due, and the sequencer
-splices it whole onto a wake queue in one link write, ahead of any other op. The wake
-queue is served only when the fetch queue is empty, so WQE reads for paced QPs come
-after those of QPs waiting for their next WR. A QP
-parked for more than two slots gives its WQE slot back, like a QP blocked on window, so
-its WQE is read again when it wakes and paced QPs cannot hold the slots that unpaced
-ones need for long. A QP whose bucket fills within two slots keeps its slot, and the
-wake queue passes it straight to the ready list. The bucket cap of 8 KB plus two slots of
-refill is the same at every MTU, so a QP with 1 KB packets that waited long for its WQE
-catches up in one job of up to 8 packets. The
-wait in slots is the shortfall times the reciprocal of the rate. The rate is
+splices it whole onto a wake queue in one link write, ahead of any other op. While
+both the wake queue and the fetch queue hold QPs, WQE reads alternate between them.
+Serving the wake queue only when the fetch queue was empty let four unpaced QPs that
+kept ending WRs hold 256 paced QPs back for good. A parked QP gives its WQE slot back, like
+a QP blocked on window, so its WQE is read again when it wakes. We tried letting QPs
+parked for a slot or two keep theirs, but a slot held on the wheel can be the one that
+a waiting new-data fetch needs, while that fetch holds up the wake queue that would
+return it, and with 256 paced QPs that loop closed. The bucket cap of 8 KB plus two
+slots of refill is the same at every MTU, so a QP with 1 KB packets that waited long for
+its WQE catches up in one job of up to 8 packets. A QP woken with nothing outstanding
+starts from one full packet, because its stamp may be older than the 12-bit time
+reaches.
+
+The wait in slots is the shortfall times the reciprocal of the rate. The rate is
 normalized to an 8-bit mantissa m and an exponent, the 128-entry table
 (``tsh_sched_recip``, written by ``rtl/sched/gen_recip.py``) gives ceil(65,536 / m),
 and the product is shifted by the exponent. The mantissa is truncated and the table
@@ -805,11 +814,12 @@ The clock period is 2.08 ns. The RTL follows these rules so that every stage fit
   because it is undefined after a write.
 * Every AXI channel of the memory port passes a two-entry skid buffer, so no client's
   ready or data logic reaches a port.
-* The retransmit manager decides on a locked context in three registered stages. The
-  first takes the context with every 24-bit difference and compare it needs, the
-  second decides on 9-bit offsets (the window keeps every outstanding count within
-  256), and the third adds the chosen offset back to a PSN and picks the wheel bucket.
-  The write-back leaves 3 cycles after the response.
+* The retransmit manager decides on a locked context in four registered stages. The
+  first takes the context alone, because the cache's forward select fills most of the
+  response cycle. The second forms every 24-bit difference and compare the decision
+  needs, the third decides on 9-bit offsets (the window keeps every outstanding count
+  within 256), and the fourth adds the chosen offset back to a PSN and picks the wheel
+  bucket. The write-back is presented 4 cycles after the response.
 
 ``make synth`` times the whole design before layout, and ``make pnr`` times each unit
 after layout at both corners. ``doc/layout.rst`` describes the units, the constraints
