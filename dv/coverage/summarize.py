@@ -75,7 +75,7 @@ class Exclusion:
         return lines
 
 
-def read_exclusions(path):
+def read_exclusions(path, waived):
     entries = []
     for number, text in enumerate(Path(path).read_text().splitlines(), 1):
         text = text.strip()
@@ -85,6 +85,12 @@ def read_exclusions(path):
         kind = words[0]
         rest = words[1] if len(words) > 1 else ""
         if kind == "testbench":
+            continue
+        if kind == "unreached":
+            name, _, reason = rest.partition(" ")
+            if not reason.strip():
+                sys.exit(f"coverage: exclusions line {number}: no reason given")
+            waived[name] = reason.strip()
             continue
         if kind in ("line", "lines"):
             target, _, reason = rest.partition(" ")
@@ -127,7 +133,8 @@ def main():
     cover_files = sys.argv[4:]
     out_dir = Path(out_dir)
     points = read_points(merged)
-    exclusions = read_exclusions(exclusions_path)
+    waived = {}
+    exclusions = read_exclusions(exclusions_path, waived)
 
     design = [p for p in points
               if p.get("f", "").startswith(RTL_ROOT) and not p["f"].startswith(MODEL_ROOT)]
@@ -235,7 +242,18 @@ def main():
     print(f"cover points: {len(planned) - len(unreached)}/{len(planned)} of the test plan reached"
           f" (see {out_dir / 'cover_points.txt'})")
     for name in unreached:
-        print(f"  not reached: {name}" + (" (no data: not built into any passing run)" if name in missing else ""))
+        note = " (no data: not built into any passing run)" if name in missing else ""
+        if name in waived:
+            print(f"  KNOWN UNREACHED {name}: {waived[name]}{note}")
+        else:
+            print(f"  not reached: {name}{note}")
+    for name in waived:
+        if name not in planned:
+            print(f"coverage: waiver for {name}, which is no cover point of the test plan")
+        elif name not in unreached:
+            print(f"  UNEXPECTEDLY REACHED {name} (listed as unreached: {waived[name]})")
+    unknown_waivers = [name for name in waived if name not in planned]
+    unreached = [name for name in unreached if name not in waived]
     print(f"not hit: {out_dir / 'uncovered.txt'}, annotated sources: {out_dir / 'annotated'}")
 
     # Design files with procedural code that no passing run elaborated. Verilator
@@ -251,6 +269,8 @@ def main():
         status = 1
     if unreached:
         print(f"coverage: {len(unreached)} cover points of the test plan not reached")
+        status = 1
+    if unknown_waivers:
         status = 1
     if unmeasured:
         print("coverage: no data for " + ", ".join(unmeasured))
