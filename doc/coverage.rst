@@ -224,8 +224,10 @@ Results
 -------
 
 The figures below are from one ``make coverage`` run with ``NPROC=3`` on a shared
-8-core machine whose load average was 30 to 60 throughout, with the coverage set as it
-stood before the second eviction test and the scheduler tests joined it. It passed.
+8-core machine whose load average was 40 to 60 throughout, on the coverage set and RTL
+of this branch. The run failed on one cover point, ``c_expiry_meets_eviction``, which
+no test of the set reaches (see below). With that point listed as known unreached, the
+summary step passes on the same data.
 
 .. list-table::
    :header-rows: 1
@@ -237,20 +239,20 @@ stood before the second eviction test and the scheduler tests joined it. It pass
      - 186 of 196 (94.9%)
      - 49 of 50 (98.0%)
    * - cmpl
-     - 217 of 220 (98.6%)
-     - 60 of 60 (100%)
+     - 230 of 233 (98.7%)
+     - 66 of 66 (100%)
    * - common
-     - 154 of 232 (66.4%)
-     - 59 of 100 (59.0%)
+     - 158 of 159 (99.4%)
+     - 59 of 60 (98.3%)
    * - ctx
      - 239 of 241 (99.2%)
      - 102 of 104 (98.1%)
    * - inflight
-     - 336 of 339 (99.1%)
-     - 132 of 134 (98.5%)
+     - 391 of 394 (99.2%)
+     - 157 of 160 (98.1%)
    * - mem
-     - 84 of 84 (100%)
-     - 20 of 20 (100%)
+     - 64 of 64 (100%)
+     - 18 of 18 (100%)
    * - path
      - 154 of 155 (99.4%)
      - 54 of 54 (100%)
@@ -259,34 +261,41 @@ stood before the second eviction test and the scheduler tests joined it. It pass
      - 69 of 70 (98.6%)
    * - regs
      - 760 of 761 (99.9%)
-     - 231 of 236 (97.9%)
+     - 233 of 238 (97.9%)
    * - resp
      - 390 of 392 (99.5%)
      - 121 of 124 (97.6%)
    * - retx
-     - 637 of 641 (99.4%)
-     - 167 of 170 (98.2%)
+     - 678 of 686 (98.8%)
+     - 176 of 182 (96.7%)
    * - rx
      - 364 of 365 (99.7%)
      - 115 of 118 (97.5%)
    * - sched
-     - 497 of 534 (93.1%)
-     - 165 of 172 (95.9%)
+     - 633 of 756 (83.7%)
+     - 208 of 210 (99.0%)
    * - tx
-     - 733 of 736 (99.6%)
-     - 244 of 250 (97.6%)
+     - 765 of 768 (99.6%)
+     - 258 of 264 (97.7%)
    * - wqe
      - 81 of 81 (100%)
      - 28 of 28 (100%)
    * - total
-     - 4,985 of 5,132 (97.1%)
-     - 1,616 of 1,690 (95.6%)
+     - 5,246 of 5,406 (97.0%)
+     - 1,713 of 1,746 (98.1%)
 
-All 25 cover points of the test plan were reached, and the one exclusion of that time
-(the ``ifndef SYNTHESIS`` regions) removed 30 lines and 18 branches. The low figure of
-``common`` comes from the constant functions that are now excluded. The run took 34 minutes, most of it building: the 20 builds took 5,048 seconds
-together and the test runs 347 seconds. No run on an idle machine with CI's job count
-has been timed.
+24 of the 25 cover points of the test plan were reached. The three exclusions removed
+107 lines and 58 branches. The low line figure of ``sched`` comes mostly from
+``tsh_sched_recip``, a case table of constants of which the tests use a few entries
+(105 of its lines are not hit). The run took 28 minutes, most of it building, and no
+run on an idle machine with CI's job count has been timed.
+
+``c_expiry_meets_eviction`` was reached once by ``case_evict_expiry`` at seed 1 before
+the retransmit manager was reworked into three stages. Since then neither
+``case_evict_expiry`` nor ``case_evict_sets`` reaches it, so it is listed as
+``unreached`` in ``dv/coverage/exclusions.txt``. An ``unreached`` entry is printed as
+known unreached and does not fail the run, and a listed point that is reached is
+printed as unexpectedly reached.
 
 Scheduler and rate control tests
 --------------------------------
