@@ -182,10 +182,10 @@ binds to.
    * - RTO expiry while its QP's context line is being evicted or waits in the eviction
        buffer
      - ``c_expiry_meets_eviction``
-     - ``case_evict_expiry``
+     - none, known unreached (see Results)
    * - ACK whose context access finds its QP in the eviction buffer
      - ``c_ack_meets_eviction_buffer``
-     - ``case_evict_expiry``
+     - ``case_evict_expiry``, ``case_evict_sets``
    * - doorbell ignored or refused
      - ``c_db_ignored``, ``c_db_refused``
      - ``cover_rx_events``, ``cq_full`` and three more
