@@ -163,6 +163,8 @@ module tsh_sched
   logic pop_apply_r;
   logic pop_ready_r;
   logic pop_wake_r;
+  logic wake_turn_r;
+  logic fetch_from_wake;
 
   // Link RAM
   logic link_en;
@@ -244,7 +246,6 @@ module tsh_sched
   logic [BUDGET_W-1:0] j_unit_charge_r;
   logic [WHEEL_W-1:0] j_wake_slots_r;
   logic j_tokens_short_r;
-  logic j_short_wait_r;
   logic [15:0] j_local_hi_inc_r;
   logic [31:0] j_remote_hi_inc_r;
   logic [SQ_IDX_W-1:0] j_sq_ci_inc_r;
@@ -348,7 +349,6 @@ module tsh_sched
   logic use_urgent_r;
   retx_ready_t retx_head;
 
-  logic ctx_wr_fire;
 
   // Op selection
   assign work_enable = run_r && i_cfg.enable && !i_cfg.quiesce;
@@ -356,9 +356,11 @@ module tsh_sched
                  && append_push_ready && arm_push_ready;
   assign can_fetch = work_enable && (fetch_list_r.nonempty || wake_list_r.nonempty) && !fetch_valid_r;
 
-  // QPs back from the wheel are fetched only when no other QP waits for its
-  // WQE, so paced QPs never hold up the WQE reads of unpaced ones.
-  assign fetch_head = fetch_list_r.nonempty ? fetch_list_r.head : wake_list_r.head;
+  // When both queues wait, fetches alternate between them, so a QP back from
+  // the wheel waits behind at most one fetch-queue QP for each wake-queue QP
+  // ahead of it, and the fetch queue is never held up for longer than that.
+  assign fetch_from_wake = wake_list_r.nonempty && (!fetch_list_r.nonempty || wake_turn_r);
+  assign fetch_head = fetch_from_wake ? wake_list_r.head : fetch_list_r.head;
   assign fetched_retx_fire = i_fetched_valid && i_fetched.retx
                           && (i_fetched.urgent ? (urgent_pending_valid && urgent_push_ready)
                                                : (pending_valid && rready_push_ready));
@@ -504,7 +506,7 @@ module tsh_sched
       end
       if (start_pick) begin
         pick_turn_r <= 1'b0;
-      end else if (start_wake || start_ack_wake || start_fetch || start_fetched || start_retx) begin
+      end else if (start_wake || start_ack_wake || start_fetch || start_fetched) begin
         pick_turn_r <= 1'b1;
       end
     end
@@ -644,10 +646,14 @@ module tsh_sched
       pop_apply_r <= 1'b0;
       pop_ready_r <= 1'b0;
       pop_wake_r <= 1'b0;
+      wake_turn_r <= 1'b0;
     end else begin
       pop_apply_r <= start_pick || start_fetch;
       pop_ready_r <= start_pick;
-      pop_wake_r <= start_fetch && !fetch_list_r.nonempty;
+      pop_wake_r <= start_fetch && fetch_from_wake;
+      if (start_fetch && fetch_list_r.nonempty && wake_list_r.nonempty) begin
+        wake_turn_r <= !fetch_from_wake;
+      end
       if (pop_apply_r) begin
         if (pop_wake_r) begin
           wake_list_r <= list_popped(wake_list_r, link_rdata);
@@ -865,7 +871,6 @@ module tsh_sched
     j_count_r <= fits ? avail[7:0] : lim_tokens;
     j_unit_charge_r <= fits ? units_fit : units_cut;
     j_token_charge_r <= fits ? tokens_fit : tokens_cut;
-    j_short_wait_r <= ({6'd0, j_shortfall_r} <= (i_cfg.pace_200g ? (c_rate >> 4) : (c_rate >> 5)));
     j_wake_prod_r <= j_shortfall_r * j_recip_r;
     j_bytes_left_r <= j_wqe_r.length - j_offset_r;
     j_local_lo_r <= {1'b0, j_wqe_r.local_addr[31:0]} + {1'b0, j_offset_r};
@@ -1088,18 +1093,17 @@ module tsh_sched
             dec_slot_free = 1'b1;
             dec_arm = j_window_ok_r && c_idle;
           end else if (c_paced && j_tokens_short_r) begin
-            // A QP parked for more than two slots gives its WQE slot back like
-            // a blocked one, so paced QPs cannot hold the slots that unpaced
-            // ones need. Parking keeps token_time at the last job, so the
-            // refill is rounded once per job. Only a stamp that the 12-bit
-            // elapsed time could outrun is moved, and then the retransmit
-            // manager must count the last job as old.
+            // A parked QP gives its WQE slot back like a blocked one. A slot
+            // held on the wheel could be the last one that a waiting fetch
+            // needs, while the fetch blocks the wake queue that would return
+            // it. Parking keeps token_time at the last job, so the refill is
+            // rounded once per job. Only a stamp that the 12-bit elapsed time
+            // could outrun is moved, and then the retransmit manager must
+            // count the last job as old.
             dec_sched.list = LIST_WHEEL;
+            dec_sched.slot_valid = 1'b0;
+            dec_slot_free = 1'b1;
             dec_push = PUSH_WHEEL;
-            if (!j_short_wait_r) begin
-              dec_sched.slot_valid = 1'b0;
-              dec_slot_free = 1'b1;
-            end
             if (park_fold) begin
               dec_sched.tokens = j_balance_r;
               dec_sched.token_time = c_now;
@@ -1165,7 +1169,6 @@ module tsh_sched
 
   // The write-back leaves straight from the decision to keep the lock short,
   // and from the registered copy if the cache does not take it at once.
-  assign ctx_wr_fire = o_ctx_wr_valid && i_ctx_wr_ready;
   assign o_ctx_wr_valid = (state_r == S_CTX_WR) || (state_r == S_DECIDE && lock_r);
 
   always_comb begin
@@ -1386,7 +1389,7 @@ module tsh_sched
       if (i_ctx_rsp_valid && lock_r) begin
         lock_held_r <= 1'b1;
         lock_age_r <= '0;
-      end else if (ctx_wr_fire) begin
+      end else if (o_ctx_wr_valid) begin
         lock_held_r <= 1'b0;
       end else if (lock_held_r) begin
         lock_age_r <= lock_age_r + 4'd1;
@@ -1433,6 +1436,9 @@ module tsh_sched
 
   a_lock_returned : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     lock_held_r |-> (lock_age_r < 4'(LOCK_CYCLES)));
+
+  a_ctx_wr_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_ctx_wr_valid && !i_ctx_wr_ready) |=> (o_ctx_wr_valid && $stable(o_ctx_wr)));
 
   a_job_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_job_valid && !i_job_ready) |=> (o_job_valid && $stable(o_job)));
