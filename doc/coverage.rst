@@ -224,8 +224,10 @@ Results
 -------
 
 The figures below are from one ``make coverage`` run with ``NPROC=3`` on a shared
-8-core machine whose load average was 40 to 60 throughout, on the coverage set and RTL
-of this branch. The run failed on one cover point, ``c_expiry_meets_eviction``, which
+8-core machine whose load average was 40 to 60 throughout. It ran before the last
+changes of the transmit builder and WQE fetch were merged, with ``sched_aimd`` in the
+set and ``case_slverr_16qp`` not yet in it, so the figures will move a little. The run
+failed on one cover point, ``c_expiry_meets_eviction``, which
 no test of the set reaches (see below). With that point listed as known unreached, the
 summary step passes on the same data.
 
