@@ -462,6 +462,31 @@ module tb_mem_mux;
     end
   end
 
+  // Round robin on AW: while one writer waits, no other writer is granted twice
+  int aw_grants_seen [WRITERS][WRITERS];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (aw_grants_seen[c, o]) aw_grants_seen[c][o] = 0;
+    end else begin
+      for (int c = 0; c < WRITERS; c++) begin
+        if (aw_valid[c] && !aw_ready[c]) begin
+          for (int o = 0; o < WRITERS; o++) begin
+            if (o != c && aw_valid[o] && aw_ready[o]) begin
+              aw_grants_seen[c][o]++;
+              checks++;
+              if (aw_grants_seen[c][o] > 1) begin
+                fail($sformatf("writer %0d granted twice while writer %0d waited", o, c));
+              end
+            end
+          end
+        end else begin
+          for (int o = 0; o < WRITERS; o++) aw_grants_seen[c][o] = 0;
+        end
+      end
+    end
+  end
+
   // Idle must be low while anything is outstanding
   int owed;
 
