@@ -182,7 +182,7 @@ binds to.
    * - RTO expiry while its QP's context line is being evicted or waits in the eviction
        buffer
      - ``c_expiry_meets_eviction``
-     - none, known unreached (see Results)
+     - ``case_evict_expiry``, ``case_evict_sets`` (the merged run does not tell which)
    * - ACK whose context access finds its QP in the eviction buffer
      - ``c_ack_meets_eviction_buffer``
      - ``case_evict_expiry``, ``case_evict_sets``
@@ -223,13 +223,10 @@ separately, and each error status of an error completion.
 Results
 -------
 
-The figures below are from one ``make coverage`` run with ``NPROC=3`` on a shared
-8-core machine whose load average was 40 to 60 throughout. It ran before the last
-changes of the transmit builder and WQE fetch were merged, with ``sched_aimd`` in the
-set and ``case_slverr_16qp`` not yet in it, so the figures will move a little. The run
-failed on one cover point, ``c_expiry_meets_eviction``, which
-no test of the set reaches (see below). With that point listed as known unreached, the
-summary step passes on the same data.
+The figures below are from the ``make coverage`` step of one run of ``.ci/run`` on a
+clean checkout, on an 8-core machine with ``NPROC=8`` and other work running beside it.
+All 25 cover points of the test plan were reached, so the run passed. The three
+exclusions removed 107 lines and 58 branches.
 
 .. list-table::
    :header-rows: 1
@@ -238,11 +235,11 @@ summary step passes on the same data.
      - Lines hit
      - Branches hit
    * - ack
-     - 186 of 196 (94.9%)
+     - 188 of 198 (94.9%)
      - 49 of 50 (98.0%)
    * - cmpl
-     - 230 of 233 (98.7%)
-     - 66 of 66 (100%)
+     - 231 of 235 (98.3%)
+     - 65 of 66 (98.5%)
    * - common
      - 158 of 159 (99.4%)
      - 59 of 60 (98.3%)
@@ -250,54 +247,47 @@ summary step passes on the same data.
      - 239 of 241 (99.2%)
      - 102 of 104 (98.1%)
    * - inflight
-     - 391 of 394 (99.2%)
-     - 157 of 160 (98.1%)
+     - 390 of 393 (99.2%)
+     - 158 of 160 (98.8%)
    * - mem
-     - 64 of 64 (100%)
-     - 18 of 18 (100%)
+     - 64 of 64 (100.0%)
+     - 18 of 18 (100.0%)
    * - path
      - 154 of 155 (99.4%)
-     - 54 of 54 (100%)
+     - 54 of 54 (100.0%)
    * - place
      - 153 of 155 (98.7%)
-     - 69 of 70 (98.6%)
+     - 70 of 70 (100.0%)
    * - regs
      - 760 of 761 (99.9%)
      - 233 of 238 (97.9%)
    * - resp
      - 390 of 392 (99.5%)
-     - 121 of 124 (97.6%)
+     - 122 of 124 (98.4%)
    * - retx
-     - 678 of 686 (98.8%)
-     - 176 of 182 (96.7%)
+     - 683 of 689 (99.1%)
+     - 180 of 184 (97.8%)
    * - rx
      - 364 of 365 (99.7%)
      - 115 of 118 (97.5%)
    * - sched
-     - 633 of 756 (83.7%)
-     - 208 of 210 (99.0%)
+     - 623 of 757 (82.3%)
+     - 206 of 210 (98.1%)
    * - tx
-     - 765 of 768 (99.6%)
-     - 258 of 264 (97.7%)
+     - 770 of 773 (99.6%)
+     - 260 of 266 (97.7%)
    * - wqe
-     - 81 of 81 (100%)
-     - 28 of 28 (100%)
+     - 81 of 81 (100.0%)
+     - 30 of 30 (100.0%)
    * - total
-     - 5,246 of 5,406 (97.0%)
-     - 1,713 of 1,746 (98.1%)
+     - 5,248 of 5,418 (96.9%)
+     - 1,721 of 1,752 (98.2%)
 
-24 of the 25 cover points of the test plan were reached. The three exclusions removed
-107 lines and 58 branches. The low line figure of ``sched`` comes mostly from
-``tsh_sched_recip``, a case table of constants of which the tests use a few entries
-(105 of its lines are not hit). The run took 28 minutes, most of it building, and no
-run on an idle machine with CI's job count has been timed.
-
-``c_expiry_meets_eviction`` was reached once by ``case_evict_expiry`` at seed 1 before
-the retransmit manager was reworked into three stages. Since then neither
-``case_evict_expiry`` nor ``case_evict_sets`` reaches it, so it is listed as
-``unreached`` in ``dv/coverage/exclusions.txt``. An ``unreached`` entry is printed as
-known unreached and does not fail the run, and a listed point that is reached is
-printed as unexpectedly reached.
+The low line figure of ``sched`` comes mostly from ``tsh_sched_recip``, a case table of
+constants of which the tests use a few entries. Both context cache points
+(``c_expiry_meets_eviction`` and ``c_ack_meets_eviction_buffer``) were reached twice.
+An ``unreached`` entry in ``dv/coverage/exclusions.txt`` would print a point as known
+unreached without failing the run, and no point is listed that way now.
 
 Scheduler and rate control tests
 --------------------------------
