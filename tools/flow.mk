@@ -39,3 +39,7 @@ EQUIV_CMD = EQUIV_BLACKBOXES="$(PNR_SUBMODULES)" EQUIV_SYNTH_NETLIST=$(PNR_UNIT_
 # Netlist simulation: the kit's cell models carry specify blocks, which are
 # turned off because the netlist is run without delays
 GLS_SIM_OPTIONS = -nospecify
+
+# Port delays follow the clock tree: the router gives the virtual port clock
+# of the SDC the latency of the unit's tree at every step
+export PNR_ALIGN_VIRTUAL_CLOCKS := 1
