@@ -41,5 +41,6 @@ EQUIV_CMD = EQUIV_BLACKBOXES="$(PNR_SUBMODULES)" EQUIV_SYNTH_NETLIST=$(PNR_UNIT_
 GLS_SIM_OPTIONS = -nospecify
 
 # Port delays follow the clock tree: the router gives the virtual port clock
-# of the SDC the latency of the unit's tree at every step
-export PNR_ALIGN_VIRTUAL_CLOCKS := 1
+# of the SDC the latency of the unit's tree at every step. The stock flow drops
+# variables from the environment, so this goes on its command line.
+PNR_FLOW_ARGS := PNR_ALIGN_VIRTUAL_CLOCKS=1
