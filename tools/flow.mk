@@ -39,8 +39,3 @@ EQUIV_CMD = EQUIV_BLACKBOXES="$(PNR_SUBMODULES)" EQUIV_SYNTH_NETLIST=$(PNR_UNIT_
 # Netlist simulation: the kit's cell models carry specify blocks, which are
 # turned off because the netlist is run without delays
 GLS_SIM_OPTIONS = -nospecify
-
-# Port delays follow the clock tree. The stock flow's scripts ignore
-# PNR_ALIGN_VIRTUAL_CLOCKS, so a hook turns the alignment on after the floorplan
-# and again before the tree, in case a step's design loses it.
-PNR_FLOW_ARGS := POST_FLOORPLAN_TCL=$(CURDIR)/tools/port_clock.tcl PRE_CTS_TCL=$(CURDIR)/tools/port_clock.tcl
