@@ -94,7 +94,7 @@ PNR_SUBMODULES = $(PNR_SUBMODULES_$(PNR_UNIT))
 PNR_NETLIST = $(PNR_UNIT_DIR)/synth/$(if $(PNR_SUBMODULES),cut/)$(PNR_UNIT).v
 PNR_FLOW = $(MAKE) --no-print-directory -f $$FLOW_HOME/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
   DESIGN_NAME=$(PNR_UNIT) SYNTH_NETLIST_FILES=$(PNR_NETLIST) \
-  OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) $(PNR_FLOW_ARGS)
+  OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES)
 
 pnr: synth
 	@[[ -n "$(PNR_EXE)" ]] || { echo "pnr: the router is not installed"; exit 1; }
