@@ -35,6 +35,10 @@ endif
 ifeq ($(DESIGN_NAME),tsh_tx)
 export CORE_UTILIZATION = 20
 endif
+# Hold buffers on the wide packet output fill the rows at 45 %
+ifeq ($(DESIGN_NAME),tsh_tx_seg)
+export CORE_UTILIZATION = 25
+endif
 # The in-flight table's macro is 167 um tall
 ifeq ($(DESIGN_NAME),tsh_inflight)
 export CORE_UTILIZATION  = 20
