@@ -15,39 +15,39 @@ Units
 
 Each unit is one module of ``rtl/`` with everything below it. The counts are cells
 after synthesis of the unit alone, before layout adds buffers, and come from
-``make pnr`` on the RTL of the results below.
+``make pnr-unit`` on the current RTL.
 
 ================  ===========================================  ========
 Layout unit       Modules                                      Cells
 ================  ===========================================  ========
 ``tsh_time``      time base                                    158
-``tsh_path``      path manager                                 2,900
-``tsh_mem_mux``   memory port sharing                          2,955
-``tsh_wqe``       WQE fetch                                    3,675
+``tsh_path``      path manager                                 2,872
+``tsh_mem_mux``   memory port sharing                          8,785
+``tsh_wqe``       WQE fetch                                    3,732
 ``tsh_ack``       acknowledgment                               5,714
-``tsh_inflight``  in-flight tracker                            5,961
-``tsh_sched``     scheduler                                    13,243
-``tsh_cmpl``      completion                                   15,288
-``tsh_retx``      retransmit manager                           21,175
+``tsh_inflight``  in-flight tracker                            6,546
+``tsh_sched``     scheduler                                    34,796
+``tsh_cmpl``      completion                                   21,344
+``tsh_retx``      retransmit manager                           20,763
 ``tsh_ctx``       context store and cache                      22,769
-``tsh_place``     placement                                    23,686
-``tsh_resp``      responder                                    29,278
-``tsh_regs``      register and doorbell port                   36,135
-``tsh_rx``        receive parser                               41,915
+``tsh_place``     placement                                    23,586
+``tsh_resp``      responder                                    29,355
+``tsh_regs``      register and doorbell port                   35,562
+``tsh_rx``        receive parser                               42,027
 ``tsh_tx_seg``    transmit segmentation                        2,343
 ``tsh_tx_ackq``   transmit ACK queues                          23,252
-``tsh_tx_out``    transmit output                              24,094
+``tsh_tx_out``    transmit output                              24,107
 ``tsh_tx_fill``   transmit fill and CRC                        26,990
-``tsh_tx``        transmit builder without the four above      27,425
+``tsh_tx``        transmit builder without the four above      28,353
 ================  ===========================================  ========
 
-The transmit builder is 100,847 cells whole, so its four submodules are laid out as
-units of their own. What is left of ``tsh_tx`` (frame slot descriptors, staging RAM,
-FIFOs and the glue) is synthesized with the four as black boxes, and the pins of each
-black box are then made ports of the unit, so that it can be laid out alone. The
-receive parser has no submodule to split at and is laid out whole, slightly over the
-40,000 mark. Only the OR of the units' counter strobes in ``tsh_rdma`` itself lies
-outside every unit.
+The transmit builder was 100,847 cells whole when it was last synthesized in one
+piece, so its four submodules are laid out as units of their own. What is left of
+``tsh_tx`` (frame slot descriptors, staging RAM, FIFOs and the glue) is synthesized
+with the four as black boxes, and the pins of each black box are then made ports of
+the unit, so that it can be laid out alone. The receive parser has no submodule to
+split at and is laid out whole, slightly over the 40,000 mark. Only the OR of the
+units' counter strobes in ``tsh_rdma`` itself lies outside every unit.
 
 Constraints
 -----------
@@ -66,17 +66,39 @@ Output      maximum          30 %          625 ps
 Output      minimum          -5 %          -104 ps
 ==========  ===============  ============  =============
 
+The port delays count from the clock's arrival at one register of the unit, not
+from the ideal edge. In the chip a unit's inputs come from registers of other
+units on the same clock tree, so the earliest an input can change is the moment the
+clock reaches those registers plus their clock-to-output delay. The SDC names the
+first edge-triggered register that the timer lists as the reference
+(``-reference_pin`` of ``set_input_delay`` and ``set_output_delay``), and the port
+delays then move with the tree at each corner. Before the tree is built that
+register sees the ideal edge, so synthesis and placement time the ports exactly as
+before. For example, the tree of ``tsh_sched`` reaches its registers 175 to 187 ps
+after the edge, as the clock tree synthesis of ``make pnr-unit`` reports it. An input
+of that unit may now change no earlier than 104 ps after the reference register's
+clock, not 104 ps after the edge.
+
 Two units joined by a net thus share one period: the driver gets 70 % up to its output
 and the receiver 70 % from its input, so a path through both is covered as long as
 neither unit puts more than 40 % of the period between a port and a register. A
 combinational path from an input port to an output port gets 40 %. For hold, the
-driver must keep its output for 104 ps after the edge, which is exactly what the
-receiver assumes of its inputs.
+driver must keep its output for 104 ps after its clock, which is exactly what the
+receiver assumes of its inputs. The reference register stands for the whole unit,
+so the skew between it and the unit's other registers is charged to the port paths.
 
-The only timing exception is a false path from ``i_rst_n``, and it applies to
-synthesis alone (``SDC_PRE_PLACEMENT=1``). The reset net is buffered only during
-placement, so before that its fan-out of tens of thousands of registers would look
-like one slow wire. In layout the reset is timed like any other input.
+The clock feeds of the four submodules that ``tsh_tx`` cuts out (``u_seg__i_clk`` and
+the other three) carry no data and get no output delay. The only timing exception is
+a false path from ``i_rst_n``, and it applies to synthesis alone
+(``SDC_PRE_PLACEMENT=1``). The reset net is buffered only during placement, so before
+that its fan-out of tens of thousands of registers would look like one slow wire. In
+layout the reset is timed like any other input.
+
+We first tried a virtual clock for the ports whose latency the router sets from the
+unit's tree. It holds one latency for both corners, the earliest arrival at the fast
+corner and the latest at the slow one, so on ``tsh_tx`` 14,225 endpoints still missed
+hold after the first repair behind the tree, by up to 288 ps. ``tools/README.rst``
+has the details.
 
 Settings
 --------
@@ -92,7 +114,9 @@ Setting                     Value and reason
                             than their cells: 20 % for ``tsh_tx`` (about 14,000
                             port bits with the cut submodules), 25 % for
                             ``tsh_path`` and 5 % for ``tsh_mem_mux`` and
-                            ``tsh_time``
+                            ``tsh_time``, and 25 % for ``tsh_tx_seg``, whose rows
+                            at 45 % had no room left for the hold buffers of its
+                            packet output
 ``CORE_ASPECT_RATIO``       1, except 2 at 20 % utilization for ``tsh_inflight``,
                             whose 2,048 x 39 macro is 167 um tall
 ``PLACE_DENSITY``           0.60
@@ -102,17 +126,19 @@ Setting                     Value and reason
 ``ADDITIONAL_LEFS``,        the macros that the unit's netlist instantiates, and no
 ``ADDITIONAL_LIBS``         others
 ``HOLD_SLACK_MARGIN``       10 ps
-``POST_CTS_TCL``            ``syn/repair_hold.tcl``, a second hold repair after the
-                            clock tree with no cap on the buffers it may add
+``POST_CTS_TCL``            ``syn/repair_hold.tcl``, hold repair after the clock tree,
+                            repeated up to three times while hold fails, each pass
+                            allowed to add as many buffers as the unit has cells
 ``GDS_ALLOW_EMPTY``         ``fake.*``, because the platform's RAM macros have no
                             layout
 ==========================  ==========================================================
 
-The second hold repair is needed because every output port must hold for 104 ps plus
-the uncertainty at the fast corner. A unit with a wide registered output, such as the
-640-bit context write of ``tsh_path``, needs several buffers on each of those bits,
-which is more than the fifth of the cell count that the repair of the stock flow
-allows.
+The extra hold repair is needed because every output port must hold for 104 ps plus
+the uncertainty after the unit's own clock at the fast corner. A unit with a wide
+registered output, such as the 640-bit context write of ``tsh_path``, needs several
+buffers on each of those bits, which is more than the fifth of the cell count that the
+repair of the stock flow allows. ``tsh_tx`` has 7,337 output bits against about 28,000
+cells, and hold repair added some 52,700 buffers to it after the tree.
 
 Checks
 ------
@@ -137,13 +163,70 @@ boxes, and then the routed netlist against that netlist cut in the same way.
 Results
 -------
 
-These are the figures of ``make pnr`` at 480 MHz on the RTL as it stood before the
+Cells are counted after layout, without fillers and taps, so they include the buffers
+that layout adds. Slacks are in picoseconds at the slow (WC) and the fast (BC) corner.
+
+Current constraints
+~~~~~~~~~~~~~~~~~~~
+
+The units below were laid out each on its own under the current SDC, with the port
+delays counted from the unit's own clock, on the current RTL
+(``make pnr-unit PNR_UNIT=UNIT``). Every one of them has every net routed, no
+violation left by the detailed router and no negative slack, and its routed netlist
+was proved equal to its RTL.
+
+================  =======  ==========  =========  ==========  =========
+Unit              Cells    Setup, WC   Hold, WC   Setup, BC   Hold, BC
+================  =======  ==========  =========  ==========  =========
+``tsh_time``      484      69.1        84.9       1,090.3     13.1
+``tsh_path``      10,467   239.2       56.6       525.1       10.9
+``tsh_mem_mux``   27,213   202.5       63.4       506.0       6.6
+``tsh_wqe``       9,240    355.0       61.2       579.4       9.7
+``tsh_ack``       18,449   351.8       58.8       580.9       8.9
+``tsh_inflight``  12,126   249.9       54.2       528.5       9.5
+``tsh_sched``     61,722   52.8        29.5       434.3       7.8
+``tsh_cmpl``      47,546   200.2       60.7       499.9       8.2
+``tsh_retx``      35,100   41.4        57.9       438.0       6.3
+``tsh_ctx``       50,112   137.9       38.0       472.1       6.1
+``tsh_place``     44,821   457.9       60.8       623.9       9.3
+``tsh_resp``      57,996   42.8        24.2       519.0       8.1
+``tsh_regs``      95,128   313.7       44.1       876.4       7.6
+``tsh_rx``        85,456   466.0       61.0       961.1       5.7
+``tsh_tx_seg``    6,611    286.8       72.2       547.7       9.8
+``tsh_tx_ackq``   46,948   54.7        74.9       428.3       8.8
+``tsh_tx_out``    50,316   263.4       52.2       538.1       6.8
+``tsh_tx_fill``   48,938   342.7       69.7       574.6       5.5
+``tsh_tx``        -        -           -          -           -
+================  =======  ==========  =========  ==========  =========
+
+``tsh_time`` was laid out first, as a check of the new constraints. ``tsh_tx_seg``
+first missed hold at the fast corner by 15.0 ps at 45 % utilization, on 218 register
+paths for which hold repair found no room left in the rows. It passes at 25 %, which
+gives the figures above. The tightest setup paths are now in the retransmit manager
+(41.4 ps) and the responder (42.8 ps).
+
+``tsh_tx`` does not finish under the current SDC either. With the port delays counted
+from its own clock, the inputs no longer miss hold, but every one of its 7,337 output
+bits must now hold for 104 ps after its own clock, which runs 162 to 361 ps late
+(the clock tree synthesis report). Hold repair added some 52,700 buffers after the
+tree and met hold, with the placement estimate at +2.1 ps of hold and +0.02 ps of
+setup slack. Global routing then stopped on congestion, 9,208 tracks short on 6,950
+edges of its grid, worst at the left edge of the die between 178 and 224 um, where
+1,321 nets must cross 790 tracks. We laid it out under two changed constraints, the
+virtual clock described above and the current SDC, and stopped there.
+
+``tsh_ack``, ``tsh_place`` and ``tsh_rx`` were laid out last, after the units whose RTL
+had changed, so every unit but ``tsh_tx`` now has figures under the current SDC. Under
+it the 18 units grow from 334,701 cells after synthesis to 708,673 after layout.
+
+Previous constraints
+~~~~~~~~~~~~~~~~~~~~
+
+The previous SDC counted every port delay from the ideal clock edge. These are the
+figures of ``make pnr`` under it at 480 MHz, on the RTL as it stood before the
 scheduler's timing wheel, the four-stage retransmit decision and the changes merged
-with them. They have not been measured on the current RTL. Cells are counted after
-layout, without fillers and taps, so they include the buffers that layout adds.
-Slacks are in picoseconds at the slow (WC) and the fast (BC) corner. Every unit but
-``tsh_tx`` has every net routed and no violation left by the detailed router, and its
-routed netlist was proved equal to its RTL.
+with them. Every unit but ``tsh_tx`` had every net routed and no violation left by the
+detailed router, and its routed netlist was proved equal to its RTL.
 
 ================  =======  ==========  =========  ==========  =========
 Unit              Cells    Setup, WC   Hold, WC   Setup, BC   Hold, BC
@@ -166,23 +249,18 @@ Unit              Cells    Setup, WC   Hold, WC   Setup, BC   Hold, BC
 ``tsh_tx_ackq``   49,037   194.0       41.3       486.2       3.2
 ``tsh_tx_out``    55,713   436.9       42.2       618.6       6.5
 ``tsh_tx_fill``   43,840   422.9       23.0       614.7       5.1
-``tsh_tx``        stopped at hold repair after the clock tree
+``tsh_tx``        -        -           -          -           -
 ================  =======  ==========  =========  ==========  =========
 
-``tsh_tx`` does not finish. Its clock tree, in a die sized for about 14,000 port bits,
-is 433 ps deep at the slow corner, but the minimum input delay of 104 ps is counted
-from the ideal clock edge. About 13,000 input bits therefore miss hold by up to 344 ps
-(``i_xoff[7]`` to ``xoff_r[7]``), and hold repair stops at its buffer limit after
-adding some 45,000 buffers. In the assembled chip the driving unit's clock is just as
-late, so this is a fault of the constraints, not of the RTL. The port delays should be
-taken against a clock that follows the tree, for every unit, and every unit then laid
-out again.
+There ``tsh_tx`` did not finish. Its clock tree was 433 ps deep at the slow corner, but
+the minimum input delay of 104 ps counted from the ideal edge, so about 13,000 input
+bits missed hold by up to 344 ps (``i_xoff[7]`` to ``xoff_r[7]``), and hold repair
+stopped at its buffer limit after adding some 45,000 buffers. This led to the current
+constraints.
 
-The tightest setup paths are in the responder (51.2 ps) and the retransmit manager
-(99.5 ps).
-
-The units below were laid out again alone on the current RTL
-(``make pnr-unit PNR_UNIT=UNIT``), with the same checks, and pass them all.
+Under the previous SDC the units below were also laid out alone on the current RTL
+(``make pnr-unit PNR_UNIT=UNIT``), with the same checks, and passed them all. The
+current constraints replace these figures.
 
 ================  =======  ==========  =========  ==========  =========
 Unit              Cells    Setup, WC   Hold, WC   Setup, BC   Hold, BC
@@ -191,18 +269,19 @@ Unit              Cells    Setup, WC   Hold, WC   Setup, BC   Hold, BC
 ``tsh_sched``     62,508   181.6       43.1       501.6       9.7
 ``tsh_inflight``  11,782   413.5       49.8       604.7       3.2
 ``tsh_cmpl``      42,526   264.4       35.3       571.5       5.7
-================  =======  ==========  =========  ==========  ========= Hold is tightest at the fast corner, where the repair stops a few
-picoseconds above zero by design. The 12 units whose RTL holds an x somewhere
-(``tsh_ack``, ``tsh_cmpl``, ``tsh_ctx``, ``tsh_mem_mux``, ``tsh_path``, ``tsh_place``,
-``tsh_regs``, ``tsh_resp``, ``tsh_retx``, ``tsh_sched``, ``tsh_tx_ackq`` and
-``tsh_tx_out``) were proved with that x free to take any value.
+================  =======  ==========  =========  ==========  =========
 
-A unit takes 3 to 10 minutes of layout on three cores of a shared machine, and one to
-three minutes each for its synthesis and its equivalence check. ``make pnr`` over the
-other 18 units took 91 minutes, 11 of them for the synthesis of the whole design.
-``tsh_inflight`` first stopped at the floorplan, because its macro did not fit a square
-core, and was laid out again alone (``make pnr-unit PNR_UNIT=tsh_inflight``) once its
-core was made taller, in 4 minutes. ``tsh_tx`` was run alone in the same way.
+Hold is tightest at the fast corner, where the repair stops a few picoseconds above
+zero by design. The units whose RTL holds an x somewhere were proved with that x free
+to take any value. In the runs under the previous SDC these were ``tsh_ack``,
+``tsh_cmpl``, ``tsh_ctx``, ``tsh_mem_mux``, ``tsh_path``, ``tsh_place``, ``tsh_regs``,
+``tsh_resp``, ``tsh_retx``, ``tsh_sched``, ``tsh_tx_ackq`` and ``tsh_tx_out``. Under
+the current SDC, on the current RTL, ``tsh_inflight`` joins them.
+
+Under the current SDC a unit took 2 to 7 minutes of layout on one to four cores of a
+shared machine, and about a minute each for its synthesis and its equivalence check,
+as ``syn/layout_report.sh`` prints them. Under the previous SDC, ``make pnr`` over 18
+units took 91 minutes, 11 of them for the synthesis of the whole design.
 
 Netlist simulation
 ------------------
