@@ -830,17 +830,19 @@ estimate. Synthesis trades any spare time for area, so paths that are not the la
 come out close to the clock as well, and the estimate alone cannot show a 10% margin.
 The figures below are from ``make synth``.
 
-=====================================  ==================  ==================
-Figure (``make synth``)                Before the repairs  After the repairs
-=====================================  ==================  ==================
-Layout estimate after repair           +62 ps              +8 ps
-Ideal clocks, before repair            -3,054 ps           -3,174 ps
-Cells                                  309,003             342,395
-On-chip RAM                            155.89 KB           155.89 KB
-=====================================  ==================  ==================
+=====================================  ==================  ==================  ==================
+Figure (``make synth``)                Before the repairs  After the repairs   RTL as it ships
+=====================================  ==================  ==================  ==================
+Layout estimate after repair           +62 ps              +8 ps               +4 ps
+Ideal clocks, before repair            -3,054 ps           -3,174 ps           -3,288 ps
+Cells                                  309,003             342,395             342,738
+On-chip RAM                            155.89 KB           155.89 KB           155.89 KB
+=====================================  ==================  ==================  ==================
 
 The run after the repairs also holds the new scheduler and the three-stage retransmit
-decision, which account for most of the added cells. Its latest paths are:
+decision, which account for most of the added cells. The last column is the RTL as it
+ships, with the four-stage decision. The latest paths of the run after the repairs
+are:
 
 ==================================  ================================  ========
 Start                               End                               Slack
