@@ -52,53 +52,61 @@ units' counter strobes in ``tsh_rdma`` itself lies outside every unit.
 Constraints
 -----------
 
-There is one clock, ``i_clk``, at 480 MHz (2,083 ps) with 50 ps of uncertainty for
-setup and hold. Every other port has its own minimum and maximum delay, and a unit
-port is constrained as if it were a top-level port.
+There is one clock, ``i_clk``, at 480 MHz (2,083 ps). Every unit is timed as if it sat in
+the chip between neighbours of the same kind, so its port delays describe the registers
+of the units around it. The chip's clock tree is taken to reach the registers of every
+unit 450 ps after the edge, and the port delays count from that moment through a
+virtual clock, ``port_clk``, with that source latency. The router builds each unit's
+tree to the same latency (a small unit's tree is padded up to it), so a unit's own
+registers and its neighbours' registers see the clock at the same time. For example,
+the tree of ``tsh_path`` reaches its registers 425 to 444 ps after the edge at the slow
+corner (``make pnr-unit``).
 
-==========  ===============  ============  =============
-Port        Delay            Share of       Value
-                             the period
-==========  ===============  ============  =============
-Input       maximum          30 %          625 ps
-Input       minimum          5 %           104 ps
-Output      maximum          30 %          625 ps
-Output      minimum          -5 %          -104 ps
-==========  ===============  ============  =============
+==============================  ============  ======================================
+Figure                          Value         Reason
+==============================  ============  ======================================
+Clock latency at the registers  450 ps        at least the deepest unit tree seen at
+                                              the slow corner (433 ps, ``tsh_tx``)
+Input maximum delay             625 ps (30 %) the driver's share ends here
+Output maximum delay            1,458 ps      the receiver's 70 % starts at its
+                                (70 %)        input, so the driver keeps 30 %
+Input minimum delay             25 ps         fastest clock-to-output of the PDK's
+                                              flip-flops at the fast corner
+Output minimum delay            0 ps from     an output is launched by a register
+                                the unit's    and needs no hold budget of its own
+                                clock pin
+Setup uncertainty               50 ps         jitter and skew between units
+Hold uncertainty                15 ps         skew between units at the fast corner
+==============================  ============  ======================================
 
-The port delays count from the clock's arrival at one register of the unit, not
-from the ideal edge. In the chip a unit's inputs come from registers of other
-units on the same clock tree, so the earliest an input can change is the moment the
-clock reaches those registers plus their clock-to-output delay. The SDC names the
-first edge-triggered register that the timer lists as the reference
-(``-reference_pin`` of ``set_input_delay`` and ``set_output_delay``), and the port
-delays then move with the tree at each corner. Before the tree is built that
-register sees the ideal edge, so synthesis and placement time the ports exactly as
-before. For example, the tree of ``tsh_sched`` reaches its registers 175 to 187 ps
-after the edge, as the clock tree synthesis of ``make pnr-unit`` reports it. An input
-of that unit may now change no earlier than 104 ps after the reference register's
-clock, not 104 ps after the edge.
+The budgets add up along every path from a register of one unit to a register of
+another. The driver must bring its output out within 30 % of the period after the
+clock at its registers, and the receiver gets the remaining 70 % from its input, less
+the setup uncertainty. For hold, the receiver assumes that an input changes no earlier
+than one fast clock-to-output after its neighbour's clock, which every registered
+output gives by itself, so a unit holds its own inputs and its outputs cost nothing.
 
-Two units joined by a net thus share one period: the driver gets 70 % up to its output
-and the receiver 70 % from its input, so a path through both is covered as long as
-neither unit puts more than 40 % of the period between a port and a register. A
-combinational path from an input port to an output port gets 40 %. For hold, the
-driver must keep its output for 104 ps after its clock, which is exactly what the
-receiver assumes of its inputs. The reference register stands for the whole unit,
-so the skew between it and the unit's other registers is charged to the port paths.
-
-The clock feeds of the four submodules that ``tsh_tx`` cuts out (``u_seg__i_clk`` and
-the other three) carry no data and get no output delay. The only timing exception is
-a false path from ``i_rst_n``, and it applies to synthesis alone
+A path from an input port straight to an output port would need the same 30 % twice,
+and under these figures it has no budget left, so it shows as a setup failure in the
+unit's layout. Every such boundary must be registered on one side. The only timing
+exception is a false path from ``i_rst_n``, and it applies to synthesis alone
 (``SDC_PRE_PLACEMENT=1``). The reset net is buffered only during placement, so before
 that its fan-out of tens of thousands of registers would look like one slow wire. In
-layout the reset is timed like any other input.
+layout the reset is timed like any other input. The clock feeds of submodules that a
+unit cuts out (``u_seg__i_clk`` and the like) carry no data and get no output delay.
 
-We first tried a virtual clock for the ports whose latency the router sets from the
-unit's tree. It holds one latency for both corners, the earliest arrival at the fast
-corner and the latest at the slow one, so on ``tsh_tx`` 14,225 endpoints still missed
-hold after the first repair behind the tree, by up to 288 ps. ``tools/README.rst``
-has the details.
+One latency serves both corners, because every tree, the chip's included, is about
+half as deep at the fast corner (221 to 243 ps for ``tsh_path``). The fast-corner hold
+check of a unit's inputs is therefore lenient by the difference, about 220 ps, and
+covers the unit's internal paths in full but its inputs only against the stated
+latency. Before the tree is built, ``i_clk`` carries the same latency as an ideal
+figure, so synthesis and placement see the ports as the routed unit will.
+
+Under the previous constraints the port delays counted from the clock at the first
+register that the timer listed, inputs and outputs both had 30 % of the period, and
+every output had to hold for 104 ps plus 50 ps after the unit's clock. Paths through
+two units could take 140 % of the period, and hold buffers doubled the laid-out units.
+The results below under "Constraints counted from one register" come from those runs.
 
 Settings
 --------
@@ -126,19 +134,13 @@ Setting                     Value and reason
 ``ADDITIONAL_LEFS``,        the macros that the unit's netlist instantiates, and no
 ``ADDITIONAL_LIBS``         others
 ``HOLD_SLACK_MARGIN``       10 ps
-``POST_CTS_TCL``            ``syn/repair_hold.tcl``, hold repair after the clock tree,
-                            repeated up to three times while hold fails, each pass
-                            allowed to add as many buffers as the unit has cells
 ``GDS_ALLOW_EMPTY``         ``fake.*``, because the platform's RAM macros have no
                             layout
 ==========================  ==========================================================
 
-The extra hold repair is needed because every output port must hold for 104 ps plus
-the uncertainty after the unit's own clock at the fast corner. A unit with a wide
-registered output, such as the 640-bit context write of ``tsh_path``, needs several
-buffers on each of those bits, which is more than the fifth of the cell count that the
-repair of the stock flow allows. ``tsh_tx`` has 7,337 output bits against about 28,000
-cells, and hold repair added some 52,700 buffers to it after the tree.
+Hold is repaired by the stock flow's own step after the clock tree. The previous
+constraints needed a repeated repair of their own, because every output had to hold
+for 104 ps after the unit's clock, and that is gone with them.
 
 Checks
 ------
@@ -169,9 +171,21 @@ that layout adds. Slacks are in picoseconds at the slow (WC) and the fast (BC) c
 Current constraints
 ~~~~~~~~~~~~~~~~~~~
 
-The units below were laid out each on its own under the current SDC, with the port
-delays counted from the unit's own clock, on the current RTL
-(``make pnr-unit PNR_UNIT=UNIT``). Every one of them has every net routed, no
+Under the current SDC only ``tsh_path`` has been laid out so far, on the RTL of the
+figures below, as a check of the constraints (``make pnr-unit PNR_UNIT=tsh_path``). It
+has every net routed, no violation left by the detailed router, its routed netlist
+proved equal to its RTL, and 4,666 cells, 453.7 ps of setup and 40.8 ps of hold slack
+at the slow corner and 726.4 and 15.6 ps at the fast corner. Hold repair found nothing
+to repair, where the same unit grew from 2,872 to 10,467 cells under the constraints
+counted from one register. The whole-design synthesis under the current SDC
+(``make synth``) estimates +2 ps of setup slack.
+
+Constraints counted from one register
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The units below were laid out each on its own under the constraints before the current
+ones, with the port delays counted from the clock at the first register that the timer
+listed (``make pnr-unit PNR_UNIT=UNIT``). Every one of them has every net routed, no
 violation left by the detailed router and no negative slack, and its routed netlist
 was proved equal to its RTL.
 
@@ -205,24 +219,25 @@ paths for which hold repair found no room left in the rows. It passes at 25 %, w
 gives the figures above. The tightest setup paths are now in the retransmit manager
 (41.4 ps) and the responder (42.8 ps).
 
-``tsh_tx`` does not finish under the current SDC either. With the port delays counted
+``tsh_tx`` did not finish under these constraints either. With the port delays counted
 from its own clock, the inputs no longer miss hold, but every one of its 7,337 output
 bits must now hold for 104 ps after its own clock, which runs 162 to 361 ps late
 (the clock tree synthesis report). Hold repair added some 52,700 buffers after the
 tree and met hold, with the placement estimate at +2.1 ps of hold and +0.02 ps of
 setup slack. Global routing then stopped on congestion, 9,208 tracks short on 6,950
 edges of its grid, worst at the left edge of the die between 178 and 224 um, where
-1,321 nets must cross 790 tracks. We laid it out under two changed constraints, the
-virtual clock described above and the current SDC, and stopped there.
+1,321 nets must cross 790 tracks. It was laid out under two changed constraints, a
+virtual clock that took the latency of the unit's own tree and the register
+reference, and no more.
 
 ``tsh_ack``, ``tsh_place`` and ``tsh_rx`` were laid out last, after the units whose RTL
-had changed, so every unit but ``tsh_tx`` now has figures under the current SDC. Under
-it the 18 units grow from 334,701 cells after synthesis to 708,673 after layout.
+had changed, so every unit but ``tsh_tx`` has figures under these constraints. Under
+them the 18 units grow from 334,701 cells after synthesis to 708,673 after layout.
 
-Previous constraints
-~~~~~~~~~~~~~~~~~~~~
+Constraints counted from the ideal edge
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The previous SDC counted every port delay from the ideal clock edge. These are the
+An earlier SDC counted every port delay from the ideal clock edge. These are the
 figures of ``make pnr`` under it at 480 MHz, on the RTL as it stood before the
 scheduler's timing wheel, the four-stage retransmit decision and the changes merged
 with them. Every unit but ``tsh_tx`` had every net routed and no violation left by the
@@ -255,12 +270,12 @@ Unit              Cells    Setup, WC   Hold, WC   Setup, BC   Hold, BC
 There ``tsh_tx`` did not finish. Its clock tree was 433 ps deep at the slow corner, but
 the minimum input delay of 104 ps counted from the ideal edge, so about 13,000 input
 bits missed hold by up to 344 ps (``i_xoff[7]`` to ``xoff_r[7]``), and hold repair
-stopped at its buffer limit after adding some 45,000 buffers. This led to the current
-constraints.
+stopped at its buffer limit after adding some 45,000 buffers. This led to the
+constraints counted from one register.
 
-Under the previous SDC the units below were also laid out alone on the current RTL
-(``make pnr-unit PNR_UNIT=UNIT``), with the same checks, and passed them all. The
-current constraints replace these figures.
+Under the constraints counted from the ideal edge the units below were also laid out
+alone on a later RTL (``make pnr-unit PNR_UNIT=UNIT``), with the same checks, and
+passed them all.
 
 ================  =======  ==========  =========  ==========  =========
 Unit              Cells    Setup, WC   Hold, WC   Setup, BC   Hold, BC
@@ -273,15 +288,16 @@ Unit              Cells    Setup, WC   Hold, WC   Setup, BC   Hold, BC
 
 Hold is tightest at the fast corner, where the repair stops a few picoseconds above
 zero by design. The units whose RTL holds an x somewhere were proved with that x free
-to take any value. In the runs under the previous SDC these were ``tsh_ack``,
+to take any value. In the runs counted from the ideal edge these were ``tsh_ack``,
 ``tsh_cmpl``, ``tsh_ctx``, ``tsh_mem_mux``, ``tsh_path``, ``tsh_place``, ``tsh_regs``,
-``tsh_resp``, ``tsh_retx``, ``tsh_sched``, ``tsh_tx_ackq`` and ``tsh_tx_out``. Under
-the current SDC, on the current RTL, ``tsh_inflight`` joins them.
+``tsh_resp``, ``tsh_retx``, ``tsh_sched``, ``tsh_tx_ackq`` and ``tsh_tx_out``. In the
+runs counted from one register ``tsh_inflight`` joined them.
 
-Under the current SDC a unit took 2 to 7 minutes of layout on one to four cores of a
-shared machine, and about a minute each for its synthesis and its equivalence check,
-as ``syn/layout_report.sh`` prints them. Under the previous SDC, ``make pnr`` over 18
-units took 91 minutes, 11 of them for the synthesis of the whole design.
+Under the constraints counted from one register a unit took 2 to 7 minutes of layout
+on one to four cores of a shared machine, and about a minute each for its synthesis and
+its equivalence check, as ``syn/layout_report.sh`` prints them. Under the constraints
+counted from the ideal edge, ``make pnr`` over 18 units took 91 minutes, 11 of them for
+the synthesis of the whole design. ``tsh_path`` took 3 minutes under the current SDC.
 
 Netlist simulation
 ------------------

@@ -61,4 +61,3 @@ export IO_PLACER_V = M5 M7
 export HOLD_SLACK_MARGIN  = 10
 export SETUP_SLACK_MARGIN = 0
 export TNS_END_PERCENT    = 100
-export POST_CTS_TCL       = $(SYN_DIR)repair_hold.tcl

@@ -1,24 +1,61 @@
-# One clock at 480 MHz, times in picoseconds
+# One clock at 480 MHz for every unit, times in picoseconds
 set clock_period 2083
+
+# The chip's clock tree reaches the registers of every unit this long after the
+# edge, and port delays count from that moment, so two neighbouring units agree
+# on when a port may change. The figure is at least the natural depth of the
+# largest unit's tree at the slow corner (433 ps), so the router pads a smaller
+# unit's tree up to it rather than the other way round. One figure serves both
+# corners because every tree, the chip's included, shrinks alike at the fast one.
+set clock_latency 450
+
+# A net between two units is shared as 70 % of the period up to the driver's output
+# and 30 % from the receiver's input. Every path from a register of one unit to a
+# register of another then fits in one period, less the setup uncertainty.
 set input_max  [expr {0.30 * $clock_period}]
-set input_min  [expr {0.05 * $clock_period}]
-set output_max [expr {0.30 * $clock_period}]
-set output_min [expr {-0.05 * $clock_period}]
+set output_max [expr {0.70 * $clock_period}]
+
+# Fastest clock-to-output of the PDK's flip-flops at the fast corner. A unit
+# output is launched by a register, so it changes no earlier than this after the
+# clock, and the receiver holds its own inputs against that.
+set clock_to_output_fast 25
+set input_min $clock_to_output_fast
+set output_min 0
+
+# Setup uncertainty covers jitter and the skew between two units' registers.
+# Hold sees no jitter, only the skew at the fast corner.
+set setup_uncertainty 50
+set hold_uncertainty 15
 
 create_clock -name i_clk -period $clock_period [get_ports i_clk]
-set_clock_uncertainty 50 [get_clocks i_clk]
+
+# A virtual clock stands for the registers of the neighbouring units
+create_clock -name port_clk -period $clock_period
+set_clock_latency -source $clock_latency [get_clocks port_clk]
+
+set timing_clocks [get_clocks {i_clk port_clk}]
+set_clock_uncertainty -setup $setup_uncertainty $timing_clocks
+set_clock_uncertainty -hold $hold_uncertainty $timing_clocks
+
+# Before the tree is built the unit's registers see the stated latency. After it,
+# the flow propagates the clock and the tree's own delays replace this figure.
+set_clock_latency $clock_latency [get_clocks i_clk]
 
 # The clock feeds of submodules cut out for layout carry no data
 set clock_feeds [get_ports -quiet *__i_clk]
 set inputs [delete_from_list [all_inputs] [get_ports i_clk]]
 set outputs [delete_from_list [all_outputs] $clock_feeds]
 
-# Port delays count from the clock at one of our registers, since neighbours launch after the tree
-set port_reference [lindex [all_registers -edge_triggered -clock_pins] 0]
-set_input_delay -max $input_max -clock i_clk -reference_pin $port_reference $inputs
-set_input_delay -min $input_min -clock i_clk -reference_pin $port_reference $inputs
-set_output_delay -max $output_max -clock i_clk -reference_pin $port_reference $outputs
-set_output_delay -min $output_min -clock i_clk -reference_pin $port_reference $outputs
+set_input_delay -max $input_max -clock port_clk $inputs
+set_input_delay -min $input_min -clock port_clk $inputs
+set_output_delay -max $output_max -clock port_clk $outputs
+
+# Outputs need no hold budget beyond a register's own clock-to-output, so the
+# minimum counts from the unit's clock pin.
+set_output_delay -min $output_min -clock i_clk $outputs
+
+# A path from an input straight to an output has no budget left under these
+# figures, so it shows as a setup failure. Such a boundary must be registered.
 
 # The reset net is buffered only during placement, so before then we time the
 # data pins alone.
