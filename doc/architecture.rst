@@ -74,8 +74,9 @@ In-flight tracker              2,048-entry WR table kept as per-QP lists, frees 
 Scheduler (``tsh_sched``,      Fetch queue, ready list and wheel buckets in one link
 ``_wheel``, ``_recip``)        RAM, retransmit pieces first, deficit round robin,
                                token buckets on a timer wheel, pause gating
-Transmit builder (``tsh_tx``,  Segmentation, payload reads, paged staging, CRC-32,
-``_seg``, ``_fill``,           header build, ACK queues, frame output
+Transmit builder (``tsh_tx``,  Payload reads, job queue, segmentation, frame slots,
+``_read``, ``_seg``,           paged staging, CRC-32, header build, ACK queues,
+``_slots``, ``_fill``,         frame output
 ``_out``, ``_ackq``)
 Receive parser (``tsh_rx``)    Header, length and CRC checks, 32 KB receive buffer,
                                8-entry control FIFO
@@ -235,23 +236,9 @@ short of window or credit leaves the lists until an ACK wakes it and gives its W
 QP short of tokens goes to the wheel. A QP that still has work goes back to the tail of
 the ready list or to the fetch queue.
 
-The transmit builder cuts a job into MTU packets. Each packet takes one of 16 frame
-slots and one or two payload reads (split at 4 KB) out of 16 read tags, and is issued
-only while committed payload stays under 40 KB. R beats are realigned, written into 1 KB
-staging pages and fed to the CRC. A frame becomes eligible when all its payload is staged
-and its CRC is known, so a read error stops the packet before its first byte. The output
-sends ACK and NAK frames first, then the oldest complete data frame whose priority is
-not paused. If staging is full of paused frames and nothing can drain, the newest paused
-frame is discarded and its PSNs are reported to the retransmit manager as a local loss.
-
-Every cumulative ACK that the retransmit manager hands to the in-flight tracker is also
-seen by the builder, a cycle later. Each frame slot that holds a resend of that QP below
-the new ackPSN is marked covered. A covered frame is never chosen. If it is still
-filling its pages are freed when its payload is complete, and if it is staged it is
-released like a flushed frame, in both cases without a loss report. A frame in the
-output's prepare stage is handed back the same way. The segmenter's new packets are
-compared against the latest ACK only, which keeps the cost at 16 PSN compares and one
-more. The cost of a miss is one duplicate at the partner.
+The transmit builder reads each job's payload in bursts of up to 4 KB, cuts the
+packets from the data as it arrives into staging and sends ACK and NAK frames ahead of
+data. Its rules are given under Transmit builder below.
 
 *Example.* QP 17 has next PSN 0x000200, MTU 4,096 and DRR_QUANTUM 65,536. Firmware posts one
 10,000-byte write-with-immediate (imm 0x5A01) and writes producer index 1. The register
@@ -261,6 +248,135 @@ finds credit (the partner had posted slots), issues one job {PSN 0x000200, 3 pac
 appends the WR to the in-flight list, arms the RTO, moves next_psn to 0x000203, frees
 slot 5 and advances sq_ci to 1. The builder sends WRITE_FIRST (4,096 bytes),
 WRITE_MIDDLE (4,096 bytes) and WRITE_LAST_IMM (1,808 bytes with the immediate).
+
+Transmit builder
+----------------
+
+The builder works on a job in four steps. The read issuer (``tsh_tx_read``) turns the
+job's payload into memory reads and puts the job into the job queue. The segmenter
+(``tsh_tx_seg``) takes jobs from the queue and cuts them into MTU packets, each with a
+frame slot. The filler (``tsh_tx_fill``) takes the R beats in order, gives each packet
+its bytes, writes them into 1 KB staging pages and feeds the CRC. The output
+(``tsh_tx_out``) sends ACK and NAK frames first, then the oldest complete data frame
+whose priority is not paused. A frame becomes eligible when all its payload is staged
+and its CRC is known, so a read error stops the packet before its first byte.
+``tsh_tx_slots`` keeps the frame slots, the page free list and the choice of frame.
+
+Reads
+~~~~~
+
+A job's payload runs from its local_addr for min(npkts x MTU, bytes_left) bytes. The
+issuer covers it with reads in address order, each of which ends at the next 4 KB
+boundary or at the end of the payload, whichever comes first. A read therefore spans at
+most 64 beats and can hold several packets, part of one, or the end of one packet and
+the start of the next. A probe and a zero-length WR have no payload and get no read.
+Reads never cross from one job into the next.
+
+A read is issued when one of the 16 read tags is free and its payload bytes fit under
+the commit cap. Every payload read uses ARID 1, so memory returns them in issue order,
+and a tag comes back with the last beat of its read. The issuer accepts the next job
+once every read of the current one is issued and the job queue has room.
+
+Every read that is issued is taken in full by the filler, and every job that enters
+the queue is cut into all of its packets. The packet stream and the beat stream
+therefore never get out of step. A packet that must not be sent (read error, killed
+job, flushed or failed QP, covered resend) is dropped only after its payload is in.
+
+*Example.* A job of QP 17 at MTU 1,024 has 10 packets from PSN 0x000200, local_addr
+0x8000_0C10 and a WR with more than 10,240 bytes left. Its payload is 0x8000_0C10 to
+0x8000_340F, and the issuer sends four reads:
+
+=============  =====  =============  ========================================
+Address        Beats  Payload bytes  Packets fed
+=============  =====  =============  ========================================
+0x8000_0C00    16     1,008          start of PSN 0x200
+0x8000_1000    64     4,096          end of 0x200, 0x201 to 0x203, start of 0x204
+0x8000_2000    64     4,096          end of 0x204, 0x205 to 0x207, start of 0x208
+0x8000_3000    17     1,040          end of 0x208, 0x209
+=============  =====  =============  ========================================
+
+The job takes four tags, where one read per packet would take at least ten.
+
+Job queue and packets
+~~~~~~~~~~~~~~~~~~~~~
+
+The job queue holds 32 jobs in a 1R1W RAM. An entry keeps what the segmenter needs to
+cut the job: the header fields of ``tx_job_t``, the low six bits of local_addr, the
+payload length and whether the payload reaches the end of the WR. A job leaves the
+queue when the segmenter starts it.
+
+Every packet of a job but the last carries MTU bytes, so every packet starts at the
+same byte offset within a beat (local_addr bits 5:0). When that offset is not zero a
+packet's first beat is the last beat of the packet before it, and the segmenter marks
+the packet as sharing that beat. The filler then starts the packet from the beat it
+already holds and takes one beat fewer from R. The first packet of a job never shares.
+A packet is WRITE_LAST or WRITE_LAST_IMM when it is the last of its job and the job's
+payload reaches the end of the WR.
+
+The segmenter runs at most two packets ahead of the filler. A packet takes its frame
+slot when it is cut, so a slot is held from a little before the first beat of its
+payload until the frame leaves, and 16 slots cover the 16 KB of staging at any MTU.
+
+Credits
+~~~~~~~
+
+Four loops govern the builder, and each holds its invariant as an assertion:
+
+* read tags: free tags plus reads outstanding equals 16;
+* committed payload: room plus committed bytes equals the cap of 56 KB, where bytes
+  are committed when their read is issued and returned when their packet leaves on the
+  MAC, is dropped or is released;
+* staging pages: free pages plus pages filling plus pages staged equals 16;
+* frame slots: free slots plus slots cut, filling and staged equals 16.
+
+The cap of 56 KB covers 1.5 us of memory latency at 200 Gb/s (37.5 KB) plus the
+16 KB of staging. Because reads come back in order, one slow read holds back every
+read behind it, so the cap must cover the slowest latency rather than the mean.
+With reads of 4 KB the 16 tags cover 64 KB, so the cap, not the tags, is the limit
+at every MTU. A job of short WRs still takes one tag per job.
+
+The filler stalls R when it needs a page and none is free, and the segmenter waits
+when no slot is free. If either waits, nothing can drain, and paused frames hold what
+is missing, the newest paused frame is discarded and its PSN is reported to the
+retransmit manager as a local loss.
+
+Resends
+~~~~~~~
+
+A resend piece of up to 4 packets is a job with retx set and is read like any other.
+Every cumulative ACK that the retransmit manager hands to the in-flight tracker is
+also seen by the builder, a cycle later. Each frame slot that holds a resend of that
+QP below the new ackPSN is marked covered, and a covered frame is never chosen. If it
+is still filling its pages are freed when its payload is complete, and if it is staged
+it is released like a flushed frame, in both cases without a loss report. A frame in
+the output's prepare stage is handed back the same way. A packet is compared against
+the latest ACK when it is cut, which keeps the cost at 16 PSN compares and one more.
+The cost of a miss is one duplicate at the partner. The read of a covered resend is
+never cancelled, because its beats are already promised to the filler.
+
+Read errors
+~~~~~~~~~~~
+
+A packet is bad when any beat it takes, the shared first beat included, has a response
+other than OKAY. The first bad packet of a job sends a local read error {QP, status,
+sq_idx} to the path manager, and its job is killed, so every later packet of that job
+is dropped when its payload completes. The QP also enters an 8-entry failed list, and
+until its flush arrives every job of it is dropped at the input and every packet of
+it is dropped at completion. A SLVERR on a 4 KB read at MTU 1,024 therefore reports
+once, for the first of its packets, and the rest of the read is taken and thrown
+away.
+
+Flush
+~~~~~
+
+From the cycle a flush arrives until it is taken, the QP's jobs are dropped at the
+input, its packets are dropped when their payload completes, and its staged frames are
+never chosen and are released one a cycle. The flush notes how many jobs were in the
+queue when it arrived. It is taken once all of them have left the queue, the segmenter
+is not cutting a job of the QP, no slot holds a packet of the QP and no job of it waits
+at the input. The reads of a
+flushed job are still taken in full, which delays the flush by at most the 56 KB cap
+at line rate plus one memory latency.
 
 Receive path
 ------------
@@ -640,15 +756,17 @@ concurrent assertion in the owning module.
 ==================  ==========  ============  ===================  ============================
 Loop                Depth       Holder        Returned when        Turnaround that sizes it
 ==================  ==========  ============  ===================  ============================
-Frame slots         16          segmenter     frame leaves or is   packets between issue and
-                                              discarded            last beat out
+Frame slots         16          segmenter     frame leaves or is   two packets cut ahead of the
+                                              discarded            filler plus frames filling
+                                                                   and staged, at most 16 KB
 Staging pages       16 of 1 KB  filler        frame leaves or is   first R beat to last
                                               discarded            transmit beat, about 150
                                                                    cycles a frame
-Committed payload   40 KB       segmenter     byte leaves on MAC   1 us read latency at line
-                                              transmit             rate plus frames filling
-                                                                   and draining, about 32 KB
-Payload reads       16 tags     segmenter     last R beat          40 KB in reads of up to 4 KB
+Committed payload   56 KB       read issuer   byte leaves on MAC   1.5 us read latency at line
+                                              transmit             rate plus 16 KB of staging
+Payload reads       16 tags     read issuer   last R beat          56 KB in reads of up to 4 KB
+Transmit job queue  32 jobs     read issuer   segmenter starts     one job a read tag, plus
+                                              the job              jobs without payload
 WQE reads           8 tags      WQE fetch     beat lands in its    about 1.2 us a fetch, 6.7
                                               slot                 million WQEs a second
                                                                    against 5.8 million for
@@ -774,6 +892,7 @@ Context SRAM        1,024 x 640             4 rows of 2 x (256 x 256) and   80.0
 Receive buffer      2 banks of 256 x 512    4 x (256 x 256)                 32.00
 Transmit staging    128 x 1,024             16 x (128 x 64)                 16.00
 In-flight table     2,048 x 39              1 x (2,048 x 39)                9.75
+Transmit job queue  32 x 294 (1R1W)         7 x (32 x 46)                   1.26
 MR table            256 x 128               1 x (256 x 128)                 4.00
 Cache lines (1R1W)  32 x 640                14 x (32 x 46), 644 bits wide   2.52
 WQE slots           64 x 216                1 x (64 x 256)                  2.00
@@ -782,10 +901,10 @@ Held immediates     64 x 4 x {imm, length}  1 x (64 x 256)                  2.00
 Scheduler links     1,024 x 10              2 rows of 2 x (512 x 8)         2.00
 RTO wheel links     1,024 x 10              2 rows of 2 x (512 x 8)         2.00
 ACK timer queue     256 x 26                1 x (256 x 32)                  1.00
-Total                                       60 macros                       155.27
+Total                                       67 macros                       156.53
 ==================  ======================  ==============================  ======
 
-The requirement is 160 KB or less, which leaves 4.73 KB, so any new array above 4,096
+The requirement is 160 KB or less, which leaves 3.47 KB, so any new array above 4,096
 bits needs a line here first. The figures are counted from the wrapper's tiling at the
 macros' physical size (1 KB = 1,024 bytes) and stand as a budget until ``make synth``
 measures them. Small arrays sit in flops and are not counted here: the held-immediate
