@@ -12,3 +12,5 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/tx/tsh_tx_pkg.sv" -match "*'ack'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tx/tsh_tx_pkg.sv" -match "*'cfg'*"
 // The builder needs only the QP of a flush, to release its entry for that QP.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tx/tsh_tx.sv" -match "*'i_flush'*"
+// The slots take the whole fill record; its error bit is acted on in tsh_tx.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/tx/tsh_tx_slots.sv" -match "*'done'*"

@@ -1,10 +1,8 @@
 // Transmit builder. Jobs are cut into packets that each hold one of 16 frame
 // slots from segmentation until the frame leaves; payload is staged in 1 KB
 // pages and a frame becomes eligible only when all of it is staged and its CRC
-// is known. The output sends ACK and NAK frames first, then the oldest complete
-// data frame of an unpaused priority; when staging is full with paused frames
-// only, the newest of them is discarded and reported as a local loss. A resend
-// that a cumulative ACK covers before its first byte is dropped unsent.
+// is known. We keep the read-error and flush rules here, and the slots, pages
+// and frame choice in tsh_tx_slots.
 module tsh_tx
   import tsh_pkg::*;
   import tsh_tx_pkg::*;
@@ -49,7 +47,6 @@ module tsh_tx
   localparam int ERR_DEPTH = 8;
   localparam int FAILED_QPS = 8;
   localparam int LOSS_DEPTH = 2;
-  localparam int PAGE_CNT_W = 5;
   localparam int XOFF_AGE_W = 3;
   localparam int XOFF_START_LIMIT = 4;
 
@@ -69,46 +66,25 @@ module tsh_tx
     end
   end
 
-  // Frame slots. Descriptors are kept in two halves so that neither array
-  // passes the 4,096-bit limit for flop arrays.
-  localparam int DESC_W = $bits(pkt_desc_t);
-  localparam int DESC_LO_W = DESC_W / 2;
-  localparam int DESC_HI_W = DESC_W - DESC_LO_W;
-
-  logic [DESC_LO_W-1:0]    desc_lo_r [SLOTS];
-  logic [DESC_HI_W-1:0]    desc_hi_r [SLOTS];
-  pkt_desc_t               desc [SLOTS];
-  page_list_t              pages_r [SLOTS];
-  logic [2:0]              npages_r [SLOTS];
-  logic [31:0]             crc_r [SLOTS];
-  logic [SLOTS-1:0]        used_r;
-  logic [SLOTS-1:0]        complete_r;
-  logic [SLOTS-1:0]        selected_r;
-  logic [SLOTS-1:0][SLOTS-1:0] older_r;
-
+  // Frame slots and staging pages
   logic                    slot_avail;
   logic [SLOT_IDX_W-1:0]   slot_free;
-  logic [SLOTS-1:0]        eligible;
-  logic [SLOTS-1:0]        paused_staged;
-  logic [SLOTS-1:0]        paused_any;
-  logic [SLOTS-1:0]        discard_pick;
-  logic                    stuck_pages;
-  logic                    stuck_slots;
   logic                    data_avail;
   logic [SLOT_IDX_W-1:0]   data_slot;
   logic                    discard;
-  logic [SLOT_IDX_W-1:0]   discard_slot;
-
-  // Staging pages
-  logic [PAGES-1:0]        page_free_r;
-  logic [PAGES-1:0]        page_free_nxt;
   logic                    page_avail;
   logic [PAGE_W-1:0]       page_next;
-  logic [PAGE_CNT_W-1:0]   pages_filling_r;
-  logic [PAGE_CNT_W-1:0]   pages_staged_r;
-  logic [PAGE_CNT_W-1:0]   pages_filling_nxt;
-  logic [PAGE_CNT_W-1:0]   pages_staged_nxt;
   logic                    wr_phase_r;
+  logic                    slots_used;
+  pkt_desc_t               fill_desc;
+  logic [QP_W-1:0]         done_qp;
+  logic [JOB_TAG_W-1:0]    done_job_tag;
+  logic [SQ_IDX_W-1:0]     done_sq_idx;
+  pkt_desc_t               prep_desc;
+  page_list_t              prep_pages;
+  logic [31:0]             prep_crc;
+  logic                    flush_hit_any;
+  logic                    release_covered;
 
   // Segmenter
   logic                    pkt_valid;
@@ -116,9 +92,6 @@ module tsh_tx
   pkt_desc_t               pkt;
   logic                    read_done;
   logic [COMMIT_W-1:0]     uncommit;
-  logic [PAY_LEN_W-1:0]    freed_sent_r;
-  logic [PAY_LEN_W-1:0]    freed_drop_r;
-  logic [PAY_LEN_W-1:0]    freed_release_r;
   logic                    seg_busy;
   logic                    seg_slot_wait;
   logic [TAG_CNT_W-1:0]    reads_out;
@@ -180,29 +153,12 @@ module tsh_tx
   logic [QP_W-1:0]         seg_qp_r;
 
   // QP of the flush in progress, whose packets are dropped before they start
-  logic [SLOTS-1:0]        flush_hit;
   logic                    job_flushed;
   logic                    done_flushed;
   logic                    seg_flush_kill;
   logic                    prep_drop;
-  logic                    staged_drop;
-  logic [SLOT_IDX_W-1:0]   staged_drop_slot;
-  logic                    release_slot;
-  logic [SLOT_IDX_W-1:0]   release_idx;
-
-  // Resends covered by the latest cumulative ACK
-  logic                    acked_valid_r;
-  logic                    acked_seen_r;
-  logic [QP_W-1:0]         acked_qp_r;
-  logic [PSN_W-1:0]        acked_psn_r;
-  logic [SLOTS-1:0]        covered_r;
-  logic [SLOTS-1:0]        covered_hit;
-  logic                    pkt_covered;
   logic                    done_covered;
   logic                    covered_release;
-  logic [SLOTS-1:0]        drop_hit;
-  logic [SLOTS-1:0]        flush_release_r;
-  logic [SLOTS-1:0]        release_hit;
 
   // Reports
   logic                    err_push;
@@ -213,62 +169,8 @@ module tsh_tx
   local_loss_t             loss_push_data;
   logic [$clog2(LOSS_DEPTH+1)-1:0] loss_count;
 
-  always_comb begin
-    for (int s = 0; s < SLOTS; s++) begin
-      desc[s] = pkt_desc_t'({desc_hi_r[s], desc_lo_r[s]});
-    end
-  end
-
-  // Lowest free slot and page
-  always_comb begin
-    slot_avail = 1'b0;
-    slot_free  = '0;
-    for (int s = SLOTS - 1; s >= 0; s--) begin
-      if (!used_r[s]) begin
-        slot_avail = 1'b1;
-        slot_free  = SLOT_IDX_W'(s);
-      end
-    end
-    page_avail = 1'b0;
-    page_next  = '0;
-    for (int p = PAGES - 1; p >= 0; p--) begin
-      if (page_free_r[p]) begin
-        page_avail = 1'b1;
-        page_next  = PAGE_W'(p);
-      end
-    end
-  end
-
-  // Oldest eligible frame and newest paused frame holding pages
-  always_comb begin
-    for (int s = 0; s < SLOTS; s++) begin
-      eligible[s]      = complete_r[s] && !selected_r[s] && !drop_hit[s] && !xoff_r[desc[s].prio];
-      paused_any[s]    = complete_r[s] && !selected_r[s] && !drop_hit[s] && xoff_r[desc[s].prio];
-      paused_staged[s] = paused_any[s] && (npages_r[s] != '0);
-    end
-    data_avail   = |eligible;
-    data_slot    = '0;
-    discard_slot = '0;
-    for (int s = 0; s < SLOTS; s++) begin
-      if (eligible[s] && ((older_r[s] | ~eligible | (SLOTS'(1) << s)) == '1)) begin
-        data_slot = SLOT_IDX_W'(s);
-      end
-      if (discard_pick[s] && ((older_r[s] & discard_pick) == '0)) begin
-        discard_slot = SLOT_IDX_W'(s);
-      end
-    end
-  end
-
-  // Discard when R waits for a page (or the segmenter for a slot), nothing
-  // can drain, and a paused frame holds what is missing.
-  assign stuck_pages  = wait_page && !page_avail && (paused_staged != '0);
-  assign stuck_slots  = seg_slot_wait && !slot_avail && (paused_any != '0);
-  assign discard_pick = stuck_pages ? paused_staged : paused_any;
-  assign discard      = (stuck_pages || stuck_slots) && (selected_r == '0) && !data_avail
-                        && loss_push_ready;
-
   // Fill completions
-  assign done_killed = kill_valid_r && (desc[done.slot].job_tag == kill_tag_r);
+  assign done_killed = kill_valid_r && (done_job_tag == kill_tag_r);
   assign done_drop   = done_valid && (done.err || done_killed || done_failed || done_covered);
   assign done_report = done_valid && done.err && !done_killed && !done_failed && !done_flushed;
   assign sent_data   = sent_valid && !sent_ack;
@@ -279,7 +181,7 @@ module tsh_tx
       kill_tag_r   <= '0;
     end else if (done_report) begin
       kill_valid_r <= 1'b1;
-      kill_tag_r   <= desc[done.slot].job_tag;
+      kill_tag_r   <= done_job_tag;
     end else if (done_valid && !done_killed) begin
       kill_valid_r <= 1'b0;
     end
@@ -297,7 +199,7 @@ module tsh_tx
       if (failed_valid_r[f] && (failed_qp_r[f] == i_job.qp)) begin
         job_failed = 1'b1;
       end
-      if (failed_valid_r[f] && (failed_qp_r[f] == desc[done.slot].qp)) begin
+      if (failed_valid_r[f] && (failed_qp_r[f] == done_qp)) begin
         done_failed = 1'b1;
       end
     end
@@ -310,17 +212,10 @@ module tsh_tx
   // QP owns no slot and no job of it waits at the input. The scheduler issues
   // no job of a QP in ERROR and holds at most one job in its output register,
   // which we see at our input, so none can arrive after the flush is taken.
-  always_comb begin
-    for (int s = 0; s < SLOTS; s++) begin
-      flush_hit[s] = i_flush_valid && used_r[s] && (desc[s].qp == i_flush.qp);
-    end
-  end
-
   assign job_flushed    = i_flush_valid && (i_job.qp == i_flush.qp);
-  assign done_flushed   = i_flush_valid && (desc[done.slot].qp == i_flush.qp);
+  assign done_flushed   = i_flush_valid && (done_qp == i_flush.qp);
   assign seg_flush_kill = i_flush_valid && seg_busy && (seg_qp_r == i_flush.qp);
-  assign prep_drop      = drop_hit[prep_slot];
-  assign flush_qp_held  = seg_flush_kill || (flush_hit != '0);
+  assign flush_qp_held  = seg_flush_kill || flush_hit_any;
 
   always_ff @(posedge i_clk) begin
     if (i_job_valid && o_job_ready && !job_failed && !job_flushed) begin
@@ -332,85 +227,7 @@ module tsh_tx
                          && !(i_job_valid && job_flushed);
   assign o_flush_ready = flush_take;
 
-  // Covered resends. Every ACK that advances a QP's cumulative PSN arrives here
-  // a cycle late, and marks the QP's unstarted resends below it. A packet cut
-  // later is checked against the latest ACK only, so a resend can still go out
-  // when another QP's ACK came in between (the partner drops it as a duplicate).
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      acked_valid_r <= 1'b0;
-    end else begin
-      acked_valid_r <= i_acked_valid;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      acked_seen_r <= 1'b0;
-      acked_qp_r   <= '0;
-      acked_psn_r  <= '0;
-    end else if (i_acked_valid) begin
-      acked_seen_r <= 1'b1;
-      acked_qp_r   <= i_acked.qp;
-      acked_psn_r  <= i_acked.acked_psn;
-    end
-  end
-
-  always_comb begin
-    for (int s = 0; s < SLOTS; s++) begin
-      covered_hit[s] = acked_valid_r && used_r[s] && desc[s].retx && (desc[s].qp == acked_qp_r)
-                       && psn_lt(desc[s].psn, acked_psn_r);
-    end
-  end
-
-  assign pkt_covered = acked_seen_r && pkt.retx && (pkt.qp == acked_qp_r) && psn_lt(pkt.psn, acked_psn_r);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      covered_r <= '0;
-    end else begin
-      for (int s = 0; s < SLOTS; s++) begin
-        if (pkt_valid && (pkt_slot == SLOT_IDX_W'(s))) begin
-          covered_r[s] <= pkt_covered;
-        end else if (covered_hit[s]) begin
-          covered_r[s] <= 1'b1;
-        end
-      end
-    end
-  end
-
-  assign drop_hit     = flush_hit | covered_r;
-  assign done_covered = covered_r[done.slot];
-
-  // Staged frames of the flushed QP and covered resends, released like a
-  // discard but not reported. The flush match is registered first, to keep
-  // the path manager's flush register off the page free list. A packet of the
-  // flushed QP that completes meanwhile is staged, never chosen and released
-  // here, and the flush is held until then.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      flush_release_r <= '0;
-    end else begin
-      flush_release_r <= flush_hit;
-    end
-  end
-
-  assign release_hit = (flush_release_r | covered_r) & complete_r & ~selected_r;
-
-  always_comb begin
-    staged_drop_slot = '0;
-    for (int s = SLOTS - 1; s >= 0; s--) begin
-      if (release_hit[s]) begin
-        staged_drop_slot = SLOT_IDX_W'(s);
-      end
-    end
-  end
-
-  assign staged_drop  = !discard && (release_hit != '0);
-  assign release_slot = discard || staged_drop;
-  assign release_idx  = discard ? discard_slot : staged_drop_slot;
-
-  assign covered_release = (staged_drop && covered_r[staged_drop_slot] && !flush_release_r[staged_drop_slot])
+  assign covered_release = release_covered
                            || (done_valid && done_covered && !done.err && !done_killed && !done_failed
                                && !done_flushed);
 
@@ -437,134 +254,67 @@ module tsh_tx
     placed = 1'b0;
     for (int f = 0; f < FAILED_QPS; f++) begin
       if (done_report && !placed && !failed_valid_r[f]) begin
-        failed_qp_r[f] <= desc[done.slot].qp;
+        failed_qp_r[f] <= done_qp;
         placed = 1'b1;
       end
     end
   end
 
-  // Slot state
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      used_r     <= '0;
-      complete_r <= '0;
-      selected_r <= '0;
+      wr_phase_r <= 1'b0;
     end else begin
-      if (pkt_valid) begin
-        used_r[pkt_slot] <= 1'b1;
-      end
-      if (done_valid && !done_drop) begin
-        complete_r[done.slot] <= 1'b1;
-      end
-      if (done_drop) begin
-        used_r[done.slot] <= 1'b0;
-      end
-      if (data_take) begin
-        selected_r[data_slot] <= 1'b1;
-      end
-      if (data_cancel) begin
-        selected_r[prep_slot] <= 1'b0;
-      end
-      if (sent_data) begin
-        used_r[sent_slot]     <= 1'b0;
-        complete_r[sent_slot] <= 1'b0;
-        selected_r[sent_slot] <= 1'b0;
-      end
-      if (release_slot) begin
-        used_r[release_idx]     <= 1'b0;
-        complete_r[release_idx] <= 1'b0;
-      end
+      wr_phase_r <= !wr_phase_r;
     end
   end
 
-  // Slot contents and age
-  always_ff @(posedge i_clk) begin
-    if (pkt_valid) begin
-      desc_lo_r[pkt_slot] <= pkt[DESC_LO_W-1:0];
-      desc_hi_r[pkt_slot] <= pkt[DESC_W-1:DESC_LO_W];
-    end
-    if (done_valid) begin
-      pages_r[done.slot]  <= done.pages;
-      npages_r[done.slot] <= done.npages;
-      crc_r[done.slot]    <= done.crc;
-    end
-    if (done_valid && !done_drop) begin
-      for (int s = 0; s < SLOTS; s++) begin
-        older_r[done.slot][s] <= 1'b0;
-        older_r[s][done.slot] <= complete_r[s];
-      end
-    end
-  end
-
-  // Page free list
-  always_comb begin
-    page_free_nxt     = page_free_r;
-    pages_filling_nxt = pages_filling_r;
-    pages_staged_nxt  = pages_staged_r;
-    if (page_take) begin
-      page_free_nxt[page_next] = 1'b0;
-      pages_filling_nxt = pages_filling_nxt + PAGE_CNT_W'(1);
-    end
-    if (done_valid) begin
-      pages_filling_nxt = pages_filling_nxt - PAGE_CNT_W'(done.npages);
-      if (done_drop) begin
-        for (int i = 0; i < PKT_PAGES; i++) begin
-          if (3'(i) < done.npages) begin
-            page_free_nxt[done.pages[i]] = 1'b1;
-          end
-        end
-      end else begin
-        pages_staged_nxt = pages_staged_nxt + PAGE_CNT_W'(done.npages);
-      end
-    end
-    if (sent_data) begin
-      pages_staged_nxt = pages_staged_nxt - PAGE_CNT_W'(npages_r[sent_slot]);
-      for (int i = 0; i < PKT_PAGES; i++) begin
-        if (3'(i) < npages_r[sent_slot]) begin
-          page_free_nxt[pages_r[sent_slot][i]] = 1'b1;
-        end
-      end
-    end
-    if (release_slot) begin
-      pages_staged_nxt = pages_staged_nxt - PAGE_CNT_W'(npages_r[release_idx]);
-      for (int i = 0; i < PKT_PAGES; i++) begin
-        if (3'(i) < npages_r[release_idx]) begin
-          page_free_nxt[pages_r[release_idx][i]] = 1'b1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      page_free_r     <= '1;
-      pages_filling_r <= '0;
-      pages_staged_r  <= '0;
-      wr_phase_r      <= 1'b0;
-    end else begin
-      page_free_r     <= page_free_nxt;
-      pages_filling_r <= pages_filling_nxt;
-      pages_staged_r  <= pages_staged_nxt;
-      wr_phase_r      <= !wr_phase_r;
-    end
-  end
-
-  // Bytes no longer committed. The three lengths are registered first and
-  // summed a cycle later, to keep the slot select off the adder and the sum
-  // off the segmenter's adder. Returning bytes late only holds commit longer.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      freed_sent_r    <= '0;
-      freed_drop_r    <= '0;
-      freed_release_r <= '0;
-      uncommit        <= '0;
-    end else begin
-      freed_sent_r    <= sent_data ? desc[sent_slot].len : '0;
-      freed_drop_r    <= done_drop ? desc[done.slot].len : '0;
-      freed_release_r <= release_slot ? desc[release_idx].len : '0;
-      uncommit        <= COMMIT_W'(freed_sent_r) + COMMIT_W'(freed_drop_r) + COMMIT_W'(freed_release_r);
-    end
-  end
+  tsh_tx_slots u_slots (
+    .i_clk            (i_clk),
+    .i_rst_n          (i_rst_n),
+    .i_paused         (xoff_r),
+    .i_pkt_valid      (pkt_valid),
+    .i_pkt_slot       (pkt_slot),
+    .i_pkt            (pkt),
+    .i_slot_wait      (seg_slot_wait),
+    .o_slot_avail     (slot_avail),
+    .o_slot_free      (slot_free),
+    .i_fill_slot      (fq_slot),
+    .o_fill_desc      (fill_desc),
+    .i_page_take      (page_take),
+    .i_wait_page      (wait_page),
+    .o_page_avail     (page_avail),
+    .o_page_next      (page_next),
+    .i_done_valid     (done_valid),
+    .i_done           (done),
+    .i_done_drop      (done_drop),
+    .o_done_qp        (done_qp),
+    .o_done_job_tag   (done_job_tag),
+    .o_done_sq_idx    (done_sq_idx),
+    .o_done_covered   (done_covered),
+    .i_data_take      (data_take),
+    .i_data_cancel    (data_cancel),
+    .o_data_avail     (data_avail),
+    .o_data_slot      (data_slot),
+    .i_prep_slot      (prep_slot),
+    .o_prep_desc      (prep_desc),
+    .o_prep_pages     (prep_pages),
+    .o_prep_crc       (prep_crc),
+    .o_prep_drop      (prep_drop),
+    .i_sent_data      (sent_data),
+    .i_sent_slot      (sent_slot),
+    .i_flush_valid    (i_flush_valid),
+    .i_flush_qp       (i_flush.qp),
+    .o_flush_hit      (flush_hit_any),
+    .i_acked_valid    (i_acked_valid),
+    .i_acked          (i_acked),
+    .i_loss_ready     (loss_push_ready),
+    .o_discard        (discard),
+    .o_discard_qp     (loss_push_data.qp),
+    .o_discard_psn    (loss_push_data.psn),
+    .o_release_covered(release_covered),
+    .o_uncommit       (uncommit),
+    .o_used           (slots_used)
+  );
 
   tsh_tx_seg u_seg (
     .i_clk       (i_clk),
@@ -617,7 +367,7 @@ module tsh_tx
     .i_pkt_valid (fq_valid),
     .o_pkt_pop   (fq_pop),
     .i_pkt_slot  (fq_slot),
-    .i_pkt       (desc[fq_slot]),
+    .i_pkt       (fill_desc),
     .i_hold      (fill_hold),
     .i_r_valid   (i_r_valid),
     .o_r_ready   (o_r_ready),
@@ -677,9 +427,9 @@ module tsh_tx
     .o_data_cancel (data_cancel),
     .o_prep_slot   (prep_slot),
     .i_prep_drop   (prep_drop),
-    .i_prep_desc   (desc[prep_slot]),
-    .i_prep_pages  (pages_r[prep_slot]),
-    .i_prep_crc    (crc_r[prep_slot]),
+    .i_prep_desc   (prep_desc),
+    .i_prep_pages  (prep_pages),
+    .i_prep_crc    (prep_crc),
     .i_ack_avail   (ack_head_valid),
     .i_ack         (ack_head),
     .o_ack_pop     (ack_pop),
@@ -705,10 +455,10 @@ module tsh_tx
 
   // Read errors and local losses
   assign err_push          = done_report;
-  assign err_push_data.qp  = desc[done.slot].qp;
+  assign err_push_data.qp  = done_qp;
   assign err_push_data.status = ST_LOCAL_READ_ERR;
   assign err_push_data.has_idx = 1'b1;
-  assign err_push_data.sq_idx = desc[done.slot].sq_idx;
+  assign err_push_data.sq_idx = done_sq_idx;
 
   tsh_fifo #(
     .WIDTH($bits(err_req_t)),
@@ -725,8 +475,6 @@ module tsh_tx
     .o_count     (err_count)
   );
 
-  assign loss_push_data.qp    = desc[discard_slot].qp;
-  assign loss_push_data.psn   = desc[discard_slot].psn;
   assign loss_push_data.npkts = 8'd1;
 
   tsh_fifo #(
@@ -755,7 +503,7 @@ module tsh_tx
     o_cnt[CNT_TX_RETX_COVERED] = covered_release;
   end
 
-  assign o_idle = (used_r == '0) && !seg_busy && (reads_out == '0) && !fill_busy && !out_busy
+  assign o_idle = !slots_used && !seg_busy && (reads_out == '0) && !fill_busy && !out_busy
                   && ackq_empty && (err_count == '0) && (loss_count == '0) && (fq_count == '0);
 
   // XOFF age per priority, for the start rule
@@ -776,9 +524,6 @@ module tsh_tx
   end
 
   // Assertions
-  a_staging_credit : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (PAGE_CNT_W'($countones(page_free_r)) + pages_filling_r + pages_staged_r) == PAGE_CNT_W'(PAGES));
-
   a_read_tags : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     reads_out <= TAG_CNT_W'(PAYLOAD_READS));
 
@@ -792,18 +537,6 @@ module tsh_tx
   a_xoff_start : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     frame_start |-> (xoff_age_r[frame_start_prio] <= XOFF_AGE_W'(XOFF_START_LIMIT)));
 
-  a_page_take_free : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    page_take |-> page_free_r[page_next]);
-
-  a_slot_alloc_free : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    pkt_valid |-> !used_r[pkt_slot]);
-
-  a_select_complete : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    data_take |-> complete_r[data_slot] && !selected_r[data_slot]);
-
-  a_sent_selected : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    sent_data |-> selected_r[sent_slot] && complete_r[sent_slot]);
-
   a_err_room : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     err_push |-> err_push_ready);
 
@@ -813,20 +546,8 @@ module tsh_tx
   a_failed_one_entry : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     done_report |-> !done_failed);
 
-  a_flush_no_start : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    data_take |-> !flush_hit[data_slot]);
-
-  a_covered_no_start : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    data_take |-> !covered_r[data_slot]);
-
-  a_covered_resend_only : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (covered_r[done.slot] && done_valid) |-> desc[done.slot].retx);
-
   a_flush_released : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    flush_take |-> (flush_hit == '0) && !seg_flush_kill);
-
-  a_release_unselected : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    release_slot |-> complete_r[release_idx] && !selected_r[release_idx]);
+    flush_take |-> !flush_hit_any && !seg_flush_kill);
 
   a_idle_outputs_quiet : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_idle |-> !o_ar_valid && !o_tx_tvalid);

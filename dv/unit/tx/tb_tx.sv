@@ -1201,7 +1201,7 @@ module tb_tx;
       if (waited >= 50000) fail($sformatf("flush: setup not reached (%0d frames of the QP sent)", watch_rx));
       staged = 0;
       for (int s = 0; s < tsh_tx_pkg::SLOTS; s++) begin
-        if (u_dut.complete_r[s] && !u_dut.selected_r[s] && u_dut.desc[s].qp == jf.qp) staged++;
+        if (u_dut.u_slots.complete_r[s] && !u_dut.u_slots.selected_r[s] && u_dut.u_slots.desc[s].qp == jf.qp) staged++;
       end
       waiting = job_valid && (job.qp == jf.qp);
       other_before = data_exp[2].size();
@@ -1211,9 +1211,9 @@ module tb_tx;
       if (!waiting) fail("flush: no job of the QP waited at the input when the flush came");
       if (watch_rx >= 35) fail("flush: every frame of the flushed QP was sent");
       if (other_before == 0) fail("flush: the other QP had no frame left to send");
-      if (u_dut.page_free_r != '1) fail("flush: staging pages not returned");
+      if (u_dut.u_slots.page_free_r != '1) fail("flush: staging pages not returned");
       if (u_dut.u_seg.room_r != tsh_tx_pkg::COMMIT_W'(COMMIT_CAP_BYTES)) fail("flush: committed bytes not returned");
-      if (u_dut.used_r != '0) fail("flush: frame slots not returned");
+      if (u_dut.u_slots.used_r != '0) fail("flush: frame slots not returned");
       $display("flush: %0d of 35 frames of the flushed QP sent, %0d staged at the flush", watch_rx, staged);
 
       // The same QP after RESET and RTS sends normally
