@@ -673,17 +673,17 @@ Retransmit slot                            the WQE fetch keeps the last free    
                                            one-packet urgent piece can hold it
 WQE read                                   1 us memory latency, reads in order         1.1 us
 Urgent pieces ahead                        up to 4 one-packet urgent jobs              0.7 us
-Job register, job being cut, committed     64 KB + 64 KB + 40 KB of new data at        6.7 us
+Job register, job being read, committed    64 KB + 64 KB + 56 KB of new data at        7.4 us
 payload                                    25 GB/s, which already covers the payload
                                            read of the urgent packet
-Total, one migration in its bucket                                                     8.9 us
+Total, one migration in its bucket                                                     9.6 us
 =========================================  ==========================================  =======
 
-MIGRATE_LEAD plus the 1 us of slack in the requirement gives 13 us, which leaves 4.1 us,
-or about 31 more migrations in the same 1 us bucket. Under DRR at full load the QPs take
+MIGRATE_LEAD plus the 1 us of slack in the requirement gives 13 us, which leaves 3.4 us,
+or about 26 more migrations in the same 1 us bucket. Under DRR at full load the QPs take
 their turns one after another, a quantum (2.7 us of line time) apart, so the sends and
 ACKs that set their deadlines, and hence their migrating visits, are spread by that much
-and meet at most two to a bucket. The bound does not hold when more than about 31 QPs
+and meet at most two to a bucket. The bound does not hold when more than about 26 QPs
 had their deadlines set within the same microsecond. The largest
 item is the new data already handed to the transmit builder, which the scheduler cannot
 overtake.

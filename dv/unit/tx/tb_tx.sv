@@ -6,6 +6,8 @@ module tb_tx;
   localparam int WATCHDOG_CYCLES = 3_000_000;
   localparam int LATENCY_1US = 480;
   localparam int LINE_CYCLES_4K = 81;
+  localparam int LINE_CYCLES_1K = 22;
+  localparam int READ_TAGS = 16;
   localparam int XOFF_START_LIMIT = 4;
   localparam int RANDOM_JOBS = 260;
   localparam int RESET_JOBS = 120;
@@ -323,6 +325,80 @@ module tb_tx;
     return (j.npkts < total) ? j.npkts : total;
   endfunction
 
+  // Read rule: a job's payload, min(npkts x MTU, bytes_left) bytes from
+  // local_addr, is read in address order by reads that end at the next 4 KB
+  // boundary or at the end of the payload. A job dropped at the input (its QP
+  // failed or is being flushed) gets no read.
+  typedef struct {
+    logic [47:0] addr;
+    int beats;
+  } exp_read_t;
+
+  typedef struct {
+    int job_id;
+    logic may_skip;
+    int matched;
+    exp_read_t reads[$];
+  } job_reads_t;
+
+  job_reads_t exp_reads [$];
+  int reads_checked;
+  int multi_packet_reads;
+
+  function automatic void expect_reads(input tx_job_t j, input int id, input logic may_skip);
+    job_reads_t jr;
+    longint mtu;
+    longint payload;
+    logic [47:0] addr;
+    logic [47:0] stop;
+    logic [47:0] boundary;
+    logic [47:0] read_end;
+    exp_read_t rd;
+    mtu = 1024 << j.mtu;
+    payload = longint'(j.npkts) * mtu;
+    if (longint'(j.bytes_left) < payload) payload = longint'(j.bytes_left);
+    if (j.probe) payload = 0;
+    jr.job_id = id;
+    jr.may_skip = may_skip;
+    jr.matched = 0;
+    addr = j.local_addr;
+    stop = j.local_addr + 48'(payload);
+    while (addr < stop) begin
+      boundary = {addr[47:12] + 36'd1, 12'h000};
+      read_end = (boundary < stop) ? boundary : stop;
+      rd.addr = {addr[47:6], 6'h0};
+      rd.beats = int'((read_end - rd.addr + 48'd63) >> 6);
+      jr.reads.push_back(rd);
+      addr = read_end;
+    end
+    if (jr.reads.size() > 0) exp_reads.push_back(jr);
+  endfunction
+
+  function automatic logic qp_dropping(input logic [QP_W-1:0] qp);
+    foreach (err_exp[i]) if (err_exp[i] == qp) return 1'b1;
+    foreach (flush_q[i]) if (flush_q[i] == qp) return 1'b1;
+    return flush_valid && (flush.qp == qp);
+  endfunction
+
+  task automatic check_read(input logic [47:0] addr, input int beats);
+    reads_checked++;
+    while (exp_reads.size() > 0 && exp_reads[0].matched == 0 && exp_reads[0].may_skip
+           && (exp_reads[0].reads[0].addr != addr || exp_reads[0].reads[0].beats != beats)) begin
+      void'(exp_reads.pop_front());
+    end
+    if (exp_reads.size() == 0) begin
+      fail($sformatf("read of %0d beats at 0x%012h that no job asks for", beats, addr));
+      return;
+    end
+    if (exp_reads[0].reads[0].addr != addr || exp_reads[0].reads[0].beats != beats) begin
+      fail($sformatf("read of %0d beats at 0x%012h, expected %0d beats at 0x%012h", beats, addr,
+                     exp_reads[0].reads[0].beats, exp_reads[0].reads[0].addr));
+    end
+    void'(exp_reads[0].reads.pop_front());
+    exp_reads[0].matched++;
+    if (exp_reads[0].reads.size() == 0) void'(exp_reads.pop_front());
+  endtask
+
   // A job whose packet bad_pkt has a poisoned beat: that packet and the rest
   // of the job must not be sent, and one read error is reported.
   task automatic queue_job(input tx_job_t j, input int bad_pkt);
@@ -494,6 +570,7 @@ module tb_tx;
       end
       if (job_valid && job_ready) begin
         job_taken_cycle[job_id_q[0]] = cycle;
+        expect_reads(job, job_id_q[0], qp_dropping(job.qp));
         void'(job_q.pop_front());
         void'(job_id_q.pop_front());
       end
@@ -541,6 +618,9 @@ module tb_tx;
         read_t rd;
         if (ar.addr[5:0] != 6'h0) fail("read address not beat aligned");
         if ((int'(ar.addr[11:6]) + int'(ar.len)) >= 64) fail("read crosses a 4 KB boundary");
+        if (reads.size() >= READ_TAGS) fail($sformatf("read issued with %0d outstanding", reads.size()));
+        if (int'(ar.len) >= 16) multi_packet_reads++;
+        check_read(ar.addr, int'(ar.len) + 1);
         rd.addr = ar.addr;
         rd.beats = int'(ar.len) + 1;
         rd.due = cycle + longint'($urandom_range(lat_min, lat_max));
@@ -939,6 +1019,14 @@ module tb_tx;
       waited++;
     end
     repeat (20) @(posedge i_clk);
+    for (int i = exp_reads.size() - 1; i >= 0; i--) begin
+      if (exp_reads[i].may_skip && exp_reads[i].matched == 0) exp_reads.delete(i);
+    end
+    if (exp_reads.size() != 0) begin
+      fail($sformatf("%s: %0d reads of job %0d never issued", phase, exp_reads[0].reads.size(),
+                     exp_reads[0].job_id));
+      exp_reads.delete();
+    end
     if (pending_frames() != 0 || !idle) begin
       fail($sformatf("%s: not drained (%0d jobs, %0d frames expected, idle %0d)", phase, job_q.size(),
                      pending_frames(), idle));
@@ -979,6 +1067,7 @@ module tb_tx;
     job_q.delete();
     job_id_q.delete();
     ack_q.delete();
+    exp_reads.delete();
     flush_dropped.delete();
     flush_spans.delete();
     covered_exp.delete();
@@ -1043,23 +1132,25 @@ module tb_tx;
     job_gap_pct = 30;
   endtask
 
-  // Back-to-back 4 KB frames, IPv4, MAC always ready
-  task automatic measure(input int latency, output real gbps, output real cycles_per_frame);
+  // Back-to-back frames of one MTU, IPv4, MAC always ready
+  task automatic measure(input int latency, input mtu_e mtu_code, output real gbps, output real cycles_per_frame);
     tx_job_t proto;
     int frames_before;
+    int mtu;
     set_calm();
     lat_min = latency;
     lat_max = latency;
     perf_frames = 0;
     perf_bytes = 0;
+    mtu = 1024 << mtu_code;
     for (int w = 0; w < PERF_FRAMES / 16; w++) begin
       proto = base_job();
-      proto.mtu = MTU_4096;
+      proto.mtu = mtu_code;
       proto.ipv6 = 1'b0;
       proto.prio = 3'd1;
       proto.retx = 1'b0;
       proto.remote_addr = {$urandom, $urandom};
-      queue_wr(16 * 4096, {8'h0, 28'($urandom), 12'h000}, -1, proto);
+      queue_wr(16 * mtu, {8'h0, 28'($urandom), 12'h000}, -1, proto);
     end
     frames_before = frames_rx;
     drain("throughput", 200000);
@@ -1075,9 +1166,13 @@ module tb_tx;
     real cpf_fast;
     real gbps_slow;
     real cpf_slow;
+    real gbps_1k;
+    real cpf_1k;
     tx_job_t j;
 
     errors = 0;
+    reads_checked = 0;
+    multi_packet_reads = 0;
     cycle = 0;
     xoff_force = '0;
     acked_valid = 1'b0;
@@ -1110,7 +1205,40 @@ module tb_tx;
     queue_wr(4096 * 2 + 100, 48'h0_0000_0FC1, -1, j);
     random_ack();
     drain("directed", 50000);
-    $display("directed: %0d frames checked, %0d errors", frames_checked, errors);
+
+    // Directed: one job of 10 packets at MTU 1,024 from a start 16 bytes into a beat,
+    // four reads whose packets share their edge beats
+    j = base_job();
+    j.mtu = MTU_1024;
+    j.probe = 1'b0;
+    j.wr_first = 1'b1;
+    j.npkts = 8'd10;
+    j.msg_length = 32'd12000;
+    j.bytes_left = j.msg_length;
+    j.psn = next_psn;
+    next_psn = psn_add(next_psn, PSN_W'(12));
+    j.local_addr = 48'h0000_8000_0C10;
+    j.remote_addr = {$urandom, $urandom};
+    queue_job(j, -1);
+    drain("directed", 50000);
+
+    // Directed: a poisoned beat in the second 4 KB read of an 8-packet job sends
+    // packets 0 to 4, reports one read error, and the rest of the read is taken
+    j = base_job();
+    j.mtu = MTU_1024;
+    j.probe = 1'b0;
+    j.wr_first = 1'b1;
+    j.npkts = 8'd8;
+    j.msg_length = 32'(8 * 1024);
+    j.bytes_left = j.msg_length;
+    j.psn = next_psn;
+    next_psn = psn_add(next_psn, PSN_W'(8));
+    j.local_addr = POISON_BASE + 48'h0123_4000;
+    j.remote_addr = {$urandom, $urandom};
+    poison[j.local_addr + 48'(5 * 1024 + 64)] = 1'b1;
+    queue_job(j, 5);
+    drain("directed", 50000);
+    $display("directed: %0d frames checked, %0d reads checked, %0d errors", frames_checked, reads_checked, errors);
 
     // Forced pause on one priority with more payload than staging holds
     xoff_force = 8'h08;
@@ -1330,20 +1458,27 @@ module tb_tx;
     if (cnt_loss != losses_seen) fail($sformatf("local loss counter %0d, reports %0d", cnt_loss, losses_seen));
 
     // Throughput
-    measure(0, gbps_fast, cpf_fast);
-    measure(LATENCY_1US, gbps_slow, cpf_slow);
-    $display("throughput, 4,096-byte payload, IPv4, MAC always ready:");
-    $display("  memory latency 0:    %0.1f cycles a frame, %0.1f Gb/s of frame bytes", cpf_fast, gbps_fast);
-    $display("  memory latency 1 us: %0.1f cycles a frame, %0.1f Gb/s of frame bytes", cpf_slow, gbps_slow);
+    measure(0, MTU_4096, gbps_fast, cpf_fast);
+    measure(LATENCY_1US, MTU_4096, gbps_slow, cpf_slow);
+    measure(LATENCY_1US, MTU_1024, gbps_1k, cpf_1k);
+    $display("throughput, IPv4, MAC always ready:");
+    $display("  4,096-byte payload, memory latency 0:    %0.1f cycles a frame, %0.1f Gb/s of frame bytes", cpf_fast,
+             gbps_fast);
+    $display("  4,096-byte payload, memory latency 1 us: %0.1f cycles a frame, %0.1f Gb/s of frame bytes", cpf_slow,
+             gbps_slow);
+    $display("  1,024-byte payload, memory latency 1 us: %0.1f cycles a frame, %0.1f Gb/s of frame bytes", cpf_1k,
+             gbps_1k);
     if (cpf_fast > real'(LINE_CYCLES_4K)) fail("engine slower than the line with no memory latency");
     if (cpf_slow > real'(LINE_CYCLES_4K)) fail("engine slower than the line with 1 us memory latency");
+    if (cpf_1k > real'(LINE_CYCLES_1K)) fail("engine slower than the line at MTU 1,024 with 1 us memory latency");
 
     if (cnt_retx != retx_rx) fail($sformatf("retransmit counter %0d, frames seen %0d", cnt_retx, retx_rx));
     if (cnt_frames != frames_rx) fail($sformatf("frame counter %0d, frames seen %0d", cnt_frames, frames_rx));
     if (losses_seen == 0) fail("no local loss was provoked");
     if (read_errors_seen == 0) fail("no read error was provoked");
-    $display("checked %0d frames in %0d cycles, %0d local losses, %0d read errors, %0d resets, latest start after XOFF %0d",
-             frames_checked, cycle, losses_seen, read_errors_seen, resets_done, max_xoff_start_age);
+    if (multi_packet_reads == 0) fail("no read covered more than one 1 KB packet");
+    $display("checked %0d frames and %0d reads in %0d cycles, %0d local losses, %0d read errors, %0d resets, latest start after XOFF %0d",
+             frames_checked, reads_checked, cycle, losses_seen, read_errors_seen, resets_done, max_xoff_start_age);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
