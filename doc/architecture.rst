@@ -300,10 +300,14 @@ The job takes four tags, where one read per packet would take at least ten.
 Job queue and packets
 ~~~~~~~~~~~~~~~~~~~~~
 
-The job queue holds 32 jobs in a 1R1W RAM. An entry keeps what the segmenter needs to
-cut the job: the header fields of ``tx_job_t``, the low six bits of local_addr, the
-payload length and whether the payload reaches the end of the WR. A job leaves the
-queue when the segmenter starts it.
+The job queue holds 14 jobs in flops (14 x 285 bits, under the 4,096 bits that the RAM
+wrapper keeps in flops). An entry keeps what the segmenter needs to cut the job: the
+header fields of ``tx_job_t``, whether the WR is a write-with-immediate, the low six
+bits of local_addr, the payload length and whether the payload reaches the end of the
+WR. A job leaves the queue when the segmenter starts it. The depth follows from the read
+tags. Only jobs whose reads are issued wait in the queue, so with jobs of one read each
+the 14 queued jobs and the one being cut hold 15 of the 16 tags. Jobs of more than one
+read, or of more than 4 KB, need fewer entries.
 
 Every packet of a job but the last carries MTU bytes, so every packet starts at the
 same byte offset within a beat (local_addr bits 5:0). When that offset is not zero a
@@ -332,8 +336,10 @@ Four loops govern the builder, and each holds its invariant as an assertion:
 The cap of 56 KB covers 1.5 us of memory latency at 200 Gb/s (37.5 KB) plus the
 16 KB of staging. Because reads come back in order, one slow read holds back every
 read behind it, so the cap must cover the slowest latency rather than the mean.
-With reads of 4 KB the 16 tags cover 64 KB, so the cap, not the tags, is the limit
-at every MTU. A job of short WRs still takes one tag per job.
+With reads of 4 KB the 16 tags cover 64 KB, so the cap is the limit. The tags limit
+instead when reads average under 2.3 KB (37.5 KB over 16 tags), for example with WRs of
+4,096 bytes that start off a 4 KB boundary, which take two reads each. Such jobs then
+reach about 175 Gb/s at 1.5 us of latency and the full line at 1 us.
 
 The filler stalls R when it needs a page and none is free, and the segmenter waits
 when no slot is free. If either waits, nothing can drain, and paused frames hold what
@@ -366,6 +372,15 @@ it is dropped at completion. A SLVERR on a 4 KB read at MTU 1,024 therefore repo
 once, for the first of its packets, and the rest of the read is taken and thrown
 away.
 
+A bad packet sends no report when its QP is already failed, when a flush of its QP is
+waiting at the builder, or when it is a resend that is marked covered, because a
+covered packet is dropped whatever its payload. The path manager answers a read error
+on a QP that is already in ERROR with a flush for the builder alone, so every entry of
+the failed list is removed when its flush is taken. The filler takes a new packet only
+while it holds fewer packets than the failed list has free entries, and never while a
+read error waits to be taken. Each packet it holds can add at most one entry, so a read
+error always finds room.
+
 Flush
 ~~~~~
 
@@ -375,8 +390,11 @@ never chosen and are released one a cycle. The flush notes how many jobs were in
 queue when it arrived. It is taken once all of them have left the queue, the segmenter
 is not cutting a job of the QP, no slot holds a packet of the QP and no job of it waits
 at the input. The reads of a
-flushed job are still taken in full, which delays the flush by at most the 56 KB cap
-at line rate plus one memory latency.
+flushed job are still taken in full. The flush therefore waits for the reads of every
+job accepted before it, which is the 56 KB cap plus the largest job (DRR_QUANTUM bytes)
+at the rate that 16 tags allow, plus one memory latency. With a 128 KB job at 1.5 us
+of latency that is about 6 us. The path manager holds one flush at a time, so a second
+flush waits there until every consumer has taken the first.
 
 Receive path
 ------------
@@ -716,8 +734,8 @@ Errors and flush
 
 Every unit that finds an error sends {QP, status} to the path manager, which takes
 requests round robin. For a QP in INIT, RTR or RTS it writes ERROR and sends one flush
-request, held until the scheduler, the in-flight tracker, the responder and the
-completion unit have each taken it.
+request, held until the scheduler, the in-flight tracker, the responder, the
+completion unit and the transmit builder have each taken it.
 
 =====================  ==============================================================
 Unit                   Flush action
@@ -730,6 +748,8 @@ Scheduler              Frees the QP's WQE slot and drops it from its lists.
 Completion             Writes one QP-error CQE on the receive CQ, and sets flush_done
                        once that CQE is out and the in-flight list is empty
 Retransmit manager     Clears on_wheel at the QP's next visit
+Transmit builder       Drops the QP's jobs and packets and releases its staged frames,
+                       and takes the flush once the jobs queued before it are cut
 =====================  ==============================================================
 
 ERROR to RESET is refused with MOD_FLUSH_PENDING until flush_done is set and the QP is
@@ -765,8 +785,8 @@ Staging pages       16 of 1 KB  filler        frame leaves or is   first R beat 
 Committed payload   56 KB       read issuer   byte leaves on MAC   1.5 us read latency at line
                                               transmit             rate plus 16 KB of staging
 Payload reads       16 tags     read issuer   last R beat          56 KB in reads of up to 4 KB
-Transmit job queue  32 jobs     read issuer   segmenter starts     one job a read tag, plus
-                                              the job              jobs without payload
+Transmit job queue  14 jobs     read issuer   segmenter starts     one job a read tag, less the
+                                              the job              job being cut and one tag
 WQE reads           8 tags      WQE fetch     beat lands in its    about 1.2 us a fetch, 6.7
                                               slot                 million WQEs a second
                                                                    against 5.8 million for
@@ -892,7 +912,6 @@ Context SRAM        1,024 x 640             4 rows of 2 x (256 x 256) and   80.0
 Receive buffer      2 banks of 256 x 512    4 x (256 x 256)                 32.00
 Transmit staging    128 x 1,024             16 x (128 x 64)                 16.00
 In-flight table     2,048 x 39              1 x (2,048 x 39)                9.75
-Transmit job queue  32 x 294 (1R1W)         7 x (32 x 46)                   1.26
 MR table            256 x 128               1 x (256 x 128)                 4.00
 Cache lines (1R1W)  32 x 640                14 x (32 x 46), 644 bits wide   2.52
 WQE slots           64 x 216                1 x (64 x 256)                  2.00
@@ -901,15 +920,15 @@ Held immediates     64 x 4 x {imm, length}  1 x (64 x 256)                  2.00
 Scheduler links     1,024 x 10              2 rows of 2 x (512 x 8)         2.00
 RTO wheel links     1,024 x 10              2 rows of 2 x (512 x 8)         2.00
 ACK timer queue     256 x 26                1 x (256 x 32)                  1.00
-Total                                       67 macros                       156.53
+Total                                       60 macros                       155.27
 ==================  ======================  ==============================  ======
 
-The requirement is 160 KB or less, which leaves 3.47 KB, so any new array above 4,096
+The requirement is 160 KB or less, which leaves 4.73 KB, so any new array above 4,096
 bits needs a line here first. The figures are counted from the wrapper's tiling at the
 macros' physical size (1 KB = 1,024 bytes) and stand as a budget until ``make synth``
 measures them. Small arrays sit in flops and are not counted here: the held-immediate
 tags (64 x 36), the RTO bucket heads (256 x 11), the pacing wheel's bucket heads and
-tails (256 x 21), the cache tags, the frame slot
+tails (256 x 21), the transmit job queue (14 x 285), the cache tags, the frame slot
 descriptors and the FIFOs.
 
 Timing rules

@@ -229,5 +229,53 @@ or run that covers it. "No test yet" means exactly that.
        fewer, which case 19 and its test rule out.
      - ``case_probe_retry`` (the rule that causes the delay)
 
+   * - 26
+     - The transmit job queue as a 32 x 294 RAM (1.26 KB), together with the other
+       changes of the same review, brings the RAM to 160.53 KB by the budget table.
+     - high
+     - The job queue is kept in flops (14 x 285 bits, 3,990 bits) and adds no macro.
+       Its depth is set from the read tags.
+     - ``make synth`` (RAM total, after the merge)
+   * - 27
+     - A read error found while a flush of the same QP waits at the builder puts the QP
+       on the failed list, no later flush removes the entry, and the reopened QP never
+       sends again. Nothing bounds the list.
+     - high
+     - No report while a flush of the QP waits at the builder or the QP is already
+       failed (as the RTL did), and a read error on a QP already in ERROR gets a flush
+       for the builder alone, which removes its entry. The filler now takes a packet
+       only while it holds fewer packets than the list has free entries.
+     - ``tx`` unit test (read error under a pending flush, then the QP sends again)
+   * - 28
+     - A resend waits behind 56 KB of committed payload, an ACK covers it and its send
+       CQE is written, firmware unmaps the buffer, and the late read returns SLVERR. The
+       read error fails a healthy QP.
+     - medium
+     - A covered packet is dropped without a report whatever its payload. Not fixed when
+       the covering ACK is older than the latest ACK that the builder saw, because only
+       the retransmit manager holds each QP's acked_psn. Routing resend read errors
+       through it would change that unit and its interface, so this stays a known issue.
+     - ``tx`` unit test (covered resend with a bad beat)
+   * - 29
+     - The migration budget still counts 40 KB of committed payload ahead of the urgent
+       resend.
+     - medium
+     - The row counts 64 + 64 + 56 KB (7.4 us), the total is 9.6 us, and about 26 more
+       migrations fit in a bucket.
+     - ``ref_failover``, ``ref_failover_64``
+   * - 30
+     - The stated flush delay leaves out the reads of the QP's own job, up to 128 KB
+       with the largest quantum.
+     - medium
+     - The bound now counts the cap plus the largest job at the rate of 16 tags, plus
+       one memory latency (about 6 us).
+     - ``tx`` unit test (flush in the middle of a 32-packet job)
+   * - 31
+     - WRs of 4,096 bytes that start off a 4 KB boundary take two reads each, so the
+       tags, not the cap, limit them to about 175 Gb/s at 1.5 us of latency.
+     - low
+     - The text states when the tags limit. No tag is added.
+     - No test yet
+
 Every covering test above passes. Cases 21, 24 and 25 are not fixed, or fixed only in
 part, and stand among the README's known issues.
