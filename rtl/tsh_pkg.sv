@@ -33,7 +33,7 @@ package tsh_pkg;
   localparam int RXBUF_BYTES = 32768;
   localparam int RXBUF_BEAT_W = 9;
   localparam int STAGE_BYTES = 16384;
-  localparam int COMMIT_CAP_BYTES = 40960;
+  localparam int COMMIT_CAP_BYTES = 57344;
   localparam int CTRL_FIFO_DEPTH = 8;
   localparam int ACK_QUEUE_DEPTH = 2;
   localparam int SQ_IDX_W = 16;

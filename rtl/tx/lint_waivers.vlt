@@ -14,3 +14,5 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/tx/tsh_tx_pkg.sv" -match "*'cfg'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tx/tsh_tx.sv" -match "*'i_flush'*"
 // The slots take the whole fill record; its error bit is acted on in tsh_tx.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tx/tsh_tx_slots.sv" -match "*'done'*"
+// The read issuer takes the packet count as the job arrives and needs no copy of it.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/tx/tsh_tx_read.sv" -match "*'job_r'*"

@@ -1,8 +1,8 @@
-// Transmit builder. Jobs are cut into packets that each hold one of 16 frame
-// slots from segmentation until the frame leaves; payload is staged in 1 KB
-// pages and a frame becomes eligible only when all of it is staged and its CRC
-// is known. We keep the read-error and flush rules here, and the slots, pages
-// and frame choice in tsh_tx_slots.
+// Transmit builder. Each job's payload is read in bursts of up to 4 KB and the
+// job waits in a queue while the segmenter cuts its packets, each of which
+// holds one of 16 frame slots until its frame leaves. Payload is staged in
+// 1 KB pages, and a frame becomes eligible only when all of it is staged and
+// its CRC is known. We keep the read-error and flush rules here.
 module tsh_tx
   import tsh_pkg::*;
   import tsh_tx_pkg::*;
@@ -49,11 +49,13 @@ module tsh_tx
   localparam int LOSS_DEPTH = 2;
   localparam int XOFF_AGE_W = 3;
   localparam int XOFF_START_LIMIT = 4;
+  localparam int FILL_AHEAD = 2;
+  localparam int FILL_CNT_W = 4;
 
   // Pause input, and no transfer is accepted before the first cycle out of reset
   logic [NUM_PRIO-1:0] xoff_r;
   logic                running_r;
-  logic                seg_job_ready;
+  logic                read_job_ready;
   logic                ackq_ready;
 
   always_ff @(posedge i_clk) begin
@@ -86,7 +88,12 @@ module tsh_tx
   logic                    flush_hit_any;
   logic                    release_covered;
 
-  // Segmenter
+  // Read issuer and segmenter
+  logic                    queue_valid;
+  logic                    queue_pop;
+  job_entry_t              queue_entry;
+  logic [JOB_CNT_W:0]      jobs;
+  logic                    read_busy;
   logic                    pkt_valid;
   logic [SLOT_IDX_W-1:0]   pkt_slot;
   pkt_desc_t               pkt;
@@ -94,6 +101,7 @@ module tsh_tx
   logic [COMMIT_W-1:0]     uncommit;
   logic                    seg_busy;
   logic                    seg_slot_wait;
+  logic [QP_W-1:0]         seg_qp;
   logic [TAG_CNT_W-1:0]    reads_out;
   logic [COMMIT_W-1:0]     committed;
 
@@ -101,9 +109,11 @@ module tsh_tx
   logic                    fq_valid;
   logic                    fq_pop;
   logic [SLOT_IDX_W-1:0]   fq_slot;
-  logic [$clog2(SLOTS+1)-1:0] fq_count;
+  logic [$clog2(FILL_AHEAD+1)-1:0] fq_count;
   logic                    fq_ready;
   logic                    fill_hold;
+  logic [FILL_CNT_W-1:0]   fill_held_r;
+  logic [FILL_CNT_W-1:0]   failed_free;
   logic                    page_take;
   logic                    wait_page;
   logic                    fill_wr_en;
@@ -150,12 +160,13 @@ module tsh_tx
   logic                    done_failed;
   logic                    flush_take;
   logic                    flush_qp_held;
-  logic [QP_W-1:0]         seg_qp_r;
+  logic                    flush_armed_r;
+  logic [JOB_CNT_W:0]      flush_wait_r;
 
   // QP of the flush in progress, whose packets are dropped before they start
   logic                    job_flushed;
   logic                    done_flushed;
-  logic                    seg_flush_kill;
+  logic                    seg_flush_busy;
   logic                    prep_drop;
   logic                    done_covered;
   logic                    covered_release;
@@ -172,7 +183,8 @@ module tsh_tx
   // Fill completions
   assign done_killed = kill_valid_r && (done_job_tag == kill_tag_r);
   assign done_drop   = done_valid && (done.err || done_killed || done_failed || done_covered);
-  assign done_report = done_valid && done.err && !done_killed && !done_failed && !done_flushed;
+  assign done_report = done_valid && done.err && !done_killed && !done_failed && !done_flushed
+                       && !done_covered;
   assign sent_data   = sent_valid && !sent_ack;
 
   always_ff @(posedge i_clk) begin
@@ -206,20 +218,30 @@ module tsh_tx
   end
 
   // Flush of any QP. From the cycle the request arrives until it is taken, the
-  // QP's jobs are dropped at the input, its job in the segmenter is killed, its
-  // packets are dropped when their payload completes, and its staged frames are
-  // never chosen and are released one a cycle. The request is held until the
-  // QP owns no slot and no job of it waits at the input. The scheduler issues
-  // no job of a QP in ERROR and holds at most one job in its output register,
-  // which we see at our input, so none can arrive after the flush is taken.
+  // QP's jobs are dropped at the input, its packets are dropped when their
+  // payload completes, and its staged frames are never chosen and are released
+  // one a cycle. Jobs already queued are still cut, because their reads are
+  // promised to the filler, so the request counts the jobs queued when it came
+  // and is held until they have left the queue, the segmenter is off the QP,
+  // the QP owns no slot and no job of it waits at the input. The scheduler
+  // issues no job of a QP in ERROR and holds at most one job in its output
+  // register, which we see at our input, so none can arrive after the flush.
   assign job_flushed    = i_flush_valid && (i_job.qp == i_flush.qp);
   assign done_flushed   = i_flush_valid && (done_qp == i_flush.qp);
-  assign seg_flush_kill = i_flush_valid && seg_busy && (seg_qp_r == i_flush.qp);
-  assign flush_qp_held  = seg_flush_kill || flush_hit_any;
+  assign seg_flush_busy = i_flush_valid && seg_busy && (seg_qp == i_flush.qp);
+  assign flush_qp_held  = !flush_armed_r || (flush_wait_r != '0) || seg_flush_busy || flush_hit_any;
 
   always_ff @(posedge i_clk) begin
-    if (i_job_valid && o_job_ready && !job_failed && !job_flushed) begin
-      seg_qp_r <= i_job.qp;
+    if (!i_rst_n) begin
+      flush_armed_r <= 1'b0;
+      flush_wait_r  <= '0;
+    end else if (flush_take) begin
+      flush_armed_r <= 1'b0;
+    end else if (i_flush_valid && !flush_armed_r) begin
+      flush_armed_r <= 1'b1;
+      flush_wait_r  <= jobs - (JOB_CNT_W + 1)'(queue_pop);
+    end else if (queue_pop && (flush_wait_r != '0)) begin
+      flush_wait_r <= flush_wait_r - (JOB_CNT_W + 1)'(1);
     end
   end
 
@@ -316,35 +338,47 @@ module tsh_tx
     .o_used           (slots_used)
   );
 
+  tsh_tx_read u_read (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_job_valid  (i_job_valid && running_r && !job_failed && !job_flushed),
+    .o_job_ready  (read_job_ready),
+    .i_job        (i_job),
+    .o_ar_valid   (o_ar_valid),
+    .i_ar_ready   (i_ar_ready),
+    .o_ar         (o_ar),
+    .i_read_done  (read_done),
+    .i_uncommit   (uncommit),
+    .o_queue_valid(queue_valid),
+    .i_queue_pop  (queue_pop),
+    .o_queue_entry(queue_entry),
+    .o_jobs       (jobs),
+    .o_busy       (read_busy),
+    .o_reads_out  (reads_out),
+    .o_committed  (committed)
+  );
+
   tsh_tx_seg u_seg (
-    .i_clk       (i_clk),
-    .i_rst_n     (i_rst_n),
-    .i_job_valid (i_job_valid && running_r && !job_failed && !job_flushed),
-    .o_job_ready (seg_job_ready),
-    .i_job       (i_job),
-    .i_slot_avail(slot_avail && fq_ready),
-    .i_slot      (slot_free),
-    .o_pkt_valid (pkt_valid),
-    .o_pkt_slot  (pkt_slot),
-    .o_pkt       (pkt),
-    .o_ar_valid  (o_ar_valid),
-    .i_ar_ready  (i_ar_ready),
-    .o_ar        (o_ar),
-    .i_read_done (read_done),
-    .i_uncommit  (uncommit),
-    .i_kill_valid(kill_valid_r),
-    .i_kill_tag  (kill_tag_r),
-    .i_kill_job  (seg_flush_kill),
-    .o_slot_wait (seg_slot_wait),
-    .o_busy      (seg_busy),
-    .o_reads_out (reads_out),
-    .o_committed (committed)
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_queue_valid(queue_valid),
+    .o_queue_pop  (queue_pop),
+    .i_entry      (queue_entry),
+    .i_slot_avail (slot_avail),
+    .i_fill_room  (fq_ready),
+    .i_slot       (slot_free),
+    .o_pkt_valid  (pkt_valid),
+    .o_pkt_slot   (pkt_slot),
+    .o_pkt        (pkt),
+    .o_slot_wait  (seg_slot_wait),
+    .o_busy       (seg_busy),
+    .o_qp         (seg_qp)
   );
 
   // Packets in issue order, waiting for their payload
   tsh_fifo #(
     .WIDTH(SLOT_IDX_W),
-    .DEPTH(SLOTS)
+    .DEPTH(FILL_AHEAD)
   ) u_fill_queue (
     .i_clk       (i_clk),
     .i_rst_n     (i_rst_n),
@@ -357,9 +391,26 @@ module tsh_tx
     .o_count     (fq_count)
   );
 
-  assign o_job_ready = (seg_job_ready || job_failed || job_flushed) && running_r;
+  assign o_job_ready = (read_job_ready || job_failed || job_flushed) && running_r;
   assign o_ack_ready = ackq_ready && running_r;
-  assign fill_hold   = (err_count != '0);
+  // The filler takes a packet only while every packet it holds could still
+  // put its QP on the failed list, so a read error always finds an entry.
+  always_comb begin
+    failed_free = FILL_CNT_W'(FAILED_QPS);
+    for (int f = 0; f < FAILED_QPS; f++) begin
+      failed_free = failed_free - FILL_CNT_W'(failed_valid_r[f]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fill_held_r <= '0;
+    end else begin
+      fill_held_r <= fill_held_r + FILL_CNT_W'(fq_pop) - FILL_CNT_W'(done_valid);
+    end
+  end
+
+  assign fill_hold = (err_count != '0) || (fill_held_r >= failed_free);
 
   tsh_tx_fill u_fill (
     .i_clk       (i_clk),
@@ -503,7 +554,7 @@ module tsh_tx
     o_cnt[CNT_TX_RETX_COVERED] = covered_release;
   end
 
-  assign o_idle = !slots_used && !seg_busy && (reads_out == '0) && !fill_busy && !out_busy
+  assign o_idle = !slots_used && !read_busy && !seg_busy && (reads_out == '0) && !fill_busy && !out_busy
                   && ackq_empty && (err_count == '0) && (loss_count == '0) && (fq_count == '0);
 
   // XOFF age per priority, for the start rule
@@ -547,7 +598,10 @@ module tsh_tx
     done_report |-> !done_failed);
 
   a_flush_released : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    flush_take |-> !flush_hit_any && !seg_flush_kill);
+    flush_take |-> !flush_hit_any && !seg_flush_busy && (flush_wait_r == '0));
+
+  a_fill_held_bound : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    done_report |-> (fill_held_r <= failed_free));
 
   a_idle_outputs_quiet : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_idle |-> !o_ar_valid && !o_tx_tvalid);

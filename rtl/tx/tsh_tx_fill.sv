@@ -1,6 +1,7 @@
 // Filler: takes the payload R beats of the packets in issue order, realigns
 // them so payload byte 0 sits in lane 0, and writes them into staging pages in
-// pairs. The same beats, shifted by the 32-byte transport header, feed the
+// pairs. A packet that shares its first beat with the packet before starts
+// from the beat we still hold. The same beats, shifted by the 32-byte transport header, feed the
 // CRC, so a packet's CRC is known when its last byte is staged and its read
 // status is settled before the output ever sees it.
 module tsh_tx_fill
@@ -56,6 +57,7 @@ module tsh_tx_fill
   logic [BEAT_IDX_W-1:0] a_emit_idx_r;
   logic                  a_have_prev_r;
   logic [DATA_W-1:0]     a_prev_r;
+  logic                  a_prev_err_r;
   logic                  a_err_r;
   th_bytes_t             a_th_r;
   logic                  a_extra_r;
@@ -171,11 +173,12 @@ module tsh_tx_fill
       a_hdr_only_r   <= (i_pkt.len == '0);
       a_slot_r       <= i_pkt_slot;
       a_off_r        <= i_pkt.offset;
-      a_raw_left_r   <= (i_pkt.len == '0) ? '0 : BEAT_IDX_W'(load_raw_bytes >> 6);
+      a_raw_left_r   <= (i_pkt.len == '0) ? '0
+                        : BEAT_IDX_W'(load_raw_bytes >> 6) - BEAT_IDX_W'(i_pkt.shared);
       a_emit_left_r  <= BEAT_IDX_W'(({1'b0, i_pkt.len} + (PAY_LEN_W + 1)'(63)) >> 6);
       a_emit_idx_r   <= '0;
-      a_have_prev_r  <= 1'b0;
-      a_err_r        <= 1'b0;
+      a_have_prev_r  <= i_pkt.shared;
+      a_err_r        <= i_pkt.shared && a_prev_err_r;
       a_th_r         <= data_th(i_pkt);
       a_extra_r      <= (i_pkt.len[5:0] == '0) || (i_pkt.len[5:0] > 6'd32);
       a_last_bytes_r <= i_pkt.len[5:0] + 6'd32;
@@ -183,6 +186,7 @@ module tsh_tx_fill
       if (r_fire) begin
         a_raw_left_r  <= a_raw_left_r - BEAT_IDX_W'(1);
         a_prev_r      <= i_r.data;
+        a_prev_err_r  <= r_err;
         a_have_prev_r <= 1'b1;
         a_err_r       <= a_err_r || r_err;
       end

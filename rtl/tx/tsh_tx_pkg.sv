@@ -18,6 +18,9 @@ package tsh_tx_pkg;
   localparam int COMMIT_W = 17;
   localparam int TAG_CNT_W = 5;
   localparam int JOB_TAG_W = 5;
+  localparam int JOB_LEN_W = 20;
+  localparam int JOB_QUEUE_DEPTH = 14;
+  localparam int JOB_CNT_W = 4;
 
   // Fixed header sizes in bytes
   localparam int L234_V4_BYTES = ETH_HDR_BYTES + IPV4_HDR_BYTES + UDP_HDR_BYTES;
@@ -49,7 +52,33 @@ package tsh_tx_pkg;
     logic [31:0] imm;
     logic [PAY_LEN_W-1:0] len;
     logic [5:0] offset;
+    logic shared;
   } pkt_desc_t;
+
+  // Job as queued for the segmenter, payload length already known
+  typedef struct packed {
+    logic [QP_W-1:0] qp;
+    logic [SQ_IDX_W-1:0] sq_idx;
+    logic retx;
+    logic probe;
+    logic [2:0] prio;
+    logic ipv6;
+    logic [ROUTE_W-1:0] route;
+    logic [15:0] sport;
+    logic [PATH_W-1:0] path_idx;
+    logic [15:0] dest_qp;
+    logic [PSN_W-1:0] psn;
+    logic [63:0] remote_addr;
+    logic [31:0] rkey;
+    logic [LEN_W-1:0] msg_length;
+    logic [31:0] imm;
+    logic wr_first;
+    logic write_imm;
+    mtu_e mtu;
+    logic [5:0] offset;
+    logic [JOB_LEN_W-1:0] bytes;
+    logic ends_wr;
+  } job_entry_t;
 
   typedef logic [PKT_PAGES-1:0][PAGE_W-1:0] page_list_t;
 

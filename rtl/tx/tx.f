@@ -1,4 +1,5 @@
 rtl/tx/tsh_tx_pkg.sv
+rtl/tx/tsh_tx_read.sv
 rtl/tx/tsh_tx_seg.sv
 rtl/tx/tsh_tx_slots.sv
 rtl/tx/tsh_tx_fill.sv
