@@ -8,6 +8,7 @@ module tb_tx;
   localparam int LINE_CYCLES_4K = 81;
   localparam int LINE_CYCLES_1K = 22;
   localparam int READ_TAGS = 16;
+  localparam int FLUSH_JOB_PKTS = 64;
   localparam int XOFF_START_LIMIT = 4;
   localparam int RANDOM_JOBS = 260;
   localparam int RESET_JOBS = 120;
@@ -988,13 +989,14 @@ module tb_tx;
         flush_taken(flush.qp);
         void'(flush_q.pop_front());
       end
+      // The head was popped above, so the next request is at index 0
       flush_valid <= 1'b0;
-      if (flush_q.size() > ((flush_valid && flush_ready) ? 1 : 0)) begin
+      if (flush_q.size() > 0) begin
         flush_valid <= 1'b1;
         flush       <= '0;
-        flush.qp    <= flush_q[(flush_valid && flush_ready) ? 1 : 0];
+        flush.qp    <= flush_q[0];
         if (!flush_valid || flush_ready) begin
-          flush_spans[flush_q[(flush_valid && flush_ready) ? 1 : 0]].push_back('{shown: cycle, taken: -1});
+          flush_spans[flush_q[0]].push_back('{shown: cycle, taken: -1});
         end
       end
     end
@@ -1273,8 +1275,9 @@ module tb_tx;
     $display("forced pause: %0d frames checked, %0d local losses, %0d errors", frames_checked, losses_seen,
              errors);
 
-    // Flush in the middle of a 32-packet job, with frames staged and the QP's
-    // next job waiting at the input, while another QP keeps sending
+    // Flush in the middle of a 64-packet job, longer than the commit cap, with
+    // frames staged and the QP's next job waiting at the input, while another
+    // QP keeps sending
     set_calm();
     tready_pct = 20;
     begin
@@ -1299,8 +1302,8 @@ module tb_tx;
         jf.probe = 1'b0;
         jf.retx = 1'b0;
         jf.wr_first = 1'b1;
-        jf.npkts = (n == 0) ? 8'd32 : 8'd3;
-        jf.msg_length = (n == 0) ? 32 * 1024 : 3 * 1024;
+        jf.npkts = (n == 0) ? 8'(FLUSH_JOB_PKTS) : 8'd3;
+        jf.msg_length = (n == 0) ? FLUSH_JOB_PKTS * 1024 : 3 * 1024;
         jf.bytes_left = jf.msg_length;
         jf.psn = next_psn;
         next_psn = psn_add(next_psn, PSN_W'(jf.npkts));
@@ -1337,12 +1340,13 @@ module tb_tx;
       drain("flush", 100000);
       if (staged == 0) fail("flush: no frame of the QP was staged when the flush came");
       if (!waiting) fail("flush: no job of the QP waited at the input when the flush came");
-      if (watch_rx >= 35) fail("flush: every frame of the flushed QP was sent");
+      if (watch_rx >= FLUSH_JOB_PKTS + 3) fail("flush: every frame of the flushed QP was sent");
       if (other_before == 0) fail("flush: the other QP had no frame left to send");
       if (u_dut.u_slots.page_free_r != '1) fail("flush: staging pages not returned");
-      if (u_dut.u_seg.room_r != tsh_tx_pkg::COMMIT_W'(COMMIT_CAP_BYTES)) fail("flush: committed bytes not returned");
+      if (u_dut.u_read.room_r != tsh_tx_pkg::COMMIT_W'(COMMIT_CAP_BYTES)) fail("flush: committed bytes not returned");
       if (u_dut.u_slots.used_r != '0) fail("flush: frame slots not returned");
-      $display("flush: %0d of 35 frames of the flushed QP sent, %0d staged at the flush", watch_rx, staged);
+      $display("flush: %0d of %0d frames of the flushed QP sent, %0d staged at the flush", watch_rx,
+               FLUSH_JOB_PKTS + 3, staged);
 
       // The same QP after RESET and RTS sends normally
       jf.npkts = 8'd2;
@@ -1396,6 +1400,74 @@ module tb_tx;
                        expect_dropped, covered_sent));
       covered_exp.delete();
       $display("covered resends: %0d dropped before the wire, %0d sent", cnt_covered, covered_sent);
+    end
+
+    // A read error that completes while a flush of its QP waits is not reported,
+    // and the QP sends again once the flush is taken
+    set_calm();
+    lat_min = LATENCY_1US;
+    lat_max = LATENCY_1US;
+    begin
+      int errors_before;
+      j = base_job();
+      j.mtu = MTU_1024;
+      j.probe = 1'b0;
+      j.retx = 1'b0;
+      j.wr_first = 1'b1;
+      j.npkts = 8'd8;
+      j.msg_length = 32'(8 * 1024);
+      j.bytes_left = j.msg_length;
+      j.psn = next_psn;
+      next_psn = psn_add(next_psn, PSN_W'(8));
+      j.local_addr = POISON_BASE + 48'h0456_8000;
+      j.remote_addr = {$urandom, $urandom};
+      poison[j.local_addr + 48'(5 * 1024 + 128)] = 1'b1;
+      errors_before = read_errors_seen;
+      queue_job(j, -1);
+      while (job_q.size() != 0) @(posedge i_clk);
+      flush_q.push_back(j.qp);
+      drain("read error under flush", 50000);
+      if (read_errors_seen != errors_before) fail("read error reported while its QP was being flushed");
+      watch_qp = j.qp;
+      watch_rx = 0;
+      j.npkts = 8'd2;
+      j.msg_length = 32'(2 * 1024);
+      j.bytes_left = j.msg_length;
+      j.psn = next_psn;
+      next_psn = psn_add(next_psn, PSN_W'(2));
+      j.local_addr = {8'h0, 28'($urandom), 12'h000};
+      queue_job(j, -1);
+      drain("after read error under flush", 50000);
+      if (watch_rx != 2) fail($sformatf("QP sent %0d of 2 frames after its flush", watch_rx));
+    end
+
+    // A covered resend whose payload has a bad beat is dropped without a report
+    begin
+      int errors_before;
+      tx_job_t jr;
+      jr = base_job();
+      jr.prio = 3'd6;
+      jr.mtu = MTU_1024;
+      jr.probe = 1'b0;
+      jr.retx = 1'b1;
+      jr.wr_first = 1'b1;
+      jr.npkts = 8'd4;
+      jr.msg_length = 32'(4 * 1024);
+      jr.bytes_left = jr.msg_length;
+      jr.psn = next_psn;
+      next_psn = psn_add(next_psn, PSN_W'(4));
+      jr.local_addr = POISON_BASE + 48'h0789_0000;
+      jr.remote_addr = {$urandom, $urandom};
+      poison[jr.local_addr + 48'(1024 + 64)] = 1'b1;
+      errors_before = read_errors_seen;
+      covered_sent = 0;
+      queue_job(jr, -1);
+      while (job_q.size() != 0) @(posedge i_clk);
+      send_acked(jr.qp, psn_add(jr.psn, PSN_W'(4)));
+      drain("covered bad resend", 50000);
+      if (read_errors_seen != errors_before) fail("read error reported for a covered resend");
+      if (covered_sent != 0) fail($sformatf("%0d frames of a covered resend were sent", covered_sent));
+      covered_exp.delete();
     end
 
     // Random traffic with every kind of backpressure and pauses
