@@ -82,14 +82,14 @@ synth:
 	$(SYNTH_REPORT_CMD)
 
 # Layout units, each under about 40,000 cells. The transmit builder is over
-# that, so its four submodules are laid out on their own and the rest of it as
+# that, so its six submodules are laid out on their own and the rest of it as
 # the unit tsh_tx, with the submodules cut out and their pins made ports.
-PNR_UNITS ?= tsh_time tsh_path tsh_mem_mux tsh_tx_seg tsh_wqe tsh_ack tsh_inflight \
-             tsh_sched tsh_cmpl tsh_retx tsh_ctx tsh_place tsh_tx_ackq tsh_tx_out \
+PNR_UNITS ?= tsh_time tsh_path tsh_mem_mux tsh_tx_read tsh_tx_seg tsh_wqe tsh_ack tsh_inflight \
+             tsh_sched tsh_cmpl tsh_retx tsh_ctx tsh_place tsh_tx_slots tsh_tx_ackq tsh_tx_out \
              tsh_tx_fill tsh_tx tsh_resp tsh_regs tsh_rx
 PNR_CORES ?= 3
 PNR_UNIT_DIR = $(PNR_DIR)/$(PNR_UNIT)
-PNR_SUBMODULES_tsh_tx = tsh_tx_seg tsh_tx_fill tsh_tx_ackq tsh_tx_out
+PNR_SUBMODULES_tsh_tx = tsh_tx_read tsh_tx_seg tsh_tx_slots tsh_tx_fill tsh_tx_ackq tsh_tx_out
 PNR_SUBMODULES = $(PNR_SUBMODULES_$(PNR_UNIT))
 PNR_NETLIST = $(PNR_UNIT_DIR)/synth/$(if $(PNR_SUBMODULES),cut/)$(PNR_UNIT).v
 PNR_FLOW = $(MAKE) --no-print-directory -f $$FLOW_HOME/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
