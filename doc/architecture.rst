@@ -306,8 +306,8 @@ header fields of ``tx_job_t``, whether the WR is a write-with-immediate, the low
 bits of local_addr, the payload length and whether the payload reaches the end of the
 WR. A job leaves the queue when the segmenter starts it. The depth follows from the read
 tags. Only jobs whose reads are issued wait in the queue, so with jobs of one read each
-the 14 queued jobs and the one being cut hold 15 of the 16 tags. Jobs of more than one
-read, or of more than 4 KB, need fewer entries.
+the 14 queued jobs and the one being cut hold 15 of the 16 tags, and longer jobs need
+fewer entries.
 
 Every packet of a job but the last carries MTU bytes, so every packet starts at the
 same byte offset within a beat (local_addr bits 5:0). When that offset is not zero a
@@ -324,14 +324,15 @@ payload until the frame leaves, and 16 slots cover the 16 KB of staging at any M
 Credits
 ~~~~~~~
 
-Four loops govern the builder, and each holds its invariant as an assertion:
+Four credit loops govern the builder. The staging loop carries its invariant as an
+assertion, and the others assert their bounds.
 
-* read tags: free tags plus reads outstanding equals 16;
-* committed payload: room plus committed bytes equals the cap of 56 KB, where bytes
-  are committed when their read is issued and returned when their packet leaves on the
-  MAC, is dropped or is released;
-* staging pages: free pages plus pages filling plus pages staged equals 16;
-* frame slots: free slots plus slots cut, filling and staged equals 16.
+* Read tags. Free tags plus reads outstanding equals 16.
+* Committed payload. Room plus committed bytes equals the cap of 56 KB. Bytes are
+  committed when their read is issued and returned when their packet leaves on the
+  MAC, is dropped or is released.
+* Staging pages. Free pages plus pages filling plus pages staged equals 16.
+* Frame slots. Free slots plus slots cut, filling and staged equals 16.
 
 The cap of 56 KB covers 1.5 us of memory latency at 200 Gb/s (37.5 KB) plus the
 16 KB of staging. Because reads come back in order, one slow read holds back every
@@ -389,10 +390,10 @@ input, its packets are dropped when their payload completes, and its staged fram
 never chosen and are released one a cycle. The flush notes how many jobs were in the
 queue when it arrived. It is taken once all of them have left the queue, the segmenter
 is not cutting a job of the QP, no slot holds a packet of the QP and no job of it waits
-at the input. The reads of a
-flushed job are still taken in full. The flush therefore waits for the reads of every
-job accepted before it, which is the 56 KB cap plus the largest job (DRR_QUANTUM bytes)
-at the rate that 16 tags allow, plus one memory latency. With a 128 KB job at 1.5 us
+at the input. The reads of a flushed job are still taken in full. The flush therefore
+waits for the reads of every job accepted before it, which is the 56 KB cap plus the
+largest job (DRR_QUANTUM bytes) at the rate that 16 tags allow, plus one memory
+latency. With a 128 KB job at 1.5 us
 of latency that is about 6 us. The path manager holds one flush at a time, so a second
 flush waits there until every consumer has taken the first.
 
