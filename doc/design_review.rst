@@ -277,5 +277,5 @@ or run that covers it. "No test yet" means exactly that.
      - The text states when the tags limit. No tag is added.
      - No test yet
 
-Every covering test above passes. Cases 21, 24 and 25 are not fixed, or fixed only in
-part, and stand among the README's known issues.
+Every covering test above passes, and case 31 has none. Cases 21, 24, 25 and 28 are not
+fixed, or fixed only in part, and stand among the README's known issues.
