@@ -329,5 +329,9 @@ The tests in ``dv/tests/tsh_tests_sched.sv`` measure the scheduler from the wire
      - 64 QPs, four 16 KB writes each, 1 us memory latency, no loss
      - From 10% to 90% of the payload leaving engine A
      - At least 95% of the payload the line carries at that MTU, 200 x MTU / (MTU + 106) Gb/s for IPv4 frames with preamble, FCS and gap
+   * - ``sched_drr_mixed``
+     - Four unpaced QPs with WRs of 1 to 8 KB beside two with 1 MiB WRs, all of MTU 4,096, with the reset quantum and 1 us memory latency
+     - As in ``sched_drr_fair``
+     - Equal payload bytes per QP within 5% of the mean
 
 The pacing windows are long enough that one packet more or less changes a rate by at most 1%. The performance tests also sample the payload reads outstanding at the memory port in their window, so a shortfall can be placed.

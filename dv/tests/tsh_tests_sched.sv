@@ -77,7 +77,8 @@ package tsh_tests_sched_pkg;
         "sched_aimd",
         "sched_xoff_paced",
         "sched_perf_mtu1024",
-        "sched_perf_mtu2048": begin
+        "sched_perf_mtu2048",
+        "sched_drr_mixed": begin
         end
         default: begin
           known = 0;
@@ -96,6 +97,7 @@ package tsh_tests_sched_pkg;
         "sched_xoff_paced": test_xoff_paced();
         "sched_perf_mtu1024": test_perf_mtu(MTU_1024);
         "sched_perf_mtu2048": test_perf_mtu(MTU_2048);
+        "sched_drr_mixed": test_drr_mixed();
         default: begin
         end
       endcase
@@ -995,5 +997,93 @@ package tsh_tests_sched_pkg;
       tb_env::check(gbps >= target, $sformatf("payload rate %0.1f Gb/s at MTU %0d, under %0.1f (95%% of the line's %0.1f)",
                                               gbps, mtu, target, line_payload_gbps(mtu)));
     endtask
+
+    // ----------------------------------------------------------------------------------------
+    // Deficit round robin with short and long WRs
+
+    // Four QPs post WRs of 1 to 8 KB and two post 1 MiB WRs, all at MTU 4,096 and the reset
+    // quantum, with the memory latency of the throughput target (1 us). Over the window in
+    // which every QP has data, each QP's payload must be within 5% of the equal share,
+    // measured as in test_drr_fair.
+    static task test_drr_mixed();
+      localparam int SMALL_QPS = 4;
+      localparam int LARGE_QPS = 2;
+      localparam int QPS = SMALL_QPS + LARGE_QPS;
+      localparam int FIRST_QP = 700;
+      localparam int SMALL_WRS = 200;
+      localparam int SMALL_MIN_BYTES = 1024;
+      localparam int SMALL_MAX_BYTES = 8192;
+      localparam int LARGE_WRS = 2;
+      localparam int LARGE_WR_BYTES = 1 << 20;
+      localparam real WARMUP_US = 10.0;
+      localparam real MIN_WINDOW_US = 50.0;
+      longint share[QPS];
+      longint total = 0;
+      real mean;
+      realtime from = 0;
+      realtime stop = -1;
+
+      for (int engine = 0; engine < 2; engine++) begin
+        mem[engine].latency_mean_ns = 1000;
+        mem[engine].latency_jitter_pct = 0;
+      end
+      setup(10, 1'b1);
+      for (int i = 0; i < QPS; i++) begin
+        connect(FIRST_QP + i, MTU_4096, i % 2 == 1, NOT_PACED);
+      end
+
+      for (int i = 0; i < QPS; i++) begin
+        tb_wqe wqes[$];
+        bit [1:0] resp;
+        if (i < SMALL_QPS) begin
+          for (int w = 0; w < SMALL_WRS; w++) begin
+            wqes.push_back(tsh_ref_tests::make_wr(0, int'(rng.range(SMALL_MIN_BYTES, SMALL_MAX_BYTES)),
+                                                  1'b0, 0));
+          end
+        end else begin
+          for (int w = 0; w < LARGE_WRS; w++) begin
+            wqes.push_back(tsh_ref_tests::make_wr(0, LARGE_WR_BYTES, 1'b0, 0));
+          end
+        end
+        tsh_ref_tests::post(0, FIRST_QP + i, wqes, resp);
+        tb_env::check(resp == RESP_OKAY, $sformatf("QP %0d: doorbell answered %0d", FIRST_QP + i, resp));
+      end
+      tsh_ref_tests::finish(3000.0);
+
+      // Window: every QP has started and none has sent its last packet
+      for (int i = 0; i < QPS; i++) begin
+        realtime first = meter.first_start(FIRST_QP + i);
+        realtime last = meter.last_start(FIRST_QP + i);
+        if (first > from) begin
+          from = first;
+        end
+        if (stop < 0 || last < stop) begin
+          stop = last;
+        end
+      end
+      from += WARMUP_US * US;
+      $display("SCHED drr_mixed window=%0.1f..%0.1f us", to_us(from), to_us(stop));
+      if (stop - from < MIN_WINDOW_US * US) begin
+        tb_env::error($sformatf("the window in which every QP has data is %0.1f us, under %0.0f us",
+                                to_us(stop - from), MIN_WINDOW_US));
+        return;
+      end
+
+      for (int i = 0; i < QPS; i++) begin
+        share[i] = meter.payload(FIRST_QP + i, from, stop);
+        total += share[i];
+      end
+      mean = real'(total) / real'(QPS);
+      for (int i = 0; i < QPS; i++) begin
+        real error = (real'(share[i]) - mean) / mean;
+        string kind = i < SMALL_QPS ? "1 to 8 KB" : "1 MiB";
+        $display("SCHED drr_mixed qp=%0d wrs=%s payload_bytes=%0d packets=%0d share_error_pct=%0.2f",
+                 FIRST_QP + i, kind, share[i], meter.packets(FIRST_QP + i, from, stop), 100.0 * error);
+        tb_env::check(error <= SHARE_TOLERANCE && error >= -SHARE_TOLERANCE,
+                      $sformatf("QP %0d (WRs of %s) sent %0d payload bytes in the window, %0.1f%% off the equal share",
+                                FIRST_QP + i, kind, share[i], 100.0 * error));
+      end
+    endtask
+
   endclass
 endpackage
