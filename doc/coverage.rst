@@ -333,5 +333,9 @@ The tests in ``dv/tests/tsh_tests_sched.sv`` measure the scheduler from the wire
      - Four unpaced QPs with WRs of 1 to 8 KB beside two with 1 MiB WRs, all of MTU 4,096, with the reset quantum and 1 us memory latency
      - As in ``sched_drr_fair``
      - Equal payload bytes per QP within 5% of the mean
+   * - ``sched_rate_ceiling``
+     - One QP written at 0x4000 (a quarter of the 200 Gb/s base) with every AIMD register at its reset value, its data ECN-marked for 15 us after 1 ms
+     - 1 ms from 20 us after its first packet, then 100 us from 3 us after the rate field is back at QP_RATE
+     - 0x4000 / 65,536 of the base less 0.14%, within 3%, in both windows. The rate field read every 4 us equals QP_RATE through the first window, falls below it while marked, never exceeds it, and changes between two reads only by a cut, a step capped at QP_RATE, or both.
 
 The pacing windows are long enough that one packet more or less changes a rate by at most 1%. The performance tests also sample the payload reads outstanding at the memory port in their window, so a shortfall can be placed.

@@ -78,7 +78,8 @@ package tsh_tests_sched_pkg;
         "sched_xoff_paced",
         "sched_perf_mtu1024",
         "sched_perf_mtu2048",
-        "sched_drr_mixed": begin
+        "sched_drr_mixed",
+        "sched_rate_ceiling": begin
         end
         default: begin
           known = 0;
@@ -98,6 +99,7 @@ package tsh_tests_sched_pkg;
         "sched_perf_mtu1024": test_perf_mtu(MTU_1024);
         "sched_perf_mtu2048": test_perf_mtu(MTU_2048);
         "sched_drr_mixed": test_drr_mixed();
+        "sched_rate_ceiling": test_rate_ceiling();
         default: begin
         end
       endcase
@@ -1083,6 +1085,217 @@ package tsh_tests_sched_pkg;
                       $sformatf("QP %0d (WRs of %s) sent %0d payload bytes in the window, %0.1f%% off the equal share",
                                 FIRST_QP + i, kind, share[i], 100.0 * error));
       end
+    endtask
+
+    // ----------------------------------------------------------------------------------------
+    // QP_RATE as the ceiling of AIMD
+
+    static function bit [15:0] aimd_raise_to(bit [15:0] rate, bit [15:0] step, bit [15:0] ceiling);
+      return int'(rate) + int'(step) > int'(ceiling) ? ceiling : rate + step;
+    endfunction
+
+    static function bit [15:0] aimd_cut_to(bit [15:0] rate, int shift, bit [15:0] rate_min,
+                                           bit [15:0] ceiling);
+      bit [15:0] cut = aimd_cut(rate, shift, rate_min);
+      return cut > ceiling ? ceiling : cut;
+    endfunction
+
+    // One QP written at a quarter of the 200 Gb/s base, with every AIMD register at its reset
+    // value. It must send at that rate for 1 ms while unmarked ACKs keep coming, take at
+    // least one cut while the fabric marks its frames, and climb back to QP_RATE and no
+    // higher. The rate field is read through CTX_READ every few microseconds; each change
+    // between two reads must be one cut, one step capped at QP_RATE, or both.
+    static task test_rate_ceiling();
+      localparam int QP = 460;
+      localparam bit [15:0] SPORT = 16'hC460;
+      localparam bit [15:0] CEILING = 16'h4000;
+      localparam int DEC_SHIFT = 1;
+      localparam bit [15:0] INC_STEP = 16'h0400;
+      localparam int DEC_TICKS = 80;
+      localparam int INC_TICKS = 80;
+      localparam bit [15:0] RATE_MIN = 16'h0400;
+      localparam real TICK_US = 0.125;
+      localparam real WARMUP_US = 20.0;
+      localparam real HOLD_US = 1000.0;
+      localparam real MARK_US = 15.0;
+      localparam real RECOVERY_LIMIT_US = 400.0;
+      localparam real SETTLED_US = 100.0;
+      localparam real GUARD_US = 3.0;
+      localparam real SAMPLE_US = 4.0;
+      localparam real POSTED_US = 1700.0;
+      real expected = paced_gbps(CEILING, 1'b1);
+      bit [31:0] value;
+      realtime hold_from;
+      realtime hold_to;
+      realtime mark_on;
+      realtime lowest_at = -1;
+      realtime recovered_at = -1;
+      realtime settled_to;
+      bit [15:0] lowest = CEILING;
+      realtime sample_time[$];
+      bit [15:0] sample_rate[$];
+      bit sample_ok[$];
+      bit sampling = 1;
+      int hold_mismatches = 0;
+      int above = 0;
+      realtime last_sampled_cut = -1;
+      realtime last_sampled_increase = -1;
+
+      setup(10, 1'b1);
+
+      // AIMD registers at their reset values
+      fw[0].read_ok(REG_AIMD_DEC_SHIFT, value);
+      tb_env::check(value == DEC_SHIFT, $sformatf("AIMD_DEC_SHIFT reads %0d", value));
+      fw[0].read_ok(REG_AIMD_INC_STEP, value);
+      tb_env::check(value == 32'(INC_STEP), $sformatf("AIMD_INC_STEP reads 0x%04h", value));
+      fw[0].read_ok(REG_AIMD_DEC_INTERVAL, value);
+      tb_env::check(value == DEC_TICKS, $sformatf("AIMD_DEC_INTERVAL reads %0d", value));
+      fw[0].read_ok(REG_AIMD_INC_INTERVAL, value);
+      tb_env::check(value == INC_TICKS, $sformatf("AIMD_INC_INTERVAL reads %0d", value));
+      fw[0].read_ok(REG_RATE_MIN, value);
+      tb_env::check(value == 32'(RATE_MIN), $sformatf("RATE_MIN reads 0x%04h", value));
+
+      connect(QP, MTU_4096, 1'b0, CEILING, 0, SPORT);
+      post_bytes(QP, longint'(expected * POSTED_US * 1000.0 / 8.0), 40_001, 60_000);
+
+      fork
+        while (sampling) begin
+          bit [15:0] rate;
+          bit ok;
+          realtime at = $realtime;
+          read_rate(QP, rate, ok);
+          sample_time.push_back(at);
+          sample_rate.push_back(rate);
+          sample_ok.push_back(ok);
+          sys.wait_cycles(int'(SAMPLE_US * CYCLES_PER_US));
+        end
+      join_none
+
+      // 1 ms at QP_RATE
+      while (meter.first_start(QP) < 0) begin
+        sys.wait_cycles(100);
+      end
+      hold_from = meter.first_start(QP) + WARMUP_US * US;
+      hold_to = hold_from + HOLD_US * US;
+      sys.wait_cycles(int'((hold_to - $realtime) / US * CYCLES_PER_US) + 1);
+      void'(check_rate("rate_ceiling hold", QP, hold_from, hold_to, expected));
+      foreach (sample_time[i]) begin
+        if (sample_time[i] >= hold_from && sample_time[i] < hold_to &&
+            (!sample_ok[i] || sample_rate[i] != CEILING)) begin
+          hold_mismatches++;
+          if (hold_mismatches <= 4) begin
+            tb_env::error($sformatf("rate field 0x%04h at %0.1f us while held, QP_RATE is 0x%04h",
+                                    sample_rate[i], to_us(sample_time[i]), CEILING));
+          end
+        end
+      end
+      $display("SCHED rate_ceiling hold %0.1f..%0.1f us, %0d rate field reads off QP_RATE",
+               to_us(hold_from), to_us(hold_to), hold_mismatches);
+      tb_env::check(hold_mismatches == 0, $sformatf("%0d rate field reads off QP_RATE in the hold",
+                                                    hold_mismatches));
+
+      // Marking, then the climb back
+      mark_on = $realtime;
+      tb_env::fabric.mark_sport(int'(SPORT), mark_on, mark_on + MARK_US * US);
+      sys.wait_cycles(int'(MARK_US * CYCLES_PER_US));
+      while (recovered_at < 0 && $realtime < mark_on + (MARK_US + RECOVERY_LIMIT_US) * US) begin
+        sys.wait_cycles(int'(SAMPLE_US * CYCLES_PER_US));
+        foreach (sample_time[i]) begin
+          if (sample_time[i] < mark_on || !sample_ok[i]) begin
+            continue;
+          end
+          if (sample_rate[i] < lowest) begin
+            lowest = sample_rate[i];
+            lowest_at = sample_time[i];
+          end
+          if (lowest_at >= 0 && sample_time[i] > lowest_at && sample_rate[i] == CEILING &&
+              recovered_at < 0) begin
+            recovered_at = sample_time[i];
+          end
+        end
+      end
+      tb_env::check(tb_env::fabric.marked_in_window[0] > 0, "the fabric marked no frame");
+      $display("SCHED rate_ceiling mark_on=%0.1f us marked_frames=%0d lowest=0x%04h at %0.1f us, back at QP_RATE by %0.1f us",
+               to_us(mark_on), tb_env::fabric.marked_in_window[0], lowest, to_us(lowest_at),
+               to_us(recovered_at));
+      if (lowest_at < 0) begin
+        tb_env::error("the rate field never fell below QP_RATE while the frames were marked");
+        sampling = 0;
+        tsh_ref_tests::finish(3000.0);
+        return;
+      end
+      if (recovered_at < 0) begin
+        tb_env::error($sformatf("the rate field did not return to QP_RATE within %0.0f us of the marking",
+                                RECOVERY_LIMIT_US));
+        sampling = 0;
+        tsh_ref_tests::finish(3000.0);
+        return;
+      end
+
+      // Settled at QP_RATE
+      settled_to = recovered_at + (GUARD_US + SETTLED_US) * US;
+      sys.wait_cycles(int'((settled_to - $realtime) / US * CYCLES_PER_US) + 1);
+      sampling = 0;
+      void'(check_rate("rate_ceiling after recovery", QP, recovered_at + GUARD_US * US, settled_to,
+                       expected));
+      tb_env::check(meter.last_start(QP) >= settled_to, "the QP ran out of data before the last check");
+
+      // Every read at or under QP_RATE, every change a cut or a capped step
+      foreach (sample_time[i]) begin
+        if (sample_ok[i] && sample_rate[i] > CEILING) begin
+          above++;
+          if (above <= 4) begin
+            tb_env::error($sformatf("rate field 0x%04h at %0.1f us, above QP_RATE 0x%04h",
+                                    sample_rate[i], to_us(sample_time[i]), CEILING));
+          end
+        end
+      end
+      tb_env::check(above == 0, $sformatf("%0d rate field reads above QP_RATE", above));
+      for (int i = 1; i < sample_time.size(); i++) begin
+        bit [15:0] was = sample_rate[i-1];
+        bit [15:0] now_rate = sample_rate[i];
+        bit [15:0] cut = aimd_cut_to(was, DEC_SHIFT, RATE_MIN, CEILING);
+        bit [15:0] raised = aimd_raise_to(was, INC_STEP, CEILING);
+        bit was_cut;
+        bit was_raised;
+        if (!sample_ok[i] || !sample_ok[i-1] || now_rate == was) begin
+          continue;
+        end
+        if (now_rate == cut) begin
+          was_cut = 1;
+          was_raised = 0;
+        end else if (now_rate == raised) begin
+          was_cut = 0;
+          was_raised = 1;
+        end else begin
+          was_cut = now_rate == aimd_raise_to(cut, INC_STEP, CEILING) ||
+                    now_rate == aimd_cut_to(raised, DEC_SHIFT, RATE_MIN, CEILING);
+          was_raised = was_cut;
+        end
+        tb_env::check(was_cut || was_raised,
+                      $sformatf("rate field went from 0x%04h to 0x%04h by %0.1f us, not one cut (0x%04h) or one capped step (0x%04h) or both",
+                                was, now_rate, to_us(sample_time[i]), cut, raised));
+        if (was_cut && last_sampled_cut >= 0) begin
+          tb_env::check(sample_time[i] - last_sampled_cut > (DEC_TICKS * TICK_US - SAMPLE_US) * US,
+                        $sformatf("two cuts within %0.1f us, by %0.1f us",
+                                  to_us(sample_time[i] - last_sampled_cut), to_us(sample_time[i])));
+        end
+        if (was_raised && last_sampled_increase >= 0) begin
+          tb_env::check(sample_time[i] - last_sampled_increase > (INC_TICKS * TICK_US - SAMPLE_US) * US,
+                        $sformatf("two increases within %0.1f us, by %0.1f us",
+                                  to_us(sample_time[i] - last_sampled_increase), to_us(sample_time[i])));
+        end
+        if (was_cut) begin
+          last_sampled_cut = sample_time[i];
+        end
+        if (was_raised) begin
+          last_sampled_increase = sample_time[i];
+        end
+      end
+      tb_env::check(sample_ok[sample_ok.size() - 1] && sample_rate[sample_rate.size() - 1] == CEILING,
+                    $sformatf("rate field 0x%04h at the end, QP_RATE is 0x%04h",
+                              sample_rate[sample_rate.size() - 1], CEILING));
+      tsh_ref_tests::finish(3000.0);
     endtask
 
   endclass
