@@ -45,6 +45,56 @@ package tsh_tests_sched_pkg;
     endfunction
   endclass
 
+  // Cycles of every access at one register port, from the edge at which its address is
+  // taken to the edge of its response handshake
+  class tsh_sched_access_timer;
+    virtual tb_axil_if vif;
+    bit running;
+    int write_cycles[$];
+    bit [19:0] write_addr[$];
+    int read_cycles[$];
+    bit [19:0] read_addr[$];
+
+    function new(virtual tb_axil_if axil_vif);
+      vif = axil_vif;
+    endfunction
+
+    task watch();
+      int write_age = -1;
+      int read_age = -1;
+      bit [19:0] write_at;
+      bit [19:0] read_at;
+      running = 1;
+      while (running) begin
+        @(posedge vif.clk);
+        if (write_age >= 0) begin
+          write_age++;
+        end
+        if (write_age < 0 && vif.awvalid && vif.awready) begin
+          write_age = 0;
+          write_at = vif.awaddr;
+        end
+        if (write_age >= 0 && vif.bvalid && vif.bready) begin
+          write_cycles.push_back(write_age);
+          write_addr.push_back(write_at);
+          write_age = -1;
+        end
+        if (read_age >= 0) begin
+          read_age++;
+        end
+        if (read_age < 0 && vif.arvalid && vif.arready) begin
+          read_age = 0;
+          read_at = vif.araddr;
+        end
+        if (read_age >= 0 && vif.rvalid && vif.rready) begin
+          read_cycles.push_back(read_age);
+          read_addr.push_back(read_at);
+          read_age = -1;
+        end
+      end
+    endtask
+  endclass
+
   class tsh_sched_tests;
     localparam real CYCLES_PER_US = 480.0;
     localparam real US = 1.0e6;
@@ -79,7 +129,8 @@ package tsh_tests_sched_pkg;
         "sched_perf_mtu1024",
         "sched_perf_mtu2048",
         "sched_drr_mixed",
-        "sched_rate_ceiling": begin
+        "sched_rate_ceiling",
+        "sched_doorbell_pause": begin
         end
         default: begin
           known = 0;
@@ -100,6 +151,7 @@ package tsh_tests_sched_pkg;
         "sched_perf_mtu2048": test_perf_mtu(MTU_2048);
         "sched_drr_mixed": test_drr_mixed();
         "sched_rate_ceiling": test_rate_ceiling();
+        "sched_doorbell_pause": test_doorbell_pause();
         default: begin
         end
       endcase
@@ -1296,6 +1348,194 @@ package tsh_tests_sched_pkg;
                     $sformatf("rate field 0x%04h at the end, QP_RATE is 0x%04h",
                               sample_rate[sample_rate.size() - 1], CEILING));
       tsh_ref_tests::finish(3000.0);
+    endtask
+
+    // ----------------------------------------------------------------------------------------
+    // Register port under a pause
+
+    // Register accesses that are not doorbells, taken in turn between the doorbells. The
+    // written values are the ones the registers already hold, or clear a counter the test
+    // does not use.
+    static task other_access(int turn, int qp);
+      bit [31:0] value;
+      case (turn % 8)
+        0: fw[0].read_ok(REG_STATUS, value);
+        1: fw[0].write_ok(REG_DSCP, 0);
+        2: fw[0].read_ok(REG_COUNTER + 20'(4 * CNT_TX_FRAMES), value);
+        3: begin
+          bit [15:0] rate;
+          bit ok;
+          read_rate(qp, rate, ok);
+          tb_env::check(ok, $sformatf("context read of QP %0d did not finish", qp));
+        end
+        4: fw[0].write_ok(REG_DRR_QUANTUM, 32'h10000);
+        5: fw[0].read_ok(REG_CQ + 20'(32 * tsh_ref_tests::SEND_CQ) + CQ_PI, value);
+        6: fw[0].write_ok(REG_COUNTER + 20'(4 * 22), 0);
+        default: fw[0].read_ok(REG_QP_CMD_STATUS, value);
+      endcase
+    endtask
+
+    // 192 QPs of priority 0 get a WR each and are sending when priority 0 is paused. In the
+    // pause 64 of them get a second WR, each doorbell followed by another register access,
+    // a spare QP of priority 0 is opened and given a WR, another one that holds data is
+    // moved to ERROR, and firmware goes on reading and writing until the pause ends. Every
+    // access from the first doorbell on must be answered within 256 cycles of its address,
+    // and once the pause ends every QP must send the rest of its data, with memory and
+    // completions as the model predicts.
+    static task test_doorbell_pause();
+      localparam int QPS = 192;
+      localparam int FIRST_QP = 600;
+      localparam int SECOND_WRS = 64;
+      localparam int PRIO = 0;
+      localparam int FIRST_MIN_BYTES = 24 * 1024;
+      localparam int FIRST_MAX_BYTES = 64 * 1024;
+      localparam int SECOND_MIN_BYTES = 4096;
+      localparam int SECOND_MAX_BYTES = 16384;
+      localparam real RUN_BEFORE_PAUSE_US = 10.0;
+      localparam real PAUSE_BEFORE_DOORBELLS_US = 5.0;
+      localparam real HOLD_US = 60.0;
+      localparam int ACCESS_BOUND_CYCLES = 256;
+      localparam int OPENED_QP = 880;
+      localparam int FAILED_QP = 881;
+      tb_mac_ctrl mac = tb_env::mac[0];
+      tsh_sched_access_timer timer = new(fw[0].vif);
+      int doorbells = 0;
+      int others = 0;
+      int worst_write = 0;
+      int worst_read = 0;
+      bit [19:0] worst_write_addr;
+      bit [19:0] worst_read_addr;
+      int late = 0;
+      int short_qps = 0;
+      int backlogged = 0;
+      longint expected_bytes[int];
+      realtime pause_from;
+      realtime pause_to;
+
+      setup(10, 1'b1);
+      for (int i = 0; i < QPS; i++) begin
+        connect(FIRST_QP + i, MTU_4096, i % 2 == 1, NOT_PACED, PRIO);
+      end
+      connect(FAILED_QP, MTU_4096, 1'b0, NOT_PACED, PRIO);
+      post_bytes(FAILED_QP, 256 * 1024, FIRST_MIN_BYTES, FIRST_MAX_BYTES);
+      fork
+        timer.watch();
+      join_none
+      sys.wait_cycles(1);
+
+      for (int i = 0; i < QPS; i++) begin
+        int length = int'(rng.range(FIRST_MIN_BYTES, FIRST_MAX_BYTES));
+        tb_wqe wqes[$];
+        bit [1:0] resp;
+        wqes.push_back(tsh_ref_tests::make_wr(0, length, 1'b0, 0));
+        expected_bytes[FIRST_QP + i] = length;
+        tsh_ref_tests::post(0, FIRST_QP + i, wqes, resp);
+        tb_env::check(resp == RESP_OKAY, $sformatf("QP %0d: doorbell answered %0d", FIRST_QP + i, resp));
+        doorbells++;
+      end
+      sys.wait_cycles(int'(RUN_BEFORE_PAUSE_US * CYCLES_PER_US));
+
+      mac.pause(PRIO);
+      pause_from = $realtime;
+      sys.wait_cycles(int'(PAUSE_BEFORE_DOORBELLS_US * CYCLES_PER_US));
+
+      // Doorbells between other accesses
+      for (int i = 0; i < SECOND_WRS; i++) begin
+        int qp = FIRST_QP + 3 * i;
+        int length = int'(rng.range(SECOND_MIN_BYTES, SECOND_MAX_BYTES));
+        tb_wqe wqes[$];
+        bit [1:0] resp;
+        wqes.push_back(tsh_ref_tests::make_wr(0, length, 1'b0, 0));
+        expected_bytes[qp] += length;
+        tsh_ref_tests::post(0, qp, wqes, resp);
+        tb_env::check(resp == RESP_OKAY, $sformatf("QP %0d: doorbell answered %0d", qp, resp));
+        doorbells++;
+        other_access(others, qp);
+        others++;
+
+        // A QP opened and one failed in the middle of the doorbells
+        if (i == SECOND_WRS / 4) begin
+          connect(OPENED_QP, MTU_4096, 1'b0, NOT_PACED, PRIO);
+          wqes.delete();
+          wqes.push_back(tsh_ref_tests::make_wr(0, SECOND_MAX_BYTES, 1'b0, 0));
+          expected_bytes[OPENED_QP] = SECOND_MAX_BYTES;
+          tsh_ref_tests::post(0, OPENED_QP, wqes, resp);
+          tb_env::check(resp == RESP_OKAY, $sformatf("QP %0d: doorbell answered %0d", OPENED_QP, resp));
+          doorbells++;
+        end
+        if (i == SECOND_WRS / 2) begin
+          int result;
+          fw[0].qp_modify(FAILED_QP, QPS_ERROR, null, result);
+          tb_env::check(result == MOD_OK, $sformatf("QP %0d: RTS to ERROR gave %0d", FAILED_QP, result));
+        end
+      end
+
+      // The pause holds with firmware still busy
+      while ($realtime < pause_from + HOLD_US * US) begin
+        other_access(others, FIRST_QP + others % QPS);
+        others++;
+      end
+      pause_to = $realtime;
+      timer.running = 0;
+      mac.resume(PRIO);
+      tsh_ref_tests::finish(2000.0);
+      tsh_ref_tests::release_qp(0, FAILED_QP);
+
+      foreach (timer.write_cycles[i]) begin
+        if (timer.write_cycles[i] > worst_write) begin
+          worst_write = timer.write_cycles[i];
+          worst_write_addr = timer.write_addr[i];
+        end
+        if (timer.write_cycles[i] > ACCESS_BOUND_CYCLES) begin
+          late++;
+          if (late <= 6) begin
+            tb_env::error($sformatf("write to 0x%05h answered after %0d cycles, bound %0d",
+                                    timer.write_addr[i], timer.write_cycles[i], ACCESS_BOUND_CYCLES));
+          end
+        end
+      end
+      foreach (timer.read_cycles[i]) begin
+        if (timer.read_cycles[i] > worst_read) begin
+          worst_read = timer.read_cycles[i];
+          worst_read_addr = timer.read_addr[i];
+        end
+        if (timer.read_cycles[i] > ACCESS_BOUND_CYCLES) begin
+          late++;
+          if (late <= 6) begin
+            tb_env::error($sformatf("read of 0x%05h answered after %0d cycles, bound %0d",
+                                    timer.read_addr[i], timer.read_cycles[i], ACCESS_BOUND_CYCLES));
+          end
+        end
+      end
+      $display("SCHED doorbell_pause doorbells=%0d other_calls=%0d writes=%0d reads=%0d worst_write=%0d cycles (0x%05h) worst_read=%0d cycles (0x%05h) bound=%0d late=%0d",
+               doorbells, others, timer.write_cycles.size(), timer.read_cycles.size(), worst_write,
+               worst_write_addr, worst_read, worst_read_addr, ACCESS_BOUND_CYCLES, late);
+      tb_env::check(late == 0, $sformatf("%0d register accesses answered after %0d cycles", late,
+                                         ACCESS_BOUND_CYCLES));
+
+      // No priority 0 frame late into the pause, and every QP's data sent after it
+      tb_env::check(mac.xoff_violations == 0,
+                    $sformatf("%0d frames started after the pause reaction time", mac.xoff_violations));
+      foreach (expected_bytes[qp]) begin
+        longint sent_by_end = meter.payload(qp, 0, pause_to);
+        longint sent_after = meter.payload(qp, pause_to, $realtime);
+        if (sent_by_end < expected_bytes[qp]) begin
+          backlogged++;
+        end
+        if (sent_by_end + sent_after < expected_bytes[qp] ||
+            sent_by_end < expected_bytes[qp] && sent_after == 0) begin
+          short_qps++;
+          if (short_qps <= 6) begin
+            tb_env::error($sformatf("QP %0d sent %0d payload bytes up to the end of the pause and %0d after it, posted %0d",
+                                    qp, sent_by_end, sent_after, expected_bytes[qp]));
+          end
+        end
+      end
+      $display("SCHED doorbell_pause %0d of %0d QPs had data left when the pause ended", backlogged,
+               expected_bytes.size());
+      tb_env::check(backlogged >= QPS / 2, $sformatf("only %0d QPs had data left when the pause ended",
+                                                     backlogged));
+      tb_env::check(short_qps == 0, $sformatf("%0d QPs did not send all their data", short_qps));
     endtask
 
   endclass
