@@ -11,6 +11,7 @@ package tsh_tests_sched_pkg;
   localparam bit [19:0] REG_AIMD_DEC_INTERVAL = 20'h0005C;
   localparam bit [19:0] REG_AIMD_INC_INTERVAL = 20'h00060;
   localparam bit [19:0] REG_RATE_MIN = 20'h00064;
+  localparam bit [19:0] REG_CTX_READ0 = 20'h01080;
   localparam bit [19:0] REG_CTX_READ4 = 20'h01090;
 
   // Drops a share of the first copies of one QP's data frames; resends always pass
@@ -130,7 +131,8 @@ package tsh_tests_sched_pkg;
         "sched_perf_mtu2048",
         "sched_drr_mixed",
         "sched_rate_ceiling",
-        "sched_doorbell_pause": begin
+        "sched_doorbell_pause",
+        "sched_flush_parked": begin
         end
         default: begin
           known = 0;
@@ -152,6 +154,7 @@ package tsh_tests_sched_pkg;
         "sched_drr_mixed": test_drr_mixed();
         "sched_rate_ceiling": test_rate_ceiling();
         "sched_doorbell_pause": test_doorbell_pause();
+        "sched_flush_parked": test_flush_parked();
         default: begin
         end
       endcase
@@ -1538,5 +1541,148 @@ package tsh_tests_sched_pkg;
       tb_env::check(short_qps == 0, $sformatf("%0d QPs did not send all their data", short_qps));
     endtask
 
+    // ----------------------------------------------------------------------------------------
+    // Flush of a QP parked on the pacing wheel
+
+    // Word of the last context read, through a read command
+    static task read_context(int qp, int word, output bit [31:0] value, output bit ok);
+      bit [31:0] status;
+      int polls = 0;
+      fw[0].write_ok(REG_QP_CMD, 32'(qp & 10'h3FF));
+      do begin
+        fw[0].read_ok(REG_QP_CMD_STATUS, status);
+        polls++;
+      end while (status[0] && polls < 1000);
+      ok = !status[0] && status[7:4] == MOD_OK;
+      fw[0].read_ok(REG_CTX_READ0 + 20'(4 * word), value);
+    endtask
+
+    // A QP paced at 0x0040 with MTU 4,096 waits more than the wheel's 255 slots for each
+    // packet after the first. Once it is parked, and its RTO timer has run out with nothing
+    // outstanding, firmware moves it to ERROR and then to RESET. The scheduler must let go
+    // of it within 1 us of the ERROR, so RESET is taken as soon as the flush completions
+    // are written, long before the QP's slot. The QP is then opened again at both ends and
+    // must carry a new WR at once.
+    static task test_flush_parked();
+      localparam int QP = 300;
+      localparam bit [15:0] SLOW_RATE = 16'h0040;
+      localparam int LIST_WHEEL = 3;
+      localparam real PARKED_US = 50.0;
+      localparam real RELEASE_US = 1.0;
+      localparam real RESET_MARGIN_US = 1.0;
+      localparam real RESET_POLL_US = 0.5;
+      localparam real RESET_POLL_LIMIT_US = 300.0;
+      localparam real REUSE_START_US = 20.0;
+      // No bound is stated for the flush completions themselves
+      localparam real FLUSH_BOUND_US = 10.0;
+      tb_wqe wqes[$];
+      bit [1:0] resp;
+      bit [31:0] word;
+      bit ok;
+      int result;
+      int sent_before;
+      int tries = 0;
+      tsh_ref_qp q;
+      realtime parked_from;
+      realtime error_at;
+      realtime flushed_at = -1;
+      realtime reset_due;
+      realtime reset_at = -1;
+      realtime reuse_posted;
+      realtime reuse_first = -1;
+
+      setup(10, 1'b1);
+      hold_rates();
+      connect(QP, MTU_4096, 1'b0, SLOW_RATE);
+
+      // The bucket holds two full packets at most, so a WR of four leaves the QP parked
+      wqes.push_back(tsh_ref_tests::make_wr(0, 4 * 4096, 1'b0, 0));
+      wqes.push_back(tsh_ref_tests::make_wr(0, 2 * 4096, 1'b0, 0));
+      tsh_ref_tests::post(0, QP, wqes, resp);
+      tb_env::check(resp == RESP_OKAY, $sformatf("QP %0d: doorbell answered %0d", QP, resp));
+      while (meter.first_start(QP) < 0) begin
+        sys.wait_cycles(100);
+      end
+      parked_from = meter.last_start(QP);
+      sys.wait_cycles(int'(PARKED_US * CYCLES_PER_US));
+
+      // Still parked: no packet since, and the context says wheel
+      sent_before = meter.packets(QP, 0, $realtime);
+      tb_env::check(meter.last_start(QP) == parked_from,
+                    $sformatf("QP %0d sent again %0.1f us after its first packet", QP,
+                              to_us(meter.last_start(QP) - meter.first_start(QP))));
+      read_context(QP, 10, word, ok);
+      tb_env::check(ok && word[27:26] == 2'(LIST_WHEEL),
+                    $sformatf("QP %0d: context list field %0d before the flush, expected %0d (wheel)",
+                              QP, word[27:26], LIST_WHEEL));
+
+      // ERROR, flush completions, RESET
+      error_at = $realtime;
+      fw[0].qp_modify(QP, QPS_ERROR, null, result);
+      tb_env::check(result == MOD_OK, $sformatf("RTS to ERROR gave %0d", result));
+      q = tsh_ref_tests::model.find_qp(0, QP);
+      while (flushed_at < 0 && $realtime < error_at + RESET_POLL_LIMIT_US * US) begin
+        tsh_ref_tests::poll_all();
+        if (q.done() && q.error_cqes == 1) begin
+          flushed_at = $realtime;
+        end else begin
+          sys.wait_cycles(int'(RESET_POLL_US * CYCLES_PER_US));
+        end
+      end
+      tb_env::check(flushed_at >= 0 && flushed_at - error_at <= FLUSH_BOUND_US * US,
+                    $sformatf("flush completions %0.1f us after the move to ERROR, bound %0.1f us",
+                              to_us(flushed_at - error_at), FLUSH_BOUND_US));
+      if (flushed_at < 0) begin
+        return;
+      end
+      reset_due = flushed_at > error_at + RELEASE_US * US ? flushed_at : error_at + RELEASE_US * US;
+      if ($realtime < reset_due) begin
+        sys.wait_cycles(int'((reset_due - $realtime) / US * CYCLES_PER_US) + 1);
+      end
+      while (reset_at < 0 && $realtime < error_at + RESET_POLL_LIMIT_US * US) begin
+        fw[0].qp_modify(QP, QPS_RESET, null, result);
+        tries++;
+        if (result == MOD_OK) begin
+          reset_at = $realtime;
+        end else begin
+          tb_env::check(result == MOD_FLUSH_PENDING, $sformatf("ERROR to RESET gave %0d", result));
+          sys.wait_cycles(int'(RESET_POLL_US * CYCLES_PER_US));
+        end
+      end
+      $display("SCHED flush_parked parked at %0.1f us, ERROR at %0.1f us, flush completions by %0.1f us, RESET by %0.1f us after %0d tries",
+               to_us(parked_from), to_us(error_at), to_us(flushed_at), to_us(reset_at), tries);
+      tb_env::check(meter.packets(QP, 0, $realtime) == sent_before,
+                    $sformatf("QP %0d sent %0d packets after the move to ERROR", QP,
+                              meter.packets(QP, 0, $realtime) - sent_before));
+      tb_env::check(reset_at >= 0 && reset_at - reset_due <= RESET_MARGIN_US * US,
+                    $sformatf("ERROR to RESET taken %0.1f us after the move to ERROR and %0.1f us after the flush completions",
+                              to_us(reset_at - error_at), to_us(reset_at - flushed_at)));
+      if (reset_at < 0) begin
+        return;
+      end
+
+      // Both ends opened again, and a new WR on the QP
+      fw[1].qp_modify(QP, QPS_ERROR, null, result);
+      tb_env::check(result == MOD_OK, $sformatf("partner RTS to ERROR gave %0d", result));
+      tsh_ref_tests::release_qp(1, QP);
+      connect(QP, MTU_4096, 1'b0, NOT_PACED);
+      wqes.delete();
+      wqes.push_back(tsh_ref_tests::make_wr(0, 64 * 1024, 1'b0, 0));
+      reuse_posted = $realtime;
+      tsh_ref_tests::post(0, QP, wqes, resp);
+      tb_env::check(resp == RESP_OKAY, $sformatf("QP %0d: doorbell after the reset answered %0d", QP, resp));
+      tsh_ref_tests::finish(500.0);
+      foreach (meter.frame_start[i]) begin
+        if (reuse_first < 0 && meter.frame_is_data[i] && meter.frame_qp[i] == QP &&
+            meter.frame_start[i] >= reuse_posted) begin
+          reuse_first = meter.frame_start[i];
+        end
+      end
+      $display("SCHED flush_parked opened again at %0.1f us, first packet %0.1f us after the doorbell",
+               to_us(reuse_posted), to_us(reuse_first - reuse_posted));
+      tb_env::check(reuse_first >= 0 && reuse_first - reuse_posted <= REUSE_START_US * US,
+                    $sformatf("the QP's first packet after it was opened again left %0.1f us after the doorbell, bound %0.1f us",
+                              to_us(reuse_first - reuse_posted), REUSE_START_US));
+    endtask
   endclass
 endpackage
