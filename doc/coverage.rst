@@ -330,7 +330,7 @@ The tests in ``dv/tests/tsh_tests_sched.sv`` measure the scheduler from the wire
      - From 10% to 90% of the payload leaving engine A
      - At least 95% of the payload the line carries at that MTU, 200 x MTU / (MTU + 106) Gb/s for IPv4 frames with preamble, FCS and gap
    * - ``sched_drr_mixed``
-     - Four unpaced QPs with WRs of 1 to 8 KB beside two with 1 MiB WRs, all of MTU 4,096, with the reset quantum and 1 us memory latency
+     - Four unpaced QPs with WRs of 1 to 8 KB beside two with 1 MiB WRs, all of MTU 4,096, with DRR_QUANTUM 6,000 and 1 us memory latency. The small quantum gives the window more than 100 rounds of the ready list, since a window can be off by one quantum per QP.
      - As in ``sched_drr_fair``
      - Equal payload bytes per QP within 5% of the mean
    * - ``sched_rate_ceiling``

@@ -1058,10 +1058,12 @@ package tsh_tests_sched_pkg;
     // ----------------------------------------------------------------------------------------
     // Deficit round robin with short and long WRs
 
-    // Four QPs post WRs of 1 to 8 KB and two post 1 MiB WRs, all at MTU 4,096 and the reset
-    // quantum, with the memory latency of the throughput target (1 us). Over the window in
-    // which every QP has data, each QP's payload must be within 5% of the equal share,
-    // measured as in test_drr_fair.
+    // Four QPs post WRs of 1 to 8 KB and two post 1 MiB WRs, all at MTU 4,096, with the
+    // memory latency of the throughput target (1 us). Over the window in which every QP has
+    // data, each QP's payload must be within 5% of the equal share, measured as in
+    // test_drr_fair. The quantum is that test's 6,000 bytes, because a window of n rounds
+    // can be off by one quantum per QP, and at the reset quantum the window holds only
+    // about 12 rounds.
     static task test_drr_mixed();
       localparam int SMALL_QPS = 4;
       localparam int LARGE_QPS = 2;
@@ -1079,12 +1081,15 @@ package tsh_tests_sched_pkg;
       real mean;
       realtime from = 0;
       realtime stop = -1;
+      int quantum = 6000;
 
+      void'($value$plusargs("SCHED_QUANTUM=%d", quantum));
       for (int engine = 0; engine < 2; engine++) begin
         mem[engine].latency_mean_ns = 1000;
         mem[engine].latency_jitter_pct = 0;
       end
       setup(10, 1'b1);
+      fw[0].write_ok(REG_DRR_QUANTUM, 32'(quantum));
       for (int i = 0; i < QPS; i++) begin
         connect(FIRST_QP + i, MTU_4096, i % 2 == 1, NOT_PACED);
       end
@@ -1119,7 +1124,7 @@ package tsh_tests_sched_pkg;
         end
       end
       from += WARMUP_US * US;
-      $display("SCHED drr_mixed window=%0.1f..%0.1f us", to_us(from), to_us(stop));
+      $display("SCHED drr_mixed window=%0.1f..%0.1f us quantum=%0d", to_us(from), to_us(stop), quantum);
       if (stop - from < MIN_WINDOW_US * US) begin
         tb_env::error($sformatf("the window in which every QP has data is %0.1f us, under %0.0f us",
                                 to_us(stop - from), MIN_WINDOW_US));
