@@ -1163,7 +1163,7 @@ package tsh_tests_sched_pkg;
     // One QP written at a quarter of the 200 Gb/s base, with every AIMD register at its reset
     // value. It must send at that rate for 1 ms while unmarked ACKs keep coming, take at
     // least one cut while the fabric marks its frames, and climb back to QP_RATE and no
-    // higher. The rate field is read through CTX_READ every few microseconds; each change
+    // higher. The rate field is read through CTX_READ every few microseconds, and each change
     // between two reads must be one cut, one step capped at QP_RATE, or both.
     static task test_rate_ceiling();
       localparam int QP = 460;
@@ -1298,7 +1298,6 @@ package tsh_tests_sched_pkg;
       sampling = 0;
       void'(check_rate("rate_ceiling after recovery", QP, recovered_at + GUARD_US * US, settled_to,
                        expected));
-      tb_env::check(meter.last_start(QP) >= settled_to, "the QP ran out of data before the last check");
 
       // Every read at or under QP_RATE, every change a cut or a capped step
       foreach (sample_time[i]) begin
@@ -1356,6 +1355,7 @@ package tsh_tests_sched_pkg;
                     $sformatf("rate field 0x%04h at the end, QP_RATE is 0x%04h",
                               sample_rate[sample_rate.size() - 1], CEILING));
       tsh_ref_tests::finish(3000.0);
+      tb_env::check(meter.last_start(QP) >= settled_to, "the QP ran out of data before the last check");
     endtask
 
     // ----------------------------------------------------------------------------------------
