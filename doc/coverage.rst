@@ -336,7 +336,7 @@ The tests in ``dv/tests/tsh_tests_sched.sv`` measure the scheduler from the wire
    * - ``sched_rate_ceiling``
      - One QP written at 0x4000 (a quarter of the 200 Gb/s base) with every AIMD register at its reset value, its data ECN-marked for 15 us after 1 ms
      - 1 ms from 20 us after its first packet, then 100 us from 3 us after the rate field is back at QP_RATE
-     - 0x4000 / 65,536 of the base less 0.14%, within 3%, in both windows. The rate field read every 4 us equals QP_RATE through the first window, falls below it while marked, never exceeds it, and changes between two reads only by a cut, a step capped at QP_RATE, or both.
+     - 0x4000 / 65,536 of the base less 0.14%, within 3%, in both windows. The rate field read every 4 us equals QP_RATE through the first window, falls below it while marked, never exceeds it, and changes between two reads only by a cut, a step capped at QP_RATE, or both. The climb back takes at most one increase interval plus 3 us per step, and two sample periods more.
    * - ``sched_doorbell_pause``
      - 192 unpaced QPs of priority 0 with a WR each, paused after 10 us. In the pause 64 of them get a second WR, each doorbell followed by another register access, a spare QP is opened and given a WR, another one with data is moved to ERROR, and firmware keeps reading and writing for 60 us.
      - Every register access of engine A from the first doorbell to the end of the pause

@@ -1183,6 +1183,7 @@ package tsh_tests_sched_pkg;
       localparam real GUARD_US = 3.0;
       localparam real SAMPLE_US = 4.0;
       localparam real POSTED_US = 1700.0;
+      localparam real ACK_GAP_US = 3.0;
       real expected = paced_gbps(CEILING, 1'b1);
       bit [31:0] value;
       realtime hold_from;
@@ -1191,6 +1192,7 @@ package tsh_tests_sched_pkg;
       realtime lowest_at = -1;
       realtime recovered_at = -1;
       realtime settled_to;
+      real climb_us;
       bit [15:0] lowest = CEILING;
       realtime sample_time[$];
       bit [15:0] sample_rate[$];
@@ -1291,6 +1293,14 @@ package tsh_tests_sched_pkg;
         tsh_ref_tests::finish(3000.0);
         return;
       end
+
+      // Each step needs an increase interval and then an ACK, which comes within the ACK
+      // timer of the last packet
+      climb_us = real'((int'(CEILING) - int'(lowest) + int'(INC_STEP) - 1) / int'(INC_STEP)) *
+                 (INC_TICKS * TICK_US + ACK_GAP_US) + 2.0 * SAMPLE_US;
+      tb_env::check(recovered_at - lowest_at <= climb_us * US,
+                    $sformatf("the rate field took %0.1f us to climb from 0x%04h to QP_RATE, bound %0.1f us",
+                              to_us(recovered_at - lowest_at), lowest, climb_us));
 
       // Settled at QP_RATE
       settled_to = recovered_at + (GUARD_US + SETTLED_US) * US;
