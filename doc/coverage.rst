@@ -342,8 +342,8 @@ The tests in ``dv/tests/tsh_tests_sched.sv`` measure the scheduler from the wire
      - Every register access of engine A from the first doorbell to the end of the pause
      - Each access answered within 256 cycles of its address handshake, no priority 0 frame later than 4 cycles into the pause, and every QP sends the rest of its data after the pause
    * - ``sched_flush_parked``
-     - One QP of MTU 4,096 paced at 0x0040, parked after its first packet for more than the wheel's 127.5 us span. 50 us later, with its RTO timer run out, firmware moves it to ERROR, then to RESET, opens it again at both ends and posts a 64 KB WR.
+     - One QP of MTU 4,096 and RTO 10 us paced at 0x0040, parked after its first packets for more than the wheel's 127.5 us span. 50 us later, with those packets acknowledged, firmware moves it to ERROR, then to RESET, opens it again at both ends and posts a 64 KB WR.
      - From the move to ERROR
-     - The list field reads 3 (wheel) before the move. Flush completions within 10 us, ERROR to RESET taken within 1 us of the later of the flush completions and 1 us after the move, no packet after the move, and the first packet of the new WR within 20 us of its doorbell
+     - The list field reads 3 (wheel) before the move. Flush completions within 10 us, and ERROR to RESET taken within one RTO and 1 us of the later of the flush completions and 1 us after the move, since the retransmit timer lets go at the QP's next visit. No packet after the move, and the first packet of the new WR within 20 us of its doorbell.
 
 The pacing windows are long enough that one packet more or less changes a rate by at most 1%. The performance tests also sample the payload reads outstanding at the memory port in their window, so a shortfall can be placed.

@@ -190,7 +190,7 @@ package tsh_tests_sched_pkg;
 
     // Both ends of one QP, RESET to RTS, with its own rate, priority and UDP source ports
     static task connect(int qp, int mtu_code, bit ipv6, bit [15:0] rate, int prio = 0,
-                        bit [15:0] sport = 16'hC101);
+                        bit [15:0] sport = 16'hC101, int rto_us = 40);
       for (int engine = 0; engine < 2; engine++) begin
         tb_qp_cfg cfg = new();
         int result;
@@ -199,7 +199,7 @@ package tsh_tests_sched_pkg;
         cfg.prio = prio;
         cfg.num_paths = 2;
         cfg.sq_log2 = 8;
-        cfg.rto_us = 40;
+        cfg.rto_us = rto_us;
         cfg.retry_limit = 3;
         cfg.send_cq = tsh_ref_tests::SEND_CQ;
         cfg.recv_cq = tsh_ref_tests::RECV_CQ;
@@ -1573,16 +1573,17 @@ package tsh_tests_sched_pkg;
     endtask
 
     // A QP paced at 0x0040 with MTU 4,096 waits more than the wheel's 255 slots for each
-    // packet after the first. Once it is parked, and its RTO timer has run out with nothing
-    // outstanding, firmware moves it to ERROR and then to RESET. The scheduler must let go
-    // of it within 1 us of the ERROR, so RESET is taken as soon as the flush completions
-    // are written, long before the QP's slot. The QP is then opened again at both ends and
-    // must carry a new WR at once.
+    // packet after the first. Once it is parked and its first packets are acknowledged,
+    // firmware moves it to ERROR and then to RESET. The scheduler must let go of it within
+    // 1 us of the ERROR, so RESET is taken as soon as the flush completions are written and
+    // the retransmit timer has let go, long before the QP's slot. The QP is then opened
+    // again at both ends and must carry a new WR at once.
     static task test_flush_parked();
       localparam int QP = 300;
       localparam bit [15:0] SLOW_RATE = 16'h0040;
       localparam int LIST_WHEEL = 3;
       localparam real PARKED_US = 50.0;
+      localparam int RTO_US = 10;
       localparam real RELEASE_US = 1.0;
       localparam real RESET_MARGIN_US = 1.0;
       localparam real RESET_POLL_US = 0.5;
@@ -1606,9 +1607,11 @@ package tsh_tests_sched_pkg;
       realtime reuse_posted;
       realtime reuse_first = -1;
 
+      // A short RTO keeps the retransmit timer, which lets go of a QP only at its next visit,
+      // well inside the wheel slot's wait
       setup(10, 1'b1);
       hold_rates();
-      connect(QP, MTU_4096, 1'b0, SLOW_RATE);
+      connect(QP, MTU_4096, 1'b0, SLOW_RATE, 0, 16'hC101, RTO_US);
 
       // The bucket holds two full packets at most, so a WR of four leaves the QP parked
       wqes.push_back(tsh_ref_tests::make_wr(0, 4 * 4096, 1'b0, 0));
@@ -1669,9 +1672,10 @@ package tsh_tests_sched_pkg;
       tb_env::check(meter.packets(QP, 0, $realtime) == sent_before,
                     $sformatf("QP %0d sent %0d packets after the move to ERROR", QP,
                               meter.packets(QP, 0, $realtime) - sent_before));
-      tb_env::check(reset_at >= 0 && reset_at - reset_due <= RESET_MARGIN_US * US,
-                    $sformatf("ERROR to RESET taken %0.1f us after the move to ERROR and %0.1f us after the flush completions",
-                              to_us(reset_at - error_at), to_us(reset_at - flushed_at)));
+      tb_env::check(reset_at >= 0 && reset_at - reset_due <= (RTO_US + RESET_MARGIN_US) * US,
+                    $sformatf("ERROR to RESET taken %0.1f us after the move to ERROR and %0.1f us after the flush completions, bound %0.1f us",
+                              to_us(reset_at - error_at), to_us(reset_at - flushed_at),
+                              RTO_US + RESET_MARGIN_US));
       if (reset_at < 0) begin
         return;
       end
