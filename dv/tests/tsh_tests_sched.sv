@@ -1559,7 +1559,7 @@ package tsh_tests_sched_pkg;
     // ----------------------------------------------------------------------------------------
     // Flush of a QP parked on the pacing wheel
 
-    // Word of the last context read, through a read command
+    // One word of a QP's context, through a read command
     static task read_context(int qp, int word, output bit [31:0] value, output bit ok);
       bit [31:0] status;
       int polls = 0;
