@@ -338,7 +338,7 @@ The tests in ``dv/tests/tsh_tests_sched.sv`` measure the scheduler from the wire
      - 1 ms from 20 us after its first packet, then 100 us from 3 us after the rate field is back at QP_RATE
      - 0x4000 / 65,536 of the base less 0.14%, within 3%, in both windows. The rate field read every 4 us equals QP_RATE through the first window, falls below it while marked, never exceeds it, and changes between two reads only by a cut, a step capped at QP_RATE, or both. The climb back takes at most one increase interval plus 3 us per step, and two sample periods more.
    * - ``sched_doorbell_pause``
-     - 192 unpaced QPs of priority 0 with a WR each, paused after 10 us. In the pause 64 of them get a second WR, each doorbell followed by another register access, a spare QP is opened and given a WR, another one with data is moved to ERROR, and firmware keeps reading and writing for 60 us.
+     - 192 unpaced QPs of priority 0 with a WR each, paused after 10 us. In the pause 64 of them get a second WR, each doorbell followed by another register access, a spare QP is opened and given a WR, another one with data is moved to ERROR, and firmware keeps reading and writing until the pause ends 60 us after it began.
      - Every register access of engine A from the first doorbell to the end of the pause
      - Each access answered within 256 cycles of its address handshake, no priority 0 frame later than 4 cycles into the pause, and every QP sends the rest of its data after the pause
    * - ``sched_flush_parked``
