@@ -329,5 +329,21 @@ The tests in ``dv/tests/tsh_tests_sched.sv`` measure the scheduler from the wire
      - 64 QPs, four 16 KB writes each, 1 us memory latency, no loss
      - From 10% to 90% of the payload leaving engine A
      - At least 95% of the payload the line carries at that MTU, 200 x MTU / (MTU + 106) Gb/s for IPv4 frames with preamble, FCS and gap
+   * - ``sched_drr_mixed``
+     - Four unpaced QPs with WRs of 1 to 8 KB beside two with 1 MiB WRs, all of MTU 4,096, with DRR_QUANTUM 6,000 and 1 us memory latency. The small quantum gives the window more than 100 rounds of the ready list, since a window can be off by one quantum per QP.
+     - As in ``sched_drr_fair``
+     - Equal payload bytes per QP within 5% of the mean
+   * - ``sched_rate_ceiling``
+     - One QP written at 0x4000 (a quarter of the 200 Gb/s base) with every AIMD register at its reset value, its data ECN-marked for 15 us after 1 ms
+     - 1 ms from 20 us after its first packet, then 100 us from 3 us after the rate field is back at QP_RATE
+     - 0x4000 / 65,536 of the base less 0.14%, within 3%, in both windows. The rate field read every 4 us equals QP_RATE through the first window, falls below it while marked, never exceeds it, and changes between two reads only by a cut, a step capped at QP_RATE, or both. The climb back takes at most one increase interval plus 3 us per step, and two sample periods more.
+   * - ``sched_doorbell_pause``
+     - 192 unpaced QPs of priority 0 with a WR each, paused after 10 us. In the pause 64 of them get a second WR, each doorbell followed by another register access, a spare QP is opened and given a WR, another one with data is moved to ERROR, and firmware keeps reading and writing until the pause ends 60 us after it began.
+     - Every register access of engine A from the first doorbell to the end of the pause
+     - Each access answered within 256 cycles of its address handshake, no priority 0 frame later than 4 cycles into the pause, and every QP sends the rest of its data after the pause
+   * - ``sched_flush_parked``
+     - One QP of MTU 4,096 and RTO 10 us paced at 0x0040, parked after its first packets for more than the wheel's 127.5 us span. 50 us later, with those packets acknowledged, firmware moves it to ERROR, then to RESET, opens it again at both ends and posts a 64 KB WR.
+     - From the move to ERROR
+     - The list field reads 3 (wheel) before the move. Flush completions within 10 us, and ERROR to RESET taken within one RTO and 1 us of the later of the flush completions and 1 us after the move, since the retransmit timer lets go at the QP's next visit. No packet after the move, and the first packet of the new WR within 20 us of its doorbell.
 
 The pacing windows are long enough that one packet more or less changes a rate by at most 1%. The performance tests also sample the payload reads outstanding at the memory port in their window, so a shortfall can be placed.

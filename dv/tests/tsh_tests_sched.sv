@@ -11,6 +11,7 @@ package tsh_tests_sched_pkg;
   localparam bit [19:0] REG_AIMD_DEC_INTERVAL = 20'h0005C;
   localparam bit [19:0] REG_AIMD_INC_INTERVAL = 20'h00060;
   localparam bit [19:0] REG_RATE_MIN = 20'h00064;
+  localparam bit [19:0] REG_CTX_READ0 = 20'h01080;
   localparam bit [19:0] REG_CTX_READ4 = 20'h01090;
 
   // Drops a share of the first copies of one QP's data frames; resends always pass
@@ -45,6 +46,56 @@ package tsh_tests_sched_pkg;
     endfunction
   endclass
 
+  // Cycles of every access at one register port, from the edge at which its address is
+  // taken to the edge of its response handshake
+  class tsh_sched_access_timer;
+    virtual tb_axil_if vif;
+    bit running;
+    int write_cycles[$];
+    bit [19:0] write_addr[$];
+    int read_cycles[$];
+    bit [19:0] read_addr[$];
+
+    function new(virtual tb_axil_if axil_vif);
+      vif = axil_vif;
+    endfunction
+
+    task watch();
+      int write_age = -1;
+      int read_age = -1;
+      bit [19:0] write_at;
+      bit [19:0] read_at;
+      running = 1;
+      while (running) begin
+        @(posedge vif.clk);
+        if (write_age >= 0) begin
+          write_age++;
+        end
+        if (write_age < 0 && vif.awvalid && vif.awready) begin
+          write_age = 0;
+          write_at = vif.awaddr;
+        end
+        if (write_age >= 0 && vif.bvalid && vif.bready) begin
+          write_cycles.push_back(write_age);
+          write_addr.push_back(write_at);
+          write_age = -1;
+        end
+        if (read_age >= 0) begin
+          read_age++;
+        end
+        if (read_age < 0 && vif.arvalid && vif.arready) begin
+          read_age = 0;
+          read_at = vif.araddr;
+        end
+        if (read_age >= 0 && vif.rvalid && vif.rready) begin
+          read_cycles.push_back(read_age);
+          read_addr.push_back(read_at);
+          read_age = -1;
+        end
+      end
+    endtask
+  endclass
+
   class tsh_sched_tests;
     localparam real CYCLES_PER_US = 480.0;
     localparam real US = 1.0e6;
@@ -77,7 +128,11 @@ package tsh_tests_sched_pkg;
         "sched_aimd",
         "sched_xoff_paced",
         "sched_perf_mtu1024",
-        "sched_perf_mtu2048": begin
+        "sched_perf_mtu2048",
+        "sched_drr_mixed",
+        "sched_rate_ceiling",
+        "sched_doorbell_pause",
+        "sched_flush_parked": begin
         end
         default: begin
           known = 0;
@@ -96,6 +151,10 @@ package tsh_tests_sched_pkg;
         "sched_xoff_paced": test_xoff_paced();
         "sched_perf_mtu1024": test_perf_mtu(MTU_1024);
         "sched_perf_mtu2048": test_perf_mtu(MTU_2048);
+        "sched_drr_mixed": test_drr_mixed();
+        "sched_rate_ceiling": test_rate_ceiling();
+        "sched_doorbell_pause": test_doorbell_pause();
+        "sched_flush_parked": test_flush_parked();
         default: begin
         end
       endcase
@@ -131,7 +190,7 @@ package tsh_tests_sched_pkg;
 
     // Both ends of one QP, RESET to RTS, with its own rate, priority and UDP source ports
     static task connect(int qp, int mtu_code, bit ipv6, bit [15:0] rate, int prio = 0,
-                        bit [15:0] sport = 16'hC101);
+                        bit [15:0] sport = 16'hC101, int rto_us = 40);
       for (int engine = 0; engine < 2; engine++) begin
         tb_qp_cfg cfg = new();
         int result;
@@ -140,7 +199,7 @@ package tsh_tests_sched_pkg;
         cfg.prio = prio;
         cfg.num_paths = 2;
         cfg.sq_log2 = 8;
-        cfg.rto_us = 40;
+        cfg.rto_us = rto_us;
         cfg.retry_limit = 3;
         cfg.send_cq = tsh_ref_tests::SEND_CQ;
         cfg.recv_cq = tsh_ref_tests::RECV_CQ;
@@ -994,6 +1053,655 @@ package tsh_tests_sched_pkg;
                samples > 0 ? 100.0 * real'(full_samples) / real'(samples) : 0.0);
       tb_env::check(gbps >= target, $sformatf("payload rate %0.1f Gb/s at MTU %0d, under %0.1f (95%% of the line's %0.1f)",
                                               gbps, mtu, target, line_payload_gbps(mtu)));
+    endtask
+
+    // ----------------------------------------------------------------------------------------
+    // Deficit round robin with short and long WRs
+
+    // Four QPs post WRs of 1 to 8 KB and two post 1 MiB WRs, all at MTU 4,096, with the
+    // memory latency of the throughput target (1 us). Over the window in which every QP has
+    // data, each QP's payload must be within 5% of the equal share, measured as in
+    // test_drr_fair. The quantum is that test's 6,000 bytes, because a window of n rounds
+    // can be off by one quantum per QP, and at the reset quantum the window holds only
+    // about 12 rounds.
+    static task test_drr_mixed();
+      localparam int SMALL_QPS = 4;
+      localparam int LARGE_QPS = 2;
+      localparam int QPS = SMALL_QPS + LARGE_QPS;
+      localparam int FIRST_QP = 700;
+      localparam int SMALL_WRS = 200;
+      localparam int SMALL_MIN_BYTES = 1024;
+      localparam int SMALL_MAX_BYTES = 8192;
+      localparam int LARGE_WRS = 2;
+      localparam int LARGE_WR_BYTES = 1 << 20;
+      localparam real WARMUP_US = 10.0;
+      localparam real MIN_WINDOW_US = 50.0;
+      longint share[QPS];
+      longint total = 0;
+      real mean;
+      realtime from = 0;
+      realtime stop = -1;
+      int quantum = 6000;
+
+      void'($value$plusargs("SCHED_QUANTUM=%d", quantum));
+      for (int engine = 0; engine < 2; engine++) begin
+        mem[engine].latency_mean_ns = 1000;
+        mem[engine].latency_jitter_pct = 0;
+      end
+      setup(10, 1'b1);
+      fw[0].write_ok(REG_DRR_QUANTUM, 32'(quantum));
+      for (int i = 0; i < QPS; i++) begin
+        connect(FIRST_QP + i, MTU_4096, i % 2 == 1, NOT_PACED);
+      end
+
+      for (int i = 0; i < QPS; i++) begin
+        tb_wqe wqes[$];
+        bit [1:0] resp;
+        if (i < SMALL_QPS) begin
+          for (int w = 0; w < SMALL_WRS; w++) begin
+            wqes.push_back(tsh_ref_tests::make_wr(0, int'(rng.range(SMALL_MIN_BYTES, SMALL_MAX_BYTES)),
+                                                  1'b0, 0));
+          end
+        end else begin
+          for (int w = 0; w < LARGE_WRS; w++) begin
+            wqes.push_back(tsh_ref_tests::make_wr(0, LARGE_WR_BYTES, 1'b0, 0));
+          end
+        end
+        tsh_ref_tests::post(0, FIRST_QP + i, wqes, resp);
+        tb_env::check(resp == RESP_OKAY, $sformatf("QP %0d: doorbell answered %0d", FIRST_QP + i, resp));
+      end
+      tsh_ref_tests::finish(3000.0);
+
+      // Window: every QP has started and none has sent its last packet
+      for (int i = 0; i < QPS; i++) begin
+        realtime first = meter.first_start(FIRST_QP + i);
+        realtime last = meter.last_start(FIRST_QP + i);
+        if (first > from) begin
+          from = first;
+        end
+        if (stop < 0 || last < stop) begin
+          stop = last;
+        end
+      end
+      from += WARMUP_US * US;
+      $display("SCHED drr_mixed window=%0.1f..%0.1f us quantum=%0d", to_us(from), to_us(stop), quantum);
+      if (stop - from < MIN_WINDOW_US * US) begin
+        tb_env::error($sformatf("the window in which every QP has data is %0.1f us, under %0.0f us",
+                                to_us(stop - from), MIN_WINDOW_US));
+        return;
+      end
+
+      for (int i = 0; i < QPS; i++) begin
+        share[i] = meter.payload(FIRST_QP + i, from, stop);
+        total += share[i];
+      end
+      mean = real'(total) / real'(QPS);
+      for (int i = 0; i < QPS; i++) begin
+        real error = (real'(share[i]) - mean) / mean;
+        string kind = i < SMALL_QPS ? "1 to 8 KB" : "1 MiB";
+        $display("SCHED drr_mixed qp=%0d wrs=%s payload_bytes=%0d packets=%0d share_error_pct=%0.2f",
+                 FIRST_QP + i, kind, share[i], meter.packets(FIRST_QP + i, from, stop), 100.0 * error);
+        tb_env::check(error <= SHARE_TOLERANCE && error >= -SHARE_TOLERANCE,
+                      $sformatf("QP %0d (WRs of %s) sent %0d payload bytes in the window, %0.1f%% off the equal share",
+                                FIRST_QP + i, kind, share[i], 100.0 * error));
+      end
+    endtask
+
+    // ----------------------------------------------------------------------------------------
+    // QP_RATE as the ceiling of AIMD
+
+    static function bit [15:0] aimd_raise_to(bit [15:0] rate, bit [15:0] step, bit [15:0] ceiling);
+      return int'(rate) + int'(step) > int'(ceiling) ? ceiling : rate + step;
+    endfunction
+
+    static function bit [15:0] aimd_cut_to(bit [15:0] rate, int shift, bit [15:0] rate_min,
+                                           bit [15:0] ceiling);
+      bit [15:0] cut = aimd_cut(rate, shift, rate_min);
+      return cut > ceiling ? ceiling : cut;
+    endfunction
+
+    // One QP written at a quarter of the 200 Gb/s base, with every AIMD register at its reset
+    // value. It must send at that rate for 1 ms while unmarked ACKs keep coming, take at
+    // least one cut while the fabric marks its frames, and climb back to QP_RATE and no
+    // higher. The rate field is read through CTX_READ every few microseconds, and each change
+    // between two reads must be one cut, one step capped at QP_RATE, or both.
+    static task test_rate_ceiling();
+      localparam int QP = 460;
+      localparam bit [15:0] SPORT = 16'hC460;
+      localparam bit [15:0] CEILING = 16'h4000;
+      localparam int DEC_SHIFT = 1;
+      localparam bit [15:0] INC_STEP = 16'h0400;
+      localparam int DEC_TICKS = 80;
+      localparam int INC_TICKS = 80;
+      localparam bit [15:0] RATE_MIN = 16'h0400;
+      localparam real TICK_US = 0.125;
+      localparam real WARMUP_US = 20.0;
+      localparam real HOLD_US = 1000.0;
+      localparam real MARK_US = 15.0;
+      localparam real RECOVERY_LIMIT_US = 400.0;
+      localparam real SETTLED_US = 100.0;
+      localparam real GUARD_US = 3.0;
+      localparam real SAMPLE_US = 4.0;
+      localparam real POSTED_US = 1700.0;
+      localparam real ACK_GAP_US = 3.0;
+      real expected = paced_gbps(CEILING, 1'b1);
+      bit [31:0] value;
+      realtime hold_from;
+      realtime hold_to;
+      realtime mark_on;
+      realtime lowest_at = -1;
+      realtime recovered_at = -1;
+      realtime settled_to;
+      real climb_us;
+      bit [15:0] lowest = CEILING;
+      realtime sample_time[$];
+      bit [15:0] sample_rate[$];
+      bit sample_ok[$];
+      bit sampling = 1;
+      int hold_mismatches = 0;
+      int above = 0;
+      realtime last_sampled_cut = -1;
+      realtime last_sampled_increase = -1;
+
+      setup(10, 1'b1);
+
+      // AIMD registers at their reset values
+      fw[0].read_ok(REG_AIMD_DEC_SHIFT, value);
+      tb_env::check(value == DEC_SHIFT, $sformatf("AIMD_DEC_SHIFT reads %0d", value));
+      fw[0].read_ok(REG_AIMD_INC_STEP, value);
+      tb_env::check(value == 32'(INC_STEP), $sformatf("AIMD_INC_STEP reads 0x%04h", value));
+      fw[0].read_ok(REG_AIMD_DEC_INTERVAL, value);
+      tb_env::check(value == DEC_TICKS, $sformatf("AIMD_DEC_INTERVAL reads %0d", value));
+      fw[0].read_ok(REG_AIMD_INC_INTERVAL, value);
+      tb_env::check(value == INC_TICKS, $sformatf("AIMD_INC_INTERVAL reads %0d", value));
+      fw[0].read_ok(REG_RATE_MIN, value);
+      tb_env::check(value == 32'(RATE_MIN), $sformatf("RATE_MIN reads 0x%04h", value));
+
+      connect(QP, MTU_4096, 1'b0, CEILING, 0, SPORT);
+      post_bytes(QP, longint'(expected * POSTED_US * 1000.0 / 8.0), 40_001, 60_000);
+
+      fork
+        while (sampling) begin
+          bit [15:0] rate;
+          bit ok;
+          realtime at = $realtime;
+          read_rate(QP, rate, ok);
+          sample_time.push_back(at);
+          sample_rate.push_back(rate);
+          sample_ok.push_back(ok);
+          sys.wait_cycles(int'(SAMPLE_US * CYCLES_PER_US));
+        end
+      join_none
+
+      // 1 ms at QP_RATE
+      while (meter.first_start(QP) < 0) begin
+        sys.wait_cycles(100);
+      end
+      hold_from = meter.first_start(QP) + WARMUP_US * US;
+      hold_to = hold_from + HOLD_US * US;
+      sys.wait_cycles(int'((hold_to - $realtime) / US * CYCLES_PER_US) + 1);
+      void'(check_rate("rate_ceiling hold", QP, hold_from, hold_to, expected));
+      foreach (sample_time[i]) begin
+        if (sample_time[i] >= hold_from && sample_time[i] < hold_to &&
+            (!sample_ok[i] || sample_rate[i] != CEILING)) begin
+          hold_mismatches++;
+          if (hold_mismatches <= 4) begin
+            tb_env::error($sformatf("rate field 0x%04h at %0.1f us while held, QP_RATE is 0x%04h",
+                                    sample_rate[i], to_us(sample_time[i]), CEILING));
+          end
+        end
+      end
+      $display("SCHED rate_ceiling hold %0.1f..%0.1f us, %0d rate field reads off QP_RATE",
+               to_us(hold_from), to_us(hold_to), hold_mismatches);
+      tb_env::check(hold_mismatches == 0, $sformatf("%0d rate field reads off QP_RATE in the hold",
+                                                    hold_mismatches));
+
+      // Marking, then the climb back
+      mark_on = $realtime;
+      tb_env::fabric.mark_sport(int'(SPORT), mark_on, mark_on + MARK_US * US);
+      sys.wait_cycles(int'(MARK_US * CYCLES_PER_US));
+      while (recovered_at < 0 && $realtime < mark_on + (MARK_US + RECOVERY_LIMIT_US) * US) begin
+        sys.wait_cycles(int'(SAMPLE_US * CYCLES_PER_US));
+        foreach (sample_time[i]) begin
+          if (sample_time[i] < mark_on || !sample_ok[i]) begin
+            continue;
+          end
+          if (sample_rate[i] < lowest) begin
+            lowest = sample_rate[i];
+            lowest_at = sample_time[i];
+          end
+          if (lowest_at >= 0 && sample_time[i] > lowest_at && sample_rate[i] == CEILING &&
+              recovered_at < 0) begin
+            recovered_at = sample_time[i];
+          end
+        end
+      end
+      tb_env::check(tb_env::fabric.marked_in_window[0] > 0, "the fabric marked no frame");
+      $display("SCHED rate_ceiling mark_on=%0.1f us marked_frames=%0d lowest=0x%04h at %0.1f us, back at QP_RATE by %0.1f us",
+               to_us(mark_on), tb_env::fabric.marked_in_window[0], lowest, to_us(lowest_at),
+               to_us(recovered_at));
+      if (lowest_at < 0) begin
+        tb_env::error("the rate field never fell below QP_RATE while the frames were marked");
+        sampling = 0;
+        tsh_ref_tests::finish(3000.0);
+        return;
+      end
+      if (recovered_at < 0) begin
+        tb_env::error($sformatf("the rate field did not return to QP_RATE within %0.0f us of the marking",
+                                RECOVERY_LIMIT_US));
+        sampling = 0;
+        tsh_ref_tests::finish(3000.0);
+        return;
+      end
+
+      // Each step needs an increase interval and then an ACK, which comes within the ACK
+      // timer of the last packet
+      climb_us = real'((int'(CEILING) - int'(lowest) + int'(INC_STEP) - 1) / int'(INC_STEP)) *
+                 (INC_TICKS * TICK_US + ACK_GAP_US) + 2.0 * SAMPLE_US;
+      tb_env::check(recovered_at - lowest_at <= climb_us * US,
+                    $sformatf("the rate field took %0.1f us to climb from 0x%04h to QP_RATE, bound %0.1f us",
+                              to_us(recovered_at - lowest_at), lowest, climb_us));
+
+      // Settled at QP_RATE
+      settled_to = recovered_at + (GUARD_US + SETTLED_US) * US;
+      sys.wait_cycles(int'((settled_to - $realtime) / US * CYCLES_PER_US) + 1);
+      sampling = 0;
+      void'(check_rate("rate_ceiling after recovery", QP, recovered_at + GUARD_US * US, settled_to,
+                       expected));
+
+      // Every read at or under QP_RATE, every change a cut or a capped step
+      foreach (sample_time[i]) begin
+        if (sample_ok[i] && sample_rate[i] > CEILING) begin
+          above++;
+          if (above <= 4) begin
+            tb_env::error($sformatf("rate field 0x%04h at %0.1f us, above QP_RATE 0x%04h",
+                                    sample_rate[i], to_us(sample_time[i]), CEILING));
+          end
+        end
+      end
+      tb_env::check(above == 0, $sformatf("%0d rate field reads above QP_RATE", above));
+      for (int i = 1; i < sample_time.size(); i++) begin
+        bit [15:0] was = sample_rate[i-1];
+        bit [15:0] now_rate = sample_rate[i];
+        bit [15:0] cut = aimd_cut_to(was, DEC_SHIFT, RATE_MIN, CEILING);
+        bit [15:0] raised = aimd_raise_to(was, INC_STEP, CEILING);
+        bit was_cut;
+        bit was_raised;
+        if (!sample_ok[i] || !sample_ok[i-1] || now_rate == was) begin
+          continue;
+        end
+        if (now_rate == cut) begin
+          was_cut = 1;
+          was_raised = 0;
+        end else if (now_rate == raised) begin
+          was_cut = 0;
+          was_raised = 1;
+        end else begin
+          was_cut = now_rate == aimd_raise_to(cut, INC_STEP, CEILING) ||
+                    now_rate == aimd_cut_to(raised, DEC_SHIFT, RATE_MIN, CEILING);
+          was_raised = was_cut;
+        end
+        tb_env::check(was_cut || was_raised,
+                      $sformatf("rate field went from 0x%04h to 0x%04h by %0.1f us, not one cut (0x%04h) or one capped step (0x%04h) or both",
+                                was, now_rate, to_us(sample_time[i]), cut, raised));
+        if (was_cut && last_sampled_cut >= 0) begin
+          tb_env::check(sample_time[i] - last_sampled_cut > (DEC_TICKS * TICK_US - SAMPLE_US) * US,
+                        $sformatf("two cuts within %0.1f us, by %0.1f us",
+                                  to_us(sample_time[i] - last_sampled_cut), to_us(sample_time[i])));
+        end
+        if (was_raised && last_sampled_increase >= 0) begin
+          tb_env::check(sample_time[i] - last_sampled_increase > (INC_TICKS * TICK_US - SAMPLE_US) * US,
+                        $sformatf("two increases within %0.1f us, by %0.1f us",
+                                  to_us(sample_time[i] - last_sampled_increase), to_us(sample_time[i])));
+        end
+        if (was_cut) begin
+          last_sampled_cut = sample_time[i];
+        end
+        if (was_raised) begin
+          last_sampled_increase = sample_time[i];
+        end
+      end
+      tb_env::check(sample_ok[sample_ok.size() - 1] && sample_rate[sample_rate.size() - 1] == CEILING,
+                    $sformatf("rate field 0x%04h at the end, QP_RATE is 0x%04h",
+                              sample_rate[sample_rate.size() - 1], CEILING));
+      tsh_ref_tests::finish(3000.0);
+      tb_env::check(meter.last_start(QP) >= settled_to, "the QP ran out of data before the last check");
+    endtask
+
+    // ----------------------------------------------------------------------------------------
+    // Register port under a pause
+
+    // Register accesses that are not doorbells, taken in turn between the doorbells. The
+    // written values are the ones the registers already hold, or clear a counter the test
+    // does not use.
+    static task other_access(int turn, int qp);
+      bit [31:0] value;
+      case (turn % 8)
+        0: fw[0].read_ok(REG_STATUS, value);
+        1: fw[0].write_ok(REG_DSCP, 0);
+        2: fw[0].read_ok(REG_COUNTER + 20'(4 * CNT_TX_FRAMES), value);
+        3: begin
+          bit [15:0] rate;
+          bit ok;
+          read_rate(qp, rate, ok);
+          tb_env::check(ok, $sformatf("context read of QP %0d did not finish", qp));
+        end
+        4: fw[0].write_ok(REG_DRR_QUANTUM, 32'h10000);
+        5: fw[0].read_ok(REG_CQ + 20'(32 * tsh_ref_tests::SEND_CQ) + CQ_PI, value);
+        6: fw[0].write_ok(REG_COUNTER + 20'(4 * 22), 0);
+        default: fw[0].read_ok(REG_QP_CMD_STATUS, value);
+      endcase
+    endtask
+
+    // 192 QPs of priority 0 get a WR each and are sending when priority 0 is paused. In the
+    // pause 64 of them get a second WR, each doorbell followed by another register access,
+    // a spare QP of priority 0 is opened and given a WR, another one that holds data is
+    // moved to ERROR, and firmware goes on reading and writing until the pause ends. Every
+    // access from the first doorbell on must be answered within 256 cycles of its address,
+    // and once the pause ends every QP must send the rest of its data, with memory and
+    // completions as the model predicts.
+    static task test_doorbell_pause();
+      localparam int QPS = 192;
+      localparam int FIRST_QP = 600;
+      localparam int SECOND_WRS = 64;
+      localparam int PRIO = 0;
+      localparam int FIRST_MIN_BYTES = 24 * 1024;
+      localparam int FIRST_MAX_BYTES = 64 * 1024;
+      localparam int SECOND_MIN_BYTES = 4096;
+      localparam int SECOND_MAX_BYTES = 16384;
+      localparam real RUN_BEFORE_PAUSE_US = 10.0;
+      localparam real PAUSE_BEFORE_DOORBELLS_US = 5.0;
+      localparam real HOLD_US = 60.0;
+      localparam int ACCESS_BOUND_CYCLES = 256;
+      localparam int OPENED_QP = 880;
+      localparam int FAILED_QP = 881;
+      tb_mac_ctrl mac = tb_env::mac[0];
+      tsh_sched_access_timer timer = new(fw[0].vif);
+      int doorbells = 0;
+      int others = 0;
+      int worst_write = 0;
+      int worst_read = 0;
+      bit [19:0] worst_write_addr;
+      bit [19:0] worst_read_addr;
+      int late = 0;
+      int short_qps = 0;
+      int backlogged = 0;
+      longint expected_bytes[int];
+      realtime pause_from;
+      realtime pause_to;
+
+      setup(10, 1'b1);
+      for (int i = 0; i < QPS; i++) begin
+        connect(FIRST_QP + i, MTU_4096, i % 2 == 1, NOT_PACED, PRIO);
+      end
+      connect(FAILED_QP, MTU_4096, 1'b0, NOT_PACED, PRIO);
+      post_bytes(FAILED_QP, 256 * 1024, FIRST_MIN_BYTES, FIRST_MAX_BYTES);
+      fork
+        timer.watch();
+      join_none
+      sys.wait_cycles(1);
+
+      for (int i = 0; i < QPS; i++) begin
+        int length = int'(rng.range(FIRST_MIN_BYTES, FIRST_MAX_BYTES));
+        tb_wqe wqes[$];
+        bit [1:0] resp;
+        wqes.push_back(tsh_ref_tests::make_wr(0, length, 1'b0, 0));
+        expected_bytes[FIRST_QP + i] = length;
+        tsh_ref_tests::post(0, FIRST_QP + i, wqes, resp);
+        tb_env::check(resp == RESP_OKAY, $sformatf("QP %0d: doorbell answered %0d", FIRST_QP + i, resp));
+        doorbells++;
+      end
+      sys.wait_cycles(int'(RUN_BEFORE_PAUSE_US * CYCLES_PER_US));
+
+      mac.pause(PRIO);
+      pause_from = $realtime;
+      sys.wait_cycles(int'(PAUSE_BEFORE_DOORBELLS_US * CYCLES_PER_US));
+
+      // Doorbells between other accesses
+      for (int i = 0; i < SECOND_WRS; i++) begin
+        int qp = FIRST_QP + 3 * i;
+        int length = int'(rng.range(SECOND_MIN_BYTES, SECOND_MAX_BYTES));
+        tb_wqe wqes[$];
+        bit [1:0] resp;
+        wqes.push_back(tsh_ref_tests::make_wr(0, length, 1'b0, 0));
+        expected_bytes[qp] += length;
+        tsh_ref_tests::post(0, qp, wqes, resp);
+        tb_env::check(resp == RESP_OKAY, $sformatf("QP %0d: doorbell answered %0d", qp, resp));
+        doorbells++;
+        other_access(others, qp);
+        others++;
+
+        // A QP opened and one failed in the middle of the doorbells
+        if (i == SECOND_WRS / 4) begin
+          connect(OPENED_QP, MTU_4096, 1'b0, NOT_PACED, PRIO);
+          wqes.delete();
+          wqes.push_back(tsh_ref_tests::make_wr(0, SECOND_MAX_BYTES, 1'b0, 0));
+          expected_bytes[OPENED_QP] = SECOND_MAX_BYTES;
+          tsh_ref_tests::post(0, OPENED_QP, wqes, resp);
+          tb_env::check(resp == RESP_OKAY, $sformatf("QP %0d: doorbell answered %0d", OPENED_QP, resp));
+          doorbells++;
+        end
+        if (i == SECOND_WRS / 2) begin
+          int result;
+          fw[0].qp_modify(FAILED_QP, QPS_ERROR, null, result);
+          tb_env::check(result == MOD_OK, $sformatf("QP %0d: RTS to ERROR gave %0d", FAILED_QP, result));
+        end
+      end
+
+      // The pause holds with firmware still busy
+      while ($realtime < pause_from + HOLD_US * US) begin
+        other_access(others, FIRST_QP + others % QPS);
+        others++;
+      end
+      pause_to = $realtime;
+      timer.running = 0;
+      mac.resume(PRIO);
+      tsh_ref_tests::finish(2000.0);
+      tsh_ref_tests::release_qp(0, FAILED_QP);
+
+      foreach (timer.write_cycles[i]) begin
+        if (timer.write_cycles[i] > worst_write) begin
+          worst_write = timer.write_cycles[i];
+          worst_write_addr = timer.write_addr[i];
+        end
+        if (timer.write_cycles[i] > ACCESS_BOUND_CYCLES) begin
+          late++;
+          if (late <= 6) begin
+            tb_env::error($sformatf("write to 0x%05h answered after %0d cycles, bound %0d",
+                                    timer.write_addr[i], timer.write_cycles[i], ACCESS_BOUND_CYCLES));
+          end
+        end
+      end
+      foreach (timer.read_cycles[i]) begin
+        if (timer.read_cycles[i] > worst_read) begin
+          worst_read = timer.read_cycles[i];
+          worst_read_addr = timer.read_addr[i];
+        end
+        if (timer.read_cycles[i] > ACCESS_BOUND_CYCLES) begin
+          late++;
+          if (late <= 6) begin
+            tb_env::error($sformatf("read of 0x%05h answered after %0d cycles, bound %0d",
+                                    timer.read_addr[i], timer.read_cycles[i], ACCESS_BOUND_CYCLES));
+          end
+        end
+      end
+      $display("SCHED doorbell_pause doorbells=%0d other_calls=%0d writes=%0d reads=%0d worst_write=%0d cycles (0x%05h) worst_read=%0d cycles (0x%05h) bound=%0d late=%0d",
+               doorbells, others, timer.write_cycles.size(), timer.read_cycles.size(), worst_write,
+               worst_write_addr, worst_read, worst_read_addr, ACCESS_BOUND_CYCLES, late);
+      tb_env::check(late == 0, $sformatf("%0d register accesses answered after %0d cycles", late,
+                                         ACCESS_BOUND_CYCLES));
+
+      // No priority 0 frame late into the pause, and every QP's data sent after it
+      tb_env::check(mac.xoff_violations == 0,
+                    $sformatf("%0d frames started after the pause reaction time", mac.xoff_violations));
+      foreach (expected_bytes[qp]) begin
+        longint sent_by_end = meter.payload(qp, 0, pause_to);
+        longint sent_after = meter.payload(qp, pause_to, $realtime);
+        if (sent_by_end < expected_bytes[qp]) begin
+          backlogged++;
+        end
+        if (sent_by_end + sent_after < expected_bytes[qp] ||
+            sent_by_end < expected_bytes[qp] && sent_after == 0) begin
+          short_qps++;
+          if (short_qps <= 6) begin
+            tb_env::error($sformatf("QP %0d sent %0d payload bytes up to the end of the pause and %0d after it, posted %0d",
+                                    qp, sent_by_end, sent_after, expected_bytes[qp]));
+          end
+        end
+      end
+      $display("SCHED doorbell_pause %0d of %0d QPs had data left when the pause ended", backlogged,
+               expected_bytes.size());
+      tb_env::check(backlogged >= QPS / 2, $sformatf("only %0d QPs had data left when the pause ended",
+                                                     backlogged));
+      tb_env::check(short_qps == 0, $sformatf("%0d QPs did not send all their data", short_qps));
+    endtask
+
+    // ----------------------------------------------------------------------------------------
+    // Flush of a QP parked on the pacing wheel
+
+    // One word of a QP's context, through a read command
+    static task read_context(int qp, int word, output bit [31:0] value, output bit ok);
+      bit [31:0] status;
+      int polls = 0;
+      fw[0].write_ok(REG_QP_CMD, 32'(qp & 10'h3FF));
+      do begin
+        fw[0].read_ok(REG_QP_CMD_STATUS, status);
+        polls++;
+      end while (status[0] && polls < 1000);
+      ok = !status[0] && status[7:4] == MOD_OK;
+      fw[0].read_ok(REG_CTX_READ0 + 20'(4 * word), value);
+    endtask
+
+    // A QP paced at 0x0040 with MTU 4,096 waits more than the wheel's 255 slots for each
+    // packet after the first. Once it is parked and its first packets are acknowledged,
+    // firmware moves it to ERROR and then to RESET. The scheduler must let go of it within
+    // 1 us of the ERROR, so RESET is taken as soon as the flush completions are written and
+    // the retransmit timer has let go, long before the QP's slot. The QP is then opened
+    // again at both ends and must carry a new WR at once.
+    static task test_flush_parked();
+      localparam int QP = 300;
+      localparam bit [15:0] SLOW_RATE = 16'h0040;
+      localparam int LIST_WHEEL = 3;
+      localparam real PARKED_US = 50.0;
+      localparam int RTO_US = 10;
+      localparam real RELEASE_US = 1.0;
+      localparam real RESET_MARGIN_US = 1.0;
+      localparam real RESET_POLL_US = 0.5;
+      localparam real RESET_POLL_LIMIT_US = 300.0;
+      localparam real REUSE_START_US = 20.0;
+      // No bound is stated for the flush completions themselves
+      localparam real FLUSH_BOUND_US = 10.0;
+      tb_wqe wqes[$];
+      bit [1:0] resp;
+      bit [31:0] word;
+      bit ok;
+      int result;
+      int sent_before;
+      int tries = 0;
+      tsh_ref_qp q;
+      realtime parked_from;
+      realtime error_at;
+      realtime flushed_at = -1;
+      realtime reset_due;
+      realtime reset_at = -1;
+      realtime reuse_posted;
+      realtime reuse_first = -1;
+
+      // A short RTO keeps the retransmit timer, which lets go of a QP only at its next visit,
+      // well inside the wheel slot's wait
+      setup(10, 1'b1);
+      hold_rates();
+      connect(QP, MTU_4096, 1'b0, SLOW_RATE, 0, 16'hC101, RTO_US);
+
+      // The bucket holds two full packets at most, so a WR of four leaves the QP parked
+      wqes.push_back(tsh_ref_tests::make_wr(0, 4 * 4096, 1'b0, 0));
+      wqes.push_back(tsh_ref_tests::make_wr(0, 2 * 4096, 1'b0, 0));
+      tsh_ref_tests::post(0, QP, wqes, resp);
+      tb_env::check(resp == RESP_OKAY, $sformatf("QP %0d: doorbell answered %0d", QP, resp));
+      while (meter.first_start(QP) < 0) begin
+        sys.wait_cycles(100);
+      end
+      parked_from = meter.last_start(QP);
+      sys.wait_cycles(int'(PARKED_US * CYCLES_PER_US));
+
+      // Still parked: no packet since, and the context says wheel
+      sent_before = meter.packets(QP, 0, $realtime);
+      tb_env::check(meter.last_start(QP) == parked_from,
+                    $sformatf("QP %0d sent again %0.1f us after its first packet", QP,
+                              to_us(meter.last_start(QP) - meter.first_start(QP))));
+      read_context(QP, 10, word, ok);
+      tb_env::check(ok && word[27:26] == 2'(LIST_WHEEL),
+                    $sformatf("QP %0d: context list field %0d before the flush, expected %0d (wheel)",
+                              QP, word[27:26], LIST_WHEEL));
+
+      // ERROR, flush completions, RESET
+      error_at = $realtime;
+      fw[0].qp_modify(QP, QPS_ERROR, null, result);
+      tb_env::check(result == MOD_OK, $sformatf("RTS to ERROR gave %0d", result));
+      q = tsh_ref_tests::model.find_qp(0, QP);
+      while (flushed_at < 0 && $realtime < error_at + RESET_POLL_LIMIT_US * US) begin
+        tsh_ref_tests::poll_all();
+        if (q.done() && q.error_cqes == 1) begin
+          flushed_at = $realtime;
+        end else begin
+          sys.wait_cycles(int'(RESET_POLL_US * CYCLES_PER_US));
+        end
+      end
+      tb_env::check(flushed_at >= 0 && flushed_at - error_at <= FLUSH_BOUND_US * US,
+                    $sformatf("flush completions %0.1f us after the move to ERROR, bound %0.1f us",
+                              to_us(flushed_at - error_at), FLUSH_BOUND_US));
+      if (flushed_at < 0) begin
+        return;
+      end
+      reset_due = flushed_at > error_at + RELEASE_US * US ? flushed_at : error_at + RELEASE_US * US;
+      if ($realtime < reset_due) begin
+        sys.wait_cycles(int'((reset_due - $realtime) / US * CYCLES_PER_US) + 1);
+      end
+      while (reset_at < 0 && $realtime < error_at + RESET_POLL_LIMIT_US * US) begin
+        fw[0].qp_modify(QP, QPS_RESET, null, result);
+        tries++;
+        if (result == MOD_OK) begin
+          reset_at = $realtime;
+        end else begin
+          tb_env::check(result == MOD_FLUSH_PENDING, $sformatf("ERROR to RESET gave %0d", result));
+          sys.wait_cycles(int'(RESET_POLL_US * CYCLES_PER_US));
+        end
+      end
+      $display("SCHED flush_parked parked at %0.1f us, ERROR at %0.1f us, flush completions by %0.1f us, RESET by %0.1f us after %0d tries",
+               to_us(parked_from), to_us(error_at), to_us(flushed_at), to_us(reset_at), tries);
+      tb_env::check(meter.packets(QP, 0, $realtime) == sent_before,
+                    $sformatf("QP %0d sent %0d packets after the move to ERROR", QP,
+                              meter.packets(QP, 0, $realtime) - sent_before));
+      tb_env::check(reset_at >= 0 && reset_at - reset_due <= (RTO_US + RESET_MARGIN_US) * US,
+                    $sformatf("ERROR to RESET taken %0.1f us after the move to ERROR and %0.1f us after the flush completions, bound %0.1f us",
+                              to_us(reset_at - error_at), to_us(reset_at - flushed_at),
+                              RTO_US + RESET_MARGIN_US));
+      if (reset_at < 0) begin
+        return;
+      end
+
+      // Both ends opened again, and a new WR on the QP
+      fw[1].qp_modify(QP, QPS_ERROR, null, result);
+      tb_env::check(result == MOD_OK, $sformatf("partner RTS to ERROR gave %0d", result));
+      tsh_ref_tests::release_qp(1, QP);
+      connect(QP, MTU_4096, 1'b0, NOT_PACED);
+      wqes.delete();
+      wqes.push_back(tsh_ref_tests::make_wr(0, 64 * 1024, 1'b0, 0));
+      reuse_posted = $realtime;
+      tsh_ref_tests::post(0, QP, wqes, resp);
+      tb_env::check(resp == RESP_OKAY, $sformatf("QP %0d: doorbell after the reset answered %0d", QP, resp));
+      tsh_ref_tests::finish(500.0);
+      foreach (meter.frame_start[i]) begin
+        if (reuse_first < 0 && meter.frame_is_data[i] && meter.frame_qp[i] == QP &&
+            meter.frame_start[i] >= reuse_posted) begin
+          reuse_first = meter.frame_start[i];
+        end
+      end
+      $display("SCHED flush_parked opened again at %0.1f us, first packet %0.1f us after the doorbell",
+               to_us(reuse_posted), to_us(reuse_first - reuse_posted));
+      tb_env::check(reuse_first >= 0 && reuse_first - reuse_posted <= REUSE_START_US * US,
+                    $sformatf("the QP's first packet after it was opened again left %0.1f us after the doorbell, bound %0.1f us",
+                              to_us(reuse_first - reuse_posted), REUSE_START_US));
     endtask
   endclass
 endpackage
