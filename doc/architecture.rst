@@ -72,8 +72,9 @@ WQE fetch (``tsh_wqe``)        64 WQE slots (56 new data, 8 retransmit), 8
 In-flight tracker              2,048-entry WR table kept as per-QP lists, frees on
 (``tsh_inflight``)             cumulative ACK, splits loss ranges at WR boundaries
 Scheduler (``tsh_sched``,      Fetch queue, ready list and wheel buckets in one link
-``_wheel``, ``_recip``)        RAM, retransmit pieces first, deficit round robin,
-                               token buckets on a timer wheel, pause gating
+``_job``, ``_retx``,           RAM, retransmit pieces first, deficit round robin
+``_wake``, ``_ahead``,         with WQE read-ahead, token buckets on a timer wheel,
+``_wheel``, ``_recip``)        pending wakes, pause gating
 Transmit builder (``tsh_tx``,  Segmentation, payload reads, paged staging, CRC-32,
 ``_seg``, ``_fill``,           header build, ACK queues, frame output
 ``_out``, ``_ackq``)
@@ -145,7 +146,8 @@ inflight  30 to 38  head, tail, nonempty, cursor, cursor_valid,         in-fligh
                     cursor_idx, sq_done                                 tracker
 sched     39 to 53  next_psn, sq_ci, wr_psn, wr_active, slot_valid,     scheduler
           and 79    slot, imm_started, list, tokens, token_time,
-                    last_job_npkts, and deficit in byte 79
+                    last_job_npkts, and in byte 79 deficit bits 17:16
+                    and deficit_valid
 db        54 to 57  state, err_cqe_reserved, rq_posted, sq_pi           register port,
                                                                         path manager
                                                                         (byte 54)
@@ -216,12 +218,13 @@ scheduler. A doorbell to a QP not in RTS is ignored and counted, and one that th
 CQ cannot cover is refused with SLVERR.
 
 The scheduler keeps each QP in at most one list threaded through a 1,024-entry link
-RAM: the fetch queue, the ready list, one bucket of the pacing wheel or the wake queue. The list code
-in the context says where the QP is, so a stale link is skipped when reached. One
-sequencer serves wheel slots, fetch results, retransmit pieces, picks, wakes and
-flushes, each as its own context access. A QP with work and no WQE slot is fetched by ``tsh_wqe`` into one of the
-56 new-data slots. A QP holds at most one new-data slot, so its next WQE is fetched only
-after the current WR has been fully issued.
+RAM: the fetch queue, the ready list, one bucket of the pacing wheel or the wake queue.
+The list code in the context says where the QP is, so a stale link is skipped when
+reached. One sequencer serves wheel slots, fetch results, retransmit pieces, picks,
+flushes and wakes, each as its own context access. A QP with work and no WQE slot is
+fetched by ``tsh_wqe`` into one of the 56 new-data slots. While the QP is on the ready
+list its next two WQEs are read ahead into slots of their own, so its turn can go on
+from one WR into the next (see Scheduling and rate control).
 
 A pick locks the context, reads the WQE slot and runs a four-stage job pipeline. The QP
 gets a job when its window has room (next_psn minus acked_psn below 256), a
@@ -231,9 +234,9 @@ full packet and its deficit covers one packet. A job takes the packets that the
 deficit, the window, the end of the WR and, for a paced QP, the bucket allow. When the
 job starts a WR the scheduler appends {QP, first PSN, imm} to the in-flight tracker,
 and when nothing was outstanding it asks the retransmit manager to arm the RTO. A QP
-short of window or credit leaves the lists until an ACK wakes it and gives its WQE slot back, and a paced
-QP short of tokens goes to the wheel. A QP that still has work goes back to the tail of
-the ready list or to the fetch queue.
+short of window or credit leaves the lists until an ACK wakes it and gives its WQE
+slots back, and a paced QP whose bucket is left short of one full packet goes to the
+wheel. A QP that still has work goes back to the tail of the ready list.
 
 The transmit builder cuts a job into MTU packets. Each packet takes one of 16 frame
 slots and one or two payload reads (split at 4 KB) out of 16 read tags, and is issued
@@ -609,8 +612,9 @@ Unit                   Flush action
 In-flight tracker      Pops every started WR, one per lock. The first completes with
                        the error status and the rest with FLUSHED.
 Responder              Frees the QP's bitmap and held immediates
-Scheduler              Frees the QP's WQE slot and drops it from its lists.
-                       Retransmit pieces of a QP not in RTS are dropped when reached.
+Scheduler              Takes the QP off its list or the wheel at once, frees its
+                       WQE slots and clears its deficit. Retransmit pieces of a QP
+                       not in RTS are dropped when reached.
 Completion             Writes one QP-error CQE on the receive CQ, and sets flush_done
                        once that CQE is out and the in-flight list is empty
 Retransmit manager     Clears on_wheel at the QP's next visit
@@ -693,17 +697,83 @@ Scheduling and rate control
 ---------------------------
 
 The scheduler runs deficit round robin over the ready list, as described in "Chapter 2:
-Routing Algorithms and Flow Control", section 2.6.2 (Scheduling Algorithms). The deficit
-is 8 bits in units of 512 bytes, which is what fits in the context's last byte, so a
-turn adds DRR_QUANTUM bits 16:9 and the carry is held to 7 units. Retransmit pieces go
-ahead of picks and are charged to the same deficit, which may go down to -128 units. A
-paused retransmit piece stays at the head while new data gets the next turn.
+Routing Algorithms and Flow Control", section 2.6.2 (Scheduling Algorithms), with the
+deficit kept exactly in payload bytes. A turn adds DRR_QUANTUM (at least 4,096 bytes).
+A job then takes whole packets while their payload fits the deficit: a full packet is
+charged the MTU and the last packet of a WR its own bytes. What is left carries to the
+next turn, up to the quantum plus the MTU minus 1, which is the most a turn can leave
+when it stops for something other than the deficit (window, bucket, pause or a WQE not
+yet read). A QP that leaves the ready list because its last posted WR is done loses
+its deficit. Retransmit pieces go ahead of picks and are charged to the same deficit,
+which may go down to -65,536 bytes. A paused retransmit piece stays at the head while
+new data gets the next turn.
+
+Deficit storage
+~~~~~~~~~~~~~~~
+
+The exact deficit needs 18 bits: it runs from -65,536 to 135,166 bytes (a quantum of
+131,071 plus an MTU of 4,096 minus 1), and it is stored with a bias of 65,536. The
+scheduler group of the context has no bits to spare for it. Of its 128 bits, 100 are
+read by other units at their full width (next_psn, sq_ci, wr_psn, wr_active,
+slot_valid, imm_started, list, token_time and last_job_npkts), and slot and tokens use
+all of theirs. So context byte 79 keeps deficit bits 17:16 and a valid bit, and bits
+15:0 sit in a scheduler RAM of 1,024 x 16 words, which tiles into the same four
+512 x 8 macros as the link RAM. The RAM is never swept. A context whose valid bit is
+clear (every context after the reset sweep and after RESET) reads a deficit of 0, and
+every write of the deficit sets the bit. The RAM is read with the context request of a
+pick or resend, whose response carries byte 79, and it is written in the decision
+cycle, so one port serves both.
+
+Reading ahead
+~~~~~~~~~~~~~
+
+A QP whose WRs end often must not lose turns while its next WQE is read, so the
+scheduler reads up to two WQEs ahead of the one in use. The QP's chain of slots is kept
+in flops per new-data slot (56 entries): the next slot, a done flag for a WR that is
+fully issued, and, in the entry of the slot that the context names (the head), the
+count of read-ahead WQEs that have landed and the count issued. A pick that sends a job
+also issues one read-ahead when fewer than two are issued, the ring holds a WR beyond
+those, the new-data fetch register is free and ``tsh_wqe`` has at least 16 free
+new-data slots. The reserve of 16 keeps read-ahead from taking the slots that QPs on
+the fetch queue need. A read-ahead result comes back as a fetch result marked as such.
+If the QP still holds its head slot and the index is the one expected next, the slot is
+linked at the end of the chain in the flops and the lock is released with mask 0.
+Otherwise the slot is freed.
+
+When a job ends its WR, sq_ci advances and the chain decides what follows:
+
+* With a landed WQE, the next slot becomes the head, the finished slot is freed, and
+  the turn goes on. The sequencer starts another pick of the same QP at once, which
+  adds no quantum.
+* With a read-ahead in flight but none landed, the finished slot stays as the head,
+  marked done, and the QP waits off the lists (list code of the fetch queue, not
+  linked). Its landing makes the new slot the head and puts the QP at the tail of the
+  ready list with its deficit.
+* With nothing read ahead and more WRs posted, the slot is freed and the QP goes to the
+  fetch queue.
+* With no WR left, the QP leaves the lists and its deficit is cleared.
+
+A QP that gives its slots back (window or credit short, parked, flushed, or out of RTS)
+frees its whole chain through a free queue that hands ``tsh_wqe`` one slot a cycle. If
+a read-ahead is still in flight the chain is only marked for release, slot_valid stays
+set, and the last landing frees every slot and clears slot_valid. A wake of a QP whose
+chain is marked for release cancels the release. A QP on the ready list holds at most
+three new-data slots, and paused QPs issue no read-ahead.
+
+*Example.* Quantum 6,000, MTU 1,024, a QP with WRs of 2,500 bytes and a deficit of 700.
+Its turn makes the budget 6,700. The first job sends 3 packets (2,500 bytes) and ends
+the WR with 4,200 left. The next WQE has landed, so the continuation sends 3 more
+packets and leaves 1,700. The third WQE is still in flight, so the QP waits off the
+lists with 1,700 and rejoins the ready list when the read lands.
+
+Job pipeline
+~~~~~~~~~~~~
 
 The job pipeline sizes each job in four stages after the context arrives, so the
 write-back is offered 5 cycles after the response and held, valid and unchanged, until
-the cache takes it. The lock-age assertion counts to the offer. The
-wake slot of a parked QP is finished in a fifth stage, which is needed only when the
-QP is pushed after the write-back.
+the cache takes it. The lock-age assertion counts to the offer. The wake slot of a
+parked QP is finished in three more stages, needed only when the QP is pushed to the
+wheel after the write-back.
 
 =====  ================================================================================
 Stage  Work
@@ -711,14 +781,19 @@ Stage  Work
 1      WQE fields, window room, deficit plus quantum, refill product rate x ticks
        (16 x 12 bits), position of the rate's highest bit, bucket cap
 2      Bucket refill and cap, packets the deficit covers and the window allows,
-       rate mantissa, tokens and units of the WR's last packet
+       rate mantissa, tokens and bytes of the WR's last packet
 3      Packets left in the WR, payload offset, bytes the bucket covers (a 14 x 8
-       multiply), shortfall against one full packet, reciprocal table lookup
-4      Packet count, with the units and tokens charged for both the count that ends
-       the WR and the count that is cut short, addresses, and the wake product
-       shortfall x reciprocal (10 x 10 bits)
-5      Wake slot from the product, after the write-back
+       multiply), reciprocal table lookup
+4      Packet count, with the bytes and tokens charged for both the count that ends
+       the WR and the count that is cut short, addresses
+5      Shortfall of the bucket after the job against the wake target, after the
+       write-back
+6      Wake product shortfall x reciprocal (10 x 10 bits)
+7      Wake slot from the product
 =====  ================================================================================
+
+Pacing
+~~~~~~
 
 Pacing uses a 14-bit token bucket per QP in tokens of 128/21 bytes, so a full packet
 costs 168, 336 or 672 tokens and charges are shifts and adds. The refill is rate times
@@ -727,21 +802,30 @@ so bought is 3,125/512 bytes against the 128/21 that it pays for, so paced QPs r
 0.14% slow. Refill is counted from the last job, not from the last park, so it is
 rounded once per job.
 
-A paced QP short of one full packet is parked on the pacing wheel (``tsh_sched_wheel``),
-256 buckets of 4 ticks whose heads and tails sit in flops and whose links share the
-scheduler's link RAM. Each slot boundary makes the next bucket due, and the sequencer
-splices it whole onto a wake queue in one link write, ahead of any other op. While
-both the wake queue and the fetch queue hold QPs, WQE reads alternate between them.
-Serving the wake queue only when the fetch queue was empty let four unpaced QPs that
-kept ending WRs hold 256 paced QPs back for good. A parked QP gives its WQE slot back, like
-a QP blocked on window, so its WQE is read again when it wakes. We tried letting QPs
-parked for a slot or two keep theirs, but a slot held on the wheel can be the one that
-a waiting new-data fetch needs, while that fetch holds up the wake queue that would
-return it, and with 256 paced QPs that loop closed. The bucket cap of 8 KB plus two
-slots of refill is the same at every MTU, so a QP with 1 KB packets that waited long for
-its WQE catches up in one job of up to 8 packets. A QP woken with nothing outstanding
-starts from one full packet, because its stamp may be older than the 12-bit time
-reaches.
+A paced QP whose job leaves its bucket short of one full packet is parked on the pacing
+wheel (``tsh_sched_wheel``) in the same write-back, and so is one that is picked with a
+short bucket. It stays parked until the bucket holds the wake target of 673 tokens
+(4 KB and one token), so a wake brings a job of four packets at MTU 1,024, two at
+2,048 and one at 4,096. The wheel has 256 buckets of 4 ticks whose heads and tails sit
+in flops and whose links share the scheduler's link RAM. Each slot boundary makes the
+next bucket due, and the sequencer splices it whole onto a wake queue in one link
+write, ahead of any other op. While both the wake queue and the fetch queue hold QPs,
+WQE reads alternate between them. Serving the wake queue only when the fetch queue was
+empty let four unpaced QPs that kept ending WRs hold 256 paced QPs back for good.
+
+A wake costs three context accesses (the fetch, its result and the pick that sends and
+parks again) for every 4 KB. With 256 QPs at rate 0x00C0 and MTU 1,024 (150 Gb/s
+together) that is about 14 million accesses a second, a third of what the sequencer
+serves, where one park per packet and four accesses a wake had needed more than the
+clock allows. A parked QP gives its WQE slots back, like a QP blocked on window, so
+its WQE is read again when it wakes. We tried letting QPs parked for a slot or two keep
+theirs, but a slot held on the wheel can be the one that a waiting new-data fetch
+needs, while that fetch holds up the wake queue that would return it, and with 256
+paced QPs that loop closed. The bucket cap of 8 KB plus two slots of refill is the same
+at every MTU and leaves 4 KB above the wake target, so the wait for a turn after a wake
+costs no tokens unless it is longer than 4 KB of the QP's rate (56 us at 0x00C0). A QP
+woken with nothing outstanding starts from one full packet, because its stamp may be
+older than the 12-bit time reaches.
 
 The wait in slots is the shortfall times the reciprocal of the rate. The rate is
 normalized to an 8-bit mantissa m and an exponent, the 128-entry table
@@ -750,6 +834,34 @@ and the product is shifted by the exponent. The mantissa is truncated and the ta
 rounded up, so the wait is never short by more than the one slot that the shift
 rounds away. A QP woken early finds its bucket short by a few tokens and is parked
 again. A wait beyond 254 slots parks the QP at the far end and is computed again there.
+
+Wakes and doorbells
+~~~~~~~~~~~~~~~~~~~
+
+Doorbell wakes from the register port and ACK wakes from the retransmit manager each
+set the QP's bit in a 1,024-bit pending-wake vector, and the scheduler takes a wake in
+the cycle it is offered. Nothing in the scheduler can hold a wake back, so the register
+port never waits on the scheduler, whatever XOFF does. The sequencer serves the vector
+as wake ops. A two-level search (32 words of 32 bits and a 32-bit summary of nonzero
+words) finds the next set bit at or after a rotating pointer, one cycle ahead of the
+op, so every pending QP is served within 1,024 wake ops. Ops are started in this order:
+wheel splice, fetch result, resend, probe, resend piece, pick on its turn, flush, wake,
+fetch, pick.
+
+Flush
+~~~~~
+
+The flush op takes a QP off whatever list it is on, the wheel included, at once: it
+writes list code 0, gives its slots back (or marks the chain for release) and clears
+its deficit. Its link stays where it was and is dropped when reached. A 1,024-bit
+linked vector marks every QP that is threaded in a list or bucket, set at each push and
+cleared at each pop, and a QP whose bit is set is masked out of the wake search. So a
+stale link is never overwritten, and a QP that is reset and opened again while its old
+link still waits on the wheel has its first wake held until that slot comes round, up
+to 127.5 us. ERROR to RESET of a parked QP no longer waits for its wheel slot.
+
+Rate control
+~~~~~~~~~~~~
 
 The path manager runs AIMD on every ACK event, following the ECN with AIMD material of
 section 2.6.4 (Congestion Management) of the same chapter. An ECN echo cuts the rate by
@@ -780,17 +892,19 @@ WQE slots           64 x 216                1 x (64 x 256)                  2.00
 Bitmaps             64 x 256                1 x (64 x 256)                  2.00
 Held immediates     64 x 4 x {imm, length}  1 x (64 x 256)                  2.00
 Scheduler links     1,024 x 10              2 rows of 2 x (512 x 8)         2.00
+Scheduler deficits  1,024 x 16              2 rows of 2 x (512 x 8)         2.00
 RTO wheel links     1,024 x 10              2 rows of 2 x (512 x 8)         2.00
 ACK timer queue     256 x 26                1 x (256 x 32)                  1.00
-Total                                       60 macros                       155.27
+Total                                       64 macros                       157.27
 ==================  ======================  ==============================  ======
 
-The requirement is 160 KB or less, which leaves 4.73 KB, so any new array above 4,096
+The requirement is 160 KB or less, which leaves 2.73 KB, so any new array above 4,096
 bits needs a line here first. The figures are counted from the wrapper's tiling at the
 macros' physical size (1 KB = 1,024 bytes) and stand as a budget until ``make synth``
 measures them. Small arrays sit in flops and are not counted here: the held-immediate
 tags (64 x 36), the RTO bucket heads (256 x 11), the pacing wheel's bucket heads and
-tails (256 x 21), the cache tags, the frame slot
+tails (256 x 21), the scheduler's pending-wake and linked vectors (2 x 1,024) and
+read-ahead chain (56 x 12), the cache tags, the frame slot
 descriptors and the FIFOs.
 
 Timing rules

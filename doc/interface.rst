@@ -223,6 +223,13 @@ and answered with SLVERR. Writes to read-only registers (ID, VERSION, STATUS, PI
 QP_CMD_STATUS, CTX_READ) are ignored with OKAY, and reads of QP_CMD and of the
 doorbells return 0. Every read response is OKAY.
 
+Every access, doorbells included, is answered within 256 cycles of the cycle in which
+its address is accepted, while the master keeps BREADY and RREADY high. This holds
+whatever XOFF does and however many QPs wait in the scheduler, because a doorbell only
+queues a wake for its QP and never waits for the scheduler to act on it. The one
+exception is a doorbell or qp_modify command in the 1,024 cycles of the context clear
+after reset.
+
 Queue pair states
 -----------------
 
@@ -334,8 +341,7 @@ Port registers
      - RW
      - 0x10000
      - [16:0] payload bytes added to a QP's deficit at each scheduler turn. A value
-       below 4,096 is stored as 4,096. The scheduler uses bits 16:9 (see Deficit
-       round robin).
+       below 4,096 is stored as 4,096 (see Deficit round robin).
    * - 0x044
      - RTO_LEAD
      - RW
@@ -554,7 +560,9 @@ configuration when leaving RESET, then the CQ reservation. The path count, the
 destination QP and the retry limit are not checked. ERROR to RESET is refused with
 FLUSH_PENDING until the QP's flush is done and the QP has also left the scheduler's
 queues and the retransmit timer, which it does within one pass of the timer (at most
-256 us). A read command (bit 31 clear) reads the context in any state.
+256 us). The scheduler's queues, the pacing wheel included, let go of the QP within
+1 us of its move to ERROR, or when its last outstanding WQE read returns if that is
+later. A read command (bit 31 clear) reads the context in any state.
 
 Leaving RESET writes the whole context: the configuration from QP_CFG0 to QP_CFG7,
 the send PSN counters from QP_SQ_PSN, the expected PSN and the acknowledgeable PSN
@@ -982,34 +990,33 @@ Deficit round robin
 ~~~~~~~~~~~~~~~~~~~
 
 QPs with work wait in one ready list and are served in deficit round robin. Each QP
-has a deficit, counted in units of 512 payload bytes. A turn comes when the QP reaches
-the head of the list and can send. The turn adds the quantum, DRR_QUANTUM bits 16:9
-(the register rounded down to a multiple of 512 bytes, at least 8 units), and one job
-then takes whole packets of the current WR while their units fit the deficit. Every
-packet but the last of a WR is charged MTU / 512 units, and the last one its payload
-rounded up to 512 bytes. A job also stops at the end of the WR, at the window, and at
-the token bucket of a paced QP. What is left carries to the QP's next turn, up to 7
-units (3,584 bytes). A QP that leaves the ready list because its last posted WR is
-done loses its deficit.
+has a deficit in payload bytes. A turn comes when the QP reaches the head of the list
+and can send. The turn adds the quantum, DRR_QUANTUM (at least 4,096 bytes), and jobs
+then take whole packets while their payload fits the deficit. Every packet but the
+last of a WR is charged the MTU, and the last one its own payload. A turn goes on from
+one WR into the next while the deficit lasts and the next WR's WQE has been read. It
+stops at the deficit, the window, the token bucket of a paced QP, a pause, or a next
+WQE that is still being read. What is left carries to the QP's next turn, up to the
+quantum plus the MTU minus 1. A QP that leaves the ready list because its last posted
+WR is done loses its deficit.
 
-For example, with MTU 4,096 and the default quantum of 65,536 bytes (128 units), a QP
-with a deficit of 3 units sends a job of 16 packets from a long WR and keeps 3 units.
-If its WR had 10,000 bytes left (two full packets and 1,808 bytes), the job would send
-those 3 packets for 8 + 8 + 4 units and carry min(131 - 20, 7) = 7 units.
+For example, with MTU 4,096 and the default quantum of 65,536 bytes, a QP with a
+deficit of 300 bytes sends 16 packets from a long WR and keeps 300 bytes. If its WR had
+10,000 bytes left (two full packets and 1,808 bytes), the turn would send those 3
+packets for 10,000 bytes and go on into the next WR with 55,836 bytes.
 
 Lost packets are resent ahead of new data, without waiting for a turn, and each resend
 job is charged to the deficit in the same way. A resend job is at most the quantum's
 worth of full packets (DRR_QUANTUM divided by the MTU, rounded down). The deficit can
-go negative, down to -128 units (-65,536 bytes), and a charge below that floor is not
-kept. A QP in debt takes turns without a job, each adding the quantum, until its
-deficit covers one packet. A QP in recovery therefore gets no more of the link than
-its quantum per round of the ready list, beyond the one debt floor.
+go negative, down to -65,536 bytes, and a charge below that floor is not kept. A QP in
+debt takes turns without a job, each adding the quantum, until its deficit covers one
+packet. A QP in recovery therefore gets no more of the link than its quantum per round
+of the ready list, beyond the one debt floor.
 
-The 512-byte unit and the carry cap make the share differ from byte-exact deficit round
-robin. A QP is charged up to 511 bytes more than it sent for the last packet of each
-WR, and a job that ends at a WR, the window or the bucket drops whatever deficit it left
-above 3,584 bytes. A QP whose WRs are at least one quantum long loses neither, and its
-payload over n turns is within 3,584 bytes of n quanta.
+A backlogged QP's payload over n turns is within one quantum plus one MTU of n quanta,
+whatever the lengths of its WRs, as long as its WQEs are read as fast as it sends them.
+The engine reads up to two WQEs of a QP ahead of the one it sends, so a QP whose WRs are
+short against one WQE read time can still lose turns while it waits for a WQE.
 
 A QP that cannot send when it is reached keeps what the table says. Send CQEs are
 reserved when the doorbell is taken, so no QP waits for CQ space in the scheduler.
@@ -1038,11 +1045,16 @@ reserved when the doorbell is taken, so no QP waits for CQ space in the schedule
      - quantum added and kept
      - kept
    * - Job sent, WR not finished
-     - tail of the ready list
+     - tail of the ready list, or parked if paced and the bucket is left short of one
+       full packet
      - carried
      - charged
-   * - Job sent, WR finished, more WRs posted
-     - fetch queue for the next WQE
+   * - Job sent, WR finished, next WQE read
+     - the turn goes on into the next WR
+     - carried, no quantum added
+     - charged
+   * - Job sent, WR finished, next WQE not yet read
+     - tail of the ready list once the WQE is read
      - carried
      - charged
    * - Job sent, last posted WR finished
@@ -1072,10 +1084,12 @@ floor(tokens x 195 / 32) bytes cover, and its packets are then charged to the bu
 Resends are charged to the bucket too, but never wait for it, and the bucket stops at
 zero.
 
-A paced QP whose bucket holds fewer than 168 x MTU / 1,024 + 1 tokens is parked on the
-pacing wheel until the refill covers one full packet. The wheel has 256 slots of 4 ticks
+A paced QP whose bucket holds fewer than 168 x MTU / 1,024 + 1 tokens, when it is
+reached or after its job, is parked on the pacing wheel until the refill brings the
+bucket to 673 tokens (4 KB and one token), so at MTU 1,024 it then sends four packets
+at once. The wheel has 256 slots of 4 ticks
 (500 ns), so a wait can reach 255 slots (127.5 us) ahead. The slot for a shortfall of S
-tokens is
+tokens (673 less the bucket) is
 
    now + 1 + min(254, floor(S x R(m) / 2^(e + 4)))
 
@@ -1153,9 +1167,14 @@ except the next PSN.
    * - 431:408
      - next_psn
      - Next PSN to send
-   * - 639:632
-     - deficit
-     - DRR deficit in units of 512 bytes, two's complement
+   * - 633:632
+     - deficit_hi
+     - Bits 17:16 of the DRR deficit in bytes plus 65,536. Bits 15:0 are kept inside
+       the scheduler and are not readable.
+   * - 634
+     - deficit_valid
+     - The deficit has been written since the context was opened. When clear the
+       deficit is 0.
 
 Receiving
 ---------
@@ -1360,6 +1379,9 @@ Where requests meet
        reserved.
    * - An MR rewrite under traffic
      - Packets checked after the register write's response see the new entry
+   * - A doorbell to a QP whose priority is paused
+     - Taken and answered as at any other time. The QP's WQEs are read and its
+       packets wait for XON.
    * - XOFF during a frame
      - The frame finishes. No new frame of that priority starts more than 4 cycles
        after XOFF is sampled.
