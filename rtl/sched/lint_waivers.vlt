@@ -1,14 +1,22 @@
 `verilator_config
 
 // The scheduler reads the enable, quiesce, pacing base and quantum fields of the port configuration.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/sched/tsh_sched.sv" -match "*'i_cfg'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sched/tsh_sched*.sv" -match "*'i_cfg'*"
 // Token times keep the low 12 bits of the tick count.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/sched/tsh_sched.sv" -match "*'i_time'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sched/tsh_sched_job.sv" -match "*'i_time'*"
 // Only the groups that the pick needs are read from the context.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/sched/tsh_sched.sv" -match "*'i_ctx_rsp_data'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sched/tsh_sched*.sv" -match "*'i_ctx*'*"
 // The QP of a fetch result is taken at the start of the op; the result's own copy is not read again.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sched/tsh_sched.sv" -match "*'fetched_r'*"
+// The decision reads only the captured fields that its op needs.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sched/tsh_sched.sv" -match "*'cap'*"
 // Refill keeps whole tokens; the fraction below one token is dropped.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/sched/tsh_sched.sv" -match "*'j_refill_prod_r'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sched/tsh_sched_job.sv" -match "*'j_refill_prod_r'*"
+// The job pipeline reads the PSN fields of the head resend piece only.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sched/tsh_sched_job.sv" -match "*'i_retx_piece'*"
+// A probe carries only its QP and PSN into the ready queue.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sched/tsh_sched_retx.sv" -match "*'i_probe'*"
+// The resend queues read the slot, kind and status of a fetch result.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sched/tsh_sched_retx.sv" -match "*'i_fetched'*"
 // A flush only wakes the QP so it can return its slot; its status is not needed here.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sched/tsh_sched.sv" -match "*'i_flush'*"

@@ -1,3 +1,6 @@
+rtl/sched/tsh_sched_pkg.sv
 rtl/sched/tsh_sched_recip.sv
 rtl/sched/tsh_sched_wheel.sv
+rtl/sched/tsh_sched_job.sv
+rtl/sched/tsh_sched_retx.sv
 rtl/sched/tsh_sched.sv

@@ -7,6 +7,7 @@
 // deficit, tokens and window before the context is written back.
 module tsh_sched
   import tsh_pkg::*;
+  import tsh_sched_pkg::*;
 (
   input  logic              i_clk,
   input  logic              i_rst_n,
@@ -69,40 +70,14 @@ module tsh_sched
   output cnt_vec_t          o_cnt
 );
 
-  // List membership codes of ctx.sched.list
-  localparam logic [1:0] LIST_NONE = 2'd0;
-  localparam logic [1:0] LIST_FETCH = 2'd1;
-  localparam logic [1:0] LIST_READY = 2'd2;
-  localparam logic [1:0] LIST_WHEEL = 2'd3;
 
-  localparam int RETX_DEPTH = WQE_SLOTS_RETX;
-  localparam int URGENT_DEPTH = 4;
   localparam int OUT_DEPTH = 2;
   localparam int JOB_STAGES = 4;
   localparam int CTRL_STAGES = 2;
   localparam int LOCK_CYCLES = 8;
-  localparam logic [15:0] RATE_FULL = 16'hFFFF;
-  localparam int LEN_PKTS_W = 22;
-  localparam int WHEEL_SLOTS = 256;
-  localparam int TICKS_PER_SLOT = 4;
-  localparam int WHEEL_W = $clog2(WHEEL_SLOTS);
-  localparam int BUDGET_W = DEFICIT_W + 3;
   localparam logic signed [BUDGET_W-1:0] DEFICIT_CARRY_MAX = 7;
   localparam logic signed [BUDGET_W-1:0] DEFICIT_FLOOR = -128;
-  localparam logic [TOKEN_W-1:0] TOKENS_PER_KB = 14'd168;
-  localparam logic [WHEEL_W-1:0] WAKE_SLOTS_MAX = 8'd254;
 
-  typedef logic [LEN_PKTS_W-1:0] pkts_t;
-  typedef logic signed [BUDGET_W-1:0] budget_t;
-
-  typedef enum logic [2:0] {
-    OP_WAKE,
-    OP_FETCHED,
-    OP_FETCH,
-    OP_PICK,
-    OP_PIECE,
-    OP_RETX
-  } op_e;
 
   typedef enum logic [2:0] {
     S_IDLE,
@@ -126,23 +101,6 @@ module tsh_sched
     logic [QP_W-1:0] tail;
     logic nonempty;
   } list_t;
-
-  // Retransmit piece waiting for its WQE, then for its jobs
-  typedef struct packed {
-    logic [QP_W-1:0] qp;
-    logic probe;
-    logic urgent;
-    logic [PATH_W-1:0] path_idx;
-    logic [SQ_IDX_W-1:0] sq_idx;
-    logic [PSN_W-1:0] wr_psn;
-    logic [PSN_W-1:0] psn;
-    logic [PSN_W-1:0] psn_end;
-  } retx_entry_t;
-
-  typedef struct packed {
-    retx_entry_t piece;
-    logic [SLOT_W-1:0] slot;
-  } retx_ready_t;
 
   // Sequencer
   state_e state_r;
@@ -193,79 +151,12 @@ module tsh_sched
   fetch_done_t fetched_r;
   retx_entry_t piece_r;
 
-  // Context capture
+  // Context capture and job pipeline
+  sched_cap_t cap;
+  sched_job_t job;
+  logic [1:0] list_now;
   logic c_rts;
-  ctx_sched_t c_sched;
-  logic [SQ_IDX_W-1:0] c_sq_pi;
-  logic [PSN_W-1:0] c_acked;
-  logic [15:0] c_rate;
-  logic [PATH_W-1:0] c_path_idx;
-  mtu_e c_mtu;
-  logic c_ipv6;
-  logic [2:0] c_prio;
-  logic [15:0] c_dest_qp;
-  logic [ROUTE_W-1:0] c_route;
-  logic [15:0] c_sport;
-  logic [35:0] c_sq_base;
-  logic [3:0] c_sq_log_size;
-  logic [PSN_W-1:0] c_win_used;
-  logic [11:0] c_elapsed;
-  logic c_credit_ok;
-  logic c_idle;
   logic c_has_work;
-  logic c_retx_behind;
-  logic c_paced;
-  logic [11:0] c_now;
-  budget_t c_deficit;
-
-  // Job pipeline
-  wqe_t j_wqe_r;
-  pkts_t j_floor_r;
-  logic j_rem_r;
-  logic [PSN_W-1:0] j_start_r;
-  logic [PSN_W-1:0] j_base_r;
-  logic j_window_ok_r;
-  logic [8:0] j_room_r;
-  logic [27:0] j_refill_prod_r;
-  budget_t j_budget_r;
-  logic [12:0] j_last_len_r;
-  logic [3:0] j_rate_exp_r;
-  logic [12:0] j_cap_r;
-  logic [7:0] j_quantum_pkts_r;
-  logic [7:0] j_lim_room_r;
-  logic j_deficit_short_r;
-  logic [6:0] j_rate_index_r;
-  logic [9:0] j_last_tokens_r;
-  logic [3:0] j_last_units_r;
-  logic [TOKEN_W-1:0] j_balance_r;
-  logic [9:0] j_recip_r;
-  logic [9:0] j_shortfall_r;
-  logic [15:0] j_token_bytes_r;
-  logic [19:0] j_wake_prod_r;
-  logic [15:0] j_token_charge_r;
-  logic [BUDGET_W-1:0] j_unit_charge_r;
-  logic [WHEEL_W-1:0] j_wake_slots_r;
-  logic j_tokens_short_r;
-  logic [15:0] j_local_hi_inc_r;
-  logic [31:0] j_remote_hi_inc_r;
-  logic [SQ_IDX_W-1:0] j_sq_ci_inc_r;
-  logic [SQ_IDX_W-1:0] j_ring_idx_r;
-  pkts_t j_total_r;
-  logic [PSN_W-1:0] j_sent_r;
-  logic [PSN_W-1:0] j_retx_avail_r;
-  logic j_retx_done_r;
-  logic j_more_work_r;
-  logic [ADDR_W-1:0] j_addr_r;
-  pkts_t j_left_r;
-  logic [LEN_W-1:0] j_offset_r;
-  logic j_fits_r;
-  logic [7:0] j_count_r;
-  logic [LEN_W-1:0] j_bytes_left_r;
-  logic [32:0] j_local_lo_r;
-  logic [32:0] j_remote_lo_r;
-  logic [7:0] npkts;
-  logic [15:0] local_hi;
-  logic [31:0] remote_hi;
 
   // Decision
   ctx_mask_t dec_mask;
@@ -318,37 +209,14 @@ module tsh_sched
   logic [$clog2(OUT_DEPTH+1)-1:0] append_count;
   logic [$clog2(OUT_DEPTH+1)-1:0] arm_count;
 
-  // Retransmit queues
+  // Resend queues
   logic pending_push_ready;
-  logic pending_valid;
-  retx_entry_t pending_head;
   logic urgent_pending_push_ready;
-  logic urgent_pending_valid;
-  retx_entry_t urgent_pending_head;
-  logic [$clog2(URGENT_DEPTH+1)-1:0] urgent_pending_count;
-  retx_entry_t fetched_piece;
-  logic [$clog2(RETX_DEPTH+1)-1:0] pending_count;
-  logic rready_push;
   logic rready_push_ready;
-  retx_ready_t rready_push_data;
-  logic rready_valid;
-  retx_ready_t rready_head;
-  logic [$clog2(RETX_DEPTH+1)-1:0] rready_count;
-  logic retx_cur_valid_r;
-  logic [PSN_W-1:0] retx_cur_psn_r;
-  logic [PSN_W-1:0] retx_psn;
-
-  // Urgent queue: first quantum of a migration resend, served first
-  logic urgent_push;
-  logic urgent_push_ready;
-  logic urgent_valid;
-  retx_ready_t urgent_head;
-  logic [$clog2(URGENT_DEPTH+1)-1:0] urgent_count;
-  logic urgent_cur_valid_r;
-  logic [PSN_W-1:0] urgent_cur_psn_r;
-  logic use_urgent_r;
+  logic retx_valid;
+  logic [QP_W-1:0] retx_next_qp;
   retx_ready_t retx_head;
-
+  logic [PSN_W-1:0] retx_psn;
 
   // Op selection
   assign work_enable = run_r && i_cfg.enable && !i_cfg.quiesce;
@@ -361,10 +229,6 @@ module tsh_sched
   // ahead of it, and the fetch queue is never held up for longer than that.
   assign fetch_from_wake = wake_list_r.nonempty && (!fetch_list_r.nonempty || wake_turn_r);
   assign fetch_head = fetch_from_wake ? wake_list_r.head : fetch_list_r.head;
-  assign fetched_retx_fire = i_fetched_valid && i_fetched.retx
-                          && (i_fetched.urgent ? (urgent_pending_valid && urgent_push_ready)
-                                               : (pending_valid && rready_push_ready));
-  assign fetched_piece = i_fetched.urgent ? urgent_pending_head : pending_head;
 
   always_comb begin
     start_splice = 1'b0;
@@ -382,7 +246,7 @@ module tsh_sched
         start_splice = 1'b1;
       end else if (i_fetched_valid && !i_fetched.retx) begin
         start_fetched = 1'b1;
-      end else if (work_enable && (urgent_valid || rready_valid) && !job_valid_r && !retx_paused_r) begin
+      end else if (work_enable && retx_valid && !job_valid_r && !retx_paused_r) begin
         start_retx = 1'b1;
       end else if (work_enable && i_piece_valid && i_piece.probe && !fetched_retx_fire
                    && rready_push_ready) begin
@@ -466,12 +330,8 @@ module tsh_sched
       stage_r <= '0;
       pick_turn_r <= 1'b1;
       retx_paused_r <= 1'b0;
-      use_urgent_r <= 1'b0;
       run_r <= 1'b0;
     end else begin
-      if (start_retx) begin
-        use_urgent_r <= urgent_valid;
-      end
       if (state_r == S_DECIDE && op_r == OP_RETX && dec_paused && !dec_retx_pop) begin
         retx_paused_r <= 1'b1;
       end else if (start_splice || start_pick || start_wake || start_ack_wake || start_fetch
@@ -518,7 +378,7 @@ module tsh_sched
       fetched_r <= i_fetched;
     end
     if (start_retx) begin
-      qp_r <= urgent_valid ? urgent_head.piece.qp : rready_head.piece.qp;
+      qp_r <= retx_next_qp;
     end
     if (start_piece) begin
       qp_r <= i_piece.qp;
@@ -597,7 +457,7 @@ module tsh_sched
     .o_rdata(link_rdata)
   );
 
-  assign park_slot = wheel_now + j_wake_slots_r;
+  assign park_slot = wheel_now + job.wake_slots;
 
   tsh_sched_wheel #(
     .SLOTS(WHEEL_SLOTS),
@@ -690,242 +550,64 @@ module tsh_sched
                         && ((op_r == OP_PICK) || (op_r == OP_RETX && !retx_head.piece.probe));
   assign o_slot_rd_slot = (op_r == OP_RETX) ? retx_head.slot : i_ctx_rsp_data.sched.slot;
 
-  assign retx_head = use_urgent_r ? urgent_head : rready_head;
-
-  always_comb begin
-    if (use_urgent_r) begin
-      retx_psn = urgent_cur_valid_r ? urgent_cur_psn_r : urgent_head.piece.psn;
-    end else begin
-      retx_psn = retx_cur_valid_r ? retx_cur_psn_r : rready_head.piece.psn;
-    end
-  end
-
-  // Stage 0: context capture
-  always_ff @(posedge i_clk) begin
-    if (state_r == S_RSP && i_ctx_rsp_valid) begin
-      c_rts <= (i_ctx_rsp_data.db.state == QPS_RTS);
-      c_sched <= i_ctx_rsp_data.sched;
-      c_sq_pi <= i_ctx_rsp_data.db.sq_pi;
-      c_acked <= i_ctx_rsp_data.retx.acked_psn;
-      c_rate <= i_ctx_rsp_data.path.rate;
-      c_path_idx <= i_ctx_rsp_data.path.path_idx;
-      c_mtu <= i_ctx_rsp_data.cfg.mtu;
-      c_ipv6 <= i_ctx_rsp_data.cfg.ipv6;
-      c_prio <= i_ctx_rsp_data.cfg.prio;
-      c_dest_qp <= i_ctx_rsp_data.cfg.dest_qp;
-      c_route <= i_ctx_rsp_data.cfg.paths[i_ctx_rsp_data.path.path_idx].route;
-      c_sport <= i_ctx_rsp_data.cfg.paths[i_ctx_rsp_data.path.path_idx].sport;
-      c_sq_base <= i_ctx_rsp_data.cfg.sq_base;
-      c_sq_log_size <= i_ctx_rsp_data.cfg.sq_log_size;
-      c_win_used <= i_ctx_rsp_data.sched.next_psn - i_ctx_rsp_data.retx.acked_psn;
-      c_elapsed <= i_time[11:0] - i_ctx_rsp_data.sched.token_time;
-      c_now <= i_time[11:0];
-      c_credit_ok <= i_ctx_rsp_data.sched.wr_active
-                  || (i_ctx_rsp_data.sched.imm_started - i_ctx_rsp_data.retx.credit_limit) >= 12'h800;
-      c_idle <= (i_ctx_rsp_data.sched.next_psn == i_ctx_rsp_data.retx.acked_psn);
-      c_has_work <= i_ctx_rsp_data.sched.wr_active
-                 || (i_ctx_rsp_data.sched.sq_ci != i_ctx_rsp_data.db.sq_pi);
-      c_retx_behind <= psn_lt(retx_psn, i_ctx_rsp_data.retx.acked_psn);
-      c_paced <= (i_ctx_rsp_data.path.rate != RATE_FULL);
-      c_deficit <= budget_t'(signed'(i_ctx_rsp_data.sched_ext.deficit));
-    end
-  end
-
-  // Stage 1: WQE in, first subtractions done, refill product alone in its stage
-  logic [SQ_IDX_W-1:0] ring_mask;
-  logic [SQ_IDX_W-1:0] ring_src;
-  logic [LEN_W-1:0] len_low_mask;
-  logic [LEN_W-1:0] len_low;
-  logic [3:0] rate_exp;
-
-  assign ring_mask = SQ_IDX_W'((17'd1 << c_sq_log_size) - 17'd1);
-  assign ring_src = (op_r == OP_PIECE) ? piece_r.sq_idx : c_sched.sq_ci;
-  assign len_low_mask = LEN_W'((33'd1 << (10 + int'(c_mtu))) - 33'd1);
-  assign len_low = i_slot_rd_data.length & len_low_mask;
-
-  always_comb begin
-    rate_exp = '0;
-    for (int b = 0; b < 16; b++) begin
-      if (c_rate[b]) rate_exp = 4'(b);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    j_wqe_r <= i_slot_rd_data;
-    j_floor_r <= pkts_t'(i_slot_rd_data.length >> (10 + int'(c_mtu)));
-    j_rem_r <= (len_low != '0) || (i_slot_rd_data.length == '0);
-    if (len_low != '0) begin
-      j_last_len_r <= 13'(len_low);
-    end else begin
-      j_last_len_r <= (i_slot_rd_data.length == '0) ? 13'd0 : (13'd1024 << c_mtu);
-    end
-    if (op_r == OP_PICK) begin
-      j_start_r <= c_sched.next_psn;
-      j_base_r <= c_sched.wr_active ? c_sched.wr_psn : c_sched.next_psn;
-    end else begin
-      j_start_r <= c_retx_behind ? c_acked : retx_psn;
-      j_base_r <= retx_head.piece.wr_psn;
-    end
-    j_window_ok_r <= (c_win_used[PSN_W-1:8] == '0);
-    j_room_r <= 9'd256 - {1'b0, c_win_used[7:0]};
-    j_refill_prod_r <= c_rate * c_elapsed;
-    j_budget_r <= c_deficit + budget_t'({1'b0, i_cfg.drr_quantum[16:9]});
-    j_quantum_pkts_r <= 8'(i_cfg.drr_quantum >> (10 + int'(c_mtu)));
-    j_cap_r <= 13'd1344 + (i_cfg.pace_200g ? 13'(c_rate >> 4) : 13'(c_rate >> 5));
-    j_rate_exp_r <= rate_exp;
-    j_sq_ci_inc_r <= c_sched.sq_ci + SQ_IDX_W'(1);
-    j_local_hi_inc_r <= i_slot_rd_data.local_addr[47:32] + 16'd1;
-    j_remote_hi_inc_r <= i_slot_rd_data.remote_addr[63:32] + 32'd1;
-    j_ring_idx_r <= ring_src & ring_mask;
-  end
-
-  // Stage 2: token balance, packets the deficit covers
-  logic [20:0] refill;
-  logic [TOKEN_W:0] balance_sum;
-  logic [7:0] deficit_pkts;
-  logic [7:0] lim_room;
-
-  assign refill = i_cfg.pace_200g ? j_refill_prod_r[27:7] : {1'b0, j_refill_prod_r[27:8]};
-  assign balance_sum = {1'b0, c_sched.tokens}
-                     + ((refill[20:TOKEN_W] != '0) ? {1'b0, {TOKEN_W{1'b1}}} : {1'b0, refill[TOKEN_W-1:0]});
-
-  always_comb begin
-    if (j_budget_r <= 0) begin
-      deficit_pkts = '0;
-    end else begin
-      deficit_pkts = 8'(j_budget_r[BUDGET_W-2:0] >> (1 + int'(c_mtu)));
-    end
-    if (op_r != OP_PICK) begin
-      lim_room = j_quantum_pkts_r;
-    end else if (j_room_r < {1'b0, deficit_pkts}) begin
-      lim_room = j_room_r[7:0];
-    end else begin
-      lim_room = deficit_pkts;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    j_total_r <= j_floor_r + pkts_t'(j_rem_r);
-    j_sent_r <= j_start_r - j_base_r;
-    j_retx_avail_r <= retx_head.piece.psn_end - j_start_r;
-    j_retx_done_r <= !psn_lt(j_start_r, retx_head.piece.psn_end);
-    j_balance_r <= (balance_sum > (TOKEN_W + 1)'(j_cap_r)) ? TOKEN_W'(j_cap_r) : balance_sum[TOKEN_W-1:0];
-    j_deficit_short_r <= (deficit_pkts == '0);
-    j_lim_room_r <= lim_room;
-    j_rate_index_r <= 7'((c_rate << (4'd15 - j_rate_exp_r)) >> 8);
-    j_last_tokens_r <= 10'((17'(j_last_len_r) * 17'd21 + 17'd127) >> 7);
-    j_last_units_r <= 4'((j_last_len_r + 13'(DEFICIT_BYTES - 1)) >> 9);
-    j_more_work_r <= (j_sq_ci_inc_r != c_sq_pi);
-    j_addr_r <= {c_sq_base + 36'(j_ring_idx_r[SQ_IDX_W-1:6]), j_ring_idx_r[5:0], 6'b0};
-  end
-
-  // Stage 3: bytes the tokens cover, product alone in its stage
-  logic [TOKEN_W-1:0] need;
-  logic [9:0] recip;
-
-  assign need = (TOKENS_PER_KB << c_mtu) + TOKEN_W'(1);
-
-  tsh_sched_recip u_recip (
-    .i_index(j_rate_index_r),
-    .o_value(recip)
+  tsh_sched_retx u_retx (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_pending_push(state_r == S_DECIDE && dec_pending_push),
+    .i_pending_data(piece_r),
+    .o_pending_ready(pending_push_ready),
+    .o_urgent_pending_ready(urgent_pending_push_ready),
+    .i_probe_push(start_probe),
+    .i_probe(i_piece),
+    .o_probe_ready(rready_push_ready),
+    .i_fetched_valid(i_fetched_valid),
+    .i_fetched(i_fetched),
+    .o_fetched_fire(fetched_retx_fire),
+    .i_start(start_retx),
+    .o_valid(retx_valid),
+    .o_next_qp(retx_next_qp),
+    .o_head(retx_head),
+    .o_psn(retx_psn),
+    .i_pop(state_r == S_DECIDE && op_r == OP_RETX && dec_retx_pop),
+    .i_advance(state_r == S_DECIDE && dec_retx_advance),
+    .i_advance_psn(job.start + PSN_W'(job.npkts))
   );
 
-  always_ff @(posedge i_clk) begin
-    j_left_r <= j_total_r - j_sent_r[LEN_PKTS_W-1:0];
-    j_offset_r <= LEN_W'(j_sent_r) << (10 + int'(c_mtu));
-    j_token_bytes_r <= 16'((24'(j_balance_r) * 24'd195) >> 5);
-    j_tokens_short_r <= (j_balance_r < need);
-    j_shortfall_r <= 10'(need - j_balance_r);
-    j_recip_r <= recip;
-  end
-
-  // Stage 4: packet count and its charges, wake product alone in its stage.
-  // A packet that ends its WR is charged its own bytes, every other one a full
-  // MTU. A count cut short of the WR's end never holds its last packet, so
-  // both charges are formed at once and the fit picks one.
-  logic [PSN_W-1:0] avail;
-  logic [7:0] token_pkts;
-  logic [7:0] lim_tokens;
-  logic fits;
-  logic avail_last;
-  logic [7:0] avail_full;
-  logic [BUDGET_W-1:0] units_fit;
-  logic [BUDGET_W-1:0] units_cut;
-  logic [15:0] tokens_fit;
-  logic [15:0] tokens_cut;
-
-  assign avail = (op_r == OP_RETX) ? j_retx_avail_r : PSN_W'(j_left_r);
-  assign token_pkts = 8'(j_token_bytes_r >> (10 + int'(c_mtu)));
-  assign lim_tokens = (c_paced && op_r == OP_PICK && token_pkts < j_lim_room_r) ? token_pkts : j_lim_room_r;
-  assign fits = (avail[PSN_W-1:8] == '0) && (avail[7:0] <= lim_tokens);
-  assign avail_last = (j_left_r == pkts_t'(avail));
-  assign avail_full = avail[7:0] - 8'(avail_last);
-  assign units_fit = (BUDGET_W'(avail_full) << (1 + int'(c_mtu))) + (avail_last ? BUDGET_W'(j_last_units_r) : '0);
-  assign units_cut = BUDGET_W'(lim_tokens) << (1 + int'(c_mtu));
-  assign tokens_fit = (((16'(avail_full) << 7) + (16'(avail_full) << 5) + (16'(avail_full) << 3)) << c_mtu)
-                    + (avail_last ? 16'(j_last_tokens_r) : '0);
-  assign tokens_cut = ((16'(lim_tokens) << 7) + (16'(lim_tokens) << 5) + (16'(lim_tokens) << 3)) << c_mtu;
-
-  always_ff @(posedge i_clk) begin
-    j_fits_r <= fits;
-    j_count_r <= fits ? avail[7:0] : lim_tokens;
-    j_unit_charge_r <= fits ? units_fit : units_cut;
-    j_token_charge_r <= fits ? tokens_fit : tokens_cut;
-    j_wake_prod_r <= j_shortfall_r * j_recip_r;
-    j_bytes_left_r <= j_wqe_r.length - j_offset_r;
-    j_local_lo_r <= {1'b0, j_wqe_r.local_addr[31:0]} + {1'b0, j_offset_r};
-    j_remote_lo_r <= {1'b0, j_wqe_r.remote_addr[31:0]} + {1'b0, j_offset_r};
-  end
-
-  // Stage 5: the wake slot, needed only when the QP is pushed after the
-  // write-back
-  logic [19:0] wake_slots;
-
-  assign wake_slots = j_wake_prod_r >> ({1'b0, j_rate_exp_r} + (i_cfg.pace_200g ? 5'd4 : 5'd3));
-
-  always_ff @(posedge i_clk) begin
-    if (c_rate == '0 || wake_slots >= 20'(WAKE_SLOTS_MAX)) begin
-      j_wake_slots_r <= WAKE_SLOTS_MAX + WHEEL_W'(1);
-    end else begin
-      j_wake_slots_r <= WHEEL_W'(wake_slots) + WHEEL_W'(1);
-    end
-  end
-
-  // Stage 4 results used directly; the high address halves pick their carry
-  assign npkts = j_count_r;
-  assign local_hi = j_local_lo_r[32] ? j_local_hi_inc_r : j_wqe_r.local_addr[47:32];
-  assign remote_hi = j_remote_lo_r[32] ? j_remote_hi_inc_r : j_wqe_r.remote_addr[63:32];
+  tsh_sched_job u_job (
+    .i_clk(i_clk),
+    .i_cfg(i_cfg),
+    .i_time(i_time),
+    .i_op(op_r),
+    .i_capture(state_r == S_RSP && i_ctx_rsp_valid),
+    .i_ctx(i_ctx_rsp_data),
+    .i_wqe(i_slot_rd_data),
+    .i_retx_piece(retx_head.piece),
+    .i_retx_psn(retx_psn),
+    .i_piece_sq_idx(piece_r.sq_idx),
+    .o_cap(cap),
+    .o_job(job)
+  );
 
   // Decision
-  logic [1:0] list_now;
-  budget_t deficit_left;
-  budget_t deficit_charged;
-  logic [TOKEN_W-1:0] tokens_left;
-  logic [TOKEN_W-1:0] tokens_charged;
-  logic park_fold;
-
-  assign deficit_left = j_budget_r - budget_t'(j_unit_charge_r);
-  assign deficit_charged = c_deficit - budget_t'(j_unit_charge_r);
-  assign tokens_left = j_balance_r - TOKEN_W'(j_token_charge_r);
-  assign tokens_charged = (16'(c_sched.tokens) > j_token_charge_r) ? c_sched.tokens - TOKEN_W'(j_token_charge_r) : '0;
-  assign park_fold = (c_elapsed[11:10] != 2'b00);
-  assign list_now = c_sched.list;
-  assign dec_paused = i_xoff[c_prio];
+  assign list_now = cap.sched.list;
+  assign c_rts = cap.rts;
+  assign c_has_work = cap.has_work;
+  assign dec_paused = i_xoff[cap.prio];
 
   always_comb begin
     dec_mask = '0;
-    dec_sched = c_sched;
-    dec_ext.deficit = DEFICIT_W'(c_deficit);
+    dec_sched = cap.sched;
+    dec_ext.deficit = DEFICIT_W'(cap.deficit);
     dec_push = PUSH_NONE;
     dec_job = 1'b0;
     dec_append = 1'b0;
     dec_arm = 1'b0;
     dec_slot_free = 1'b0;
-    dec_slot_free_slot = c_sched.slot;
+    dec_slot_free_slot = cap.sched.slot;
     dec_fetch = 1'b0;
     dec_fetch_data.qp = qp_r;
-    dec_fetch_data.addr = j_addr_r;
-    dec_fetch_data.sq_idx = c_sched.sq_ci;
+    dec_fetch_data.addr = job.addr;
+    dec_fetch_data.sq_idx = cap.sched.sq_ci;
     dec_fetch_data.retx = 1'b0;
     dec_fetch_data.urgent = 1'b0;
     dec_retx_pop = 1'b0;
@@ -936,29 +618,29 @@ module tsh_sched
     dec_job_data.qp = qp_r;
     dec_job_data.retx = (op_r == OP_RETX);
     dec_job_data.probe = 1'b0;
-    dec_job_data.psn = j_start_r;
-    dec_job_data.npkts = npkts;
-    dec_job_data.wr_first = (j_sent_r == '0);
-    dec_job_data.wr_opcode = j_wqe_r.opcode;
-    dec_job_data.local_addr = {local_hi, j_local_lo_r[31:0]};
-    dec_job_data.remote_addr = {remote_hi, j_remote_lo_r[31:0]};
-    dec_job_data.rkey = j_wqe_r.rkey;
-    dec_job_data.imm = j_wqe_r.imm;
-    dec_job_data.msg_length = j_wqe_r.length;
-    dec_job_data.bytes_left = j_bytes_left_r;
-    dec_job_data.sq_idx = (op_r == OP_RETX) ? retx_head.piece.sq_idx : c_sched.sq_ci;
-    dec_job_data.mtu = c_mtu;
-    dec_job_data.ipv6 = c_ipv6;
-    dec_job_data.prio = c_prio;
-    dec_job_data.path_idx = c_path_idx;
-    dec_job_data.route = c_route;
-    dec_job_data.sport = c_sport;
-    dec_job_data.dest_qp = c_dest_qp;
+    dec_job_data.psn = job.start;
+    dec_job_data.npkts = job.npkts;
+    dec_job_data.wr_first = (job.sent == '0);
+    dec_job_data.wr_opcode = job.wqe.opcode;
+    dec_job_data.local_addr = job.local_addr;
+    dec_job_data.remote_addr = job.remote_addr;
+    dec_job_data.rkey = job.wqe.rkey;
+    dec_job_data.imm = job.wqe.imm;
+    dec_job_data.msg_length = job.wqe.length;
+    dec_job_data.bytes_left = job.bytes_left;
+    dec_job_data.sq_idx = (op_r == OP_RETX) ? retx_head.piece.sq_idx : cap.sched.sq_ci;
+    dec_job_data.mtu = cap.mtu;
+    dec_job_data.ipv6 = cap.ipv6;
+    dec_job_data.prio = cap.prio;
+    dec_job_data.path_idx = cap.path_idx;
+    dec_job_data.route = cap.route;
+    dec_job_data.sport = cap.sport;
+    dec_job_data.dest_qp = cap.dest_qp;
 
     case (op_r)
       OP_WAKE: begin
         // A QP that left RTS while parked returns its slot here
-        if (!c_rts && list_now == LIST_NONE && c_sched.slot_valid) begin
+        if (!c_rts && list_now == LIST_NONE && cap.sched.slot_valid) begin
           dec_mask = CTX_MASK_SCHED;
           dec_sched.slot_valid = 1'b0;
           dec_sched.wr_active = 1'b0;
@@ -968,12 +650,12 @@ module tsh_sched
           // A QP with nothing outstanding starts from a bucket of one full
           // packet, so a stamp that the 12-bit time has wrapped past cannot
           // hand it a burst.
-          if (c_idle) begin
-            dec_sched.tokens = need;
-            dec_sched.token_time = c_now;
+          if (cap.idle) begin
+            dec_sched.tokens = job.need;
+            dec_sched.token_time = cap.now;
             dec_sched.last_job_npkts = '0;
           end
-          if (c_sched.slot_valid) begin
+          if (cap.sched.slot_valid) begin
             dec_sched.list = LIST_READY;
             dec_push = PUSH_READY;
           end else begin
@@ -985,8 +667,8 @@ module tsh_sched
 
       OP_FETCHED: begin
         dec_slot_free_slot = fetched_r.slot;
-        if (fetched_r.status == ST_OK && c_rts && list_now == LIST_FETCH && !c_sched.slot_valid
-            && fetched_r.sq_idx == c_sched.sq_ci) begin
+        if (fetched_r.status == ST_OK && c_rts && list_now == LIST_FETCH && !cap.sched.slot_valid
+            && fetched_r.sq_idx == cap.sched.sq_ci) begin
           dec_mask = CTX_MASK_SCHED;
           dec_sched.slot_valid = 1'b1;
           dec_sched.slot = fetched_r.slot;
@@ -1009,8 +691,8 @@ module tsh_sched
             dec_sched.list = LIST_NONE;
             dec_sched.slot_valid = 1'b0;
             dec_sched.wr_active = 1'b0;
-            dec_slot_free = c_sched.slot_valid;
-          end else if (c_sched.slot_valid) begin
+            dec_slot_free = cap.sched.slot_valid;
+          end else if (cap.sched.slot_valid) begin
             dec_sched.list = LIST_READY;
             dec_push = PUSH_READY;
           end else if (c_has_work) begin
@@ -1025,7 +707,7 @@ module tsh_sched
       // A piece from before the QP's last migration is dropped, because the
       // migration resends everything from the acknowledged PSN.
       OP_PIECE: begin
-        if (c_rts && (piece_r.path_idx == c_path_idx)) begin
+        if (c_rts && (piece_r.path_idx == cap.path_idx)) begin
           dec_fetch = 1'b1;
           dec_fetch_data.sq_idx = piece_r.sq_idx;
           dec_fetch_data.retx = 1'b1;
@@ -1039,7 +721,7 @@ module tsh_sched
         if (retx_head.piece.probe) begin
           dec_job_data.probe = 1'b1;
           dec_job_data.retx = 1'b0;
-          dec_job_data.psn = c_sched.next_psn;
+          dec_job_data.psn = cap.sched.next_psn;
           dec_job_data.npkts = 8'd1;
           dec_job_data.wr_first = 1'b0;
           dec_job_data.bytes_left = '0;
@@ -1051,18 +733,18 @@ module tsh_sched
             dec_job = 1'b1;
             dec_retx_pop = 1'b1;
           end
-        end else if (!c_rts || j_retx_done_r || (retx_head.piece.path_idx != c_path_idx)) begin
+        end else if (!c_rts || job.retx_done || (retx_head.piece.path_idx != cap.path_idx)) begin
           dec_retx_pop = 1'b1;
           dec_slot_free = 1'b1;
         end else if (!dec_paused) begin
           dec_job = 1'b1;
           dec_mask = CTX_MASK_SCHED;
-          dec_ext.deficit = (deficit_charged < DEFICIT_FLOOR) ? DEFICIT_W'(DEFICIT_FLOOR)
-                                                              : DEFICIT_W'(deficit_charged);
-          if (c_paced) begin
-            dec_sched.tokens = tokens_charged;
+          dec_ext.deficit = (job.deficit_charged < DEFICIT_FLOOR) ? DEFICIT_W'(DEFICIT_FLOOR)
+                                                              : DEFICIT_W'(job.deficit_charged);
+          if (cap.paced) begin
+            dec_sched.tokens = job.tokens_charged;
           end
-          if (j_fits_r) begin
+          if (job.fits) begin
             dec_retx_pop = 1'b1;
             dec_slot_free = 1'b1;
           end else begin
@@ -1074,16 +756,16 @@ module tsh_sched
       OP_PICK: begin
         if (list_now == LIST_READY) begin
           dec_mask = CTX_MASK_SCHED;
-          if (!c_rts || !c_sched.slot_valid) begin
+          if (!c_rts || !cap.sched.slot_valid) begin
             dec_sched.list = LIST_NONE;
             dec_sched.wr_active = 1'b0;
             dec_sched.slot_valid = 1'b0;
-            dec_slot_free = c_sched.slot_valid;
+            dec_slot_free = cap.sched.slot_valid;
             dec_ext.deficit = '0;
           end else if (dec_paused) begin
             dec_sched.list = LIST_READY;
             dec_push = PUSH_READY;
-          end else if (!j_window_ok_r || (j_wqe_r.opcode == WR_WRITE_IMM && !c_credit_ok)) begin
+          end else if (!job.window_ok || (job.wqe.opcode == WR_WRITE_IMM && !cap.credit_ok)) begin
             // A blocked QP gives its WQE slot back, so blocked QPs cannot hold
             // every slot. sq_ci, wr_active, wr_psn and next_psn keep its place
             // in the WR, and the wake sends it to the fetch queue to read the
@@ -1091,8 +773,8 @@ module tsh_sched
             dec_sched.list = LIST_NONE;
             dec_sched.slot_valid = 1'b0;
             dec_slot_free = 1'b1;
-            dec_arm = j_window_ok_r && c_idle;
-          end else if (c_paced && j_tokens_short_r) begin
+            dec_arm = job.window_ok && cap.idle;
+          end else if (cap.paced && job.tokens_short) begin
             // A parked QP gives its WQE slot back like a blocked one. A slot
             // held on the wheel could be the last one that a waiting fetch
             // needs, while the fetch blocks the wake queue that would return
@@ -1104,40 +786,40 @@ module tsh_sched
             dec_sched.slot_valid = 1'b0;
             dec_slot_free = 1'b1;
             dec_push = PUSH_WHEEL;
-            if (park_fold) begin
-              dec_sched.tokens = j_balance_r;
-              dec_sched.token_time = c_now;
+            if (job.park_fold) begin
+              dec_sched.tokens = job.balance;
+              dec_sched.token_time = cap.now;
               dec_sched.last_job_npkts = '0;
             end
-          end else if (j_deficit_short_r) begin
-            dec_ext.deficit = DEFICIT_W'(j_budget_r);
+          end else if (job.deficit_short) begin
+            dec_ext.deficit = DEFICIT_W'(job.budget);
             dec_sched.list = LIST_READY;
             dec_push = PUSH_READY;
           end else begin
             dec_job = 1'b1;
-            dec_arm = c_idle;
-            dec_sched.next_psn = c_sched.next_psn + PSN_W'(npkts);
-            dec_sched.token_time = c_now;
-            dec_sched.last_job_npkts = npkts;
-            if (c_paced) begin
-              dec_sched.tokens = tokens_left;
+            dec_arm = cap.idle;
+            dec_sched.next_psn = cap.sched.next_psn + PSN_W'(job.npkts);
+            dec_sched.token_time = cap.now;
+            dec_sched.last_job_npkts = job.npkts;
+            if (cap.paced) begin
+              dec_sched.tokens = job.tokens_left;
             end
-            dec_ext.deficit = (deficit_left > DEFICIT_CARRY_MAX) ? DEFICIT_W'(DEFICIT_CARRY_MAX)
-                                                                 : DEFICIT_W'(deficit_left);
-            if (!c_sched.wr_active) begin
+            dec_ext.deficit = (job.deficit_left > DEFICIT_CARRY_MAX) ? DEFICIT_W'(DEFICIT_CARRY_MAX)
+                                                                 : DEFICIT_W'(job.deficit_left);
+            if (!cap.sched.wr_active) begin
               dec_append = 1'b1;
               dec_sched.wr_active = 1'b1;
-              dec_sched.wr_psn = c_sched.next_psn;
-              if (j_wqe_r.opcode == WR_WRITE_IMM) begin
-                dec_sched.imm_started = c_sched.imm_started + RQ_CNT_W'(1);
+              dec_sched.wr_psn = cap.sched.next_psn;
+              if (job.wqe.opcode == WR_WRITE_IMM) begin
+                dec_sched.imm_started = cap.sched.imm_started + RQ_CNT_W'(1);
               end
             end
-            if (j_fits_r) begin
+            if (job.fits) begin
               dec_sched.wr_active = 1'b0;
               dec_sched.slot_valid = 1'b0;
-              dec_sched.sq_ci = j_sq_ci_inc_r;
+              dec_sched.sq_ci = job.sq_ci_inc;
               dec_slot_free = 1'b1;
-              if (j_more_work_r) begin
+              if (job.more_work) begin
                 dec_sched.list = LIST_FETCH;
                 dec_push = PUSH_FETCH;
               end else begin
@@ -1193,8 +875,6 @@ module tsh_sched
       urgent_fetch_valid_r <= 1'b0;
       retx_fetch_valid_r <= 1'b0;
       slot_free_valid_r <= 1'b0;
-      retx_cur_valid_r <= 1'b0;
-      urgent_cur_valid_r <= 1'b0;
     end else begin
       if (state_r == S_DECIDE && dec_job) begin
         job_valid_r <= 1'b1;
@@ -1217,13 +897,6 @@ module tsh_sched
         urgent_fetch_valid_r <= 1'b0;
       end
       slot_free_valid_r <= (state_r == S_DECIDE) && dec_slot_free;
-      if (state_r == S_DECIDE && (dec_retx_pop || dec_retx_advance)) begin
-        if (use_urgent_r) begin
-          urgent_cur_valid_r <= dec_retx_advance;
-        end else begin
-          retx_cur_valid_r <= dec_retx_advance;
-        end
-      end
     end
   end
 
@@ -1240,11 +913,6 @@ module tsh_sched
         fetch_r <= dec_fetch_data;
       end
       slot_free_slot_r <= dec_slot_free_slot;
-      if (dec_retx_advance && use_urgent_r) begin
-        urgent_cur_psn_r <= j_start_r + PSN_W'(npkts);
-      end else if (dec_retx_advance) begin
-        retx_cur_psn_r <= j_start_r + PSN_W'(npkts);
-      end
     end
   end
 
@@ -1263,8 +931,8 @@ module tsh_sched
 
   // Append and arm queues, space reserved when the pick starts
   assign append_data.qp = qp_r;
-  assign append_data.psn = c_sched.next_psn;
-  assign append_data.imm = (j_wqe_r.opcode == WR_WRITE_IMM);
+  assign append_data.psn = cap.sched.next_psn;
+  assign append_data.imm = (job.wqe.opcode == WR_WRITE_IMM);
 
   tsh_fifo #(
     .WIDTH($bits(append_req_t)),
@@ -1294,85 +962,6 @@ module tsh_sched
     .i_pop_ready(i_arm_ready),
     .o_pop_data(o_arm_qp),
     .o_count(arm_count)
-  );
-
-  // Retransmit pieces: waiting for the WQE, then ready for jobs
-  tsh_fifo #(
-    .WIDTH($bits(retx_entry_t)),
-    .DEPTH(RETX_DEPTH)
-  ) u_pending (
-    .i_clk(i_clk),
-    .i_rst_n(i_rst_n),
-    .i_push_valid(state_r == S_DECIDE && dec_pending_push && !piece_r.urgent),
-    .o_push_ready(pending_push_ready),
-    .i_push_data(piece_r),
-    .o_pop_valid(pending_valid),
-    .i_pop_ready(fetched_retx_fire && !i_fetched.urgent),
-    .o_pop_data(pending_head),
-    .o_count(pending_count)
-  );
-
-  tsh_fifo #(
-    .WIDTH($bits(retx_entry_t)),
-    .DEPTH(URGENT_DEPTH)
-  ) u_urgent_pending (
-    .i_clk(i_clk),
-    .i_rst_n(i_rst_n),
-    .i_push_valid(state_r == S_DECIDE && dec_pending_push && piece_r.urgent),
-    .o_push_ready(urgent_pending_push_ready),
-    .i_push_data(piece_r),
-    .o_pop_valid(urgent_pending_valid),
-    .i_pop_ready(fetched_retx_fire && i_fetched.urgent),
-    .o_pop_data(urgent_pending_head),
-    .o_count(urgent_pending_count)
-  );
-
-  always_comb begin
-    rready_push = 1'b0;
-    urgent_push = 1'b0;
-    rready_push_data = '0;
-    if (fetched_retx_fire) begin
-      rready_push = (i_fetched.status == ST_OK) && !i_fetched.urgent;
-      urgent_push = (i_fetched.status == ST_OK) && i_fetched.urgent;
-      rready_push_data.piece = fetched_piece;
-      rready_push_data.slot = i_fetched.slot;
-    end else if (start_probe) begin
-      rready_push = 1'b1;
-      rready_push_data.piece.qp = i_piece.qp;
-      rready_push_data.piece.probe = 1'b1;
-      rready_push_data.piece.psn = i_piece.psn;
-      rready_push_data.piece.psn_end = i_piece.psn + PSN_W'(1);
-    end
-  end
-
-  tsh_fifo #(
-    .WIDTH($bits(retx_ready_t)),
-    .DEPTH(RETX_DEPTH)
-  ) u_retx_ready (
-    .i_clk(i_clk),
-    .i_rst_n(i_rst_n),
-    .i_push_valid(rready_push),
-    .o_push_ready(rready_push_ready),
-    .i_push_data(rready_push_data),
-    .o_pop_valid(rready_valid),
-    .i_pop_ready(state_r == S_DECIDE && op_r == OP_RETX && dec_retx_pop && !use_urgent_r),
-    .o_pop_data(rready_head),
-    .o_count(rready_count)
-  );
-
-  tsh_fifo #(
-    .WIDTH($bits(retx_ready_t)),
-    .DEPTH(URGENT_DEPTH)
-  ) u_retx_urgent (
-    .i_clk(i_clk),
-    .i_rst_n(i_rst_n),
-    .i_push_valid(urgent_push),
-    .o_push_ready(urgent_push_ready),
-    .i_push_data(rready_push_data),
-    .o_pop_valid(urgent_valid),
-    .i_pop_ready(state_r == S_DECIDE && op_r == OP_RETX && dec_retx_pop && use_urgent_r),
-    .o_pop_data(urgent_head),
-    .o_count(urgent_count)
   );
 
   assign o_cnt = '0;
@@ -1426,7 +1015,7 @@ module tsh_sched
 
   a_window : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (state_r == S_DECIDE && dec_job && op_r == OP_PICK)
-    |-> ((c_win_used + PSN_W'(npkts)) <= PSN_W'(WINDOW)));
+    |-> ((cap.win_used + PSN_W'(job.npkts)) <= PSN_W'(WINDOW)));
 
   a_no_paused_job : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (state_r == S_DECIDE && dec_job) |-> !i_xoff[dec_job_data.prio]);
@@ -1452,16 +1041,11 @@ module tsh_sched
   a_urgent_fetch_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (urgent_fetch_valid_r && !i_fetch_ready) |=> (urgent_fetch_valid_r && $stable(urgent_fetch_r)));
 
-  a_fetched_retx_matched : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_fetched_valid && i_fetched.retx) |-> (i_fetched.urgent ? urgent_pending_valid : pending_valid));
-
   a_one_start : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     $onehot0({start_splice, start_fetched, start_retx, start_piece, start_probe, start_wake,
               start_ack_wake, start_fetch, start_pick}));
 
-  a_retx_credits : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (int'(pending_count) + int'(rready_count) + int'(urgent_count) + int'(urgent_pending_count)
-     <= 2 * RETX_DEPTH + 2 * URGENT_DEPTH)
-    && (int'(append_count) <= OUT_DEPTH) && (int'(arm_count) <= OUT_DEPTH));
+  a_out_credits : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (int'(append_count) <= OUT_DEPTH) && (int'(arm_count) <= OUT_DEPTH));
 
 endmodule

@@ -1,0 +1,349 @@
+// Job pipeline of the scheduler. The context of a pick or resend is captured
+// in the response cycle, and four stages then size the job by window, deficit,
+// tokens and the end of the WR. A fifth stage turns the bucket shortfall into a
+// wheel slot for a QP that is parked after the write-back.
+module tsh_sched_job
+  import tsh_pkg::*;
+  import tsh_sched_pkg::*;
+(
+  input  logic              i_clk,
+  input  port_cfg_t         i_cfg,
+  input  logic [TIME_W-1:0] i_time,
+  input  op_e               i_op,
+  input  logic              i_capture,
+  input  ctx_t              i_ctx,
+  input  wqe_t              i_wqe,
+  input  retx_entry_t       i_retx_piece,
+  input  logic [PSN_W-1:0]  i_retx_psn,
+  input  logic [SQ_IDX_W-1:0] i_piece_sq_idx,
+  output sched_cap_t        o_cap,
+  output sched_job_t        o_job
+);
+
+  // Context capture
+  logic c_rts;
+  ctx_sched_t c_sched;
+  logic [SQ_IDX_W-1:0] c_sq_pi;
+  logic [PSN_W-1:0] c_acked;
+  logic [15:0] c_rate;
+  logic [PATH_W-1:0] c_path_idx;
+  mtu_e c_mtu;
+  logic c_ipv6;
+  logic [2:0] c_prio;
+  logic [15:0] c_dest_qp;
+  logic [ROUTE_W-1:0] c_route;
+  logic [15:0] c_sport;
+  logic [35:0] c_sq_base;
+  logic [3:0] c_sq_log_size;
+  logic [PSN_W-1:0] c_win_used;
+  logic [11:0] c_elapsed;
+  logic c_credit_ok;
+  logic c_idle;
+  logic c_has_work;
+  logic c_retx_behind;
+  logic c_paced;
+  logic [11:0] c_now;
+  budget_t c_deficit;
+
+  // Stages
+  wqe_t j_wqe_r;
+  pkts_t j_floor_r;
+  logic j_rem_r;
+  logic [PSN_W-1:0] j_start_r;
+  logic [PSN_W-1:0] j_base_r;
+  logic j_window_ok_r;
+  logic [8:0] j_room_r;
+  logic [27:0] j_refill_prod_r;
+  budget_t j_budget_r;
+  logic [12:0] j_last_len_r;
+  logic [3:0] j_rate_exp_r;
+  logic [12:0] j_cap_r;
+  logic [7:0] j_quantum_pkts_r;
+  logic [7:0] j_lim_room_r;
+  logic j_deficit_short_r;
+  logic [6:0] j_rate_index_r;
+  logic [9:0] j_last_tokens_r;
+  logic [3:0] j_last_units_r;
+  logic [TOKEN_W-1:0] j_balance_r;
+  logic [9:0] j_recip_r;
+  logic [9:0] j_shortfall_r;
+  logic [15:0] j_token_bytes_r;
+  logic [19:0] j_wake_prod_r;
+  logic [15:0] j_token_charge_r;
+  logic [BUDGET_W-1:0] j_unit_charge_r;
+  logic [WHEEL_W-1:0] j_wake_slots_r;
+  logic j_tokens_short_r;
+  logic [15:0] j_local_hi_inc_r;
+  logic [31:0] j_remote_hi_inc_r;
+  logic [SQ_IDX_W-1:0] j_sq_ci_inc_r;
+  logic [SQ_IDX_W-1:0] j_ring_idx_r;
+  pkts_t j_total_r;
+  logic [PSN_W-1:0] j_sent_r;
+  logic [PSN_W-1:0] j_retx_avail_r;
+  logic j_retx_done_r;
+  logic j_more_work_r;
+  logic [ADDR_W-1:0] j_addr_r;
+  pkts_t j_left_r;
+  logic [LEN_W-1:0] j_offset_r;
+  logic j_fits_r;
+  logic [7:0] j_count_r;
+  logic [LEN_W-1:0] j_bytes_left_r;
+  logic [32:0] j_local_lo_r;
+  logic [32:0] j_remote_lo_r;
+  logic [15:0] local_hi;
+  logic [31:0] remote_hi;
+
+  // Stage 0: context capture
+  always_ff @(posedge i_clk) begin
+    if (i_capture) begin
+      c_rts <= (i_ctx.db.state == QPS_RTS);
+      c_sched <= i_ctx.sched;
+      c_sq_pi <= i_ctx.db.sq_pi;
+      c_acked <= i_ctx.retx.acked_psn;
+      c_rate <= i_ctx.path.rate;
+      c_path_idx <= i_ctx.path.path_idx;
+      c_mtu <= i_ctx.cfg.mtu;
+      c_ipv6 <= i_ctx.cfg.ipv6;
+      c_prio <= i_ctx.cfg.prio;
+      c_dest_qp <= i_ctx.cfg.dest_qp;
+      c_route <= i_ctx.cfg.paths[i_ctx.path.path_idx].route;
+      c_sport <= i_ctx.cfg.paths[i_ctx.path.path_idx].sport;
+      c_sq_base <= i_ctx.cfg.sq_base;
+      c_sq_log_size <= i_ctx.cfg.sq_log_size;
+      c_win_used <= i_ctx.sched.next_psn - i_ctx.retx.acked_psn;
+      c_elapsed <= i_time[11:0] - i_ctx.sched.token_time;
+      c_now <= i_time[11:0];
+      c_credit_ok <= i_ctx.sched.wr_active
+                  || (i_ctx.sched.imm_started - i_ctx.retx.credit_limit) >= 12'h800;
+      c_idle <= (i_ctx.sched.next_psn == i_ctx.retx.acked_psn);
+      c_has_work <= i_ctx.sched.wr_active
+                 || (i_ctx.sched.sq_ci != i_ctx.db.sq_pi);
+      c_retx_behind <= psn_lt(i_retx_psn, i_ctx.retx.acked_psn);
+      c_paced <= (i_ctx.path.rate != RATE_FULL);
+      c_deficit <= budget_t'(signed'(i_ctx.sched_ext.deficit));
+    end
+  end
+
+  // Stage 1: WQE in, first subtractions done, refill product alone in its stage
+  logic [SQ_IDX_W-1:0] ring_mask;
+  logic [SQ_IDX_W-1:0] ring_src;
+  logic [LEN_W-1:0] len_low_mask;
+  logic [LEN_W-1:0] len_low;
+  logic [3:0] rate_exp;
+
+  assign ring_mask = SQ_IDX_W'((17'd1 << c_sq_log_size) - 17'd1);
+  assign ring_src = (i_op == OP_PIECE) ? i_piece_sq_idx : c_sched.sq_ci;
+  assign len_low_mask = LEN_W'((33'd1 << (10 + int'(c_mtu))) - 33'd1);
+  assign len_low = i_wqe.length & len_low_mask;
+
+  always_comb begin
+    rate_exp = '0;
+    for (int b = 0; b < 16; b++) begin
+      if (c_rate[b]) rate_exp = 4'(b);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    j_wqe_r <= i_wqe;
+    j_floor_r <= pkts_t'(i_wqe.length >> (10 + int'(c_mtu)));
+    j_rem_r <= (len_low != '0) || (i_wqe.length == '0);
+    if (len_low != '0) begin
+      j_last_len_r <= 13'(len_low);
+    end else begin
+      j_last_len_r <= (i_wqe.length == '0) ? 13'd0 : (13'd1024 << c_mtu);
+    end
+    if (i_op == OP_PICK) begin
+      j_start_r <= c_sched.next_psn;
+      j_base_r <= c_sched.wr_active ? c_sched.wr_psn : c_sched.next_psn;
+    end else begin
+      j_start_r <= c_retx_behind ? c_acked : i_retx_psn;
+      j_base_r <= i_retx_piece.wr_psn;
+    end
+    j_window_ok_r <= (c_win_used[PSN_W-1:8] == '0);
+    j_room_r <= 9'd256 - {1'b0, c_win_used[7:0]};
+    j_refill_prod_r <= c_rate * c_elapsed;
+    j_budget_r <= c_deficit + budget_t'({1'b0, i_cfg.drr_quantum[16:9]});
+    j_quantum_pkts_r <= 8'(i_cfg.drr_quantum >> (10 + int'(c_mtu)));
+    j_cap_r <= 13'd1344 + (i_cfg.pace_200g ? 13'(c_rate >> 4) : 13'(c_rate >> 5));
+    j_rate_exp_r <= rate_exp;
+    j_sq_ci_inc_r <= c_sched.sq_ci + SQ_IDX_W'(1);
+    j_local_hi_inc_r <= i_wqe.local_addr[47:32] + 16'd1;
+    j_remote_hi_inc_r <= i_wqe.remote_addr[63:32] + 32'd1;
+    j_ring_idx_r <= ring_src & ring_mask;
+  end
+
+  // Stage 2: token balance, packets the deficit covers
+  logic [20:0] refill;
+  logic [TOKEN_W:0] balance_sum;
+  logic [7:0] deficit_pkts;
+  logic [7:0] lim_room;
+
+  assign refill = i_cfg.pace_200g ? j_refill_prod_r[27:7] : {1'b0, j_refill_prod_r[27:8]};
+  assign balance_sum = {1'b0, c_sched.tokens}
+                     + ((refill[20:TOKEN_W] != '0) ? {1'b0, {TOKEN_W{1'b1}}} : {1'b0, refill[TOKEN_W-1:0]});
+
+  always_comb begin
+    if (j_budget_r <= 0) begin
+      deficit_pkts = '0;
+    end else begin
+      deficit_pkts = 8'(j_budget_r[BUDGET_W-2:0] >> (1 + int'(c_mtu)));
+    end
+    if (i_op != OP_PICK) begin
+      lim_room = j_quantum_pkts_r;
+    end else if (j_room_r < {1'b0, deficit_pkts}) begin
+      lim_room = j_room_r[7:0];
+    end else begin
+      lim_room = deficit_pkts;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    j_total_r <= j_floor_r + pkts_t'(j_rem_r);
+    j_sent_r <= j_start_r - j_base_r;
+    j_retx_avail_r <= i_retx_piece.psn_end - j_start_r;
+    j_retx_done_r <= !psn_lt(j_start_r, i_retx_piece.psn_end);
+    j_balance_r <= (balance_sum > (TOKEN_W + 1)'(j_cap_r)) ? TOKEN_W'(j_cap_r) : balance_sum[TOKEN_W-1:0];
+    j_deficit_short_r <= (deficit_pkts == '0);
+    j_lim_room_r <= lim_room;
+    j_rate_index_r <= 7'((c_rate << (4'd15 - j_rate_exp_r)) >> 8);
+    j_last_tokens_r <= 10'((17'(j_last_len_r) * 17'd21 + 17'd127) >> 7);
+    j_last_units_r <= 4'((j_last_len_r + 13'(DEFICIT_BYTES - 1)) >> 9);
+    j_more_work_r <= (j_sq_ci_inc_r != c_sq_pi);
+    j_addr_r <= {c_sq_base + 36'(j_ring_idx_r[SQ_IDX_W-1:6]), j_ring_idx_r[5:0], 6'b0};
+  end
+
+  // Stage 3: bytes the tokens cover, product alone in its stage
+  logic [TOKEN_W-1:0] need;
+  logic [9:0] recip;
+
+  assign need = (TOKENS_PER_KB << c_mtu) + TOKEN_W'(1);
+
+  tsh_sched_recip u_recip (
+    .i_index(j_rate_index_r),
+    .o_value(recip)
+  );
+
+  always_ff @(posedge i_clk) begin
+    j_left_r <= j_total_r - j_sent_r[LEN_PKTS_W-1:0];
+    j_offset_r <= LEN_W'(j_sent_r) << (10 + int'(c_mtu));
+    j_token_bytes_r <= 16'((24'(j_balance_r) * 24'd195) >> 5);
+    j_tokens_short_r <= (j_balance_r < need);
+    j_shortfall_r <= 10'(need - j_balance_r);
+    j_recip_r <= recip;
+  end
+
+  // Stage 4: packet count and its charges, wake product alone in its stage.
+  // A packet that ends its WR is charged its own bytes, every other one a full
+  // MTU. A count cut short of the WR's end never holds its last packet, so
+  // both charges are formed at once and the fit picks one.
+  logic [PSN_W-1:0] avail;
+  logic [7:0] token_pkts;
+  logic [7:0] lim_tokens;
+  logic fits;
+  logic avail_last;
+  logic [7:0] avail_full;
+  logic [BUDGET_W-1:0] units_fit;
+  logic [BUDGET_W-1:0] units_cut;
+  logic [15:0] tokens_fit;
+  logic [15:0] tokens_cut;
+
+  assign avail = (i_op == OP_RETX) ? j_retx_avail_r : PSN_W'(j_left_r);
+  assign token_pkts = 8'(j_token_bytes_r >> (10 + int'(c_mtu)));
+  assign lim_tokens = (c_paced && i_op == OP_PICK && token_pkts < j_lim_room_r) ? token_pkts : j_lim_room_r;
+  assign fits = (avail[PSN_W-1:8] == '0) && (avail[7:0] <= lim_tokens);
+  assign avail_last = (j_left_r == pkts_t'(avail));
+  assign avail_full = avail[7:0] - 8'(avail_last);
+  assign units_fit = (BUDGET_W'(avail_full) << (1 + int'(c_mtu))) + (avail_last ? BUDGET_W'(j_last_units_r) : '0);
+  assign units_cut = BUDGET_W'(lim_tokens) << (1 + int'(c_mtu));
+  assign tokens_fit = (((16'(avail_full) << 7) + (16'(avail_full) << 5) + (16'(avail_full) << 3)) << c_mtu)
+                    + (avail_last ? 16'(j_last_tokens_r) : '0);
+  assign tokens_cut = ((16'(lim_tokens) << 7) + (16'(lim_tokens) << 5) + (16'(lim_tokens) << 3)) << c_mtu;
+
+  always_ff @(posedge i_clk) begin
+    j_fits_r <= fits;
+    j_count_r <= fits ? avail[7:0] : lim_tokens;
+    j_unit_charge_r <= fits ? units_fit : units_cut;
+    j_token_charge_r <= fits ? tokens_fit : tokens_cut;
+    j_wake_prod_r <= j_shortfall_r * j_recip_r;
+    j_bytes_left_r <= j_wqe_r.length - j_offset_r;
+    j_local_lo_r <= {1'b0, j_wqe_r.local_addr[31:0]} + {1'b0, j_offset_r};
+    j_remote_lo_r <= {1'b0, j_wqe_r.remote_addr[31:0]} + {1'b0, j_offset_r};
+  end
+
+  // Stage 5: the wake slot, needed only when the QP is pushed after the
+  // write-back
+  logic [19:0] wake_slots;
+
+  assign wake_slots = j_wake_prod_r >> ({1'b0, j_rate_exp_r} + (i_cfg.pace_200g ? 5'd4 : 5'd3));
+
+  always_ff @(posedge i_clk) begin
+    if (c_rate == '0 || wake_slots >= 20'(WAKE_SLOTS_MAX)) begin
+      j_wake_slots_r <= WAKE_SLOTS_MAX + WHEEL_W'(1);
+    end else begin
+      j_wake_slots_r <= WHEEL_W'(wake_slots) + WHEEL_W'(1);
+    end
+  end
+
+  // Stage 4 results used directly; the high address halves pick their carry
+  assign local_hi = j_local_lo_r[32] ? j_local_hi_inc_r : j_wqe_r.local_addr[47:32];
+  assign remote_hi = j_remote_lo_r[32] ? j_remote_hi_inc_r : j_wqe_r.remote_addr[63:32];
+
+
+  // Decision inputs
+  logic [TOKEN_W-1:0] need_tokens;
+
+  assign need_tokens = need;
+
+  always_comb begin
+    o_cap.rts = c_rts;
+    o_cap.sched = c_sched;
+    o_cap.sq_pi = c_sq_pi;
+    o_cap.acked = c_acked;
+    o_cap.rate = c_rate;
+    o_cap.path_idx = c_path_idx;
+    o_cap.mtu = c_mtu;
+    o_cap.ipv6 = c_ipv6;
+    o_cap.prio = c_prio;
+    o_cap.dest_qp = c_dest_qp;
+    o_cap.route = c_route;
+    o_cap.sport = c_sport;
+    o_cap.sq_base = c_sq_base;
+    o_cap.sq_log_size = c_sq_log_size;
+    o_cap.win_used = c_win_used;
+    o_cap.elapsed = c_elapsed;
+    o_cap.credit_ok = c_credit_ok;
+    o_cap.idle = c_idle;
+    o_cap.has_work = c_has_work;
+    o_cap.retx_behind = c_retx_behind;
+    o_cap.paced = c_paced;
+    o_cap.now = c_now;
+    o_cap.deficit = c_deficit;
+
+    o_job.wqe = j_wqe_r;
+    o_job.start = j_start_r;
+    o_job.sent = j_sent_r;
+    o_job.window_ok = j_window_ok_r;
+    o_job.budget = j_budget_r;
+    o_job.deficit_short = j_deficit_short_r;
+    o_job.tokens_short = j_tokens_short_r;
+    o_job.balance = j_balance_r;
+    o_job.fits = j_fits_r;
+    o_job.npkts = j_count_r;
+    o_job.sq_ci_inc = j_sq_ci_inc_r;
+    o_job.more_work = j_more_work_r;
+    o_job.addr = j_addr_r;
+    o_job.retx_done = j_retx_done_r;
+    o_job.bytes_left = j_bytes_left_r;
+    o_job.local_addr = {local_hi, j_local_lo_r[31:0]};
+    o_job.remote_addr = {remote_hi, j_remote_lo_r[31:0]};
+    o_job.need = need_tokens;
+    o_job.deficit_left = j_budget_r - budget_t'(j_unit_charge_r);
+    o_job.deficit_charged = c_deficit - budget_t'(j_unit_charge_r);
+    o_job.tokens_left = j_balance_r - TOKEN_W'(j_token_charge_r);
+    o_job.tokens_charged = (16'(c_sched.tokens) > j_token_charge_r)
+                         ? c_sched.tokens - TOKEN_W'(j_token_charge_r) : '0;
+    o_job.park_fold = (c_elapsed[11:10] != 2'b00);
+    o_job.wake_slots = j_wake_slots_r;
+  end
+
+endmodule
