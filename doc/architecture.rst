@@ -717,8 +717,8 @@ scheduler group of the context has no bits to spare for it. Of its 128 bits, 100
 read by other units at their full width (next_psn, sq_ci, wr_psn, wr_active,
 slot_valid, imm_started, list, token_time and last_job_npkts), and slot and tokens use
 all of theirs. So context byte 79 keeps deficit bits 17:16 and a valid bit, and bits
-15:0 sit in a scheduler RAM of 1,024 x 16 words, which tiles into the same four
-512 x 8 macros as the link RAM. The RAM is never swept. A context whose valid bit is
+15:0 sit in a scheduler RAM of 1,024 x 16 words, four more 512 x 8 macros tiled like
+the link RAM. The RAM is never swept. A context whose valid bit is
 clear (every context after the reset sweep and after RESET) reads a deficit of 0, and
 every write of the deficit sets the bit. The RAM is read with the context request of a
 pick or resend, whose response carries byte 79, and it is written in the decision
@@ -727,44 +727,65 @@ cycle, so one port serves both.
 Reading ahead
 ~~~~~~~~~~~~~
 
-A QP whose WRs end often must not lose turns while its next WQE is read, so the
-scheduler reads up to two WQEs ahead of the one in use. The QP's chain of slots is kept
-in flops per new-data slot (56 entries): the next slot, a done flag for a WR that is
-fully issued, and, in the entry of the slot that the context names (the head), the
-count of read-ahead WQEs that have landed and the count issued. A pick that sends a job
-also issues one read-ahead when fewer than two are issued, the ring holds a WR beyond
-those, the new-data fetch register is free and ``tsh_wqe`` has at least 16 free
-new-data slots. The reserve of 16 keeps read-ahead from taking the slots that QPs on
-the fetch queue need. A read-ahead result comes back as a fetch result marked as such.
-If the QP still holds its head slot and the index is the one expected next, the slot is
-linked at the end of the chain in the flops and the lock is released with mask 0.
+A QP whose WRs end often must not lose its turn while its next WQE is read, so the
+scheduler reads up to three WQEs ahead of the one in use. The QP's chain of slots is
+kept in flops per new-data slot (56 entries): the next slot, a done flag for a WR that
+is fully issued, and, in the entry of the slot that the context names (the head), the
+count of read-ahead WQEs that have landed, the count issued, the chain's last slot, a
+release flag and a turn-open flag. A pick that sends a job of an unpaced QP also issues
+one read-ahead when fewer than three are issued, the ring holds a WR beyond those, the
+new-data fetch register is free and ``tsh_wqe`` has at least 16 free new-data slots.
+The reserve of 16 keeps read-ahead from taking the slots that QPs on the fetch queue
+need. Paced QPs read no WQE ahead, because most of their jobs end in a park, which gives
+the slots back. A read-ahead result comes back as a fetch result marked as such, and
+its op locks the context. If the QP is in RTS, still holds its head slot and the index
+is the one expected next, the slot is linked at the end of the chain in the flops.
 Otherwise the slot is freed.
 
-When a job ends its WR, sq_ci advances and the chain decides what follows:
+A job takes at most the quantum's worth of full packets, like a resend job, so the
+migration budget under Loss recovery and failover is unchanged. What the turn has left
+is spent in further jobs. A QP whose turn goes on is put back at the head of the ready
+list with the turn-open flag set, and a pick of a QP with that flag adds no quantum.
+The turn goes on while the deficit left covers one full packet and the job stopped at
+the quantum or at the end of a WR. When a job ends its WR, sq_ci advances and the chain
+decides what follows:
 
 * With a landed WQE, the next slot becomes the head, the finished slot is freed, and
-  the turn goes on. The sequencer starts another pick of the same QP at once, which
-  adds no quantum.
+  the turn goes on.
 * With a read-ahead in flight but none landed, the finished slot stays as the head,
   marked done, and the QP waits off the lists (list code of the fetch queue, not
-  linked). Its landing makes the new slot the head and puts the QP at the tail of the
-  ready list with its deficit.
+  linked). Its landing makes the new slot the head and puts the QP back at the head of
+  the ready list, with its turn still open if it was, so the wait costs no turn.
 * With nothing read ahead and more WRs posted, the slot is freed and the QP goes to the
-  fetch queue.
+  fetch queue. Its deficit carries.
 * With no WR left, the QP leaves the lists and its deficit is cleared.
 
-A QP that gives its slots back (window or credit short, parked, flushed, or out of RTS)
-frees its whole chain through a free queue that hands ``tsh_wqe`` one slot a cycle. If
-a read-ahead is still in flight the chain is only marked for release, slot_valid stays
-set, and the last landing frees every slot and clears slot_valid. A wake of a QP whose
-chain is marked for release cancels the release. A QP on the ready list holds at most
-three new-data slots, and paused QPs issue no read-ahead.
+Every pick, landing and wake checks the QP state under its lock. One that finds the QP
+out of RTS does what the flush op does (list code 0, slots given back, deficit cleared)
+and issues no job or fetch. A QP that gives its slots back (window or credit short,
+parked, flushed, or out of RTS) frees its whole chain through a free queue that hands
+``tsh_wqe`` one slot a cycle. If a read-ahead is still in flight the chain is only
+marked for release, slot_valid stays set, and the last landing frees every slot and
+clears slot_valid. A landing that finds the QP out of RTS frees the chain in any case.
+A wake of a QP in RTS whose chain is marked for release cancels the release. A QP on
+the ready list holds at most four new-data slots, and a paused pick issues no
+read-ahead.
+
+The read-ahead keeps a QP at its fair share while three WQE reads cover it:
+3 x WR bytes / 1.2 us must exceed the share. With WRs of 1 to 8 KB (4.5 KB on average)
+that is 90 Gb/s, so such QPs keep their share beside any number of QPs with long WRs.
+With 1 KB WRs it is 20 Gb/s. The reserve also bounds how many QPs read ahead at once:
+heads and read-ahead slots together stay within 40, so fairness across WR ends holds
+for up to 10 backlogged QPs with short WRs. Beyond that the short-WR QPs send about
+one WR per WQE read time.
 
 *Example.* Quantum 6,000, MTU 1,024, a QP with WRs of 2,500 bytes and a deficit of 700.
 Its turn makes the budget 6,700. The first job sends 3 packets (2,500 bytes) and ends
-the WR with 4,200 left. The next WQE has landed, so the continuation sends 3 more
-packets and leaves 1,700. The third WQE is still in flight, so the QP waits off the
-lists with 1,700 and rejoins the ready list when the read lands.
+the WR with 4,200 left. The next WQE has landed, so the QP goes back to the head of the
+ready list and its next pick sends 3 more packets without a new quantum, leaving 1,700.
+The third WQE is still in flight, so the QP waits off the lists. When the read lands it
+returns to the head and sends one packet of the third WR (1,024 bytes), leaving 676,
+which is less than a full packet, so it goes to the tail of the ready list.
 
 Job pipeline
 ~~~~~~~~~~~~
@@ -817,15 +838,19 @@ A wake costs three context accesses (the fetch, its result and the pick that sen
 parks again) for every 4 KB. With 256 QPs at rate 0x00C0 and MTU 1,024 (150 Gb/s
 together) that is about 14 million accesses a second, a third of what the sequencer
 serves, where one park per packet and four accesses a wake had needed more than the
-clock allows. A parked QP gives its WQE slots back, like a QP blocked on window, so
+clock allows. The wakes also need 4.6 million WQE reads a second of the 6.7 million that
+8 read tags give at 1.2 us, since paced QPs read no WQE ahead. A parked QP gives its WQE
+slots back, like a QP blocked on window, so
 its WQE is read again when it wakes. We tried letting QPs parked for a slot or two keep
 theirs, but a slot held on the wheel can be the one that a waiting new-data fetch
 needs, while that fetch holds up the wake queue that would return it, and with 256
 paced QPs that loop closed. The bucket cap of 8 KB plus two slots of refill is the same
 at every MTU and leaves 4 KB above the wake target, so the wait for a turn after a wake
 costs no tokens unless it is longer than 4 KB of the QP's rate (56 us at 0x00C0). A QP
-woken with nothing outstanding starts from one full packet, because its stamp may be
-older than the 12-bit time reaches.
+that a doorbell or an ACK wakes with nothing outstanding starts from one full packet,
+because its stamp may be older than the 12-bit time reaches. A QP that comes off the
+wheel keeps its refilled bucket, because parking keeps its stamp within the 12-bit
+span (a stamp 1,024 ticks old is moved when the QP is parked again).
 
 The wait in slots is the shortfall times the reciprocal of the rate. The rate is
 normalized to an 8-bit mantissa m and an exponent, the 128-entry table
@@ -856,9 +881,10 @@ writes list code 0, gives its slots back (or marks the chain for release) and cl
 its deficit. Its link stays where it was and is dropped when reached. A 1,024-bit
 linked vector marks every QP that is threaded in a list or bucket, set at each push and
 cleared at each pop, and a QP whose bit is set is masked out of the wake search. So a
-stale link is never overwritten, and a QP that is reset and opened again while its old
-link still waits on the wheel has its first wake held until that slot comes round, up
-to 127.5 us. ERROR to RESET of a parked QP no longer waits for its wheel slot.
+stale link is never overwritten. A QP that is reset and opened again while its old link
+is still threaded has its first wake held until the link is reached: at its wheel slot
+(at most 127.5 us), at the head of the ready list (at most one round of the list) or at
+the head of the fetch queue. ERROR to RESET no longer waits for any of these.
 
 Rate control
 ~~~~~~~~~~~~

@@ -4,7 +4,8 @@ Design review
 The architecture was reviewed before any RTL by reviewers who had no part in it and
 worked only from the requirements and the plan. They worked concrete cases through the
 plan and recomputed its budgets. A second reading of the plan added cases 12 to 17, and the protocol models (``doc/protocol_models.rst``) added cases 18 and 19.
-Cases 20 to 25 come from a review of the later recovery and migration rules.
+Cases 20 to 25 come from a review of the later recovery and migration rules, and cases
+26 to 34 from a review of the scheduler's read-ahead, exact deficit and wake rules.
 Each row gives the failing case, its severity, the fix now in the design, and the test
 or run that covers it. "No test yet" means exactly that.
 
@@ -228,6 +229,72 @@ or run that covers it. "No test yet" means exactly that.
      - Not fixed. Counting every probe makes a credit-blocked QP survive one lost answer
        fewer, which case 19 and its test rule out.
      - ``case_probe_retry`` (the rule that causes the delay)
+   * - 26
+     - The scheduler's deficit RAM, the rate ceilings and the transmit job queue, each
+       within budget alone, come to 160.53 KB together (161.15 KB on the measured base).
+     - high
+     - The job queue moves to flops. The deficit RAM (1,024 x 16, 2 KB) and the ceiling
+       RAM stay, for 159.27 KB by the table.
+     - ``make synth`` after the merge (not run on this branch)
+   * - 27
+     - A doorbell or ACK wake of a flushed QP cancels the release that the flush marked
+       while a read-ahead was in flight, so the chain is never freed and ERROR to RESET
+       is refused for ever.
+     - high
+     - Only a wake of a QP in RTS cancels a release, and a landing frees the chain
+       whenever the QP is not in RTS.
+     - ``sched`` unit test (flush while a read-ahead is in flight)
+   * - 28
+     - A continuation pick after the path manager writes ERROR issues a job, which is
+       appended after the in-flight flush walk, so flush_done is never set.
+     - high
+     - Every pick, landing and wake checks RTS under its lock and, out of RTS, does what
+       the flush op does and issues nothing. The pick already checked, and the rule is
+       now written down for every op.
+     - ``sched`` unit test (flush of a QP in its turn)
+   * - 29
+     - A carried deficit of up to the quantum plus an MTU lets one job reach twice the
+       quantum, which overruns the migration resend budget.
+     - high
+     - A job takes at most the quantum's worth of full packets, and the rest of the turn
+       is spent in further jobs.
+     - ``sched`` unit test (deficit carry)
+   * - 30
+     - With two WQEs read ahead and the turn ending when the chain runs dry, a QP with
+       4 KB WRs gets 8 KB a round against 64 KB, and with more than 40 heads no QP
+       reads ahead.
+     - medium
+     - Three WQEs are read ahead, and a QP whose chain runs dry keeps its turn and
+       returns to the head of the ready list when the read lands. The text states the
+       WR sizes and QP counts for which the share holds.
+     - ``sched_drr_fair``, ``sched_drr_fair_q4096``, ``sched_drr_fair_loss`` and the
+       mixed WR size test
+   * - 31
+     - A paced QP that comes off the wheel with nothing outstanding restarts from one
+       packet of tokens and sends a quarter of its rate.
+     - medium
+     - Only a doorbell or ACK wake restarts the bucket, as the RTL already did. A QP
+       off the wheel keeps its refill.
+     - ``sched_pace_256``, ``sched_pace_200g``, ``sched_pace_100g``
+   * - 32
+     - Every wake of a paced QP also reads a WQE ahead, which is freed at the park, so
+       256 paced QPs need 9.2 million WQE reads a second against 6.7 million.
+     - medium
+     - Paced QPs read no WQE ahead, so the wakes need 4.6 million reads a second.
+     - ``sched_pace_256``
+   * - 33
+     - The 127.5 us hold on a reopened QP's first wake holds only for a link on the
+       wheel. A link on the ready list is reached after up to one round of the list.
+     - medium
+     - The bound now names the wheel slot, a round of the ready list and the fetch
+       queue. ERROR to RESET does not wait for any of them.
+     - No test yet
+   * - 34
+     - The text puts the deficit words into the link RAM's macros, which have 6 spare
+       bits a word, while the RAM table adds four macros.
+     - low
+     - The text now says four more macros.
+     - None needed
 
 Every covering test above passes. Cases 21, 24 and 25 are not fixed, or fixed only in
 part, and stand among the README's known issues.

@@ -993,17 +993,20 @@ QPs with work wait in one ready list and are served in deficit round robin. Each
 has a deficit in payload bytes. A turn comes when the QP reaches the head of the list
 and can send. The turn adds the quantum, DRR_QUANTUM (at least 4,096 bytes), and jobs
 then take whole packets while their payload fits the deficit. Every packet but the
-last of a WR is charged the MTU, and the last one its own payload. A turn goes on from
-one WR into the next while the deficit lasts and the next WR's WQE has been read. It
-stops at the deficit, the window, the token bucket of a paced QP, a pause, or a next
-WQE that is still being read. What is left carries to the QP's next turn, up to the
-quantum plus the MTU minus 1. A QP that leaves the ready list because its last posted
-WR is done loses its deficit.
+last of a WR is charged the MTU, and the last one its own payload. A job holds at most
+the quantum's worth of full packets and never crosses the end of a WR, and the turn
+goes on in further jobs, from one WR into the next, while the deficit covers a full
+packet. A turn whose next WQE is still being read resumes when the read lands, ahead
+of every other QP. A turn stops at the deficit, the window, the token bucket of a paced
+QP or a pause. What is left carries to the QP's next turn, up to the quantum plus the
+MTU minus 1. A QP that leaves the ready list because its last posted WR is done loses
+its deficit.
 
 For example, with MTU 4,096 and the default quantum of 65,536 bytes, a QP with a
 deficit of 300 bytes sends 16 packets from a long WR and keeps 300 bytes. If its WR had
 10,000 bytes left (two full packets and 1,808 bytes), the turn would send those 3
-packets for 10,000 bytes and go on into the next WR with 55,836 bytes.
+packets for 10,000 bytes and go on into the next WR with 55,836 bytes, which is 13 more
+packets.
 
 Lost packets are resent ahead of new data, without waiting for a turn, and each resend
 job is charged to the deficit in the same way. A resend job is at most the quantum's
@@ -1015,8 +1018,10 @@ of the ready list, beyond the one debt floor.
 
 A backlogged QP's payload over n turns is within one quantum plus one MTU of n quanta,
 whatever the lengths of its WRs, as long as its WQEs are read as fast as it sends them.
-The engine reads up to two WQEs of a QP ahead of the one it sends, so a QP whose WRs are
-short against one WQE read time can still lose turns while it waits for a WQE.
+The engine reads up to three WQEs of an unpaced QP ahead of the one it sends, while at
+least 16 of the 56 new-data WQE slots are free. So a QP keeps its share when three WRs
+per WQE read time (about 1.2 us at 1 us memory latency) cover it, for example 90 Gb/s
+with WRs of 1 to 8 KB, and up to about 10 QPs with short WRs can be backlogged at once.
 
 A QP that cannot send when it is reached keeps what the table says. Send CQEs are
 reserved when the doorbell is taken, so no QP waits for CQ space in the scheduler.
@@ -1044,17 +1049,19 @@ reserved when the doorbell is taken, so no QP waits for CQ space in the schedule
      - tail of the ready list
      - quantum added and kept
      - kept
-   * - Job sent, WR not finished
+   * - Job sent, WR not finished, deficit below a full packet
      - tail of the ready list, or parked if paced and the bucket is left short of one
        full packet
      - carried
      - charged
-   * - Job sent, WR finished, next WQE read
-     - the turn goes on into the next WR
+   * - Job sent at the quantum or at the end of a WR, next WQE read, deficit covers a
+       full packet
+     - head of the ready list, the turn going on
      - carried, no quantum added
      - charged
    * - Job sent, WR finished, next WQE not yet read
-     - tail of the ready list once the WQE is read
+     - off the lists, then back at the head of the ready list once the WQE is read,
+       the turn going on
      - carried
      - charged
    * - Job sent, last posted WR finished
