@@ -34,6 +34,8 @@ module tsh_wqe
   output logic              o_r_ready,
   input  mem_r_t            i_r,
 
+  output logic              o_ahead_room,
+
   output logic              o_err_valid,
   input  logic              i_err_ready,
   output err_req_t          o_err,
@@ -45,6 +47,7 @@ module tsh_wqe
   localparam int WQE_W = $bits(wqe_t);
   localparam int OUT_DEPTH = 2;
   localparam logic [LEN_W-1:0] MAX_LENGTH = 32'h8000_0000;
+  localparam int AHEAD_RESERVE = 16;
 
   typedef logic [WQE_SLOTS-1:0] slot_vec_t;
 
@@ -54,6 +57,7 @@ module tsh_wqe
     logic [SQ_IDX_W-1:0] sq_idx;
     logic retx;
     logic urgent;
+    logic ahead;
   } pending_t;
 
   // Slot pools
@@ -172,6 +176,7 @@ module tsh_wqe
   assign pend_push_data.sq_idx = i_fetch.sq_idx;
   assign pend_push_data.retx = i_fetch.retx;
   assign pend_push_data.urgent = i_fetch.urgent;
+  assign pend_push_data.ahead = i_fetch.ahead;
 
   tsh_fifo #(
     .WIDTH($bits(pending_t)),
@@ -264,6 +269,7 @@ module tsh_wqe
   assign done_push_data.sq_idx = parse_req_r.sq_idx;
   assign done_push_data.retx = parse_req_r.retx;
   assign done_push_data.urgent = parse_req_r.urgent;
+  assign done_push_data.ahead = parse_req_r.ahead;
   assign done_push_data.status = parse_status_r;
 
   assign err_push_data.qp = parse_req_r.qp;
@@ -323,6 +329,19 @@ module tsh_wqe
       free_nxt[i_slot_free_slot] = 1'b1;
     end
   end
+
+  // Read-ahead room, a cycle late, which the reserve covers
+  logic ahead_room_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ahead_room_r <= 1'b0;
+    end else begin
+      ahead_room_r <= ($countones(free_r[NEW_SLOTS-1:0]) >= AHEAD_RESERVE);
+    end
+  end
+
+  assign o_ahead_room = ahead_room_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
