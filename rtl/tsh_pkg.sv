@@ -182,11 +182,12 @@ package tsh_pkg;
     qp_state_e state;
   } ctx_db_t;
 
-  // Scheduler. The deficit counts DEFICIT_BYTES units and tokens count
-  // 128/21 bytes each.
+  // Scheduler. The deficit counts payload bytes plus DEFICIT_BIAS, and tokens
+  // count 128/21 bytes each.
   localparam int TOKEN_W = 14;
-  localparam int DEFICIT_W = 8;
-  localparam int DEFICIT_BYTES = 512;
+  localparam int DEFICIT_W = 18;
+  localparam int DEFICIT_HI_W = 2;
+  localparam int DEFICIT_BIAS = 65536;
 
   typedef struct packed {
     logic [PSN_W-1:0] next_psn;
@@ -202,8 +203,13 @@ package tsh_pkg;
     logic [7:0] last_job_npkts;
   } ctx_sched_t;
 
-  // Scheduler bits in the last context byte, written with the scheduler group
-  typedef struct packed {logic signed [DEFICIT_W-1:0] deficit;} ctx_sched_ext_t;
+  // Scheduler bits in the last context byte, written with the scheduler group.
+  // The deficit's low bits sit in the scheduler's own RAM.
+  typedef struct packed {
+    logic [4:0] rsvd;
+    logic deficit_valid;
+    logic [DEFICIT_HI_W-1:0] deficit_hi;
+  } ctx_sched_ext_t;
 
   // In-flight tracker
   typedef struct packed {
@@ -435,6 +441,7 @@ package tsh_pkg;
     logic [SQ_IDX_W-1:0] sq_idx;
     logic retx;
     logic urgent;
+    logic ahead;
   } fetch_req_t;
 
   typedef struct packed {
@@ -443,6 +450,7 @@ package tsh_pkg;
     logic [SQ_IDX_W-1:0] sq_idx;
     logic retx;
     logic urgent;
+    logic ahead;
     status_e status;
   } fetch_done_t;
 

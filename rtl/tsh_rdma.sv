@@ -132,6 +132,7 @@ module tsh_rdma
   logic fetch_ready;
   fetch_req_t fetch;
   logic fetched_valid;
+  logic ahead_room;
   logic fetched_ready;
   fetch_done_t fetched;
   logic slot_rd_valid;
@@ -390,6 +391,7 @@ module tsh_rdma
     .i_fetched_valid(fetched_valid),
     .o_fetched_ready(fetched_ready),
     .i_fetched(fetched),
+    .i_ahead_room(ahead_room),
     .o_slot_rd_valid(slot_rd_valid),
     .o_slot_rd_slot(slot_rd_slot),
     .i_slot_rd_data(slot_rd_data),
@@ -429,6 +431,7 @@ module tsh_rdma
     .i_r_valid(wqe_r_valid),
     .o_r_ready(wqe_r_ready),
     .i_r(wqe_r),
+    .o_ahead_room(ahead_room),
     .o_err_valid(err_valid[ERR_SRC_WQE]),
     .i_err_ready(err_ready[ERR_SRC_WQE]),
     .o_err(err[ERR_SRC_WQE]),

@@ -8,8 +8,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/sched/tsh_sched_job.sv" -match "*'i_time
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sched/tsh_sched*.sv" -match "*'i_ctx*'*"
 // The QP of a fetch result is taken at the start of the op; the result's own copy is not read again.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sched/tsh_sched.sv" -match "*'fetched_r'*"
-// The decision reads only the captured fields that its op needs.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/sched/tsh_sched.sv" -match "*'cap'*"
 // Refill keeps whole tokens; the fraction below one token is dropped.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sched/tsh_sched_job.sv" -match "*'j_refill_prod_r'*"
 // The job pipeline reads the PSN fields of the head resend piece only.
@@ -20,3 +18,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/sched/tsh_sched_retx.sv" -match "*'i_pro
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sched/tsh_sched_retx.sv" -match "*'i_fetched'*"
 // A flush only wakes the QP so it can return its slot; its status is not needed here.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sched/tsh_sched.sv" -match "*'i_flush'*"
+// The decision reads only the captured fields, sizing results, piece fields and fetch result fields that its ops need.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sched/tsh_sched_decide.sv" -match "*'i_cap'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sched/tsh_sched_decide.sv" -match "*'i_job'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sched/tsh_sched_decide.sv" -match "*'i_piece'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sched/tsh_sched_decide.sv" -match "*'fetched_r'*"

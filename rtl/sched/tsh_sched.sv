@@ -1,10 +1,10 @@
-// Scheduler. QPs wait in one of three kinds of list threaded through a single
-// link RAM: the fetch queue (no WQE slot yet), the DRR ready list and the
-// buckets of the pacing wheel; the context's list field says which, so a stale
-// link is skipped when reached. One sequencer serves wakes, fetch results,
-// fetches, picks and retransmit pieces, each under its own context access, and
-// a pick or a resend runs through a four-stage pipeline that sizes the job by
-// deficit, tokens and window before the context is written back.
+// Scheduler. QPs wait in lists threaded through one link RAM: the fetch queue
+// (no WQE slot yet), the DRR ready list, the buckets of the pacing wheel and
+// the wake queue; the context's list field says which, so a stale link is
+// skipped when reached. One sequencer serves wheel slots, fetch results,
+// resends, picks, flushes, pending wakes and fetches, each under its own
+// context access, and applies each op's decision to the lists, the read-ahead
+// chains, the deficit RAM and the outputs.
 module tsh_sched
   import tsh_pkg::*;
   import tsh_sched_pkg::*;
@@ -47,6 +47,7 @@ module tsh_sched
   input  logic              i_fetched_valid,
   output logic              o_fetched_ready,
   input  fetch_done_t       i_fetched,
+  input  logic              i_ahead_room,
 
   output logic              o_slot_rd_valid,
   output logic [SLOT_W-1:0] o_slot_rd_slot,
@@ -70,14 +71,12 @@ module tsh_sched
   output cnt_vec_t          o_cnt
 );
 
-
   localparam int OUT_DEPTH = 2;
   localparam int JOB_STAGES = 4;
   localparam int CTRL_STAGES = 2;
   localparam int LOCK_CYCLES = 8;
-  localparam logic signed [BUDGET_W-1:0] DEFICIT_CARRY_MAX = 7;
-  localparam logic signed [BUDGET_W-1:0] DEFICIT_FLOOR = -128;
-
+  localparam int PARK_STAGES = 3;
+  localparam int DEFICIT_LO_W = DEFICIT_W - DEFICIT_HI_W;
 
   typedef enum logic [2:0] {
     S_IDLE,
@@ -89,18 +88,13 @@ module tsh_sched
     S_PUSH
   } state_e;
 
-  typedef enum logic [1:0] {
-    PUSH_NONE,
-    PUSH_FETCH,
-    PUSH_READY,
-    PUSH_WHEEL
-  } push_e;
-
-  typedef struct packed {
-    logic [QP_W-1:0] head;
-    logic [QP_W-1:0] tail;
-    logic nonempty;
-  } list_t;
+  // Lists
+  logic ready_nonempty;
+  logic [QP_W-1:0] ready_head;
+  logic fetch_nonempty;
+  logic [QP_W-1:0] fetch_head;
+  logic wheel_due;
+  logic push_go;
 
   // Sequencer
   state_e state_r;
@@ -109,27 +103,11 @@ module tsh_sched
   logic [QP_W-1:0] qp_r;
   logic lock_r;
   logic [2:0] stage_r;
+  logic [1:0] post_r;
   logic pick_turn_r;
   logic retx_paused_r;
   logic run_r;
 
-  // Lists
-  list_t fetch_list_r;
-  list_t wake_list_r;
-  logic [QP_W-1:0] fetch_head;
-  list_t ready_list_r;
-  logic pop_apply_r;
-  logic pop_ready_r;
-  logic pop_wake_r;
-  logic wake_turn_r;
-  logic fetch_from_wake;
-
-  // Link RAM
-  logic link_en;
-  logic link_we;
-  logic [QP_W-1:0] link_addr;
-  logic [QP_W-1:0] link_wdata;
-  logic [QP_W-1:0] link_rdata;
 
   // Op starts
   logic start_splice;
@@ -138,7 +116,6 @@ module tsh_sched
   logic start_piece;
   logic start_probe;
   logic start_wake;
-  logic start_ack_wake;
   logic start_flush;
   logic start_fetch;
   logic start_pick;
@@ -146,51 +123,25 @@ module tsh_sched
   logic can_pick;
   logic can_fetch;
   logic fetched_retx_fire;
+  logic wake_valid;
+  logic [QP_W-1:0] wake_qp;
 
   // Captured request
-  fetch_done_t fetched_r;
   retx_entry_t piece_r;
 
-  // Context capture and job pipeline
+  // Context capture, job pipeline, chain and decision
   sched_cap_t cap;
   sched_job_t job;
-  logic [1:0] list_now;
-  logic c_rts;
-  logic c_has_work;
-
-  // Decision
-  ctx_mask_t dec_mask;
-  ctx_sched_t dec_sched;
-  push_e dec_push;
-  logic dec_job;
-  tx_job_t dec_job_data;
-  logic dec_append;
-  logic dec_arm;
-  logic dec_slot_free;
-  logic [SLOT_W-1:0] dec_slot_free_slot;
-  logic dec_fetch;
-  fetch_req_t dec_fetch_data;
-  logic dec_retx_pop;
-  logic dec_retx_advance;
-  logic dec_pending_push;
-  logic dec_paused;
-
-  ctx_sched_ext_t dec_ext;
+  chain_t chain;
+  decision_t dec;
+  logic [DEFICIT_LO_W-1:0] deficit_lo;
 
   ctx_mask_t wr_mask_r;
   ctx_sched_t wr_sched_r;
   ctx_sched_ext_t wr_ext_r;
   push_e push_r;
+  logic push_head_r;
 
-  // Pacing wheel
-  logic wheel_due;
-  logic wheel_due_nonempty;
-  logic [QP_W-1:0] wheel_due_head;
-  logic [QP_W-1:0] wheel_due_tail;
-  logic [WHEEL_W-1:0] wheel_now;
-  logic wheel_park_nonempty;
-  logic [QP_W-1:0] wheel_park_tail;
-  logic [WHEEL_W-1:0] park_slot;
 
   // Outputs
   logic job_valid_r;
@@ -201,8 +152,6 @@ module tsh_sched
   fetch_req_t urgent_fetch_r;
   logic retx_fetch_valid_r;
   fetch_req_t retx_fetch_r;
-  logic slot_free_valid_r;
-  logic [SLOT_W-1:0] slot_free_slot_r;
   logic append_push_ready;
   logic arm_push_ready;
   append_req_t append_data;
@@ -220,15 +169,9 @@ module tsh_sched
 
   // Op selection
   assign work_enable = run_r && i_cfg.enable && !i_cfg.quiesce;
-  assign can_pick = work_enable && ready_list_r.nonempty && !job_valid_r
+  assign can_pick = work_enable && ready_nonempty && !job_valid_r
                  && append_push_ready && arm_push_ready;
-  assign can_fetch = work_enable && (fetch_list_r.nonempty || wake_list_r.nonempty) && !fetch_valid_r;
-
-  // When both queues wait, fetches alternate between them, so a QP back from
-  // the wheel waits behind at most one fetch-queue QP for each wake-queue QP
-  // ahead of it, and the fetch queue is never held up for longer than that.
-  assign fetch_from_wake = wake_list_r.nonempty && (!fetch_list_r.nonempty || wake_turn_r);
-  assign fetch_head = fetch_from_wake ? wake_list_r.head : fetch_list_r.head;
+  assign can_fetch = work_enable && fetch_nonempty && !fetch_valid_r;
 
   always_comb begin
     start_splice = 1'b0;
@@ -237,7 +180,6 @@ module tsh_sched
     start_piece = 1'b0;
     start_probe = 1'b0;
     start_wake = 1'b0;
-    start_ack_wake = 1'b0;
     start_flush = 1'b0;
     start_fetch = 1'b0;
     start_pick = 1'b0;
@@ -257,13 +199,10 @@ module tsh_sched
         start_piece = 1'b1;
       end else if (pick_turn_r && can_pick) begin
         start_pick = 1'b1;
-      end else if (i_wake_valid) begin
-        start_wake = 1'b1;
-      end else if (i_ack_wake_valid) begin
-        start_ack_wake = 1'b1;
       end else if (i_flush_valid) begin
         start_flush = 1'b1;
-        start_ack_wake = 1'b1;
+      end else if (wake_valid) begin
+        start_wake = 1'b1;
       end else if (can_fetch) begin
         start_fetch = 1'b1;
       end else if (can_pick) begin
@@ -272,19 +211,22 @@ module tsh_sched
     end
   end
 
-  // A paused retransmit piece stays at the head, so new data gets the next turn.
-  assign o_wake_ready = start_wake;
-  assign o_ack_wake_ready = start_ack_wake && !start_flush;
+  // Wakes are only recorded, so both wake ports are ready out of reset. A
+  // paused retransmit piece stays at the head, so new data gets the next turn.
+  assign o_wake_ready = run_r;
+  assign o_ack_wake_ready = run_r;
   assign o_flush_ready = start_flush;
   assign o_piece_ready = start_piece || start_probe;
   assign o_fetched_ready = start_fetched || fetched_retx_fire;
 
   // Sequencer
+  assign push_go = (state_r == S_PUSH) && !(push_r == PUSH_WHEEL && post_r != 2'(PARK_STAGES));
+
   always_comb begin
     state_nxt = state_r;
     case (state_r)
       S_IDLE: begin
-        if (start_fetched || start_retx || start_piece || start_wake || start_ack_wake
+        if (start_fetched || start_retx || start_piece || start_wake || start_flush
             || start_fetch || start_pick) begin
           state_nxt = S_REQ;
         end
@@ -309,7 +251,7 @@ module tsh_sched
         if (lock_r && !i_ctx_wr_ready) begin
           state_nxt = S_CTX_WR;
         end else begin
-          state_nxt = (dec_push != PUSH_NONE) ? S_PUSH : S_IDLE;
+          state_nxt = (dec.push != PUSH_NONE) ? S_PUSH : S_IDLE;
         end
       end
       S_CTX_WR: begin
@@ -317,7 +259,11 @@ module tsh_sched
           state_nxt = (push_r != PUSH_NONE) ? S_PUSH : S_IDLE;
         end
       end
-      S_PUSH: state_nxt = S_IDLE;
+      S_PUSH: begin
+        if (push_go) begin
+          state_nxt = S_IDLE;
+        end
+      end
       default: state_nxt = S_IDLE;
     endcase
   end
@@ -328,13 +274,14 @@ module tsh_sched
       op_r <= OP_WAKE;
       lock_r <= 1'b0;
       stage_r <= '0;
+      post_r <= '0;
       pick_turn_r <= 1'b1;
       retx_paused_r <= 1'b0;
       run_r <= 1'b0;
     end else begin
-      if (state_r == S_DECIDE && op_r == OP_RETX && dec_paused && !dec_retx_pop) begin
+      if (state_r == S_DECIDE && op_r == OP_RETX && dec.paused && !dec.retx_pop) begin
         retx_paused_r <= 1'b1;
-      end else if (start_splice || start_pick || start_wake || start_ack_wake || start_fetch
+      end else if (start_splice || start_pick || start_wake || start_flush || start_fetch
                    || start_fetched || start_piece || start_probe) begin
         retx_paused_r <= 1'b0;
       end
@@ -345,6 +292,11 @@ module tsh_sched
       end else if (state_r == S_STAGE) begin
         stage_r <= stage_r + 3'd1;
       end
+      if (state_r == S_DECIDE) begin
+        post_r <= 2'd1;
+      end else if (post_r != 2'(PARK_STAGES)) begin
+        post_r <= post_r + 2'd1;
+      end
       if (start_fetched) begin
         op_r <= OP_FETCHED;
         lock_r <= 1'b1;
@@ -354,8 +306,11 @@ module tsh_sched
       end else if (start_piece) begin
         op_r <= OP_PIECE;
         lock_r <= 1'b0;
-      end else if (start_wake || start_ack_wake) begin
+      end else if (start_wake) begin
         op_r <= OP_WAKE;
+        lock_r <= 1'b1;
+      end else if (start_flush) begin
+        op_r <= OP_FLUSH;
         lock_r <= 1'b1;
       end else if (start_fetch) begin
         op_r <= OP_FETCH;
@@ -366,7 +321,7 @@ module tsh_sched
       end
       if (start_pick) begin
         pick_turn_r <= 1'b0;
-      end else if (start_wake || start_ack_wake || start_fetch || start_fetched) begin
+      end else if (start_wake || start_flush || start_fetch || start_fetched) begin
         pick_turn_r <= 1'b1;
       end
     end
@@ -375,7 +330,6 @@ module tsh_sched
   always_ff @(posedge i_clk) begin
     if (start_fetched) begin
       qp_r <= i_fetched.qp;
-      fetched_r <= i_fetched;
     end
     if (start_retx) begin
       qp_r <= retx_next_qp;
@@ -392,156 +346,56 @@ module tsh_sched
       piece_r.psn_end <= i_piece.psn + PSN_W'(i_piece.npkts);
     end
     if (start_wake) begin
-      qp_r <= i_wake_qp;
+      qp_r <= wake_qp;
     end
-    if (start_ack_wake) begin
-      qp_r <= start_flush ? i_flush.qp : i_ack_wake_qp;
+    if (start_flush) begin
+      qp_r <= i_flush.qp;
     end
     if (start_fetch) begin
       qp_r <= fetch_head;
     end
     if (start_pick) begin
-      qp_r <= ready_list_r.head;
+      qp_r <= ready_head;
     end
   end
 
-  // Lists and the link RAM. A pop reads the successor at the start of the op
-  // and moves the head one cycle later; a push links at the tail last.
-  always_comb begin
-    link_en = 1'b0;
-    link_we = 1'b0;
-    link_addr = '0;
-    link_wdata = '0;
-    if (start_pick) begin
-      link_en = 1'b1;
-      link_addr = ready_list_r.head;
-    end else if (start_fetch) begin
-      link_en = 1'b1;
-      link_addr = fetch_head;
-    end else if (start_splice) begin
-      link_en = wheel_due_nonempty && wake_list_r.nonempty;
-      link_we = 1'b1;
-      link_addr = wake_list_r.tail;
-      link_wdata = wheel_due_head;
-    end else if (state_r == S_PUSH) begin
-      link_we = 1'b1;
-      link_wdata = qp_r;
-      case (push_r)
-        PUSH_FETCH: begin
-          link_en = fetch_list_r.nonempty;
-          link_addr = fetch_list_r.tail;
-        end
-        PUSH_READY: begin
-          link_en = ready_list_r.nonempty;
-          link_addr = ready_list_r.tail;
-        end
-        PUSH_WHEEL: begin
-          link_en = wheel_park_nonempty;
-          link_addr = wheel_park_tail;
-        end
-        default: begin
-        end
-      endcase
-    end
-  end
-
-  tsh_ram_sp #(
-    .WIDTH(QP_W),
-    .DEPTH(NUM_QP)
-  ) u_links (
+  // Pending wakes and the linked bits, lists and wheel
+  tsh_sched_wake u_wake (
     .i_clk(i_clk),
-    .i_en(link_en && i_rst_n),
-    .i_we(link_we),
-    .i_addr(link_addr),
-    .i_wdata(link_wdata),
-    .o_rdata(link_rdata)
+    .i_rst_n(i_rst_n),
+    .i_db_valid(i_wake_valid && o_wake_ready),
+    .i_db_qp(i_wake_qp),
+    .i_ack_valid(i_ack_wake_valid && o_ack_wake_ready),
+    .i_ack_qp(i_ack_wake_qp),
+    .o_valid(wake_valid),
+    .o_qp(wake_qp),
+    .i_take(start_wake),
+    .i_link_set(push_go && push_r != PUSH_NONE),
+    .i_link_set_qp(qp_r),
+    .i_link_clear(start_pick || start_fetch),
+    .i_link_clear_qp(start_pick ? ready_head : fetch_head)
   );
 
-  assign park_slot = wheel_now + job.wake_slots;
-
-  tsh_sched_wheel #(
-    .SLOTS(WHEEL_SLOTS),
-    .TICKS_PER_SLOT(TICKS_PER_SLOT)
-  ) u_wheel (
+  tsh_sched_lists u_lists (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
     .i_tick(i_tick),
-    .o_due(wheel_due),
-    .o_due_nonempty(wheel_due_nonempty),
-    .o_due_head(wheel_due_head),
-    .o_due_tail(wheel_due_tail),
-    .i_due_taken(start_splice),
-    .o_now(wheel_now),
-    .i_park_slot(park_slot),
-    .o_park_nonempty(wheel_park_nonempty),
-    .o_park_tail(wheel_park_tail),
-    .i_park_valid(state_r == S_PUSH && push_r == PUSH_WHEEL),
-    .i_park_qp(qp_r)
+    .i_pick(start_pick),
+    .i_fetch(start_fetch),
+    .i_splice(start_splice),
+    .i_push(push_go),
+    .i_push_list(push_r),
+    .i_push_head(push_head_r),
+    .i_push_qp(qp_r),
+    .i_wake_slots(job.wake_slots),
+    .o_ready_nonempty(ready_nonempty),
+    .o_ready_head(ready_head),
+    .o_fetch_nonempty(fetch_nonempty),
+    .o_fetch_head(fetch_head),
+    .o_wheel_due(wheel_due)
   );
 
-  function automatic list_t list_pushed(list_t list, logic [QP_W-1:0] qp);
-    list_t result;
-    result = list;
-    result.tail = qp;
-    result.nonempty = 1'b1;
-    if (!list.nonempty) begin
-      result.head = qp;
-    end
-    return result;
-  endfunction
-
-  function automatic list_t list_popped(list_t list, logic [QP_W-1:0] next);
-    list_t result;
-    result = list;
-    result.head = next;
-    result.nonempty = (list.head != list.tail);
-    return result;
-  endfunction
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      fetch_list_r <= '0;
-      wake_list_r <= '0;
-      ready_list_r <= '0;
-      pop_apply_r <= 1'b0;
-      pop_ready_r <= 1'b0;
-      pop_wake_r <= 1'b0;
-      wake_turn_r <= 1'b0;
-    end else begin
-      pop_apply_r <= start_pick || start_fetch;
-      pop_ready_r <= start_pick;
-      pop_wake_r <= start_fetch && fetch_from_wake;
-      if (start_fetch && fetch_list_r.nonempty && wake_list_r.nonempty) begin
-        wake_turn_r <= !fetch_from_wake;
-      end
-      if (pop_apply_r) begin
-        if (pop_wake_r) begin
-          wake_list_r <= list_popped(wake_list_r, link_rdata);
-        end else if (pop_ready_r) begin
-          ready_list_r <= list_popped(ready_list_r, link_rdata);
-        end else begin
-          fetch_list_r <= list_popped(fetch_list_r, link_rdata);
-        end
-      end
-      if (start_splice && wheel_due_nonempty) begin
-        wake_list_r.tail <= wheel_due_tail;
-        wake_list_r.nonempty <= 1'b1;
-        if (!wake_list_r.nonempty) begin
-          wake_list_r.head <= wheel_due_head;
-        end
-      end
-      if (state_r == S_PUSH) begin
-        case (push_r)
-          PUSH_FETCH: fetch_list_r <= list_pushed(fetch_list_r, qp_r);
-          PUSH_READY: ready_list_r <= list_pushed(ready_list_r, qp_r);
-          default: begin
-          end
-        endcase
-      end
-    end
-  end
-
-  // Context request and slot read
+  // Context request, slot read and deficit read
   assign o_ctx_req_valid = (state_r == S_REQ);
   assign o_ctx_req.qp = qp_r;
   assign o_ctx_req.lock = lock_r;
@@ -550,10 +404,24 @@ module tsh_sched
                         && ((op_r == OP_PICK) || (op_r == OP_RETX && !retx_head.piece.probe));
   assign o_slot_rd_slot = (op_r == OP_RETX) ? retx_head.slot : i_ctx_rsp_data.sched.slot;
 
+  // The deficit word is read while the context request waits and written in
+  // the decision cycle, so the one port never sees both at once.
+  tsh_ram_sp #(
+    .WIDTH(DEFICIT_LO_W),
+    .DEPTH(NUM_QP)
+  ) u_deficits (
+    .i_clk(i_clk),
+    .i_en(i_rst_n && ((state_r == S_REQ) || (state_r == S_DECIDE && dec.deficit_write))),
+    .i_we(state_r == S_DECIDE),
+    .i_addr(qp_r),
+    .i_wdata(dec.deficit_lo),
+    .o_rdata(deficit_lo)
+  );
+
   tsh_sched_retx u_retx (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
-    .i_pending_push(state_r == S_DECIDE && dec_pending_push),
+    .i_pending_push(state_r == S_DECIDE && dec.pending_push),
     .i_pending_data(piece_r),
     .o_pending_ready(pending_push_ready),
     .o_urgent_pending_ready(urgent_pending_push_ready),
@@ -568,8 +436,8 @@ module tsh_sched
     .o_next_qp(retx_next_qp),
     .o_head(retx_head),
     .o_psn(retx_psn),
-    .i_pop(state_r == S_DECIDE && op_r == OP_RETX && dec_retx_pop),
-    .i_advance(state_r == S_DECIDE && dec_retx_advance),
+    .i_pop(state_r == S_DECIDE && op_r == OP_RETX && dec.retx_pop),
+    .i_advance(state_r == S_DECIDE && dec.retx_advance),
     .i_advance_psn(job.start + PSN_W'(job.npkts))
   );
 
@@ -584,268 +452,52 @@ module tsh_sched
     .i_retx_piece(retx_head.piece),
     .i_retx_psn(retx_psn),
     .i_piece_sq_idx(piece_r.sq_idx),
+    .i_add_quantum((op_r == OP_PICK) && !chain.turn_open),
+    .i_ahead_offset({1'b0, chain.issued} + (AHEAD_W + 1)'(1)),
+    .i_deficit_lo(deficit_lo),
+    .i_decide(state_r == S_DECIDE),
+    .i_job(dec.job),
     .o_cap(cap),
     .o_job(job)
   );
 
-  // Decision
-  assign list_now = cap.sched.list;
-  assign c_rts = cap.rts;
-  assign c_has_work = cap.has_work;
-  assign dec_paused = i_xoff[cap.prio];
+  tsh_sched_ahead u_ahead (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_head(cap.sched.slot),
+    .i_landed(dec.landed),
+    .o_chain(chain),
+    .i_cmd_valid(state_r == S_DECIDE),
+    .i_cmd(dec.chain),
+    .o_free_valid(o_slot_free_valid),
+    .o_free_slot(o_slot_free_slot)
+  );
 
-  always_comb begin
-    dec_mask = '0;
-    dec_sched = cap.sched;
-    dec_ext.deficit = DEFICIT_W'(cap.deficit);
-    dec_push = PUSH_NONE;
-    dec_job = 1'b0;
-    dec_append = 1'b0;
-    dec_arm = 1'b0;
-    dec_slot_free = 1'b0;
-    dec_slot_free_slot = cap.sched.slot;
-    dec_fetch = 1'b0;
-    dec_fetch_data.qp = qp_r;
-    dec_fetch_data.addr = job.addr;
-    dec_fetch_data.sq_idx = cap.sched.sq_ci;
-    dec_fetch_data.retx = 1'b0;
-    dec_fetch_data.urgent = 1'b0;
-    dec_retx_pop = 1'b0;
-    dec_retx_advance = 1'b0;
-    dec_pending_push = 1'b0;
-
-    // Job fields
-    dec_job_data.qp = qp_r;
-    dec_job_data.retx = (op_r == OP_RETX);
-    dec_job_data.probe = 1'b0;
-    dec_job_data.psn = job.start;
-    dec_job_data.npkts = job.npkts;
-    dec_job_data.wr_first = (job.sent == '0);
-    dec_job_data.wr_opcode = job.wqe.opcode;
-    dec_job_data.local_addr = job.local_addr;
-    dec_job_data.remote_addr = job.remote_addr;
-    dec_job_data.rkey = job.wqe.rkey;
-    dec_job_data.imm = job.wqe.imm;
-    dec_job_data.msg_length = job.wqe.length;
-    dec_job_data.bytes_left = job.bytes_left;
-    dec_job_data.sq_idx = (op_r == OP_RETX) ? retx_head.piece.sq_idx : cap.sched.sq_ci;
-    dec_job_data.mtu = cap.mtu;
-    dec_job_data.ipv6 = cap.ipv6;
-    dec_job_data.prio = cap.prio;
-    dec_job_data.path_idx = cap.path_idx;
-    dec_job_data.route = cap.route;
-    dec_job_data.sport = cap.sport;
-    dec_job_data.dest_qp = cap.dest_qp;
-
-    case (op_r)
-      OP_WAKE: begin
-        // A QP that left RTS while parked returns its slot here
-        if (!c_rts && list_now == LIST_NONE && cap.sched.slot_valid) begin
-          dec_mask = CTX_MASK_SCHED;
-          dec_sched.slot_valid = 1'b0;
-          dec_sched.wr_active = 1'b0;
-          dec_slot_free = 1'b1;
-        end else if (c_rts && list_now == LIST_NONE && c_has_work) begin
-          dec_mask = CTX_MASK_SCHED;
-          // A QP with nothing outstanding starts from a bucket of one full
-          // packet, so a stamp that the 12-bit time has wrapped past cannot
-          // hand it a burst.
-          if (cap.idle) begin
-            dec_sched.tokens = job.need;
-            dec_sched.token_time = cap.now;
-            dec_sched.last_job_npkts = '0;
-          end
-          if (cap.sched.slot_valid) begin
-            dec_sched.list = LIST_READY;
-            dec_push = PUSH_READY;
-          end else begin
-            dec_sched.list = LIST_FETCH;
-            dec_push = PUSH_FETCH;
-          end
-        end
-      end
-
-      OP_FETCHED: begin
-        dec_slot_free_slot = fetched_r.slot;
-        if (fetched_r.status == ST_OK && c_rts && list_now == LIST_FETCH && !cap.sched.slot_valid
-            && fetched_r.sq_idx == cap.sched.sq_ci) begin
-          dec_mask = CTX_MASK_SCHED;
-          dec_sched.slot_valid = 1'b1;
-          dec_sched.slot = fetched_r.slot;
-          dec_sched.list = LIST_READY;
-          dec_push = PUSH_READY;
-        end else begin
-          dec_slot_free = (fetched_r.status == ST_OK);
-          if (list_now == LIST_FETCH) begin
-            dec_mask = CTX_MASK_SCHED;
-            dec_sched.list = LIST_NONE;
-          end
-        end
-      end
-
-      // A QP whose wheel slot came round arrives here with the wheel's list code
-      OP_FETCH: begin
-        if (list_now == LIST_FETCH || list_now == LIST_WHEEL) begin
-          dec_mask = CTX_MASK_SCHED;
-          if (!c_rts) begin
-            dec_sched.list = LIST_NONE;
-            dec_sched.slot_valid = 1'b0;
-            dec_sched.wr_active = 1'b0;
-            dec_slot_free = cap.sched.slot_valid;
-          end else if (cap.sched.slot_valid) begin
-            dec_sched.list = LIST_READY;
-            dec_push = PUSH_READY;
-          end else if (c_has_work) begin
-            dec_sched.list = LIST_FETCH;
-            dec_fetch = 1'b1;
-          end else begin
-            dec_sched.list = LIST_NONE;
-          end
-        end
-      end
-
-      // A piece from before the QP's last migration is dropped, because the
-      // migration resends everything from the acknowledged PSN.
-      OP_PIECE: begin
-        if (c_rts && (piece_r.path_idx == cap.path_idx)) begin
-          dec_fetch = 1'b1;
-          dec_fetch_data.sq_idx = piece_r.sq_idx;
-          dec_fetch_data.retx = 1'b1;
-          dec_fetch_data.urgent = piece_r.urgent;
-          dec_pending_push = 1'b1;
-        end
-      end
-
-      OP_RETX: begin
-        dec_slot_free_slot = retx_head.slot;
-        if (retx_head.piece.probe) begin
-          dec_job_data.probe = 1'b1;
-          dec_job_data.retx = 1'b0;
-          dec_job_data.psn = cap.sched.next_psn;
-          dec_job_data.npkts = 8'd1;
-          dec_job_data.wr_first = 1'b0;
-          dec_job_data.bytes_left = '0;
-          dec_job_data.msg_length = '0;
-          dec_job_data.sq_idx = '0;
-          if (!c_rts) begin
-            dec_retx_pop = 1'b1;
-          end else if (!dec_paused) begin
-            dec_job = 1'b1;
-            dec_retx_pop = 1'b1;
-          end
-        end else if (!c_rts || job.retx_done || (retx_head.piece.path_idx != cap.path_idx)) begin
-          dec_retx_pop = 1'b1;
-          dec_slot_free = 1'b1;
-        end else if (!dec_paused) begin
-          dec_job = 1'b1;
-          dec_mask = CTX_MASK_SCHED;
-          dec_ext.deficit = (job.deficit_charged < DEFICIT_FLOOR) ? DEFICIT_W'(DEFICIT_FLOOR)
-                                                              : DEFICIT_W'(job.deficit_charged);
-          if (cap.paced) begin
-            dec_sched.tokens = job.tokens_charged;
-          end
-          if (job.fits) begin
-            dec_retx_pop = 1'b1;
-            dec_slot_free = 1'b1;
-          end else begin
-            dec_retx_advance = 1'b1;
-          end
-        end
-      end
-
-      OP_PICK: begin
-        if (list_now == LIST_READY) begin
-          dec_mask = CTX_MASK_SCHED;
-          if (!c_rts || !cap.sched.slot_valid) begin
-            dec_sched.list = LIST_NONE;
-            dec_sched.wr_active = 1'b0;
-            dec_sched.slot_valid = 1'b0;
-            dec_slot_free = cap.sched.slot_valid;
-            dec_ext.deficit = '0;
-          end else if (dec_paused) begin
-            dec_sched.list = LIST_READY;
-            dec_push = PUSH_READY;
-          end else if (!job.window_ok || (job.wqe.opcode == WR_WRITE_IMM && !cap.credit_ok)) begin
-            // A blocked QP gives its WQE slot back, so blocked QPs cannot hold
-            // every slot. sq_ci, wr_active, wr_psn and next_psn keep its place
-            // in the WR, and the wake sends it to the fetch queue to read the
-            // same WQE again.
-            dec_sched.list = LIST_NONE;
-            dec_sched.slot_valid = 1'b0;
-            dec_slot_free = 1'b1;
-            dec_arm = job.window_ok && cap.idle;
-          end else if (cap.paced && job.tokens_short) begin
-            // A parked QP gives its WQE slot back like a blocked one. A slot
-            // held on the wheel could be the last one that a waiting fetch
-            // needs, while the fetch blocks the wake queue that would return
-            // it. Parking keeps token_time at the last job, so the refill is
-            // rounded once per job. Only a stamp that the 12-bit elapsed time
-            // could outrun is moved, and then the retransmit manager must
-            // count the last job as old.
-            dec_sched.list = LIST_WHEEL;
-            dec_sched.slot_valid = 1'b0;
-            dec_slot_free = 1'b1;
-            dec_push = PUSH_WHEEL;
-            if (job.park_fold) begin
-              dec_sched.tokens = job.balance;
-              dec_sched.token_time = cap.now;
-              dec_sched.last_job_npkts = '0;
-            end
-          end else if (job.deficit_short) begin
-            dec_ext.deficit = DEFICIT_W'(job.budget);
-            dec_sched.list = LIST_READY;
-            dec_push = PUSH_READY;
-          end else begin
-            dec_job = 1'b1;
-            dec_arm = cap.idle;
-            dec_sched.next_psn = cap.sched.next_psn + PSN_W'(job.npkts);
-            dec_sched.token_time = cap.now;
-            dec_sched.last_job_npkts = job.npkts;
-            if (cap.paced) begin
-              dec_sched.tokens = job.tokens_left;
-            end
-            dec_ext.deficit = (job.deficit_left > DEFICIT_CARRY_MAX) ? DEFICIT_W'(DEFICIT_CARRY_MAX)
-                                                                 : DEFICIT_W'(job.deficit_left);
-            if (!cap.sched.wr_active) begin
-              dec_append = 1'b1;
-              dec_sched.wr_active = 1'b1;
-              dec_sched.wr_psn = cap.sched.next_psn;
-              if (job.wqe.opcode == WR_WRITE_IMM) begin
-                dec_sched.imm_started = cap.sched.imm_started + RQ_CNT_W'(1);
-              end
-            end
-            if (job.fits) begin
-              dec_sched.wr_active = 1'b0;
-              dec_sched.slot_valid = 1'b0;
-              dec_sched.sq_ci = job.sq_ci_inc;
-              dec_slot_free = 1'b1;
-              if (job.more_work) begin
-                dec_sched.list = LIST_FETCH;
-                dec_push = PUSH_FETCH;
-              end else begin
-                dec_sched.list = LIST_NONE;
-                dec_ext.deficit = '0;
-              end
-            end else begin
-              dec_sched.list = LIST_READY;
-              dec_push = PUSH_READY;
-            end
-          end
-        end
-      end
-
-      default: begin
-      end
-    endcase
-  end
+  tsh_sched_decide u_decide (
+    .i_clk(i_clk),
+    .i_op(op_r),
+    .i_qp(qp_r),
+    .i_cap(cap),
+    .i_job(job),
+    .i_chain(chain),
+    .i_xoff(i_xoff),
+    .i_start_fetched(start_fetched),
+    .i_fetched(i_fetched),
+    .i_piece(piece_r),
+    .i_retx_head(retx_head),
+    .i_fetch_free(!fetch_valid_r),
+    .i_ahead_room(i_ahead_room),
+    .o_dec(dec)
+  );
 
   // Decision apply
   always_ff @(posedge i_clk) begin
     if (state_r == S_DECIDE) begin
-      wr_mask_r <= dec_mask;
-      wr_sched_r <= dec_sched;
-      wr_ext_r <= dec_ext;
-      push_r <= dec_push;
+      wr_mask_r <= dec.mask;
+      wr_sched_r <= dec.sched;
+      wr_ext_r <= dec.ext;
+      push_r <= dec.push;
+      push_head_r <= dec.push_head;
     end
   end
 
@@ -857,9 +509,9 @@ module tsh_sched
     o_ctx_wr.qp = qp_r;
     o_ctx_wr.data = '0;
     if (state_r == S_DECIDE) begin
-      o_ctx_wr.mask = dec_mask;
-      o_ctx_wr.data.sched = dec_sched;
-      o_ctx_wr.data.sched_ext = dec_ext;
+      o_ctx_wr.mask = dec.mask;
+      o_ctx_wr.data.sched = dec.sched;
+      o_ctx_wr.data.sched_ext = dec.ext;
     end else begin
       o_ctx_wr.mask = wr_mask_r;
       o_ctx_wr.data.sched = wr_sched_r;
@@ -867,52 +519,49 @@ module tsh_sched
     end
   end
 
-  // Job, fetch, slot free
+  // Job and fetches
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       job_valid_r <= 1'b0;
       fetch_valid_r <= 1'b0;
       urgent_fetch_valid_r <= 1'b0;
       retx_fetch_valid_r <= 1'b0;
-      slot_free_valid_r <= 1'b0;
     end else begin
-      if (state_r == S_DECIDE && dec_job) begin
+      if (state_r == S_DECIDE && dec.job) begin
         job_valid_r <= 1'b1;
       end else if (i_job_ready) begin
         job_valid_r <= 1'b0;
       end
-      if (state_r == S_DECIDE && dec_fetch && !dec_fetch_data.retx) begin
+      if (state_r == S_DECIDE && dec.fetch && !dec.fetch_data.retx) begin
         fetch_valid_r <= 1'b1;
       end else if (i_fetch_ready && !urgent_fetch_valid_r && !retx_fetch_valid_r) begin
         fetch_valid_r <= 1'b0;
       end
-      if (state_r == S_DECIDE && dec_fetch && dec_fetch_data.retx && !dec_fetch_data.urgent) begin
+      if (state_r == S_DECIDE && dec.fetch && dec.fetch_data.retx && !dec.fetch_data.urgent) begin
         retx_fetch_valid_r <= 1'b1;
       end else if (i_fetch_ready && !urgent_fetch_valid_r) begin
         retx_fetch_valid_r <= 1'b0;
       end
-      if (state_r == S_DECIDE && dec_fetch && dec_fetch_data.urgent) begin
+      if (state_r == S_DECIDE && dec.fetch && dec.fetch_data.urgent) begin
         urgent_fetch_valid_r <= 1'b1;
       end else if (i_fetch_ready) begin
         urgent_fetch_valid_r <= 1'b0;
       end
-      slot_free_valid_r <= (state_r == S_DECIDE) && dec_slot_free;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (state_r == S_DECIDE) begin
-      if (dec_job) begin
-        job_r <= dec_job_data;
+      if (dec.job) begin
+        job_r <= dec.job_data;
       end
-      if (dec_fetch && dec_fetch_data.urgent) begin
-        urgent_fetch_r <= dec_fetch_data;
-      end else if (dec_fetch && dec_fetch_data.retx) begin
-        retx_fetch_r <= dec_fetch_data;
-      end else if (dec_fetch) begin
-        fetch_r <= dec_fetch_data;
+      if (dec.fetch && dec.fetch_data.urgent) begin
+        urgent_fetch_r <= dec.fetch_data;
+      end else if (dec.fetch && dec.fetch_data.retx) begin
+        retx_fetch_r <= dec.fetch_data;
+      end else if (dec.fetch) begin
+        fetch_r <= dec.fetch_data;
       end
-      slot_free_slot_r <= dec_slot_free_slot;
     end
   end
 
@@ -926,8 +575,6 @@ module tsh_sched
   // scheduler to take its pieces.
   assign o_fetch_valid = fetch_valid_r || retx_fetch_valid_r || urgent_fetch_valid_r;
   assign o_fetch = urgent_fetch_valid_r ? urgent_fetch_r : (retx_fetch_valid_r ? retx_fetch_r : fetch_r);
-  assign o_slot_free_valid = slot_free_valid_r;
-  assign o_slot_free_slot = slot_free_slot_r;
 
   // Append and arm queues, space reserved when the pick starts
   assign append_data.qp = qp_r;
@@ -940,7 +587,7 @@ module tsh_sched
   ) u_append (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
-    .i_push_valid(state_r == S_DECIDE && dec_append),
+    .i_push_valid(state_r == S_DECIDE && dec.append),
     .o_push_ready(append_push_ready),
     .i_push_data(append_data),
     .o_pop_valid(o_append_valid),
@@ -955,7 +602,7 @@ module tsh_sched
   ) u_arm (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
-    .i_push_valid(state_r == S_DECIDE && dec_arm),
+    .i_push_valid(state_r == S_DECIDE && dec.arm),
     .o_push_ready(arm_push_ready),
     .i_push_data(qp_r),
     .o_pop_valid(o_arm_valid),
@@ -986,42 +633,22 @@ module tsh_sched
     end
   end
 
-`ifndef SYNTHESIS
-  // Shadow membership of every QP, for the list check below
-  logic [NUM_QP-1:0] linked_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      linked_r <= '0;
-    end else begin
-      if (start_pick) begin
-        linked_r[ready_list_r.head] <= 1'b0;
-      end
-      if (start_fetch) begin
-        linked_r[fetch_head] <= 1'b0;
-      end
-      if (state_r == S_PUSH && push_r != PUSH_NONE) begin
-        linked_r[qp_r] <= 1'b1;
-      end
-    end
-  end
-
-  a_one_list : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (state_r == S_PUSH && push_r != PUSH_NONE) |-> !linked_r[qp_r]);
-
-  a_popped_linked : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (start_pick |-> linked_r[ready_list_r.head]) and (start_fetch |-> linked_r[fetch_head]));
-`endif
-
   a_window : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (state_r == S_DECIDE && dec_job && op_r == OP_PICK)
+    (state_r == S_DECIDE && dec.job && op_r == OP_PICK)
     |-> ((cap.win_used + PSN_W'(job.npkts)) <= PSN_W'(WINDOW)));
 
   a_no_paused_job : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (state_r == S_DECIDE && dec_job) |-> !i_xoff[dec_job_data.prio]);
+    (state_r == S_DECIDE && dec.job) |-> !i_xoff[dec.job_data.prio]);
 
   a_job_nonzero : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (state_r == S_DECIDE && dec_job) |-> (dec_job_data.npkts != '0));
+    (state_r == S_DECIDE && dec.job) |-> (dec.job_data.npkts != '0));
+
+  a_job_within_quantum : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == S_DECIDE && dec.job && !dec.job_data.probe)
+    |-> (int'(job.npkts) << (10 + int'(cap.mtu))) <= int'(i_cfg.drr_quantum));
+
+  a_no_job_out_of_rts : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == S_DECIDE && dec.job && !dec.job_data.probe) |-> cap.rts);
 
   a_lock_returned : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     lock_held_r |-> (lock_age_r < 4'(LOCK_CYCLES)));
@@ -1043,7 +670,7 @@ module tsh_sched
 
   a_one_start : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     $onehot0({start_splice, start_fetched, start_retx, start_piece, start_probe, start_wake,
-              start_ack_wake, start_fetch, start_pick}));
+              start_flush, start_fetch, start_pick}));
 
   a_out_credits : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (int'(append_count) <= OUT_DEPTH) && (int'(arm_count) <= OUT_DEPTH));

@@ -1,7 +1,8 @@
 // Job pipeline of the scheduler. The context of a pick or resend is captured
 // in the response cycle, and four stages then size the job by window, deficit,
-// tokens and the end of the WR. A fifth stage turns the bucket shortfall into a
-// wheel slot for a QP that is parked after the write-back.
+// quantum, tokens and the end of the WR. Three more stages, from the decision
+// on, turn the bucket's shortfall against the wake target into a wheel slot for
+// a QP that is parked after the write-back.
 module tsh_sched_job
   import tsh_pkg::*;
   import tsh_sched_pkg::*;
@@ -16,6 +17,11 @@ module tsh_sched_job
   input  retx_entry_t       i_retx_piece,
   input  logic [PSN_W-1:0]  i_retx_psn,
   input  logic [SQ_IDX_W-1:0] i_piece_sq_idx,
+  input  logic              i_add_quantum,
+  input  logic [AHEAD_W:0]  i_ahead_offset,
+  input  logic [DEFICIT_W-DEFICIT_HI_W-1:0] i_deficit_lo,
+  input  logic              i_decide,
+  input  logic              i_job,
   output sched_cap_t        o_cap,
   output sched_job_t        o_job
 );
@@ -44,6 +50,7 @@ module tsh_sched_job
   logic c_paced;
   logic [11:0] c_now;
   budget_t c_deficit;
+  ctx_sched_ext_t c_ext;
 
   // Stages
   wqe_t j_wqe_r;
@@ -56,6 +63,11 @@ module tsh_sched_job
   logic [27:0] j_refill_prod_r;
   budget_t j_budget_r;
   logic [12:0] j_last_len_r;
+  budget_t j_carry_max_r;
+  budget_t j_budget_less_last_r;
+  logic [7:0] j_deficit_pkts_r;
+  logic [BUDGET_W-1:0] j_byte_charge_r;
+  logic [9:0] j_wake_short_r;
   logic [3:0] j_rate_exp_r;
   logic [12:0] j_cap_r;
   logic [7:0] j_quantum_pkts_r;
@@ -63,14 +75,11 @@ module tsh_sched_job
   logic j_deficit_short_r;
   logic [6:0] j_rate_index_r;
   logic [9:0] j_last_tokens_r;
-  logic [3:0] j_last_units_r;
   logic [TOKEN_W-1:0] j_balance_r;
   logic [9:0] j_recip_r;
-  logic [9:0] j_shortfall_r;
   logic [15:0] j_token_bytes_r;
   logic [19:0] j_wake_prod_r;
   logic [15:0] j_token_charge_r;
-  logic [BUDGET_W-1:0] j_unit_charge_r;
   logic [WHEEL_W-1:0] j_wake_slots_r;
   logic j_tokens_short_r;
   logic [15:0] j_local_hi_inc_r;
@@ -120,7 +129,9 @@ module tsh_sched_job
                  || (i_ctx.sched.sq_ci != i_ctx.db.sq_pi);
       c_retx_behind <= psn_lt(i_retx_psn, i_ctx.retx.acked_psn);
       c_paced <= (i_ctx.path.rate != RATE_FULL);
-      c_deficit <= budget_t'(signed'(i_ctx.sched_ext.deficit));
+      c_deficit <= i_ctx.sched_ext.deficit_valid
+                 ? budget_t'({i_ctx.sched_ext.deficit_hi, i_deficit_lo}) - budget_t'(DEFICIT_BIAS) : '0;
+      c_ext <= i_ctx.sched_ext;
     end
   end
 
@@ -132,7 +143,13 @@ module tsh_sched_job
   logic [3:0] rate_exp;
 
   assign ring_mask = SQ_IDX_W'((17'd1 << c_sq_log_size) - 17'd1);
-  assign ring_src = (i_op == OP_PIECE) ? i_piece_sq_idx : c_sched.sq_ci;
+  always_comb begin
+    case (i_op)
+      OP_PIECE: ring_src = i_piece_sq_idx;
+      OP_PICK: ring_src = c_sched.sq_ci + SQ_IDX_W'(i_ahead_offset);
+      default: ring_src = c_sched.sq_ci;
+    endcase
+  end
   assign len_low_mask = LEN_W'((33'd1 << (10 + int'(c_mtu))) - 33'd1);
   assign len_low = i_wqe.length & len_low_mask;
 
@@ -162,7 +179,8 @@ module tsh_sched_job
     j_window_ok_r <= (c_win_used[PSN_W-1:8] == '0);
     j_room_r <= 9'd256 - {1'b0, c_win_used[7:0]};
     j_refill_prod_r <= c_rate * c_elapsed;
-    j_budget_r <= c_deficit + budget_t'({1'b0, i_cfg.drr_quantum[16:9]});
+    j_budget_r <= c_deficit + (i_add_quantum ? budget_t'({1'b0, i_cfg.drr_quantum}) : '0);
+    j_carry_max_r <= budget_t'({1'b0, i_cfg.drr_quantum}) + (budget_t'(1024) << c_mtu) - budget_t'(1);
     j_quantum_pkts_r <= 8'(i_cfg.drr_quantum >> (10 + int'(c_mtu)));
     j_cap_r <= 13'd1344 + (i_cfg.pace_200g ? 13'(c_rate >> 4) : 13'(c_rate >> 5));
     j_rate_exp_r <= rate_exp;
@@ -172,28 +190,31 @@ module tsh_sched_job
     j_ring_idx_r <= ring_src & ring_mask;
   end
 
-  // Stage 2: token balance, packets the deficit covers
+  // Stage 2: token balance, full packets the deficit covers
   logic [20:0] refill;
   logic [TOKEN_W:0] balance_sum;
   logic [7:0] deficit_pkts;
+  logic [BUDGET_W-1:0] budget_pkts;
   logic [7:0] lim_room;
 
   assign refill = i_cfg.pace_200g ? j_refill_prod_r[27:7] : {1'b0, j_refill_prod_r[27:8]};
   assign balance_sum = {1'b0, c_sched.tokens}
                      + ((refill[20:TOKEN_W] != '0) ? {1'b0, {TOKEN_W{1'b1}}} : {1'b0, refill[TOKEN_W-1:0]});
 
+  // A job holds at most the quantum's worth of full packets, like a resend
   always_comb begin
+    budget_pkts = BUDGET_W'(j_budget_r) >> (10 + int'(c_mtu));
     if (j_budget_r <= 0) begin
       deficit_pkts = '0;
+    end else if (budget_pkts > BUDGET_W'(255)) begin
+      deficit_pkts = 8'd255;
     end else begin
-      deficit_pkts = 8'(j_budget_r[BUDGET_W-2:0] >> (1 + int'(c_mtu)));
+      deficit_pkts = 8'(budget_pkts);
     end
-    if (i_op != OP_PICK) begin
-      lim_room = j_quantum_pkts_r;
-    end else if (j_room_r < {1'b0, deficit_pkts}) begin
+    if (i_op == OP_PICK && j_room_r < {1'b0, j_quantum_pkts_r}) begin
       lim_room = j_room_r[7:0];
     end else begin
-      lim_room = deficit_pkts;
+      lim_room = j_quantum_pkts_r;
     end
   end
 
@@ -203,11 +224,10 @@ module tsh_sched_job
     j_retx_avail_r <= i_retx_piece.psn_end - j_start_r;
     j_retx_done_r <= !psn_lt(j_start_r, i_retx_piece.psn_end);
     j_balance_r <= (balance_sum > (TOKEN_W + 1)'(j_cap_r)) ? TOKEN_W'(j_cap_r) : balance_sum[TOKEN_W-1:0];
-    j_deficit_short_r <= (deficit_pkts == '0);
+    j_deficit_pkts_r <= deficit_pkts;
     j_lim_room_r <= lim_room;
     j_rate_index_r <= 7'((c_rate << (4'd15 - j_rate_exp_r)) >> 8);
     j_last_tokens_r <= 10'((17'(j_last_len_r) * 17'd21 + 17'd127) >> 7);
-    j_last_units_r <= 4'((j_last_len_r + 13'(DEFICIT_BYTES - 1)) >> 9);
     j_more_work_r <= (j_sq_ci_inc_r != c_sq_pi);
     j_addr_r <= {c_sq_base + 36'(j_ring_idx_r[SQ_IDX_W-1:6]), j_ring_idx_r[5:0], 6'b0};
   end
@@ -228,55 +248,72 @@ module tsh_sched_job
     j_offset_r <= LEN_W'(j_sent_r) << (10 + int'(c_mtu));
     j_token_bytes_r <= 16'((24'(j_balance_r) * 24'd195) >> 5);
     j_tokens_short_r <= (j_balance_r < need);
-    j_shortfall_r <= 10'(need - j_balance_r);
+    j_budget_less_last_r <= j_budget_r - budget_t'(j_last_len_r);
     j_recip_r <= recip;
   end
 
-  // Stage 4: packet count and its charges, wake product alone in its stage.
-  // A packet that ends its WR is charged its own bytes, every other one a full
-  // MTU. A count cut short of the WR's end never holds its last packet, so
-  // both charges are formed at once and the fit picks one.
+  // Stage 4: packet count and its charges. A packet that ends its WR is
+  // charged its own bytes, every other one a full MTU. A count cut short of the
+  // WR's end never holds its last packet, so both charges are formed at once
+  // and the fit picks one.
   logic [PSN_W-1:0] avail;
   logic [7:0] token_pkts;
   logic [7:0] lim_tokens;
+  logic [7:0] lim_cut;
+  logic in_limit;
+  logic deficit_ok;
   logic fits;
   logic avail_last;
   logic [7:0] avail_full;
-  logic [BUDGET_W-1:0] units_fit;
-  logic [BUDGET_W-1:0] units_cut;
+  logic [7:0] count;
+  budget_t full_bytes;
+  logic [BUDGET_W-1:0] bytes_fit;
+  logic [BUDGET_W-1:0] bytes_cut;
   logic [15:0] tokens_fit;
   logic [15:0] tokens_cut;
 
   assign avail = (i_op == OP_RETX) ? j_retx_avail_r : PSN_W'(j_left_r);
   assign token_pkts = 8'(j_token_bytes_r >> (10 + int'(c_mtu)));
   assign lim_tokens = (c_paced && i_op == OP_PICK && token_pkts < j_lim_room_r) ? token_pkts : j_lim_room_r;
-  assign fits = (avail[PSN_W-1:8] == '0) && (avail[7:0] <= lim_tokens);
+  assign lim_cut = (i_op == OP_PICK && j_deficit_pkts_r < lim_tokens) ? j_deficit_pkts_r : lim_tokens;
+  assign in_limit = (avail[PSN_W-1:8] == '0) && (avail[7:0] <= lim_tokens);
   assign avail_last = (j_left_r == pkts_t'(avail));
   assign avail_full = avail[7:0] - 8'(avail_last);
-  assign units_fit = (BUDGET_W'(avail_full) << (1 + int'(c_mtu))) + (avail_last ? BUDGET_W'(j_last_units_r) : '0);
-  assign units_cut = BUDGET_W'(lim_tokens) << (1 + int'(c_mtu));
+  assign full_bytes = budget_t'(avail_full) << (10 + int'(c_mtu));
+  assign deficit_ok = avail_last ? (full_bytes <= j_budget_less_last_r) : (full_bytes <= j_budget_r);
+  assign fits = in_limit && (i_op != OP_PICK || deficit_ok);
+  assign count = fits ? avail[7:0] : lim_cut;
+  assign bytes_fit = BUDGET_W'(full_bytes) + (avail_last ? BUDGET_W'(j_last_len_r) : '0);
+  assign bytes_cut = BUDGET_W'(lim_cut) << (10 + int'(c_mtu));
   assign tokens_fit = (((16'(avail_full) << 7) + (16'(avail_full) << 5) + (16'(avail_full) << 3)) << c_mtu)
                     + (avail_last ? 16'(j_last_tokens_r) : '0);
-  assign tokens_cut = ((16'(lim_tokens) << 7) + (16'(lim_tokens) << 5) + (16'(lim_tokens) << 3)) << c_mtu;
+  assign tokens_cut = ((16'(lim_cut) << 7) + (16'(lim_cut) << 5) + (16'(lim_cut) << 3)) << c_mtu;
 
   always_ff @(posedge i_clk) begin
     j_fits_r <= fits;
-    j_count_r <= fits ? avail[7:0] : lim_tokens;
-    j_unit_charge_r <= fits ? units_fit : units_cut;
+    j_count_r <= count;
+    j_deficit_short_r <= (i_op == OP_PICK) && !fits && (lim_cut == '0);
+    j_byte_charge_r <= fits ? bytes_fit : bytes_cut;
     j_token_charge_r <= fits ? tokens_fit : tokens_cut;
-    j_wake_prod_r <= j_shortfall_r * j_recip_r;
     j_bytes_left_r <= j_wqe_r.length - j_offset_r;
     j_local_lo_r <= {1'b0, j_wqe_r.local_addr[31:0]} + {1'b0, j_offset_r};
     j_remote_lo_r <= {1'b0, j_wqe_r.remote_addr[31:0]} + {1'b0, j_offset_r};
   end
 
-  // Stage 5: the wake slot, needed only when the QP is pushed after the
-  // write-back
+  // Stages 5 to 7, from the decision on: shortfall against the wake target of
+  // the bucket that the QP is parked with, the product with the reciprocal,
+  // and the wake slot
+  logic [TOKEN_W-1:0] park_tokens;
   logic [19:0] wake_slots;
 
+  assign park_tokens = i_job ? (j_balance_r - TOKEN_W'(j_token_charge_r)) : j_balance_r;
   assign wake_slots = j_wake_prod_r >> ({1'b0, j_rate_exp_r} + (i_cfg.pace_200g ? 5'd4 : 5'd3));
 
   always_ff @(posedge i_clk) begin
+    if (i_decide) begin
+      j_wake_short_r <= (park_tokens >= WAKE_TARGET) ? '0 : 10'(WAKE_TARGET - park_tokens);
+    end
+    j_wake_prod_r <= j_wake_short_r * j_recip_r;
     if (c_rate == '0 || wake_slots >= 20'(WAKE_SLOTS_MAX)) begin
       j_wake_slots_r <= WAKE_SLOTS_MAX + WHEEL_W'(1);
     end else begin
@@ -318,6 +355,7 @@ module tsh_sched_job
     o_cap.paced = c_paced;
     o_cap.now = c_now;
     o_cap.deficit = c_deficit;
+    o_cap.ext = c_ext;
 
     o_job.wqe = j_wqe_r;
     o_job.start = j_start_r;
@@ -337,8 +375,9 @@ module tsh_sched_job
     o_job.local_addr = {local_hi, j_local_lo_r[31:0]};
     o_job.remote_addr = {remote_hi, j_remote_lo_r[31:0]};
     o_job.need = need_tokens;
-    o_job.deficit_left = j_budget_r - budget_t'(j_unit_charge_r);
-    o_job.deficit_charged = c_deficit - budget_t'(j_unit_charge_r);
+    o_job.deficit_left = j_budget_r - budget_t'(j_byte_charge_r);
+    o_job.deficit_charged = c_deficit - budget_t'(j_byte_charge_r);
+    o_job.carry_max = j_carry_max_r;
     o_job.tokens_left = j_balance_r - TOKEN_W'(j_token_charge_r);
     o_job.tokens_charged = (16'(c_sched.tokens) > j_token_charge_r)
                          ? c_sched.tokens - TOKEN_W'(j_token_charge_r) : '0;

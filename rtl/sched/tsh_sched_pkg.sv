@@ -13,7 +13,11 @@ package tsh_sched_pkg;
   localparam int WHEEL_SLOTS = 256;
   localparam int TICKS_PER_SLOT = 4;
   localparam int WHEEL_W = $clog2(WHEEL_SLOTS);
-  localparam int BUDGET_W = DEFICIT_W + 3;
+  localparam int BUDGET_W = DEFICIT_W + 2;
+  localparam int NEW_SLOTS = WQE_SLOTS - WQE_SLOTS_RETX;
+  localparam int AHEAD_MAX = 3;
+  localparam int AHEAD_W = 2;
+  localparam logic [TOKEN_W-1:0] WAKE_TARGET = 14'd673;
   localparam logic [TOKEN_W-1:0] TOKENS_PER_KB = 14'd168;
   localparam logic [WHEEL_W-1:0] WAKE_SLOTS_MAX = 8'd254;
 
@@ -26,7 +30,8 @@ package tsh_sched_pkg;
     OP_FETCH,
     OP_PICK,
     OP_PIECE,
-    OP_RETX
+    OP_RETX,
+    OP_FLUSH
   } op_e;
 
   // Retransmit piece waiting for its WQE, then for its jobs
@@ -45,6 +50,41 @@ package tsh_sched_pkg;
     retx_entry_t piece;
     logic [SLOT_W-1:0] slot;
   } retx_ready_t;
+
+  typedef enum logic [1:0] {
+    PUSH_NONE,
+    PUSH_FETCH,
+    PUSH_READY,
+    PUSH_WHEEL
+  } push_e;
+
+  // Read-ahead chain of one head slot
+  typedef struct packed {
+    logic done;
+    logic releasing;
+    logic turn_open;
+    logic [AHEAD_W-1:0] landed;
+    logic [AHEAD_W-1:0] issued;
+    logic [SLOT_W-1:0] next;
+  } chain_t;
+
+  // Decision's orders to the read-ahead chain, all for the op's head slot
+  typedef struct packed {
+    logic init;
+    logic issue;
+    logic promote;
+    logic link;
+    logic land_head;
+    logic land_drop;
+    logic wait_done;
+    logic release_set;
+    logic release_clear;
+    logic turn_valid;
+    logic turn_open;
+    logic free_extra;
+    logic [SLOT_W-1:0] extra;
+    logic free_chain;
+  } chain_cmd_t;
 
   // Context fields captured for the op in hand
   typedef struct packed {
@@ -71,6 +111,7 @@ package tsh_sched_pkg;
     logic paced;
     logic [11:0] now;
     budget_t deficit;
+    ctx_sched_ext_t ext;
   } sched_cap_t;
 
   // Job pipeline results that the decision reads
@@ -95,10 +136,34 @@ package tsh_sched_pkg;
     logic [TOKEN_W-1:0] need;
     budget_t deficit_left;
     budget_t deficit_charged;
+    budget_t carry_max;
     logic [TOKEN_W-1:0] tokens_left;
     logic [TOKEN_W-1:0] tokens_charged;
     logic park_fold;
     logic [WHEEL_W-1:0] wake_slots;
   } sched_job_t;
+
+  // Decision of one op
+  typedef struct packed {
+    ctx_mask_t mask;
+    ctx_sched_t sched;
+    ctx_sched_ext_t ext;
+    logic deficit_write;
+    logic [DEFICIT_W-DEFICIT_HI_W-1:0] deficit_lo;
+    push_e push;
+    logic push_head;
+    logic job;
+    tx_job_t job_data;
+    logic append;
+    logic arm;
+    logic fetch;
+    fetch_req_t fetch_data;
+    logic retx_pop;
+    logic retx_advance;
+    logic pending_push;
+    logic paused;
+    logic [SLOT_W-1:0] landed;
+    chain_cmd_t chain;
+  } decision_t;
 
 endpackage
