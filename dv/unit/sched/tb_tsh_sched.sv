@@ -1,4 +1,4 @@
-// Scheduler test: doorbells, fetches, DRR jobs, window, credit, pacing wheel, XOFF and retransmit pieces
+// Scheduler test: doorbells, fetches and read-ahead, DRR jobs, window, credit, pacing wheel, flushes, XOFF and retransmit pieces
 module tb_tsh_sched;
   import tsh_pkg::*;
 
@@ -20,8 +20,13 @@ module tb_tsh_sched;
   localparam int FLUSH_QP = 840;
   localparam int XOFF_QP = 850;
   localparam int RATE_QP = 860;
+  localparam int AHEAD_QP = 870;
+  localparam int BURST_QP = 880;
+  localparam int AHEAD_RESERVE = 16;
+  localparam int AHEAD_MAX_TB = 3;
   localparam real CLOCK_NS = 1000.0 / 480.0;
   localparam int TICKS_PER_SLOT = 4;
+  localparam int WAKE_TARGET = 673;
 
   logic i_clk;
   logic i_rst_n;
@@ -56,6 +61,7 @@ module tb_tsh_sched;
   logic fetched_valid;
   logic fetched_ready;
   fetch_done_t fetched;
+  logic ahead_room;
   logic slot_rd_valid;
   logic [SLOT_W-1:0] slot_rd_slot;
   wqe_t slot_rd_data;
@@ -105,6 +111,7 @@ module tb_tsh_sched;
     .i_fetched_valid(fetched_valid),
     .o_fetched_ready(fetched_ready),
     .i_fetched(fetched),
+    .i_ahead_room(ahead_room),
     .o_slot_rd_valid(slot_rd_valid),
     .o_slot_rd_slot(slot_rd_slot),
     .i_slot_rd_data(slot_rd_data),
@@ -180,20 +187,20 @@ module tb_tsh_sched;
   bit locked [NUM_QP];
 
   // Deficit and token model, written from the specification: deficits in
-  // units of 512 bytes, tokens of 128/21 bytes, the wheel in slots of four
-  // ticks with the reciprocal ceil(65536 / m)
+  // bytes, jobs of at most the quantum's worth of full packets, turns that go
+  // on across WR ends, tokens of 128/21 bytes, the wheel in slots of four
+  // ticks with the reciprocal ceil(65536 / m) and a wake target of 673 tokens
   int m_deficit [NUM_QP];
+  bit m_turn_open [NUM_QP];
+  bit m_turn_closed [NUM_QP];
+  bit m_ahead_wr [NUM_QP][int];
   int m_tokens [NUM_QP];
   int m_token_time [NUM_QP];
   ctx_t seen_ctx [NUM_QP];
   logic [TIME_W-1:0] seen_now [NUM_QP];
 
-  function automatic int quantum_units();
-    return int'(cfg.drr_quantum) / 512;
-  endfunction
-
-  function automatic int units_of_mtu(input int mtu);
-    return (1024 << mtu) / 512;
+  function automatic int quantum_bytes();
+    return int'(cfg.drr_quantum);
   endfunction
 
   function automatic int tokens_of(input int bytes);
@@ -240,9 +247,9 @@ module tb_tsh_sched;
     return 1 + ((shifted > 254) ? 254 : int'(shifted));
   endfunction
 
-  // Units and tokens charged for npkts packets of which the last may end the WR
-  function automatic int units_charged(input int mtu, input int npkts, input bit with_last, input int last_len);
-    return (npkts - int'(with_last)) * units_of_mtu(mtu) + (with_last ? (last_len + 511) / 512 : 0);
+  // Bytes and tokens charged for npkts packets of which the last may end the WR
+  function automatic int bytes_charged(input int mtu, input int npkts, input bit with_last, input int last_len);
+    return (npkts - int'(with_last)) * (1024 << mtu) + (with_last ? last_len : 0);
   endfunction
 
   function automatic int tokens_charged(input int mtu, input int npkts, input bit with_last, input int last_len);
@@ -260,40 +267,60 @@ module tb_tsh_sched;
     return length - ((length - 1) / bytes) * bytes;
   endfunction
 
-  // Expected new-data job and the model's state after it. Turns that a QP in
-  // debt takes without a job come first.
+  // Expected new-data job and the model's state after it. A job that goes on
+  // with the QP's turn adds no quantum. Turns that a QP in debt takes without
+  // a job come first.
   task automatic model_new_job(input int qp, input int left, input int length, input int sent_pkts,
                                input int npkts, input bit last_wr, output int budget, output int expect_n);
     int mtu;
-    int mu;
-    int deficit_pkts;
+    int mtu_size;
     int token_pkts;
+    int quantum_pkts;
     int bal;
+    int tokens_after;
     bit with_last;
+    bit cont;
     int last_len;
     mtu = int'(seen_ctx[qp].cfg.mtu);
-    mu = units_of_mtu(mtu);
-    budget = m_deficit[qp] + quantum_units();
-    while (budget < mu) budget += quantum_units();
-    deficit_pkts = budget / mu;
+    mtu_size = 1024 << mtu;
+    last_len = last_len_of(length, mtu);
+    cont = m_turn_open[qp] && !m_turn_closed[qp];
+    budget = m_deficit[qp] + (cont ? 0 : quantum_bytes());
+    while (budget < ((left == 1) ? last_len : mtu_size)) budget += quantum_bytes();
     token_pkts = 1 << 20;
     if (paced(qp)) begin
       bal = balance_at_read(qp);
       check(bal >= need_tokens(qp), $sformatf("qp %0d sent with %0d tokens", qp, bal));
       token_pkts = ((bal * 195) >> 5) >> (10 + mtu);
     end
-    expect_n = left;
-    if (deficit_pkts < expect_n) expect_n = deficit_pkts;
-    if (token_pkts < expect_n) expect_n = token_pkts;
+    quantum_pkts = quantum_bytes() / mtu_size;
+    expect_n = 0;
+    for (int k = 1; k <= left; k++) begin
+      if (k <= quantum_pkts && k <= token_pkts && bytes_charged(mtu, k, k == left, last_len) <= budget) begin
+        expect_n = k;
+      end
+    end
     with_last = (npkts == left);
-    last_len = last_len_of(length, mtu);
-    m_deficit[qp] = budget - units_charged(mtu, npkts, with_last, last_len);
-    if (m_deficit[qp] > 7) m_deficit[qp] = 7;
-    if (with_last && last_wr) m_deficit[qp] = 0;
+    m_deficit[qp] = budget - bytes_charged(mtu, npkts, with_last, last_len);
+    if (m_deficit[qp] > quantum_bytes() + mtu_size - 1) m_deficit[qp] = quantum_bytes() + mtu_size - 1;
+    tokens_after = 1 << 20;
     if (paced(qp)) begin
       m_tokens[qp] = bal - tokens_charged(mtu, npkts, with_last, last_len);
       m_token_time[qp] = int'(seen_now[qp][11:0]);
+      tokens_after = m_tokens[qp];
     end
+    m_turn_open[qp] = (m_deficit[qp] >= mtu_size) && (tokens_after >= need_tokens(qp));
+    m_turn_closed[qp] = 1'b0;
+    if (with_last && last_wr) begin
+      m_deficit[qp] = 0;
+      m_turn_open[qp] = 1'b0;
+    end
+  endtask
+
+  // A WR that ends a job goes on in the same turn only when its successor was
+  // read ahead; a WQE read from the fetch queue starts a new turn
+  task automatic model_next_wr(input int qp, input int idx);
+    if (!m_ahead_wr[qp].exists(idx)) m_turn_open[qp] = 1'b0;
   endtask
 
   // A resend job is charged without a turn, down to the floor
@@ -302,8 +329,8 @@ module tb_tsh_sched;
     int last_len;
     mtu = int'(seen_ctx[qp].cfg.mtu);
     last_len = last_len_of(length, mtu);
-    m_deficit[qp] -= units_charged(mtu, npkts, with_last, last_len);
-    if (m_deficit[qp] < -128) m_deficit[qp] = -128;
+    m_deficit[qp] -= bytes_charged(mtu, npkts, with_last, last_len);
+    if (m_deficit[qp] < -65536) m_deficit[qp] = -65536;
     if (paced(qp)) begin
       m_tokens[qp] -= tokens_charged(mtu, npkts, with_last, last_len);
       if (m_tokens[qp] < 0) m_tokens[qp] = 0;
@@ -327,8 +354,13 @@ module tb_tsh_sched;
   task automatic check_state(input int qp);
     ctx_t c;
     c = ctx_mem[qp];
-    check(int'(c.sched_ext.deficit) == m_deficit[qp],
-          $sformatf("qp %0d deficit %0d, model %0d", qp, c.sched_ext.deficit, m_deficit[qp]));
+    // Only the deficit's top bits are in the context; job sizes check the rest
+    if (c.sched_ext.deficit_valid) begin
+      check(int'(c.sched_ext.deficit_hi) == (((m_deficit[qp] + 65536) >> 16) & 3),
+            $sformatf("qp %0d deficit bits 17:16 %0d, model deficit %0d", qp, c.sched_ext.deficit_hi, m_deficit[qp]));
+    end else begin
+      check(m_deficit[qp] == 0, $sformatf("qp %0d deficit cleared, model %0d", qp, m_deficit[qp]));
+    end
     if (paced(qp)) begin
       check(int'(c.sched.tokens) == m_tokens[qp] && int'(c.sched.token_time) == m_token_time[qp],
             $sformatf("qp %0d tokens %0d at %0d, model %0d at %0d", qp, c.sched.tokens, c.sched.token_time,
@@ -405,6 +437,12 @@ module tb_tsh_sched;
       end
       if (ctx_wr_valid && ctx_wr_ready) begin
         check(locked_qp == int'(ctx_wr.qp), "write-back of the locked QP");
+        // A QP that leaves the ready list, other than to wait for a WQE read
+        // ahead, ends its turn
+        if (ctx_wr.mask != '0 && (ctx_wr.data.sched.list == 2'd0 || ctx_wr.data.sched.list == 2'd3
+                                  || (ctx_wr.data.sched.list == 2'd1 && !ctx_wr.data.sched.slot_valid))) begin
+          m_turn_closed[ctx_wr.qp] = 1'b1;
+        end
         check((ctx_wr.mask & ~CTX_MASK_SCHED) == '0, "write-back touches the scheduler group only");
         if (ctx_wr.mask != '0 && ctx_wr.data.sched.list == 2'd3 && ctx_mem[ctx_wr.qp].sched.list != 2'd3) begin
           park_t k;
@@ -413,9 +451,17 @@ module tb_tsh_sched;
           k.qp = q;
           k.cycle = cycle;
           k.boundary = boundaries;
-          k.shortfall = need_tokens(q) - balance_at_read(q);
+          // A park in a job's write-back counts from the bucket the job left,
+          // which the job check compares with the model
+          if (ctx_wr.data.sched.last_job_npkts != '0 && ctx_wr.data.sched.token_time == seen_now[q][11:0]) begin
+            k.shortfall = WAKE_TARGET - int'(ctx_wr.data.sched.tokens);
+            check(int'(ctx_wr.data.sched.tokens) < need_tokens(q),
+                  $sformatf("qp %0d parked after a job with %0d tokens", q, ctx_wr.data.sched.tokens));
+          end else begin
+            k.shortfall = WAKE_TARGET - balance_at_read(q);
+            check(balance_at_read(q) < need_tokens(q), $sformatf("qp %0d parked with %0d tokens", q, balance_at_read(q)));
+          end
           k.slots = wake_slots(q, k.shortfall);
-          check(k.shortfall > 0, $sformatf("qp %0d parked with %0d tokens", q, balance_at_read(q)));
           check(!ctx_wr.data.sched.slot_valid, "a parked QP gives its WQE slot back");
           parks.push_back(k);
           if (((int'(seen_now[q][11:0]) - m_token_time[q]) & 12'hFFF) >= 1024) begin
@@ -493,6 +539,16 @@ module tb_tsh_sched;
   int leave_frees[$];
   int retx_fetch_order[$];
   bit fetch_hold;
+  bit result_hold;
+  int ahead_fetches;
+  int max_fetched [TEST_QPS];
+
+  function automatic int free_new_slots();
+    int n;
+    n = 0;
+    for (int s = 0; s < NEW_SLOTS; s++) n += int'(!slot_used[s]);
+    return n;
+  endfunction
 
   // Directed QPs: one long WR each, checked by the sections at the end
   wqe_t directed_ring [NUM_QP][int];
@@ -516,6 +572,7 @@ module tb_tsh_sched;
   always @(posedge i_clk) begin
     if (!i_rst_n) begin
       fetch_ready <= 1'b0;
+      ahead_room <= 1'b0;
       fetched_valid <= 1'b0;
       fetch_q.delete();
       for (int s = 0; s < WQE_SLOTS; s++) slot_used[s] = 1'b0;
@@ -530,8 +587,16 @@ module tb_tsh_sched;
         // lost on its way back cannot pass for slot 0
         if (int'(fetch.qp) == LEAVE_QP) s = slot_used[NEW_SLOTS - 1] ? -1 : NEW_SLOTS - 1;
         check(s >= 0, "a slot is free for the fetch");
+        if (fetch.ahead) begin
+          check(free_new_slots() >= AHEAD_RESERVE - 2, $sformatf("read-ahead with %0d free slots", free_new_slots()));
+        end
         if (directed[fetch.qp]) begin
           check(!fetch.retx || int'(fetch.qp) == DRR_QP, "directed QPs fetch new data");
+          if (fetch.ahead) begin
+            m_ahead_wr[fetch.qp][int'(fetch.sq_idx)] = 1'b1;
+          end else begin
+            m_ahead_wr[fetch.qp].delete(int'(fetch.sq_idx));
+          end
           fetch_cycles[fetch.qp].push_back(cycle);
           fetch_boundaries[fetch.qp].push_back(boundaries);
           slot_mem[s] = directed_ring[fetch.qp][int'(fetch.sq_idx)];
@@ -549,14 +614,24 @@ module tb_tsh_sched;
           if (fetch.retx) begin
             retx_fetches++;
             retx_fetch_order.push_back(int'(fetch.qp));
-          end else if (int'(fetch.sq_idx) == fetch_idx[q] - 1 && ref_idx[q] == fetch_idx[q] - 1) begin
-            // A QP that blocked on window or credit reads its unfinished WR again
-            refetches++;
+          end else if (fetch.ahead) begin
+            // Up to three WRs beyond the one in use, which the job stream may
+            // not have passed yet
+            ahead_fetches++;
+            check(int'(fetch.sq_idx) > ref_idx[q] - 1 && int'(fetch.sq_idx) <= ref_idx[q] + AHEAD_MAX_TB
+                  && int'(fetch.sq_idx) < posted[q],
+                  $sformatf("qp %0d reads sq %0d ahead while sending sq %0d of %0d", fetch.qp, fetch.sq_idx,
+                            ref_idx[q], posted[q]));
+            check(!paced(int'(fetch.qp)), "a paced QP reads no WQE ahead");
+            m_ahead_wr[fetch.qp][int'(fetch.sq_idx)] = 1'b1;
           end else begin
-            check(int'(fetch.sq_idx) == fetch_idx[q], $sformatf("qp %0d fetches sq %0d, expected %0d",
-                  fetch.qp, fetch.sq_idx, fetch_idx[q]));
-            fetch_idx[q]++;
+            // A QP that gave its slots back reads its unfinished WR again
+            check(int'(fetch.sq_idx) == ref_idx[q] || int'(fetch.sq_idx) == ref_idx[q] + 1,
+                  $sformatf("qp %0d fetches sq %0d, expected %0d", fetch.qp, fetch.sq_idx, ref_idx[q]));
+            if (int'(fetch.sq_idx) <= max_fetched[q]) refetches++;
+            m_ahead_wr[fetch.qp].delete(int'(fetch.sq_idx));
           end
+          if (!fetch.retx && int'(fetch.sq_idx) > max_fetched[q]) max_fetched[q] = int'(fetch.sq_idx);
           slot_mem[s] = ring[q][int'(fetch.sq_idx)].wqe;
         end
         slot_used[s] = 1'b1;
@@ -565,6 +640,7 @@ module tb_tsh_sched;
         p.done.sq_idx = fetch.sq_idx;
         p.done.retx = fetch.retx;
         p.done.urgent = fetch.urgent;
+        p.done.ahead = fetch.ahead;
         p.done.status = ST_OK;
         p.due = cycle + ((int'(fetch.qp) == LEAVE_QP) ? 200 : $urandom_range(4, 40));
         fetch_q.push_back(p);
@@ -573,7 +649,7 @@ module tb_tsh_sched;
         void'(fetch_q.pop_front());
         fetched_valid <= 1'b0;
       end
-      if ((!fetched_valid || fetched_ready) && fetch_q.size() > 0) begin
+      if ((!fetched_valid || fetched_ready) && fetch_q.size() > 0 && !result_hold) begin
         if (fetch_q[0].due <= cycle) begin
           fetched_valid <= 1'b1;
           fetched <= fetch_q[0].done;
@@ -588,7 +664,9 @@ module tb_tsh_sched;
         check(slot_used[slot_free_slot], "slot freed once");
         slot_used[slot_free_slot] = 1'b0;
       end
-      // Like the fetch unit, a fetch is taken only while a slot of each kind is free
+      // Like the fetch unit, read-ahead room a cycle late, and a fetch taken
+      // only while a slot of each kind is free
+      ahead_room <= (free_new_slots() >= AHEAD_RESERVE);
       fetch_ready <= !fetch_hold && ($urandom_range(0, 3) != 0) && (free_slot(1'b0) >= 0) && (free_slot(1'b1) >= 0);
     end
   end
@@ -689,6 +767,7 @@ module tb_tsh_sched;
           end else begin
             check(job.psn == directed_next[qp] && idx == int'(seen_ctx[qp].sched.sq_ci),
                   "directed QP job at its next PSN and WR");
+            if (directed_sent[qp] == 0) model_next_wr(qp, idx);
             model_new_job(qp, total - directed_sent[qp], int'(w.length), directed_sent[qp], int'(job.npkts),
                           int'(seen_ctx[qp].db.sq_pi) == idx + 1, budget, expect_n);
             check(int'(job.npkts) == expect_n, $sformatf("directed qp %0d job of %0d packets, model %0d", qp,
@@ -741,6 +820,7 @@ module tb_tsh_sched;
           int budget;
           w = ring[q][ref_idx[q]];
           remaining = w.total - ref_sent[q];
+          if (ref_sent[q] == 0) model_next_wr(int'(job.qp), ref_idx[q]);
           model_new_job(int'(job.qp), remaining, int'(w.wqe.length), ref_sent[q], int'(job.npkts),
                         int'(seen_ctx[job.qp].db.sq_pi) == ref_idx[q] + 1, budget, expect_n);
           expect_state(int'(job.qp));
@@ -782,7 +862,16 @@ module tb_tsh_sched;
     end
   end
 
-  // Firmware and peer models
+  // Firmware and peer models. A doorbell never waits: both wake ports are
+  // ready in every cycle after the one in which reset ends.
+  int wake_refusals;
+  logic rst_n_d;
+
+  always @(posedge i_clk) begin
+    rst_n_d <= i_rst_n;
+    if (i_rst_n && rst_n_d && !(wake_ready && ack_wake_ready)) wake_refusals++;
+  end
+
   logic [QP_W-1:0] wake_q[$];
   logic [QP_W-1:0] ack_wake_q[$];
   retx_piece_t piece_q[$];
@@ -1048,6 +1137,10 @@ module tb_tsh_sched;
     job_ready = 1'b0;
     job_hold = 1'b0;
     fetch_hold = 1'b0;
+    wake_refusals = 0;
+    result_hold = 1'b0;
+    ahead_fetches = 0;
+    ahead_room = 1'b0;
     ctx_req_ready = 1'b0;
     ctx_rsp_valid = 1'b0;
     ctx_wr_ready = 1'b0;
@@ -1088,6 +1181,7 @@ module tb_tsh_sched;
       acked_hist[q].push_back(init_psn);
       posted[q] = 0;
       fetch_idx[q] = 0;
+      max_fetched[q] = -1;
       imm_started[q] = 0;
       new_jobs[q] = 0;
       armed[q] = 1'b0;
@@ -1382,26 +1476,28 @@ module tb_tsh_sched;
     repeat (20) @(posedge i_clk);
     for (int q = 0; q < TEST_QPS; q++) check_state(int'(qp_of(q)));
 
-    // Deficit carry and loss: quantum 13,000 bytes is 25 units, so 1 KB
-    // packets go 12 and 13 a turn. A WR that ends leaves nothing behind.
+    // Deficit carry and loss: with a quantum of 13,000 bytes a job holds at
+    // most 12 packets of 1 KB, and a turn that keeps a full packet of deficit
+    // goes on in a job of its own. A WR that ends leaves nothing behind.
     begin
       int want[$];
       start_directed(DRR_QP, 0, 16'hFFFF, 2);
       post_directed(DRR_QP, 60 * 1024);
       wait_directed_idle(DRR_QP, 20000);
-      want = '{12, 13, 12, 13, 10};
+      want = '{12, 12, 1, 12, 1, 12, 10};
       expect_jobs(DRR_QP, want, "carry between turns");
-      check(ctx_mem[DRR_QP].sched_ext.deficit == 8'sd0, "deficit lost when the last WR ends");
+      check(!ctx_mem[DRR_QP].sched_ext.deficit_valid, "deficit lost when the last WR ends");
       post_directed(DRR_QP, 60 * 1024);
       wait_directed_idle(DRR_QP, 20000);
       expect_jobs(DRR_QP, want, "deficit lost with the last WR");
 
-      // A short WR leaves 19 units, of which 7 carry
+      // A short WR reads the next one ahead, and the turn goes on into it
+      // with the 9,928 bytes that it left
       post_directed(DRR_QP, 3 * 1024);
       post_directed(DRR_QP, 60 * 1024);
       wait_directed_idle(DRR_QP, 20000);
-      want = '{3, 16, 12, 13, 12, 7};
-      expect_jobs(DRR_QP, want, "carry held to 7 units");
+      want = '{3, 9, 12, 1, 12, 1, 12, 12, 1};
+      expect_jobs(DRR_QP, want, "turn across a WR end");
 
       // The smallest quantum, one 4,096-byte packet
       @(negedge i_clk);
@@ -1414,8 +1510,8 @@ module tb_tsh_sched;
       cfg.drr_quantum = 17'(QUANTUM_BYTES);
     end
 
-    // Resends charge the deficit: 20 packets in jobs of 12 and 8 leave -40
-    // units, so the next turns take 25 and 10 units and send 5 packets.
+    // Resends charge the deficit: 20 packets in jobs of 12 and 8 leave
+    // -20,480 bytes, so a turn without a job and the next one send 5 packets.
     begin
       int want[$];
       retx_piece_t p;
@@ -1434,13 +1530,14 @@ module tb_tsh_sched;
       repeat (2000) @(posedge i_clk);
       want = '{-12, -8};
       expect_jobs(DRR_QP, want, "resend in quantum jobs");
-      check(ctx_mem[DRR_QP].sched_ext.deficit == -8'sd40, $sformatf("deficit %0d after the resends, expected -40",
-                                                                   ctx_mem[DRR_QP].sched_ext.deficit));
+      check(ctx_mem[DRR_QP].sched_ext.deficit_valid && ctx_mem[DRR_QP].sched_ext.deficit_hi == 2'd0
+            && m_deficit[DRR_QP] == -20480, $sformatf("deficit bits 17:16 %0d after the resends, model %0d",
+                                                      ctx_mem[DRR_QP].sched_ext.deficit_hi, m_deficit[DRR_QP]));
       wait_unlocked(DRR_QP);
       ctx_mem[DRR_QP].retx.acked_psn = ctx_mem[DRR_QP].sched.next_psn;
       post_directed(DRR_QP, 60 * 1024);
       wait_directed_idle(DRR_QP, 20000);
-      want = '{5, 12, 13, 12, 13, 5};
+      want = '{5, 12, 1, 12, 12, 1, 12, 1, 4};
       expect_jobs(DRR_QP, want, "debt repaid by turns");
     end
 
@@ -1463,6 +1560,15 @@ module tb_tsh_sched;
       wait_unlocked(FLUSH_QP);
       ctx_mem[FLUSH_QP].db.state = QPS_ERROR;
       flush_q.push_back(QP_W'(FLUSH_QP));
+      begin
+        int flush_cycle;
+        flush_cycle = cycle;
+        wait (flush_q.size() == 0 || cycle > 900000);
+        check(cycle - flush_cycle < 480, "flush of a parked QP taken within 1 us");
+        repeat (100) @(posedge i_clk);
+        check(ctx_mem[FLUSH_QP].sched.list == 2'd0 && !ctx_mem[FLUSH_QP].sched.slot_valid && !locked[FLUSH_QP],
+              $sformatf("parked QP off the wheel %0d cycles after its flush", cycle - flush_cycle));
+      end
 
       wait_directed_idle(WHEEL_QP, 200000);
       wait_directed_idle(SPAN_QP, 200000);
@@ -1493,7 +1599,7 @@ module tb_tsh_sched;
       check(directed_jobs[FLUSH_QP].size() == 1, "no job for the flushed QP after its park");
       check(fetch_cycles[FLUSH_QP].size() == fetches_at_park, "no WQE read for the flushed QP after its park");
       check(ctx_mem[FLUSH_QP].sched.list == 2'd0 && !ctx_mem[FLUSH_QP].sched.slot_valid,
-            "flushed QP left the wheel at its slot and holds no slot");
+            "flushed QP stays off the lists after its old wheel slot");
     end
 
     // XOFF with a QP on the wheel: it wakes at its slot but sends nothing
@@ -1506,6 +1612,8 @@ module tb_tsh_sched;
       wait (parks.size() > 0 && parks[$].qp == XOFF_QP || cycle > 900000);
       @(negedge i_clk);
       xoff[6] = 1'b1;
+      // The job whose write-back parked the QP was decided before the pause
+      repeat (40) @(posedge i_clk);
       jobs_before = directed_jobs[XOFF_QP].size();
       repeat (8000) @(posedge i_clk);
       check(directed_jobs[XOFF_QP].size() == jobs_before, "no job while the priority is paused");
@@ -1556,6 +1664,65 @@ module tb_tsh_sched;
       directed_jobs[DRR_QP].delete();
     end
 
+    // A paced QP is woken when its bucket holds 4 KB, so at MTU 1,024 it
+    // sends four packets a wake after the first
+    begin
+      int want[$];
+      int wakes;
+      start_directed(BURST_QP, 0, 16'h0400, 5);
+      post_directed(BURST_QP, 20 * 1024);
+      wait_directed_idle(BURST_QP, 200000);
+      // A wake may come a slot early, when the bucket covers one packet less
+      begin
+        int fours;
+        string got;
+        fours = 0;
+        got = "";
+        foreach (directed_jobs[BURST_QP][i]) begin
+          got = {got, $sformatf(" %0d", directed_jobs[BURST_QP][i])};
+          if (directed_jobs[BURST_QP][i] == 4) fours++;
+          check(directed_jobs[BURST_QP][i] <= 4 && (i == 0 || directed_jobs[BURST_QP][i] >= 3
+                                                   || i == directed_jobs[BURST_QP].size() - 1),
+                $sformatf("paced jobs of 4 KB:%s", got));
+        end
+        check(directed_jobs[BURST_QP][0] == 1 && fours >= 3, $sformatf("paced jobs of 4 KB:%s", got));
+        directed_jobs[BURST_QP].delete();
+      end
+      check_wakes(BURST_QP, "wake target", wakes);
+      check(wakes >= 5, $sformatf("%0d parks of the QP paced in 4 KB", wakes));
+    end
+
+    // A QP flushed while a WQE read ahead is in flight keeps its slots until
+    // the read lands, and a doorbell after the flush does not keep them
+    begin
+      int held_slots;
+      start_directed(AHEAD_QP, 0, 16'hFFFF, 2);
+      post_directed(AHEAD_QP, 2 * 1024);
+      post_directed(AHEAD_QP, 2 * 1024);
+      post_directed(AHEAD_QP, 2 * 1024);
+      wait (job_valid && int'(job.qp) == AHEAD_QP || cycle > 900000);
+      result_hold = 1'b1;
+      repeat (60) @(posedge i_clk);
+      check(fetch_q.size() > 0 && fetch_q[0].done.ahead, "the next WQE is read ahead when the WR ends");
+      wait_unlocked(AHEAD_QP);
+      ctx_mem[AHEAD_QP].db.state = QPS_ERROR;
+      flush_q.push_back(QP_W'(AHEAD_QP));
+      wake_q.push_back(QP_W'(AHEAD_QP));
+      repeat (400) @(posedge i_clk);
+      check(ctx_mem[AHEAD_QP].sched.list == 2'd0 && ctx_mem[AHEAD_QP].sched.slot_valid,
+            "flushed QP off the lists, its slot kept while its read is in flight");
+      @(negedge i_clk);
+      result_hold = 1'b0;
+      repeat (400) @(posedge i_clk);
+      check(ctx_mem[AHEAD_QP].sched.list == 2'd0 && !ctx_mem[AHEAD_QP].sched.slot_valid
+            && !ctx_mem[AHEAD_QP].sched_ext.deficit_valid, "flushed QP gave its slots back when the read landed");
+      held_slots = 0;
+      for (int s = 0; s < WQE_SLOTS; s++) held_slots += int'(slot_used[s]);
+      check(held_slots == 0, $sformatf("%0d slots held after the flush", held_slots));
+      check(directed_jobs[AHEAD_QP].size() == 1, "no job for the flushed QP");
+      directed_jobs[AHEAD_QP].delete();
+    end
+
     // Paced rate over 120 packets at both pacing bases, against the rate that
     // the specification gives (rate / 65,536 of the base, less 0.14%)
     for (int base = 0; base < 2; base++) begin
@@ -1587,9 +1754,11 @@ module tb_tsh_sched;
     cfg.pace_200g = 1'b1;
 
 
+    check(wake_refusals == 0, $sformatf("wake ports not ready in %0d cycles after reset", wake_refusals));
+    check(ahead_fetches > 0, "WQEs read ahead");
     if (errors == 0 && checks > 1000) begin
-      $display("TEST PASSED (%0d checks, %0d retransmit jobs, %0d probes, %0d jobs at a full window)",
-               checks, retx_jobs, probe_jobs, window_jobs);
+      $display("TEST PASSED (%0d checks, %0d retransmit jobs, %0d probes, %0d jobs at a full window, %0d WQEs read ahead)",
+               checks, retx_jobs, probe_jobs, window_jobs, ahead_fetches);
     end else begin
       $error("TEST FAILED: %0d errors in %0d checks", errors, checks);
     end
