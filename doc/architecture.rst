@@ -424,6 +424,8 @@ the job is built.
 
 An expiry needs the age of what is outstanding. The scheduler keeps the packet count of
 its last new-data job in last_job_npkts, next to token_time, which it writes at every job.
+A job that goes on with its QP's turn within 16 ticks of the one before adds its packets
+to the count instead, so the jobs of one turn count as one.
 PSNs from next_psn - last_job_npkts up to next_psn are young while the job is less than
 half an RTO old, and every older PSN is old. Parking a QP on the wheel leaves token_time
 alone unless the last job is 1,024 ticks or more behind. Only then is token_time moved

@@ -24,6 +24,7 @@ module tsh_sched_decide
 );
 
   localparam budget_t DEFICIT_FLOOR = -budget_t'(DEFICIT_BIAS);
+  localparam logic [11:0] RECENT_TICKS = 12'd16;
 
   fetch_done_t fetched_r;
 
@@ -68,6 +69,17 @@ module tsh_sched_decide
   assign deficit_kept = (i_job.deficit_left > i_job.carry_max) ? i_job.carry_max : i_job.deficit_left;
   assign turn_goes_on = (deficit_kept >= mtu_size);
   assign park_after = i_cap.paced && (i_job.tokens_left < i_job.need);
+
+  // The retransmit manager counts the PSNs of the last job as young. Jobs of
+  // one turn follow each other within a few ticks, so a job that goes on with
+  // the turn adds its packets to the count. Otherwise an expiry right after
+  // a turn of two jobs would resend the first one.
+  logic [8:0] npkts_sum;
+  logic [7:0] recent_npkts;
+
+  assign npkts_sum = {1'b0, c_sched.last_job_npkts} + {1'b0, i_job.npkts};
+  assign recent_npkts = (i_chain.turn_open && i_cap.elapsed < RECENT_TICKS && !npkts_sum[8])
+                      ? npkts_sum[7:0] : i_job.npkts;
 
   // Decision
   ctx_mask_t dec_mask;
@@ -340,7 +352,7 @@ module tsh_sched_decide
             dec_arm = i_cap.idle;
             dec_sched.next_psn = c_sched.next_psn + PSN_W'(i_job.npkts);
             dec_sched.token_time = i_cap.now;
-            dec_sched.last_job_npkts = i_job.npkts;
+            dec_sched.last_job_npkts = recent_npkts;
             if (i_cap.paced) begin
               dec_sched.tokens = i_job.tokens_left;
             end

@@ -13,6 +13,7 @@ module tb_tsh_wqe;
     logic [SQ_IDX_W-1:0] sq_idx;
     logic retx;
     logic urgent;
+    logic ahead;
     int image;
   } fetch_t;
 
@@ -41,6 +42,7 @@ module tb_tsh_wqe;
   logic err_ready;
   err_req_t err;
   cnt_vec_t cnt;
+  logic ahead_room;
 
   tsh_wqe u_dut (
     .i_clk(i_clk),
@@ -63,6 +65,7 @@ module tb_tsh_wqe;
     .i_r_valid(r_valid),
     .o_r_ready(r_ready),
     .i_r(r),
+    .o_ahead_room(ahead_room),
     .o_err_valid(err_valid),
     .i_err_ready(err_ready),
     .o_err(err),
@@ -248,6 +251,7 @@ module tb_tsh_wqe;
           fetch.sq_idx <= plan_q[0].sq_idx;
           fetch.retx <= plan_q[0].retx;
           fetch.urgent <= plan_q[0].urgent;
+          fetch.ahead <= plan_q[0].ahead;
           fetch.addr <= RING_BASE + ADDR_W'(plan_q[0].image * WQE_BYTES);
         end
       end
@@ -289,8 +293,8 @@ module tb_tsh_wqe;
           check(1'b0, "result without a fetch");
         end else begin
           f = exp_q.pop_front();
-          check(fetched.qp == f.qp && fetched.sq_idx == f.sq_idx && fetched.retx == f.retx,
-                "result matches the fetch in order");
+          check(fetched.qp == f.qp && fetched.sq_idx == f.sq_idx && fetched.retx == f.retx
+                && fetched.ahead == f.ahead, "result matches the fetch in order");
           check(fetched.status == image_status[f.image],
                 $sformatf("status %0d expected %0d", fetched.status, image_status[f.image]));
           check(f.retx == (int'(fetched.slot) >= NEW_SLOTS), "slot of the right kind");
@@ -341,6 +345,7 @@ module tb_tsh_wqe;
     f.sq_idx = SQ_IDX_W'($urandom);
     f.retx = retx;
     f.urgent = urgent;
+    f.ahead = !retx && ($urandom_range(0, 1) == 0);
     f.image = image;
     plan_q.push_back(f);
   endtask
@@ -388,9 +393,11 @@ module tb_tsh_wqe;
       if (image_status[i] == ST_OK) good_images.push_back(i);
     end
     repeat (5) @(posedge i_clk);
-    check(!fetch_ready && !fetched_valid && !err_valid && !ar_valid && !r_ready,
+    check(!fetch_ready && !fetched_valid && !err_valid && !ar_valid && !r_ready && !ahead_room,
           "outputs idle in reset");
     i_rst_n <= 1'b1;
+    repeat (3) @(posedge i_clk);
+    check(ahead_room, "read-ahead room with every slot free");
 
     // Random traffic
     for (int n = 0; n < NUM_FETCHES; n++) begin
@@ -410,6 +417,7 @@ module tb_tsh_wqe;
     plan_fetch(1'b1, good_images[2]);
     repeat (2000) @(posedge i_clk);
     check(held_count(0) == NEW_SLOTS, $sformatf("%0d new-data slots held", held_count(0)));
+    check(!ahead_room, "no read-ahead room with every new-data slot held");
     check(held_count(1) == WQE_SLOTS_RETX, $sformatf("%0d retransmit slots held", held_count(1)));
     check(plan_q.size() == 2 && fetch_valid && !fetch_ready && !fetch.retx,
           "new-data fetch held back with no free slot");
