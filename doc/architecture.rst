@@ -731,7 +731,7 @@ Reading ahead
 
 A QP whose WRs end often must not lose its turn while its next WQE is read, so the
 scheduler reads up to three WQEs ahead of the one in use. The QP's chain of slots is
-kept in flops per new-data slot (56 entries): the next slot, a done flag for a WR that
+kept in flops, one entry per slot index: the next slot, a done flag for a WR that
 is fully issued, and, in the entry of the slot that the context names (the head), the
 count of read-ahead WQEs that have landed, the count issued, the chain's last slot, a
 release flag and a turn-open flag. A pick that sends a job of an unpaced QP also issues
@@ -932,7 +932,7 @@ macros' physical size (1 KB = 1,024 bytes) and stand as a budget until ``make sy
 measures them. Small arrays sit in flops and are not counted here: the held-immediate
 tags (64 x 36), the RTO bucket heads (256 x 11), the pacing wheel's bucket heads and
 tails (256 x 21), the scheduler's pending-wake and linked vectors (2 x 1,024) and
-read-ahead chain (56 x 12), the cache tags, the frame slot
+read-ahead chain (64 x 19), the cache tags, the frame slot
 descriptors and the FIFOs.
 
 Timing rules

@@ -1,5 +1,6 @@
 // Read-ahead chains of the scheduler. A QP's WQEs read ahead of the one in use
-// hang behind its head slot, linked per new-data slot, and the head's entry
+// hang behind its head slot, linked per new-data slot (the table has an entry
+// for every slot index, so no read runs past it), and the head's entry
 // counts those landed and issued. The decision of each op sends one order for
 // its head slot (a new head comes in as the landed slot), and slots that the
 // order gives back leave one a cycle.
@@ -22,17 +23,18 @@ module tsh_sched_ahead
 );
 
   localparam int FREE_MAX = AHEAD_MAX + 2;
+  localparam int ENTRIES = 1 << SLOT_W;
 
   typedef logic [AHEAD_W-1:0] count_t;
 
   // Chain table
-  logic [SLOT_W-1:0] next_r[NEW_SLOTS];
-  logic [SLOT_W-1:0] tail_r[NEW_SLOTS];
-  count_t landed_r[NEW_SLOTS];
-  count_t issued_r[NEW_SLOTS];
-  logic [NEW_SLOTS-1:0] done_r;
-  logic [NEW_SLOTS-1:0] release_r;
-  logic [NEW_SLOTS-1:0] turn_r;
+  logic [SLOT_W-1:0] next_r[ENTRIES];
+  logic [SLOT_W-1:0] tail_r[ENTRIES];
+  count_t landed_r[ENTRIES];
+  count_t issued_r[ENTRIES];
+  logic [ENTRIES-1:0] done_r;
+  logic [ENTRIES-1:0] release_r;
+  logic [ENTRIES-1:0] turn_r;
 
   // Free walker
   logic [FREE_MAX-1:0] walk_valid_r;
@@ -88,7 +90,7 @@ module tsh_sched_ahead
       done_r <= '0;
       release_r <= '0;
       turn_r <= '0;
-      for (int s = 0; s < NEW_SLOTS; s++) begin
+      for (int s = 0; s < ENTRIES; s++) begin
         landed_r[s] <= '0;
         issued_r[s] <= '0;
       end
