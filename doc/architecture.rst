@@ -748,9 +748,8 @@ A job takes at most the quantum's worth of full packets, like a resend job, so t
 migration budget under Loss recovery and failover is unchanged. What the turn has left
 is spent in further jobs. A QP whose turn goes on is put back at the head of the ready
 list with the turn-open flag set, and a pick of a QP with that flag adds no quantum.
-The turn goes on while the deficit left covers one full packet and the job stopped at
-the quantum or at the end of a WR. When a job ends its WR, sq_ci advances and the chain
-decides what follows:
+The turn goes on while the deficit left covers one full packet, unless the job parks a
+paced QP. When a job ends its WR, sq_ci advances and the chain decides what follows:
 
 * With a landed WQE, the next slot becomes the head, the finished slot is freed, and
   the turn goes on.
