@@ -791,11 +791,11 @@ which is less than a full packet, so it goes to the tail of the ready list.
 Job pipeline
 ~~~~~~~~~~~~
 
-The job pipeline sizes each job in four stages after the context arrives, so the
-write-back is offered 5 cycles after the response and held, valid and unchanged, until
-the cache takes it. The lock-age assertion counts to the offer. The wake slot of a
-parked QP is finished in three more stages, needed only when the QP is pushed to the
-wheel after the write-back.
+The job pipeline sizes each job in four stages after the context arrives and forms
+what the job leaves in a fifth, so the write-back is offered 6 cycles after the
+response and held, valid and unchanged, until the cache takes it. The lock-age
+assertion counts to the offer. The wake slot of a parked QP is finished in three more
+stages, needed only when the QP is pushed to the wheel after the write-back.
 
 =====  ================================================================================
 Stage  Work
@@ -808,10 +808,12 @@ Stage  Work
        multiply), reciprocal table lookup
 4      Packet count, with the bytes and tokens charged for both the count that ends
        the WR and the count that is cut short, addresses
-5      Shortfall of the bucket after the job against the wake target, after the
+5      Deficit left and its carry cap, resend floor, whether the turn goes on,
+       bucket left and whether it parks the QP
+6      Shortfall of the bucket after the job against the wake target, after the
        write-back
-6      Wake product shortfall x reciprocal (10 x 10 bits)
-7      Wake slot from the product
+7      Wake product shortfall x reciprocal (10 x 10 bits)
+8      Wake slot from the product
 =====  ================================================================================
 
 Pacing

@@ -72,7 +72,7 @@ module tsh_sched
 );
 
   localparam int OUT_DEPTH = 2;
-  localparam int JOB_STAGES = 4;
+  localparam int JOB_STAGES = 5;
   localparam int CTRL_STAGES = 2;
   localparam int LOCK_CYCLES = 8;
   localparam int PARK_STAGES = 3;

@@ -23,7 +23,6 @@ module tsh_sched_decide
   output decision_t           o_dec
 );
 
-  localparam budget_t DEFICIT_FLOOR = -budget_t'(DEFICIT_BIAS);
   localparam logic [11:0] RECENT_TICKS = 12'd16;
 
   fetch_done_t fetched_r;
@@ -53,10 +52,6 @@ module tsh_sched_decide
   logic [SQ_IDX_W-1:0] ring_left;
   logic [SQ_IDX_W-1:0] expected_idx;
   logic can_issue;
-  budget_t mtu_size;
-  budget_t deficit_kept;
-  logic turn_goes_on;
-  logic park_after;
 
   assign in_flight = (i_chain.issued != i_chain.landed);
   assign last_in_flight = (i_chain.issued - i_chain.landed == AHEAD_W'(1));
@@ -65,10 +60,6 @@ module tsh_sched_decide
   assign can_issue = i_fetch_free && i_ahead_room && !i_cap.paced && !i_chain.releasing
                   && (i_chain.issued < AHEAD_W'(AHEAD_MAX))
                   && (ring_left > SQ_IDX_W'(i_chain.issued) + SQ_IDX_W'(1));
-  assign mtu_size = budget_t'(1024) << i_cap.mtu;
-  assign deficit_kept = (i_job.deficit_left > i_job.carry_max) ? i_job.carry_max : i_job.deficit_left;
-  assign turn_goes_on = (deficit_kept >= mtu_size);
-  assign park_after = i_cap.paced && (i_job.tokens_left < i_job.need);
 
   // The retransmit manager counts the PSNs of the last job as young. Jobs of
   // one turn follow each other within a few ticks, so a job that goes on with
@@ -293,7 +284,7 @@ module tsh_sched_decide
           dec_job = 1'b1;
           dec_mask = CTX_MASK_SCHED;
           dec_deficit_write = 1'b1;
-          dec_deficit = (i_job.deficit_charged < DEFICIT_FLOOR) ? DEFICIT_FLOOR : i_job.deficit_charged;
+          dec_deficit = i_job.deficit_charged;
           if (i_cap.paced) begin
             dec_sched.tokens = i_job.tokens_charged;
           end
@@ -357,7 +348,7 @@ module tsh_sched_decide
               dec_sched.tokens = i_job.tokens_left;
             end
             dec_deficit_write = 1'b1;
-            dec_deficit = deficit_kept;
+            dec_deficit = i_job.deficit_kept;
             if (!c_sched.wr_active) begin
               dec_append = 1'b1;
               dec_sched.wr_active = 1'b1;
@@ -378,7 +369,7 @@ module tsh_sched_decide
               dec_give_back = 1'b1;
               dec_deficit_write = 1'b0;
               dec_deficit_clear = 1'b1;
-            end else if (park_after) begin
+            end else if (i_job.park_after) begin
               if (i_job.fits) begin
                 dec_sched.wr_active = 1'b0;
                 dec_sched.sq_ci = i_job.sq_ci_inc;
@@ -392,13 +383,13 @@ module tsh_sched_decide
               dec_fetch = can_issue;
               dec_chain.issue = can_issue;
               dec_chain.turn_valid = 1'b1;
-              dec_chain.turn_open = turn_goes_on;
+              dec_chain.turn_open = i_job.turn_goes_on;
               if (i_chain.landed != '0) begin
                 dec_chain.promote = 1'b1;
                 dec_sched.slot = i_chain.next;
                 dec_sched.list = LIST_READY;
                 dec_push = PUSH_READY;
-                dec_push_head = turn_goes_on;
+                dec_push_head = i_job.turn_goes_on;
               end else if (in_flight || can_issue) begin
                 // The QP waits off the lists until its next WQE lands
                 dec_chain.wait_done = 1'b1;
@@ -414,10 +405,10 @@ module tsh_sched_decide
               dec_fetch = can_issue;
               dec_chain.issue = can_issue;
               dec_chain.turn_valid = 1'b1;
-              dec_chain.turn_open = turn_goes_on;
+              dec_chain.turn_open = i_job.turn_goes_on;
               dec_sched.list = LIST_READY;
               dec_push = PUSH_READY;
-              dec_push_head = turn_goes_on;
+              dec_push_head = i_job.turn_goes_on;
             end
           end
         end

@@ -1,8 +1,9 @@
 // Job pipeline of the scheduler. The context of a pick or resend is captured
-// in the response cycle, and four stages then size the job by window, deficit,
-// quantum, tokens and the end of the WR. Three more stages, from the decision
-// on, turn the bucket's shortfall against the wake target into a wheel slot for
-// a QP that is parked after the write-back.
+// in the response cycle, four stages then size the job by window, deficit,
+// quantum, tokens and the end of the WR, and a fifth forms the deficit and
+// bucket that the job leaves. Three more stages, from the decision on, turn the
+// bucket's shortfall against the wake target into a wheel slot for a QP that
+// is parked after the write-back.
 module tsh_sched_job
   import tsh_pkg::*;
   import tsh_sched_pkg::*;
@@ -68,6 +69,12 @@ module tsh_sched_job
   logic [7:0] j_deficit_pkts_r;
   logic [BUDGET_W-1:0] j_byte_charge_r;
   logic [9:0] j_wake_short_r;
+  budget_t j_deficit_kept_r;
+  budget_t j_deficit_charged_r;
+  logic j_turn_r;
+  logic [TOKEN_W-1:0] j_tokens_left_r;
+  logic [TOKEN_W-1:0] j_tokens_charged_r;
+  logic j_park_after_r;
   logic [3:0] j_rate_exp_r;
   logic [12:0] j_cap_r;
   logic [7:0] j_quantum_pkts_r;
@@ -300,13 +307,33 @@ module tsh_sched_job
     j_remote_lo_r <= {1'b0, j_wqe_r.remote_addr[31:0]} + {1'b0, j_offset_r};
   end
 
-  // Stages 5 to 7, from the decision on: shortfall against the wake target of
+  // Stage 5: deficit and bucket after the job. Resends go down to the floor,
+  // and a turn goes on while a full packet of deficit is left.
+  localparam budget_t DEFICIT_FLOOR = -budget_t'(DEFICIT_BIAS);
+  budget_t deficit_left;
+  budget_t deficit_charged;
+  logic [TOKEN_W-1:0] tokens_left;
+
+  assign deficit_left = j_budget_r - budget_t'(j_byte_charge_r);
+  assign deficit_charged = c_deficit - budget_t'(j_byte_charge_r);
+  assign tokens_left = j_balance_r - TOKEN_W'(j_token_charge_r);
+
+  always_ff @(posedge i_clk) begin
+    j_deficit_kept_r <= (deficit_left > j_carry_max_r) ? j_carry_max_r : deficit_left;
+    j_deficit_charged_r <= (deficit_charged < DEFICIT_FLOOR) ? DEFICIT_FLOOR : deficit_charged;
+    j_turn_r <= (deficit_left >= (budget_t'(1024) << c_mtu));
+    j_tokens_left_r <= tokens_left;
+    j_tokens_charged_r <= (16'(c_sched.tokens) > j_token_charge_r) ? c_sched.tokens - TOKEN_W'(j_token_charge_r) : '0;
+    j_park_after_r <= c_paced && (tokens_left < need);
+  end
+
+  // Stages 6 to 8, from the decision on: shortfall against the wake target of
   // the bucket that the QP is parked with, the product with the reciprocal,
   // and the wake slot
   logic [TOKEN_W-1:0] park_tokens;
   logic [19:0] wake_slots;
 
-  assign park_tokens = i_job ? (j_balance_r - TOKEN_W'(j_token_charge_r)) : j_balance_r;
+  assign park_tokens = i_job ? j_tokens_left_r : j_balance_r;
   assign wake_slots = j_wake_prod_r >> ({1'b0, j_rate_exp_r} + (i_cfg.pace_200g ? 5'd4 : 5'd3));
 
   always_ff @(posedge i_clk) begin
@@ -375,12 +402,12 @@ module tsh_sched_job
     o_job.local_addr = {local_hi, j_local_lo_r[31:0]};
     o_job.remote_addr = {remote_hi, j_remote_lo_r[31:0]};
     o_job.need = need_tokens;
-    o_job.deficit_left = j_budget_r - budget_t'(j_byte_charge_r);
-    o_job.deficit_charged = c_deficit - budget_t'(j_byte_charge_r);
-    o_job.carry_max = j_carry_max_r;
-    o_job.tokens_left = j_balance_r - TOKEN_W'(j_token_charge_r);
-    o_job.tokens_charged = (16'(c_sched.tokens) > j_token_charge_r)
-                         ? c_sched.tokens - TOKEN_W'(j_token_charge_r) : '0;
+    o_job.deficit_kept = j_deficit_kept_r;
+    o_job.deficit_charged = j_deficit_charged_r;
+    o_job.turn_goes_on = j_turn_r;
+    o_job.park_after = j_park_after_r;
+    o_job.tokens_left = j_tokens_left_r;
+    o_job.tokens_charged = j_tokens_charged_r;
     o_job.park_fold = (c_elapsed[11:10] != 2'b00);
     o_job.wake_slots = j_wake_slots_r;
   end

@@ -1555,6 +1555,8 @@ module tb_tsh_sched;
       post_directed(FLUSH_QP, 2 * 4096);
 
       wait (parks.size() > 0 && parks[$].qp == FLUSH_QP || directed_jobs[FLUSH_QP].size() > 1 || cycle > 900000);
+      // The job whose write-back parked the QP leaves a few cycles later
+      repeat (40) @(posedge i_clk);
       foreach (parks[i]) if (parks[i].qp == FLUSH_QP) fetches_at_park = fetch_cycles[FLUSH_QP].size();
       check(directed_jobs[FLUSH_QP].size() == 1, "flush QP parked after its first packet");
       wait_unlocked(FLUSH_QP);
