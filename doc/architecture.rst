@@ -749,7 +749,11 @@ migration budget under Loss recovery and failover is unchanged. What the turn ha
 is spent in further jobs. A QP whose turn goes on is put back at the head of the ready
 list with the turn-open flag set, and a pick of a QP with that flag adds no quantum.
 The turn goes on while the deficit left covers one full packet, unless the job parks a
-paced QP. When a job ends its WR, sq_ci advances and the chain decides what follows:
+paced QP or ends a write-with-immediate. The partner releases the immediate's
+completion about a write latency after its last packet arrives, and until then its ACKs
+carry an ePSN ahead of the ackPSN, which the retransmit manager reads as a loss of the
+immediate's packet once later packets of the QP arrive. Ending the turn there leaves a
+round of the ready list for the completion. When a job ends its WR, sq_ci advances and the chain decides what follows:
 
 * With a landed WQE, the next slot becomes the head, the finished slot is freed, and
   the turn goes on.

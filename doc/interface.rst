@@ -996,7 +996,7 @@ then take whole packets while their payload fits the deficit. Every packet but t
 last of a WR is charged the MTU, and the last one its own payload. A job holds at most
 the quantum's worth of full packets and never crosses the end of a WR, and the turn
 goes on in further jobs, from one WR into the next, while the deficit covers a full
-packet. A turn whose next WQE is still being read resumes when the read lands, ahead
+packet. A write-with-immediate that ends ends the turn too. A turn whose next WQE is still being read resumes when the read lands, ahead
 of every other QP. A turn stops at the deficit, the window, the token bucket of a paced
 QP or a pause. What is left carries to the QP's next turn, up to the quantum plus the
 MTU minus 1. A QP that leaves the ready list because its last posted WR is done loses

@@ -308,7 +308,10 @@ module tsh_sched_job
   end
 
   // Stage 5: deficit and bucket after the job. Resends go down to the floor,
-  // and a turn goes on while a full packet of deficit is left.
+  // and a turn goes on while a full packet of deficit is left. A turn ends with
+  // a write-with-immediate, so the partner can release its completion before
+  // more packets of the QP arrive. The retransmit manager resends the
+  // immediate's packet when the partner's ePSN runs ahead of its ackPSN.
   localparam budget_t DEFICIT_FLOOR = -budget_t'(DEFICIT_BIAS);
   budget_t deficit_left;
   budget_t deficit_charged;
@@ -321,7 +324,7 @@ module tsh_sched_job
   always_ff @(posedge i_clk) begin
     j_deficit_kept_r <= (deficit_left > j_carry_max_r) ? j_carry_max_r : deficit_left;
     j_deficit_charged_r <= (deficit_charged < DEFICIT_FLOOR) ? DEFICIT_FLOOR : deficit_charged;
-    j_turn_r <= (deficit_left >= (budget_t'(1024) << c_mtu));
+    j_turn_r <= (deficit_left >= (budget_t'(1024) << c_mtu)) && !(j_fits_r && j_wqe_r.opcode == WR_WRITE_IMM);
     j_tokens_left_r <= tokens_left;
     j_tokens_charged_r <= (16'(c_sched.tokens) > j_token_charge_r) ? c_sched.tokens - TOKEN_W'(j_token_charge_r) : '0;
     j_park_after_r <= c_paced && (tokens_left < need);

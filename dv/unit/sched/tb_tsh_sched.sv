@@ -271,7 +271,8 @@ module tb_tsh_sched;
   // with the QP's turn adds no quantum. Turns that a QP in debt takes without
   // a job come first.
   task automatic model_new_job(input int qp, input int left, input int length, input int sent_pkts,
-                               input int npkts, input bit last_wr, output int budget, output int expect_n);
+                               input int npkts, input bit last_wr, input bit imm, output int budget,
+                               output int expect_n);
     int mtu;
     int mtu_size;
     int token_pkts;
@@ -309,7 +310,8 @@ module tb_tsh_sched;
       m_token_time[qp] = int'(seen_now[qp][11:0]);
       tokens_after = m_tokens[qp];
     end
-    m_turn_open[qp] = (m_deficit[qp] >= mtu_size) && (tokens_after >= need_tokens(qp));
+    // A write-with-immediate that ends ends the turn too
+    m_turn_open[qp] = (m_deficit[qp] >= mtu_size) && (tokens_after >= need_tokens(qp)) && !(with_last && imm);
     m_turn_closed[qp] = 1'b0;
     if (with_last && last_wr) begin
       m_deficit[qp] = 0;
@@ -769,7 +771,7 @@ module tb_tsh_sched;
                   "directed QP job at its next PSN and WR");
             if (directed_sent[qp] == 0) model_next_wr(qp, idx);
             model_new_job(qp, total - directed_sent[qp], int'(w.length), directed_sent[qp], int'(job.npkts),
-                          int'(seen_ctx[qp].db.sq_pi) == idx + 1, budget, expect_n);
+                          int'(seen_ctx[qp].db.sq_pi) == idx + 1, w.opcode == WR_WRITE_IMM, budget, expect_n);
             check(int'(job.npkts) == expect_n, $sformatf("directed qp %0d job of %0d packets, model %0d", qp,
                                                           job.npkts, expect_n));
             directed_sent[qp] += int'(job.npkts);
@@ -822,7 +824,8 @@ module tb_tsh_sched;
           remaining = w.total - ref_sent[q];
           if (ref_sent[q] == 0) model_next_wr(int'(job.qp), ref_idx[q]);
           model_new_job(int'(job.qp), remaining, int'(w.wqe.length), ref_sent[q], int'(job.npkts),
-                        int'(seen_ctx[job.qp].db.sq_pi) == ref_idx[q] + 1, budget, expect_n);
+                        int'(seen_ctx[job.qp].db.sq_pi) == ref_idx[q] + 1, w.wqe.opcode == WR_WRITE_IMM,
+                        budget, expect_n);
           expect_state(int'(job.qp));
           new_jobs[q]++;
           check(job.psn == ref_next[q] && int'(job.sq_idx) == ref_idx[q],
