@@ -996,9 +996,9 @@ then take whole packets while their payload fits the deficit. Every packet but t
 last of a WR is charged the MTU, and the last one its own payload. A job holds at most
 the quantum's worth of full packets and never crosses the end of a WR, and the turn
 goes on in further jobs, from one WR into the next, while the deficit covers a full
-packet. A write-with-immediate that ends ends the turn too. A turn whose next WQE is still being read resumes when the read lands, ahead
-of every other QP. A turn stops at the deficit, the window, the token bucket of a paced
-QP or a pause. What is left carries to the QP's next turn, up to the quantum plus the
+packet. A turn whose next WQE is still being read resumes when the read lands, ahead of
+every other QP. A turn stops at the deficit, the window, the token bucket of a paced QP,
+a pause or the last packet of a write-with-immediate. What is left carries to the QP's next turn, up to the quantum plus the
 MTU minus 1. A QP that leaves the ready list because its last posted WR is done loses
 its deficit.
 
@@ -1116,9 +1116,10 @@ Here e = 10, m = 128 and R(m) = 512, so it is parked floor(673 x 512 / 2^14) + 1
 slots ahead and leaves the wheel 84 to 88 ticks after its last job, when its bucket has
 gained 672 to 704 tokens. Its WQE is read again before its next turn.
 
-A paced QP that is woken with nothing outstanding starts from a bucket of one full
-packet (168 x MTU / 1,024 + 1 tokens) stamped at the wake, so it sends one packet at
-once and is paced from there. The 12-bit tick stamp of the last job spans 512 us. The
+A paced QP that a doorbell or an ACK wakes with nothing outstanding starts from a
+bucket of one full packet (168 x MTU / 1,024 + 1 tokens) stamped at the wake, so it
+sends one packet at once and is paced from there. A QP that comes off the wheel keeps
+its refilled bucket. The 12-bit tick stamp of the last job spans 512 us. The
 engine moves the stamp when a parked QP's last job is 1,024 ticks or more behind, so a
 QP that keeps waiting on the wheel never outruns it. A QP blocked on the window for
 longer than 512 us starts with a refill from the stamp's wrapped distance, which can be
