@@ -51,8 +51,10 @@ set_input_delay -min $input_min -clock port_clk $inputs
 set_output_delay -max $output_max -clock port_clk $outputs
 
 # Outputs need no hold budget beyond a register's own clock-to-output, so the
-# minimum counts from the unit's clock pin.
-set_output_delay -min $output_min -clock i_clk $outputs
+# minimum counts from the unit's clock pin. It is added to the maximum on
+# port_clk, because an output delay on another clock without -add_delay
+# replaces it and leaves every output untimed for setup.
+set_output_delay -min $output_min -clock i_clk -add_delay $outputs
 
 # A path from an input straight to an output has no budget left under these
 # figures, so it shows as a setup failure. Such a boundary must be registered.
