@@ -96,4 +96,11 @@ if [[ ${#blackboxes[@]} -gt 0 && $status -eq 0 ]]; then
   details="$details; routed against the cut netlist: ${verdict:-no verdict}"
 fi
 echo "equivalence $unit exit $status $details" | tee result.txt
+
+# One neutral word for the layout report: proved, or not_proved
+if [[ $status -eq 0 && $details == *"Verdict: EQUIVALENT"* ]]; then
+  echo proved > status.txt
+else
+  echo not_proved > status.txt
+fi
 exit $status
