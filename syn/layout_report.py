@@ -1,0 +1,197 @@
+#!/usr/bin/env python3
+"""Layout results of each unit in one table, read from the flow's own reports."""
+
+import json
+import re
+import sys
+from pathlib import Path
+
+HOLD_SHARE_LIMIT = 10.0
+SDC = Path(__file__).resolve().parent / "constraints.sdc"
+
+
+class Missing(Exception):
+    pass
+
+
+def metrics(path):
+    try:
+        return json.loads(path.read_text())
+    except (OSError, ValueError) as error:
+        raise Missing(f"{path.name} unreadable ({error.__class__.__name__})")
+
+
+def metric(table, key):
+    if key not in table:
+        raise Missing(key)
+    return float(table[key])
+
+
+def section(report, title):
+    match = re.search(r"^finish " + re.escape(title) + r"\n-+\n(.*?)(?=^={10,}|\Z)", report, re.M | re.S)
+    if not match:
+        raise Missing(f"section '{title}' of 6_finish.rpt")
+    return match.group(1)
+
+
+def worst_path(report, title):
+    """Corner, start and end of the worst path of one report_checks section,
+    which lists the worst path of each path group."""
+    text = section(report, title)
+    worst = None
+    for block in re.split(r"^(?=Startpoint: )", text, flags=re.M)[1:]:
+        fields = {}
+        for name in ("Startpoint", "Endpoint", "Corner"):
+            match = re.search(r"^" + name + r": (\S+)", block, re.M)
+            if not match:
+                raise Missing(f"{name} in '{title}'")
+            fields[name] = match.group(1)
+        match = re.search(r"^\s*(-?[0-9.]+)\s+slack \(", block, re.M)
+        if not match:
+            raise Missing(f"slack in '{title}'")
+        slack = float(match.group(1))
+        if worst is None or slack < worst[0]:
+            worst = (slack, fields["Corner"], fields["Startpoint"], fields["Endpoint"])
+    if worst is None:
+        raise Missing(f"paths in '{title}'")
+    return worst[1:]
+
+
+def clock_latency(report):
+    """Earliest and latest tree latency that the finish report names for i_clk."""
+    skew = section(report, "report_clock_skew")
+    own = re.search(r"^Clock i_clk\n(.*?)(?=^Clock |\Z)", skew, re.M | re.S)
+    if not own:
+        raise Missing("i_clk in report_clock_skew")
+    values = [float(v) for v in re.findall(r"^\s*-?([0-9.]+) (?:source|target) latency", own.group(1), re.M)]
+    for title in ("critical path target clock latency max path", "critical path target clock latency min path"):
+        values.append(float(section(report, title).split()[0]))
+    if len(values) < 4:
+        raise Missing("clock latencies")
+    return min(values), max(values)
+
+
+def unrouted_nets(def_path):
+    """Signal nets with two or more pins and no routing in the final DEF."""
+    count = 0
+    in_nets = False
+    pins = 0
+    routed = False
+    header = True
+    try:
+        with def_path.open() as stream:
+            for line in stream:
+                if line.startswith("NETS "):
+                    in_nets = True
+                    continue
+                if not in_nets:
+                    continue
+                if line.startswith("END NETS"):
+                    return count
+                stripped = line.strip()
+                if stripped.startswith("- "):
+                    pins, routed, header = 0, False, True
+                    stripped = stripped[2:]
+                if header:
+                    head, plus, _ = stripped.partition("+")
+                    pins += head.count("(")
+                    header = not plus
+                if "+ ROUTED" in stripped or "+ FIXED" in stripped or "+ COVER" in stripped:
+                    routed = True
+                if stripped.endswith(";") and pins >= 2 and not routed:
+                    count += 1
+    except OSError:
+        raise Missing("6_final.def")
+    raise Missing("NETS section of 6_final.def")
+
+
+def unit_row(pnr_dir, unit, stated_latency):
+    base = pnr_dir / unit
+    logs = base / "logs/asap7" / unit / "base"
+    report_path = base / "reports/asap7" / unit / "base/6_finish.rpt"
+    try:
+        report = report_path.read_text()
+    except OSError:
+        raise Missing("6_finish.rpt")
+
+    finish = metrics(logs / "6_report.json")
+    route = metrics(logs / "5_2_route.json")
+    hold_cells = 0
+    for stage, prefix in (("4_1_cts.json", "cts"), ("5_1_grt.json", "globalroute")):
+        hold_cells += int(metric(metrics(logs / stage), f"{prefix}__design__instance__count__hold_buffer"))
+
+    cells = int(metric(finish, "finish__design__instance__count__stdcell")
+                - metric(finish, "finish__design__instance__count__class:tap_cell"))
+    setup = metric(finish, "finish__timing__setup__ws")
+    hold = metric(finish, "finish__timing__hold__ws")
+    setup_count = int(metric(finish, "finish__timing__drv__setup_violation_count"))
+    hold_count = int(metric(finish, "finish__timing__drv__hold_violation_count"))
+    drc = int(metric(route, "detailedroute__route__drc_errors"))
+    setup_path = worst_path(report, "report_checks -path_delay max")
+    hold_path = worst_path(report, "report_checks -path_delay min")
+    early, late = clock_latency(report)
+    unrouted = unrouted_nets(base / "results/asap7" / unit / "base/6_final.def")
+
+    status = base / "equiv/status.txt"
+    equivalence = status.read_text().strip() if status.is_file() else "missing"
+
+    share = 100.0 * hold_cells / max(cells - hold_cells, 1)
+    faults = []
+    if setup < 0 or setup_count:
+        faults.append(f"setup {setup:.1f} ps at {setup_path[0]}, {setup_path[1]} to {setup_path[2]}")
+    if hold < 0 or hold_count:
+        faults.append(f"hold {hold:.1f} ps at {hold_path[0]}, {hold_path[1]} to {hold_path[2]}")
+    if unrouted:
+        faults.append(f"{unrouted} unrouted nets")
+    if drc:
+        faults.append(f"{drc} router DRC violations")
+    if equivalence != "proved":
+        faults.append(f"equivalence {equivalence}")
+    if share > HOLD_SHARE_LIMIT:
+        faults.append(f"hold repair added {share:.1f} % of the cells")
+    if late > stated_latency:
+        faults.append(f"clock tree {late:.0f} ps, past the stated {stated_latency:.0f} ps")
+
+    row = [unit, str(cells), f"{setup:.1f} {setup_path[0]}", f"{hold:.1f} {hold_path[0]}",
+           f"{setup_count}/{hold_count}", str(unrouted), str(drc), equivalence,
+           f"{hold_cells} ({share:.1f} %)", f"{early:.0f}-{late:.0f}"]
+    return row, faults
+
+
+def main():
+    if len(sys.argv) < 3:
+        sys.exit("usage: layout_report.py PNR_DIR UNIT...")
+    pnr_dir = Path(sys.argv[1])
+    match = re.search(r"^set clock_latency (\S+)", SDC.read_text(), re.M)
+    if not match:
+        sys.exit("layout: no clock_latency in the SDC")
+    stated_latency = float(match.group(1))
+
+    header = ["unit", "cells", "setup ps", "hold ps", "violations", "unrouted", "drc",
+              "equivalence", "hold cells", "latency ps"]
+    rows = [header]
+    failures = []
+    for unit in sys.argv[2:]:
+        try:
+            row, faults = unit_row(pnr_dir, unit, stated_latency)
+        except Missing as missing:
+            row, faults = [unit] + ["-"] * (len(header) - 1), [f"missing {missing}"]
+        rows.append(row)
+        failures += [f"{unit}: {fault}" for fault in faults]
+
+    widths = [max(len(row[i]) for row in rows) for i in range(len(header))]
+    for row in rows:
+        print("  ".join(cell.ljust(width) for cell, width in zip(row, widths)).rstrip())
+    print(f"latency against the stated {stated_latency:.0f} ps, hold cells against a limit of "
+          f"{HOLD_SHARE_LIMIT:.0f} % of the cells before repair")
+
+    if failures:
+        print()
+        print("\n".join(failures))
+        print("layout: FAILED")
+        sys.exit(1)
+    print("layout: every unit routed, clean and equal, with no negative slack")
+
+
+if __name__ == "__main__":
+    main()
