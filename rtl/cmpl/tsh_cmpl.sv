@@ -10,56 +10,56 @@
 module tsh_cmpl
   import tsh_pkg::*;
 (
-  input  logic                    i_clk,
-  input  logic                    i_rst_n,
-  input  port_cfg_t               i_cfg,
-  input  cq_cfg_t [NUM_CQ-1:0]    i_cq_cfg,
-  output logic [NUM_CQ-1:0][15:0] o_cq_pi,
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
+    input  port_cfg_t                    i_cfg,
+    input  cq_cfg_t   [NUM_CQ-1:0]       i_cq_cfg,
+    output logic      [NUM_CQ-1:0][15:0] o_cq_pi,
 
-  input  logic                    i_event_valid,
-  output logic                    o_event_ready,
-  input  stamped_event_t          i_event,
-  input  logic                    i_b_valid,
-  input  logic [1:0]              i_b_resp,
+    input  logic                 i_event_valid,
+    output logic                 o_event_ready,
+    input  stamped_event_t       i_event,
+    input  logic                 i_b_valid,
+    input  logic           [1:0] i_b_resp,
 
-  input  logic                    i_send_cmpl_valid,
-  output logic                    o_send_cmpl_ready,
-  input  send_cmpl_t              i_send_cmpl,
+    input  logic       i_send_cmpl_valid,
+    output logic       o_send_cmpl_ready,
+    input  send_cmpl_t i_send_cmpl,
 
-  output logic                    o_ctx_req_valid,
-  input  logic                    i_ctx_req_ready,
-  output ctx_req_t                o_ctx_req,
-  input  logic                    i_ctx_rsp_valid,
-  input  ctx_t                    i_ctx_rsp_data,
-  output logic                    o_ctx_wr_valid,
-  input  logic                    i_ctx_wr_ready,
-  output ctx_wr_t                 o_ctx_wr,
+    output logic     o_ctx_req_valid,
+    input  logic     i_ctx_req_ready,
+    output ctx_req_t o_ctx_req,
+    input  logic     i_ctx_rsp_valid,
+    input  ctx_t     i_ctx_rsp_data,
+    output logic     o_ctx_wr_valid,
+    input  logic     i_ctx_wr_ready,
+    output ctx_wr_t  o_ctx_wr,
 
-  output logic                    o_aw_valid,
-  input  logic                    i_aw_ready,
-  output mem_a_t                  o_aw,
-  output logic                    o_w_valid,
-  input  logic                    i_w_ready,
-  output mem_w_t                  o_w,
-  input  logic                    i_cqe_b_valid,
-  input  logic [1:0]              i_cqe_b_resp,
-  output logic                    o_cqe_done_valid,
-  output cqe_done_t               o_cqe_done,
+    output logic            o_aw_valid,
+    input  logic            i_aw_ready,
+    output mem_a_t          o_aw,
+    output logic            o_w_valid,
+    input  logic            i_w_ready,
+    output mem_w_t          o_w,
+    input  logic            i_cqe_b_valid,
+    input  logic      [1:0] i_cqe_b_resp,
+    output logic            o_cqe_done_valid,
+    output cqe_done_t       o_cqe_done,
 
-  output logic                    o_ackpsn_valid,
-  input  logic                    i_ackpsn_ready,
-  output ackpsn_update_t          o_ackpsn,
-  output logic                    o_nak_valid,
-  input  logic                    i_nak_ready,
-  output ack_report_t             o_nak,
-  output logic                    o_err_valid,
-  input  logic                    i_err_ready,
-  output err_req_t                o_err,
+    output logic           o_ackpsn_valid,
+    input  logic           i_ackpsn_ready,
+    output ackpsn_update_t o_ackpsn,
+    output logic           o_nak_valid,
+    input  logic           i_nak_ready,
+    output ack_report_t    o_nak,
+    output logic           o_err_valid,
+    input  logic           i_err_ready,
+    output err_req_t       o_err,
 
-  input  logic                    i_flush_valid,
-  output logic                    o_flush_ready,
-  input  err_req_t                i_flush,
-  output cnt_vec_t                o_cnt
+    input  logic     i_flush_valid,
+    output logic     o_flush_ready,
+    input  err_req_t i_flush,
+    output cnt_vec_t o_cnt
 );
 
   localparam int EVENT_DEPTH = 16;
@@ -101,14 +101,9 @@ module tsh_cmpl
 
   // CQE layout, little-endian byte fields
   function automatic logic [ENTRY_W-1:0] cqe_entry(
-    input logic [31:0] imm,
-    input logic [31:0] length,
-    input logic [15:0] sq_idx,
-    input logic [QP_W-1:0] qp,
-    input cqe_opcode_e opcode,
-    input status_e status,
-    input logic [PSN_W-1:0] psn
-  );
+      input logic [31:0] imm, input logic [31:0] length, input logic [15:0] sq_idx,
+      input logic [QP_W-1:0] qp, input cqe_opcode_e opcode, input status_e status,
+      input logic [PSN_W-1:0] psn);
     logic [ENTRY_W-1:0] entry;
     entry = '0;
     entry[31:0] = imm;
@@ -121,105 +116,114 @@ module tsh_cmpl
     return entry;
   endfunction
 
-  fsm_e                 state_r;
-  fsm_e                 state_nxt;
-  op_e                  op_r;
-  resp_event_t          op_event_r;
-  send_cmpl_t           op_send_r;
-  status_e              op_flush_status_r;
-  logic [QP_W-1:0]      op_qp_r;
-  logic [3:0]           lock_age_r;
+  fsm_e                                           state_r;
+  fsm_e                                           state_nxt;
+  op_e                                            op_r;
+  resp_event_t                                    op_event_r;
+  send_cmpl_t                                     op_send_r;
+  status_e                                        op_flush_status_r;
+  logic           [                     QP_W-1:0] op_qp_r;
+  logic           [                          3:0] lock_age_r;
 
   // Write-back and the outputs it releases
-  ctx_wr_t              wr_r;
-  logic                 push_cqe_r;
-  logic [CQ_W-1:0]      push_cqe_cq_r;
-  logic [ENTRY_W-1:0]   push_cqe_entry_r;
-  logic                 push_ackpsn_r;
-  ackpsn_update_t       push_ackpsn_data_r;
-  logic                 push_fail_r;
+  ctx_wr_t                                        wr_r;
+  logic                                           push_cqe_r;
+  logic           [                     CQ_W-1:0] push_cqe_cq_r;
+  logic           [                  ENTRY_W-1:0] push_cqe_entry_r;
+  logic                                           push_ackpsn_r;
+  ackpsn_update_t                                 push_ackpsn_data_r;
+  logic                                           push_fail_r;
 
   // NAKs and error requests owed, one bit per QP
-  logic [NUM_QP-1:0]                 owed_r;
-  logic [OWED_GROUP_IDX_W-1:0]       scan_group_r;
-  logic [OWED_GROUP_W-1:0]           scan_bits;
-  logic                              scan_hit;
-  logic [OWED_BIT_IDX_W-1:0]         scan_bit;
-  logic                              report_valid_r;
-  logic [QP_W-1:0]                   report_qp_r;
-  logic                              report_push;
-  logic                              report_load;
+  logic           [                   NUM_QP-1:0] owed_r;
+  logic           [         OWED_GROUP_IDX_W-1:0] scan_group_r;
+  logic           [             OWED_GROUP_W-1:0] scan_bits;
+  logic                                           scan_hit;
+  logic           [           OWED_BIT_IDX_W-1:0] scan_bit;
+  logic                                           report_valid_r;
+  logic           [                     QP_W-1:0] report_qp_r;
+  logic                                           report_push;
+  logic                                           report_load;
 
   // Event queue and B counting
-  logic                 ev_push_ready;
-  logic                 ev_valid;
-  stamped_event_t       ev_head;
-  logic                 ev_pop;
-  logic [15:0]          b_count_r;
-  logic [15:0]          push_seq_r;
-  logic [15:0]          pop_seq_r;
-  logic                 head_due;
+  logic                                           ev_push_ready;
+  logic                                           ev_valid;
+  stamped_event_t                                 ev_head;
+  logic                                           ev_pop;
+  logic           [                         15:0] b_count_r;
+  logic           [                         15:0] push_seq_r;
+  logic           [                         15:0] pop_seq_r;
+  logic                                           head_due;
 
   // SLVERR attribution
-  logic                 fail_push_ready;
-  logic                 fail_valid;
-  logic [15:0]          fail_stamp;
-  logic                 fail_pop;
-  logic                 head_at_fail;
-  logic                 fail_already_popped;
-  logic [15:0]          last_pop_stamp_r;
-  logic                 last_pop_valid_r;
+  logic                                           fail_push_ready;
+  logic                                           fail_valid;
+  logic           [                         15:0] fail_stamp;
+  logic                                           fail_pop;
+  logic                                           head_at_fail;
+  logic                                           fail_already_popped;
+  logic           [                         15:0] last_pop_stamp_r;
+  logic                                           last_pop_valid_r;
 
   // Output queues
-  logic                 cqe_q_push_ready;
-  logic                 cqe_q_valid;
-  logic [CQE_REQ_W-1:0] cqe_q_data;
-  logic                 cqe_q_ready;
-  logic                 ackpsn_push_ready;
-  logic                 nak_push_ready;
-  logic                 err_push_ready;
-  ack_report_t          nak_data;
-  err_req_t             err_data;
-  logic                 ackpsn_q_valid;
-  logic                 nak_q_valid;
-  logic                 err_q_valid;
-  logic [$clog2(CQE_OUTSTANDING+1)-1:0] cqe_outstanding;
+  logic                                           cqe_q_push_ready;
+  logic                                           cqe_q_valid;
+  logic           [                CQE_REQ_W-1:0] cqe_q_data;
+  logic                                           cqe_q_ready;
+  logic                                           ackpsn_push_ready;
+  logic                                           nak_push_ready;
+  logic                                           err_push_ready;
+  ack_report_t                                    nak_data;
+  err_req_t                                       err_data;
+  logic                                           ackpsn_q_valid;
+  logic                                           nak_q_valid;
+  logic                                           err_q_valid;
+  logic           [$clog2(CQE_OUTSTANDING+1)-1:0] cqe_outstanding;
 
-  logic                 space_ok;
-  logic                 take_flush;
-  logic                 take_fail;
-  logic                 take_event;
-  logic                 take_send;
-  logic                 head_placed;
-  logic                 release_placed;
-  logic                 req_fire;
-  logic                 wr_fire;
+  // Flush and send completion skid buffers
+  logic                                           flush_in_ready;
+  logic                                           flush_valid;
+  logic           [                     QP_W-1:0] flush_qp;
+  status_e                                        flush_status;
+  logic                                           send_in_ready;
+  logic                                           send_valid;
+  send_cmpl_t                                     send;
+
+  logic                                           space_ok;
+  logic                                           take_flush;
+  logic                                           take_fail;
+  logic                                           take_event;
+  logic                                           take_send;
+  logic                                           head_placed;
+  logic                                           release_placed;
+  logic                                           req_fire;
+  logic                                           wr_fire;
 
   // Results of the locked read
-  ctx_t                 new_ctx;
-  logic                 rsp_live;
-  logic                 res_cqe;
-  logic [CQ_W-1:0]      res_cqe_cq;
-  logic [ENTRY_W-1:0]   res_cqe_entry;
-  logic                 res_ackpsn;
-  logic                 res_fail;
-  logic                 err_cqe_due;
-  status_e              err_status;
+  ctx_t                                           new_ctx;
+  logic                                           rsp_live;
+  logic                                           res_cqe;
+  logic           [                     CQ_W-1:0] res_cqe_cq;
+  logic           [                  ENTRY_W-1:0] res_cqe_entry;
+  logic                                           res_ackpsn;
+  logic                                           res_fail;
+  logic                                           err_cqe_due;
+  status_e                                        err_status;
 
   // Event queue
   tsh_fifo #(
-    .WIDTH(EVENT_W),
-    .DEPTH(EVENT_DEPTH)
+      .WIDTH(EVENT_W),
+      .DEPTH(EVENT_DEPTH)
   ) u_events (
-    .i_clk(i_clk),
-    .i_rst_n(i_rst_n),
-    .i_push_valid(i_event_valid && o_event_ready),
-    .o_push_ready(ev_push_ready),
-    .i_push_data(i_event),
-    .o_pop_valid(ev_valid),
-    .i_pop_ready(ev_pop),
-    .o_pop_data(ev_head),
-    .o_count()
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push_valid(i_event_valid && o_event_ready),
+      .o_push_ready(ev_push_ready),
+      .i_push_data(i_event),
+      .o_pop_valid(ev_valid),
+      .i_pop_ready(ev_pop),
+      .o_pop_data(ev_head),
+      .o_count()
   );
 
   assign o_event_ready = i_rst_n && ev_push_ready;
@@ -246,25 +250,27 @@ module tsh_cmpl
 
   // Failing B numbers, waiting for the event they belong to
   tsh_fifo #(
-    .WIDTH(16),
-    .DEPTH(FAIL_PENDING_DEPTH)
+      .WIDTH(16),
+      .DEPTH(FAIL_PENDING_DEPTH)
   ) u_fail_pending (
-    .i_clk(i_clk),
-    .i_rst_n(i_rst_n),
-    .i_push_valid(i_b_valid && (i_b_resp != AXI_OKAY)),
-    .o_push_ready(fail_push_ready),
-    .i_push_data(b_count_r + 16'd1),
-    .o_pop_valid(fail_valid),
-    .i_pop_ready(fail_pop),
-    .o_pop_data(fail_stamp),
-    .o_count()
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push_valid(i_b_valid && (i_b_resp != AXI_OKAY)),
+      .o_push_ready(fail_push_ready),
+      .i_push_data(b_count_r + 16'd1),
+      .o_pop_valid(fail_valid),
+      .i_pop_ready(fail_pop),
+      .o_pop_data(fail_stamp),
+      .o_count()
   );
 
   assign head_at_fail = fail_valid && ev_valid && serial16_ge(ev_head.stamp, fail_stamp);
 
   // A failing B at or below the stamp of an event already popped belongs to a
   // write whose QP was failed when that event left, so it is only discarded.
-  assign fail_already_popped = fail_valid && last_pop_valid_r && serial16_ge(last_pop_stamp_r, fail_stamp);
+  assign fail_already_popped = fail_valid && last_pop_valid_r && serial16_ge(
+      last_pop_stamp_r, fail_stamp
+  );
   assign fail_pop = take_fail || fail_already_popped;
 
   always_ff @(posedge i_clk) begin
@@ -330,32 +336,60 @@ module tsh_cmpl
     err_data.status = ST_REMOTE_OP_ERR;
   end
 
+  // Flushes and send completions wait in skid buffers, so their readies come
+  // from flops
+  tsh_skid #(
+      .WIDTH(QP_W + $bits(status_e))
+  ) u_flush_skid (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_flush_valid && o_flush_ready),
+      .o_ready(flush_in_ready),
+      .i_data ({i_flush.qp, i_flush.status}),
+      .o_valid(flush_valid),
+      .i_ready(take_flush),
+      .o_data ({flush_qp, flush_status})
+  );
+
+  tsh_skid #(
+      .WIDTH($bits(send_cmpl_t))
+  ) u_send_skid (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_send_cmpl_valid && o_send_cmpl_ready),
+      .o_ready(send_in_ready),
+      .i_data (i_send_cmpl),
+      .o_valid(send_valid),
+      .i_ready(take_send),
+      .o_data (send)
+  );
+
+  assign o_flush_ready = i_rst_n && flush_in_ready;
+  assign o_send_cmpl_ready = i_rst_n && send_in_ready;
+
   // Operation select
-  assign space_ok    = cqe_q_push_ready && ackpsn_push_ready;
-  assign take_flush  = (state_r == ST_IDLE) && i_rst_n && space_ok && i_flush_valid;
-  assign take_fail   = (state_r == ST_IDLE) && i_rst_n && space_ok && !i_flush_valid
+  assign space_ok = cqe_q_push_ready && ackpsn_push_ready;
+  assign take_flush = (state_r == ST_IDLE) && i_rst_n && space_ok && flush_valid;
+  assign take_fail   = (state_r == ST_IDLE) && i_rst_n && space_ok && !flush_valid
                        && head_at_fail && !fail_already_popped;
-  assign take_event  = (state_r == ST_IDLE) && i_rst_n && space_ok && !i_flush_valid
+  assign take_event  = (state_r == ST_IDLE) && i_rst_n && space_ok && !flush_valid
                        && ev_valid && head_due && !head_at_fail && !fail_already_popped
                        && !head_placed;
-  assign take_send   = (state_r == ST_IDLE) && i_rst_n && space_ok && !i_flush_valid
-                       && !take_fail && !take_event && i_send_cmpl_valid;
-  assign ev_pop      = take_fail || take_event || release_placed;
+  assign take_send   = (state_r == ST_IDLE) && i_rst_n && space_ok && !flush_valid
+                       && !take_fail && !take_event && send_valid;
+  assign ev_pop = take_fail || take_event || release_placed;
 
   // A placed event needs no context, it only marks its write for SLVERR
   // attribution, so it leaves once due without taking the sequencer.
-  assign head_placed    = (ev_head.event_data.kind == EV_PLACED);
+  assign head_placed = (ev_head.event_data.kind == EV_PLACED);
   assign release_placed = i_rst_n && ev_valid && head_placed && head_due && !head_at_fail
                           && !fail_already_popped;
 
-  assign o_flush_ready     = take_flush;
-  assign o_send_cmpl_ready = take_send;
-
   always_ff @(posedge i_clk) begin
     if (take_flush) begin
-      op_r       <= OP_FLUSH;
-      op_flush_status_r <= i_flush.status;
-      op_qp_r    <= i_flush.qp;
+      op_r              <= OP_FLUSH;
+      op_flush_status_r <= flush_status;
+      op_qp_r           <= flush_qp;
     end else if (take_fail) begin
       op_r       <= OP_FAIL;
       op_event_r <= ev_head.event_data;
@@ -366,8 +400,8 @@ module tsh_cmpl
       op_qp_r    <= ev_head.event_data.qp;
     end else if (take_send) begin
       op_r      <= OP_SEND;
-      op_send_r <= i_send_cmpl;
-      op_qp_r   <= i_send_cmpl.qp;
+      op_send_r <= send;
+      op_qp_r   <= send.qp;
     end
   end
 
@@ -439,9 +473,16 @@ module tsh_cmpl
               res_ackpsn = 1'b1;
             end
             EV_RECV_CQE: begin
-              res_cqe       = 1'b1;
-              res_cqe_entry = cqe_entry(op_event_r.imm, op_event_r.msg_length, 16'd0, op_event_r.qp,
-                                        CQE_WRITE_IMM_RECV, ST_OK, op_event_r.psn);
+              res_cqe = 1'b1;
+              res_cqe_entry = cqe_entry(
+                op_event_r.imm,
+                op_event_r.msg_length,
+                16'd0,
+                op_event_r.qp,
+                CQE_WRITE_IMM_RECV,
+                ST_OK,
+                op_event_r.psn
+              );
             end
             EV_QP_ERROR: begin
               err_cqe_due = 1'b1;
@@ -459,11 +500,17 @@ module tsh_cmpl
         end
       end
       OP_SEND: begin
-        res_cqe       = 1'b1;
-        res_cqe_cq    = i_ctx_rsp_data.cfg.send_cq;
-        res_cqe_entry = cqe_entry(32'd0, 32'd0, op_send_r.sq_idx, op_send_r.qp,
-                                  op_send_r.imm ? CQE_WRITE_IMM_SENT : CQE_WRITE_SENT,
-                                  op_send_r.status, '0);
+        res_cqe = 1'b1;
+        res_cqe_cq = i_ctx_rsp_data.cfg.send_cq;
+        res_cqe_entry = cqe_entry(
+          32'd0,
+          32'd0,
+          op_send_r.sq_idx,
+          op_send_r.qp,
+          op_send_r.imm ? CQE_WRITE_IMM_SENT : CQE_WRITE_SENT,
+          op_send_r.status,
+          '0
+        );
       end
       OP_FLUSH: begin
         err_cqe_due = 1'b1;
@@ -473,8 +520,8 @@ module tsh_cmpl
 
     // One QP-error CQE per QP, whichever of flush and responder comes first
     if (err_cqe_due && i_ctx_rsp_data.db.err_cqe_reserved && !i_ctx_rsp_data.cmpl.err_cqe_used) begin
-      res_cqe       = 1'b1;
-      res_cqe_cq    = i_ctx_rsp_data.cfg.recv_cq;
+      res_cqe = 1'b1;
+      res_cqe_cq = i_ctx_rsp_data.cfg.recv_cq;
       res_cqe_entry = cqe_entry(32'd0, 32'd0, 16'd0, op_qp_r, CQE_QP_ERROR, err_status, '0);
       new_ctx.cmpl.err_cqe_used = 1'b1;
     end
@@ -530,88 +577,88 @@ module tsh_cmpl
 
   // CQE requests and writer
   tsh_fifo #(
-    .WIDTH(CQE_REQ_W),
-    .DEPTH(CQE_QUEUE_DEPTH)
+      .WIDTH(CQE_REQ_W),
+      .DEPTH(CQE_QUEUE_DEPTH)
   ) u_cqe_queue (
-    .i_clk(i_clk),
-    .i_rst_n(i_rst_n),
-    .i_push_valid(wr_fire && push_cqe_r),
-    .o_push_ready(cqe_q_push_ready),
-    .i_push_data({push_cqe_cq_r, push_cqe_entry_r}),
-    .o_pop_valid(cqe_q_valid),
-    .i_pop_ready(cqe_q_ready),
-    .o_pop_data(cqe_q_data),
-    .o_count()
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push_valid(wr_fire && push_cqe_r),
+      .o_push_ready(cqe_q_push_ready),
+      .i_push_data({push_cqe_cq_r, push_cqe_entry_r}),
+      .o_pop_valid(cqe_q_valid),
+      .i_pop_ready(cqe_q_ready),
+      .o_pop_data(cqe_q_data),
+      .o_count()
   );
 
   tsh_cmpl_cqe #(
-    .MAX_OUTSTANDING(CQE_OUTSTANDING)
+      .MAX_OUTSTANDING(CQE_OUTSTANDING)
   ) u_cqe (
-    .i_clk(i_clk),
-    .i_rst_n(i_rst_n),
-    .i_cq_cfg(i_cq_cfg),
-    .o_cq_pi(o_cq_pi),
-    .i_req_valid(cqe_q_valid),
-    .o_req_ready(cqe_q_ready),
-    .i_req_cq(cqe_q_data[CQE_REQ_W-1:ENTRY_W]),
-    .i_req_entry(cqe_q_data[ENTRY_W-1:0]),
-    .o_aw_valid(o_aw_valid),
-    .i_aw_ready(i_aw_ready),
-    .o_aw(o_aw),
-    .o_w_valid(o_w_valid),
-    .i_w_ready(i_w_ready),
-    .o_w(o_w),
-    .i_b_valid(i_cqe_b_valid),
-    .i_b_resp(i_cqe_b_resp),
-    .o_done_valid(o_cqe_done_valid),
-    .o_done(o_cqe_done),
-    .o_outstanding(cqe_outstanding)
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_cq_cfg(i_cq_cfg),
+      .o_cq_pi(o_cq_pi),
+      .i_req_valid(cqe_q_valid),
+      .o_req_ready(cqe_q_ready),
+      .i_req_cq(cqe_q_data[CQE_REQ_W-1:ENTRY_W]),
+      .i_req_entry(cqe_q_data[ENTRY_W-1:0]),
+      .o_aw_valid(o_aw_valid),
+      .i_aw_ready(i_aw_ready),
+      .o_aw(o_aw),
+      .o_w_valid(o_w_valid),
+      .i_w_ready(i_w_ready),
+      .o_w(o_w),
+      .i_b_valid(i_cqe_b_valid),
+      .i_b_resp(i_cqe_b_resp),
+      .o_done_valid(o_cqe_done_valid),
+      .o_done(o_cqe_done),
+      .o_outstanding(cqe_outstanding)
   );
 
   // ackPSN, NAK and error outputs
   tsh_fifo #(
-    .WIDTH($bits(ackpsn_update_t)),
-    .DEPTH(OUT_QUEUE_DEPTH)
+      .WIDTH($bits(ackpsn_update_t)),
+      .DEPTH(OUT_QUEUE_DEPTH)
   ) u_ackpsn_queue (
-    .i_clk(i_clk),
-    .i_rst_n(i_rst_n),
-    .i_push_valid(wr_fire && push_ackpsn_r),
-    .o_push_ready(ackpsn_push_ready),
-    .i_push_data(push_ackpsn_data_r),
-    .o_pop_valid(ackpsn_q_valid),
-    .i_pop_ready(i_ackpsn_ready),
-    .o_pop_data(o_ackpsn),
-    .o_count()
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push_valid(wr_fire && push_ackpsn_r),
+      .o_push_ready(ackpsn_push_ready),
+      .i_push_data(push_ackpsn_data_r),
+      .o_pop_valid(ackpsn_q_valid),
+      .i_pop_ready(i_ackpsn_ready),
+      .o_pop_data(o_ackpsn),
+      .o_count()
   );
 
   tsh_fifo #(
-    .WIDTH($bits(ack_report_t)),
-    .DEPTH(OUT_QUEUE_DEPTH)
+      .WIDTH($bits(ack_report_t)),
+      .DEPTH(OUT_QUEUE_DEPTH)
   ) u_nak_queue (
-    .i_clk(i_clk),
-    .i_rst_n(i_rst_n),
-    .i_push_valid(report_push),
-    .o_push_ready(nak_push_ready),
-    .i_push_data(nak_data),
-    .o_pop_valid(nak_q_valid),
-    .i_pop_ready(i_nak_ready),
-    .o_pop_data(o_nak),
-    .o_count()
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push_valid(report_push),
+      .o_push_ready(nak_push_ready),
+      .i_push_data(nak_data),
+      .o_pop_valid(nak_q_valid),
+      .i_pop_ready(i_nak_ready),
+      .o_pop_data(o_nak),
+      .o_count()
   );
 
   tsh_fifo #(
-    .WIDTH($bits(err_req_t)),
-    .DEPTH(OUT_QUEUE_DEPTH)
+      .WIDTH($bits(err_req_t)),
+      .DEPTH(OUT_QUEUE_DEPTH)
   ) u_err_queue (
-    .i_clk(i_clk),
-    .i_rst_n(i_rst_n),
-    .i_push_valid(report_push),
-    .o_push_ready(err_push_ready),
-    .i_push_data(err_data),
-    .o_pop_valid(err_q_valid),
-    .i_pop_ready(i_err_ready),
-    .o_pop_data(o_err),
-    .o_count()
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push_valid(report_push),
+      .o_push_ready(err_push_ready),
+      .i_push_data(err_data),
+      .o_pop_valid(err_q_valid),
+      .i_pop_ready(i_err_ready),
+      .o_pop_data(o_err),
+      .o_count()
   );
 
   assign o_ackpsn_valid = ackpsn_q_valid;
@@ -638,37 +685,57 @@ module tsh_cmpl
     end
   end
 
-  a_release_in_order : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (take_event && released_any_r) |-> serial16_ge(ev_head.stamp, last_stamp_r));
+  a_release_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (take_event && released_any_r) |-> serial16_ge(
+      ev_head.stamp, last_stamp_r
+  ));
 
-  a_release_after_b : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    take_event |-> head_due);
+  a_release_after_b :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take_event |-> head_due);
 
-  a_owed_once : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_owed_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (wr_fire && push_fail_r) |-> !owed_r[op_qp_r] && !(report_valid_r && (report_qp_r == op_qp_r)));
 
-  a_fail_before_release : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (take_event || release_placed) |-> !(fail_valid && serial16_ge(ev_head.stamp, fail_stamp)));
+  a_fail_before_release :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (take_event || release_placed) |-> !(fail_valid && serial16_ge(
+      ev_head.stamp, fail_stamp
+  )));
 
-  a_fail_pending_room : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_fail_pending_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_b_valid && (i_b_resp != AXI_OKAY)) |-> fail_push_ready);
 
-  a_cqe_outstanding : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    cqe_outstanding <= ($clog2(CQE_OUTSTANDING+1))'(CQE_OUTSTANDING));
+  a_cqe_outstanding :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cqe_outstanding <= ($clog2(
+      CQE_OUTSTANDING + 1
+  ))'(CQE_OUTSTANDING));
 
-  a_lock_returned : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    lock_age_r <= 4'(LOCK_LIMIT));
+  a_lock_returned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lock_age_r <= 4'(LOCK_LIMIT));
 
-  a_req_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_ctx_req_valid && !i_ctx_req_ready) |=> (o_ctx_req_valid && $stable(o_ctx_req)));
+  a_req_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_ctx_req_valid && !i_ctx_req_ready) |=> (o_ctx_req_valid && $stable(
+      o_ctx_req
+  )));
 
-  a_wr_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_ctx_wr_valid && !i_ctx_wr_ready) |=> (o_ctx_wr_valid && $stable(o_ctx_wr)));
+  a_wr_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_ctx_wr_valid && !i_ctx_wr_ready) |=> (o_ctx_wr_valid && $stable(
+      o_ctx_wr
+  )));
 
-  a_rsp_expected : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_rsp_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_ctx_rsp_valid |-> (state_r == ST_WAIT));
 
-  a_event_room : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_event_valid && !o_event_ready) |=> (i_event_valid && $stable(i_event)));
+  a_event_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_event_valid && !o_event_ready) |=> (i_event_valid && $stable(
+      i_event
+  )));
 
 endmodule
