@@ -7,43 +7,43 @@
 module tsh_ack
   import tsh_pkg::*;
 (
-  input  logic                   i_clk,
-  input  logic                   i_rst_n,
-  input  port_cfg_t              i_cfg,
-  input  logic                   i_tick,
-  input  logic [TIME_W-1:0]      i_time,
+    input logic                   i_clk,
+    input logic                   i_rst_n,
+    input port_cfg_t              i_cfg,
+    input logic                   i_tick,
+    input logic      [TIME_W-1:0] i_time,
 
-  input  logic                   i_report_valid,
-  output logic                   o_report_ready,
-  input  ack_report_t            i_report,
-  input  logic                   i_nak_valid,
-  output logic                   o_nak_ready,
-  input  ack_report_t            i_nak,
-  input  logic                   i_ackpsn_valid,
-  output logic                   o_ackpsn_ready,
-  input  ackpsn_update_t         i_ackpsn,
-  input  logic                   i_credit_valid,
-  output logic                   o_credit_ready,
-  input  logic [QP_W-1:0]        i_credit_qp,
+    input  logic                      i_report_valid,
+    output logic                      o_report_ready,
+    input  ack_report_t               i_report,
+    input  logic                      i_nak_valid,
+    output logic                      o_nak_ready,
+    input  ack_report_t               i_nak,
+    input  logic                      i_ackpsn_valid,
+    output logic                      o_ackpsn_ready,
+    input  ackpsn_update_t            i_ackpsn,
+    input  logic                      i_credit_valid,
+    output logic                      o_credit_ready,
+    input  logic           [QP_W-1:0] i_credit_qp,
 
-  output logic                   o_ctx_req_valid,
-  input  logic                   i_ctx_req_ready,
-  output ctx_req_t               o_ctx_req,
-  input  logic                   i_ctx_rsp_valid,
-  input  ctx_t                   i_ctx_rsp_data,
-  output logic                   o_ctx_wr_valid,
-  input  logic                   i_ctx_wr_ready,
-  output ctx_wr_t                o_ctx_wr,
+    output logic     o_ctx_req_valid,
+    input  logic     i_ctx_req_ready,
+    output ctx_req_t o_ctx_req,
+    input  logic     i_ctx_rsp_valid,
+    input  ctx_t     i_ctx_rsp_data,
+    output logic     o_ctx_wr_valid,
+    input  logic     i_ctx_wr_ready,
+    output ctx_wr_t  o_ctx_wr,
 
-  output logic                   o_bm_rd_valid,
-  input  logic                   i_bm_rd_ready,
-  output logic [BITMAP_IDX_W-1:0] o_bm_rd_idx,
-  input  logic [BITMAP_W-1:0]    i_bm_rd_data,
+    output logic                    o_bm_rd_valid,
+    input  logic                    i_bm_rd_ready,
+    output logic [BITMAP_IDX_W-1:0] o_bm_rd_idx,
+    input  logic [    BITMAP_W-1:0] i_bm_rd_data,
 
-  output logic                   o_frame_valid,
-  input  logic                   i_frame_ready,
-  output ack_frame_t             o_frame,
-  output cnt_vec_t               o_cnt
+    output logic       o_frame_valid,
+    input  logic       i_frame_ready,
+    output ack_frame_t o_frame,
+    output cnt_vec_t   o_cnt
 );
 
   localparam int TIMER_DEPTH = 256;
@@ -68,57 +68,72 @@ module tsh_ack
     DO_TIMER
   } op_e;
 
-  fsm_e              state_r;
-  fsm_e              state_nxt;
-  op_e               op_r;
-  ack_report_t       op_report_r;
-  logic [QP_W-1:0]   op_qp_r;
-  logic [3:0]        lock_age_r;
+  fsm_e                           state_r;
+  fsm_e                           state_nxt;
+  op_e                            op_r;
+  ack_report_t                    op_report_r;
+  logic        [        QP_W-1:0] op_qp_r;
+  logic        [             3:0] lock_age_r;
 
-  ctx_wr_t           wr_r;
-  ack_frame_t        frame_r;
-  logic              send_r;
-  logic [BITMAP_IDX_W-1:0] bm_idx_r;
-  logic              queue_timer_r;
+  ctx_wr_t                        wr_r;
+  ack_frame_t                     frame_r;
+  logic                           send_r;
+  logic        [BITMAP_IDX_W-1:0] bm_idx_r;
+  logic                           queue_timer_r;
 
   // Timer queue
-  logic              timer_room;
-  logic              timer_head_valid;
-  logic [QP_W-1:0]   timer_head_qp;
-  logic [DUE_W-1:0]  timer_head_due;
-  logic              timer_pop;
-  logic              timer_push;
-  logic [DUE_W-1:0]  now_due;
-  logic              timer_expired;
+  logic                           timer_room;
+  logic                           timer_head_valid;
+  logic        [        QP_W-1:0] timer_head_qp;
+  logic        [       DUE_W-1:0] timer_head_due;
+  logic                           timer_pop;
+  logic                           timer_push;
+  logic        [       DUE_W-1:0] now_due;
+  logic                           timer_expired;
 
-  logic              frame_push_ready;
-  logic              frame_q_valid;
-  logic              space_ok;
-  logic              take_nak;
-  logic              take_report;
-  logic              take_credit;
-  logic              take_ackpsn;
-  logic              take_timer;
-  logic              take_any;
-  logic              req_fire;
-  logic              wr_fire;
-  logic              bm_fire;
+  // Input skid buffers
+  logic                           report_in_ready;
+  logic                           report_valid;
+  ack_report_t                    report;
+  logic                           nak_in_ready;
+  logic                           nak_valid;
+  ack_report_t                    nak;
+  logic                           ackpsn_in_ready;
+  logic                           ackpsn_valid;
+  logic        [        QP_W-1:0] ackpsn_qp;
+  logic                           credit_in_ready;
+  logic                           credit_valid;
+  logic        [        QP_W-1:0] credit_qp;
+  cnt_vec_t                       cnt_nxt;
+
+  logic                           frame_push_ready;
+  logic                           frame_q_valid;
+  logic                           space_ok;
+  logic                           take_nak;
+  logic                           take_report;
+  logic                           take_credit;
+  logic                           take_ackpsn;
+  logic                           take_timer;
+  logic                           take_any;
+  logic                           req_fire;
+  logic                           wr_fire;
+  logic                           bm_fire;
 
   // Decision on the locked context
-  ctx_t              new_ctx;
-  logic              live;
-  logic              send;
-  logic              is_nak;
-  syndrome_e         syndrome;
-  logic [PATH_W-1:0] path;
-  logic              count_packet;
-  logic [3:0]        count_next;
-  logic              ecn_now;
-  logic              ecn_trigger;
-  logic              behind_epsn;
-  logic              behind_ackpsn;
-  logic              queue_timer;
-  ack_frame_t        frame_nxt;
+  ctx_t                           new_ctx;
+  logic                           live;
+  logic                           send;
+  logic                           is_nak;
+  syndrome_e                      syndrome;
+  logic        [      PATH_W-1:0] path;
+  logic                           count_packet;
+  logic        [             3:0] count_next;
+  logic                           ecn_now;
+  logic                           ecn_trigger;
+  logic                           behind_epsn;
+  logic                           behind_ackpsn;
+  logic                           queue_timer;
+  ack_frame_t                     frame_nxt;
 
   // a is at or after b in 16-bit serial order
   function automatic logic serial16_ge(input logic [15:0] a, input logic [15:0] b);
@@ -130,56 +145,110 @@ module tsh_ack
   assign timer_expired = timer_head_valid && serial16_ge(now_due, timer_head_due);
 
   tsh_ack_timer #(
-    .DEPTH(TIMER_DEPTH),
-    .DUE_W(DUE_W)
+      .DEPTH(TIMER_DEPTH),
+      .DUE_W(DUE_W)
   ) u_timer (
-    .i_clk(i_clk),
-    .i_rst_n(i_rst_n),
-    .i_push_valid(timer_push),
-    .i_push_qp(op_qp_r),
-    .i_push_due(now_due + i_cfg.ack_timer_ticks),
-    .o_room(timer_room),
-    .o_head_valid(timer_head_valid),
-    .o_head_qp(timer_head_qp),
-    .o_head_due(timer_head_due),
-    .i_pop(timer_pop)
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push_valid(timer_push),
+      .i_push_qp(op_qp_r),
+      .i_push_due(now_due + i_cfg.ack_timer_ticks),
+      .o_room(timer_room),
+      .o_head_valid(timer_head_valid),
+      .o_head_qp(timer_head_qp),
+      .o_head_due(timer_head_due),
+      .i_pop(timer_pop)
   );
 
   assign timer_push = wr_fire && queue_timer_r;
 
-  // Operation select: completion NAKs, then reports, credits, ackPSN, timer
-  assign space_ok    = (state_r == ST_IDLE) && i_rst_n && frame_push_ready;
-  assign take_nak    = space_ok && i_nak_valid;
-  assign take_report = space_ok && !i_nak_valid && i_report_valid;
-  assign take_credit = space_ok && !i_nak_valid && !i_report_valid && i_credit_valid;
-  assign take_ackpsn = space_ok && !i_nak_valid && !i_report_valid && !i_credit_valid && i_ackpsn_valid;
-  assign take_timer  = space_ok && !i_nak_valid && !i_report_valid && !i_credit_valid && !i_ackpsn_valid
-                       && timer_expired;
-  assign take_any    = take_nak || take_report || take_credit || take_ackpsn || take_timer;
-  assign timer_pop   = take_timer;
+  // Every input waits in a skid buffer, so the readies come from flops and no
+  // input valid reaches another input's ready
+  tsh_skid #(
+      .WIDTH($bits(ack_report_t))
+  ) u_report_skid (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_report_valid && o_report_ready),
+      .o_ready(report_in_ready),
+      .i_data (i_report),
+      .o_valid(report_valid),
+      .i_ready(take_report),
+      .o_data (report)
+  );
 
-  assign o_nak_ready    = take_nak;
-  assign o_report_ready = take_report;
-  assign o_credit_ready = take_credit;
-  assign o_ackpsn_ready = take_ackpsn;
+  tsh_skid #(
+      .WIDTH($bits(ack_report_t))
+  ) u_nak_skid (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_nak_valid && o_nak_ready),
+      .o_ready(nak_in_ready),
+      .i_data (i_nak),
+      .o_valid(nak_valid),
+      .i_ready(take_nak),
+      .o_data (nak)
+  );
+
+  tsh_skid #(
+      .WIDTH(QP_W)
+  ) u_ackpsn_skid (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_ackpsn_valid && o_ackpsn_ready),
+      .o_ready(ackpsn_in_ready),
+      .i_data (i_ackpsn.qp),
+      .o_valid(ackpsn_valid),
+      .i_ready(take_ackpsn),
+      .o_data (ackpsn_qp)
+  );
+
+  tsh_skid #(
+      .WIDTH(QP_W)
+  ) u_credit_skid (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_credit_valid && o_credit_ready),
+      .o_ready(credit_in_ready),
+      .i_data (i_credit_qp),
+      .o_valid(credit_valid),
+      .i_ready(take_credit),
+      .o_data (credit_qp)
+  );
+
+  assign o_report_ready = i_rst_n && report_in_ready;
+  assign o_nak_ready = i_rst_n && nak_in_ready;
+  assign o_ackpsn_ready = i_rst_n && ackpsn_in_ready;
+  assign o_credit_ready = i_rst_n && credit_in_ready;
+
+  // Operation select: completion NAKs, then reports, credits, ackPSN, timer
+  assign space_ok = (state_r == ST_IDLE) && i_rst_n && frame_push_ready;
+  assign take_nak = space_ok && nak_valid;
+  assign take_report = space_ok && !nak_valid && report_valid;
+  assign take_credit = space_ok && !nak_valid && !report_valid && credit_valid;
+  assign take_ackpsn = space_ok && !nak_valid && !report_valid && !credit_valid && ackpsn_valid;
+  assign take_timer  = space_ok && !nak_valid && !report_valid && !credit_valid && !ackpsn_valid
+                       && timer_expired;
+  assign take_any = take_nak || take_report || take_credit || take_ackpsn || take_timer;
+  assign timer_pop = take_timer;
 
   always_ff @(posedge i_clk) begin
     if (take_nak) begin
       op_r        <= DO_NAK;
-      op_report_r <= i_nak;
-      op_qp_r     <= i_nak.qp;
+      op_report_r <= nak;
+      op_qp_r     <= nak.qp;
     end else if (take_report) begin
       op_r        <= DO_REPORT;
-      op_report_r <= i_report;
-      op_qp_r     <= i_report.qp;
+      op_report_r <= report;
+      op_qp_r     <= report.qp;
     end else if (take_credit) begin
       op_r        <= DO_CREDIT;
       op_report_r <= '0;
-      op_qp_r     <= i_credit_qp;
+      op_qp_r     <= credit_qp;
     end else if (take_ackpsn) begin
       op_r        <= DO_ACKPSN;
       op_report_r <= '0;
-      op_qp_r     <= i_ackpsn.qp;
+      op_qp_r     <= ackpsn_qp;
     end else if (take_timer) begin
       op_r        <= DO_TIMER;
       op_report_r <= '0;
@@ -330,7 +399,7 @@ module tsh_ack
     end
 
     // Keep a timer while anything received is not yet acknowledged
-    behind_epsn   = psn_lt(new_ctx.ack.ack_psn_sent, c.resp.epsn);
+    behind_epsn = psn_lt(new_ctx.ack.ack_psn_sent, c.resp.epsn);
     behind_ackpsn = (new_ctx.ack.ack_psn_sent != c.cmpl.ack_psn);
     queue_timer   = !new_ctx.ack.timer_queued
                     && (behind_epsn || behind_ackpsn || (new_ctx.ack.pkt_count != '0));
@@ -409,47 +478,65 @@ module tsh_ack
   assign frame_push = wr_fire && send_r;
 
   tsh_fifo #(
-    .WIDTH($bits(ack_frame_t)),
-    .DEPTH(FRAME_QUEUE_DEPTH)
+      .WIDTH($bits(ack_frame_t)),
+      .DEPTH(FRAME_QUEUE_DEPTH)
   ) u_frames (
-    .i_clk(i_clk),
-    .i_rst_n(i_rst_n),
-    .i_push_valid(frame_push),
-    .o_push_ready(frame_push_ready),
-    .i_push_data(frame_r),
-    .o_pop_valid(frame_q_valid),
-    .i_pop_ready(i_frame_ready),
-    .o_pop_data(o_frame),
-    .o_count()
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push_valid(frame_push),
+      .o_push_ready(frame_push_ready),
+      .i_push_data(frame_r),
+      .o_pop_valid(frame_q_valid),
+      .i_pop_ready(i_frame_ready),
+      .o_pop_data(o_frame),
+      .o_count()
   );
 
   assign o_frame_valid = frame_q_valid;
 
-  // Counters
+  // Counters, one cycle after the frame
   always_comb begin
-    o_cnt = '0;
-    o_cnt[CNT_ACK_SENT]     = frame_push && (frame_r.opcode == OP_ACK);
-    o_cnt[CNT_NAK_SENT]     = frame_push && (frame_r.opcode == OP_NAK);
-    o_cnt[CNT_RNR_NAK_SENT] = frame_push && (frame_r.syndrome == SYN_RNR);
+    cnt_nxt                   = '0;
+    cnt_nxt[CNT_ACK_SENT]     = frame_push && (frame_r.opcode == OP_ACK);
+    cnt_nxt[CNT_NAK_SENT]     = frame_push && (frame_r.opcode == OP_NAK);
+    cnt_nxt[CNT_RNR_NAK_SENT] = frame_push && (frame_r.syndrome == SYN_RNR);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_cnt <= '0;
+    end else begin
+      o_cnt <= cnt_nxt;
+    end
   end
 
   // Assertions
-  a_lock_returned : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    lock_age_r <= 4'(LOCK_LIMIT));
+  a_lock_returned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lock_age_r <= 4'(LOCK_LIMIT));
 
-  a_frame_room : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    frame_push |-> frame_push_ready);
+  a_frame_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) frame_push |-> frame_push_ready);
 
-  a_req_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_ctx_req_valid && !i_ctx_req_ready) |=> (o_ctx_req_valid && $stable(o_ctx_req)));
+  a_req_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_ctx_req_valid && !i_ctx_req_ready) |=> (o_ctx_req_valid && $stable(
+      o_ctx_req
+  )));
 
-  a_wr_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_ctx_wr_valid && !i_ctx_wr_ready) |=> (o_ctx_wr_valid && $stable(o_ctx_wr)));
+  a_wr_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_ctx_wr_valid && !i_ctx_wr_ready) |=> (o_ctx_wr_valid && $stable(
+      o_ctx_wr
+  )));
 
-  a_frame_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_frame_valid && !i_frame_ready) |=> (o_frame_valid && $stable(o_frame)));
+  a_frame_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_frame_valid && !i_frame_ready) |=> (o_frame_valid && $stable(
+      o_frame
+  )));
 
-  a_rsp_expected : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_rsp_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_ctx_rsp_valid |-> (state_r == ST_WAIT));
 
 endmodule
