@@ -62,22 +62,22 @@ registers and its neighbours' registers see the clock at the same time. For exam
 the tree of ``tsh_path`` reaches its registers 425 to 444 ps after the edge at the slow
 corner (``make pnr-unit``).
 
-==============================  ============  ======================================
-Figure                          Value         Reason
-==============================  ============  ======================================
-Clock latency at the registers  450 ps        at least the deepest unit tree seen at
-                                              the slow corner (433 ps, ``tsh_tx``)
-Input maximum delay             625 ps (30 %) the driver's share ends here
-Output maximum delay            1,458 ps      the receiver's 70 % starts at its
-                                (70 %)        input, so the driver keeps 30 %
-Input minimum delay             25 ps         fastest clock-to-output of the PDK's
-                                              flip-flops at the fast corner
-Output minimum delay            0 ps from     an output is launched by a register
-                                the unit's    and needs no hold budget of its own
+==============================  =============  ======================================
+Figure                          Value          Reason
+==============================  =============  ======================================
+Clock latency at the registers  450 ps         at least the deepest unit tree seen at
+                                               the slow corner (433 ps, ``tsh_tx``)
+Input maximum delay             625 ps (30 %)  the driver's share ends here
+Output maximum delay            1,458 ps       the receiver's 70 % starts at its
+                                (70 %)         input, so the driver keeps 30 %
+Input minimum delay             25 ps          fastest clock-to-output of the PDK's
+                                               flip-flops at the fast corner
+Output minimum delay            0 ps from      an output is launched by a register
+                                the unit's     and needs no hold budget of its own
                                 clock pin
-Setup uncertainty               50 ps         jitter and skew between units
-Hold uncertainty                15 ps         skew between units at the fast corner
-==============================  ============  ======================================
+Setup uncertainty               50 ps          jitter and skew between units
+Hold uncertainty                15 ps          skew between units at the fast corner
+==============================  =============  ======================================
 
 The budgets add up along every path from a register of one unit to a register of
 another. The driver must bring its output out within 30 % of the period after the
@@ -107,6 +107,197 @@ register that the timer listed, inputs and outputs both had 30 % of the period, 
 every output had to hold for 104 ps plus 50 ps after the unit's clock. Paths through
 two units could take 140 % of the period, and hold buffers doubled the laid-out units.
 The results below under "Constraints counted from one register" come from those runs.
+
+Feedthroughs
+------------
+
+Because an input-to-output path of a unit has no budget, every such path must be
+registered on one side of the boundary. The census below lists every combinational
+path from an input port to an output port of each layout unit. It was taken from the RTL
+with Yosys (``proc``, ``flatten``, ``memory`` and ``techmap``, then a walk through the
+gates that stops at every register), with the RAM macros as registered black boxes and,
+for ``tsh_tx``, the pins of its four cut-out submodules taken as ports. A structural
+walk before logic optimization can only over-report, and the timer confirmed the paths
+of ``tsh_path`` on its netlist. The make synth paths known before the census show up as
+follows: the cache's write grant into the completion unit's owed-report bits is the
+write ready of ``tsh_ctx``, ``i_xoff`` through the scheduler's write-back and the
+in-flight tracker's urgent piece are inputs of ``tsh_sched``, and the path manager's
+flush request into the transmit builder's page free list is no feedthrough (it starts
+at a register of ``tsh_path`` and ends at one of ``tsh_tx``).
+
+Registered in this tree:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Inputs
+     - Outputs
+     - Path
+     - Done
+   * - ``tsh_ctx``
+     - ``i_wr_valid``
+     - ``o_wr_ready``, ``o_req_ready``
+     - write-back grant, and requests held off while a write-back is offered
+     - write grant decided a cycle ahead and held in a flop, and requests wait only for a granted write-back
+   * - ``tsh_cmpl``
+     - ``i_flush_valid``, ``i_send_cmpl_valid``
+     - ``o_flush_ready``, ``o_send_cmpl_ready``
+     - operation select
+     - skid buffer on each input
+   * - ``tsh_cmpl``
+     - ``i_cqe_b_valid``, ``i_cqe_b_resp``
+     - ``o_cqe_done_valid``, ``o_cqe_done``, ``o_cnt``
+     - CQE write response to the register port
+     - registered
+   * - ``tsh_ack``
+     - the four input valids
+     - the four input readies
+     - fixed-priority operation select
+     - skid buffer on each input
+   * - ``tsh_ack``
+     - ``i_ctx_wr_ready``
+     - ``o_cnt``
+     - frame counters at the write-back
+     - registered
+   * - ``tsh_mem_mux``
+     - ``i_wqe_ar_valid``, ``i_pay_ar_valid``
+     - ``o_wqe_ar_ready``, ``o_pay_ar_ready``
+     - read address round robin
+     - grants decided a cycle ahead and held in flops
+   * - ``tsh_mem_mux``
+     - the three ``aw_valid`` inputs
+     - the three ``aw_ready`` outputs
+     - write address round robin
+     - grants decided a cycle ahead and held in flops
+   * - ``tsh_mem_mux``
+     - ``i_mem_bvalid``, ``i_mem_bresp``
+     - ``o_*_b_valid``, ``o_*_b_resp``
+     - B response routed by its owner
+     - registered
+   * - ``tsh_place``
+     - ``i_item_valid``
+     - ``o_idle``
+     - idle for ``STATUS.idle``
+     - registered
+
+``tsh_time`` has none. A skid buffer adds a cycle of latency and keeps the throughput,
+and a grant decided a cycle ahead adds a cycle to every access and lets a client that
+was just granted wait one turn. A request to ``tsh_ctx`` is still granted in the cycle
+it is offered, because it is checked against the locks held at that moment. Granting
+requests a cycle ahead as well slowed the scheduler enough that the 16 error responses
+of ``case_slverr_16qp`` (seed 2) spread over 1.050 us instead of 0.834 us, past the
+1 us that the case needs, so the request ready is left open below.
+
+Left to the units' owners (``tsh_ctx`` included for its request ready):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Inputs
+     - Outputs
+     - Path
+     - To register
+   * - ``tsh_ctx``
+     - ``i_req_valid``, ``i_req``
+     - ``o_req_ready``
+     - round robin over requests whose QP is not locked
+     - needs requests offered a cycle early, see above
+   * - ``tsh_path``
+     - ``i_err_valid``, ``i_event_valid``
+     - ``o_err_ready``, ``o_event_ready``
+     - round-robin error select and event take
+     - skid buffer on each error source and on the event input
+   * - ``tsh_path``
+     - ``i_ctx_wr_ready``
+     - ``o_cnt``, ``o_migrate_done``
+     - strobes at the write-back
+     - register both outputs
+   * - ``tsh_retx``
+     - ``i_arm_valid``, ``i_ctrl_valid``, ``i_loss_valid``, ``i_time``
+     - ``o_arm_ready``, ``o_ctrl_ready``, ``o_loss_ready``
+     - operation select, with the loss queue's due check on ``i_time``
+     - skid buffer on the arm, control and loss inputs
+   * - ``tsh_retx``
+     - ``i_ctx_wr_ready``
+     - ``o_cnt``
+     - counter strobe at the write-back
+     - register ``o_cnt``
+   * - ``tsh_inflight``
+     - ``i_append_valid``, ``i_free_valid``, ``i_flush_valid``, ``i_range_valid``, ``i_range``
+     - ``o_append_ready``, ``o_free_ready``, ``o_flush_ready``, ``o_range_ready``
+     - operation select
+     - skid buffer on each input
+   * - ``tsh_sched``
+     - ``i_piece_valid`` and ``i_piece`` (the urgent piece), ``i_fetched_valid``, ``i_fetched``, ``i_wake_valid``, ``i_ack_wake_valid``, ``i_flush_valid``, ``i_cfg``
+     - ``o_piece_ready``, ``o_wake_ready``, ``o_ack_wake_ready``, ``o_flush_ready``, ``o_fetched_ready``
+     - input select, with the urgent piece ahead of the rest
+     - skid buffer on each input, after which ``i_cfg`` reaches registers only
+   * - ``tsh_sched``
+     - ``i_xoff``
+     - ``o_ctx_wr`` (123 bits)
+     - pause in the combinational write-back of a decision
+     - register ``i_xoff`` at the input, within the 4-cycle XOFF budget
+   * - ``tsh_sched``
+     - ``i_ctx_rsp_valid``, ``i_ctx_rsp_data``
+     - ``o_slot_rd_valid``, ``o_slot_rd_slot``
+     - WQE slot read issued from the context response
+     - register the slot read request
+   * - ``tsh_wqe``
+     - ``i_fetch``, ``i_ar_ready``, ``i_cfg``
+     - ``o_fetch_ready``
+     - fetch taken together with its read address
+     - skid buffer on the fetch input
+   * - ``tsh_wqe``
+     - ``i_slot_rd_valid``
+     - ``o_r_ready``
+     - read data taken as the slot read returns
+     - register the slot read valid
+   * - ``tsh_resp``
+     - ``i_flush_valid``, ``i_desc_valid``, ``i_desc``
+     - ``o_desc_ready``, ``o_mr_rd_valid``, ``o_mr_rd_idx``
+     - descriptor take, and the memory region read by its key
+     - skid buffer on the descriptor input, which also registers the region read
+   * - ``tsh_resp``
+     - ``i_ctx_rsp_valid``
+     - ``o_bm_rd_ready``
+     - bitmap port held off by a context response
+     - register ``o_bm_rd_ready``
+   * - ``tsh_tx_seg``
+     - ``i_slot_avail``, ``i_slot``, ``i_ar_ready``, ``i_kill_valid``, ``i_kill_job``, ``i_kill_tag``
+     - ``o_pkt_valid``, ``o_pkt_slot``, ``o_slot_wait``
+     - packet issue into a free slot
+     - register the packet issue
+   * - ``tsh_tx_ackq``
+     - ``i_ack``, ``i_paused``
+     - ``o_ack_ready``, ``o_head``, ``o_head_valid``
+     - queue room by priority, and a head that skips paused priorities
+     - register ``o_ack_ready`` and ``i_paused``
+   * - ``tsh_tx_out``
+     - ``i_ack_avail``, ``i_data_avail``, ``i_paused``, ``i_prep_drop``, ``i_tx_tready``, ``i_rd_phase``
+     - ``o_data_take``, ``o_ack_pop``, ``o_data_cancel``, ``o_sent_valid``, ``o_rd_en``
+     - frame select and send
+     - register ``i_paused``, the two avail inputs and ``i_prep_drop``; ``i_tx_tready`` and ``i_rd_phase`` need a flop on the outputs
+   * - ``tsh_tx_fill``
+     - ``i_page_avail``, ``i_pkt_valid``, ``i_hold``, ``i_r_valid``, ``i_r``, ``i_wr_phase``
+     - ``o_page_take``, ``o_pkt_pop``, ``o_r_ready``, ``o_read_done``, ``o_wait_page``, ``o_wr_en``
+     - page and packet take, read done
+     - register ``i_page_avail`` and the packet input, and ``o_read_done``
+   * - ``tsh_tx``
+     - ``i_job_valid``, ``i_job``, ``i_flush_valid``, ``i_flush``, and the pins of the four cut submodules
+     - ``o_job_ready``, ``o_flush_ready``, ``o_cnt``, ``o_idle``, and the pins of the four cut submodules
+     - job and flush take, and the wires between the unit's ports and its cut submodules
+     - skid buffer on the job and flush inputs; the wires need a budget of their own, or the submodule pins brought out to the engine
+
+``tsh_regs`` and ``tsh_rx`` have none. Most units also qualify a ready or a valid with
+``i_rst_n`` so that no port takes a transfer in reset, which is a path from ``i_rst_n`` to
+the output: ``tsh_ctx``, ``tsh_cmpl``, ``tsh_ack``, ``tsh_mem_mux``, ``tsh_path`` and
+``tsh_retx``. ``tsh_wqe`` already uses a registered run flag (``run_r``) instead, which
+keeps a port closed from the first cycle after reset is sampled and open from the first
+cycle after it ends. The same flag serves every port between two units. The engine's
+own ports (``o_mem_*valid`` and ``o_mem_*ready``) must stay low in the cycle that reset
+is first asserted, so for them the path must be timed at the chip level instead.
 
 Settings
 --------
@@ -145,22 +336,31 @@ for 104 ps after the unit's clock, and that is gone with them.
 Checks
 ------
 
-For every unit ``make pnr`` runs the flow to the final layout, then
-``syn/layout_timing.tcl`` in the router on the routed design with its extracted
-parasitics, then the equivalence check. ``syn/layout_report.sh`` reads what these
-wrote into one table and fails on any of the following:
+For every unit ``make pnr`` runs the flow to the final layout and then the equivalence
+check. ``syn/layout_report.py`` reads the flow's own reports into one table (the finish
+report, the metrics of the clock tree, global and detailed routing and finish stages,
+and the final DEF) and fails on any of the following:
 
 * a missing or unreadable figure, including a unit whose flow stopped early,
-* negative setup or hold slack at either corner,
-* a signal net with two or more pins and no wire,
+* negative setup or hold slack, or a setup or hold violation, at either corner,
+* a signal net with two or more pins and no wire in the final DEF,
 * a violation left by the detailed router,
-* an equivalence check that does not end with the two designs proved equal.
+* an equivalence check that does not end with the two designs proved equal,
+* hold repair adding more than 10 % of the unit's cells before repair,
+* a clock tree latency past the figure stated in the SDC (450 ps).
 
-Each failing path is listed below the table with its unit, corner, start and end point
-and slack. The equivalence check compares the routed netlist with the RTL of the unit,
-with the RAM macros compared at their pins. For ``tsh_tx`` it takes two steps: the
-synthesized netlist with its four black boxes against the RTL with the same black
-boxes, and then the routed netlist against that netlist cut in the same way.
+The flow times every corner and reports the worst slack of each check over both, so the
+table gives the setup and hold slack with the corner where each is worst, and a failing
+unit gets its worst path listed below the table. The latency column is the range of
+clock arrival times that the finish report names for ``i_clk`` (the worst skew pair and
+the two ends of the critical path), at the slow corner. Hold cells are the buffers
+that the repair after the clock tree and after global routing inserted.
+``make pnr-unit`` prints the table for its unit.
+
+The equivalence check compares the routed netlist with the RTL of the unit, with the RAM
+macros compared at their pins. For ``tsh_tx`` it takes two steps: the synthesized
+netlist with its four black boxes against the RTL with the same black boxes, and then
+the routed netlist against that netlist cut in the same way.
 
 Results
 -------
