@@ -136,6 +136,8 @@ module tsh_cmpl
 
   // NAKs and error requests owed, one bit per QP
   logic           [                   NUM_QP-1:0] owed_r;
+  logic                                           owed_set_r;
+  logic           [                     QP_W-1:0] owed_set_qp_r;
   logic           [         OWED_GROUP_IDX_W-1:0] scan_group_r;
   logic           [             OWED_GROUP_W-1:0] scan_bits;
   logic                                           scan_hit;
@@ -282,8 +284,11 @@ module tsh_cmpl
       last_pop_stamp_r <= ev_head.stamp;
     end
   end
-  // Owed reports. A failure sets its QP's bit at the write-back, and a scan
-  // over 32 groups of 32 QPs takes one bit at a time into the report register.
+  // Owed reports. A failure sets its QP's bit the cycle after the write-back,
+  // and a scan over 32 groups of 32 QPs takes one bit at a time into the
+  // report register. The set waits a cycle in a register because the write
+  // ready comes from the cache's arbiter late in the cycle, too late for the
+  // 1,024-way decode.
   // A pending report never holds up the event queue, to avoid a deadlock: the
   // path manager's flush waits on the responder, whose output waits on placement
   // and on our event queue.
@@ -316,14 +321,28 @@ module tsh_cmpl
       end else begin
         scan_group_r <= scan_group_r + OWED_GROUP_IDX_W'(1);
       end
-      if (wr_fire && push_fail_r) begin
-        owed_r[op_qp_r] <= 1'b1;
+      if (owed_set_r) begin
+        owed_r[owed_set_qp_r] <= 1'b1;
       end
       if (report_load) begin
         report_valid_r <= 1'b1;
       end else if (report_push) begin
         report_valid_r <= 1'b0;
       end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      owed_set_r <= 1'b0;
+    end else begin
+      owed_set_r <= wr_fire && push_fail_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (wr_fire) begin
+      owed_set_qp_r <= op_qp_r;
     end
   end
 
@@ -696,7 +715,8 @@ module tsh_cmpl
 
   a_owed_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (wr_fire && push_fail_r) |-> !owed_r[op_qp_r] && !(report_valid_r && (report_qp_r == op_qp_r)));
+    (wr_fire && push_fail_r) |-> !owed_r[op_qp_r] && !(report_valid_r && (report_qp_r == op_qp_r))
+                                 && !(owed_set_r && (owed_set_qp_r == op_qp_r)));
 
   a_fail_before_release :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
