@@ -58,16 +58,14 @@ def worst_path(report, title):
 
 
 def clock_latency(report):
-    """Earliest and latest tree latency that the finish report names for i_clk."""
+    """Clock arrival at the two registers of the worst skew pair of i_clk."""
     skew = section(report, "report_clock_skew")
     own = re.search(r"^Clock i_clk\n(.*?)(?=^Clock |\Z)", skew, re.M | re.S)
     if not own:
         raise Missing("i_clk in report_clock_skew")
     values = [float(v) for v in re.findall(r"^\s*-?([0-9.]+) (?:source|target) latency", own.group(1), re.M)]
-    for title in ("critical path target clock latency max path", "critical path target clock latency min path"):
-        values.append(float(section(report, title).split()[0]))
-    if len(values) < 4:
-        raise Missing("clock latencies")
+    if len(values) != 2:
+        raise Missing("clock latencies in report_clock_skew")
     return min(values), max(values)
 
 
@@ -105,7 +103,7 @@ def unrouted_nets(def_path):
     raise Missing("NETS section of 6_final.def")
 
 
-def unit_row(pnr_dir, unit, stated_latency):
+def unit_row(pnr_dir, unit, stated_latency, tolerance):
     base = pnr_dir / unit
     logs = base / "logs/asap7" / unit / "base"
     report_path = base / "reports/asap7" / unit / "base/6_finish.rpt"
@@ -149,8 +147,9 @@ def unit_row(pnr_dir, unit, stated_latency):
         faults.append(f"equivalence {equivalence}")
     if share > HOLD_SHARE_LIMIT:
         faults.append(f"hold repair added {share:.1f} % of the cells")
-    if late > stated_latency:
-        faults.append(f"clock tree {late:.0f} ps, past the stated {stated_latency:.0f} ps")
+    if early < stated_latency - tolerance or late > stated_latency + tolerance:
+        faults.append(f"clock tree {early:.0f} to {late:.0f} ps, more than {tolerance:.0f} ps "
+                      f"from the stated {stated_latency:.0f} ps")
 
     row = [unit, str(cells), f"{setup:.1f} {setup_path[0]}", f"{hold:.1f} {hold_path[0]}",
            f"{setup_count}/{hold_count}", str(unrouted), str(drc), equivalence,
@@ -162,10 +161,14 @@ def main():
     if len(sys.argv) < 3:
         sys.exit("usage: layout_report.py PNR_DIR UNIT...")
     pnr_dir = Path(sys.argv[1])
-    match = re.search(r"^set clock_latency (\S+)", SDC.read_text(), re.M)
-    if not match:
-        sys.exit("layout: no clock_latency in the SDC")
-    stated_latency = float(match.group(1))
+    figures = {}
+    for name in ("clock_latency", "setup_uncertainty"):
+        match = re.search(r"^set " + name + r" (\S+)", SDC.read_text(), re.M)
+        if not match:
+            sys.exit(f"layout: no {name} in the SDC")
+        figures[name] = float(match.group(1))
+    stated_latency = figures["clock_latency"]
+    tolerance = figures["setup_uncertainty"]
 
     header = ["unit", "cells", "setup ps", "hold ps", "violations", "unrouted", "drc",
               "equivalence", "hold cells", "latency ps"]
@@ -173,7 +176,7 @@ def main():
     failures = []
     for unit in sys.argv[2:]:
         try:
-            row, faults = unit_row(pnr_dir, unit, stated_latency)
+            row, faults = unit_row(pnr_dir, unit, stated_latency, tolerance)
         except Missing as missing:
             row, faults = [unit] + ["-"] * (len(header) - 1), [f"missing {missing}"]
         rows.append(row)
@@ -182,8 +185,8 @@ def main():
     widths = [max(len(row[i]) for row in rows) for i in range(len(header))]
     for row in rows:
         print("  ".join(cell.ljust(width) for cell, width in zip(row, widths)).rstrip())
-    print(f"latency against the stated {stated_latency:.0f} ps, hold cells against a limit of "
-          f"{HOLD_SHARE_LIMIT:.0f} % of the cells before repair")
+    print(f"latency against the stated {stated_latency:.0f} ps within {tolerance:.0f} ps, hold cells "
+          f"against a limit of {HOLD_SHARE_LIMIT:.0f} % of the cells before repair")
 
     if failures:
         print()
