@@ -3,96 +3,97 @@
 // Writes all use one AWID, so an owner FIFO written at address time tells
 // which client the W channel serves next and which client each B response
 // (returned in issue order) belongs to. Every channel passes a skid buffer,
-// so no ready or data path runs between the AXI port and a client.
+// so no ready or data path runs between the AXI port and a client, and write
+// responses reach their owner through a register.
 module tsh_mem_mux
   import tsh_pkg::*;
 #(
-  parameter int W_ORDER_DEPTH = 8,
-  // Room for every write in flight (32 placement, 8 CQE, 4 MSI), rounded up
-  // to a power of two so that the FIFO pointers never index past the end
-  parameter int B_ORDER_DEPTH = 64
+    parameter int W_ORDER_DEPTH = 8,
+    // Room for every write in flight (32 placement, 8 CQE, 4 MSI), rounded up
+    // to a power of two so that the FIFO pointers never index past the end
+    parameter int B_ORDER_DEPTH = 64
 ) (
-  input logic i_clk,
-  input logic i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
-  // WQE reads
-  input logic i_wqe_ar_valid,
-  output logic o_wqe_ar_ready,
-  input mem_a_t i_wqe_ar,
-  output logic o_wqe_r_valid,
-  input logic i_wqe_r_ready,
-  output mem_r_t o_wqe_r,
+    // WQE reads
+    input  logic   i_wqe_ar_valid,
+    output logic   o_wqe_ar_ready,
+    input  mem_a_t i_wqe_ar,
+    output logic   o_wqe_r_valid,
+    input  logic   i_wqe_r_ready,
+    output mem_r_t o_wqe_r,
 
-  // Payload reads
-  input logic i_pay_ar_valid,
-  output logic o_pay_ar_ready,
-  input mem_a_t i_pay_ar,
-  output logic o_pay_r_valid,
-  input logic i_pay_r_ready,
-  output mem_r_t o_pay_r,
+    // Payload reads
+    input  logic   i_pay_ar_valid,
+    output logic   o_pay_ar_ready,
+    input  mem_a_t i_pay_ar,
+    output logic   o_pay_r_valid,
+    input  logic   i_pay_r_ready,
+    output mem_r_t o_pay_r,
 
-  // Placement writes
-  input logic i_place_aw_valid,
-  output logic o_place_aw_ready,
-  input mem_a_t i_place_aw,
-  input logic i_place_w_valid,
-  output logic o_place_w_ready,
-  input mem_w_t i_place_w,
-  output logic o_place_b_valid,
-  output logic [1:0] o_place_b_resp,
+    // Placement writes
+    input logic i_place_aw_valid,
+    output logic o_place_aw_ready,
+    input mem_a_t i_place_aw,
+    input logic i_place_w_valid,
+    output logic o_place_w_ready,
+    input mem_w_t i_place_w,
+    output logic o_place_b_valid,
+    output logic [1:0] o_place_b_resp,
 
-  // CQE writes
-  input logic i_cqe_aw_valid,
-  output logic o_cqe_aw_ready,
-  input mem_a_t i_cqe_aw,
-  input logic i_cqe_w_valid,
-  output logic o_cqe_w_ready,
-  input mem_w_t i_cqe_w,
-  output logic o_cqe_b_valid,
-  output logic [1:0] o_cqe_b_resp,
+    // CQE writes
+    input logic i_cqe_aw_valid,
+    output logic o_cqe_aw_ready,
+    input mem_a_t i_cqe_aw,
+    input logic i_cqe_w_valid,
+    output logic o_cqe_w_ready,
+    input mem_w_t i_cqe_w,
+    output logic o_cqe_b_valid,
+    output logic [1:0] o_cqe_b_resp,
 
-  // MSI writes
-  input logic i_msi_aw_valid,
-  output logic o_msi_aw_ready,
-  input mem_a_t i_msi_aw,
-  input logic i_msi_w_valid,
-  output logic o_msi_w_ready,
-  input mem_w_t i_msi_w,
-  output logic o_msi_b_valid,
-  output logic [1:0] o_msi_b_resp,
+    // MSI writes
+    input logic i_msi_aw_valid,
+    output logic o_msi_aw_ready,
+    input mem_a_t i_msi_aw,
+    input logic i_msi_w_valid,
+    output logic o_msi_w_ready,
+    input mem_w_t i_msi_w,
+    output logic o_msi_b_valid,
+    output logic [1:0] o_msi_b_resp,
 
-  // AXI4 master
-  output logic o_mem_awvalid,
-  input logic i_mem_awready,
-  output logic [AXI_ID_W-1:0] o_mem_awid,
-  output logic [ADDR_W-1:0] o_mem_awaddr,
-  output logic [7:0] o_mem_awlen,
-  output logic [2:0] o_mem_awsize,
-  output logic [1:0] o_mem_awburst,
-  output logic o_mem_wvalid,
-  input logic i_mem_wready,
-  output logic [DATA_W-1:0] o_mem_wdata,
-  output logic [KEEP_W-1:0] o_mem_wstrb,
-  output logic o_mem_wlast,
-  input logic i_mem_bvalid,
-  output logic o_mem_bready,
-  input logic [AXI_ID_W-1:0] i_mem_bid,
-  input logic [1:0] i_mem_bresp,
-  output logic o_mem_arvalid,
-  input logic i_mem_arready,
-  output logic [AXI_ID_W-1:0] o_mem_arid,
-  output logic [ADDR_W-1:0] o_mem_araddr,
-  output logic [7:0] o_mem_arlen,
-  output logic [2:0] o_mem_arsize,
-  output logic [1:0] o_mem_arburst,
-  input logic i_mem_rvalid,
-  output logic o_mem_rready,
-  input logic [AXI_ID_W-1:0] i_mem_rid,
-  input logic [DATA_W-1:0] i_mem_rdata,
-  input logic [1:0] i_mem_rresp,
-  input logic i_mem_rlast,
+    // AXI4 master
+    output logic o_mem_awvalid,
+    input logic i_mem_awready,
+    output logic [AXI_ID_W-1:0] o_mem_awid,
+    output logic [ADDR_W-1:0] o_mem_awaddr,
+    output logic [7:0] o_mem_awlen,
+    output logic [2:0] o_mem_awsize,
+    output logic [1:0] o_mem_awburst,
+    output logic o_mem_wvalid,
+    input logic i_mem_wready,
+    output logic [DATA_W-1:0] o_mem_wdata,
+    output logic [KEEP_W-1:0] o_mem_wstrb,
+    output logic o_mem_wlast,
+    input logic i_mem_bvalid,
+    output logic o_mem_bready,
+    input logic [AXI_ID_W-1:0] i_mem_bid,
+    input logic [1:0] i_mem_bresp,
+    output logic o_mem_arvalid,
+    input logic i_mem_arready,
+    output logic [AXI_ID_W-1:0] o_mem_arid,
+    output logic [ADDR_W-1:0] o_mem_araddr,
+    output logic [7:0] o_mem_arlen,
+    output logic [2:0] o_mem_arsize,
+    output logic [1:0] o_mem_arburst,
+    input logic i_mem_rvalid,
+    output logic o_mem_rready,
+    input logic [AXI_ID_W-1:0] i_mem_rid,
+    input logic [DATA_W-1:0] i_mem_rdata,
+    input logic [1:0] i_mem_rresp,
+    input logic i_mem_rlast,
 
-  output logic o_idle
+    output logic o_idle
 );
 
   localparam logic [2:0] AXI_SIZE_64B = 3'd6;
@@ -104,8 +105,8 @@ module tsh_mem_mux
 
   typedef enum logic [1:0] {
     OWNER_PLACE = 2'd0,
-    OWNER_CQE = 2'd1,
-    OWNER_MSI = 2'd2
+    OWNER_CQE   = 2'd1,
+    OWNER_MSI   = 2'd2
   } owner_e;
 
   typedef struct packed {
@@ -161,6 +162,11 @@ module tsh_mem_mux
   owner_e aw_pick;
   mem_a_t aw_pick_data;
 
+  // Write responses
+  logic b_valid_r;
+  owner_e b_owner_r;
+  logic [1:0] b_resp_r;
+
   // Owner FIFOs
   logic w_order_ready;
   logic w_order_valid;
@@ -199,19 +205,19 @@ module tsh_mem_mux
   end
 
   assign ar_in.id = ar_grant_wqe ? ARID_WQE : ARID_PAYLOAD;
-  assign ar_in.a = ar_grant_wqe ? i_wqe_ar : i_pay_ar;
+  assign ar_in.a  = ar_grant_wqe ? i_wqe_ar : i_pay_ar;
 
   tsh_skid #(
-    .WIDTH($bits(ar_entry_t))
+      .WIDTH($bits(ar_entry_t))
   ) u_ar_skid (
-    .i_clk(i_clk),
-    .i_rst_n(i_rst_n),
-    .i_valid(ar_grant_wqe || ar_grant_pay),
-    .o_ready(ar_skid_ready),
-    .i_data(ar_in),
-    .o_valid(ar_out_valid),
-    .i_ready(i_mem_arready),
-    .o_data(ar_out)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(ar_grant_wqe || ar_grant_pay),
+      .o_ready(ar_skid_ready),
+      .i_data (ar_in),
+      .o_valid(ar_out_valid),
+      .i_ready(i_mem_arready),
+      .o_data (ar_out)
   );
 
   assign o_mem_arvalid = i_rst_n && ar_out_valid;
@@ -230,16 +236,16 @@ module tsh_mem_mux
   assign r_in.beat.last = i_mem_rlast;
 
   tsh_skid #(
-    .WIDTH($bits(r_beat_t))
+      .WIDTH($bits(r_beat_t))
   ) u_r_skid (
-    .i_clk(i_clk),
-    .i_rst_n(i_rst_n),
-    .i_valid(i_rst_n && i_mem_rvalid),
-    .o_ready(r_skid_ready),
-    .i_data(r_in),
-    .o_valid(r_head_valid),
-    .i_ready(r_head_ready),
-    .o_data(r_head)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_rst_n && i_mem_rvalid),
+      .o_ready(r_skid_ready),
+      .i_data (r_in),
+      .o_valid(r_head_valid),
+      .i_ready(r_head_ready),
+      .o_data (r_head)
   );
 
   assign r_to_wqe = (r_head.id == ARID_WQE);
@@ -291,7 +297,7 @@ module tsh_mem_mux
     case (aw_pick)
       OWNER_CQE: aw_pick_data = i_cqe_aw;
       OWNER_MSI: aw_pick_data = i_msi_aw;
-      default: aw_pick_data = i_place_aw;
+      default:   aw_pick_data = i_place_aw;
     endcase
   end
 
@@ -322,16 +328,16 @@ module tsh_mem_mux
   end
 
   tsh_skid #(
-    .WIDTH($bits(mem_a_t))
+      .WIDTH($bits(mem_a_t))
   ) u_aw_skid (
-    .i_clk(i_clk),
-    .i_rst_n(i_rst_n),
-    .i_valid(|aw_grant),
-    .o_ready(aw_skid_ready),
-    .i_data(aw_pick_data),
-    .o_valid(aw_out_valid),
-    .i_ready(i_mem_awready),
-    .o_data(aw_out)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(|aw_grant),
+      .o_ready(aw_skid_ready),
+      .i_data (aw_pick_data),
+      .o_valid(aw_out_valid),
+      .i_ready(i_mem_awready),
+      .o_data (aw_out)
   );
 
   assign o_mem_awvalid = i_rst_n && aw_out_valid;
@@ -346,33 +352,33 @@ module tsh_mem_mux
   assign w_order_push.len = aw_pick_data.len;
 
   tsh_fifo #(
-    .WIDTH($bits(w_order_t)),
-    .DEPTH(W_ORDER_DEPTH)
+      .WIDTH($bits(w_order_t)),
+      .DEPTH(W_ORDER_DEPTH)
   ) u_w_order (
-    .i_clk(i_clk),
-    .i_rst_n(i_rst_n),
-    .i_push_valid(|aw_grant),
-    .o_push_ready(w_order_ready),
-    .i_push_data(w_order_push),
-    .o_pop_valid(w_order_valid),
-    .i_pop_ready(w_take && w_source.last),
-    .o_pop_data(w_order_head),
-    .o_count(w_order_count)
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push_valid(|aw_grant),
+      .o_push_ready(w_order_ready),
+      .i_push_data(w_order_push),
+      .o_pop_valid(w_order_valid),
+      .i_pop_ready(w_take && w_source.last),
+      .o_pop_data(w_order_head),
+      .o_count(w_order_count)
   );
 
   tsh_fifo #(
-    .WIDTH($bits(owner_e)),
-    .DEPTH(B_ORDER_DEPTH)
+      .WIDTH($bits(owner_e)),
+      .DEPTH(B_ORDER_DEPTH)
   ) u_b_order (
-    .i_clk(i_clk),
-    .i_rst_n(i_rst_n),
-    .i_push_valid(|aw_grant),
-    .o_push_ready(b_order_ready),
-    .i_push_data(aw_pick),
-    .o_pop_valid(b_order_valid),
-    .i_pop_ready(i_mem_bvalid),
-    .o_pop_data(b_order_head),
-    .o_count(b_order_count)
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push_valid(|aw_grant),
+      .o_push_ready(b_order_ready),
+      .i_push_data(aw_pick),
+      .o_pop_valid(b_order_valid),
+      .i_pop_ready(i_mem_bvalid),
+      .o_pop_data(b_order_head),
+      .o_count(b_order_count)
   );
 
   // Write data: the head owner's beats, once its address has left. The
@@ -404,22 +410,22 @@ module tsh_mem_mux
   assign o_msi_w_ready = i_rst_n && w_head_issued && (w_order_head.owner == OWNER_MSI) && w_skid_ready;
 
   tsh_skid #(
-    .WIDTH($bits(mem_w_t))
+      .WIDTH($bits(mem_w_t))
   ) u_w_skid (
-    .i_clk(i_clk),
-    .i_rst_n(i_rst_n),
-    .i_valid(w_take),
-    .o_ready(w_skid_ready),
-    .i_data(w_source),
-    .o_valid(w_out_valid),
-    .i_ready(i_mem_wready),
-    .o_data(w_out)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(w_take),
+      .o_ready(w_skid_ready),
+      .i_data (w_source),
+      .o_valid(w_out_valid),
+      .i_ready(i_mem_wready),
+      .o_data (w_out)
   );
 
   assign o_mem_wvalid = i_rst_n && w_out_valid;
-  assign o_mem_wdata = w_out.data;
-  assign o_mem_wstrb = w_out.strb;
-  assign o_mem_wlast = w_out.last;
+  assign o_mem_wdata  = w_out.data;
+  assign o_mem_wstrb  = w_out.strb;
+  assign o_mem_wlast  = w_out.last;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -429,52 +435,86 @@ module tsh_mem_mux
     end
   end
 
-  // Write responses, in issue order
+  // Write responses, in issue order, registered on the way to their owner
   assign o_mem_bready = i_rst_n;
-  assign o_place_b_valid = i_rst_n && i_mem_bvalid && (b_order_head == OWNER_PLACE);
-  assign o_cqe_b_valid = i_rst_n && i_mem_bvalid && (b_order_head == OWNER_CQE);
-  assign o_msi_b_valid = i_rst_n && i_mem_bvalid && (b_order_head == OWNER_MSI);
-  assign o_place_b_resp = i_mem_bresp;
-  assign o_cqe_b_resp = i_mem_bresp;
-  assign o_msi_b_resp = i_mem_bresp;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      b_valid_r <= 1'b0;
+    end else begin
+      b_valid_r <= i_mem_bvalid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_mem_bvalid) begin
+      b_owner_r <= owner_e'(b_order_head);
+      b_resp_r  <= i_mem_bresp;
+    end
+  end
+
+  assign o_place_b_valid = i_rst_n && b_valid_r && (b_owner_r == OWNER_PLACE);
+  assign o_cqe_b_valid = i_rst_n && b_valid_r && (b_owner_r == OWNER_CQE);
+  assign o_msi_b_valid = i_rst_n && b_valid_r && (b_owner_r == OWNER_MSI);
+  assign o_place_b_resp = b_resp_r;
+  assign o_cqe_b_resp = b_resp_r;
+  assign o_msi_b_resp = b_resp_r;
 
   // A write in the address register already has its B owner entry.
-  assign o_idle = !ar_out_valid && (wqe_reads_r == '0) && (pay_reads_r == '0) && !r_head_valid && !b_order_valid;
+  assign o_idle = !ar_out_valid && (wqe_reads_r == '0) && (pay_reads_r == '0) && !r_head_valid && !b_order_valid
+                  && !b_valid_r;
 
   // Checks
-  a_ar_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_mem_arvalid && !i_mem_arready) |=> (o_mem_arvalid && $stable({o_mem_arid, o_mem_araddr, o_mem_arlen})));
+  a_ar_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_mem_arvalid && !i_mem_arready) |=> (o_mem_arvalid && $stable(
+      {o_mem_arid, o_mem_araddr, o_mem_arlen}
+  )));
 
-  a_aw_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_mem_awvalid && !i_mem_awready) |=> (o_mem_awvalid && $stable({o_mem_awaddr, o_mem_awlen})));
+  a_aw_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_mem_awvalid && !i_mem_awready) |=> (o_mem_awvalid && $stable(
+      {o_mem_awaddr, o_mem_awlen}
+  )));
 
-  a_w_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_mem_wvalid && !i_mem_wready) |=> (o_mem_wvalid && $stable({o_mem_wdata, o_mem_wstrb, o_mem_wlast})));
+  a_w_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_mem_wvalid && !i_mem_wready) |=> (o_mem_wvalid && $stable(
+      {o_mem_wdata, o_mem_wstrb, o_mem_wlast}
+  )));
 
-  a_w_beats : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_w_beats :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     w_take |-> (w_source.last == (w_beat_r == w_order_head.len)));
 
-  a_b_after_aw : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_b_after_aw :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_mem_bvalid |-> (b_order_valid && (i_mem_bid == AWID_ALL)
                       && (b_order_count > B_COUNT_W'(aw_pending_r))));
 
-  a_r_known_id : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_r_known_id :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_mem_rvalid |-> (((i_mem_rid == ARID_WQE) && (wqe_reads_r != '0))
                       || ((i_mem_rid == ARID_PAYLOAD) && (pay_reads_r != '0))));
 
-  a_r_routed : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    r_head_valid |-> $onehot({o_wqe_r_valid, o_pay_r_valid}));
+  a_r_routed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) r_head_valid |-> $onehot(
+      {o_wqe_r_valid, o_pay_r_valid}
+  ));
 
-  a_reads_bounded : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(&wqe_reads_r) && !(&pay_reads_r));
+  a_reads_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(&wqe_reads_r) && !(&pay_reads_r));
 
-  a_w_order_room : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_w_order_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     B_COUNT_W'(w_order_count) <= b_order_count);
 
-  a_aw_pending : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_aw_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (aw_pending_r <= 2'd2) && ((aw_pending_r != '0) == aw_out_valid));
 
-  a_quiet_in_reset : assert property (@(posedge i_clk)
+  a_quiet_in_reset :
+  assert property (@(posedge i_clk)
     !i_rst_n |-> !(o_wqe_ar_ready || o_pay_ar_ready || o_place_aw_ready || o_cqe_aw_ready || o_msi_aw_ready
                    || o_place_w_ready || o_cqe_w_ready || o_msi_w_ready || o_mem_bready || o_mem_rready
                    || o_wqe_r_valid || o_pay_r_valid || o_place_b_valid || o_cqe_b_valid || o_msi_b_valid));
