@@ -56,11 +56,12 @@ There is one clock, ``i_clk``, at 480 MHz (2,083 ps). Every unit is timed as if 
 the chip between neighbours of the same kind, so its port delays describe the registers
 of the units around it. The chip's clock tree is taken to reach the registers of every
 unit 450 ps after the edge, and the port delays count from that moment through a
-virtual clock, ``port_clk``, with that source latency. The router builds each unit's
-tree to the same latency (a small unit's tree is padded up to it), so a unit's own
+virtual clock, ``port_clk``, with that source latency. Each unit's tree must reach its
+registers at the same latency, within the setup uncertainty, so that a unit's own
 registers and its neighbours' registers see the clock at the same time. For example,
-the tree of ``tsh_path`` reaches its registers 425 to 444 ps after the edge at the slow
-corner (``make pnr-unit``).
+the tree of ``tsh_path`` reaches its registers 414 to 432 ps after the edge at the slow
+corner (``make pnr-unit``). The router does not pad every tree up to the figure, so the
+layout report checks it.
 
 ==============================  =============  ======================================
 Figure                          Value          Reason
@@ -119,11 +120,11 @@ gates that stops at every register), with the RAM macros as registered black box
 for ``tsh_tx``, the pins of its four cut-out submodules taken as ports. A structural
 walk before logic optimization can only over-report, and the timer confirmed the paths
 of ``tsh_path`` on its netlist. The make synth paths known before the census show up as
-follows: the cache's write grant into the completion unit's owed-report bits is the
-write ready of ``tsh_ctx``, ``i_xoff`` through the scheduler's write-back and the
-in-flight tracker's urgent piece are inputs of ``tsh_sched``, and the path manager's
-flush request into the transmit builder's page free list is no feedthrough (it starts
-at a register of ``tsh_path`` and ends at one of ``tsh_tx``).
+follows: the cache's write grant into the completion unit's owed-report bits runs
+through the write ready of ``tsh_ctx``, ``i_xoff`` through the scheduler's write-back
+and the in-flight tracker's urgent piece are inputs of ``tsh_sched``, and the path
+manager's flush request into the transmit builder's page free list is no feedthrough
+(it starts at a register of ``tsh_path`` and ends at one of ``tsh_tx``).
 
 Registered in this tree:
 
@@ -135,11 +136,6 @@ Registered in this tree:
      - Outputs
      - Path
      - Done
-   * - ``tsh_ctx``
-     - ``i_wr_valid``
-     - ``o_wr_ready``, ``o_req_ready``
-     - write-back grant, and requests held off while a write-back is offered
-     - write grant decided a cycle ahead and held in a flop, and requests wait only for a granted write-back
    * - ``tsh_cmpl``
      - ``i_flush_valid``, ``i_send_cmpl_valid``
      - ``o_flush_ready``, ``o_send_cmpl_ready``
@@ -161,16 +157,6 @@ Registered in this tree:
      - frame counters at the write-back
      - registered
    * - ``tsh_mem_mux``
-     - ``i_wqe_ar_valid``, ``i_pay_ar_valid``
-     - ``o_wqe_ar_ready``, ``o_pay_ar_ready``
-     - read address round robin
-     - grants decided a cycle ahead and held in flops
-   * - ``tsh_mem_mux``
-     - the three ``aw_valid`` inputs
-     - the three ``aw_ready`` outputs
-     - write address round robin
-     - grants decided a cycle ahead and held in flops
-   * - ``tsh_mem_mux``
      - ``i_mem_bvalid``, ``i_mem_bresp``
      - ``o_*_b_valid``, ``o_*_b_resp``
      - B response routed by its owner
@@ -181,15 +167,37 @@ Registered in this tree:
      - idle for ``STATUS.idle``
      - registered
 
-``tsh_time`` has none. A skid buffer adds a cycle of latency and keeps the throughput,
-and a grant decided a cycle ahead adds a cycle to every access and lets a client that
-was just granted wait one turn. A request to ``tsh_ctx`` is still granted in the cycle
-it is offered, because it is checked against the locks held at that moment. Granting
-requests a cycle ahead as well slowed the scheduler enough that the 16 error responses
-of ``case_slverr_16qp`` (seed 2) spread over 1.050 us instead of 0.834 us, past the
-1 us that the case needs, so the request ready is left open below.
+``tsh_time`` has none. A skid buffer adds a cycle of latency and keeps the throughput.
+On the completion side the owed-report bit of a failed QP is now set from a register one
+cycle after the write-back, so the write ready of the cache ends at a flop there instead
+of at the 1,024-way decode.
 
-Left to the units' owners (``tsh_ctx`` included for its request ready):
+Grants decided a cycle ahead and held in flops were tried for the cache and for the
+address arbiters of ``tsh_mem_mux`` and taken back. They add a cycle to every access,
+and a client that was just granted waits one turn. ``case_slverr_16qp`` needs its 16
+error responses within 1 us, and these grants moved them past it:
+
+==============================================  ======  ==========
+RTL                                             Seed    Spread
+==============================================  ======  ==========
+before the changes of this tree                 1       0.684 us
+address grants of ``tsh_mem_mux`` registered    1       1.192 us
+before the changes of this tree                 2       0.834 us
+both grants of the cache registered             2       1.050 us
+write grant of the cache registered             2       0.971 us
+write grant of the cache and address grants of  2       1.096 us
+``tsh_mem_mux`` registered, with the other
+changes of this tree
+==============================================  ======  ==========
+
+Each row but the last changed only what it names. Registering the write responses of
+``tsh_mem_mux`` alone left both seeds as they were. The write grant of the cache alone
+stays inside the limit by little and would not close the cache, whose request ready
+cannot simply be registered, because a request is checked against the locks held in the
+cycle it is taken. Closing the cache's feedthroughs needs a protocol in which a client
+offers its access a cycle before it needs it.
+
+Left open, for the units' owners and for the cache:
 
 .. list-table::
    :header-rows: 1
@@ -200,10 +208,17 @@ Left to the units' owners (``tsh_ctx`` included for its request ready):
      - Path
      - To register
    * - ``tsh_ctx``
-     - ``i_req_valid``, ``i_req``
-     - ``o_req_ready``
-     - round robin over requests whose QP is not locked
-     - needs requests offered a cycle early, see above
+     - ``i_wr_valid``, ``i_req_valid``, ``i_req``
+     - ``o_wr_ready``, ``o_req_ready``
+     - write-back grant, and round robin over requests whose QP is not locked, held off
+       while a write-back is offered
+     - needs accesses offered a cycle early, see above
+   * - ``tsh_mem_mux``
+     - ``i_wqe_ar_valid``, ``i_pay_ar_valid``, and the three ``aw_valid`` inputs
+     - ``o_wqe_ar_ready``, ``o_pay_ar_ready``, and the three ``aw_ready`` outputs
+     - read and write address round robin
+     - a skid buffer on each client's address channel, checked against
+       ``case_slverr_16qp`` (see above)
    * - ``tsh_path``
      - ``i_err_valid``, ``i_event_valid``
      - ``o_err_ready``, ``o_event_ready``
@@ -347,14 +362,16 @@ and the final DEF) and fails on any of the following:
 * a violation left by the detailed router,
 * an equivalence check that does not end with the two designs proved equal,
 * hold repair adding more than 10 % of the unit's cells before repair,
-* a clock tree latency past the figure stated in the SDC (450 ps).
+* a clock tree latency more than the setup uncertainty (50 ps) away from the figure
+  stated in the SDC (450 ps).
 
 The flow times every corner and reports the worst slack of each check over both, so the
 table gives the setup and hold slack with the corner where each is worst, and a failing
-unit gets its worst path listed below the table. The latency column is the range of
-clock arrival times that the finish report names for ``i_clk`` (the worst skew pair and
-the two ends of the critical path), at the slow corner. Hold cells are the buffers
-that the repair after the clock tree and after global routing inserted.
+unit gets its worst path listed below the table. The latency column gives the clock
+arrival at the two registers of the worst skew pair of ``i_clk`` in the finish report.
+A tree far shorter than stated is a fault as well as a far longer one, because the
+neighbours of the unit time their inputs against the stated figure. Hold cells are the
+buffers that the repair after the clock tree and after global routing inserted.
 ``make pnr-unit`` prints the table for its unit.
 
 The equivalence check compares the routed netlist with the RTL of the unit, with the RAM
@@ -371,14 +388,25 @@ that layout adds. Slacks are in picoseconds at the slow (WC) and the fast (BC) c
 Current constraints
 ~~~~~~~~~~~~~~~~~~~
 
-Under the current SDC only ``tsh_path`` has been laid out so far, on the RTL of the
-figures below, as a check of the constraints (``make pnr-unit PNR_UNIT=tsh_path``). It
-has every net routed, no violation left by the detailed router, its routed netlist
-proved equal to its RTL, and 4,666 cells, 453.7 ps of setup and 40.8 ps of hold slack
-at the slow corner and 726.4 and 15.6 ps at the fast corner. Hold repair found nothing
-to repair, where the same unit grew from 2,872 to 10,467 cells under the constraints
-counted from one register. The whole-design synthesis under the current SDC
-(``make synth``) estimates +2 ps of setup slack.
+The first layout of ``tsh_path`` under the current SDC showed 453.7 ps of setup slack,
+but the SDC then set the outputs' minimum delay without ``-add_delay``, which dropped
+their maximum delay, so no output was timed for setup and no feedthrough could show.
+With that fixed, two units were laid out on the RTL of this tree
+(``make pnr-unit PNR_UNIT=UNIT``):
+
+================  =======  ===========  ==========  ===========  ==========  =========
+Unit              Cells    Setup        Hold        Hold cells   Latency     Report
+================  =======  ===========  ==========  ===========  ==========  =========
+``tsh_time``      210      255.1 (WC)   19.5 (BC)   0            334-352     fails
+``tsh_path``      4,729    -258.8 (WC)  13.0 (BC)   39 (0.8 %)   414-432     fails
+================  =======  ===========  ==========  ===========  ==========  =========
+
+Both have every net routed, no violation left by the detailed router and their routed
+netlists proved equal to their RTL. ``tsh_path`` fails setup on the feedthroughs of the
+census (10 endpoints, worst ``i_err_valid[2]`` to ``o_err_ready[3]``), as the SDC
+intends. ``tsh_time`` meets timing, but its tree reaches the registers 98 to 116 ps
+before the stated 450 ps, because the router did not pad its tree up to the figure.
+Its outputs can then change that much earlier than its neighbours assume for hold.
 
 Constraints counted from one register
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -495,7 +523,7 @@ runs counted from one register ``tsh_inflight`` joined them.
 
 Under the constraints counted from one register a unit took 2 to 7 minutes of layout
 on one to four cores of a shared machine, and about a minute each for its synthesis and
-its equivalence check, as ``syn/layout_report.sh`` prints them. Under the constraints
+its equivalence check. Under the constraints
 counted from the ideal edge, ``make pnr`` over 18 units took 91 minutes, 11 of them for
 the synthesis of the whole design. ``tsh_path`` took 3 minutes under the current SDC.
 
