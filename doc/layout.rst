@@ -408,6 +408,14 @@ intends. ``tsh_time`` meets timing, but its tree reaches the registers 98 to 116
 before the stated 450 ps, because the router did not pad its tree up to the figure.
 Its outputs can then change that much earlier than its neighbours assume for hold.
 
+``make synth`` of the whole design on the same RTL and SDC gives 343,683 cells,
+155.89 KB of on-chip RAM and +7 ps of setup slack by its layout estimate after repair
+(-2,303 ps with ideal clocks and fan-out wires before repair). Its latest path runs
+from the QP state of the register port into the SACK state of the retransmit manager.
+The completion unit's owed-report bits and the transmit builder's page free list are no
+longer among the latest paths, and the in-flight tracker's urgent piece into the
+scheduler is, with 14.5 ps to spare.
+
 Constraints counted from one register
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
