@@ -56,28 +56,29 @@ There is one clock, ``i_clk``, at 480 MHz (2,083 ps). Every unit is timed as if 
 the chip between neighbours of the same kind, so its port delays describe the registers
 of the units around it. The chip's clock tree is taken to reach the registers of every
 unit 450 ps after the edge, and the port delays count from that moment through a
-virtual clock, ``port_clk``, with that source latency. The router builds each unit's
-tree to the same latency (a small unit's tree is padded up to it), so a unit's own
+virtual clock, ``port_clk``, with that source latency. Each unit's tree must reach its
+registers at the same latency, within the setup uncertainty, so that a unit's own
 registers and its neighbours' registers see the clock at the same time. For example,
-the tree of ``tsh_path`` reaches its registers 425 to 444 ps after the edge at the slow
-corner (``make pnr-unit``).
+the tree of ``tsh_path`` reaches its registers 414 to 432 ps after the edge at the slow
+corner (``make pnr-unit``). The router does not pad every tree up to the figure, so the
+layout report checks it.
 
-==============================  ============  ======================================
-Figure                          Value         Reason
-==============================  ============  ======================================
-Clock latency at the registers  450 ps        at least the deepest unit tree seen at
-                                              the slow corner (433 ps, ``tsh_tx``)
-Input maximum delay             625 ps (30 %) the driver's share ends here
-Output maximum delay            1,458 ps      the receiver's 70 % starts at its
-                                (70 %)        input, so the driver keeps 30 %
-Input minimum delay             25 ps         fastest clock-to-output of the PDK's
-                                              flip-flops at the fast corner
-Output minimum delay            0 ps from     an output is launched by a register
-                                the unit's    and needs no hold budget of its own
+==============================  =============  ======================================
+Figure                          Value          Reason
+==============================  =============  ======================================
+Clock latency at the registers  450 ps         at least the deepest unit tree seen at
+                                               the slow corner (433 ps, ``tsh_tx``)
+Input maximum delay             625 ps (30 %)  the driver's share ends here
+Output maximum delay            1,458 ps       the receiver's 70 % starts at its
+                                (70 %)         input, so the driver keeps 30 %
+Input minimum delay             25 ps          fastest clock-to-output of the PDK's
+                                               flip-flops at the fast corner
+Output minimum delay            0 ps from      an output is launched by a register
+                                the unit's     and needs no hold budget of its own
                                 clock pin
-Setup uncertainty               50 ps         jitter and skew between units
-Hold uncertainty                15 ps         skew between units at the fast corner
-==============================  ============  ======================================
+Setup uncertainty               50 ps          jitter and skew between units
+Hold uncertainty                15 ps          skew between units at the fast corner
+==============================  =============  ======================================
 
 The budgets add up along every path from a register of one unit to a register of
 another. The driver must bring its output out within 30 % of the period after the
@@ -107,6 +108,211 @@ register that the timer listed, inputs and outputs both had 30 % of the period, 
 every output had to hold for 104 ps plus 50 ps after the unit's clock. Paths through
 two units could take 140 % of the period, and hold buffers doubled the laid-out units.
 The results below under "Constraints counted from one register" come from those runs.
+
+Feedthroughs
+------------
+
+Because an input-to-output path of a unit has no budget, every such path must be
+registered on one side of the boundary. The census below lists every combinational
+path from an input port to an output port of each layout unit. It was taken from the RTL
+with Yosys (``proc``, ``flatten``, ``memory`` and ``techmap``, then a walk through the
+gates that stops at every register), with the RAM macros as registered black boxes and,
+for ``tsh_tx``, the pins of its four cut-out submodules taken as ports. A structural
+walk before logic optimization can only over-report, and the timer confirmed the paths
+of ``tsh_path`` on its netlist. The make synth paths known before the census show up as
+follows: the cache's write grant into the completion unit's owed-report bits runs
+through the write ready of ``tsh_ctx``, ``i_xoff`` through the scheduler's write-back
+and the in-flight tracker's urgent piece are inputs of ``tsh_sched``, and the path
+manager's flush request into the transmit builder's page free list is no feedthrough
+(it starts at a register of ``tsh_path`` and ends at one of ``tsh_tx``).
+
+Registered in this tree:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Inputs
+     - Outputs
+     - Path
+     - Done
+   * - ``tsh_cmpl``
+     - ``i_flush_valid``, ``i_send_cmpl_valid``
+     - ``o_flush_ready``, ``o_send_cmpl_ready``
+     - operation select
+     - skid buffer on each input
+   * - ``tsh_cmpl``
+     - ``i_cqe_b_valid``, ``i_cqe_b_resp``
+     - ``o_cqe_done_valid``, ``o_cqe_done``, ``o_cnt``
+     - CQE write response to the register port
+     - registered
+   * - ``tsh_ack``
+     - the four input valids
+     - the four input readies
+     - fixed-priority operation select
+     - skid buffer on each input
+   * - ``tsh_ack``
+     - ``i_ctx_wr_ready``
+     - ``o_cnt``
+     - frame counters at the write-back
+     - registered
+   * - ``tsh_mem_mux``
+     - ``i_mem_bvalid``, ``i_mem_bresp``
+     - ``o_*_b_valid``, ``o_*_b_resp``
+     - B response routed by its owner
+     - registered
+   * - ``tsh_place``
+     - ``i_item_valid``
+     - ``o_idle``
+     - idle for ``STATUS.idle``
+     - registered
+
+``tsh_time`` has none. A skid buffer adds a cycle of latency and keeps the throughput.
+On the completion side the owed-report bit of a failed QP is now set from a register one
+cycle after the write-back, so the write ready of the cache ends at a flop there instead
+of at the 1,024-way decode.
+
+Grants decided a cycle ahead and held in flops were tried for the cache and for the
+address arbiters of ``tsh_mem_mux`` and taken back. They add a cycle to every access,
+and a client that was just granted waits one turn. ``case_slverr_16qp`` needs its 16
+error responses within 1 us, and these grants moved them past it:
+
+==============================================  ======  ==========
+RTL                                             Seed    Spread
+==============================================  ======  ==========
+before the changes of this tree                 1       0.684 us
+address grants of ``tsh_mem_mux`` registered    1       1.192 us
+before the changes of this tree                 2       0.834 us
+both grants of the cache registered             2       1.050 us
+write grant of the cache registered             2       0.971 us
+write grant of the cache and address grants of  2       1.096 us
+``tsh_mem_mux`` registered, with the other
+changes of this tree
+==============================================  ======  ==========
+
+Each row but the last changed only what it names. Registering the write responses of
+``tsh_mem_mux`` alone left both seeds as they were. The write grant of the cache alone
+stays inside the limit by little and would not close the cache, whose request ready
+cannot simply be registered, because a request is checked against the locks held in the
+cycle it is taken. Closing the cache's feedthroughs needs a protocol in which a client
+offers its access a cycle before it needs it.
+
+Left open, for the units' owners and for the cache:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Inputs
+     - Outputs
+     - Path
+     - To register
+   * - ``tsh_ctx``
+     - ``i_wr_valid``, ``i_req_valid``, ``i_req``
+     - ``o_wr_ready``, ``o_req_ready``
+     - write-back grant, and round robin over requests whose QP is not locked, held off
+       while a write-back is offered
+     - needs accesses offered a cycle early, see above
+   * - ``tsh_mem_mux``
+     - ``i_wqe_ar_valid``, ``i_pay_ar_valid``, and the three ``aw_valid`` inputs
+     - ``o_wqe_ar_ready``, ``o_pay_ar_ready``, and the three ``aw_ready`` outputs
+     - read and write address round robin
+     - a skid buffer on each client's address channel, checked against
+       ``case_slverr_16qp`` (see above)
+   * - ``tsh_path``
+     - ``i_err_valid``, ``i_event_valid``
+     - ``o_err_ready``, ``o_event_ready``
+     - round-robin error select and event take
+     - skid buffer on each error source and on the event input
+   * - ``tsh_path``
+     - ``i_ctx_wr_ready``
+     - ``o_cnt``, ``o_migrate_done``
+     - strobes at the write-back
+     - register both outputs
+   * - ``tsh_retx``
+     - ``i_arm_valid``, ``i_ctrl_valid``, ``i_loss_valid``, ``i_time``
+     - ``o_arm_ready``, ``o_ctrl_ready``, ``o_loss_ready``
+     - operation select, with the loss queue's due check on ``i_time``
+     - skid buffer on the arm, control and loss inputs
+   * - ``tsh_retx``
+     - ``i_ctx_wr_ready``
+     - ``o_cnt``
+     - counter strobe at the write-back
+     - register ``o_cnt``
+   * - ``tsh_inflight``
+     - ``i_append_valid``, ``i_free_valid``, ``i_flush_valid``, ``i_range_valid``, ``i_range``
+     - ``o_append_ready``, ``o_free_ready``, ``o_flush_ready``, ``o_range_ready``
+     - operation select
+     - skid buffer on each input
+   * - ``tsh_sched``
+     - ``i_piece_valid`` and ``i_piece`` (the urgent piece), ``i_fetched_valid``, ``i_fetched``, ``i_wake_valid``, ``i_ack_wake_valid``, ``i_flush_valid``, ``i_cfg``
+     - ``o_piece_ready``, ``o_wake_ready``, ``o_ack_wake_ready``, ``o_flush_ready``, ``o_fetched_ready``
+     - input select, with the urgent piece ahead of the rest
+     - skid buffer on each input, after which ``i_cfg`` reaches registers only
+   * - ``tsh_sched``
+     - ``i_xoff``
+     - ``o_ctx_wr`` (123 bits)
+     - pause in the combinational write-back of a decision
+     - register ``i_xoff`` at the input, within the 4-cycle XOFF budget
+   * - ``tsh_sched``
+     - ``i_ctx_rsp_valid``, ``i_ctx_rsp_data``
+     - ``o_slot_rd_valid``, ``o_slot_rd_slot``
+     - WQE slot read issued from the context response
+     - register the slot read request
+   * - ``tsh_wqe``
+     - ``i_fetch``, ``i_ar_ready``, ``i_cfg``
+     - ``o_fetch_ready``
+     - fetch taken together with its read address
+     - skid buffer on the fetch input
+   * - ``tsh_wqe``
+     - ``i_slot_rd_valid``
+     - ``o_r_ready``
+     - read data taken as the slot read returns
+     - register the slot read valid
+   * - ``tsh_resp``
+     - ``i_flush_valid``, ``i_desc_valid``, ``i_desc``
+     - ``o_desc_ready``, ``o_mr_rd_valid``, ``o_mr_rd_idx``
+     - descriptor take, and the memory region read by its key
+     - skid buffer on the descriptor input, which also registers the region read
+   * - ``tsh_resp``
+     - ``i_ctx_rsp_valid``
+     - ``o_bm_rd_ready``
+     - bitmap port held off by a context response
+     - register ``o_bm_rd_ready``
+   * - ``tsh_tx_seg``
+     - ``i_slot_avail``, ``i_slot``, ``i_ar_ready``, ``i_kill_valid``, ``i_kill_job``, ``i_kill_tag``
+     - ``o_pkt_valid``, ``o_pkt_slot``, ``o_slot_wait``
+     - packet issue into a free slot
+     - register the packet issue
+   * - ``tsh_tx_ackq``
+     - ``i_ack``, ``i_paused``
+     - ``o_ack_ready``, ``o_head``, ``o_head_valid``
+     - queue room by priority, and a head that skips paused priorities
+     - register ``o_ack_ready`` and ``i_paused``
+   * - ``tsh_tx_out``
+     - ``i_ack_avail``, ``i_data_avail``, ``i_paused``, ``i_prep_drop``, ``i_tx_tready``, ``i_rd_phase``
+     - ``o_data_take``, ``o_ack_pop``, ``o_data_cancel``, ``o_sent_valid``, ``o_rd_en``
+     - frame select and send
+     - register ``i_paused``, the two avail inputs and ``i_prep_drop``; ``i_tx_tready`` and ``i_rd_phase`` need a flop on the outputs
+   * - ``tsh_tx_fill``
+     - ``i_page_avail``, ``i_pkt_valid``, ``i_hold``, ``i_r_valid``, ``i_r``, ``i_wr_phase``
+     - ``o_page_take``, ``o_pkt_pop``, ``o_r_ready``, ``o_read_done``, ``o_wait_page``, ``o_wr_en``
+     - page and packet take, read done
+     - register ``i_page_avail`` and the packet input, and ``o_read_done``
+   * - ``tsh_tx``
+     - ``i_job_valid``, ``i_job``, ``i_flush_valid``, ``i_flush``, and the pins of the four cut submodules
+     - ``o_job_ready``, ``o_flush_ready``, ``o_cnt``, ``o_idle``, and the pins of the four cut submodules
+     - job and flush take, and the wires between the unit's ports and its cut submodules
+     - skid buffer on the job and flush inputs; the wires need a budget of their own, or the submodule pins brought out to the engine
+
+``tsh_regs`` and ``tsh_rx`` have none. Most units also qualify a ready or a valid with
+``i_rst_n`` so that no port takes a transfer in reset, which is a path from ``i_rst_n`` to
+the output: ``tsh_ctx``, ``tsh_cmpl``, ``tsh_ack``, ``tsh_mem_mux``, ``tsh_path`` and
+``tsh_retx``. ``tsh_wqe`` already uses a registered run flag (``run_r``) instead, which
+keeps a port closed from the first cycle after reset is sampled and open from the first
+cycle after it ends. The same flag serves every port between two units. The engine's
+own ports (``o_mem_*valid`` and ``o_mem_*ready``) must stay low in the cycle that reset
+is first asserted, so for them the path must be timed at the chip level instead.
 
 Settings
 --------
@@ -145,22 +351,33 @@ for 104 ps after the unit's clock, and that is gone with them.
 Checks
 ------
 
-For every unit ``make pnr`` runs the flow to the final layout, then
-``syn/layout_timing.tcl`` in the router on the routed design with its extracted
-parasitics, then the equivalence check. ``syn/layout_report.sh`` reads what these
-wrote into one table and fails on any of the following:
+For every unit ``make pnr`` runs the flow to the final layout and then the equivalence
+check. ``syn/layout_report.py`` reads the flow's own reports into one table (the finish
+report, the metrics of the clock tree, global and detailed routing and finish stages,
+and the final DEF) and fails on any of the following:
 
 * a missing or unreadable figure, including a unit whose flow stopped early,
-* negative setup or hold slack at either corner,
-* a signal net with two or more pins and no wire,
+* negative setup or hold slack, or a setup or hold violation, at either corner,
+* a signal net with two or more pins and no wire in the final DEF,
 * a violation left by the detailed router,
-* an equivalence check that does not end with the two designs proved equal.
+* an equivalence check that does not end with the two designs proved equal,
+* hold repair adding more than 10 % of the unit's cells before repair,
+* a clock tree latency more than the setup uncertainty (50 ps) away from the figure
+  stated in the SDC (450 ps).
 
-Each failing path is listed below the table with its unit, corner, start and end point
-and slack. The equivalence check compares the routed netlist with the RTL of the unit,
-with the RAM macros compared at their pins. For ``tsh_tx`` it takes two steps: the
-synthesized netlist with its four black boxes against the RTL with the same black
-boxes, and then the routed netlist against that netlist cut in the same way.
+The flow times every corner and reports the worst slack of each check over both, so the
+table gives the setup and hold slack with the corner where each is worst, and a failing
+unit gets its worst path listed below the table. The latency column gives the clock
+arrival at the two registers of the worst skew pair of ``i_clk`` in the finish report.
+A tree far shorter than stated is a fault as well as a far longer one, because the
+neighbours of the unit time their inputs against the stated figure. Hold cells are the
+buffers that the repair after the clock tree and after global routing inserted.
+``make pnr-unit`` prints the table for its unit.
+
+The equivalence check compares the routed netlist with the RTL of the unit, with the RAM
+macros compared at their pins. For ``tsh_tx`` it takes two steps: the synthesized
+netlist with its four black boxes against the RTL with the same black boxes, and then
+the routed netlist against that netlist cut in the same way.
 
 Results
 -------
@@ -171,14 +388,33 @@ that layout adds. Slacks are in picoseconds at the slow (WC) and the fast (BC) c
 Current constraints
 ~~~~~~~~~~~~~~~~~~~
 
-Under the current SDC only ``tsh_path`` has been laid out so far, on the RTL of the
-figures below, as a check of the constraints (``make pnr-unit PNR_UNIT=tsh_path``). It
-has every net routed, no violation left by the detailed router, its routed netlist
-proved equal to its RTL, and 4,666 cells, 453.7 ps of setup and 40.8 ps of hold slack
-at the slow corner and 726.4 and 15.6 ps at the fast corner. Hold repair found nothing
-to repair, where the same unit grew from 2,872 to 10,467 cells under the constraints
-counted from one register. The whole-design synthesis under the current SDC
-(``make synth``) estimates +2 ps of setup slack.
+The first layout of ``tsh_path`` under the current SDC showed 453.7 ps of setup slack,
+but the SDC then set the outputs' minimum delay without ``-add_delay``, which dropped
+their maximum delay, so no output was timed for setup and no feedthrough could show.
+With that fixed, two units were laid out on the RTL of this tree
+(``make pnr-unit PNR_UNIT=UNIT``):
+
+================  =======  ===========  ==========  ===========  ==========  =========
+Unit              Cells    Setup        Hold        Hold cells   Latency     Report
+================  =======  ===========  ==========  ===========  ==========  =========
+``tsh_time``      210      255.1 (WC)   19.5 (BC)   0            334-352     fails
+``tsh_path``      4,729    -258.8 (WC)  13.0 (BC)   39 (0.8 %)   414-432     fails
+================  =======  ===========  ==========  ===========  ==========  =========
+
+Both have every net routed, no violation left by the detailed router and their routed
+netlists proved equal to their RTL. ``tsh_path`` fails setup on the feedthroughs of the
+census (10 endpoints, worst ``i_err_valid[2]`` to ``o_err_ready[3]``), as the SDC
+intends. ``tsh_time`` meets timing, but its tree reaches the registers 98 to 116 ps
+before the stated 450 ps, because the router did not pad its tree up to the figure.
+Its outputs can then change that much earlier than its neighbours assume for hold.
+
+``make synth`` of the whole design on the same RTL and SDC gives 343,683 cells,
+155.89 KB of on-chip RAM and +7 ps of setup slack by its layout estimate after repair
+(-2,303 ps with ideal clocks and fan-out wires before repair). Its latest path runs
+from the QP state of the register port into the SACK state of the retransmit manager.
+The completion unit's owed-report bits and the transmit builder's page free list are no
+longer among the latest paths, and the in-flight tracker's urgent piece into the
+scheduler is, with 14.5 ps to spare.
 
 Constraints counted from one register
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -295,7 +531,7 @@ runs counted from one register ``tsh_inflight`` joined them.
 
 Under the constraints counted from one register a unit took 2 to 7 minutes of layout
 on one to four cores of a shared machine, and about a minute each for its synthesis and
-its equivalence check, as ``syn/layout_report.sh`` prints them. Under the constraints
+its equivalence check. Under the constraints
 counted from the ideal edge, ``make pnr`` over 18 units took 91 minutes, 11 of them for
 the synthesis of the whole design. ``tsh_path`` took 3 minutes under the current SDC.
 
