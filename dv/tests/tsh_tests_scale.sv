@@ -457,7 +457,8 @@ package tsh_tests_scale_pkg;
 
     // Every QP is open at once on two paths and posts a few small writes and
     // write-with-immediates, and every fourth QP sends back as well. Both directions lose 1%
-    // of their data frames and mark 1% of all frames with ECN.
+    // of their data frames and mark 1% of all frames with ECN. Each sender may resend at most
+    // 1.05 data frames per frame lost.
     static task test_scale_1024();
       localparam int QPS = 1024;
       localparam int MAX_WRS = 3;
@@ -521,6 +522,18 @@ package tsh_tests_scale_pkg;
       tb_env::check(marked > 0, "engine B counted no ECN-marked frame");
       tb_env::check(errors[0] == 0 && errors[1] == 0,
                     $sformatf("%0d and %0d QPs moved to ERROR", errors[0], errors[1]));
+
+      // Resend ratio of each sender
+      for (int engine = 0; engine < 2; engine++) begin
+        int lost = tb_env::fabric.dropped(engine);
+        int resent = tsh_ref_tests::sb.tx_repeats[engine];
+        real ratio = lost > 0 ? real'(resent) / real'(lost) : 0.0;
+        $display("PERF scale1024_retx_ratio_%s=%0.3f target=%0.2f", tb_env::engine_name(engine), ratio,
+                 TARGET_RETX_RATIO);
+        tb_env::check(ratio <= TARGET_RETX_RATIO,
+                      $sformatf("engine %s resent %0d data frames for %0d lost, ratio %0.3f, target %0.2f",
+                                tb_env::engine_name(engine), resent, lost, ratio, TARGET_RETX_RATIO));
+      end
     endtask
 
     // The stimulus of ref_loss_perf (16 QPs, 64 KB write-with-immediates, 10 us round trip,
