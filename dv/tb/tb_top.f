@@ -15,5 +15,6 @@ dv/tests/tsh_tests_cases.sv
 dv/tests/tsh_tests_cover.sv
 dv/tests/tsh_tests_sched.sv
 dv/tests/tsh_tests_scale.sv
+dv/tests/tsh_tests_recovery.sv
 dv/tests/tsh_tests.sv
 dv/tb/tb_top.sv
