@@ -27,10 +27,10 @@ SDC_FILE  := $(CURDIR)/syn/constraints.sdc
 include syn/synth.mk
 include tools/flow.mk
 
-.PHONY: help check-tools lint elab test loss_long model synth pnr pnr-unit gls coverage formal mutants clean
+.PHONY: help check-tools lint elab test loss_long loss_1024 model synth pnr pnr-unit gls coverage formal mutants clean
 
 help:
-	@echo "targets: lint elab test loss_long model synth pnr gls coverage formal mutants clean"
+	@echo "targets: lint elab test loss_long loss_1024 model synth pnr gls coverage formal mutants clean"
 
 check-tools:
 	@for tool in verilator verilator_coverage slang gcc sby yosys yosys-abc eqy tshark $(FLOW_TOOLS); do \
@@ -69,6 +69,13 @@ test:
 loss_long:
 	BUILD_DIR=$(BUILD_DIR)/long SIM_RUN=$(SIM_RUN) TEST_LIST=dv/tests_long.list TEST_TIMEOUT=10800 \
 	  JOBS=1 bash dv/run_tests.sh
+
+# The 1,024-QP loss measurement of the long list alone
+loss_1024:
+	mkdir -p $(BUILD_DIR)/long_1024
+	grep -E '^(#|ref_loss_1024_1mib )' dv/tests_long.list > $(BUILD_DIR)/long_1024/tests.list
+	BUILD_DIR=$(BUILD_DIR)/long_1024 SIM_RUN=$(SIM_RUN) TEST_LIST=$(BUILD_DIR)/long_1024/tests.list \
+	  TEST_TIMEOUT=10800 JOBS=1 bash dv/run_tests.sh
 
 model:
 	@[[ -f dv/protocol/run_models.sh ]] || { echo "model: dv/protocol/run_models.sh is missing"; exit 1; }

@@ -695,12 +695,13 @@ package tsh_tests_recovery_pkg;
       for (int i = 0; i < QPS; i++) begin
         int qp = FIRST_QP + i;
         tb_frame resumed = first_sent(qp, 0, 1);
+        tb_frame first_probe = first_sent(qp, 0, 0, OP_PROBE);
         real taken_us = resumed == null ? -1.0 : (resumed.t_start - cuts[i].first_lost_send) / 1.0e6;
         tsh_case_tests::show_timeline("failover_credit", qp);
-        $display("failover_credit: QP %0d path 0 cut at %0.2f us, first probe lost %0.2f us, first on path 1 (opcode 0x%02h) at %0.2f us, %0.2f us after the bound's start",
+        $display("failover_credit: QP %0d path 0 cut at %0.2f us, first probe lost %0.2f us, first on path 1 (opcode 0x%02h) at %0.2f us, %0.2f us after the bound's start and %0.2f us after the first probe",
                  qp, cuts[i].cut_time / 1.0e6, cuts[i].first_lost_send / 1.0e6,
                  resumed == null ? 0 : resumed.opcode(), resumed == null ? -1.0 : resumed.t_start / 1.0e6,
-                 taken_us);
+                 taken_us, resumed == null || first_probe == null ? -1.0 : (resumed.t_start - first_probe.t_start) / 1.0e6);
         tb_env::check(tsh_case_tests::count_data(0, TB_DIR_TX, qp, -1, 0, cuts[i].cut_time) == 1,
                       $sformatf("QP %0d: the second write-with-immediate started with no receive slot", qp));
         tb_env::check(cuts[i].first_lost_send >= 0 && tsh_case_tests::nth_frame_item(0, TB_DIR_TX, qp, OP_PROBE, 1) != null,
