@@ -475,8 +475,8 @@ package tsh_tests_recovery_pkg;
         end
         if (resends[i].late_us() > RESEND_SLACK_US) begin
           if (late < 8) begin
-            $display("resend_bucket: QP %0d PSN %0d resent %0.2f us after its deadline at %0.2f us",
-                     resends[i].qp, resends[i].lost_psn, resends[i].late_us(), resends[i].deadline() / 1.0e6);
+            $display("resend_bucket: QP %0d PSN %0d has its deadline at %0.2f us and was resent %0.2f us after it",
+                     resends[i].qp, resends[i].lost_psn, resends[i].deadline() / 1.0e6, resends[i].late_us());
           end
           late++;
         end
