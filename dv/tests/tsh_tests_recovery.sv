@@ -401,10 +401,10 @@ package tsh_tests_recovery_pkg;
     // Tests
 
     // 64 QPs each post a one-packet write while their priority is paused, so that all the
-    // packets leave within a few hundred nanoseconds of XON and every first copy is lost. The
-    // deadlines then fall in one or two wheel buckets on a live path, and the expiries queue
-    // far more loss ranges than the retransmit manager's 8-entry queue holds. Every lost PSN
-    // must still reach the wire by its deadline.
+    // packets leave within about 3 us of XON, and every first copy is lost. The deadlines
+    // then crowd into a few wheel buckets on a live path (at least 16 within 1 us), and the
+    // expiries queue far more loss ranges than the retransmit manager's 8-entry queue holds.
+    // Every lost PSN must still reach the wire by its deadline.
     static task test_resend_bucket();
       localparam int QPS = 64;
       localparam int FIRST_QP = 700;
