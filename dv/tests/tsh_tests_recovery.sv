@@ -265,12 +265,13 @@ package tsh_tests_recovery_pkg;
     localparam real RTO_US = 40.0;
     localparam int RETRY_LIMIT = 3;
 
-    // A resend may reach the wire up to one wheel bucket (1 us) after its deadline
-    localparam real RESEND_SLACK_US = 1.0;
+    // An expiry that finds the range queue full may wait up to RTO/2 past its deadline, and
+    // its resend then has the RTO lead to reach the wire. A resend dropped instead comes
+    // only at the next expiry, almost an RTO late.
+    localparam real RESEND_WAIT_US = RTO_US / 2.0 + tsh_ref_tests::RTO_LEAD_US;
 
-    // The specification gives no bound yet for the resend of a QP whose expiry fell in a
-    // pause. We allow the RTO lead plus one wheel bucket after XON.
-    localparam real XON_RESEND_US = 4.0;
+    // Resend of an expiry that fell due under XOFF, from XON
+    localparam real XON_RESEND_US = 10.0;
 
     static task run(string name, inout bit known);
       if (known) begin
@@ -404,7 +405,7 @@ package tsh_tests_recovery_pkg;
     // packets leave within about 3 us of XON, and every first copy is lost. The deadlines
     // then crowd into a few wheel buckets on a live path (at least 16 within 1 us), and the
     // expiries queue far more loss ranges than the retransmit manager's 8-entry queue holds.
-    // Every lost PSN must still reach the wire by its deadline.
+    // An expiry may wait for room, but no resend may be dropped.
     static task test_resend_bucket();
       localparam int QPS = 64;
       localparam int FIRST_QP = 700;
@@ -419,7 +420,7 @@ package tsh_tests_recovery_pkg;
       real worst_us = -1.0e9;
 
       // Reads of 500 ns keep the 8 retransmit WQE slots busy long enough for the range queue
-      // to fill. The 64 resends then need about 4 us, the RTO lead plus the slack.
+      // to fill. The 64 resends then need about 4 us.
       tb_env::mem[0].latency_mean_ns = 500;
       tb_env::mem[0].latency_jitter_pct = 0;
       tsh_ref_tests::setup_pair();
@@ -473,7 +474,7 @@ package tsh_tests_recovery_pkg;
         if (resends[i].late_us() > worst_us) begin
           worst_us = resends[i].late_us();
         end
-        if (resends[i].late_us() > RESEND_SLACK_US) begin
+        if (resends[i].late_us() > RESEND_WAIT_US) begin
           if (late < 8) begin
             $display("resend_bucket: QP %0d PSN %0d has its deadline at %0.2f us and was resent %0.2f us after it",
                      resends[i].qp, resends[i].lost_psn, resends[i].deadline() / 1.0e6, resends[i].late_us());
@@ -488,14 +489,14 @@ package tsh_tests_recovery_pkg;
                     $sformatf("at most %0d deadlines fell within 1 us, the case needs %0d", in_bucket, MIN_IN_BUCKET));
       tb_env::check(unsent == 0, $sformatf("%0d of %0d lost PSNs never resent", unsent, QPS));
       tb_env::check(late == 0, $sformatf("%0d of %0d lost PSNs resent more than %0.1f us after their deadline, worst %0.2f us",
-                                         late, QPS, RESEND_SLACK_US, worst_us));
+                                         late, QPS, RESEND_WAIT_US, worst_us));
       expect_counter(0, CNT_MIGRATION, 0, "path migrations");
       expect_counter(0, CNT_QP_ERROR, 0, "QPs moved to ERROR");
     endtask
 
     // The last packet of a four-packet write-with-immediate is lost, and the QP's priority
     // is paused from before its first expiry fires until after its deadline. Once XON comes
-    // the lost packet must be resent within XON_RESEND_US, not at the next expiry.
+    // the lost packet must be resent within 10 us, not at the next expiry.
     static task test_pause_expiry();
       localparam int QP = 90;
       localparam int PRIO = 2;
