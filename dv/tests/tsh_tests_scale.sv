@@ -533,8 +533,46 @@ package tsh_tests_scale_pkg;
         tb_env::check(ratio <= TARGET_RETX_RATIO,
                       $sformatf("engine %s resent %0d data frames for %0d lost, ratio %0.3f, target %0.2f",
                                 tb_env::engine_name(engine), resent, lost, ratio, TARGET_RETX_RATIO));
+        if (ratio > TARGET_RETX_RATIO) begin
+          show_needless_resends(engine);
+        end
       end
     endtask
+
+    // Resends of packets whose earlier copy had already reached the partner, for the owner
+    // of a missed resend ratio
+    static function void show_needless_resends(int engine);
+      realtime arrived[longint];
+      int copies[longint];
+      int shown = 0;
+      int needless = 0;
+      foreach (tb_env::frames[1 - engine][TB_DIR_RX][i]) begin
+        tb_frame item = tb_env::frames[1 - engine][TB_DIR_RX][i];
+        longint key = (longint'(item.dest_qp()) << 24) | longint'(item.psn());
+        if (item.has_transport() && item.is_data() && !item.corrupted && !item.tuser && !arrived.exists(key)) begin
+          arrived[key] = item.t_end;
+        end
+      end
+      foreach (tb_env::frames[engine][TB_DIR_TX][i]) begin
+        tb_frame item = tb_env::frames[engine][TB_DIR_TX][i];
+        longint key = (longint'(item.dest_qp()) << 24) | longint'(item.psn());
+        if (!item.has_transport() || !item.is_data()) begin
+          continue;
+        end
+        copies[key] = copies.exists(key) ? copies[key] + 1 : 1;
+        if (copies[key] > 1 && arrived.exists(key) && arrived[key] < item.t_start) begin
+          needless++;
+          if (shown < 8) begin
+            $display("scale_1024: engine %s resent QP %0d PSN %0d (copy %0d) at %0.2f us, %0.2f us after its first copy reached the partner",
+                     tb_env::engine_name(engine), item.dest_qp(), item.psn(), copies[key], item.t_start / 1.0e6,
+                     (item.t_start - arrived[key]) / 1.0e6);
+            shown++;
+          end
+        end
+      end
+      $display("scale_1024: engine %s sent %0d resends of packets the partner already had", tb_env::engine_name(engine),
+               needless);
+    endfunction
 
     // The stimulus of ref_loss_perf (16 QPs, 64 KB write-with-immediates, 10 us round trip,
     // 1% data loss), run long enough to lose at least 500 data frames. The resend ratio
