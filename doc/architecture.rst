@@ -136,7 +136,7 @@ cmpl      4 to 7    ack_psn, flush_done, err_cqe_used, place_failed     completi
 resp      8 to 13   epsn, bitmap_valid, bitmap_idx, rq_consumed,        responder
                     ack_path, nak_gap
 path      14 to 19  path_idx, paths_tried, rate, last_decrease,         path manager
-                    last_increase
+                    last_increase, ceiling_saved
 retx      20 to 29  acked_psn, credit_limit, retry_count, mark_offset,  retransmit
                     peer_epsn_offset, rto_deadline, on_wheel,           manager
                     rnr_wait, probe_pending, young_hold, hole_length,
@@ -756,6 +756,31 @@ section 2.6.4 (Congestion Management) of the same chapter. An ECN echo cuts the 
 AIMD_DEC_SHIFT, at most once per AIMD_DEC_INTERVAL and not below RATE_MIN. An ACK
 without echo adds AIMD_INC_STEP at most once per AIMD_INC_INTERVAL.
 
+The rate that firmware writes in QP_RATE is the QP's ceiling as well as its starting
+rate. An increase stops at the ceiling, and a cut that RATE_MIN would hold above the
+ceiling stops at the ceiling too, so the rate never exceeds what firmware wrote. For
+example, a QP opened at 0x4000 with the reset values is cut to 0x2000 by an echo, climbs
+back by 0x0400 per interval and stays at 0x4000 once congestion ends. A QP opened at
+0xFFFF behaves as before: an echo makes it paced, and it is unpaced again once it is
+back at 0xFFFF. A QP opened below RATE_MIN is never cut.
+
+The ceiling is kept outside the context, because no group has 16 bits to spare. The
+path group has 3 spare bits and the configuration group none, and the only field of the
+two whose range allows narrowing is dest_qp (a partner has 1,024 QPs), which would give
+6 bits. A coarser ceiling would not hold a QP at the rate that was written, and a
+wider context would move every group's bytes and the CTX_READ layout. So the path
+manager keeps the ceilings in an array of its own, 1,024 x 16 in one-port RAM (2 KB),
+and the path group gets a flag, ceiling_saved, in one of its spare bits.
+
+Opening a QP writes QP_RATE into the rate and zero into the flag, and only the path
+manager changes the rate after that. The first locked access of the path manager that
+finds the QP in RTS with the flag clear takes the rate from the context as the ceiling,
+writes it into the array in the cycle of the response and sets the flag with its
+write-back. Every access reads the array at the QP in the cycle that the cache takes the
+request, so the word is ready two cycles before the earliest response, and the word is
+used only when the flag is set. The array is therefore never swept: the context sweep
+after reset and every open clear the flag, and a stale word is never used.
+
 RAM budget
 ----------
 
@@ -782,10 +807,11 @@ Held immediates     64 x 4 x {imm, length}  1 x (64 x 256)                  2.00
 Scheduler links     1,024 x 10              2 rows of 2 x (512 x 8)         2.00
 RTO wheel links     1,024 x 10              2 rows of 2 x (512 x 8)         2.00
 ACK timer queue     256 x 26                1 x (256 x 32)                  1.00
-Total                                       60 macros                       155.27
+Rate ceilings       1,024 x 16              2 rows of 2 x (512 x 8)         2.00
+Total                                       64 macros                       157.27
 ==================  ======================  ==============================  ======
 
-The requirement is 160 KB or less, which leaves 4.73 KB, so any new array above 4,096
+The requirement is 160 KB or less, which leaves 2.73 KB, so any new array above 4,096
 bits needs a line here first. The figures are counted from the wrapper's tiling at the
 macros' physical size (1 KB = 1,024 bytes) and stand as a budget until ``make synth``
 measures them. Small arrays sit in flops and are not counted here: the held-immediate

@@ -504,8 +504,8 @@ Staging registers keep their values after a command.
    * - 0x1028
      - QP_RATE
      - RW
-     - [15:0] initial rate, in units of 1/65,536 of the pacing base. 0xFFFF means the
-       QP is not paced.
+     - [15:0] starting rate and ceiling, in units of 1/65,536 of the pacing base. Rate
+       control never raises the QP above it. 0xFFFF means the QP is not paced.
    * - 0x1040
      - QP_CMD
      - WO
@@ -1266,13 +1266,18 @@ Rate control
 Each ACK (not a NAK) adjusts the QP's rate, the same 16-bit field that QP_RATE
 initializes. An ACK with the ECN echo sets the rate to rate >> AIMD_DEC_SHIFT, but not
 below RATE_MIN, if at least AIMD_DEC_INTERVAL ticks have passed since the last cut. An
-ACK without the echo adds AIMD_INC_STEP, saturating at 0xFFFF, if at least
-AIMD_INC_INTERVAL ticks have passed since the last increase. The two intervals are kept
-apart, so a cut does not restart the increase interval. The increase runs up to 0xFFFF
-whatever QP_RATE was written, and a QP that reaches 0xFFFF is no longer paced. A QP at
-0xFFFF that gets an echo is cut (to 0x7FFF with shift 1) and becomes paced. Intervals are
-measured on 12-bit tick stamps, so a gap of more than 4,095 ticks (512 us) since the last
-cut or increase counts modulo 4,096.
+ACK without the echo adds AIMD_INC_STEP if at least AIMD_INC_INTERVAL ticks have passed
+since the last increase. The two intervals are kept apart, so a cut does not restart the
+increase interval.
+
+The value written in QP_RATE is the QP's ceiling, and the rate never exceeds it. An
+increase stops at the ceiling, and a cut that RATE_MIN would hold above the ceiling
+sets the ceiling, so a QP written below RATE_MIN keeps its rate. For example, with the
+reset values a QP written at 0x4000 is cut to 0x2000 by an echo and is back at 0x4000
+eight increase intervals later, where it stays. A QP written at 0xFFFF that gets an echo
+is cut (to 0x7FFF with shift 1), is paced while it climbs, and is not paced once it is
+back at 0xFFFF. Intervals are measured on 12-bit tick stamps, so a gap of more than
+4,095 ticks (512 us) since the last cut or increase counts modulo 4,096.
 
 The rate and its stamps can be read back through CTX_READ. They sit in context bytes 14
 to 19, which CTX_READ3 and CTX_READ4 hold.
@@ -1292,6 +1297,8 @@ to 19, which CTX_READ3 and CTX_READ4 hold.
      - CTX_READ4 [10:0] and CTX_READ3 [31], low bit in CTX_READ3
    * - Tick stamp of the last increase
      - CTX_READ3 [30:19]
+   * - Ceiling saved by the path manager
+     - CTX_READ3 [18]
 
 Errors
 ------
