@@ -1,1 +1,3 @@
+rtl/resp/tsh_resp_pkg.sv
+rtl/resp/tsh_resp_decide.sv
 rtl/resp/tsh_resp.sv
