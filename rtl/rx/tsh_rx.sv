@@ -1,12 +1,12 @@
-// Receive parser. Every beat is taken as it arrives: the first two beats are
-// decoded in a three-stage header pipeline that also reserves buffer space,
-// the stream is realigned twice (transport header to lane 0 for the CRC,
-// payload to lane 0 for the buffer), and a frame's verdict is taken a fixed
-// five cycles after its last beat. A dropped frame gives its reservation back
-// and its payload is overwritten by the next frame, because the write pointer
-// only advances for good frames.
+// Receive parser. The stream front end registers and realigns every beat
+// and the header decode reads the first two beats of a frame. Here a third
+// header stage reserves buffer space, the payload is written into the buffer,
+// and a frame's verdict is taken a fixed five cycles after its last beat. A
+// dropped frame gives its reservation back and its payload is overwritten by
+// the next frame, because the write pointer only advances for good frames.
 module tsh_rx
   import tsh_pkg::*;
+  import tsh_rx_pkg::*;
 (
   input  logic                  i_clk,
   input  logic                  i_rst_n,
@@ -33,435 +33,53 @@ module tsh_rx
   output cnt_vec_t              o_cnt
 );
 
-  localparam int BEAT_BYTES = DATA_W / 8;
   localparam int BUF_BEATS = RXBUF_BYTES / BEAT_BYTES;
   localparam int BUF_ROWS = BUF_BEATS / 2;
   localparam int ROW_W = RXBUF_BEAT_W - 1;
   localparam int FREE_W = RXBUF_BEAT_W + 1;
-  localparam int IDX_W = 7;
-  localparam int LANE_CNT_W = 7;
   localparam int DESC_DEPTH = 16;
   localparam int DESC_CNT_W = $clog2(DESC_DEPTH + 1);
   localparam int CTRL_CNT_W = $clog2(CTRL_FIFO_DEPTH + 1);
-  localparam int FRAME_ID_W = 4;
-  localparam int LEN16_W = 16;
-  localparam int EXP_LEN_W = 17;
 
-  // Realignment shifts in bytes (transport header at 46 or 66, payload 32 later)
-  localparam int TH_SHIFT_V4 = ETH_HDR_BYTES + IPV4_HDR_BYTES + UDP_HDR_BYTES;
-  localparam int TH_SHIFT_V6 = ETH_HDR_BYTES + IPV6_HDR_BYTES + UDP_HDR_BYTES - BEAT_BYTES;
-  localparam int PAY_SHIFT_V4 = TH_SHIFT_V4 + TH_BYTES - BEAT_BYTES;
-  localparam int PAY_SHIFT_V6 = TH_SHIFT_V6 + TH_BYTES;
-  localparam int TH_OFF_V4 = TH_SHIFT_V4;
-  localparam int TH_OFF_V6 = TH_SHIFT_V6 + BEAT_BYTES;
-  localparam int V4_FRAME_EXTRA = ETH_HDR_BYTES;
-  localparam int V6_FRAME_EXTRA = ETH_HDR_BYTES + IPV6_HDR_BYTES;
-  localparam int DATA_UDP_EXTRA = UDP_HDR_BYTES + TH_BYTES + CRC_BYTES;
-  localparam int ACK_UDP_LEN = UDP_HDR_BYTES + TH_BYTES + ACK_BITMAP_BYTES + CRC_BYTES;
+  // Stream front end
+  logic                  beat_valid;
+  logic [DATA_W-1:0]     beat_data;
+  logic                  beat_last;
+  idx_t                  beat_idx;
+  logic                  beat0;
+  logic [FRAME_ID_W-1:0] frame_id;
+  logic                  pay_valid;
+  logic [DATA_W-1:0]     pay_data;
+  idx_t                  pay_k;
+  logic                  end_valid;
+  end_info_t             end_info;
+  logic [31:0]           crc_result;
 
-  // CRC-32 of a message followed by its own little-endian CRC
-  localparam logic [31:0] CRC_RESIDUE = 32'h2144_DF1C;
-
-  typedef logic [IDX_W-1:0] idx_t;
-  typedef logic [TH_BYTES-1:0][7:0] th_t;
-
-  function automatic logic [DATA_W-1:0] realign(input logic [DATA_W-1:0] low,
-                                                input logic [DATA_W-1:0] high,
-                                                input logic ipv6,
-                                                input logic payload);
-    logic [2*DATA_W-1:0] wide;
-    wide = {high, low};
-    if (payload) begin
-      return ipv6 ? wide[8*PAY_SHIFT_V6+:DATA_W] : wide[8*PAY_SHIFT_V4+:DATA_W];
-    end
-    return ipv6 ? wide[8*TH_SHIFT_V6+:DATA_W] : wide[8*TH_SHIFT_V4+:DATA_W];
-  endfunction
-
-  function automatic logic [KEEP_W-1:0] keep_of(input logic [LANE_CNT_W-1:0] count);
-    logic [KEEP_W-1:0] keep;
-    for (int lane = 0; lane < KEEP_W; lane++) begin
-      keep[lane] = (LANE_CNT_W'(lane) < count);
-    end
-    return keep;
-  endfunction
-
-  function automatic logic [7:0] frame_byte(input logic [DATA_W-1:0] beat0,
-                                            input logic [DATA_W-1:0] beat1,
-                                            input int index);
-    if (index < BEAT_BYTES) begin
-      return beat0[8*index+:8];
-    end
-    return beat1[8*(index-BEAT_BYTES)+:8];
-  endfunction
-
-  // Input register
-  logic                  ready_r;
-  logic                  in_valid_r;
-  logic [DATA_W-1:0]     in_data_r;
-  logic                  in_last_r;
-  logic                  in_user_r;
-  logic                  in_ecn_r;
-  logic [LANE_CNT_W-1:0] in_lanes_r;
-  idx_t                  in_idx_r;
-  idx_t                  next_idx_r;
-  logic [LANE_CNT_W-1:0] lanes_nxt;
-  logic                  in_fire;
-
-  assign o_rx_tready = ready_r;
-  assign in_fire     = i_rx_tvalid && ready_r;
-
-  // The MAC keeps tkeep contiguous, so the lane count is the highest kept lane plus one.
-  always_comb begin
-    lanes_nxt = '0;
-    for (int lane = 0; lane < KEEP_W; lane++) begin
-      if (i_rx_tkeep[lane]) begin
-        lanes_nxt = LANE_CNT_W'(lane + 1);
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ready_r    <= 1'b0;
-      in_valid_r <= 1'b0;
-      next_idx_r <= '0;
-    end else begin
-      ready_r    <= 1'b1;
-      in_valid_r <= in_fire;
-      if (in_fire) begin
-        if (i_rx_tlast) begin
-          next_idx_r <= '0;
-        end else if (next_idx_r != '1) begin
-          next_idx_r <= next_idx_r + idx_t'(1);
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (in_fire) begin
-      in_data_r  <= i_rx_tdata;
-      in_last_r  <= i_rx_tlast;
-      in_user_r  <= i_rx_tuser;
-      in_ecn_r   <= i_rx_ecn;
-      in_lanes_r <= lanes_nxt;
-      in_idx_r   <= next_idx_r;
-    end
-  end
-
-  // Previous beat and frame family
-  logic [DATA_W-1:0]     prev_r;
-  logic                  frame_ipv6_r;
-  logic                  beat_ipv6;
-  logic                  is_beat0;
-  logic [FRAME_ID_W-1:0] frame_id_r;
-
-  assign is_beat0  = in_valid_r && (in_idx_r == '0);
-  assign beat_ipv6 = is_beat0 ? ({frame_byte(in_data_r, in_data_r, 16), frame_byte(in_data_r, in_data_r, 17)}
-                                 == ETH_TYPE_IPV6)
-                              : frame_ipv6_r;
-
-  always_ff @(posedge i_clk) begin
-    if (in_valid_r) begin
-      prev_r <= in_data_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      frame_ipv6_r <= 1'b0;
-      frame_id_r   <= '0;
-    end else if (is_beat0) begin
-      frame_ipv6_r <= beat_ipv6;
-      frame_id_r   <= frame_id_r + FRAME_ID_W'(1);
-    end
-  end
-
-  // CRC feed
-  idx_t                  crc_base;
-  logic [LANE_CNT_W-1:0] crc_shift;
-  logic                  crc_tail_r;
-  logic                  crc_tail_first_r;
-  logic [LANE_CNT_W-1:0] crc_tail_lanes_r;
-  logic                  crc_valid;
-  logic                  crc_first;
-  logic                  crc_last;
-  logic [DATA_W-1:0]     crc_data;
-  logic [KEEP_W-1:0]     crc_keep;
-  logic                  crc_out_valid;
-  logic [31:0]           crc_out;
-  logic [31:0]           crc_result_r;
-  logic                  beat_crc;
-  logic                  beat_crc_last;
-  logic                  crc_sent;
-
-  assign crc_base      = beat_ipv6 ? idx_t'(1) : idx_t'(0);
-  assign crc_shift     = beat_ipv6 ? LANE_CNT_W'(TH_SHIFT_V6) : LANE_CNT_W'(TH_SHIFT_V4);
-  assign beat_crc      = in_valid_r && (in_idx_r > crc_base);
-  assign beat_crc_last = in_last_r && (in_lanes_r <= crc_shift);
-  assign crc_sent      = (in_idx_r > crc_base) || ((in_idx_r == crc_base) && (in_lanes_r > crc_shift));
-
-  always_comb begin
-    crc_valid = 1'b0;
-    crc_first = 1'b0;
-    crc_last  = 1'b0;
-    crc_data  = realign(prev_r, in_data_r, beat_ipv6, 1'b0);
-    crc_keep  = '1;
-    if (crc_tail_r) begin
-      crc_valid = 1'b1;
-      crc_first = crc_tail_first_r;
-      crc_last  = 1'b1;
-      crc_data  = realign(prev_r, '0, frame_ipv6_r, 1'b0);
-      crc_keep  = keep_of(crc_tail_lanes_r);
-    end else if (beat_crc) begin
-      crc_valid = 1'b1;
-      crc_first = (in_idx_r == crc_base + idx_t'(1));
-      crc_last  = beat_crc_last;
-      if (beat_crc_last) begin
-        crc_keep = keep_of(LANE_CNT_W'(BEAT_BYTES) + in_lanes_r - crc_shift);
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      crc_tail_r <= 1'b0;
-    end else begin
-      crc_tail_r <= in_valid_r && in_last_r && (in_idx_r >= crc_base) && (in_lanes_r > crc_shift);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (in_valid_r && in_last_r) begin
-      crc_tail_first_r <= (in_idx_r == crc_base);
-      crc_tail_lanes_r <= in_lanes_r - crc_shift;
-    end
-  end
-
-  tsh_crc32 u_crc (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_valid(crc_valid),
-    .i_first(crc_first),
-    .i_last (crc_last),
-    .i_data (crc_data),
-    .i_keep (crc_keep),
-    .o_valid(crc_out_valid),
-    .o_crc  (crc_out)
+  tsh_rx_stream u_stream (
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_rx_tvalid (i_rx_tvalid),
+    .o_rx_tready (o_rx_tready),
+    .i_rx_tdata  (i_rx_tdata),
+    .i_rx_tkeep  (i_rx_tkeep),
+    .i_rx_tlast  (i_rx_tlast),
+    .i_rx_tuser  (i_rx_tuser),
+    .i_rx_ecn    (i_rx_ecn),
+    .o_beat_valid(beat_valid),
+    .o_beat_data (beat_data),
+    .o_beat_last (beat_last),
+    .o_beat_idx  (beat_idx),
+    .o_beat0     (beat0),
+    .o_frame_id  (frame_id),
+    .o_pay_valid (pay_valid),
+    .o_pay_data  (pay_data),
+    .o_pay_k     (pay_k),
+    .o_end_valid (end_valid),
+    .o_end_info  (end_info),
+    .o_crc       (crc_result)
   );
 
-  always_ff @(posedge i_clk) begin
-    if (crc_out_valid) begin
-      crc_result_r <= crc_out;
-    end
-  end
-
-  // Payload realignment and delay
-  localparam int PAY_STAGES = 3;
-
-  logic [PAY_STAGES-1:0]             pay_valid_r;
-  logic [PAY_STAGES-1:0][DATA_W-1:0] pay_data_r;
-  idx_t [PAY_STAGES-1:0]             pay_k_r;
-  logic                              pay_tail_r;
-  idx_t                              pay_tail_k_r;
-  logic                              pay_valid_nxt;
-  logic [DATA_W-1:0]                 pay_data_nxt;
-  idx_t                              pay_k_nxt;
-
-  always_comb begin
-    pay_valid_nxt = 1'b0;
-    pay_data_nxt  = realign(prev_r, in_data_r, beat_ipv6, 1'b1);
-    pay_k_nxt     = in_idx_r - idx_t'(2);
-    if (pay_tail_r) begin
-      pay_valid_nxt = 1'b1;
-      pay_data_nxt  = realign(prev_r, '0, frame_ipv6_r, 1'b1);
-      pay_k_nxt     = pay_tail_k_r;
-    end else if (in_valid_r && (in_idx_r >= idx_t'(2))) begin
-      pay_valid_nxt = 1'b1;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      pay_tail_r  <= 1'b0;
-      pay_valid_r <= '0;
-    end else begin
-      pay_tail_r  <= in_valid_r && in_last_r && (in_idx_r >= idx_t'(1));
-      pay_valid_r <= {pay_valid_r[PAY_STAGES-2:0], pay_valid_nxt};
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (in_valid_r && in_last_r) begin
-      pay_tail_k_r <= in_idx_r - idx_t'(1);
-    end
-    pay_data_r <= {pay_data_r[PAY_STAGES-2:0], pay_data_nxt};
-    pay_k_r    <= {pay_k_r[PAY_STAGES-2:0], pay_k_nxt};
-  end
-
-  // IPv4 header checksum, summed from beat 0
-  logic [4:0][16:0] ck_pair_r;
-  logic [17:0]      ck_a_r;
-  logic [18:0]      ck_b_r;
-  logic [19:0]      ck_sum_r;
-  logic [1:0]       ck_valid_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ck_valid_r <= '0;
-    end else begin
-      ck_valid_r <= {ck_valid_r[0], is_beat0};
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (is_beat0) begin
-      for (int pair = 0; pair < 5; pair++) begin
-        ck_pair_r[pair] <= 17'({frame_byte(in_data_r, in_data_r, 18 + 4 * pair),
-                                frame_byte(in_data_r, in_data_r, 19 + 4 * pair)})
-                         + 17'({frame_byte(in_data_r, in_data_r, 20 + 4 * pair),
-                                frame_byte(in_data_r, in_data_r, 21 + 4 * pair)});
-      end
-    end
-    if (ck_valid_r[0]) begin
-      ck_a_r <= 18'(ck_pair_r[0]) + 18'(ck_pair_r[1]);
-      ck_b_r <= 19'(ck_pair_r[2]) + 19'(ck_pair_r[3]) + 19'(ck_pair_r[4]);
-    end
-    if (ck_valid_r[1]) begin
-      ck_sum_r <= 20'(ck_a_r) + 20'(ck_b_r);
-    end
-  end
-
-  // Header capture
-  logic [DATA_W-1:0] hdr0_r;
-  logic [DATA_W-1:0] hdr1_r;
-  logic              go_normal_r;
-  logic              runt_a_r;
-  logic              runt_b_r;
-  logic              go;
-  logic [FRAME_ID_W-1:0] runt_a_id_r;
-  logic [FRAME_ID_W-1:0] runt_b_id_r;
-
-  always_ff @(posedge i_clk) begin
-    if (is_beat0) begin
-      hdr0_r <= in_data_r;
-    end
-    if (in_valid_r && (in_idx_r == idx_t'(1))) begin
-      hdr1_r <= in_data_r;
-    end
-  end
-
-  // A one-beat frame starts its header pipeline a cycle later than the
-  // others, so every frame's decode is ready exactly when its verdict is due.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      go_normal_r <= 1'b0;
-      runt_a_r    <= 1'b0;
-      runt_b_r    <= 1'b0;
-    end else begin
-      go_normal_r <= in_valid_r && (in_idx_r == idx_t'(1));
-      runt_a_r    <= is_beat0 && in_last_r;
-      runt_b_r    <= runt_a_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    runt_a_id_r <= frame_id_r + FRAME_ID_W'(1);
-    runt_b_id_r <= runt_a_id_r;
-  end
-
-  assign go = go_normal_r || runt_b_r;
-
-  // Decode stage 1: byte fields
-  logic                  d1_valid_r;
-  logic                  d1_runt_r;
-  logic                  d1_eth_ok_r;
-  logic                  d1_ipv6_r;
-  logic                  d1_ip_ok_r;
-  logic [LEN16_W-1:0]    d1_ip_len_r;
-  logic [LEN16_W-1:0]    d1_udp_len_r;
-  logic                  d1_dport_ok_r;
-  logic                  d1_ce_r;
-  th_t                   d1_th_r;
-  logic [FRAME_ID_W-1:0] d1_frame_id_r;
-  logic [FRAME_ID_W-1:0] hdr_frame_id_r;
-
-  always_ff @(posedge i_clk) begin
-    if (is_beat0) begin
-      hdr_frame_id_r <= frame_id_r + FRAME_ID_W'(1);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      d1_valid_r <= 1'b0;
-    end else begin
-      d1_valid_r <= go;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    logic [47:0]  dst_mac;
-    logic [15:0]  tpid;
-    logic [15:0]  ether_type;
-    logic         is_v4;
-    logic         is_v6;
-    logic         v4_ok;
-    logic         v6_ok;
-    logic [15:0]  frag;
-    logic [31:0]  v4_dst;
-    logic [127:0] v6_dst;
-    if (go) begin
-      for (int i = 0; i < 6; i++) begin
-        dst_mac[8*(5-i)+:8] = frame_byte(hdr0_r, hdr1_r, i);
-      end
-      tpid       = {frame_byte(hdr0_r, hdr1_r, 12), frame_byte(hdr0_r, hdr1_r, 13)};
-      ether_type = {frame_byte(hdr0_r, hdr1_r, 16), frame_byte(hdr0_r, hdr1_r, 17)};
-      is_v4      = (ether_type == ETH_TYPE_IPV4);
-      is_v6      = (ether_type == ETH_TYPE_IPV6);
-      frag       = {frame_byte(hdr0_r, hdr1_r, 24), frame_byte(hdr0_r, hdr1_r, 25)};
-      for (int i = 0; i < 4; i++) begin
-        v4_dst[8*(3-i)+:8] = frame_byte(hdr0_r, hdr1_r, 34 + i);
-      end
-      for (int i = 0; i < 16; i++) begin
-        v6_dst[8*(15-i)+:8] = frame_byte(hdr0_r, hdr1_r, 42 + i);
-      end
-      v4_ok = (frame_byte(hdr0_r, hdr1_r, 18) == 8'h45)
-           && ((frag & 16'h3FFF) == 16'h0000)
-           && (frame_byte(hdr0_r, hdr1_r, 27) == IP_PROTO_UDP)
-           && (v4_dst == i_cfg.src_ipv4);
-      v6_ok = (frame_byte(hdr0_r, hdr1_r, 18) >> 4 == 8'd6)
-           && (frame_byte(hdr0_r, hdr1_r, 24) == IP_PROTO_UDP)
-           && (v6_dst == i_cfg.src_ipv6);
-
-      d1_runt_r     <= runt_b_r;
-      d1_eth_ok_r   <= (dst_mac == i_cfg.src_mac) && (tpid == ETH_TPID_VLAN) && (is_v4 || is_v6);
-      d1_ipv6_r     <= is_v6;
-      d1_ip_ok_r    <= is_v6 ? v6_ok : v4_ok;
-      d1_frame_id_r <= runt_b_r ? runt_b_id_r : hdr_frame_id_r;
-      if (is_v6) begin
-        d1_ip_len_r   <= {frame_byte(hdr0_r, hdr1_r, 22), frame_byte(hdr0_r, hdr1_r, 23)};
-        d1_udp_len_r  <= {frame_byte(hdr0_r, hdr1_r, 62), frame_byte(hdr0_r, hdr1_r, 63)};
-        d1_dport_ok_r <= ({frame_byte(hdr0_r, hdr1_r, 60), frame_byte(hdr0_r, hdr1_r, 61)}
-                          == i_cfg.udp_dport);
-        d1_ce_r       <= (frame_byte(hdr0_r, hdr1_r, 19) >> 4 & 8'h03) == 8'(IP_ECN_CE);
-        for (int i = 0; i < TH_BYTES; i++) begin
-          d1_th_r[i] <= frame_byte(hdr0_r, hdr1_r, TH_OFF_V6 + i);
-        end
-      end else begin
-        d1_ip_len_r   <= {frame_byte(hdr0_r, hdr1_r, 20), frame_byte(hdr0_r, hdr1_r, 21)};
-        d1_udp_len_r  <= {frame_byte(hdr0_r, hdr1_r, 42), frame_byte(hdr0_r, hdr1_r, 43)};
-        d1_dport_ok_r <= ({frame_byte(hdr0_r, hdr1_r, 40), frame_byte(hdr0_r, hdr1_r, 41)}
-                          == i_cfg.udp_dport);
-        d1_ce_r       <= (frame_byte(hdr0_r, hdr1_r, 19) & 8'h03) == 8'(IP_ECN_CE);
-        for (int i = 0; i < TH_BYTES; i++) begin
-          d1_th_r[i] <= frame_byte(hdr0_r, hdr1_r, TH_OFF_V4 + i);
-        end
-      end
-    end
-  end
-
-  // Decode stage 2: classes and sums
+  // Header decode, stages 1 and 2
   logic                  d2_valid_r;
   logic                  d2_runt_r;
   logic                  d2_ok_r;
@@ -479,50 +97,33 @@ module tsh_rx
   th_t                   d2_th_r;
   logic [FRAME_ID_W-1:0] d2_frame_id_r;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      d2_valid_r <= 1'b0;
-    end else begin
-      d2_valid_r <= d1_valid_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    logic [7:0]          opcode;
-    logic [LEN16_W-1:0]  paylen;
-    logic                is_data;
-    logic                is_probe;
-    logic                is_ack;
-    logic                cksum_ok;
-    if (d1_valid_r) begin
-      opcode   = d1_th_r[0];
-      paylen   = {d1_th_r[2], d1_th_r[3]};
-      is_data  = (opcode <= OP_WRITE_ONLY_IMM);
-      is_probe = (opcode == OP_PROBE);
-      is_ack   = (opcode == OP_ACK) || (opcode == OP_NAK);
-      cksum_ok = d1_ipv6_r || (ck_sum_r[15:0] == {12'hFFF, ~ck_sum_r[19:16]});
-
-      d2_runt_r     <= d1_runt_r;
-      d2_ok_r       <= d1_eth_ok_r && d1_ip_ok_r && d1_dport_ok_r && cksum_ok
-                       && (is_data || is_probe || is_ack) && (d1_th_r[1][3:0] == TH_VERSION);
-      d2_is_data_r  <= is_data;
-      d2_is_probe_r <= is_probe;
-      d2_is_ack_r   <= is_ack;
-      d2_qp_ok_r    <= (d1_th_r[5] == 8'h00) && (d1_th_r[6][7:2] == '0)
-                       && (!is_ack || (d1_th_r[4] == 8'h00));
-      d2_udp_len_r  <= d1_udp_len_r;
-      d2_exp_len_r  <= EXP_LEN_W'(d1_ip_len_r)
-                       + (d1_ipv6_r ? EXP_LEN_W'(V6_FRAME_EXTRA) : EXP_LEN_W'(V4_FRAME_EXTRA));
-      d2_udp_exp_r  <= d1_ipv6_r ? EXP_LEN_W'(d1_ip_len_r)
-                                 : EXP_LEN_W'(d1_ip_len_r) - EXP_LEN_W'(IPV4_HDR_BYTES);
-      d2_th_udp_r   <= EXP_LEN_W'(paylen) + EXP_LEN_W'(DATA_UDP_EXTRA);
-      d2_paylen_r   <= paylen;
-      d2_need_r     <= idx_t'((14'(paylen[12:0]) + 14'(BEAT_BYTES - 1)) >> 6);
-      d2_ce_r       <= d1_ce_r;
-      d2_th_r       <= d1_th_r;
-      d2_frame_id_r <= d1_frame_id_r;
-    end
-  end
+  tsh_rx_header u_header (
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_cfg       (i_cfg),
+    .i_beat_valid(beat_valid),
+    .i_beat_data (beat_data),
+    .i_beat_last (beat_last),
+    .i_beat_idx  (beat_idx),
+    .i_beat0     (beat0),
+    .i_frame_id  (frame_id),
+    .o_valid     (d2_valid_r),
+    .o_runt      (d2_runt_r),
+    .o_ok        (d2_ok_r),
+    .o_is_data   (d2_is_data_r),
+    .o_is_probe  (d2_is_probe_r),
+    .o_is_ack    (d2_is_ack_r),
+    .o_qp_ok     (d2_qp_ok_r),
+    .o_udp_len   (d2_udp_len_r),
+    .o_exp_len   (d2_exp_len_r),
+    .o_udp_exp   (d2_udp_exp_r),
+    .o_th_udp    (d2_th_udp_r),
+    .o_paylen    (d2_paylen_r),
+    .o_need      (d2_need_r),
+    .o_ce        (d2_ce_r),
+    .o_th        (d2_th_r),
+    .o_frame_id  (d2_frame_id_r)
+  );
 
   // Decode stage 3: length checks and reservation
   logic                  d3_valid_r;
@@ -611,8 +212,8 @@ module tsh_rx
   logic [BITMAP_W-1:0] ack_bitmap_r;
 
   always_ff @(posedge i_clk) begin
-    if (pay_valid_r[PAY_STAGES-1] && (pay_k_r[PAY_STAGES-1] == '0)) begin
-      ack_bitmap_r <= pay_data_r[PAY_STAGES-1][BITMAP_W-1:0];
+    if (pay_valid && (pay_k == '0)) begin
+      ack_bitmap_r <= pay_data[BITMAP_W-1:0];
     end
   end
 
@@ -634,24 +235,24 @@ module tsh_rx
   logic [DATA_W-1:0]       high_rdata;
   idx_t                    wr_k;
 
-  assign wr_k         = pay_k_r[PAY_STAGES-1];
-  assign wr_beat      = pay_valid_r[PAY_STAGES-1] && d3_rsv_data_r && (wr_k < d3_need_r);
+  assign wr_k         = pay_k;
+  assign wr_beat      = pay_valid && d3_rsv_data_r && (wr_k < d3_need_r);
   assign wr_addr      = wr_ptr_r + RXBUF_BEAT_W'(wr_k);
   assign wr_last_beat = (wr_k == d3_need_r - idx_t'(1));
   assign write_now    = wr_beat && (wr_addr[0] || wr_last_beat);
   assign write_high   = write_now && wr_addr[0];
   assign write_low    = write_now && (!wr_addr[0] || (wr_k != '0));
-  assign low_wdata    = wr_addr[0] ? low_hold_r : pay_data_r[PAY_STAGES-1];
+  assign low_wdata    = wr_addr[0] ? low_hold_r : pay_data;
 
   always_ff @(posedge i_clk) begin
     if (wr_beat && !wr_addr[0]) begin
-      low_hold_r <= pay_data_r[PAY_STAGES-1];
+      low_hold_r <= pay_data;
     end
   end
 
   // Writes take the RAM first; a read waits for a free cycle. The enables
   // are gated with the reset so they are known from the first clock edge.
-  assign o_buf_rd_ready = ready_r && !write_now;
+  assign o_buf_rd_ready = o_rx_tready && !write_now;
   assign rd_fire        = i_buf_rd_valid && o_buf_rd_ready;
   assign ram_addr       = write_now ? wr_addr[RXBUF_BEAT_W-1:1] : i_buf_rd_row;
 
@@ -675,7 +276,7 @@ module tsh_rx
     .i_en   (i_rst_n && (write_high || rd_fire)),
     .i_we   (write_high),
     .i_addr (ram_addr),
-    .i_wdata(pay_data_r[PAY_STAGES-1]),
+    .i_wdata(pay_data),
     .o_rdata(high_rdata)
   );
 
@@ -689,41 +290,6 @@ module tsh_rx
 
   assign o_buf_rd_data_valid = rd_fire_r;
   assign o_buf_rd_data       = {high_rdata, low_rdata};
-
-  // End-of-frame pipeline to the verdict
-  localparam int END_STAGES = 5;
-
-  typedef struct packed {
-    logic                  user;
-    logic                  ecn;
-    logic                  crc_sent;
-    logic [LEN16_W-1:0]    length;
-    logic [FRAME_ID_W-1:0] frame_id;
-  } end_info_t;
-
-  logic [END_STAGES-1:0]      end_valid_r;
-  end_info_t [END_STAGES-1:0] end_info_r;
-  end_info_t                  end_info_nxt;
-
-  always_comb begin
-    end_info_nxt.user     = in_user_r;
-    end_info_nxt.ecn      = in_ecn_r;
-    end_info_nxt.crc_sent = crc_sent;
-    end_info_nxt.length   = LEN16_W'({in_idx_r, 6'b0}) + LEN16_W'(in_lanes_r);
-    end_info_nxt.frame_id = is_beat0 ? frame_id_r + FRAME_ID_W'(1) : frame_id_r;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      end_valid_r <= '0;
-    end else begin
-      end_valid_r <= {end_valid_r[END_STAGES-2:0], in_valid_r && in_last_r};
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    end_info_r <= {end_info_r[END_STAGES-2:0], end_info_nxt};
-  end
 
   // Verdict, five cycles after the last beat
   end_info_t vinfo;
@@ -740,10 +306,10 @@ module tsh_rx
   logic      v_ecn;
   cnt_vec_t  cnt_nxt;
 
-  assign vinfo     = end_info_r[END_STAGES-1];
-  assign v_valid   = end_valid_r[END_STAGES-1];
+  assign vinfo     = end_info;
+  assign v_valid   = end_valid;
   assign v_len_ok  = (EXP_LEN_W'(vinfo.length) == d3_exp_len_r);
-  assign v_crc_ok  = vinfo.crc_sent && (crc_result_r == CRC_RESIDUE);
+  assign v_crc_ok  = vinfo.crc_sent && (crc_result == CRC_RESIDUE);
   assign v_mac_err = vinfo.user;
   assign v_hdr_bad = !v_mac_err && (!d3_hdr_ok_r || !v_len_ok);
   assign v_qp_bad  = !v_mac_err && !v_hdr_bad && !d3_qp_ok_r;
@@ -906,9 +472,6 @@ module tsh_rx
 
   a_verdict_matches_header : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     v_valid |-> (d3_valid_r && (d3_frame_id_r == vinfo.frame_id)));
-
-  a_ready_in_reset : assert property (@(posedge i_clk)
-    !i_rst_n |=> !o_rx_tready);
 
   a_write_in_reservation : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     write_now |-> (wr_k < d3_need_r));
