@@ -376,12 +376,11 @@ module tsh_resp_decide
   assign o_held_wdata  = held_wdata_r;
 
   // Assertions
-  a_held_entry_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_held_entry_free : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_update && (s2_act_r == ACT_OUT_OF_ORDER) && s1_imm_last_r)
       |-> !s1_meta_r[s2_entry_r].valid);
 
-  a_held_within_bitmap :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_decide |-> ((s1_meta_r == '0) || i_ctx.resp.bitmap_valid));
+  a_held_within_bitmap : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_decide |-> ((s1_meta_r == '0) || i_ctx.resp.bitmap_valid));
 
 endmodule
