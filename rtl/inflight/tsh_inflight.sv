@@ -11,6 +11,7 @@
 // leaves through an output register of its own.
 module tsh_inflight
   import tsh_pkg::*;
+  import tsh_inflight_pkg::*;
 (
   input  logic          i_clk,
   input  logic          i_rst_n,
@@ -51,51 +52,8 @@ module tsh_inflight
   output cnt_vec_t      o_cnt
 );
 
-  localparam int COUNT_W = IF_W + 1;
   localparam int OUT_DEPTH = 4;
   localparam int LOCK_CYCLES = 8;
-  localparam logic [3:0] FLAG_IMM = 4'b0001;
-  localparam int PIECE_PKTS = 4;
-
-  typedef logic [IF_W-1:0] entry_idx_t;
-  typedef logic [COUNT_W-1:0] count_t;
-
-  typedef struct packed {
-    logic [PSN_W-1:0] psn;
-    entry_idx_t next;
-    logic [3:0] flags;
-  } entry_t;
-
-  typedef enum logic [2:0] {
-    OP_APPEND,
-    OP_FREE,
-    OP_FLUSH,
-    OP_RANGE
-  } op_e;
-
-  typedef enum logic [4:0] {
-    S_SWEEP,
-    S_IDLE,
-    S_REQ,
-    S_RSP,
-    S_APP_LINK,
-    S_APP_WRITE,
-    S_FREE_HEAD,
-    S_FREE_NEXT,
-    S_FREE_CMP,
-    S_FREE_POP,
-    S_CTX_WR,
-    S_RNG_CURSOR,
-    S_RNG_READ,
-    S_RNG_HAVE,
-    S_RNG_END,
-    S_RNG_CMP,
-    S_RNG_CAP,
-    S_RNG_EMIT,
-    S_RNG_LOCK,
-    S_RNG_LOCK_RSP,
-    S_FLUSH_SQ
-  } state_e;
 
   // Sequencer
   state_e state_r;
@@ -106,13 +64,11 @@ module tsh_inflight
   logic [QP_W-1:0] qp_r;
   logic [PSN_W-1:0] psn_r;
   logic [PSN_W-1:0] psn_hi_end_r;
-  logic imm_r;
   status_e status_r;
   logic has_idx_r;
   logic [SQ_IDX_W-1:0] fail_idx_r;
   logic go_back_r;
   logic urgent_r;
-  logic path_known_r;
   logic [PATH_W-1:0] path_idx_r;
   logic flush_first_r;
   logic flush_more_r;
@@ -121,35 +77,23 @@ module tsh_inflight
   // Context fields of the served QP
   ctx_inflight_t inf_r;
   ctx_inflight_t inf_new_r;
-  logic [PSN_W-1:0] next_psn_r;
-  logic [PSN_W-1:0] wr_psn_r;
-  logic wr_active_r;
   logic [PSN_W-1:0] acked_r;
-  logic [SQ_IDX_W-1:0] sq_pi_r;
-  logic [SQ_IDX_W-1:0] sq_next_done;
   ctx_mask_t wr_mask_r;
 
   // Free stack
-  entry_idx_t free_head_r;
-  entry_idx_t free_next_r;
   count_t free_count_r;
-  count_t listed_count_r;
   entry_idx_t sweep_r;
 
   // Table walk
-  entry_t head_entry_r;
-  logic [PSN_W-1:0] end_psn_r;
-  logic end_valid_r;
+  logic head_imm;
   logic pop_r;
   entry_idx_t walk_r;
   logic [SQ_IDX_W-1:0] walk_idx_r;
   entry_t walk_entry_r;
-  logic walk_open_r;
   logic walk_skip_r;
   logic walk_stop_r;
   logic [PSN_W-1:0] piece_start_r;
   logic [PSN_W-1:0] piece_end_r;
-  logic [PSN_W-1:0] piece_cap_r;
   logic capped_r;
 
   // Rest of an ordinary range whose walk gave way to an urgent one
@@ -163,25 +107,10 @@ module tsh_inflight
   logic urgent_waiting;
   logic walk_yield;
 
-  // Table RAM
-  logic ram_en;
-  logic ram_we;
-  entry_idx_t ram_addr;
-  entry_t ram_wdata;
-  entry_t ram_rdata;
+  // Table read data
+  logic [PSN_W-1:0] ram_psn;
 
   // Queues
-  // A re-queued flush carries its status and whether its error CQE is still due
-  typedef struct packed {
-    logic [QP_W-1:0] qp;
-    logic [PSN_W-1:0] acked_psn;
-    logic flush;
-    logic flush_first;
-    status_e status;
-    logic has_idx;
-    logic [SQ_IDX_W-1:0] fail_idx;
-  } requeue_t;
-
   logic requeue_push;
   logic requeue_push_ready;
   requeue_t requeue_push_data;
@@ -217,7 +146,6 @@ module tsh_inflight
   logic start_resume;
   logic can_pop_ops;
   logic ctx_wr_fire;
-  logic rsp_reset;
   logic rsp_skip;
   logic fresh_pending;
   logic fresh_turn_r;
@@ -265,105 +193,67 @@ module tsh_inflight
   assign o_free_ready = start_free;
   assign o_range_ready = start_range || start_urgent;
   assign requeue_pop = start_requeue;
-  assign rsp_reset = (i_ctx_rsp_data.db.state == QPS_RESET);
 
-  // Appends and frees of a QP in ERROR are dropped and left to its flush,
-  // which completes every index up to sq_pi in order.
-  assign rsp_skip = rsp_reset
-                 || ((i_ctx_rsp_data.db.state == QPS_ERROR) && (op_r == OP_APPEND || op_r == OP_FREE));
-  assign unstarted = (state_r == S_FLUSH_SQ) && (inf_r.sq_done != sq_pi_r);
-
-  // More to flush after this pop: compared as sq_done + 1 against sq_pi, so
-  // the sum is formed from registers and not on the context response.
-  assign sq_next_done = inf_r.sq_done + SQ_IDX_W'(1);
+  // Table, free stack and request registers
+  tsh_inflight_data u_data (
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_state        (state_r),
+    .i_state_nxt    (state_nxt),
+    .i_start_flush  (start_flush),
+    .i_start_requeue(start_requeue),
+    .i_start_append (start_append),
+    .i_start_free   (start_free),
+    .i_start_range  (start_range),
+    .i_start_urgent (start_urgent),
+    .i_start_resume (start_resume),
+    .i_flush        (i_flush),
+    .i_free         (i_free),
+    .i_append       (i_append),
+    .i_range        (i_range),
+    .i_requeue      (requeue_head),
+    .i_resume_qp    (resume_qp_r),
+    .i_resume_psn   (resume_psn_r),
+    .i_resume_hi_end(resume_hi_end_r),
+    .i_resume_path  (resume_path_r),
+    .i_ctx_rsp_valid(i_ctx_rsp_valid),
+    .i_ctx_rsp_data (i_ctx_rsp_data),
+    .o_op           (op_r),
+    .o_qp           (qp_r),
+    .o_psn          (psn_r),
+    .o_psn_hi_end   (psn_hi_end_r),
+    .o_status       (status_r),
+    .o_has_idx      (has_idx_r),
+    .o_fail_idx     (fail_idx_r),
+    .o_go_back      (go_back_r),
+    .o_urgent       (urgent_r),
+    .o_path_idx     (path_idx_r),
+    .o_flush_first  (flush_first_r),
+    .o_flush_more   (flush_more_r),
+    .o_lock         (lock_r),
+    .o_fresh_turn   (fresh_turn_r),
+    .o_inf          (inf_r),
+    .o_inf_new      (inf_new_r),
+    .o_acked        (acked_r),
+    .o_wr_mask      (wr_mask_r),
+    .o_free_count   (free_count_r),
+    .o_sweep        (sweep_r),
+    .o_head_imm     (head_imm),
+    .o_pop          (pop_r),
+    .o_walk         (walk_r),
+    .o_walk_idx     (walk_idx_r),
+    .o_walk_entry   (walk_entry_r),
+    .o_walk_skip    (walk_skip_r),
+    .o_walk_stop    (walk_stop_r),
+    .o_piece_start  (piece_start_r),
+    .o_piece_end    (piece_end_r),
+    .o_capped       (capped_r),
+    .o_ram_psn      (ram_psn),
+    .o_rsp_skip     (rsp_skip),
+    .o_unstarted    (unstarted)
+  );
   assign ctx_wr_fire = o_ctx_wr_valid && i_ctx_wr_ready;
 
-  // Table port: one access a cycle, chosen by the state
-  always_comb begin
-    ram_en = 1'b0;
-    ram_we = 1'b0;
-    ram_addr = '0;
-    ram_wdata = '0;
-    case (state_r)
-      S_SWEEP: begin
-        ram_en = 1'b1;
-        ram_we = 1'b1;
-        ram_addr = sweep_r;
-        ram_wdata.next = sweep_r + entry_idx_t'(1);
-      end
-      S_IDLE: begin
-        ram_en = start_append;
-        ram_addr = free_head_r;
-      end
-      S_RSP: begin
-        if (i_ctx_rsp_valid && !rsp_skip && i_ctx_rsp_data.inflight.nonempty) begin
-          case (op_r)
-            OP_APPEND: begin
-              ram_en = 1'b1;
-              ram_addr = i_ctx_rsp_data.inflight.tail;
-            end
-            OP_RANGE: begin
-              ram_en = 1'b1;
-              ram_addr = (!go_back_r && i_ctx_rsp_data.inflight.cursor_valid)
-                       ? i_ctx_rsp_data.inflight.cursor : i_ctx_rsp_data.inflight.head;
-            end
-            default: begin
-              ram_en = 1'b1;
-              ram_addr = i_ctx_rsp_data.inflight.head;
-            end
-          endcase
-        end
-      end
-      S_APP_LINK: begin
-        ram_en = 1'b1;
-        ram_we = 1'b1;
-        ram_addr = inf_r.tail;
-        ram_wdata = ram_rdata;
-        ram_wdata.next = free_head_r;
-      end
-      S_APP_WRITE: begin
-        ram_en = 1'b1;
-        ram_we = 1'b1;
-        ram_addr = free_head_r;
-        ram_wdata.psn = psn_r;
-        ram_wdata.next = '0;
-        ram_wdata.flags = imm_r ? FLAG_IMM : '0;
-      end
-      S_FREE_HEAD: begin
-        ram_en = (op_r == OP_FREE) && (inf_r.head != inf_r.tail);
-        ram_addr = ram_rdata.next;
-      end
-      S_FREE_POP: begin
-        ram_en = pop_r;
-        ram_we = 1'b1;
-        ram_addr = inf_r.head;
-        ram_wdata = head_entry_r;
-        ram_wdata.next = free_head_r;
-      end
-      S_RNG_READ: begin
-        ram_en = 1'b1;
-        ram_addr = walk_r;
-      end
-      S_RNG_HAVE: begin
-        ram_en = (walk_r != inf_r.tail);
-        ram_addr = ram_rdata.next;
-      end
-      default: begin
-      end
-    endcase
-  end
-
-  tsh_ram_sp #(
-    .WIDTH($bits(entry_t)),
-    .DEPTH(INFLIGHT_DEPTH)
-  ) u_table (
-    .i_clk(i_clk),
-    .i_en(ram_en && i_rst_n),
-    .i_we(ram_we),
-    .i_addr(ram_addr),
-    .i_wdata(ram_wdata),
-    .o_rdata(ram_rdata)
-  );
 
   // Next state
   always_comb begin
@@ -427,7 +317,7 @@ module tsh_inflight
         end
       end
       S_RNG_CURSOR: begin
-        state_nxt = psn_lt(psn_r, ram_rdata.psn) ? S_RNG_READ : S_RNG_HAVE;
+        state_nxt = psn_lt(psn_r, ram_psn) ? S_RNG_READ : S_RNG_HAVE;
       end
       S_RNG_READ: state_nxt = S_RNG_HAVE;
       S_RNG_HAVE: state_nxt = (walk_r != inf_r.tail) ? S_RNG_END : S_RNG_CMP;
@@ -458,240 +348,11 @@ module tsh_inflight
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r <= S_SWEEP;
-      sweep_r <= '0;
-      free_head_r <= '0;
-      free_count_r <= count_t'(INFLIGHT_DEPTH);
-      listed_count_r <= '0;
     end else begin
       state_r <= state_nxt;
-      if (state_r == S_SWEEP) begin
-        sweep_r <= sweep_r + entry_idx_t'(1);
-      end
-      if (state_r == S_APP_WRITE) begin
-        free_head_r <= free_next_r;
-        free_count_r <= free_count_r - count_t'(1);
-        listed_count_r <= listed_count_r + count_t'(1);
-      end
-      if (state_r == S_FREE_POP && pop_r) begin
-        free_head_r <= inf_r.head;
-        free_count_r <= free_count_r + count_t'(1);
-        listed_count_r <= listed_count_r - count_t'(1);
-      end
     end
   end
 
-  // Request capture and per-operation datapath
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      op_r <= OP_APPEND;
-      flush_first_r <= 1'b0;
-      lock_r <= 1'b0;
-      fresh_turn_r <= 1'b0;
-    end else begin
-      if (start_requeue) begin
-        fresh_turn_r <= 1'b1;
-      end else if (start_append || start_free || start_range || start_resume) begin
-        fresh_turn_r <= 1'b0;
-      end
-      if (start_flush) begin
-        op_r <= OP_FLUSH;
-        flush_first_r <= 1'b1;
-        lock_r <= 1'b1;
-      end else if (start_requeue) begin
-        op_r <= requeue_head.flush ? OP_FLUSH : OP_FREE;
-        flush_first_r <= requeue_head.flush_first;
-        lock_r <= 1'b1;
-      end else if (start_free) begin
-        op_r <= OP_FREE;
-        lock_r <= 1'b1;
-      end else if (start_append) begin
-        op_r <= OP_APPEND;
-        lock_r <= 1'b1;
-      end else if (start_range || start_urgent || start_resume) begin
-        op_r <= OP_RANGE;
-        lock_r <= 1'b0;
-      end else if (state_r == S_RNG_EMIT && state_nxt == S_RNG_LOCK) begin
-        lock_r <= 1'b1;
-      end
-      if ((state_r == S_FREE_POP && pop_r && op_r == OP_FLUSH) || unstarted) begin
-        flush_first_r <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (start_flush) begin
-      qp_r <= i_flush.qp;
-      status_r <= i_flush.status;
-      has_idx_r <= i_flush.has_idx;
-      fail_idx_r <= i_flush.sq_idx;
-    end
-    if (start_requeue) begin
-      qp_r <= requeue_head.qp;
-      psn_r <= requeue_head.acked_psn;
-      status_r <= requeue_head.flush ? requeue_head.status : ST_OK;
-      has_idx_r <= requeue_head.has_idx;
-      fail_idx_r <= requeue_head.fail_idx;
-    end
-    if (start_free) begin
-      qp_r <= i_free.qp;
-      psn_r <= i_free.acked_psn;
-      status_r <= ST_OK;
-    end
-    if (start_append) begin
-      qp_r <= i_append.qp;
-      psn_r <= i_append.psn;
-      imm_r <= i_append.imm;
-    end
-    if (start_range || start_urgent) begin
-      qp_r <= i_range.qp;
-      psn_r <= i_range.psn_lo;
-      psn_hi_end_r <= i_range.psn_hi + PSN_W'(1);
-      go_back_r <= i_range.go_back;
-      urgent_r <= i_range.urgent;
-      path_known_r <= i_range.path_known;
-      path_idx_r <= i_range.path_idx;
-    end
-    if (start_resume) begin
-      qp_r <= resume_qp_r;
-      psn_r <= resume_psn_r;
-      psn_hi_end_r <= resume_hi_end_r;
-      go_back_r <= 1'b0;
-      urgent_r <= 1'b0;
-      path_known_r <= 1'b1;
-      path_idx_r <= resume_path_r;
-    end
-
-    // Free stack successor, read in the cycle after the append was taken
-    if (state_r == S_REQ && op_r == OP_APPEND) begin
-      free_next_r <= ram_rdata.next;
-    end
-
-    // Locked context
-    if ((state_r == S_RSP || state_r == S_RNG_LOCK_RSP) && i_ctx_rsp_valid) begin
-      inf_r <= i_ctx_rsp_data.inflight;
-      inf_new_r <= i_ctx_rsp_data.inflight;
-      next_psn_r <= i_ctx_rsp_data.sched.next_psn;
-      wr_psn_r <= i_ctx_rsp_data.sched.wr_psn;
-      wr_active_r <= i_ctx_rsp_data.sched.wr_active;
-      acked_r <= i_ctx_rsp_data.retx.acked_psn;
-      sq_pi_r <= i_ctx_rsp_data.db.sq_pi;
-      pop_r <= 1'b0;
-      if (rsp_reset) begin
-        wr_mask_r <= '0;
-      end else if (state_r == S_RNG_LOCK_RSP) begin
-        wr_mask_r <= CTX_MASK_INFLIGHT;
-        inf_new_r.cursor <= walk_r;
-        inf_new_r.cursor_idx <= walk_idx_r;
-        inf_new_r.cursor_valid <= 1'b1;
-      end else begin
-        wr_mask_r <= '0;
-      end
-      if (state_r == S_RSP) begin
-        if (!path_known_r) begin
-          path_idx_r <= i_ctx_rsp_data.path.path_idx;
-        end
-        walk_r <= i_ctx_rsp_data.inflight.head;
-        walk_idx_r <= i_ctx_rsp_data.inflight.sq_done;
-        if (!go_back_r && i_ctx_rsp_data.inflight.cursor_valid) begin
-          walk_r <= i_ctx_rsp_data.inflight.cursor;
-          walk_idx_r <= i_ctx_rsp_data.inflight.cursor_idx;
-        end
-      end
-    end
-
-    // Append: link at the tail
-    if (state_r == S_APP_WRITE) begin
-      wr_mask_r <= CTX_MASK_INFLIGHT;
-      inf_new_r.tail <= free_head_r;
-      inf_new_r.nonempty <= 1'b1;
-      if (!inf_r.nonempty) begin
-        inf_new_r.head <= free_head_r;
-        inf_new_r.cursor_valid <= 1'b0;
-      end
-    end
-
-    // Free and flush: end of the head WR
-    if (state_r == S_FREE_HEAD) begin
-      head_entry_r <= ram_rdata;
-      if (wr_active_r) begin
-        end_psn_r <= wr_psn_r;
-        end_valid_r <= (wr_psn_r != ram_rdata.psn);
-      end else begin
-        end_psn_r <= next_psn_r;
-        end_valid_r <= 1'b1;
-      end
-    end
-    if (state_r == S_FREE_NEXT) begin
-      end_psn_r <= ram_rdata.psn;
-      end_valid_r <= 1'b1;
-    end
-    if (state_r == S_FREE_HEAD && op_r == OP_FLUSH) begin
-      pop_r <= 1'b1;
-    end
-    if (state_r == S_FREE_CMP) begin
-      pop_r <= end_valid_r && !psn_lt(psn_r, end_psn_r);
-    end
-    if (state_r == S_FREE_POP && pop_r) begin
-      flush_more_r <= (inf_r.head != inf_r.tail) || (sq_next_done != sq_pi_r);
-      wr_mask_r <= CTX_MASK_INFLIGHT;
-      inf_new_r.head <= head_entry_r.next;
-      inf_new_r.nonempty <= (inf_r.head != inf_r.tail);
-      inf_new_r.sq_done <= inf_r.sq_done + SQ_IDX_W'(1);
-      if (inf_r.head == inf_r.tail) begin
-        inf_new_r.cursor_valid <= 1'b0;
-      end else if (inf_r.cursor_valid && inf_r.cursor == inf_r.head) begin
-        inf_new_r.cursor <= head_entry_r.next;
-        inf_new_r.cursor_idx <= inf_r.sq_done + SQ_IDX_W'(1);
-      end
-    end
-
-    // Flush: posted WRs that never started, one per lock
-    if (state_r == S_FLUSH_SQ) begin
-      pop_r <= unstarted;
-      flush_more_r <= (sq_next_done != sq_pi_r);
-      if (unstarted) begin
-        wr_mask_r <= CTX_MASK_INFLIGHT;
-        inf_new_r.sq_done <= inf_r.sq_done + SQ_IDX_W'(1);
-      end
-    end
-
-    // Range walk
-    if (state_r == S_RNG_CURSOR && psn_lt(psn_r, ram_rdata.psn)) begin
-      walk_r <= inf_r.head;
-      walk_idx_r <= inf_r.sq_done;
-    end
-    if (state_r == S_RNG_HAVE) begin
-      walk_entry_r <= ram_rdata;
-      walk_open_r <= (walk_r == inf_r.tail);
-    end
-    if (state_r == S_RNG_END) begin
-      end_psn_r <= ram_rdata.psn;
-    end
-    if (state_r == S_RNG_CMP) begin
-      walk_skip_r <= !walk_open_r && !psn_lt(psn_r, end_psn_r);
-      walk_stop_r <= walk_open_r || !psn_lt(end_psn_r, psn_hi_end_r);
-      piece_start_r <= psn_lt(psn_r, walk_entry_r.psn) ? walk_entry_r.psn : psn_r;
-      piece_end_r <= (walk_open_r || !psn_lt(end_psn_r, psn_hi_end_r)) ? psn_hi_end_r : end_psn_r;
-      piece_cap_r <= psn_lt(psn_r, walk_entry_r.psn) ? walk_entry_r.psn + PSN_W'(PIECE_PKTS)
-                                                      : psn_r + PSN_W'(PIECE_PKTS);
-    end
-
-    // Cut at PIECE_PKTS, and walk on inside the WR from the cut
-    if (state_r == S_RNG_CAP) begin
-      capped_r <= !walk_skip_r && psn_lt(piece_cap_r, piece_end_r);
-      if (!walk_skip_r && psn_lt(piece_cap_r, piece_end_r)) begin
-        piece_end_r <= piece_cap_r;
-      end
-    end
-    if (state_r == S_RNG_EMIT && state_nxt == S_RNG_CMP) begin
-      psn_r <= piece_end_r;
-    end
-    if (state_r == S_RNG_EMIT && state_nxt == S_RNG_READ) begin
-      walk_r <= walk_entry_r.next;
-      walk_idx_r <= walk_idx_r + SQ_IDX_W'(1);
-    end
-  end
 
   // Context port
   // A flush waits for completion space before each further lock.
@@ -740,7 +401,7 @@ module tsh_inflight
   assign cmpl_push = ((state_r == S_FREE_POP) && pop_r) || unstarted;
   assign cmpl_push_data.qp = qp_r;
   assign cmpl_push_data.sq_idx = inf_r.sq_done;
-  assign cmpl_push_data.imm = unstarted ? 1'b0 : head_entry_r.flags[0];
+  assign cmpl_push_data.imm = unstarted ? 1'b0 : head_imm;
   // A flush that names the failing WR gives the error status to exactly that
   // WR; one that does not gives it to the first WR it completes.
   always_comb begin
@@ -881,35 +542,7 @@ module tsh_inflight
     end
   end
 
-`ifndef SYNTHESIS
-  // Shadow ownership of every entry, for the list checks below
-  logic [INFLIGHT_DEPTH-1:0] listed_r;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      listed_r <= '0;
-    end else begin
-      if (state_r == S_APP_WRITE) begin
-        listed_r[free_head_r] <= 1'b1;
-      end
-      if (state_r == S_FREE_POP && pop_r) begin
-        listed_r[inf_r.head] <= 1'b0;
-      end
-    end
-  end
-
-  a_alloc_unlisted : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (state_r == S_APP_WRITE) |-> !listed_r[free_head_r]);
-
-  a_pop_listed : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (state_r == S_FREE_POP && pop_r) |-> listed_r[inf_r.head]);
-
-  a_listed_total : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (state_r != S_SWEEP) |-> ($countones(listed_r) == int'(listed_count_r)));
-`endif
-
-  a_entry_total : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (int'(free_count_r) + int'(listed_count_r) == INFLIGHT_DEPTH));
 
   // The write-back is presented within LOCK_CYCLES of the response; the wait
   // for the cache to take it is the cache's own.

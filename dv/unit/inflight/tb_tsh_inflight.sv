@@ -353,7 +353,7 @@ module tb_tsh_inflight;
       @(posedge i_clk);
       if (append_q.size() == 0 && free_q.size() == 0 && range_q.size() == 0 && !append_valid
           && !free_valid && !range_valid && !cmpl_valid && !piece_valid
-          && u_dut.state_r == u_dut.S_IDLE && !u_dut.requeue_valid) begin
+          && u_dut.state_r == tsh_inflight_pkg::S_IDLE && !u_dut.requeue_valid) begin
         idle++;
       end else begin
         idle = 0;
