@@ -63,24 +63,25 @@ Unit and modules               Job
 =============================  =====================================================
 Register and doorbell port     AXI4-Lite decode, port registers and counters, route
 (``tsh_regs``, ``_axil``,      table, MR table, CQ table with CQE reservation
-``_port``, ``_qp``, ``_cq``,   counts, qp_modify, send and receive-post doorbells,
-``_mr``)                       MSI writes
+``_port``, ``_qp``,            counts, qp_modify, send and receive-post doorbells,
+``_window``, ``_cq``,          MSI writes
+``_mr``)
 Context store (``tsh_ctx``,    1,024 contexts in one-port SRAM behind a 32-line
 ``tsh_ctx_plru``)              write-back cache with locks
 WQE fetch (``tsh_wqe``)        64 WQE slots (56 new data, 8 retransmit), 8
                                outstanding 64-byte reads, WQE checks
 In-flight tracker              2,048-entry WR table kept as per-QP lists, frees on
-(``tsh_inflight``)             cumulative ACK, splits loss ranges at WR boundaries
+(``tsh_inflight``, ``_data``)  cumulative ACK, splits loss ranges at WR boundaries
 Scheduler (``tsh_sched``,      Fetch queue, ready list and wheel buckets in one link
 ``_wheel``, ``_recip``)        RAM, retransmit pieces first, deficit round robin,
                                token buckets on a timer wheel, pause gating
 Transmit builder (``tsh_tx``,  Segmentation, payload reads, paged staging, CRC-32,
 ``_seg``, ``_fill``,           header build, ACK queues, frame output
 ``_out``, ``_ackq``)
-Receive parser (``tsh_rx``)    Header, length and CRC checks, 32 KB receive buffer,
-                               8-entry control FIFO
-Responder (``tsh_resp``)       PSN window, bitmap pool, held immediates, MR check,
-                               receive slots
+Receive parser (``tsh_rx``,    Header, length and CRC checks, 32 KB receive buffer,
+``_stream``, ``_header``)      8-entry control FIFO
+Responder (``tsh_resp``,       PSN window, bitmap pool, held immediates, MR check,
+``_decide``)                   receive slots
 Placement (``tsh_place``)      AXI write bursts from the receive buffer, B-count
                                stamps on events
 Completion (``tsh_cmpl``,      In-order release of events, ackPSN, CQE writes,
