@@ -4,7 +4,8 @@ Design review
 The architecture was reviewed before any RTL by reviewers who had no part in it and
 worked only from the requirements and the plan. They worked concrete cases through the
 plan and recomputed its budgets. A second reading of the plan added cases 12 to 17, and the protocol models (``doc/protocol_models.rst``) added cases 18 and 19.
-Cases 20 to 25 come from a review of the later recovery and migration rules.
+Cases 20 to 25 come from a review of the later recovery and migration rules, and cases
+26 and 27 from the review of the QP_RATE ceiling.
 Each row gives the failing case, its severity, the fix now in the design, and the test
 or run that covers it. "No test yet" means exactly that.
 
@@ -228,6 +229,26 @@ or run that covers it. "No test yet" means exactly that.
      - Not fixed. Counting every probe makes a credit-blocked QP survive one lost answer
        fewer, which case 19 and its test rule out.
      - ``case_probe_retry`` (the rule that causes the delay)
+   * - 26
+     - The rate ceilings (1,024 x 16, 2.00 KB), the scheduler's exact deficit (1,024 x 16,
+       2.00 KB) and the transmit builder's job queue (32 x 294, 1.26 KB), each within
+       160 KB alone, together come to 160.53 KB by the RAM table and 161.15 KB on the
+       measured base.
+     - high
+     - Not fixed by the rate change, because a ceiling held in fewer bits would not keep
+       a QP at the rate that was written. With the ceilings alone ``make synth`` measures
+       the total given under RAM budget. The three can land together only once at least
+       1.15 KB goes elsewhere, for example the job queue in flops (at most 4,096 bits).
+     - ``make synth`` after the merge
+   * - 27
+     - The interface text "a cut that RATE_MIN would hold above the ceiling sets the
+       ceiling" can be read as rewriting the stored ceiling of a QP opened below
+       RATE_MIN.
+     - low
+     - The text now says that such a cut sets the rate to the ceiling. The ceiling is
+       written once per open and never changed by a cut.
+     - ``path`` unit test (QP opened at 0x0200 under RATE_MIN 0x0400)
 
-Every covering test above passes. Cases 21, 24 and 25 are not fixed, or fixed only in
-part, and stand among the README's known issues.
+Every covering test above passes, and the run that covers case 26 waits for the merge.
+Cases 21, 24, 25 and 26 are not fixed, or fixed only in part, and stand among the
+README's known issues.

@@ -1272,7 +1272,7 @@ increase interval.
 
 The value written in QP_RATE is the QP's ceiling, and the rate never exceeds it. An
 increase stops at the ceiling, and a cut that RATE_MIN would hold above the ceiling
-sets the ceiling, so a QP written below RATE_MIN keeps its rate. For example, with the
+sets the rate to the ceiling, so a QP written below RATE_MIN keeps its rate. For example, with the
 reset values a QP written at 0x4000 is cut to 0x2000 by an echo and is back at 0x4000
 eight increase intervals later, where it stays. A QP written at 0xFFFF that gets an echo
 is cut (to 0x7FFF with shift 1), is paced while it climbs, and is not paced once it is
