@@ -92,6 +92,7 @@ Retransmit manager             ACK and NAK processing, RTO wheel, SACK loss rang
 (``tsh_retx``,                 retry counts
 ``tsh_retx_sack``)
 Path manager (``tsh_path``)    QP to ERROR, flush fork, path migration, AIMD rate
+                               under the QP_RATE ceiling
 Shared                         Memory port sharing (``tsh_mem_mux``), FIFOs, RAM
                                wrappers, CRC-32, time base (``tsh_time``)
 =============================  =====================================================

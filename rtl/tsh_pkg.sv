@@ -243,14 +243,16 @@ package tsh_pkg;
     logic [HOLE_W-1:0] hole_length;
   } ctx_retx_t;
 
-  // Path manager and rate control
+  // Path manager and rate control. ceiling_saved marks that the path
+  // manager holds the QP's QP_RATE in its ceiling array.
   typedef struct packed {
     logic [PATH_W-1:0] path_idx;
     logic [2:0] paths_tried;
     logic [15:0] rate;
     logic [11:0] last_decrease;
     logic [11:0] last_increase;
-    logic [2:0] rsvd;
+    logic ceiling_saved;
+    logic [1:0] rsvd;
   } ctx_path_t;
 
   // Responder

@@ -38,7 +38,6 @@ module tsh_path
   localparam int SRC_W = $clog2(NUM_ERR_SRC);
   localparam int LOCK_LIMIT = 8;
   localparam int STAMP_W = 12;
-  localparam logic [15:0] RATE_MAX = 16'hFFFF;
 
   // Only the byte that holds the QP state is written in the doorbell group.
   localparam ctx_mask_t STATE_MASK = ctx_mask_t'(1) << CTX_DB_LO;
@@ -198,6 +197,28 @@ module tsh_path
   assign o_ctx_wr_valid  = (state_r == ST_WRITE);
   assign o_ctx_wr        = wr_r;
 
+  // Rate ceilings, the QP_RATE of each QP. A word is read when the context
+  // request is taken and written at the first RTS event after an open.
+  logic        ceiling_write;
+  logic [15:0] ceiling_rdata;
+  logic [15:0] ceiling;
+
+  assign ceiling       = i_ctx_rsp_data.path.ceiling_saved ? ceiling_rdata : i_ctx_rsp_data.path.rate;
+  assign ceiling_write = (state_r == ST_WAIT) && i_ctx_rsp_valid && !op_is_err_r
+                      && (i_ctx_rsp_data.db.state == QPS_RTS) && !i_ctx_rsp_data.path.ceiling_saved;
+
+  tsh_ram_sp #(
+    .WIDTH(16),
+    .DEPTH(NUM_QP)
+  ) u_ceilings (
+    .i_clk  (i_clk),
+    .i_en   (i_rst_n && (req_fire || ceiling_write)),
+    .i_we   (ceiling_write),
+    .i_addr (op_qp_r),
+    .i_wdata(i_ctx_rsp_data.path.rate),
+    .o_rdata(ceiling_rdata)
+  );
+
   // Decision on the locked context
   ctx_t       new_ctx;
   ctx_mask_t  res_mask;
@@ -212,6 +233,7 @@ module tsh_path
     logic [2:0]  tried_next;
     logic [16:0] raised;
     logic [15:0] cut;
+    logic [15:0] floored;
 
     c              = i_ctx_rsp_data;
     new_ctx        = i_ctx_rsp_data;
@@ -225,6 +247,7 @@ module tsh_path
     tried_next     = c.path.paths_tried + 3'd1;
     raised         = {1'b0, c.path.rate} + {1'b0, i_cfg.aimd_inc_step};
     cut            = c.path.rate >> i_cfg.aimd_dec_shift;
+    floored        = (cut < i_cfg.rate_min) ? i_cfg.rate_min : cut;
 
     // An error request on a QP that is already failing still sends the
     // transmit builder a flush, which releases its entry for the QP.
@@ -259,15 +282,16 @@ module tsh_path
         new_ctx.path.paths_tried = '0;
       end
 
-      // AIMD on ACKs
+      // AIMD on ACKs, never above the ceiling
+      new_ctx.path.ceiling_saved = 1'b1;
       if (!op_event_r.retry_exceeded) begin
         if (op_event_r.ecn_echo) begin
           if (elapsed12(now_stamp, c.path.last_decrease, i_cfg.aimd_dec_interval)) begin
-            new_ctx.path.rate          = (cut < i_cfg.rate_min) ? i_cfg.rate_min : cut;
+            new_ctx.path.rate          = (floored > ceiling) ? ceiling : floored;
             new_ctx.path.last_decrease = now_stamp;
           end
         end else if (elapsed12(now_stamp, c.path.last_increase, i_cfg.aimd_inc_interval)) begin
-          new_ctx.path.rate          = raised[16] ? RATE_MAX : raised[15:0];
+          new_ctx.path.rate          = (raised > {1'b0, ceiling}) ? ceiling : raised[15:0];
           new_ctx.path.last_increase = now_stamp;
         end
       end
@@ -368,5 +392,8 @@ module tsh_path
 
   a_rsp_expected : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_ctx_rsp_valid |-> (state_r == ST_WAIT));
+
+  a_rate_under_ceiling : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((state_r == ST_WAIT) && i_ctx_rsp_valid && (res_mask == CTX_MASK_PATH)) |-> (new_ctx.path.rate <= ceiling));
 
 endmodule

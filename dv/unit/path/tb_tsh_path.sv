@@ -1,6 +1,6 @@
 // Path manager test: error entry and the flush fork, round robin between
 // error sources, migration across paths, ERROR after the last path, and the
-// AIMD rate steps and clamps.
+// AIMD rate steps, clamps and the QP_RATE ceiling.
 module tb_tsh_path;
   import tsh_pkg::*;
 
@@ -191,6 +191,48 @@ module tb_tsh_path;
     repeat (SETTLE_CYCLES) @(posedge clk);
   endtask
 
+  // One QP opened at start_rate gets a run of echoes and clean ACKs at random
+  // times. The model keeps the rate between the cut floor and start_rate. The
+  // run ends with clean ACKs, one per increase interval, until the model is
+  // back at start_rate and three more, and the rate must then equal start_rate.
+  task automatic check_ceiling(input logic [QP_W-1:0] qp, input logic [15:0] start_rate, input int events);
+    int          model_rate;
+    logic [11:0] last_cut;
+    logic [11:0] last_raise;
+    int          highest;
+    set_qp(qp, QPS_RTS, 2'd0, start_rate);
+    model_rate = int'(start_rate);
+    last_cut   = '0;
+    last_raise = '0;
+    highest    = 0;
+    for (int i = 0; (i < events) || (model_rate != int'(start_rate)) || (i < events + 3); i++) begin
+      logic ecn;
+      ecn = (i < events) && ((urand() % 3) == 0);
+      now = now + ((i < events) ? 32'(urand() % 120) : 32'(cfg.aimd_inc_interval) + 32'(urand() % 40));
+      send_event(qp, ecn, 1'b1, 1'b0);
+      settle();
+      if (ecn) begin
+        if (12'(now[11:0] - last_cut) >= cfg.aimd_dec_interval) begin
+          model_rate = model_rate >> cfg.aimd_dec_shift;
+          if (model_rate < int'(cfg.rate_min)) model_rate = int'(cfg.rate_min);
+          if (model_rate > int'(start_rate)) model_rate = int'(start_rate);
+          last_cut = now[11:0];
+        end
+      end else if (12'(now[11:0] - last_raise) >= cfg.aimd_inc_interval) begin
+        model_rate = model_rate + int'(cfg.aimd_inc_step);
+        if (model_rate > int'(start_rate)) model_rate = int'(start_rate);
+        last_raise = now[11:0];
+      end
+      if (int'(u_ctx.mem[qp].path.rate) > highest) highest = int'(u_ctx.mem[qp].path.rate);
+      check(int'(u_ctx.mem[qp].path.rate) == model_rate,
+            $sformatf("QP %0d opened at %h: rate %h after event %0d, model %h", qp, start_rate,
+                      u_ctx.mem[qp].path.rate, i, 16'(model_rate)));
+    end
+    check(highest <= int'(start_rate), $sformatf("QP %0d rose to %h over its ceiling %h", qp, 16'(highest), start_rate));
+    check(u_ctx.mem[qp].path.rate == start_rate,
+          $sformatf("QP %0d ended at %h, not back at %h", qp, u_ctx.mem[qp].path.rate, start_rate));
+  endtask
+
   // Every destination got exactly the given flushes, in any order across QPs
   task automatic expect_flushes(input string what, input err_req_t expected [$]);
     for (int d = 0; d < NUM_FLUSH_DST; d++) begin
@@ -349,13 +391,29 @@ module tb_tsh_path;
     send_event(10'd32, 1'b1, 1'b1, 1'b0);
     settle();
     check(u_ctx.mem[10'd32].path.rate == 16'h0400, "cut clamped at the minimum rate");
-    c = u_ctx.mem[10'd32];
-    c.path.rate = 16'hFE00;
-    u_ctx.mem[10'd32] = c;
-    send_event(10'd32, 1'b0, 1'b1, 1'b0);
-    settle();
-    check(u_ctx.mem[10'd32].path.rate == 16'hFFFF, "raise clamped at full rate");
     check(u_ctx.mem[10'd32].db.state == QPS_RTS && u_ctx.mem[10'd32].path.path_idx == 2'd0, "AIMD left state alone");
+    set_qp(10'd33, QPS_RTS, 2'd0, 16'hFFFF);
+    now = 32'd1400;
+    send_event(10'd33, 1'b1, 1'b1, 1'b0);
+    settle();
+    check(u_ctx.mem[10'd33].path.rate == 16'h7FFF, "an unpaced QP cut by an echo");
+    c = u_ctx.mem[10'd33];
+    c.path.rate = 16'hFE00;
+    u_ctx.mem[10'd33] = c;
+    send_event(10'd33, 1'b0, 1'b1, 1'b0);
+    settle();
+    check(u_ctx.mem[10'd33].path.rate == 16'hFFFF, "raise clamped at full rate");
+
+    // Ceiling: random starting rates and event runs against a model of the rule
+    for (int run = 0; run < 6; run++) begin
+      logic [15:0] start_rate;
+      start_rate = (run == 0) ? 16'h4000 : (run == 1) ? 16'h0200 : 16'(urand() % 16'hF000) + 16'h0100;
+      check_ceiling(10'd50 + 10'(run), start_rate, (run == 0) ? 60 : 30);
+    end
+
+    // A reopened QP takes its new rate as its ceiling, not the one saved before
+    check_ceiling(10'd50, 16'h1234, 30);
+    check_ceiling(10'd50, 16'h9000, 30);
 
     // Reset while a flush is held by a slow consumer, then an error in the
     // first cycle after reset
