@@ -861,15 +861,16 @@ The figures below are from ``make synth``.
 =====================================  ==================  ==================  ==================
 Figure (``make synth``)                Before the repairs  After the repairs   RTL as it ships
 =====================================  ==================  ==================  ==================
-Layout estimate after repair           +62 ps              +8 ps               +4 ps
-Ideal clocks, before repair            -3,054 ps           -3,174 ps           -3,288 ps
-Cells                                  309,003             342,395             342,738
-On-chip RAM                            155.89 KB           155.89 KB           155.89 KB
+Layout estimate after repair           +62 ps              +8 ps               +6 ps
+Ideal clocks, before repair            -3,054 ps           -3,174 ps           -3,190 ps
+Cells                                  309,003             342,395             343,285
+On-chip RAM                            155.89 KB           155.89 KB           157.89 KB
 =====================================  ==================  ==================  ==================
 
 The run after the repairs also holds the new scheduler and the three-stage retransmit
 decision, which account for most of the added cells. The last column is the RTL as it
-ships, with the four-stage decision. The latest paths of the run after the repairs
+ships, with the four-stage decision and the rate ceilings (157.27 KB in macros and
+0.62 KB in flop arrays). The latest paths of the run after the repairs
 are:
 
 ==================================  ================================  ========

@@ -237,8 +237,8 @@ or run that covers it. "No test yet" means exactly that.
      - high
      - Not fixed by the rate change, because a ceiling held in fewer bits would not keep
        a QP at the rate that was written. With the ceilings alone ``make synth`` measures
-       the total given under RAM budget. The three can land together only once at least
-       1.15 KB goes elsewhere, for example the job queue in flops (at most 4,096 bits).
+       157.89 KB. The three can land together only once at least 1.15 KB goes
+       elsewhere, for example the job queue in flops (at most 4,096 bits).
      - ``make synth`` after the merge
    * - 27
      - The interface text "a cut that RATE_MIN would hold above the ceiling sets the
