@@ -252,8 +252,8 @@ module tsh_inflight
     .o_rsp_skip     (rsp_skip),
     .o_unstarted    (unstarted)
   );
-  assign ctx_wr_fire = o_ctx_wr_valid && i_ctx_wr_ready;
 
+  assign ctx_wr_fire = o_ctx_wr_valid && i_ctx_wr_ready;
 
   // Next state
   always_comb begin
@@ -352,7 +352,6 @@ module tsh_inflight
       state_r <= state_nxt;
     end
   end
-
 
   // Context port
   // A flush waits for completion space before each further lock.
@@ -541,8 +540,6 @@ module tsh_inflight
       end
     end
   end
-
-
 
   // The write-back is presented within LOCK_CYCLES of the response; the wait
   // for the cache to take it is the cache's own.

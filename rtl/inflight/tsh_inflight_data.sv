@@ -225,7 +225,6 @@ module tsh_inflight_data
     .o_rdata(ram_rdata)
   );
 
-
   // Free stack
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -462,7 +461,6 @@ module tsh_inflight_data
       walk_idx_r <= walk_idx_r + SQ_IDX_W'(1);
     end
   end
-
 
   // Outputs
   assign o_op = op_r;

@@ -116,7 +116,6 @@ module tsh_regs_qp
   logic fw_is_db;
   ctx_t open_ctx;
 
-
   // Engine
   state_e state_r;
   state_e state_nxt;
@@ -560,7 +559,6 @@ module tsh_regs_qp
   assign o_modify_busy = cmd_busy_r;
   assign o_db_ignored = ignored_r;
   assign o_db_refused = refused_r;
-
 
   // Assertions
   logic [3:0] lock_cycles_r;

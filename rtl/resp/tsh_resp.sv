@@ -319,7 +319,6 @@ module tsh_resp
   logic                       emit_progress_r;
   logic                       emit_placed_r;
 
-
   // Stage 4: write back, then emit
   logic ctx_wr_fire;
   logic flush_free;

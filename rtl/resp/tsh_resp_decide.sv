@@ -60,7 +60,6 @@ module tsh_resp_decide
   logic        mr_off_ok_r;
   logic        mr_ok_r;
 
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       mr_step_r <= '0;

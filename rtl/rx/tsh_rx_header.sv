@@ -259,7 +259,6 @@ module tsh_rx_header
     end
   end
 
-
   // Outputs
   assign o_valid    = d2_valid_r;
   assign o_runt     = d2_runt_r;
