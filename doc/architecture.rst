@@ -63,14 +63,15 @@ Unit and modules               Job
 =============================  =====================================================
 Register and doorbell port     AXI4-Lite decode, port registers and counters, route
 (``tsh_regs``, ``_axil``,      table, MR table, CQ table with CQE reservation
-``_port``, ``_qp``, ``_cq``,   counts, qp_modify, send and receive-post doorbells,
-``_mr``)                       MSI writes
+``_port``, ``_qp``,            counts, qp_modify, send and receive-post doorbells,
+``_window``, ``_cq``,          MSI writes
+``_mr``)
 Context store (``tsh_ctx``,    1,024 contexts in one-port SRAM behind a 32-line
 ``tsh_ctx_plru``)              write-back cache with locks
 WQE fetch (``tsh_wqe``)        64 WQE slots (56 new data, 8 retransmit), 8
                                outstanding 64-byte reads, WQE checks
 In-flight tracker              2,048-entry WR table kept as per-QP lists, frees on
-(``tsh_inflight``)             cumulative ACK, splits loss ranges at WR boundaries
+(``tsh_inflight``, ``_data``)  cumulative ACK, splits loss ranges at WR boundaries
 Scheduler (``tsh_sched``,      Fetch queue, ready list and wheel buckets in one link
 ``_job``, ``_retx``,           RAM, retransmit pieces first, deficit round robin
 ``_wake``, ``_ahead``,         with WQE read-ahead, token buckets on a timer wheel,
@@ -79,10 +80,10 @@ Transmit builder (``tsh_tx``,  Payload reads, job queue, segmentation, frame slo
 ``_read``, ``_seg``,           paged staging, CRC-32, header build, ACK queues,
 ``_slots``, ``_fill``,         frame output
 ``_out``, ``_ackq``)
-Receive parser (``tsh_rx``)    Header, length and CRC checks, 32 KB receive buffer,
-                               8-entry control FIFO
-Responder (``tsh_resp``)       PSN window, bitmap pool, held immediates, MR check,
-                               receive slots
+Receive parser (``tsh_rx``,    Header, length and CRC checks, 32 KB receive buffer,
+``_stream``, ``_header``)      8-entry control FIFO
+Responder (``tsh_resp``,       PSN window, bitmap pool, held immediates, MR check,
+``_decide``)                   receive slots
 Placement (``tsh_place``)      AXI write bursts from the receive buffer, B-count
                                stamps on events
 Completion (``tsh_cmpl``,      In-order release of events, ackPSN, CQE writes,
@@ -93,6 +94,7 @@ Retransmit manager             ACK and NAK processing, RTO wheel, SACK loss rang
 (``tsh_retx``,                 retry counts
 ``tsh_retx_sack``)
 Path manager (``tsh_path``)    QP to ERROR, flush fork, path migration, AIMD rate
+                               under the QP_RATE ceiling
 Shared                         Memory port sharing (``tsh_mem_mux``), FIFOs, RAM
                                wrappers, CRC-32, time base (``tsh_time``)
 =============================  =====================================================
@@ -138,7 +140,7 @@ cmpl      4 to 7    ack_psn, flush_done, err_cqe_used, place_failed     completi
 resp      8 to 13   epsn, bitmap_valid, bitmap_idx, rq_consumed,        responder
                     ack_path, nak_gap
 path      14 to 19  path_idx, paths_tried, rate, last_decrease,         path manager
-                    last_increase
+                    last_increase, ceiling_saved
 retx      20 to 29  acked_psn, credit_limit, retry_count, mark_offset,  retransmit
                     peer_epsn_offset, rto_deadline, on_wheel,           manager
                     rnr_wait, probe_pending, young_hold, hole_length,
@@ -1040,6 +1042,31 @@ section 2.6.4 (Congestion Management) of the same chapter. An ECN echo cuts the 
 AIMD_DEC_SHIFT, at most once per AIMD_DEC_INTERVAL and not below RATE_MIN. An ACK
 without echo adds AIMD_INC_STEP at most once per AIMD_INC_INTERVAL.
 
+The rate that firmware writes in QP_RATE is the QP's ceiling as well as its starting
+rate. An increase stops at the ceiling, and a cut that RATE_MIN would hold above the
+ceiling stops at the ceiling too, so the rate never exceeds what firmware wrote. For
+example, a QP opened at 0x4000 with the reset values is cut to 0x2000 by an echo, climbs
+back by 0x0400 per interval and stays at 0x4000 once congestion ends. A QP opened at
+0xFFFF behaves as before: an echo makes it paced, and it is unpaced again once it is
+back at 0xFFFF. A QP opened below RATE_MIN is never cut.
+
+The ceiling is kept outside the context, because no group has 16 bits to spare. The
+path group has 3 spare bits and the configuration group none, and the only field of the
+two whose range allows narrowing is dest_qp (a partner has 1,024 QPs), which would give
+6 bits. A coarser ceiling would not hold a QP at the rate that was written, and a
+wider context would move every group's bytes and the CTX_READ layout. So the path
+manager keeps the ceilings in an array of its own, 1,024 x 16 in one-port RAM (2 KB),
+and the path group gets a flag, ceiling_saved, in one of its spare bits.
+
+Opening a QP writes QP_RATE into the rate and zero into the flag, and only the path
+manager changes the rate after that. The first locked access of the path manager that
+finds the QP in RTS with the flag clear takes the rate from the context as the ceiling,
+writes it into the array in the cycle of the response and sets the flag with its
+write-back. Every access reads the array at the QP in the cycle that the cache takes the
+request, so the word is ready two cycles before the earliest response, and the word is
+used only when the flag is set. The array is therefore never swept: the context sweep
+after reset and every open clear the flag, and a stale word is never used.
+
 RAM budget
 ----------
 
@@ -1067,10 +1094,11 @@ Scheduler links     1,024 x 10              2 rows of 2 x (512 x 8)         2.00
 Scheduler deficits  1,024 x 16              2 rows of 2 x (512 x 8)         2.00
 RTO wheel links     1,024 x 10              2 rows of 2 x (512 x 8)         2.00
 ACK timer queue     256 x 26                1 x (256 x 32)                  1.00
-Total                                       64 macros                       157.27
+Rate ceilings       1,024 x 16              2 rows of 2 x (512 x 8)         2.00
+Total                                       68 macros                       159.27
 ==================  ======================  ==============================  ======
 
-The requirement is 160 KB or less, which leaves 2.73 KB, so any new array above 4,096
+The requirement is 160 KB or less, which leaves 0.73 KB, so any new array above 4,096
 bits needs a line here first. The figures are counted from the wrapper's tiling at the
 macros' physical size (1 KB = 1,024 bytes) and stand as a budget until ``make synth``
 measures them. Small arrays sit in flops and are not counted here: the held-immediate
@@ -1120,15 +1148,16 @@ The figures below are from ``make synth``.
 =====================================  ==================  ==================  ==================
 Figure (``make synth``)                Before the repairs  After the repairs   RTL as it ships
 =====================================  ==================  ==================  ==================
-Layout estimate after repair           +62 ps              +8 ps               +4 ps
-Ideal clocks, before repair            -3,054 ps           -3,174 ps           -3,288 ps
-Cells                                  309,003             342,395             342,738
-On-chip RAM                            155.89 KB           155.89 KB           155.89 KB
+Layout estimate after repair           +62 ps              +8 ps               +6 ps
+Ideal clocks, before repair            -3,054 ps           -3,174 ps           -3,190 ps
+Cells                                  309,003             342,395             343,285
+On-chip RAM                            155.89 KB           155.89 KB           157.89 KB
 =====================================  ==================  ==================  ==================
 
 The run after the repairs also holds the new scheduler and the three-stage retransmit
 decision, which account for most of the added cells. The last column is the RTL as it
-ships, with the four-stage decision. The latest paths of the run after the repairs
+ships, with the four-stage decision and the rate ceilings (157.27 KB in macros and
+0.62 KB in flop arrays). The latest paths of the run after the repairs
 are:
 
 ==================================  ================================  ========

@@ -4,8 +4,10 @@ Design review
 The architecture was reviewed before any RTL by reviewers who had no part in it and
 worked only from the requirements and the plan. They worked concrete cases through the
 plan and recomputed its budgets. A second reading of the plan added cases 12 to 17, and the protocol models (``doc/protocol_models.rst``) added cases 18 and 19.
-Cases 20 to 25 come from a review of the later recovery and migration rules, and cases
-26 to 34 from a review of the scheduler's read-ahead, exact deficit and wake rules.
+Cases 20 to 25 come from a review of the later recovery and migration rules. Cases 26 to
+40 come from a review of the throughput rules: the scheduler's read-ahead, exact deficit
+and wakes (26 to 34), the transmit builder's 4 KB reads (35 to 39) and the QP_RATE
+ceiling (40).
 Each row gives the failing case, its severity, the fix now in the design, and the test
 or run that covers it. "No test yet" means exactly that.
 
@@ -233,9 +235,10 @@ or run that covers it. "No test yet" means exactly that.
      - The scheduler's deficit RAM, the rate ceilings and the transmit job queue, each
        within budget alone, come to 160.53 KB together (161.15 KB on the measured base).
      - high
-     - The job queue moves to flops. The deficit RAM (1,024 x 16, 2 KB) and the ceiling
-       RAM stay, for 159.27 KB by the table.
-     - ``make synth`` after the merge (not run on this branch)
+     - The job queue moves to flops (14 x 285 bits, 3,990 bits) and adds no macro. The
+       deficit RAM (1,024 x 16, 2 KB) and the ceiling RAM (1,024 x 16, 2 KB) stay, for
+       159.27 KB by the table.
+     - ``make synth`` (RAM total)
    * - 27
      - A doorbell or ACK wake of a flushed QP cancels the release that the flush marked
        while a read-ahead was in flight, so the chain is never freed and ERROR to RESET
@@ -296,14 +299,7 @@ or run that covers it. "No test yet" means exactly that.
      - The text now says four more macros.
      - None needed
 
-   * - 26
-     - The transmit job queue as a 32 x 294 RAM (1.26 KB), together with the other
-       changes of the same review, brings the RAM to 160.53 KB by the budget table.
-     - high
-     - The job queue is kept in flops (14 x 285 bits, 3,990 bits) and adds no macro.
-       Its depth is set from the read tags.
-     - ``make synth`` (RAM total, after the merge)
-   * - 27
+   * - 35
      - A read error found while a flush of the same QP waits at the builder puts the QP
        on the failed list, no later flush removes the entry, and the reopened QP never
        sends again. Nothing bounds the list.
@@ -313,7 +309,7 @@ or run that covers it. "No test yet" means exactly that.
        for the builder alone, which removes its entry. The filler now takes a packet
        only while it holds fewer packets than the list has free entries.
      - ``tx`` unit test (read error under a pending flush, then the QP sends again)
-   * - 28
+   * - 36
      - A resend waits behind 56 KB of committed payload, an ACK covers it and its send
        CQE is written, firmware unmaps the buffer, and the late read returns SLVERR. The
        read error fails a healthy QP.
@@ -323,26 +319,34 @@ or run that covers it. "No test yet" means exactly that.
        the retransmit manager holds each QP's acked_psn. Routing resend read errors
        through it would change that unit and its interface, so this stays a known issue.
      - ``tx`` unit test (covered resend with a bad beat)
-   * - 29
+   * - 37
      - The migration budget still counts 40 KB of committed payload ahead of the urgent
        resend.
      - medium
      - The row counts 64 + 64 + 56 KB (7.4 us), the total is 9.6 us, and about 26 more
        migrations fit in a bucket.
      - ``ref_failover``, ``ref_failover_64``
-   * - 30
+   * - 38
      - The stated flush delay leaves out the reads of the QP's own job, up to 128 KB
        with the largest quantum.
      - medium
      - The bound now counts the cap plus the largest job at the rate of 16 tags, plus
        one memory latency (about 6 us).
      - ``tx`` unit test (flush in the middle of a 32-packet job)
-   * - 31
+   * - 39
      - WRs of 4,096 bytes that start off a 4 KB boundary take two reads each, so the
        tags, not the cap, limit them to about 175 Gb/s at 1.5 us of latency.
      - low
      - The text states when the tags limit. No tag is added.
      - No test yet
+   * - 40
+     - The interface text "a cut that RATE_MIN would hold above the ceiling sets the
+       ceiling" can be read as rewriting the stored ceiling of a QP opened below
+       RATE_MIN.
+     - low
+     - The text now says that such a cut sets the rate to the ceiling. The ceiling is
+       written once per open and never changed by a cut.
+     - ``path`` unit test (QP opened at 0x0200 under RATE_MIN 0x0400)
 
-Every covering test above passes, and case 31 has none. Cases 21, 24, 25 and 28 are not
-fixed, or fixed only in part, and stand among the README's known issues.
+Every covering test above passes, and cases 33 and 39 have none. Cases 21, 24, 25 and 36
+are not fixed, or fixed only in part, and stand among the README's known issues.
