@@ -398,26 +398,75 @@ retransmit manager detaches a bucket when its time comes and visits each QP on i
 the lock. A QP is linked at its deadline less RTO_LEAD (3 us by default), so the resend
 has time for a WQE fetch and the payload re-read. A QP whose deadline is further out is
 linked again, and each expiry moves the deadline by exactly rto_us, so expiries do not
-drift.
+drift. The one exception is a visit that comes so late (after a pause or a full range
+queue, both below) that the next deadline would be less than RTO_LEAD ahead. That
+expiry moves the deadline to now plus rto_us instead, so one unanswered resend is never
+counted twice.
 
-Selective recovery runs on ACKs. The highest set bit of the bitmap is found in two stages
-while the context is fetched, and after the write-back the range engine walks the zero
-runs below it, starting at the retransmit mark, and emits each run as one loss range.
-The mark (kept relative to acked_psn) then moves to the highest SACKed PSN, so a later ACK
-does not resend the same run. The in-flight tracker splits each range at WR boundaries
-outside any lock, stepping from the per-QP cursor, and emits one piece per WR and at
-most PIECE_PKTS (4) packets, so a long range becomes several pieces. The scheduler
-fetches the WQE again into one of the 8 retransmit slots and issues retransmit jobs ahead
-of new data. A slot is freed once its piece is issued, so no piece holds a slot for more
-than 4 packets. Urgent pieces (the start of a migration resend), ordinary pieces and new
-data each have a fetch register of their own, offered to ``tsh_wqe`` in that order, and
-urgent pieces also have a pending queue of their own, so an urgent piece is taken while
-an ordinary fetch waits for a slot and its job goes ahead of ordinary resends. A resend
-fetch never waits behind a new-data fetch, because that one can wait for a WQE slot that
-only a pick frees, a pick can wait for room in the arm queue, and the retransmit manager
-takes arms only while the in-flight tracker, and so the scheduler, takes its pieces.
-Any part of a piece that acked_psn already covers is skipped when
-the job is built.
+Operations and their cost
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+ACKs and NAKs, arms from the scheduler and wheel visits are each one locked operation,
+and they run one at a time, in that order of priority. An operation takes one context
+request, the cache's answer (3 cycles on a hit, more on a miss), three decision stages
+and the write-back, so about 9 cycles with a fair share of misses. Three things keep it
+there:
+
+* The highest and lowest set bits of an ACK's bitmap are found in a two-stage intake
+  ahead of the sequence, while the previous operation runs, so an ACK sends its context
+  request in the cycle it is taken.
+* Linking a QP into a bucket (read the head, write the link, write the head) runs in a
+  link engine beside the sequence and overlaps the next operation. Only a bucket walk
+  waits for it, because both use the wheel RAMs.
+* An ACK with an empty bitmap does not wait for the SACK range engine, which only
+  walks bitmaps.
+
+A visit that finds nothing outstanding, no credit block and no RNR wait takes the QP off
+the wheel at once, whether or not it is due. Every WR of a QP that sends one small WR
+per DRR turn then costs three operations (the arm, its ACK and one visit).
+
+The receive parser holds ACKs in an 8-entry control FIFO and drops the newest when it is
+full, because the MAC cannot be held. A dropped ACK is not harmful on its own, since a
+later one carries the same cumulative PSN. A dropped last ACK of a WR is harmful,
+because nothing else follows it and the expiry then resends PSNs that the partner holds.
+
+This is what cost ``ref_scale_1024`` 9.5 resent frames per lost one. With all 1,024
+QPs and WRs of up to 6,144 bytes, almost every WR is acknowledged on its own by the
+partner's 2 us ACK timer, and ACKs arrive in bursts of up to eight back to back behind
+each data frame that the partner sends. The retransmit manager took about 14 cycles an
+operation (two stages of bitmap search before the request and four cycles of linking
+after the write-back were in the sequence) and four operations per WR (the ACK moved
+the deadline, so the first visit only linked the QP again). It was busy about three
+quarters of the time while traffic ran, and the control FIFO overflowed in every burst
+that met a visit or an arm. Of 483 resent data frames, 439 carried PSNs that the partner
+had acknowledged a median of 36 us before, in an ACK that the sender dropped. Each such
+resend also drew a duplicate ACK from the partner for every packet, which added to the
+load. The expiries were not spurious in themselves and the partner's ACKs were on time
+(3.2 us after the data at the median).
+
+Selective recovery
+~~~~~~~~~~~~~~~~~~
+
+Selective recovery runs on ACKs. After the write-back the range engine walks the zero
+runs below the highest set bit of the bitmap, starting at the retransmit mark, and emits
+each run as one loss range. The mark (kept relative to acked_psn) then moves to the
+highest SACKed PSN, so a later ACK does not resend the same run. The in-flight tracker
+splits each range at WR boundaries outside any lock, stepping from the per-QP cursor,
+and emits one piece per WR and at most PIECE_PKTS (4) packets, so a long range becomes
+several pieces. The scheduler fetches the WQE again into one of the 8 retransmit slots
+and issues retransmit jobs ahead of new data. A slot is freed once its piece is issued,
+so no piece holds a slot for more than 4 packets. Urgent pieces (the first packet of a
+migration), ordinary pieces and new data each have a fetch register of their own,
+offered to ``tsh_wqe`` in that order, and urgent pieces also have a pending queue of
+their own, so an urgent piece is taken while an ordinary fetch waits for a slot and its
+job goes ahead of ordinary resends. A resend fetch never waits behind a new-data fetch,
+because that one can wait for a WQE slot that only a pick frees, a pick can wait for
+room in the arm queue, and the retransmit manager takes arms only while the in-flight
+tracker, and so the scheduler, takes its pieces. Any part of a piece that acked_psn
+already covers is skipped when the job is built.
+
+Expiries
+~~~~~~~~
 
 An expiry needs the age of what is outstanding. The scheduler keeps the packet count of
 its last new-data job in last_job_npkts, next to token_time, which it writes at every job.
@@ -431,22 +480,39 @@ in that field, and such a QP treats every job as old.
 
 An expiry then takes the first rule that fits:
 
-* When the partner's ePSN is old, the old PSNs from ePSN are resent up to the lowest PSN
-  that the last bitmap showed received, and a retry is counted. hole_length keeps that
-  distance in 4 bits. All ones means the bitmap showed nothing within 14 PSNs of ePSN,
-  and the resend then runs to the newest old PSN, which can repeat PSNs that the partner
-  already holds in a long run of losses. When retry_count is already above 0, the
-  previous expiry went unanswered and the resend is cut to the one packet at ePSN.
-* When the partner's ePSN equals next_psn, everything has arrived and only ackPSN lags.
-  A probe asks for a fresh ACK, and a retry is counted.
-* When ePSN is young, the deadline moves to rto_us after the last job (the job's age
-  is taken off now plus rto_us) and young_hold is set. No retry is counted. Moving it
-  a whole rto_us instead cost a send into a dying path, made soon after an ACK, a
-  whole RTO before its first retry.
-* A QP blocked on credit with nothing outstanding sends a probe. It counts a retry only
-  while probe_pending shows that the previous probe has no answer yet. Every accepted
-  ACK clears probe_pending.
-* Anything else leaves the wheel.
+1. When an old PSN at or after the partner's ePSN is outstanding, the old PSNs from ePSN
+   are resent up to the lowest PSN that the last bitmap showed received, and a retry is
+   counted. hole_length keeps that distance in 4 bits. All ones means the bitmap showed
+   nothing within 14 PSNs of ePSN, and the resend then runs to the newest old PSN, which
+   can repeat PSNs that the partner already holds in a long run of losses. When
+   retry_count is already above 0, the previous expiry went unanswered and the resend is
+   cut to the one packet at ePSN.
+2. When every old PSN is below the partner's ePSN and at least one old PSN is
+   outstanding, or when ePSN equals next_psn, the partner holds everything that could
+   have been lost and only ackPSN lags. A probe asks for a fresh ACK, and a retry is
+   counted.
+3. When every outstanding PSN is young, the deadline moves to rto_us after the last job
+   (the job's age is taken off now plus rto_us) and young_hold is set. No retry is
+   counted.
+4. A QP blocked on credit with nothing outstanding sends a probe, and its deadline moves
+   to now plus rto_us. It counts a retry only while probe_pending shows that the
+   previous probe has no answer yet. Every accepted ACK clears probe_pending.
+5. Anything else leaves the wheel.
+
+Rule 3 applies only when every outstanding PSN belongs to the last job. That job was
+then sent after the last advancing ACK with nothing outstanding, which is where the
+failover bound starts, so moving the deadline to an RTO after it costs the bound nothing.
+Before, rule 3 also took a QP whose old PSNs had all arrived but were not yet
+acknowledged (the partner's writes were slow), and a second job sent after the first
+then held the whole migration back by the gap between the two jobs. Rule 2 now counts a
+retry there.
+
+Rule 4 restarts the deadline at the visit for the same reason. The probe after an
+answered probe counts no retry (design review case 19), so a credit-blocked QP needs
+five expiries to migrate where a QP with data needs four. Its bound starts at that
+first unanswered probe. With each later deadline rto_us - RTO_LEAD after the one
+before, the deadline that migrates falls 40 + 3 x 37 = 151 us after the visit that
+sent the probe, at RTO 40 us.
 
 young_hold covers a wrap of the age field. Without an advancing ACK, the PSNs that were
 young at one expiry are at least an RTO old at the next one, unless a newer job has been
@@ -463,7 +529,40 @@ after an idle spell does not push back the deadline of the last advancing ACK.
 *Example.* QP 17 has PSNs 200 to 219 outstanding, the last ACK reported ePSN 204 with
 an empty bitmap, and the scheduler's last job sent 212 to 219 seven microseconds before
 the expiry (RTO 40 us). The expiry resends 204 to 211 and leaves 212 to 219 to the
-ACKs that are still on their way.
+ACKs that are still on their way. Had the ACK reported ePSN 212, the expiry would have
+sent a probe and counted a retry.
+
+A full range queue
+~~~~~~~~~~~~~~~~~~
+
+Resends and probes of expiries leave through the 8-entry range queue. A visit that
+needs the queue and finds it full changes nothing in the context. It counts no retry,
+keeps its deadline and mark, and links the QP into the next bucket, where it is tried
+again. The queue is full only while the in-flight tracker and the scheduler are busy
+with earlier resends, so the retried visit usually finds room within a few buckets.
+Because the deadline stays where it was, a late expiry still moves the next deadline
+from the old one, and a wait of up to rto_us - MIGRATE_LEAD (28 us at RTO 40 us) does
+not delay a later migration at all.
+
+Expiries under pause
+~~~~~~~~~~~~~~~~~~~~
+
+A due visit of a QP whose priority is paused would only send a resend that cannot leave.
+The visit therefore changes nothing in the context and links the QP into a paused list
+of its priority instead of a bucket. There are eight lists, one per priority, each a
+head register with its entries chained through the same link RAM. When XOFF of a
+priority falls, its list is taken as if it were a bucket that had just come due, ahead
+of the next bucket, and every QP on it takes the expiry it missed. Each list is a stack,
+so the QPs are visited newest first.
+
+The visits of one list are back to back, about 10 cycles each. A QP of a priority that
+was paused with 64 others due therefore has its visit within about 1.5 us of XON, and
+its resend leaves under the budget of an ordinary resend at full load (the table below,
+without the migration's own steps). A QP that goes to ERROR while it sits on a paused
+list leaves the list at XON, and its move to RESET waits for that.
+
+The expiry that migrates a QP is not parked. Its first packet is prepared and held like
+any other (below) and leaves once the pause ends.
 
 Why a dead path gets at most one packet per RTO
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -486,35 +585,57 @@ the advancing ACK clears the retry count.
 Migration
 ~~~~~~~~~
 
-The expiry that would pass retry_limit is visited MIGRATE_LEAD (4 x RTO_LEAD, 12 us by
-default) ahead of its deadline instead of RTO_LEAD, because the first packet on the new
-path needs more lead than an ordinary resend (see the budget below). The retransmit
-manager sees that the next expiry migrates when retry_count equals retry_limit, and links
-the QP at the earlier bucket. Every other expiry keeps RTO_LEAD, and the deadline itself
-still moves by exactly rto_us. The migrating visit goes on when the QP's priority is
-paused, and its resend waits in the scheduler like any paused piece. An ordinary visit
-under pause still only moves the deadline, because visiting paused QPs every bucket
-would take more wheel time than 1,024 QPs leave.
+A QP leaves its path at the deadline of the expiry that would pass retry_limit, and not
+before. Its first packet on the next path needs a WQE fetch and a payload read that can
+wait behind new data already handed to the transmit builder (see the budget below), so
+we prepare that packet ahead of time and hold it in the transmit builder until the
+deadline decides.
 
-At that visit the retransmit manager sends a retry-exceeded event and holds a one-packet
-resend of acked_psn, marked urgent (or, for a QP blocked on credit, a probe). The same
-write clears retry_count, young_hold and probe_pending, so the new path gets its own
-retry_limit expiries. The path
-manager moves path_idx to the next path, counts it in paths_tried and pulses
-o_migrate_done once its write is in the cache. Only then is the held resend released, so
-the scheduler, which reads path_idx when it builds each job, sends it on the new path.
-The visit also sets catch_up and moves the mark to the end of the window. While the
-resend is held the wheel waits, but ACKs and arms go on, because the path manager can
-wait on flush consumers that in turn wait on the retransmit manager. Progress clears
-paths_tried. When paths_tried would pass path_count_m1, the QP goes to ERROR with
-status 5.
+When retry_count equals retry_limit, the QP is linked MIGRATE_LEAD (4 x RTO_LEAD,
+12 us by default) ahead of its deadline. That preparing visit leaves the context
+alone. It queues a one-packet resend of acked_psn (or, for a QP blocked on credit, a
+probe), marked urgent and held, with the next path's index, and links the QP again at
+the bucket of the deadline itself. The piece is split, fetched and built like any
+urgent piece, but on the path that it names. The transmit builder stages the frame and
+keeps it in its frame slot, out of the choice of the output, until it hears about its
+QP.
+
+The visit at the deadline commits the migration when retry_count still equals
+retry_limit. It sends a retry-exceeded event, clears retry_count, young_hold and
+probe_pending so that the new path gets its own retry_limit expiries, sets catch_up and
+moves the mark to the end of the window. The path manager moves path_idx to the next
+path, counts it in paths_tried and pulses o_migrate_done once its write is in the
+cache. The retransmit manager then sends a release for the QP to the transmit builder,
+and the held frame goes out at the next frame boundary, ahead of ordinary data. Every
+job built after the write carries the new path, and the scheduler drops every piece
+that was split before the move, because its path index is the old one. When
+paths_tried would pass path_count_m1, the QP goes to ERROR with status 5 and the held
+frame is dropped.
+
+An advancing ACK taken between the two visits clears retry_count, so the visit at the
+deadline finds nothing to commit, and the QP stays on its path. The ACK itself sends a
+drop for the QP to the transmit builder when retry_count was at the limit and the
+deadline was less than MIGRATE_LEAD ahead, which covers every prepared migration.
+A dropped frame frees its slot and pages without reaching the wire and is not counted
+as a local loss. A drop sent where nothing was prepared finds no frame and is harmless.
+
+A release or drop can reach the transmit builder before the held frame does, when the
+fetch or the payload read is slow. The builder keeps the last four releases and drops,
+each with its QP and the time it came, and a held frame checks them when it is staged.
+An entry older than MIGRATE_LEAD is forgotten, because by then the frame it was meant
+for was either staged or trimmed away by the ACK. At most four migrations are prepared
+at once. A preparing visit that finds four held frames outstanding is linked into the
+next bucket, as for a full range queue.
+
+While a release is waiting for o_migrate_done the wheel waits, but ACKs and arms go
+on, because the path manager can wait on flush consumers that in turn wait on the
+retransmit manager. Progress clears paths_tried.
 
 The rest of the window is resent when the new path answers. The first accepted ACK of a
 QP with catch_up set queues an ordinary go-back range from the partner's ePSN to
 next_psn - 1 and clears catch_up. When that ePSN equals next_psn, everything has
 arrived and only catch_up is cleared. If that ACK is lost, the next expiry on the new path
-resends the old PSNs as usual. The scheduler drops every piece that was split before the
-move, because its path index is the old one.
+resends the old PSNs as usual.
 
 Urgent work never waits behind ordinary work in the retransmit manager or the in-flight
 tracker:
@@ -529,25 +650,19 @@ tracker:
   scheduler sees ahead of the ordinary piece queue.
 * The scheduler takes an urgent piece while an ordinary fetch waits, and the WQE fetch
   keeps the last free retransmit slot for an urgent fetch.
-* A visit no longer waits for room in the 8-entry range queue. A visit that finds the
-  queue full still counts its retry and moves the deadline, so the migration keeps its
-  time, but its resend or probe is dropped and the mark stays where it was. The
-  migrating visit needs no room in the queue. Putting such a visit back on the wheel
-  instead was tried first, and at full load with 64 QPs it held one QP's third expiry
-  back for 34 us, which made the QP migrate an RTO late.
 
 Budget for a migration resend
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The table bounds the time from the migrating visit to the first packet of the QP on the
-new path, at RTO 40 us, retry limit 3, DRR quantum 65,536 bytes and MTU 4,096, with 64 QPs
-at full load on the dying path. A 4 KB packet takes 0.17 us on the 200 Gb/s line.
+The table bounds the time from the preparing visit to the held frame being staged, at
+RTO 40 us, retry limit 3, DRR quantum 65,536 bytes and MTU 4,096, with 64 QPs at full
+load on the dying path. A 4 KB packet takes 0.17 us on the 200 Gb/s line.
 
 =========================================  ==========================================  =======
 Step                                       Bound                                       Time
 =========================================  ==========================================  =======
-Visit, path write and release              about 64 cycles, times the migrations       0.13 us
-                                           ahead of it in the same bucket              each
+Visit and urgent register                  about 10 cycles, times the visits ahead     0.03 us
+                                           of it in the same bucket                    each
 In-flight tracker                          one ordinary piece step, then the urgent    0.1 us
                                            walk
 Retransmit slot                            the WQE fetch keeps the last free           0.2 us
@@ -560,40 +675,31 @@ Urgent pieces ahead                        up to 4 one-packet urgent jobs       
 Job register, job being cut, committed     64 KB + 64 KB + 40 KB of new data at        6.7 us
 payload                                    25 GB/s, which already covers the payload
                                            read of the urgent packet
-Total, one migration in its bucket                                                     8.9 us
+Total                                                                                  8.8 us
 =========================================  ==========================================  =======
 
-MIGRATE_LEAD plus the 1 us of slack in the requirement gives 13 us, which leaves 4.1 us,
-or about 31 more migrations in the same 1 us bucket. Under DRR at full load the QPs take
-their turns one after another, a quantum (2.7 us of line time) apart, so the sends and
-ACKs that set their deadlines, and hence their migrating visits, are spread by that much
-and meet at most two to a bucket. The bound does not hold when more than about 31 QPs
-had their deadlines set within the same microsecond. The largest
-item is the new data already handed to the transmit builder, which the scheduler cannot
-overtake.
+MIGRATE_LEAD leaves 3.2 us of slack, so the frame is normally staged before its
+deadline. At the deadline the visit, the path write (about 40 cycles) and the release
+take about 0.2 us, and the frame then waits for at most the frame on the wire (0.17 us),
+so it starts within 0.4 us of the deadline.
 
 ``make test`` measures the result in ``ref_failover`` (8 QPs) and ``ref_failover_64``
 (64 QPs at full load), from the time the specification's rules last set each QP's
-deadline to its first packet on the new path. The worst QP takes 153.5 us and 153.3 us,
-so the migrating visit at 148 us is followed by its first packet within 5.5 us. With the
-migrating visit at the ordinary RTO_LEAD instead, the same tests gave 163.7 us and
-172.7 us, and 3 of the 8 QPs and most of the 64 missed 161 us.
-
-The bound is measured from the later of the QP's last advancing ACK and its first send
-after that ACK with nothing outstanding. A young verdict at the first expiry moves the
-deadline to an RTO after the last job, so a second job sent more than 3 us after that
-first send can push the migration past the bound. A QP that has nothing outstanding when the
-path dies starts its RTO only with its next send into the dead path, so measured from
-the death it resumes later by the time it waits for that turn (up to a DRR round, 174 us
-with 64 QPs at full load). Sharing a failed path among the QPs that use the same route
-would cure this, and it is not built.
+deadline to its first packet on the new path. The bound is measured from the later of
+the QP's last advancing ACK and its first send after that ACK with nothing outstanding.
+A QP that has nothing outstanding when the path dies starts its RTO only with its next
+send into the dead path, so measured from the death it resumes later by the time it
+waits for that turn (up to a DRR round, 174 us with 64 QPs at full load). Sharing a
+failed path among the QPs that use the same route would cure this, and it is not built.
 
 *Example.* With rto_us 40, retry_limit 3 and two paths, path 0 dies right after the last
 ACK at time 0. Visits come at 37, 77 and 117 us (the lead is 3 us) for expiries 1 to 3.
 The first resends the old PSNs, the second and third one packet each. After the third,
-retry_count equals 3, so the fourth visit comes at 160 - 12 = 148 us. It migrates to
-path 1 and releases the urgent resend of acked_psn, which leaves within the 8.9 us of
-the budget, by 158 us. The ACK from path 1 then queues the rest of the window.
+retry_count equals 3, so the next visit comes at 160 - 12 = 148 us. It queues the held
+resend of acked_psn on path 1, which is staged by about 157 us. The visit at 160 us
+commits the migration, and the frame leaves by 160.4 us. The ACK from path 1 then
+queues the rest of the window. Had an ACK from path 0 advanced the QP at 155 us, the
+frame would have been dropped and the QP would have stayed on path 0.
 
 Errors and flush
 ----------------
