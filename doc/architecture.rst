@@ -89,6 +89,9 @@ Acknowledgment (``tsh_ack``,   ACK and NAK decisions, coalescing, ACK timer queu
 ``tsh_ack_timer``)
 Retransmit manager             ACK and NAK processing, RTO wheel, SACK loss ranges,
 (``tsh_retx``,                 retry counts
+``tsh_retx_decide``,
+``tsh_retx_expiry``,
+``tsh_retx_wheel``,
 ``tsh_retx_sack``)
 Path manager (``tsh_path``)    QP to ERROR, flush fork, path migration, AIMD rate
 Shared                         Memory port sharing (``tsh_mem_mux``), FIFOs, RAM

@@ -243,6 +243,13 @@ package tsh_pkg;
     logic [HOLE_W-1:0] hole_length;
   } ctx_retx_t;
 
+  // Retransmit manager operations, one locked context access each
+  typedef enum logic [1:0] {
+    DO_CTRL,
+    DO_ARM,
+    DO_VISIT
+  } retx_op_e;
+
   // Path manager and rate control
   typedef struct packed {
     logic [PATH_W-1:0] path_idx;

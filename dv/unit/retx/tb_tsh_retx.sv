@@ -788,6 +788,18 @@ module tb_tsh_retx;
           $sformatf("QP in RESET gave %0d frees, %0d wakes, %0d path events", frees.size(), wakes.size(),
                     paths.size()));
 
+    // A QP in ERROR takes no ACK or arm, so flushed WRs are not freed twice
+    set_qp(10'd31, 1'b0, 24'd300, 24'd310);
+    u_ctx.mem[10'd31].db.state = QPS_ERROR;
+    c = u_ctx.mem[10'd31];
+    send_ctrl(10'd31, OP_ACK, SYN_NONE, 24'd305, 24'd305, 16'd100, 1'b0, '0);
+    send_arm(10'd31);
+    settle(PROMPT_CYCLES);
+    check(u_ctx.mem[10'd31] == c, "context of a QP in ERROR changed by an ACK or arm");
+    check(frees.size() == 0 && wakes.size() == 0 && paths.size() == 0,
+          $sformatf("QP in ERROR gave %0d frees, %0d wakes, %0d path events", frees.size(), wakes.size(),
+                    paths.size()));
+
     settle(PROMPT_CYCLES);
     check(ranges.size() == 0 && errs.size() == 0, "unexpected outputs at the end");
     errors += ctx_errors;

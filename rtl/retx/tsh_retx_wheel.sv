@@ -1,0 +1,284 @@
+// RTO wheel of the retransmit manager. 256 buckets of 1 us hold singly linked
+// lists of QPs in a 1,024-entry link RAM, and a link that points to its own QP
+// ends a list. The manager detaches the due bucket and then reads one link per
+// visit, while linking runs here beside its next operation. Both use the same
+// two one-port RAMs, so a walk step waits for a link in progress.
+module tsh_retx_wheel
+  import tsh_pkg::*;
+#(
+  parameter int BUCKETS = 256,
+  parameter int BUCKET_W = 8
+) (
+  input  logic                  i_clk,
+  input  logic                  i_rst_n,
+  input  logic [DEADLINE_W-1:0] i_now_us,
+
+  output logic                  o_clearing,
+  output logic                  o_idle,
+  output logic                  o_bucket_due,
+  output logic [DEADLINE_W-1:0] o_visit_us,
+  input  logic                  i_walk_bucket,
+  input  logic                  i_walk_next,
+  output logic                  o_has_cur,
+  output logic [QP_W-1:0]       o_cur,
+  input  logic                  i_visit_done,
+
+  input  logic                  i_link_valid,
+  output logic                  o_link_ready,
+  input  logic [QP_W-1:0]       i_link_qp,
+  input  logic [BUCKET_W-1:0]   i_link_bucket
+);
+
+  localparam int HEAD_W = QP_W + 1;
+
+  typedef logic [DEADLINE_W-1:0] us_t;
+
+  typedef enum logic [3:0] {
+    W_IDLE,
+    W_CLEAR,
+    W_BUCKET_READ,
+    W_BUCKET_DATA,
+    W_NEXT_READ,
+    W_NEXT_DATA,
+    W_LINK_READ,
+    W_LINK_DATA,
+    W_LINK_NEXT,
+    W_LINK_HEAD
+  } wheel_state_e;
+
+  // a is at or after b in serial order
+  function automatic logic serial_ge(input us_t a, input us_t b);
+    us_t diff;
+    diff = a - b;
+    return !diff[DEADLINE_W-1];
+  endfunction
+
+  wheel_state_e        state_r;
+  wheel_state_e        state_nxt;
+  logic [BUCKET_W-1:0] clear_idx_r;
+  logic                started_r;
+  us_t                 visit_us_r;
+  logic [BUCKET_W-1:0] walk_bucket_r;
+  logic                has_cur_r;
+  logic [QP_W-1:0]     cur_r;
+  logic [QP_W-1:0]     next_r;
+  logic                last_r;
+  logic [QP_W-1:0]     link_qp_r;
+  logic [BUCKET_W-1:0] link_bucket_r;
+  logic [HEAD_W-1:0]   link_head_r;
+  logic                take_link;
+
+  logic                head_en;
+  logic                head_we;
+  logic [BUCKET_W-1:0] head_addr;
+  logic [HEAD_W-1:0]   head_wdata;
+  logic [HEAD_W-1:0]   head_rdata;
+  logic                next_en;
+  logic                next_we;
+  logic [QP_W-1:0]     next_addr;
+  logic [QP_W-1:0]     next_wdata;
+  logic [QP_W-1:0]     next_rdata;
+
+  // Wheel position: the next bucket to detach
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      started_r  <= 1'b0;
+      visit_us_r <= '0;
+    end else if (!started_r) begin
+      started_r  <= 1'b1;
+      visit_us_r <= i_now_us;
+    end else if (i_walk_bucket) begin
+      visit_us_r <= visit_us_r + us_t'(1);
+    end
+  end
+
+  assign o_bucket_due = started_r && serial_ge(i_now_us, visit_us_r);
+  assign o_visit_us   = visit_us_r;
+  assign o_clearing   = (state_r == W_CLEAR);
+  assign o_idle       = (state_r == W_IDLE);
+  assign o_link_ready = (state_r == W_IDLE);
+  assign take_link    = i_link_valid && (state_r == W_IDLE);
+  assign o_has_cur    = has_cur_r;
+  assign o_cur        = cur_r;
+
+  // Sequence
+  always_comb begin
+    state_nxt = state_r;
+    case (state_r)
+      W_IDLE: begin
+        if (take_link) begin
+          state_nxt = W_LINK_READ;
+        end else if (i_walk_bucket) begin
+          state_nxt = W_BUCKET_READ;
+        end else if (i_walk_next) begin
+          state_nxt = W_NEXT_READ;
+        end
+      end
+      W_CLEAR: begin
+        if (clear_idx_r == BUCKET_W'(BUCKETS - 1)) begin
+          state_nxt = W_IDLE;
+        end
+      end
+      W_BUCKET_READ: state_nxt = W_BUCKET_DATA;
+      W_BUCKET_DATA: state_nxt = W_IDLE;
+      W_NEXT_READ:   state_nxt = W_NEXT_DATA;
+      W_NEXT_DATA:   state_nxt = W_IDLE;
+      W_LINK_READ:   state_nxt = W_LINK_DATA;
+      W_LINK_DATA:   state_nxt = W_LINK_NEXT;
+      W_LINK_NEXT:   state_nxt = W_LINK_HEAD;
+      W_LINK_HEAD:   state_nxt = W_IDLE;
+      default:       state_nxt = W_IDLE;
+    endcase
+  end
+
+  // The bucket heads are not reset, so they are cleared once after reset
+  // before the wheel is used.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r     <= W_CLEAR;
+      clear_idx_r <= '0;
+    end else begin
+      state_r <= state_nxt;
+      if (state_r == W_CLEAR) begin
+        clear_idx_r <= clear_idx_r + 1'b1;
+      end
+    end
+  end
+
+  // RAM ports
+  always_comb begin
+    head_en    = 1'b0;
+    head_we    = 1'b0;
+    head_addr  = link_bucket_r;
+    head_wdata = '0;
+    next_en    = 1'b0;
+    next_we    = 1'b0;
+    next_addr  = cur_r;
+    next_wdata = '0;
+    case (state_r)
+      W_CLEAR: begin
+        head_en   = 1'b1;
+        head_we   = 1'b1;
+        head_addr = clear_idx_r;
+      end
+      W_LINK_READ: begin
+        head_en = 1'b1;
+      end
+      W_LINK_NEXT: begin
+        next_en    = 1'b1;
+        next_we    = 1'b1;
+        next_addr  = link_qp_r;
+        next_wdata = link_head_r[QP_W] ? link_head_r[QP_W-1:0] : link_qp_r;
+      end
+      W_LINK_HEAD: begin
+        head_en    = 1'b1;
+        head_we    = 1'b1;
+        head_wdata = {1'b1, link_qp_r};
+      end
+      W_BUCKET_READ: begin
+        head_en   = 1'b1;
+        head_addr = walk_bucket_r;
+      end
+      W_BUCKET_DATA: begin
+        head_en   = 1'b1;
+        head_we   = 1'b1;
+        head_addr = walk_bucket_r;
+      end
+      W_NEXT_READ: begin
+        next_en = 1'b1;
+      end
+      default: ;
+    endcase
+  end
+
+  tsh_ram_sp #(
+    .WIDTH(HEAD_W),
+    .DEPTH(BUCKETS)
+  ) u_heads (
+    .i_clk(i_clk),
+    .i_en(i_rst_n && head_en),
+    .i_we(head_we),
+    .i_addr(head_addr),
+    .i_wdata(head_wdata),
+    .o_rdata(head_rdata)
+  );
+
+  tsh_ram_sp #(
+    .WIDTH(QP_W),
+    .DEPTH(NUM_QP)
+  ) u_links (
+    .i_clk(i_clk),
+    .i_en(i_rst_n && next_en),
+    .i_we(next_we),
+    .i_addr(next_addr),
+    .i_wdata(next_wdata),
+    .o_rdata(next_rdata)
+  );
+
+  // Walk of the detached list
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      has_cur_r <= 1'b0;
+      last_r    <= 1'b0;
+    end else begin
+      if (i_walk_bucket) begin
+        walk_bucket_r <= visit_us_r[BUCKET_W-1:0];
+      end
+      if (state_r == W_BUCKET_DATA) begin
+        has_cur_r <= head_rdata[QP_W];
+        cur_r     <= head_rdata[QP_W-1:0];
+      end
+      if (state_r == W_NEXT_DATA) begin
+        next_r <= next_rdata;
+        last_r <= (next_rdata == cur_r);
+      end
+      if (i_visit_done) begin
+        has_cur_r <= !last_r;
+        cur_r     <= next_r;
+      end
+    end
+  end
+
+  // Link request
+  always_ff @(posedge i_clk) begin
+    if (take_link) begin
+      link_qp_r     <= i_link_qp;
+      link_bucket_r <= i_link_bucket;
+    end
+    if (state_r == W_LINK_DATA) begin
+      link_head_r <= head_rdata;
+    end
+  end
+
+  // Assertions
+  logic [NUM_QP-1:0] linked_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      linked_r <= '0;
+    end else begin
+      if (state_r == W_LINK_HEAD) begin
+        linked_r[link_qp_r] <= 1'b1;
+      end
+      if (state_r == W_NEXT_DATA) begin
+        linked_r[cur_r] <= 1'b0;
+      end
+    end
+  end
+
+  a_linked_once : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == W_LINK_HEAD) |-> !linked_r[link_qp_r]);
+
+  a_walk_when_idle : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_walk_bucket || i_walk_next) |-> (state_r == W_IDLE) && !i_link_valid);
+
+  a_walk_one_command : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(i_walk_bucket && i_walk_next));
+
+  a_bucket_needs_empty_walk : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_walk_bucket |-> !has_cur_r && o_bucket_due);
+
+  a_next_needs_current : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_walk_next |-> has_cur_r);
+
+endmodule
