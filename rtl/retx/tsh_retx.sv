@@ -60,8 +60,6 @@ module tsh_retx
 
   typedef enum logic [3:0] {
     ST_IDLE,
-    ST_PREP_1,
-    ST_PREP_2,
     ST_REQ,
     ST_WAIT,
     ST_DEC_0,
@@ -76,6 +74,9 @@ module tsh_retx
   fsm_e              state_nxt;
   retx_op_e          op_r;
   rx_ctrl_t          ctrl_r;
+  logic              ctrl_high_any_r;
+  logic [7:0]        ctrl_high_r;
+  logic [7:0]        ctrl_low_r;
   logic [QP_W-1:0]   op_qp_r;
   logic [3:0]        lock_age_r;
 
@@ -137,6 +138,13 @@ module tsh_retx
   logic              wr_valid;
   logic              wr_fire;
 
+  // ACK intake
+  logic              intake_valid_r;
+  rx_ctrl_t          intake_r;
+  logic [1:0]        intake_wait_r;
+  logic              intake_ready;
+  logic              intake_load;
+
   // SACK
   logic              high_any;
   logic [7:0]        high;
@@ -157,7 +165,7 @@ module tsh_retx
   assign range_room       = range_push_ready;
   assign space_ok         = (state_r == ST_IDLE) && i_rst_n && !wheel_clearing && free_push_ready
                             && wake_push_ready && path_push_ready && err_push_ready;
-  assign take_ctrl        = space_ok && range_room && i_ctrl_valid && !sack_busy;
+  assign take_ctrl        = space_ok && range_room && intake_ready && !(sack_busy && high_any);
   assign take_arm         = space_ok && !take_ctrl && i_arm_valid;
   assign take_walk_next   = space_ok && !take_ctrl && !take_arm && wheel_idle && walk_has_cur
                             && !held_valid_r;
@@ -166,14 +174,47 @@ module tsh_retx
   assign idle_free        = (state_r == ST_IDLE) && i_rst_n && !wheel_clearing && !take_ctrl && !take_arm && !take_walk_next
                             && !take_walk_bucket;
 
-  assign o_ctrl_ready = take_ctrl;
+  assign o_ctrl_ready = i_rst_n && (!intake_valid_r || take_ctrl);
   assign o_arm_ready  = take_arm;
+
+  // ACK intake. The bitmap search takes two cycles, so it runs here while
+  // the previous operation is still going, and the ACK starts its context
+  // request as soon as it is taken. The search result is kept with the ACK,
+  // because the next one enters the intake behind it.
+  assign intake_ready = intake_valid_r && (intake_wait_r == '0);
+  assign intake_load  = i_ctrl_valid && o_ctrl_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      intake_valid_r <= 1'b0;
+      intake_wait_r  <= '0;
+    end else if (intake_load) begin
+      intake_valid_r <= 1'b1;
+      intake_wait_r  <= 2'd2;
+    end else begin
+      if (take_ctrl) begin
+        intake_valid_r <= 1'b0;
+      end
+      if (intake_wait_r != '0) begin
+        intake_wait_r <= intake_wait_r - 2'd1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (intake_load) begin
+      intake_r <= i_ctrl;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (take_ctrl) begin
       op_r    <= DO_CTRL;
-      ctrl_r  <= i_ctrl;
-      op_qp_r <= i_ctrl.qp;
+      ctrl_r  <= intake_r;
+      op_qp_r <= intake_r.qp;
+      ctrl_high_any_r <= high_any;
+      ctrl_high_r     <= high;
+      ctrl_low_r      <= low;
     end else if (take_arm) begin
       op_r    <= DO_ARM;
       op_qp_r <= i_arm_qp;
@@ -193,7 +234,7 @@ module tsh_retx
     case (state_r)
       ST_IDLE: begin
         if (take_ctrl) begin
-          state_nxt = ST_PREP_1;
+          state_nxt = ST_REQ;
         end else if (take_arm) begin
           state_nxt = ST_REQ;
         end else if (take_walk_next) begin
@@ -202,8 +243,6 @@ module tsh_retx
           state_nxt = ST_WALK;
         end
       end
-      ST_PREP_1: state_nxt = ST_PREP_2;
-      ST_PREP_2: state_nxt = ST_REQ;
       ST_REQ: begin
         if (req_fire) begin
           state_nxt = ST_WAIT;
@@ -287,9 +326,9 @@ module tsh_retx
     .i_op(op_r),
     .i_qp(op_qp_r),
     .i_ctrl(ctrl_r),
-    .i_high_any(high_any),
-    .i_high(high),
-    .i_low(low),
+    .i_high_any(ctrl_high_any_r),
+    .i_high(ctrl_high_r),
+    .i_low(ctrl_low_r),
     .i_range_room(range_room),
     .i_visit_us(visit_us),
     .i_rsp_take((state_r == ST_WAIT) && i_ctx_rsp_valid),
@@ -332,7 +371,7 @@ module tsh_retx
   tsh_retx_sack u_sack (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
-    .i_high_bitmap(ctrl_r.bitmap),
+    .i_high_bitmap(intake_r.bitmap),
     .o_high_any(high_any),
     .o_high(high),
     .o_low(low),
@@ -517,6 +556,11 @@ module tsh_retx
 
   a_rsp_expected : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_ctx_rsp_valid |-> (state_r == ST_WAIT));
+
+  // A link finishes within 4 cycles and the next write-back comes at least 6
+  // cycles after the one that started it.
+  a_link_free_at_write : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((state_r == ST_WRITE) && link_r) |-> link_ready);
 
   a_range_room : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     range_push |-> range_push_ready);

@@ -85,7 +85,9 @@ module tb_ctx_model
         end
       end
 
-      if (locked) begin
+      // The limit runs to the write-back being presented. The wait for
+      // wr_open after that is this model's own backpressure.
+      if (locked && !i_wr_valid) begin
         lock_age <= lock_age + 1;
         if (lock_age > LOCK_LIMIT) begin
           $error("ctx model: lock on QP %0d held for more than %0d cycles", locked_qp, LOCK_LIMIT);
