@@ -250,6 +250,14 @@ package tsh_pkg;
     DO_VISIT
   } retx_op_e;
 
+  // Where the retransmit manager links a QP: a wheel bucket, the paused list
+  // of its priority, or the list of visits waiting for range queue room
+  typedef enum logic [1:0] {
+    LINK_BUCKET,
+    LINK_PAUSED,
+    LINK_WAIT
+  } retx_link_e;
+
   // Path manager and rate control
   typedef struct packed {
     logic [PATH_W-1:0] path_idx;

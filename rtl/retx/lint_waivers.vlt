@@ -13,3 +13,5 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/retx/tsh_retx_decide.sv" -match "*'i_ctr
 // The decision reads only the groups that loss recovery depends on.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/retx/tsh_retx_decide.sv" -match "*'c'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/retx/tsh_retx_expiry.sv" -match "*'c'*"
+// The test plan's cover point reads range_wait through its bind.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/retx/tsh_retx.sv" -match "*'range_wait'*"

@@ -84,11 +84,14 @@ module tsh_retx
   logic              wheel_clearing;
   logic              wheel_idle;
   logic              bucket_due;
+  logic              paused_ready;
+  logic              wait_valid;
   logic [DEADLINE_W-1:0] visit_us;
   logic              walk_has_cur;
   logic [QP_W-1:0]   walk_cur;
   logic              link_ready;
   logic              visit_done;
+  logic              range_wait;
 
   // Write-back and outputs
   ctx_wr_t           wr_r;
@@ -106,6 +109,8 @@ module tsh_retx
   path_event_t       path_r;
   err_req_t          err_r;
   logic [BUCKET_W-1:0] link_bucket_r;
+  retx_link_e        link_list_r;
+  logic [2:0]        link_prio_r;
   logic [8:0]        sack_start_r;
   logic [7:0]        sack_end_r;
   logic [PATH_W-1:0] sack_path_r;
@@ -133,6 +138,10 @@ module tsh_retx
   logic              take_arm;
   logic              take_walk_next;
   logic              take_walk_bucket;
+  logic              take_walk_paused;
+  logic              take_walk_wait;
+  logic              walk_start_ok;
+  logic              wait_poke_r;
   logic              idle_free;
   logic              req_fire;
   logic              wr_valid;
@@ -169,10 +178,29 @@ module tsh_retx
   assign take_arm         = space_ok && !take_ctrl && i_arm_valid;
   assign take_walk_next   = space_ok && !take_ctrl && !take_arm && wheel_idle && walk_has_cur
                             && !held_valid_r;
-  assign take_walk_bucket = space_ok && !take_ctrl && !take_arm && wheel_idle && !walk_has_cur
-                            && bucket_due && !held_valid_r;
-  assign idle_free        = (state_r == ST_IDLE) && i_rst_n && !wheel_clearing && !take_ctrl && !take_arm && !take_walk_next
-                            && !take_walk_bucket;
+
+  // A new detached list: paused lists whose pause has ended, then one QP of
+  // the wait list when the range queue has room, then the due bucket
+  assign walk_start_ok    = space_ok && !take_ctrl && !take_arm && wheel_idle && !walk_has_cur
+                            && !held_valid_r;
+  assign take_walk_paused = walk_start_ok && paused_ready;
+  assign take_walk_wait   = walk_start_ok && !paused_ready && wait_valid && (range_room || wait_poke_r);
+  assign take_walk_bucket = walk_start_ok && !paused_ready && !(wait_valid && (range_room || wait_poke_r))
+                            && bucket_due;
+
+  // While the queue stays full, the head of the wait list is still visited
+  // once per bucket, so a wait that passes half an RTO ends.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wait_poke_r <= 1'b0;
+    end else if (take_walk_wait) begin
+      wait_poke_r <= 1'b0;
+    end else if (take_walk_bucket) begin
+      wait_poke_r <= 1'b1;
+    end
+  end
+  assign idle_free        = (state_r == ST_IDLE) && i_rst_n && !wheel_clearing && !take_ctrl && !take_arm
+                            && !take_walk_next && !take_walk_bucket && !take_walk_paused && !take_walk_wait;
 
   assign o_ctrl_ready = i_rst_n && (!intake_valid_r || take_ctrl);
   assign o_arm_ready  = take_arm;
@@ -239,7 +267,7 @@ module tsh_retx
           state_nxt = ST_REQ;
         end else if (take_walk_next) begin
           state_nxt = ST_NEXT;
-        end else if (take_walk_bucket) begin
+        end else if (take_walk_bucket || take_walk_paused || take_walk_wait) begin
           state_nxt = ST_WALK;
         end
       end
@@ -291,6 +319,7 @@ module tsh_retx
 
   // RTO wheel
   assign visit_done = wr_fire && (op_r == DO_VISIT);
+  assign range_wait = visit_done && link_r && (link_list_r == LINK_WAIT);
 
   tsh_retx_wheel #(
     .BUCKETS(BUCKETS),
@@ -299,11 +328,16 @@ module tsh_retx
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
     .i_now_us(i_time[DEADLINE_W+2:3]),
+    .i_xoff(i_xoff),
     .o_clearing(wheel_clearing),
     .o_idle(wheel_idle),
     .o_bucket_due(bucket_due),
+    .o_paused_ready(paused_ready),
+    .o_wait_valid(wait_valid),
     .o_visit_us(visit_us),
     .i_walk_bucket(take_walk_bucket),
+    .i_walk_paused(take_walk_paused),
+    .i_walk_wait(take_walk_wait),
     .i_walk_next(take_walk_next),
     .o_has_cur(walk_has_cur),
     .o_cur(walk_cur),
@@ -311,6 +345,8 @@ module tsh_retx
     .i_link_valid(wr_fire && link_r),
     .o_link_ready(link_ready),
     .i_link_qp(op_qp_r),
+    .i_link_list(link_list_r),
+    .i_link_prio(link_prio_r),
     .i_link_bucket(link_bucket_r)
   );
 
@@ -351,6 +387,8 @@ module tsh_retx
     .o_path(path_r),
     .o_err(err_r),
     .o_link_bucket(link_bucket_r),
+    .o_link_list(link_list_r),
+    .o_link_prio(link_prio_r),
     .o_sack_start(sack_start_r),
     .o_sack_end(sack_end_r),
     .o_sack_path(sack_path_r)

@@ -45,6 +45,8 @@ module tsh_retx_decide
   output path_event_t           o_path,
   output err_req_t              o_err,
   output logic [BUCKET_W-1:0]   o_link_bucket,
+  output retx_link_e            o_link_list,
+  output logic [2:0]            o_link_prio,
   output logic [8:0]            o_sack_start,
   output logic [7:0]            o_sack_end,
   output logic [PATH_W-1:0]     o_sack_path
@@ -117,6 +119,9 @@ module tsh_retx_decide
   us_t             p_now_rto;
   us_t             p_now_rnr;
   us_t             p_deadline_rto;
+  us_t             p_half_rto_ahead;
+  logic            p_defer_ok;
+  logic [PSN_W-1:0] p_mark_lo;
   us_t             now_lead_r;
   us_t             now_migrate_r;
 
@@ -172,8 +177,17 @@ module tsh_retx_decide
       p_now_rto      <= now_us + us_t'(c_r.cfg.rto_us);
       p_now_rnr      <= now_us + rnr_us;
       p_deadline_rto <= c_r.retx.rto_deadline + us_t'(c_r.cfg.rto_us);
+      p_half_rto_ahead <= now_us + (us_t'(c_r.cfg.rto_us) >> 1);
+      p_defer_ok     <= serial_ge(c_r.retx.rto_deadline + (us_t'(c_r.cfg.rto_us) >> 1), now_us);
+      p_mark_lo      <= c_r.retx.acked_psn + PSN_W'(c_r.retx.mark_offset);
     end
   end
+
+  // A late expiry keeps the next deadline only while it is half an RTO ahead,
+  // so the late resend can be answered before the next expiry
+  us_t             next_deadline;
+
+  assign next_deadline = serial_ge(p_deadline_rto, p_half_rto_ahead) ? p_deadline_rto : p_now_rto;
 
   // D2
   ctx_retx_t       new_retx;
@@ -184,6 +198,7 @@ module tsh_retx_decide
   logic            res_path;
   logic            res_err;
   logic            res_link;
+  retx_link_e      res_link_list;
   logic            res_expiry;
   logic            res_sack;
   logic            res_migrate;
@@ -200,6 +215,7 @@ module tsh_retx_decide
   ctx_retx_t       ex_retx;
   us_t             ex_deadline;
   logic            ex_link;
+  retx_link_e      ex_link_list;
   logic            ex_expiry;
   logic            ex_range;
   loss_range_t     ex_range_data;
@@ -216,13 +232,18 @@ module tsh_retx_decide
     .i_blocked(p_blocked),
     .i_paused(xoff_r[c_r.cfg.prio]),
     .i_resend_lo(p_resend_lo),
+    .i_mark_lo(p_mark_lo),
+    .i_range_room(i_range_room),
+    .i_defer_ok(p_defer_ok),
     .i_next_m1(p_next_m1),
     .i_now_rto(p_now_rto),
-    .i_deadline_rto(p_deadline_rto),
+    .i_deadline_rto(next_deadline),
+    .i_deadline_grid(p_deadline_rto),
     .i_young_deadline(p_young_deadline),
     .o_retx(ex_retx),
     .o_deadline(ex_deadline),
     .o_link(ex_link),
+    .o_link_list(ex_link_list),
     .o_expiry(ex_expiry),
     .o_range(ex_range),
     .o_range_data(ex_range_data),
@@ -269,6 +290,7 @@ module tsh_retx_decide
     res_path       = 1'b0;
     res_err        = 1'b0;
     res_link       = 1'b0;
+    res_link_list  = LINK_BUCKET;
     res_expiry     = 1'b0;
     res_sack       = 1'b0;
     res_migrate    = 1'b0;
@@ -355,7 +377,8 @@ module tsh_retx_decide
 
         res_path = (i_ctrl.opcode == OP_ACK);
         res_path_data.ecn_echo = i_ctrl.ecn_echo;
-        res_path_data.progress = advanced;
+        // An answered probe shows the path works, as progress does
+        res_path_data.progress = advanced || (p_accepted && c.retx.probe_pending);
 
         if (i_ctrl.opcode == OP_NAK) begin
           case (i_ctrl.syndrome)
@@ -433,6 +456,7 @@ module tsh_retx_decide
         deadline    = ex_deadline;
         res_range   = ex_range;
         res_link    = ex_link;
+        res_link_list = ex_link_list;
         res_expiry  = ex_expiry;
         res_path    = ex_retry_exceeded;
         res_migrate = ex_retry_exceeded;
@@ -448,16 +472,6 @@ module tsh_retx_decide
     new_retx.rto_deadline = deadline;
     res_deadline     = deadline;
     res_migrate_lead = (new_retx.retry_count == c.cfg.retry_limit);
-
-    // A visit that finds the range queue full still counts its expiry and
-    // moves the deadline, so the way to a migration keeps its pace, but its
-    // resend is dropped and the mark stays where it was. The queue only
-    // drains while an operation runs, so room seen here is still there at
-    // the push.
-    if ((i_op == DO_VISIT) && res_range && !res_migrate && !i_range_room) begin
-      res_range = 1'b0;
-      new_retx.mark_offset = c.retx.mark_offset;
-    end
 
     // The retransmit fields are written for every live QP; a stale or
     // dead visit still clears on_wheel so the QP is not linked twice.
@@ -502,6 +516,8 @@ module tsh_retx_decide
   err_req_t        d_err_data;
   us_t             d_deadline;
   logic            d_migrate_lead;
+  retx_link_e      d_link_list;
+  logic [2:0]      d_link_prio;
   logic [8:0]      d_sack_start;
   logic [PATH_W-1:0] d_path_idx;
   logic [PSN_W-1:0] d_acked_m1;
@@ -541,6 +557,8 @@ module tsh_retx_decide
       d_err_data     <= res_err_data;
       d_deadline     <= res_deadline;
       d_migrate_lead <= res_migrate_lead;
+      d_link_list    <= res_link_list;
+      d_link_prio    <= c_r.cfg.prio;
       d_sack_start   <= res_sack_start;
       d_path_idx     <= c_r.path.path_idx;
       d_acked_m1     <= p_acked_m1;
@@ -598,6 +616,8 @@ module tsh_retx_decide
       o_path           <= d_path_data;
       o_err            <= d_err_data;
       o_link_bucket    <= target[BUCKET_W-1:0];
+      o_link_list      <= d_link_list;
+      o_link_prio      <= d_link_prio;
       o_sack_start     <= d_sack_start;
       o_sack_end       <= i_high;
       if (d_sack) begin

@@ -2,7 +2,8 @@
 // the locked context and the D1 sums it picks the first rule that fits:
 // resend the old PSNs that are not known received, probe for a fresh ACK,
 // hold young PSNs, probe for credit or leave the wheel. It also decides when
-// the QP is only linked again and when the visit migrates.
+// the QP is only linked again, parked for a pause or a full range queue, and
+// when the visit migrates.
 module tsh_retx_expiry
   import tsh_pkg::*;
 (
@@ -14,14 +15,19 @@ module tsh_retx_expiry
   input  logic                  i_blocked,
   input  logic                  i_paused,
   input  logic [PSN_W-1:0]      i_resend_lo,
+  input  logic [PSN_W-1:0]      i_mark_lo,
+  input  logic                  i_range_room,
+  input  logic                  i_defer_ok,
   input  logic [PSN_W-1:0]      i_next_m1,
   input  logic [DEADLINE_W-1:0] i_now_rto,
   input  logic [DEADLINE_W-1:0] i_deadline_rto,
+  input  logic [DEADLINE_W-1:0] i_deadline_grid,
   input  logic [DEADLINE_W-1:0] i_young_deadline,
 
   output ctx_retx_t             o_retx,
   output logic [DEADLINE_W-1:0] o_deadline,
   output logic                  o_link,
+  output retx_link_e            o_link_list,
   output logic                  o_expiry,
   output logic                  o_range,
   output loss_range_t           o_range_data,
@@ -46,6 +52,8 @@ module tsh_retx_expiry
     logic [8:0] resend_cap;
     logic [8:0] go_back_end;
     logic       all_young;
+    logic       from_mark;
+    logic [8:0] resend_start;
     logic       count_retry;
     logic [3:0] retry_next;
     logic       live;
@@ -63,6 +71,7 @@ module tsh_retx_expiry
     o_retx           = c.retx;
     o_deadline       = c.retx.rto_deadline;
     o_link           = 1'b0;
+    o_link_list      = LINK_BUCKET;
     o_expiry         = 1'b0;
     o_range          = 1'b0;
     o_range_data     = '0;
@@ -94,11 +103,19 @@ module tsh_retx_expiry
     if (c.retx.retry_count != '0) begin
       go_back_end = min9(outstanding, resend_cap);
     end
-    all_young      = (epsn_off != outstanding) && (epsn_off >= old_end);
+    all_young      = (old_end == '0);
+
+    // The first expiry after an advancing ACK leaves out what SACK recovery
+    // has resent since, which lies below the mark.
+    from_mark      = (c.retx.retry_count == '0) && !c.cfg.gbn && (c.retx.mark_offset > epsn_off);
+    resend_start   = from_mark ? c.retx.mark_offset : epsn_off;
 
     if (!c.retx.on_wheel) begin
       // Stale link: nothing to do
     end else if (!live) begin
+      o_retx.on_wheel = 1'b0;
+    end else if ((outstanding == '0) && !blocked && !c.retx.rnr_wait) begin
+      // Nothing left to time, due or not
       o_retx.on_wheel = 1'b0;
     end else if (!i_due) begin
       o_link = 1'b1;
@@ -112,27 +129,30 @@ module tsh_retx_expiry
       end
       o_deadline = i_now_rto;
       o_link     = 1'b1;
-    end else if (((outstanding != '0) || blocked) && i_paused
-                 && (c.retx.retry_count != c.cfg.retry_limit)) begin
-      // Paused priority: the expiry only re-arms, with no retry counted,
-      // because nothing of this QP could have left. The migrating expiry
-      // goes on, and its resend waits in the scheduler like any other.
-      o_link     = 1'b1;
-      o_deadline = i_deadline_rto;
-    end else if ((outstanding != '0) || blocked) begin
+    end else if (i_paused && (c.retx.retry_count != c.cfg.retry_limit)) begin
+      // Paused priority: the QP waits on its paused list, unchanged, and takes
+      // this expiry at XON. The migrating expiry goes on, and its resend waits
+      // in the scheduler like any other.
+      o_link      = 1'b1;
+      o_link_list = LINK_PAUSED;
+    end else begin
       o_expiry   = 1'b1;
       o_link     = 1'b1;
       o_deadline = i_deadline_rto;
       if (outstanding == '0) begin
-        // Credit probe, a retry only while the last one is unanswered
+        // Credit probe, a retry only while the last one is unanswered. The
+        // deadline restarts here, so the fifth expiry of a blocked QP still
+        // comes within four RTOs of its first unanswered probe.
         o_range = 1'b1;
         o_range_data.probe  = 1'b1;
         o_range_data.psn_lo = c.sched.next_psn;
         o_range_data.psn_hi = c.sched.next_psn;
+        o_deadline = i_now_rto;
         count_retry = c.retx.probe_pending;
         o_retx.probe_pending = 1'b1;
-      end else if (epsn_off == outstanding) begin
-        // Everything received, ackPSN behind: ask for a fresh ACK
+      end else if ((epsn_off == outstanding) || ((epsn_off >= old_end) && !all_young)) begin
+        // Everything that could be lost has arrived, ackPSN behind: ask for a
+        // fresh ACK
         o_range = 1'b1;
         o_range_data.probe  = 1'b1;
         o_range_data.psn_lo = c.sched.next_psn;
@@ -159,9 +179,16 @@ module tsh_retx_expiry
           resend_end = resend_cap;
         end
         o_range = 1'b1;
-        o_range_data.psn_lo = i_resend_lo;
+        o_range_data.psn_lo = from_mark ? i_mark_lo : i_resend_lo;
         o_hi_add = 1'b1;
-        if (c.cfg.gbn) begin
+        if (from_mark && (resend_start >= resend_end)) begin
+          // SACK has resent all of it: a probe asks for a fresh ACK
+          o_hi_add = 1'b0;
+          o_range_data.probe  = 1'b1;
+          o_range_data.psn_lo = c.sched.next_psn;
+          o_range_data.psn_hi = c.sched.next_psn;
+          o_retx.probe_pending = 1'b1;
+        end else if (c.cfg.gbn) begin
           o_range_data.go_back = 1'b1;
           o_hi_offset = go_back_end;
           o_retx.mark_offset = outstanding;
@@ -198,8 +225,27 @@ module tsh_retx_expiry
           o_retx.catch_up         = (outstanding != 9'd1);
         end
       end
-    end else begin
-      o_retx.on_wheel = 1'b0;
+    end
+
+    // A full range queue: the visit waits on the wait list, unchanged, for
+    // up to half an RTO past its deadline. Later it counts its retry without
+    // the resend, so a dying path keeps the pace of its expiries. The queue
+    // drains but only fills while an operation runs, so room seen here is
+    // still there at the push.
+    if (o_range && !o_retry_exceeded && !i_range_room) begin
+      if (i_defer_ok) begin
+        o_retx      = c.retx;
+        o_deadline  = c.retx.rto_deadline;
+        o_expiry    = 1'b0;
+        o_range     = 1'b0;
+        o_hi_add    = 1'b0;
+        o_link_list = LINK_WAIT;
+      end else begin
+        o_range    = 1'b0;
+        o_deadline = i_deadline_grid;
+        o_retx.mark_offset   = c.retx.mark_offset;
+        o_retx.probe_pending = c.retx.probe_pending;
+      end
     end
   end
 

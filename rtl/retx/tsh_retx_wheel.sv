@@ -1,8 +1,10 @@
 // RTO wheel of the retransmit manager. 256 buckets of 1 us hold singly linked
 // lists of QPs in a 1,024-entry link RAM, and a link that points to its own QP
-// ends a list. The manager detaches the due bucket and then reads one link per
-// visit, while linking runs here beside its next operation. Both use the same
-// two one-port RAMs, so a walk step waits for a link in progress.
+// ends a list. Eight paused lists (one per priority) and a wait list for
+// visits that found the range queue full are FIFOs in the same link RAM, with
+// head and tail registers. The manager takes a due bucket or a paused list
+// whole and the wait list one QP at a time, then reads one link per visit,
+// while linking runs here beside its next operation.
 module tsh_retx_wheel
   import tsh_pkg::*;
 #(
@@ -12,12 +14,17 @@ module tsh_retx_wheel
   input  logic                  i_clk,
   input  logic                  i_rst_n,
   input  logic [DEADLINE_W-1:0] i_now_us,
+  input  logic [NUM_PRIO-1:0]   i_xoff,
 
   output logic                  o_clearing,
   output logic                  o_idle,
   output logic                  o_bucket_due,
+  output logic                  o_paused_ready,
+  output logic                  o_wait_valid,
   output logic [DEADLINE_W-1:0] o_visit_us,
   input  logic                  i_walk_bucket,
+  input  logic                  i_walk_paused,
+  input  logic                  i_walk_wait,
   input  logic                  i_walk_next,
   output logic                  o_has_cur,
   output logic [QP_W-1:0]       o_cur,
@@ -26,10 +33,15 @@ module tsh_retx_wheel
   input  logic                  i_link_valid,
   output logic                  o_link_ready,
   input  logic [QP_W-1:0]       i_link_qp,
+  input  retx_link_e            i_link_list,
+  input  logic [2:0]            i_link_prio,
   input  logic [BUCKET_W-1:0]   i_link_bucket
 );
 
   localparam int HEAD_W = QP_W + 1;
+  localparam int LISTS = NUM_PRIO + 1;
+  localparam int LIST_W = $clog2(LISTS);
+  localparam int WAIT_LIST = NUM_PRIO;
 
   typedef logic [DEADLINE_W-1:0] us_t;
 
@@ -38,12 +50,16 @@ module tsh_retx_wheel
     W_CLEAR,
     W_BUCKET_READ,
     W_BUCKET_DATA,
+    W_WAIT_READ,
+    W_WAIT_DATA,
     W_NEXT_READ,
     W_NEXT_DATA,
     W_LINK_READ,
     W_LINK_DATA,
     W_LINK_NEXT,
-    W_LINK_HEAD
+    W_LINK_HEAD,
+    W_LIST_TAIL,
+    W_LIST_END
   } wheel_state_e;
 
   // a is at or after b in serial order
@@ -63,10 +79,21 @@ module tsh_retx_wheel
   logic [QP_W-1:0]     cur_r;
   logic [QP_W-1:0]     next_r;
   logic                last_r;
+  logic                single_r;
   logic [QP_W-1:0]     link_qp_r;
   logic [BUCKET_W-1:0] link_bucket_r;
   logic [HEAD_W-1:0]   link_head_r;
+  logic [LIST_W-1:0]   link_list_r;
   logic                take_link;
+  logic                take_link_bucket;
+  logic [LIST_W-1:0]   link_list_idx;
+
+  // Lists
+  logic [LISTS-1:0]            list_valid_r;
+  logic [LISTS-1:0][QP_W-1:0]  list_head_r;
+  logic [LISTS-1:0][QP_W-1:0]  list_tail_r;
+  logic [NUM_PRIO-1:0]         paused_ready;
+  logic [LIST_W-1:0]           paused_pick;
 
   logic                head_en;
   logic                head_we;
@@ -92,24 +119,43 @@ module tsh_retx_wheel
     end
   end
 
-  assign o_bucket_due = started_r && serial_ge(i_now_us, visit_us_r);
-  assign o_visit_us   = visit_us_r;
-  assign o_clearing   = (state_r == W_CLEAR);
-  assign o_idle       = (state_r == W_IDLE);
-  assign o_link_ready = (state_r == W_IDLE);
-  assign take_link    = i_link_valid && (state_r == W_IDLE);
-  assign o_has_cur    = has_cur_r;
-  assign o_cur        = cur_r;
+  // A paused list is ready once its priority is no longer paused
+  always_comb begin
+    paused_ready = list_valid_r[NUM_PRIO-1:0] & ~i_xoff;
+    paused_pick  = '0;
+    for (int p = NUM_PRIO - 1; p >= 0; p--) begin
+      if (paused_ready[p]) begin
+        paused_pick = LIST_W'(p);
+      end
+    end
+  end
+
+  assign o_bucket_due     = started_r && serial_ge(i_now_us, visit_us_r);
+  assign o_paused_ready   = (paused_ready != '0);
+  assign o_wait_valid     = list_valid_r[WAIT_LIST];
+  assign o_visit_us       = visit_us_r;
+  assign o_clearing       = (state_r == W_CLEAR);
+  assign o_idle           = (state_r == W_IDLE);
+  assign o_link_ready     = (state_r == W_IDLE);
+  assign take_link        = i_link_valid && (state_r == W_IDLE);
+  assign take_link_bucket = take_link && (i_link_list == LINK_BUCKET);
+  assign link_list_idx    = (i_link_list == LINK_WAIT) ? LIST_W'(WAIT_LIST) : LIST_W'(i_link_prio);
+  assign o_has_cur        = has_cur_r;
+  assign o_cur            = cur_r;
 
   // Sequence
   always_comb begin
     state_nxt = state_r;
     case (state_r)
       W_IDLE: begin
-        if (take_link) begin
+        if (take_link_bucket) begin
           state_nxt = W_LINK_READ;
+        end else if (take_link) begin
+          state_nxt = list_valid_r[link_list_idx] ? W_LIST_TAIL : W_LIST_END;
         end else if (i_walk_bucket) begin
           state_nxt = W_BUCKET_READ;
+        end else if (i_walk_wait) begin
+          state_nxt = W_WAIT_READ;
         end else if (i_walk_next) begin
           state_nxt = W_NEXT_READ;
         end
@@ -121,12 +167,16 @@ module tsh_retx_wheel
       end
       W_BUCKET_READ: state_nxt = W_BUCKET_DATA;
       W_BUCKET_DATA: state_nxt = W_IDLE;
+      W_WAIT_READ:   state_nxt = W_WAIT_DATA;
+      W_WAIT_DATA:   state_nxt = W_IDLE;
       W_NEXT_READ:   state_nxt = W_NEXT_DATA;
       W_NEXT_DATA:   state_nxt = W_IDLE;
       W_LINK_READ:   state_nxt = W_LINK_DATA;
       W_LINK_DATA:   state_nxt = W_LINK_NEXT;
       W_LINK_NEXT:   state_nxt = W_LINK_HEAD;
       W_LINK_HEAD:   state_nxt = W_IDLE;
+      W_LIST_TAIL:   state_nxt = W_LIST_END;
+      W_LIST_END:    state_nxt = W_IDLE;
       default:       state_nxt = W_IDLE;
     endcase
   end
@@ -175,6 +225,18 @@ module tsh_retx_wheel
         head_we    = 1'b1;
         head_wdata = {1'b1, link_qp_r};
       end
+      W_LIST_TAIL: begin
+        next_en    = 1'b1;
+        next_we    = 1'b1;
+        next_addr  = list_tail_r[link_list_r];
+        next_wdata = link_qp_r;
+      end
+      W_LIST_END: begin
+        next_en    = 1'b1;
+        next_we    = 1'b1;
+        next_addr  = link_qp_r;
+        next_wdata = link_qp_r;
+      end
       W_BUCKET_READ: begin
         head_en   = 1'b1;
         head_addr = walk_bucket_r;
@@ -183,6 +245,10 @@ module tsh_retx_wheel
         head_en   = 1'b1;
         head_we   = 1'b1;
         head_addr = walk_bucket_r;
+      end
+      W_WAIT_READ: begin
+        next_en   = 1'b1;
+        next_addr = list_head_r[WAIT_LIST];
       end
       W_NEXT_READ: begin
         next_en = 1'b1;
@@ -215,11 +281,13 @@ module tsh_retx_wheel
     .o_rdata(next_rdata)
   );
 
-  // Walk of the detached list
+  // Walk of the detached list. A QP taken from the wait list is visited on
+  // its own, so its link, which still points into the wait list, ends it.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       has_cur_r <= 1'b0;
       last_r    <= 1'b0;
+      single_r  <= 1'b0;
     end else begin
       if (i_walk_bucket) begin
         walk_bucket_r <= visit_us_r[BUCKET_W-1:0];
@@ -228,13 +296,47 @@ module tsh_retx_wheel
         has_cur_r <= head_rdata[QP_W];
         cur_r     <= head_rdata[QP_W-1:0];
       end
+      if (i_walk_paused) begin
+        has_cur_r <= 1'b1;
+        cur_r     <= list_head_r[paused_pick];
+      end
+      if (state_r == W_WAIT_DATA) begin
+        has_cur_r <= 1'b1;
+        cur_r     <= list_head_r[WAIT_LIST];
+        single_r  <= 1'b1;
+      end
       if (state_r == W_NEXT_DATA) begin
-        next_r <= next_rdata;
-        last_r <= (next_rdata == cur_r);
+        next_r   <= next_rdata;
+        last_r   <= single_r || (next_rdata == cur_r);
+        single_r <= 1'b0;
       end
       if (i_visit_done) begin
         has_cur_r <= !last_r;
         cur_r     <= next_r;
+      end
+    end
+  end
+
+  // List heads and tails
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      list_valid_r <= '0;
+    end else begin
+      if (i_walk_paused) begin
+        list_valid_r[paused_pick] <= 1'b0;
+      end
+      if (state_r == W_WAIT_DATA) begin
+        if (next_rdata == list_head_r[WAIT_LIST]) begin
+          list_valid_r[WAIT_LIST] <= 1'b0;
+        end
+        list_head_r[WAIT_LIST] <= next_rdata;
+      end
+      if (state_r == W_LIST_END) begin
+        list_valid_r[link_list_r] <= 1'b1;
+        list_tail_r[link_list_r]  <= link_qp_r;
+        if (!list_valid_r[link_list_r]) begin
+          list_head_r[link_list_r] <= link_qp_r;
+        end
       end
     end
   end
@@ -244,6 +346,7 @@ module tsh_retx_wheel
     if (take_link) begin
       link_qp_r     <= i_link_qp;
       link_bucket_r <= i_link_bucket;
+      link_list_r   <= link_list_idx;
     end
     if (state_r == W_LINK_DATA) begin
       link_head_r <= head_rdata;
@@ -257,7 +360,7 @@ module tsh_retx_wheel
     if (!i_rst_n) begin
       linked_r <= '0;
     end else begin
-      if (state_r == W_LINK_HEAD) begin
+      if ((state_r == W_LINK_HEAD) || (state_r == W_LIST_END)) begin
         linked_r[link_qp_r] <= 1'b1;
       end
       if (state_r == W_NEXT_DATA) begin
@@ -267,16 +370,22 @@ module tsh_retx_wheel
   end
 
   a_linked_once : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (state_r == W_LINK_HEAD) |-> !linked_r[link_qp_r]);
+    ((state_r == W_LINK_HEAD) || (state_r == W_LIST_END)) |-> !linked_r[link_qp_r]);
 
   a_walk_when_idle : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_walk_bucket || i_walk_next) |-> (state_r == W_IDLE) && !i_link_valid);
+    (i_walk_bucket || i_walk_paused || i_walk_wait || i_walk_next) |-> (state_r == W_IDLE) && !i_link_valid);
 
   a_walk_one_command : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(i_walk_bucket && i_walk_next));
+    $onehot0({i_walk_bucket, i_walk_paused, i_walk_wait, i_walk_next}));
 
   a_bucket_needs_empty_walk : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_walk_bucket |-> !has_cur_r && o_bucket_due);
+
+  a_paused_needs_ready : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_walk_paused |-> !has_cur_r && o_paused_ready);
+
+  a_wait_needs_entry : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_walk_wait |-> !has_cur_r && list_valid_r[WAIT_LIST]);
 
   a_next_needs_current : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_walk_next |-> has_cur_r);

@@ -196,6 +196,7 @@ module tb_tsh_retx;
   path_event_t paths [$];
   err_req_t    errs [$];
   int          expiries;
+  logic        range_hold;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -216,7 +217,7 @@ module tb_tsh_retx;
       if (err_valid && err_ready) errs.push_back(err);
       expiries += int'(cnt[CNT_RTO_EXPIRY]);
       free_ready <= (urand() % 3) != 0;
-      range_ready <= (urand() % 3) != 0;
+      range_ready <= ((urand() % 3) != 0) && !range_hold;
       wake_ready <= (urand() % 3) != 0;
       path_ready <= (urand() % 3) != 0;
       err_ready <= (urand() % 3) != 0;
@@ -325,6 +326,22 @@ module tb_tsh_retx;
     u_ctx.mem[qp] = c;
   endtask
 
+  task automatic send_loss(input logic [QP_W-1:0] qp, input logic [PSN_W-1:0] psn, input logic [7:0] npkts);
+    @(negedge clk);
+    loss.qp = qp;
+    loss.psn = psn;
+    loss.npkts = npkts;
+    loss_valid = 1'b1;
+    #1;
+    while (!loss_ready) begin
+      @(negedge clk);
+      #1;
+    end
+    @(posedge clk);
+    #1;
+    loss_valid = 1'b0;
+  endtask
+
   task automatic settle(input int cycles);
     repeat (cycles) @(posedge clk);
   endtask
@@ -340,6 +357,7 @@ module tb_tsh_retx;
     err_req_t e;
     logic [BITMAP_W-1:0] bm;
     rng = 32'h5EED_0001;
+    range_hold = 1'b0;
     cycle = 0;
     errors = 0;
     checks = 0;
@@ -535,7 +553,13 @@ module tb_tsh_retx;
     bm[6] = 1'b1;
     send_ctrl(10'd23, OP_ACK, SYN_NONE, 24'd7100, 24'd7100, 16'd100, 1'b0, bm);
     expect_range("SACK run", 10'd23, 1'b0, 1'b0, 24'd7100, 24'd7105, PROMPT_CYCLES, t_exp);
-    expect_range("expiry up to the SACKed PSN", 10'd23, 1'b0, 1'b0, 24'd7100, 24'd7105, (RTO_US + 4) * US_CYCLES,
+    // The first expiry leaves out what SACK has just resent and probes; the
+    // unanswered one after it resends the packet at ePSN, mark or not
+    expect_range("expiry after a SACK resend", 10'd23, 1'b1, 1'b0, 24'd7130, 24'd7130, (RTO_US + 4) * US_CYCLES,
+                 t_exp);
+    settle(PROMPT_CYCLES);
+    check(u_ctx.mem[10'd23].retx.retry_count == 3'd1, "the probe after a SACK resend counted no retry");
+    expect_range("packet at ePSN after the probe", 10'd23, 1'b0, 1'b0, 24'd7100, 24'd7100, (RTO_US + 4) * US_CYCLES,
                  t_exp);
     settle(PROMPT_CYCLES);
     send_ctrl(10'd23, OP_ACK, SYN_NONE, 24'd7130, 24'd7130, 16'd100, 1'b0, '0);
@@ -632,9 +656,12 @@ module tb_tsh_retx;
     settle(PROMPT_CYCLES);
     c = u_ctx.mem[10'd15];
     check(c.retx.retry_count == 3'd0 && c.retx.probe_pending, "the first credit probe counted a retry");
+    // A credit probe restarts the deadline, so the next one comes RTO_LEAD
+    // inside an RTO of it
+    t_ack = t_exp;
     expect_range("second credit probe", 10'd15, 1'b1, 1'b0, 24'd400, 24'd400, (RTO_US + 4) * US_CYCLES, t_exp);
-    check(t_exp >= t_ack + 2 * RTO_US - LEAD_US && t_exp <= t_ack + 2 * RTO_US - LEAD_US + 2,
-          $sformatf("second probe at %0d us, ACK at %0d us", t_exp, t_ack));
+    check(t_exp >= t_ack + RTO_US - LEAD_US && t_exp <= t_ack + RTO_US - LEAD_US + 2,
+          $sformatf("second probe at %0d us, first at %0d us", t_exp, t_ack));
     settle(PROMPT_CYCLES);
     check(u_ctx.mem[10'd15].retx.retry_count == 3'd1, "a probe after an unanswered one counts no retry");
     wakes.delete();
@@ -643,6 +670,7 @@ module tb_tsh_retx;
     settle(PROMPT_CYCLES);
     check(wakes.size() == 1 && u_ctx.mem[10'd15].retx.retry_count == 3'd0, "credit rise wakes the QP");
     check(!u_ctx.mem[10'd15].retx.probe_pending, "an accepted ACK left the probe pending");
+    check(paths.size() == 1 && paths[0].progress, "an answered probe is not reported as progress");
     wakes.delete();
     c = u_ctx.mem[10'd15];
     c.sched.imm_started = 12'd100;
@@ -677,11 +705,13 @@ module tb_tsh_retx;
     c = u_ctx.mem[10'd17];
     check(c.retx.retry_count == 3'd0 && !c.retx.rnr_wait, "RNR resend counted as a retry");
 
-    // Expiries while the QP's priority is paused move the deadline by RTO
-    // and resend nothing; a pause of another priority changes nothing
+    // Expiries under pause wait unchanged on the priority's list. At XON they
+    // are taken at once, oldest first, and the late deadline moves to an RTO
+    // after the expiry. A pause of another priority changes nothing.
     begin
       int d0;
       int d1;
+      int t_xon;
       int expiries_before;
       send_ctrl(10'd17, OP_ACK, SYN_NONE, 24'd700, 24'd700, 16'd100, 1'b0, '0);
       settle(PROMPT_CYCLES);
@@ -689,12 +719,18 @@ module tb_tsh_retx;
       wakes.delete();
       paths.delete();
       set_qp(10'd19, 1'b0, 24'd800, 24'd810);
+      set_qp(10'd21, 1'b0, 24'd850, 24'd852);
       c = u_ctx.mem[10'd19];
       c.cfg.prio = 3'd5;
       u_ctx.mem[10'd19] = c;
+      c = u_ctx.mem[10'd21];
+      c.cfg.prio = 3'd5;
+      u_ctx.mem[10'd21] = c;
       @(negedge clk);
       xoff = 8'b0010_0000;
       send_arm(10'd19);
+      settle(2 * US_CYCLES);
+      send_arm(10'd21);
       settle(PROMPT_CYCLES);
       d0 = int'(u_ctx.mem[10'd19].retx.rto_deadline);
       expiries_before = expiries;
@@ -704,24 +740,128 @@ module tb_tsh_retx;
       check(ranges.size() == 0, "range sent while the priority is paused");
       check(c.retx.retry_count == 3'd0 && expiries == expiries_before,
             $sformatf("paused expiry counted: retry %0d, %0d expiries", c.retx.retry_count, expiries - expiries_before));
-      check(c.retx.on_wheel && ((d1 - d0) & 16'hFFFF) == 2 * RTO_US,
-            $sformatf("deadline %0d us after two paused expiries, armed at %0d us", d1, d0));
+      check(c.retx.on_wheel && d1 == d0, $sformatf("deadline moved from %0d to %0d us under pause", d0, d1));
       check(paths.size() == 0 && errs.size() == 0, "path event while paused");
       @(negedge clk);
       xoff = 8'b1101_1111;
-      expect_range("expiry after the pause", 10'd19, 1'b0, 1'b0, 24'd800, 24'd809, (RTO_US + 4) * US_CYCLES, t_exp);
-      check(((t_exp - (d1 - LEAD_US)) & 16'hFFFF) <= 2,
-            $sformatf("expiry at %0d us, deadline %0d us", t_exp & 16'hFFFF, d1));
+      t_xon = now_us();
+      expect_range("expiry after the pause", 10'd19, 1'b0, 1'b0, 24'd800, 24'd809, 2 * US_CYCLES, t_exp);
+      check(t_exp <= t_xon + 1, $sformatf("expiry at %0d us, XON at %0d us", t_exp, t_xon));
+      expect_range("second QP after the pause", 10'd21, 1'b0, 1'b0, 24'd850, 24'd851, 2 * US_CYCLES, t_exp);
       settle(PROMPT_CYCLES);
-      check(u_ctx.mem[10'd19].retx.retry_count == 3'd1 && expiries == expiries_before + 1,
-            "expiry after the pause counts a retry");
+      c = u_ctx.mem[10'd19];
+      check(c.retx.retry_count == 3'd1 && expiries == expiries_before + 2, "expiry after the pause counts a retry");
+      check(((int'(c.retx.rto_deadline) - (t_xon + RTO_US)) & 16'h3FFF) <= 2,
+            $sformatf("deadline %0d us after an expiry at XON %0d us", c.retx.rto_deadline, t_xon));
       xoff = '0;
       send_ctrl(10'd19, OP_ACK, SYN_NONE, 24'd810, 24'd810, 16'd100, 1'b0, '0);
+      send_ctrl(10'd21, OP_ACK, SYN_NONE, 24'd852, 24'd852, 16'd100, 1'b0, '0);
       settle(PROMPT_CYCLES);
       frees.delete();
       wakes.delete();
       paths.delete();
     end
+
+    // A full range queue: three QPs due in one bucket wait without a retry
+    // and resend once there is room; a wait past half an RTO counts the
+    // retry without the resend.
+    begin
+      int d0;
+      int expiries_before;
+      range_hold = 1'b1;
+      set_qp(10'd40, 1'b0, 24'd100, 24'd102);
+      set_qp(10'd41, 1'b0, 24'd200, 24'd202);
+      set_qp(10'd42, 1'b0, 24'd300, 24'd302);
+      send_arm(10'd40);
+      send_arm(10'd41);
+      send_arm(10'd42);
+      for (int i = 0; i < 8; i++) begin
+        send_loss(10'd16, 24'(i * 16), 8'd1);
+      end
+      d0 = int'(u_ctx.mem[10'd41].retx.rto_deadline);
+      expiries_before = expiries;
+      settle((RTO_US + 4) * US_CYCLES);
+      check(ranges.size() == 0, "range left a held queue");
+      check(u_ctx.mem[10'd40].retx.retry_count == 3'd0 && u_ctx.mem[10'd41].retx.retry_count == 3'd0
+            && u_ctx.mem[10'd42].retx.retry_count == 3'd0 && expiries == expiries_before,
+            "a visit that found the range queue full counted a retry");
+      check(int'(u_ctx.mem[10'd41].retx.rto_deadline) == d0, "a waiting visit moved its deadline");
+      range_hold = 1'b0;
+      for (int i = 0; i < 8; i++) begin
+        expect_range("queued local loss", 10'd16, 1'b0, 1'b0, 24'(i * 16), 24'(i * 16), 4 * US_CYCLES, t_exp);
+      end
+      // Bucket order is free, so the three resends are matched by QP
+      begin
+        logic [2:0] seen;
+        seen = '0;
+        for (int i = 0; i < 3; i++) begin
+          int k;
+          loss_range_t r;
+          for (int w = 0; w < 4 * US_CYCLES && ranges.size() == 0; w++) begin
+            @(posedge clk);
+          end
+          if (ranges.size() > 0) begin
+            r = ranges.pop_front();
+            void'(range_us.pop_front());
+            void'(range_cycles.pop_front());
+            k = int'(r.qp) - 40;
+            if (k >= 0 && k < 3 && !r.probe && r.psn_lo == 24'(100 * (k + 1)) && r.psn_hi == 24'(100 * (k + 1) + 1)) begin
+              seen[k] = 1'b1;
+            end
+          end
+        end
+        check(seen == 3'b111, $sformatf("resends after the wait for QPs 40 to 42: %b", seen));
+      end
+      settle(PROMPT_CYCLES);
+      check(u_ctx.mem[10'd41].retx.retry_count == 3'd1 && expiries == expiries_before + 3,
+            "the resend after the wait counted no retry");
+      for (int i = 0; i < 3; i++) begin
+        send_ctrl(10'(40 + i), OP_ACK, SYN_NONE, 24'(100 * (i + 1) + 2), 24'(100 * (i + 1) + 2), 16'd100, 1'b0, '0);
+      end
+      settle(PROMPT_CYCLES);
+
+      // Past half an RTO the retry is counted and the resend left out
+      range_hold = 1'b1;
+      set_qp(10'd43, 1'b0, 24'd400, 24'd402);
+      send_arm(10'd43);
+      for (int i = 0; i < 8; i++) begin
+        send_loss(10'd16, 24'(i * 16), 8'd1);
+      end
+      d0 = int'(u_ctx.mem[10'd43].retx.rto_deadline);
+      settle((RTO_US + RTO_US / 2 + 4) * US_CYCLES);
+      c = u_ctx.mem[10'd43];
+      check(c.retx.retry_count == 3'd1 && int'(c.retx.rto_deadline) == ((d0 + RTO_US) & 16'h3FFF),
+            $sformatf("capped wait: retry %0d, deadline %0d after %0d", c.retx.retry_count, c.retx.rto_deadline, d0));
+      range_hold = 1'b0;
+      for (int i = 0; i < 8; i++) begin
+        expect_range("queued local loss", 10'd16, 1'b0, 1'b0, 24'(i * 16), 24'(i * 16), 4 * US_CYCLES, t_exp);
+      end
+      settle(4 * US_CYCLES);
+      check(ranges.size() == 0, "the capped wait still sent its resend");
+      send_ctrl(10'd43, OP_ACK, SYN_NONE, 24'd402, 24'd402, 16'd100, 1'b0, '0);
+      settle(PROMPT_CYCLES);
+      frees.delete();
+      wakes.delete();
+      paths.delete();
+    end
+
+    // Old PSNs all received but not yet acknowledged, a young job behind
+    // them: a probe and a retry, not a young verdict
+    set_qp(10'd44, 1'b0, 24'd500, 24'd510);
+    send_arm(10'd44);
+    send_ctrl(10'd44, OP_ACK, SYN_NONE, 24'd500, 24'd505, 16'd100, 1'b0, '0);
+    settle((RTO_US - RTO_US / 2 + 2) * US_CYCLES);
+    set_last_job(10'd44, 5);
+    expect_range("old PSNs received, young job outstanding", 10'd44, 1'b1, 1'b0, 24'd510, 24'd510,
+                 (RTO_US + 4) * US_CYCLES, t_exp);
+    settle(PROMPT_CYCLES);
+    check(u_ctx.mem[10'd44].retx.retry_count == 3'd1 && !u_ctx.mem[10'd44].retx.young_hold,
+          "received old PSNs with a young job behind took a young verdict");
+    send_ctrl(10'd44, OP_ACK, SYN_NONE, 24'd510, 24'd510, 16'd100, 1'b0, '0);
+    settle(PROMPT_CYCLES);
+    frees.delete();
+    wakes.delete();
+    paths.delete();
 
     // Go-back-N: the first expiry goes back over everything, the unanswered
     // one after it resends the packet at ePSN only
