@@ -18,6 +18,7 @@ bind tsh_rdma tsh_rdma_cover u_cover (
   .i_retx_req_qp(ctx_req[CTX_PORT_RETX].qp),
   .i_retx_wr_valid(ctx_wr_valid[CTX_PORT_RETX]),
   .i_retx_wr_ready(ctx_wr_ready[CTX_PORT_RETX]),
+  .i_retx_range_wait(u_retx.range_wait),
   .i_ctx_state(u_ctx.state_r),
   .i_ctx_victim_valid(u_ctx.line_valid_r[u_ctx.victim_r]),
   .i_ctx_victim_qp(u_ctx.victim_qp),
@@ -46,6 +47,7 @@ module tsh_rdma_cover
   input logic [QP_W-1:0]     i_retx_req_qp,
   input logic                i_retx_wr_valid,
   input logic                i_retx_wr_ready,
+  input logic                i_retx_range_wait,
   input logic [1:0]          i_ctx_state,
   input logic                i_ctx_victim_valid,
   input logic [QP_W-1:0]     i_ctx_victim_qp,
@@ -116,6 +118,7 @@ module tsh_rdma_cover
   c_tx_retx : cover property (@(posedge i_clk) disable iff (!i_rst_n) i_cnt[CNT_TX_RETX_PKTS]);
   c_tx_local_loss : cover property (@(posedge i_clk) disable iff (!i_rst_n) i_cnt[CNT_TX_LOCAL_LOSS]);
   c_rto_expiry : cover property (@(posedge i_clk) disable iff (!i_rst_n) i_cnt[CNT_RTO_EXPIRY]);
+  c_expiry_range_full : cover property (@(posedge i_clk) disable iff (!i_rst_n) i_retx_range_wait);
 
   // Timer and ACK against an eviction of their own QP's line
   c_expiry_meets_eviction : cover property (@(posedge i_clk) disable iff (!i_rst_n)
