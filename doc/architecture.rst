@@ -401,26 +401,29 @@ retransmit manager detaches a bucket when its time comes and visits each QP on i
 the lock. A QP is linked at its deadline less RTO_LEAD (3 us by default), so the resend
 has time for a WQE fetch and the payload re-read. A QP whose deadline is further out is
 linked again, and each expiry moves the deadline by exactly rto_us, so expiries do not
-drift. The one exception is a visit that comes so late (after a pause or a full range
-queue, both below) that the next deadline would be less than RTO_LEAD ahead. That
-expiry moves the deadline to now plus rto_us instead, so one unanswered resend is never
-counted twice.
+drift. The one exception is a visit that comes so late (after a pause, below) that the
+next deadline would be less than half an RTO ahead. That expiry moves the deadline to
+now plus rto_us instead, so the late resend has time to be answered before the next
+expiry counts it as unanswered.
 
 Operations and their cost
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ACKs and NAKs, arms from the scheduler and wheel visits are each one locked operation,
-and they run one at a time, in that order of priority. An operation takes one context
-request, the cache's answer (3 cycles on a hit, more on a miss), three decision stages
-and the write-back, so about 9 cycles with a fair share of misses. Three things keep it
-there:
+and they run one at a time, in that order of priority. A port holds one lock at a time,
+so an operation takes the request cycle, the cache's answer (3 cycles on a hit, about 5
+on a miss) and the four decision stages up to the write-back, 8 cycles on a hit and
+about 10 on a miss. At 1,024 QPs nearly every operation misses. Three things keep the
+operation at that length:
 
 * The highest and lowest set bits of an ACK's bitmap are found in a two-stage intake
   ahead of the sequence, while the previous operation runs, so an ACK sends its context
   request in the cycle it is taken.
 * Linking a QP into a bucket (read the head, write the link, write the head) runs in a
-  link engine beside the sequence and overlaps the next operation. Only a bucket walk
-  waits for it, because both use the wheel RAMs.
+  link engine beside the sequence and overlaps the next operation. Only a walk step
+  waits for it, because both use the wheel RAMs. A walk reads the link of the QP it is
+  about to visit before the visit starts, so the visit can link that QP elsewhere
+  without cutting the rest of the detached list.
 * An ACK with an empty bitmap does not wait for the SACK range engine, which only
   walks bitmaps.
 
@@ -446,6 +449,15 @@ had acknowledged a median of 36 us before, in an ACK that the sender dropped. Ea
 resend also drew a duplicate ACK from the partner for every packet, which added to the
 load. The expiries were not spurious in themselves and the partner's ACKs were on time
 (3.2 us after the data at the median).
+
+The resend target is for data loss, with ACKs delivered. An ACK lost in the fabric has
+the effect of a dropped one: when it was the last of its WR, the expiry resends what it
+covered, up to the WR's unacknowledged packets. Sending every last ACK twice would halve
+that cost again at one more operation per WR at both ends, and is not built.
+
+An accepted ACK with nothing outstanding clears retry_count, so a QP blocked on credit
+counts only unanswered probes in a row. When such an ACK answers a probe, it also tells
+the path manager that the path works, which clears paths_tried as progress does.
 
 Selective recovery
 ~~~~~~~~~~~~~~~~~~
@@ -487,9 +499,12 @@ An expiry then takes the first rule that fits:
    are resent up to the lowest PSN that the last bitmap showed received, and a retry is
    counted. hole_length keeps that distance in 4 bits. All ones means the bitmap showed
    nothing within 14 PSNs of ePSN, and the resend then runs to the newest old PSN, which
-   can repeat PSNs that the partner already holds in a long run of losses. When
-   retry_count is already above 0, the previous expiry went unanswered and the resend is
-   cut to the one packet at ePSN.
+   can repeat PSNs that the partner already holds in a long run of losses. The first
+   expiry after an advancing ACK starts at the retransmit mark when that is past ePSN,
+   because SACK recovery has resent everything below it since that ACK, and it sends a
+   probe instead when nothing is left. When retry_count is already above 0, the
+   previous expiry went unanswered and the resend is cut to the one packet at ePSN,
+   mark or not, which also covers a SACK resend that was lost again.
 2. When every old PSN is below the partner's ePSN and at least one old PSN is
    outstanding, or when ePSN equals next_psn, the partner holds everything that could
    have been lost and only ackPSN lags. A probe asks for a fresh ACK, and a retry is
@@ -540,32 +555,41 @@ A full range queue
 
 Resends and probes of expiries leave through the 8-entry range queue. A visit that
 needs the queue and finds it full changes nothing in the context. It counts no retry,
-keeps its deadline and mark, and links the QP into the next bucket, where it is tried
-again. The queue is full only while the in-flight tracker and the scheduler are busy
-with earlier resends, so the retried visit usually finds room within a few buckets.
-Because the deadline stays where it was, a late expiry still moves the next deadline
-from the old one, and a wait of up to rto_us - MIGRATE_LEAD (28 us at RTO 40 us) does
-not delay a later migration at all.
+keeps its deadline and mark, and puts the QP on a wait list instead of a bucket. The
+wait list is a FIFO chained through the link RAM like a bucket, with head and tail
+registers. Whenever the queue has room and no operation is due ahead of it, the QP at
+the head of the list is visited again, so a waiting QP is visited once per entry that
+frees up and not once per bucket.
+
+The queue is full only while the in-flight tracker and the scheduler are busy with
+earlier resends, and they can be held up for long (a paused resend holds a retransmit
+slot at the scheduler's head). The wait is therefore bounded. A visit that would still
+wait more than half an RTO after its deadline counts its retry and moves its deadline by
+rto_us without the resend, as the design did before. A QP on a dead path then keeps the
+pace of its expiries whatever the queue does, and its third expiry runs before its
+migrating visit is due. On a live path the next expiry resends the packet at ePSN.
 
 Expiries under pause
 ~~~~~~~~~~~~~~~~~~~~
 
 A due visit of a QP whose priority is paused would only send a resend that cannot leave.
-The visit therefore changes nothing in the context and links the QP into a paused list
-of its priority instead of a bucket. There are eight lists, one per priority, each a
-head register with its entries chained through the same link RAM. When XOFF of a
-priority falls, its list is taken as if it were a bucket that had just come due, ahead
-of the next bucket, and every QP on it takes the expiry it missed. Each list is a stack,
-so the QPs are visited newest first.
+The visit therefore changes nothing in the context and puts the QP on the paused list
+of its priority instead of a bucket. There are eight paused lists, one per priority,
+FIFOs like the wait list. When XOFF of a priority falls, its whole list is taken at once
+as if it were a bucket that had just come due, ahead of the wait list and the next
+bucket, and every QP on it takes the expiry it missed, oldest first.
 
-The visits of one list are back to back, about 10 cycles each. A QP of a priority that
-was paused with 64 others due therefore has its visit within about 1.5 us of XON, and
-its resend leaves under the budget of an ordinary resend at full load (the table below,
-without the migration's own steps). A QP that goes to ERROR while it sits on a paused
-list leaves the list at XON, and its move to RESET waits for that.
+A paused list of N QPs takes about 10N cycles to visit after XON. Each resend then needs
+a WQE read and waits behind the resends queued before it and the new data already in
+the transmit builder. For up to 8 QPs of a priority the first packet of every resend
+leaves within 10 us of XON at full load (1 us of visits and fetches, 8 x 0.17 us of
+resends ahead and 6.7 us of new data, as in the budget below). Beyond 8, each further
+QP adds its own resend and, for every 7 QPs, one more WQE read (1.1 us). A QP that goes
+to ERROR while it waits on a paused list leaves the list at XON, and its move to RESET
+waits for that.
 
-The expiry that migrates a QP is not parked. Its first packet is prepared and held like
-any other (below) and leaves once the pause ends.
+The migrating expiry is not parked. Its resend waits in the scheduler like any paused
+piece and leaves once the pause ends.
 
 Why a dead path gets at most one packet per RTO
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -588,57 +612,33 @@ the advancing ACK clears the retry count.
 Migration
 ~~~~~~~~~
 
-A QP leaves its path at the deadline of the expiry that would pass retry_limit, and not
-before. Its first packet on the next path needs a WQE fetch and a payload read that can
-wait behind new data already handed to the transmit builder (see the budget below), so
-we prepare that packet ahead of time and hold it in the transmit builder until the
-deadline decides.
+The expiry that would pass retry_limit is visited MIGRATE_LEAD (4 x RTO_LEAD, 12 us by
+default) ahead of its deadline instead of RTO_LEAD, because the first packet on the new
+path needs more lead than an ordinary resend (see the budget below). The retransmit
+manager sees that the next expiry migrates when retry_count equals retry_limit, and links
+the QP at the earlier bucket. Every other expiry keeps RTO_LEAD, and the deadline itself
+still moves by exactly rto_us. The migrating visit goes on when the QP's priority is
+paused, and its resend waits in the scheduler like any paused piece.
 
-When retry_count equals retry_limit, the QP is linked MIGRATE_LEAD (4 x RTO_LEAD,
-12 us by default) ahead of its deadline. That preparing visit leaves the context
-alone. It queues a one-packet resend of acked_psn (or, for a QP blocked on credit, a
-probe), marked urgent and held, with the next path's index, and links the QP again at
-the bucket of the deadline itself. The piece is split, fetched and built like any
-urgent piece, but on the path that it names. The transmit builder stages the frame and
-keeps it in its frame slot, out of the choice of the output, until it hears about its
-QP.
-
-The visit at the deadline commits the migration when retry_count still equals
-retry_limit. It sends a retry-exceeded event, clears retry_count, young_hold and
-probe_pending so that the new path gets its own retry_limit expiries, sets catch_up and
-moves the mark to the end of the window. The path manager moves path_idx to the next
-path, counts it in paths_tried and pulses o_migrate_done once its write is in the
-cache. The retransmit manager then sends a release for the QP to the transmit builder,
-and the held frame goes out at the next frame boundary, ahead of ordinary data. Every
-job built after the write carries the new path, and the scheduler drops every piece
-that was split before the move, because its path index is the old one. When
-paths_tried would pass path_count_m1, the QP goes to ERROR with status 5 and the held
-frame is dropped.
-
-An advancing ACK taken between the two visits clears retry_count, so the visit at the
-deadline finds nothing to commit, and the QP stays on its path. The ACK itself sends a
-drop for the QP to the transmit builder when retry_count was at the limit and the
-deadline was less than MIGRATE_LEAD ahead, which covers every prepared migration.
-A dropped frame frees its slot and pages without reaching the wire and is not counted
-as a local loss. A drop sent where nothing was prepared finds no frame and is harmless.
-
-A release or drop can reach the transmit builder before the held frame does, when the
-fetch or the payload read is slow. The builder keeps the last four releases and drops,
-each with its QP and the time it came, and a held frame checks them when it is staged.
-An entry older than MIGRATE_LEAD is forgotten, because by then the frame it was meant
-for was either staged or trimmed away by the ACK. At most four migrations are prepared
-at once. A preparing visit that finds four held frames outstanding is linked into the
-next bucket, as for a full range queue.
-
-While a release is waiting for o_migrate_done the wheel waits, but ACKs and arms go
-on, because the path manager can wait on flush consumers that in turn wait on the
-retransmit manager. Progress clears paths_tried.
+At that visit the retransmit manager sends a retry-exceeded event and holds a one-packet
+resend of acked_psn, marked urgent (or, for a QP blocked on credit, a probe). The same
+write clears retry_count, young_hold and probe_pending, so the new path gets its own
+retry_limit expiries. The path
+manager moves path_idx to the next path, counts it in paths_tried and pulses
+o_migrate_done once its write is in the cache. Only then is the held resend released, so
+the scheduler, which reads path_idx when it builds each job, sends it on the new path.
+The visit also sets catch_up and moves the mark to the end of the window. While the
+resend is held the wheel waits, but ACKs and arms go on, because the path manager can
+wait on flush consumers that in turn wait on the retransmit manager. Progress clears
+paths_tried. When paths_tried would pass path_count_m1, the QP goes to ERROR with
+status 5.
 
 The rest of the window is resent when the new path answers. The first accepted ACK of a
 QP with catch_up set queues an ordinary go-back range from the partner's ePSN to
 next_psn - 1 and clears catch_up. When that ePSN equals next_psn, everything has
 arrived and only catch_up is cleared. If that ACK is lost, the next expiry on the new path
-resends the old PSNs as usual.
+resends the old PSNs as usual. The scheduler drops every piece that was split before the
+move, because its path index is the old one.
 
 Urgent work never waits behind ordinary work in the retransmit manager or the in-flight
 tracker:
@@ -653,19 +653,32 @@ tracker:
   scheduler sees ahead of the ordinary piece queue.
 * The scheduler takes an urgent piece while an ordinary fetch waits, and the WQE fetch
   keeps the last free retransmit slot for an urgent fetch.
+* The migrating visit needs no room in the range queue. An ordinary visit waits for
+  room on the wait list for at most half an RTO after its deadline (see A full range
+  queue), so the third expiry of a dying path runs at least 8 us before the migrating
+  visit is due at RTO 40 us.
+
+Because the migrating visit comes MIGRATE_LEAD before the deadline, a path is given up
+12 us early, and an ACK that would have arrived in those 12 us no longer keeps the QP on
+it. Leaving only at the deadline needs the first packet on the new path to be staged
+before the deadline and held in the transmit builder until the deadline decides,
+because the new data ahead of it takes up to 6.7 us. That hold needs a staging reserve
+that keeps the line busy, a notice from the scheduler for every held piece that never
+becomes a frame, a release that outlives a pause, and exemptions from the path and
+flush checks of the scheduler and the builder. It is not built.
 
 Budget for a migration resend
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The table bounds the time from the preparing visit to the held frame being staged, at
-RTO 40 us, retry limit 3, DRR quantum 65,536 bytes and MTU 4,096, with 64 QPs at full
-load on the dying path. A 4 KB packet takes 0.17 us on the 200 Gb/s line.
+The table bounds the time from the migrating visit to the first packet of the QP on the
+new path, at RTO 40 us, retry limit 3, DRR quantum 65,536 bytes and MTU 4,096, with 64 QPs
+at full load on the dying path. A 4 KB packet takes 0.17 us on the 200 Gb/s line.
 
 =========================================  ==========================================  =======
 Step                                       Bound                                       Time
 =========================================  ==========================================  =======
-Visit and urgent register                  about 10 cycles, times the visits ahead     0.03 us
-                                           of it in the same bucket                    each
+Visit, path write and release              about 64 cycles, times the migrations       0.13 us
+                                           ahead of it in the same bucket              each
 In-flight tracker                          one ordinary piece step, then the urgent    0.1 us
                                            walk
 Retransmit slot                            the WQE fetch keeps the last free           0.2 us
@@ -678,31 +691,39 @@ Urgent pieces ahead                        up to 4 one-packet urgent jobs       
 Job register, job being cut, committed     64 KB + 64 KB + 40 KB of new data at        6.7 us
 payload                                    25 GB/s, which already covers the payload
                                            read of the urgent packet
-Total                                                                                  8.8 us
+Total, one migration in its bucket                                                     8.9 us
 =========================================  ==========================================  =======
 
-MIGRATE_LEAD leaves 3.2 us of slack, so the frame is normally staged before its
-deadline. At the deadline the visit, the path write (about 40 cycles) and the release
-take about 0.2 us, and the frame then waits for at most the frame on the wire (0.17 us),
-so it starts within 0.4 us of the deadline.
+MIGRATE_LEAD plus the 1 us of slack in the requirement gives 13 us, which leaves 4.1 us,
+or about 31 more migrations in the same 1 us bucket. Under DRR at full load the QPs take
+their turns one after another, a quantum (2.7 us of line time) apart, so the sends and
+ACKs that set their deadlines, and hence their migrating visits, are spread by that much
+and meet at most two to a bucket. The bound does not hold when more than about 31 QPs
+had their deadlines set within the same microsecond. The largest
+item is the new data already handed to the transmit builder, which the scheduler cannot
+overtake.
 
 ``make test`` measures the result in ``ref_failover`` (8 QPs) and ``ref_failover_64``
 (64 QPs at full load), from the time the specification's rules last set each QP's
-deadline to its first packet on the new path. The bound is measured from the later of
-the QP's last advancing ACK and its first send after that ACK with nothing outstanding.
-A QP that has nothing outstanding when the path dies starts its RTO only with its next
-send into the dead path, so measured from the death it resumes later by the time it
-waits for that turn (up to a DRR round, 174 us with 64 QPs at full load). Sharing a
-failed path among the QPs that use the same route would cure this, and it is not built.
+deadline to its first packet on the new path. The worst QP takes 153.5 us and 153.3 us,
+so the migrating visit at 148 us is followed by its first packet within 5.5 us. With the
+migrating visit at the ordinary RTO_LEAD instead, the same tests gave 163.7 us and
+172.7 us, and 3 of the 8 QPs and most of the 64 missed 161 us.
+
+The bound is measured from the later of the QP's last advancing ACK and its first send
+after that ACK with nothing outstanding, and for a QP blocked on credit from its first
+probe that gets no answer. A QP that has nothing outstanding when the
+path dies starts its RTO only with its next send into the dead path, so measured from
+the death it resumes later by the time it waits for that turn (up to a DRR round, 174 us
+with 64 QPs at full load). Sharing a failed path among the QPs that use the same route
+would cure this, and it is not built.
 
 *Example.* With rto_us 40, retry_limit 3 and two paths, path 0 dies right after the last
 ACK at time 0. Visits come at 37, 77 and 117 us (the lead is 3 us) for expiries 1 to 3.
 The first resends the old PSNs, the second and third one packet each. After the third,
-retry_count equals 3, so the next visit comes at 160 - 12 = 148 us. It queues the held
-resend of acked_psn on path 1, which is staged by about 157 us. The visit at 160 us
-commits the migration, and the frame leaves by 160.4 us. The ACK from path 1 then
-queues the rest of the window. Had an ACK from path 0 advanced the QP at 155 us, the
-frame would have been dropped and the QP would have stayed on path 0.
+retry_count equals 3, so the fourth visit comes at 160 - 12 = 148 us. It migrates to
+path 1 and releases the urgent resend of acked_psn, which leaves within the 8.9 us of
+the budget, by 158 us. The ACK from path 1 then queues the rest of the window.
 
 Errors and flush
 ----------------

@@ -4,7 +4,9 @@ Design review
 The architecture was reviewed before any RTL by reviewers who had no part in it and
 worked only from the requirements and the plan. They worked concrete cases through the
 plan and recomputed its budgets. A second reading of the plan added cases 12 to 17, and the protocol models (``doc/protocol_models.rst``) added cases 18 and 19.
-Cases 20 to 25 come from a review of the later recovery and migration rules.
+Cases 20 to 25 come from a review of the later recovery and migration rules, and cases
+26 to 40 from a review of the rules that fixed the resend ratio at 1,024 QPs, the full
+range queue, expiries under pause and migration at the deadline.
 Each row gives the failing case, its severity, the fix now in the design, and the test
 or run that covers it. "No test yet" means exactly that.
 
@@ -229,5 +231,121 @@ or run that covers it. "No test yet" means exactly that.
        fewer, which case 19 and its test rule out.
      - ``case_probe_retry`` (the rule that causes the delay)
 
-Every covering test above passes. Cases 21, 24 and 25 are not fixed, or fixed only in
-part, and stand among the README's known issues.
+   * - 26
+     - A QP blocked on credit for a long time loses a probe or its answer now and then.
+       If answered probes never cleared retry_count, three such losses over milliseconds
+       would migrate it off a working path, and three more would put it in ERROR.
+     - high
+     - An accepted ACK with nothing outstanding clears retry_count (the RTL already did
+       this), and one that answers a probe now also counts as progress, which clears
+       paths_tried.
+     - ``retx`` unit test (answered probe clears the count and reports progress)
+   * - 27
+     - A held frame for a migration at its deadline is staged after its release was
+       forgotten (a pause over the deadline), and nothing ever ends the hold. After four
+       such frames no QP can migrate.
+     - high
+     - Migration at the deadline is not built (see case 30), so no frame is held.
+     - not applicable
+   * - 28
+     - A paused resend holds retransmit slots at the scheduler, the range queue stays full
+       for the whole pause, and deferred visits of an unpaused QP on a dead path push its
+       migration 170 us late.
+     - high
+     - A visit waits on the wait list for at most half an RTO after its deadline, then
+       counts its retry without the resend, so the failover time does not depend on the
+       queue. The scheduler still keeps a paused resend in its slot, which is a known issue
+       of the scheduler.
+     - ``retx`` unit test (full queue, wait and cap)
+   * - 29
+     - Only four migrations can be prepared at once, so the fifth of eight QPs with the
+       same deadline misses the bound.
+     - medium
+     - Not applicable, because migration at the deadline is not built.
+     - not applicable
+   * - 30
+     - A QP on its last path prepares a held frame for a path that does not exist and
+       takes one of the four places. Four held 4 KB frames fill all 16 staging pages and
+       stop the line for up to 9.5 us. The scheduler's path check drops the prepared
+       piece itself.
+     - medium
+     - Migration at the deadline is withdrawn. The hold needs a staging reserve, a
+       notice for every held piece that never becomes a frame and exemptions in the
+       scheduler and the builder, all in units that are being reworked. The migrating
+       visit stays MIGRATE_LEAD ahead of the deadline, a known issue.
+     - ``ref_failover``, ``ref_failover_64`` (the bound as today)
+   * - 31
+     - The third expiry runs more than 31 us late after a full queue, past the time of the
+       migrating visit, and the text does not say where that visit goes.
+     - medium
+     - The wait is capped at half an RTO after the deadline (case 28), and every link whose
+       bucket has passed goes to the next bucket, as the RTL already did.
+     - ``retx`` unit test (full queue, wait and cap)
+   * - 32
+     - A late expiry keeps a deadline only RTO_LEAD ahead, so the next expiry counts the
+       late resend as unanswered before it can be answered, and resends it again.
+     - medium
+     - The exception now applies when the next deadline would be less than half an RTO
+       ahead.
+     - ``retx`` unit test (expiry after a long pause)
+   * - 33
+     - After XON with 65 QPs of one priority due, the last resend leaves 18 us or more
+       after XON, and stack order leaves no bound on which QP is last.
+     - medium
+     - The paused lists are FIFOs, and the bound after XON is stated for up to 8 QPs of
+       a priority, with what each further QP adds.
+     - ``retx`` unit test (expiries under pause, visit order after XON)
+   * - 34
+     - Deferred visits are walked again in every bucket, so with 200 deferred QPs the
+       wheel falls 12 us behind, and a migrating visit behind them is late.
+     - medium
+     - Deferred QPs wait on a FIFO wait list, and one is visited again for each time the
+       range queue has room. The wheel never walks them in a bucket.
+     - ``retx`` unit test (full queue, wait and cap)
+   * - 35
+     - Rule 1 ignores the retransmit mark, so the first expiry resends a PSN that SACK
+       recovery resent less than a round trip before, which costs 1/16 of random losses a
+       second resend at full quanta.
+     - medium
+     - The first expiry after an advancing ACK starts at the mark when it is past ePSN,
+       and sends a probe when nothing is left. The cut to the packet at ePSN of later
+       expiries ignores the mark, so a lost SACK resend is still recovered.
+     - ``retx`` unit test (expiry after a SACK resend), ``ref_loss_perf``
+   * - 36
+     - A last ACK lost in the fabric costs a resend of the PSNs it covered, like an ACK
+       dropped in the control FIFO.
+     - medium
+     - No change. The resend target is for data loss, and the text now says so. Sending
+       each last ACK twice would cost one more operation per WR at both ends.
+     - ``ref_scale_1024`` (data loss only)
+   * - 37
+     - The operation cost was counted with three decision stages, where the manager has
+       four.
+     - low
+     - Corrected to 8 cycles on a hit and about 10 on a miss.
+     - ``ref_scale_1024`` (measured operation count and busy time)
+   * - 38
+     - The link engine could rewrite a QP's link before the walk has read it, which cuts
+       the rest of the detached list off the wheel.
+     - low
+     - A walk reads the link of the QP it is about to visit before the visit starts. The
+       text now says so.
+     - ``retx`` unit test (three QPs in one bucket, the first deferred)
+   * - 39
+     - Rule 3 took a QP whose old PSNs had all arrived but were not acknowledged, so a
+       second job sent after the first held the migration back by the gap between them.
+     - medium
+     - Rule 3 applies only when every outstanding PSN is young, and rule 2 counts a retry
+       when every old PSN is known received.
+     - ``retx`` unit test (old PSNs received, young job outstanding)
+   * - 40
+     - A QP blocked on credit needs five expiries to migrate, one more than a QP with data,
+       so it resumed an RTO late (case 25).
+     - medium
+     - Its bound starts at its first unanswered probe, and a credit probe moves the
+       deadline to now plus rto_us, so the migrating deadline falls 151 us after that
+       probe at RTO 40 us.
+     - ``retx`` unit test (credit probe deadline)
+
+Every covering test above passes. Cases 21 and 30 are not fixed, and stand among the
+README's known issues. Cases 24 and 25 are fixed by cases 33 and 40.

@@ -1195,8 +1195,10 @@ The sender keeps a retransmit timeout (RTO) per QP. Its deadline is the time of 
 last ACK that advanced the QP plus RTO. When a packet is sent with nothing
 outstanding, that deadline is kept if it is still ahead, and otherwise the deadline
 becomes the send time plus RTO. A resend of the oldest outstanding PSN restarts the
-deadline. Each expiry moves the deadline by exactly RTO. The timer fires RTO_LEAD
-before the deadline so the resent packet can reach the wire by the deadline. The expiry
+deadline, and so does a credit probe. Each expiry moves the deadline by exactly RTO,
+except an expiry that comes so late (after a pause) that the next deadline would be
+less than RTO/2 ahead, which moves it to the expiry's time plus RTO. The timer fires
+RTO_LEAD before the deadline so the resent packet can reach the wire by the deadline. The expiry
 that would pass the retry limit fires 4 x RTO_LEAD before its deadline (12 us by
 default) instead, because the first packet on the next path needs a WQE fetch and a
 payload read that wait behind new data already handed to the transmit builder.
@@ -1215,24 +1217,37 @@ dropped resends are not in it. A PSN is
 known to be received when it is below the partner's ePSN or set in its bitmap. On a
 sequence NAK the sender resends from the NAK's ePSN.
 
-An expiry of a QP whose priority is paused only moves the deadline, except the expiry
-that passes the retry limit, which migrates as below and whose resend then waits for
-the pause to end. Otherwise the first of these rules that applies is taken:
+An expiry of a QP whose priority is paused waits for the pause to end, with nothing
+counted and the deadline unchanged, except the expiry that passes the retry limit,
+which migrates as below and whose resend then waits for the pause to end. After XON
+every such expiry of that priority is taken at once, in the order the expiries fell
+due. With up to 8 of them, the first packet of each resend reaches the wire within
+10 us of XON. Otherwise the first of these rules that applies is taken:
 
 #. Outstanding PSNs that are not known to be received and were sent at least half an
    RTO earlier are resent, starting at the partner's ePSN and ending at the lowest PSN
    the bitmap shows received, or at the newest such PSN when the bitmap shows none.
-   When the retry count is already above 0, so the previous expiry went unanswered,
-   only the one packet at the partner's ePSN is resent. This holds in go-back-N mode
-   too. A retry is counted. SACK recovery resends the rest.
-#. Every outstanding PSN is known to be received but ackPSN is behind, because an ACK
-   was lost or the partner's writes were slow. A probe is sent, which the responder
-   answers with an ACK, and a retry is counted.
+   The first expiry after an advancing ACK leaves out the PSNs that SACK recovery has
+   already resent since that ACK, and sends a probe when none is left. When the retry
+   count is already above 0, so the previous expiry went unanswered, only the one
+   packet at the partner's ePSN is resent. This holds in go-back-N mode too. A retry is
+   counted. SACK recovery resends the rest.
+#. Every outstanding PSN sent at least half an RTO earlier is known to be received,
+   and at least one such PSN is outstanding, or every outstanding PSN is known to be
+   received. ackPSN is behind because an ACK was lost or the partner's writes were
+   slow. A probe is sent, which the responder answers with an ACK, and a retry is
+   counted.
 #. Every outstanding PSN was sent less than half an RTO earlier. The deadline moves
    to one RTO after the newest send, and no retry is counted.
 #. Nothing is outstanding and the QP is blocked on receive credit. A credit probe is
-   sent. A retry is counted only when the previous probe has not been answered.
+   sent. A retry is counted only when the previous probe has not been answered, and an
+   accepted ACK with nothing outstanding clears the retry count.
 #. Otherwise the QP leaves the timer.
+
+An expiry whose resend or probe finds the engine's queue of resends full waits, with
+nothing counted and the deadline unchanged, and is taken as soon as there is room. An
+expiry that would still wait RTO/2 after its deadline counts its retry and moves its
+deadline by RTO without sending, and the next expiry resends.
 
 For example, with RTO 40 us and a tail of 64 packets lost in a burst, the first expiry
 resends all 64, because none of them is known to be received. If nothing answers, the
@@ -1247,14 +1262,15 @@ and it goes ahead of every other resend that is queued. The first ACK accepted a
 the move resends everything from the partner's ePSN up to the newest PSN sent, with the
 same PSNs, and nothing when that ePSN already equals the next PSN. If that ACK is lost,
 the next expiry resends as above. Resends of the QP that are still queued when it moves
-are dropped. When every path has failed without an ACK advancing, the QP goes to ERROR
-with status 5.
+are dropped. When every path has failed without an ACK advancing or answering a probe,
+the QP goes to ERROR with status 5.
 
 With RTO 40 us and retry limit 3, traffic resumes on the next path within 4 RTOs plus
 1 us of the later of the last ACK that advanced the QP and the first send after it that
 found nothing outstanding. A QP that has nothing outstanding when its path dies learns
 of the death only from its own next send, so for such a QP the bound runs from that
-send.
+send. For a QP blocked on credit it runs from its first credit probe that is not
+answered, and the first packet on the next path is a credit probe.
 
 A sender blocked on credit with nothing outstanding keeps its timer and sends a
 credit probe at each expiry. The responder answers a probe with an ACK on the probe's
