@@ -36,21 +36,23 @@ CPU time of a single-thread verifier is also given.
      - CPU time, one thread
      - Result
    * - ``selective_repeat``
-     - 521,486
-     - 2,279,070
-     - 34 s
+     - 522,063
+     - 2,265,820
+     - 15 s
      - not measured
      - pass
    * - ``context_cache``
      - 1,024,471
      - 5,615,540
-     - 189 s
+     - 83 s
      - 121 s
      - pass
 
 Both rows are from one ``make model`` run on a machine with a load average
-near 45, with the recovery rules of one packet after an unanswered expiry
-and the catch-up after a migration. With the fabric allowed
+near 30, with the recovery rules of one packet after an unanswered expiry,
+the catch-up after a migration and the first expiry starting at the
+retransmit mark. The duplicated-packet run below is from before that last
+rule. With the fabric allowed
 one duplicated packet (``DUP_BUDGET`` 1) the model found no violation and
 reached every cover point in 2,274,657 states, but took 418 s, most of it
 in the liveness proof, which is past the five-minute limit. ``make model``
@@ -147,9 +149,10 @@ is sent at once.
 
 The model leaves out go-back-N mode, NAKs (sequence, RNR, remote access and
 remote operation), the SLVERR and ERROR flush paths of the responder, ECN
-and rate control, pause and the re-arm of an expiry under XOFF, pacing and
-the DRR quantum, the earlier migrating visit (the model has no time),
-urgent resends passing ordinary ones, a full range queue, bitmap and
+and rate control, pause and the expiries held over it, pacing and
+the DRR quantum, the earlier migrating visit and the age of a job (the model
+has no time), urgent resends passing ordinary ones, a full range queue and
+the visits that wait for it, bitmap and
 held-immediate pool exhaustion, CQ space, WQE refetch and the in-flight table, more than
 one QP and more than two paths, and every timing value. RNR cannot occur
 while credits hold, so the model treats it as an error.
@@ -274,8 +277,9 @@ Sender
   probe.
 - PSNs below the latest ePSN and PSNs set in a bitmap count as known to be
   received. The first RTO expiry after an accepted ACK queues every
-  outstanding PSN that is not known to be received, and a later one only
-  the oldest such PSN. A migration queues the acknowledged PSN alone and
+  outstanding PSN that is not known to be received and not below the
+  retransmit mark (``FIRST_EXPIRY_FROM_MARK``), because selective recovery
+  has resent those, and a later one only the oldest such PSN, mark or not. A migration queues the acknowledged PSN alone and
   sets catch-up, and the first accepted ACK after it queues every
   outstanding PSN from the ACK's ePSN, known ones included.
 - The retransmit mark is a PSN. SACK recovery resends lost PSNs at or above

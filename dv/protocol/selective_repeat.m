@@ -29,6 +29,12 @@ const
   -- reproduce the finding.
   PROBE_RETRY_WHEN_UNANSWERED: true;
 
+  -- The first expiry after an accepted ACK leaves out the PSNs below the
+  -- retransmit mark, which selective recovery has already resent, and probes
+  -- when nothing is left. Later expiries resend the oldest unknown PSN
+  -- whatever the mark. Set to false for the rule before it.
+  FIRST_EXPIRY_FROM_MARK: true;
+
 type
   Psn: 0..PSN_MOD-1;
   Seq: 0..NUM_PKTS-1;
@@ -289,6 +295,16 @@ begin
   end;
 end;
 
+-- the first expiry, from the mark: what selective recovery has not resent
+procedure queueUnknownFromMark();
+begin
+  for s: Seq do
+    if s >= una & s < nxt & s >= retxMark & !known[s] then
+      queued[s] := true;
+    endif;
+  end;
+end;
+
 -- after an unanswered expiry only the oldest PSN not known to be received
 procedure queueOldest();
 var done: boolean;
@@ -329,7 +345,9 @@ begin
   elsif una = nxt & PROBE_RETRY_WHEN_UNANSWERED & !probeOut then
     probeDue := true;
   else
-    if retry = 0 then
+    if retry = 0 & FIRST_EXPIRY_FROM_MARK then
+      queueUnknownFromMark();
+    elsif retry = 0 then
       queueUnknown();
     else
       queueOldest();
