@@ -39,9 +39,7 @@ module tsh_retx_wheel
 );
 
   localparam int HEAD_W = QP_W + 1;
-  localparam int LISTS = NUM_PRIO + 1;
-  localparam int LIST_W = $clog2(LISTS);
-  localparam int WAIT_LIST = NUM_PRIO;
+  localparam int PRIO_W = $clog2(NUM_PRIO);
 
   typedef logic [DEADLINE_W-1:0] us_t;
 
@@ -83,17 +81,22 @@ module tsh_retx_wheel
   logic [QP_W-1:0]     link_qp_r;
   logic [BUCKET_W-1:0] link_bucket_r;
   logic [HEAD_W-1:0]   link_head_r;
-  logic [LIST_W-1:0]   link_list_r;
+  logic                link_wait_r;
+  logic [PRIO_W-1:0]   link_prio_r;
+  logic                link_to_valid;
+  logic [QP_W-1:0]     link_to_tail;
   logic                take_link;
   logic                take_link_bucket;
-  logic [LIST_W-1:0]   link_list_idx;
 
   // Lists
-  logic [LISTS-1:0]            list_valid_r;
-  logic [LISTS-1:0][QP_W-1:0]  list_head_r;
-  logic [LISTS-1:0][QP_W-1:0]  list_tail_r;
-  logic [NUM_PRIO-1:0]         paused_ready;
-  logic [LIST_W-1:0]           paused_pick;
+  logic [NUM_PRIO-1:0]            paused_valid_r;
+  logic [NUM_PRIO-1:0][QP_W-1:0]  paused_head_r;
+  logic [NUM_PRIO-1:0][QP_W-1:0]  paused_tail_r;
+  logic                           wait_valid_r;
+  logic [QP_W-1:0]                wait_head_r;
+  logic [QP_W-1:0]                wait_tail_r;
+  logic [NUM_PRIO-1:0]            paused_ready;
+  logic [PRIO_W-1:0]              paused_pick;
 
   logic                head_en;
   logic                head_we;
@@ -121,25 +124,26 @@ module tsh_retx_wheel
 
   // A paused list is ready once its priority is no longer paused
   always_comb begin
-    paused_ready = list_valid_r[NUM_PRIO-1:0] & ~i_xoff;
+    paused_ready = paused_valid_r & ~i_xoff;
     paused_pick  = '0;
     for (int p = NUM_PRIO - 1; p >= 0; p--) begin
       if (paused_ready[p]) begin
-        paused_pick = LIST_W'(p);
+        paused_pick = PRIO_W'(p);
       end
     end
   end
 
   assign o_bucket_due     = started_r && serial_ge(i_now_us, visit_us_r);
   assign o_paused_ready   = (paused_ready != '0);
-  assign o_wait_valid     = list_valid_r[WAIT_LIST];
+  assign o_wait_valid     = wait_valid_r;
   assign o_visit_us       = visit_us_r;
   assign o_clearing       = (state_r == W_CLEAR);
   assign o_idle           = (state_r == W_IDLE);
   assign o_link_ready     = (state_r == W_IDLE);
   assign take_link        = i_link_valid && (state_r == W_IDLE);
   assign take_link_bucket = take_link && (i_link_list == LINK_BUCKET);
-  assign link_list_idx    = (i_link_list == LINK_WAIT) ? LIST_W'(WAIT_LIST) : LIST_W'(i_link_prio);
+  assign link_to_valid    = link_wait_r ? wait_valid_r : paused_valid_r[link_prio_r];
+  assign link_to_tail     = link_wait_r ? wait_tail_r : paused_tail_r[link_prio_r];
   assign o_has_cur        = has_cur_r;
   assign o_cur            = cur_r;
 
@@ -151,7 +155,7 @@ module tsh_retx_wheel
         if (take_link_bucket) begin
           state_nxt = W_LINK_READ;
         end else if (take_link) begin
-          state_nxt = list_valid_r[link_list_idx] ? W_LIST_TAIL : W_LIST_END;
+          state_nxt = W_LIST_TAIL;
         end else if (i_walk_bucket) begin
           state_nxt = W_BUCKET_READ;
         end else if (i_walk_wait) begin
@@ -226,9 +230,9 @@ module tsh_retx_wheel
         head_wdata = {1'b1, link_qp_r};
       end
       W_LIST_TAIL: begin
-        next_en    = 1'b1;
+        next_en    = link_to_valid;
         next_we    = 1'b1;
-        next_addr  = list_tail_r[link_list_r];
+        next_addr  = link_to_tail;
         next_wdata = link_qp_r;
       end
       W_LIST_END: begin
@@ -248,7 +252,7 @@ module tsh_retx_wheel
       end
       W_WAIT_READ: begin
         next_en   = 1'b1;
-        next_addr = list_head_r[WAIT_LIST];
+        next_addr = wait_head_r;
       end
       W_NEXT_READ: begin
         next_en = 1'b1;
@@ -298,11 +302,11 @@ module tsh_retx_wheel
       end
       if (i_walk_paused) begin
         has_cur_r <= 1'b1;
-        cur_r     <= list_head_r[paused_pick];
+        cur_r     <= paused_head_r[paused_pick];
       end
       if (state_r == W_WAIT_DATA) begin
         has_cur_r <= 1'b1;
-        cur_r     <= list_head_r[WAIT_LIST];
+        cur_r     <= wait_head_r;
         single_r  <= 1'b1;
       end
       if (state_r == W_NEXT_DATA) begin
@@ -320,22 +324,30 @@ module tsh_retx_wheel
   // List heads and tails
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      list_valid_r <= '0;
+      paused_valid_r <= '0;
+      wait_valid_r   <= 1'b0;
     end else begin
       if (i_walk_paused) begin
-        list_valid_r[paused_pick] <= 1'b0;
+        paused_valid_r[paused_pick] <= 1'b0;
       end
       if (state_r == W_WAIT_DATA) begin
-        if (next_rdata == list_head_r[WAIT_LIST]) begin
-          list_valid_r[WAIT_LIST] <= 1'b0;
+        if (next_rdata == wait_head_r) begin
+          wait_valid_r <= 1'b0;
         end
-        list_head_r[WAIT_LIST] <= next_rdata;
+        wait_head_r <= next_rdata;
       end
-      if (state_r == W_LIST_END) begin
-        list_valid_r[link_list_r] <= 1'b1;
-        list_tail_r[link_list_r]  <= link_qp_r;
-        if (!list_valid_r[link_list_r]) begin
-          list_head_r[link_list_r] <= link_qp_r;
+      if ((state_r == W_LIST_END) && link_wait_r) begin
+        wait_valid_r <= 1'b1;
+        wait_tail_r  <= link_qp_r;
+        if (!wait_valid_r) begin
+          wait_head_r <= link_qp_r;
+        end
+      end
+      if ((state_r == W_LIST_END) && !link_wait_r) begin
+        paused_valid_r[link_prio_r] <= 1'b1;
+        paused_tail_r[link_prio_r]  <= link_qp_r;
+        if (!paused_valid_r[link_prio_r]) begin
+          paused_head_r[link_prio_r] <= link_qp_r;
         end
       end
     end
@@ -346,7 +358,8 @@ module tsh_retx_wheel
     if (take_link) begin
       link_qp_r     <= i_link_qp;
       link_bucket_r <= i_link_bucket;
-      link_list_r   <= link_list_idx;
+      link_wait_r   <= (i_link_list == LINK_WAIT);
+      link_prio_r   <= i_link_prio;
     end
     if (state_r == W_LINK_DATA) begin
       link_head_r <= head_rdata;
@@ -385,7 +398,7 @@ module tsh_retx_wheel
     i_walk_paused |-> !has_cur_r && o_paused_ready);
 
   a_wait_needs_entry : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_walk_wait |-> !has_cur_r && list_valid_r[WAIT_LIST]);
+    i_walk_wait |-> !has_cur_r && wait_valid_r);
 
   a_next_needs_current : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_walk_next |-> has_cur_r);
