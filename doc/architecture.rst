@@ -450,10 +450,29 @@ resend also drew a duplicate ACK from the partner for every packet, which added 
 load. The expiries were not spurious in themselves and the partner's ACKs were on time
 (3.2 us after the data at the median).
 
+With the intake, the link engine and the early leave, the control FIFOs of both
+engines of ``ref_scale_1024`` drop no ACK. Between 270 and 560 us engine A's manager
+runs 7,265 operations in 139,155 cycles and is busy 64% of the time, about 12 cycles an
+operation with the walk steps and the cache's grant. Engine A resends 51 data frames
+for 47 lost. The 44 losses of QPs in selective mode cost
+exactly 44 resends. The other 7 went to 3 losses of go-back-N QPs (every 16th QP of
+the test), whose partner drops what follows a gap, so those packets are resent as
+well. The resend target therefore holds in selective mode, and a go-back-N QP pays
+for every packet in flight behind a loss.
+
+The payload rate of ``ref_scale_1024`` (167.6 Gb/s from A to B, 154.7 Gb/s before) is
+now set by the new-data side of the scheduler, not by recovery. In the same window all
+56 new-data WQE slots are held 58% of the time, while all 8 WQE read tags are busy only
+2% of it. A slot is held from its WQE read until its WR is issued, so WRs wait for
+the scheduler to pick them, about 6.7 WRs a microsecond at the test's average WR of
+3.15 KB. A QP that has used all its receive credits also counts as blocked on credit
+while its next WR is a plain write, so it sends credit probes that nothing needs.
+
 The resend target is for data loss, with ACKs delivered. An ACK lost in the fabric has
 the effect of a dropped one: when it was the last of its WR, the expiry resends what it
-covered, up to the WR's unacknowledged packets. Sending every last ACK twice would halve
-that cost again at one more operation per WR at both ends, and is not built.
+covered, up to the WR's unacknowledged packets. Sending every last ACK twice would
+leave that cost only where both copies are lost, at one more operation per WR at both
+ends, and is not built.
 
 An accepted ACK with nothing outstanding clears retry_count, so a QP blocked on credit
 counts only unanswered probes in a row. When such an ACK answers a probe, it also tells
@@ -705,8 +724,8 @@ overtake.
 
 ``make test`` measures the result in ``ref_failover`` (8 QPs) and ``ref_failover_64``
 (64 QPs at full load), from the time the specification's rules last set each QP's
-deadline to its first packet on the new path. The worst QP takes 153.5 us and 153.3 us,
-so the migrating visit at 148 us is followed by its first packet within 5.5 us. With the
+deadline to its first packet on the new path. The worst QP takes 153.5 us and 154.1 us,
+so the migrating visit at 148 us is followed by its first packet within 6.1 us. With the
 migrating visit at the ordinary RTO_LEAD instead, the same tests gave 163.7 us and
 172.7 us, and 3 of the 8 QPs and most of the 64 missed 161 us.
 
