@@ -1220,8 +1220,8 @@ sequence NAK the sender resends from the NAK's ePSN.
 An expiry of a QP whose priority is paused waits for the pause to end, with nothing
 counted and the deadline unchanged, except the expiry that passes the retry limit,
 which migrates as below and whose resend then waits for the pause to end. After XON
-every such expiry of that priority is taken at once, in the order the expiries fell
-due. With up to 8 of them, the first packet of each resend reaches the wire within
+every such expiry of that priority is taken at once, those of earlier deadlines
+first. With up to 8 of them, the first packet of each resend reaches the wire within
 10 us of XON. Otherwise the first of these rules that applies is taken:
 
 #. Outstanding PSNs that are not known to be received and were sent at least half an
