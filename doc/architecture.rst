@@ -92,6 +92,9 @@ Acknowledgment (``tsh_ack``,   ACK and NAK decisions, coalescing, ACK timer queu
 ``tsh_ack_timer``)
 Retransmit manager             ACK and NAK processing, RTO wheel, SACK loss ranges,
 (``tsh_retx``,                 retry counts
+``tsh_retx_decide``,
+``tsh_retx_expiry``,
+``tsh_retx_wheel``,
 ``tsh_retx_sack``)
 Path manager (``tsh_path``)    QP to ERROR, flush fork, path migration, AIMD rate
                                under the QP_RATE ceiling
@@ -538,26 +541,106 @@ retransmit manager detaches a bucket when its time comes and visits each QP on i
 the lock. A QP is linked at its deadline less RTO_LEAD (3 us by default), so the resend
 has time for a WQE fetch and the payload re-read. A QP whose deadline is further out is
 linked again, and each expiry moves the deadline by exactly rto_us, so expiries do not
-drift.
+drift. The one exception is a visit that comes so late (after a pause, below) that the
+next deadline would be less than half an RTO ahead. That expiry moves the deadline to
+now plus rto_us instead, so the late resend has time to be answered before the next
+expiry counts it as unanswered.
 
-Selective recovery runs on ACKs. The highest set bit of the bitmap is found in two stages
-while the context is fetched, and after the write-back the range engine walks the zero
-runs below it, starting at the retransmit mark, and emits each run as one loss range.
-The mark (kept relative to acked_psn) then moves to the highest SACKed PSN, so a later ACK
-does not resend the same run. The in-flight tracker splits each range at WR boundaries
-outside any lock, stepping from the per-QP cursor, and emits one piece per WR and at
-most PIECE_PKTS (4) packets, so a long range becomes several pieces. The scheduler
-fetches the WQE again into one of the 8 retransmit slots and issues retransmit jobs ahead
-of new data. A slot is freed once its piece is issued, so no piece holds a slot for more
-than 4 packets. Urgent pieces (the start of a migration resend), ordinary pieces and new
-data each have a fetch register of their own, offered to ``tsh_wqe`` in that order, and
-urgent pieces also have a pending queue of their own, so an urgent piece is taken while
-an ordinary fetch waits for a slot and its job goes ahead of ordinary resends. A resend
-fetch never waits behind a new-data fetch, because that one can wait for a WQE slot that
-only a pick frees, a pick can wait for room in the arm queue, and the retransmit manager
-takes arms only while the in-flight tracker, and so the scheduler, takes its pieces.
-Any part of a piece that acked_psn already covers is skipped when
-the job is built.
+Operations and their cost
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+ACKs and NAKs, arms from the scheduler and wheel visits are each one locked operation,
+and they run one at a time, in that order of priority. A port holds one lock at a time,
+so an operation takes the request cycle, the cache's answer (3 cycles on a hit, about 5
+on a miss) and the four decision stages up to the write-back, 8 cycles on a hit and
+about 10 on a miss. At 1,024 QPs nearly every operation misses. Three things keep the
+operation at that length:
+
+* The highest and lowest set bits of an ACK's bitmap are found in a two-stage intake
+  ahead of the sequence, while the previous operation runs, so an ACK sends its context
+  request in the cycle it is taken.
+* Linking a QP into a bucket (read the head, write the link, write the head) runs in a
+  link engine beside the sequence and overlaps the next operation. Only a walk step
+  waits for it, because both use the wheel RAMs. A walk reads the link of the QP it is
+  about to visit before the visit starts, so the visit can link that QP elsewhere
+  without cutting the rest of the detached list.
+* An ACK with an empty bitmap does not wait for the SACK range engine, which only
+  walks bitmaps.
+
+A visit that finds nothing outstanding, no credit block and no RNR wait takes the QP off
+the wheel at once, whether or not it is due. Every WR of a QP that sends one small WR
+per DRR turn then costs three operations (the arm, its ACK and one visit).
+
+The receive parser holds ACKs in an 8-entry control FIFO and drops the newest when it is
+full, because the MAC cannot be held. A dropped ACK is not harmful on its own, since a
+later one carries the same cumulative PSN. A dropped last ACK of a WR is harmful,
+because nothing else follows it and the expiry then resends PSNs that the partner holds.
+
+This is what cost ``ref_scale_1024`` 9.5 resent frames per lost one. With all 1,024
+QPs and WRs of up to 6,144 bytes, almost every WR is acknowledged on its own by the
+partner's 2 us ACK timer, and ACKs arrive in bursts of up to eight back to back behind
+each data frame that the partner sends. The retransmit manager took about 14 cycles an
+operation (two stages of bitmap search before the request and four cycles of linking
+after the write-back were in the sequence) and four operations per WR (the ACK moved
+the deadline, so the first visit only linked the QP again). It was busy about three
+quarters of the time while traffic ran, and the control FIFO overflowed in every burst
+that met a visit or an arm. Of 483 resent data frames, 439 carried PSNs that the partner
+had acknowledged a median of 36 us before, in an ACK that the sender dropped. Each such
+resend also drew a duplicate ACK from the partner for every packet, which added to the
+load. The expiries were not spurious in themselves and the partner's ACKs were on time
+(3.2 us after the data at the median).
+
+With the intake, the link engine and the early leave, the control FIFOs of both
+engines of ``ref_scale_1024`` drop no ACK. Between 270 and 560 us engine A's manager
+runs 7,265 operations in 139,155 cycles and is busy 64% of the time, about 12 cycles an
+operation with the walk steps and the cache's grant. Engine A resends 51 data frames
+for 47 lost. The 44 losses of QPs in selective mode cost
+exactly 44 resends. The other 7 went to 3 losses of go-back-N QPs (every 16th QP of
+the test), whose partner drops what follows a gap, so those packets are resent as
+well. The resend target therefore holds in selective mode, and a go-back-N QP pays
+for every packet in flight behind a loss.
+
+The payload rate of ``ref_scale_1024`` (167.6 Gb/s from A to B, 154.7 Gb/s before) is
+now set by the new-data side of the scheduler, not by recovery. In the same window all
+56 new-data WQE slots are held 58% of the time, while all 8 WQE read tags are busy only
+2% of it. A slot is held from its WQE read until its WR is issued, so WRs wait for
+the scheduler to pick them, about 6.7 WRs a microsecond at the test's average WR of
+3.15 KB. A QP that has used all its receive credits also counts as blocked on credit
+while its next WR is a plain write, so it sends credit probes that nothing needs.
+
+The resend target is for data loss, with ACKs delivered. An ACK lost in the fabric has
+the effect of a dropped one: when it was the last of its WR, the expiry resends what it
+covered, up to the WR's unacknowledged packets. Sending every last ACK twice would
+leave that cost only where both copies are lost, at one more operation per WR at both
+ends, and is not built.
+
+An accepted ACK with nothing outstanding clears retry_count, so a QP blocked on credit
+counts only unanswered probes in a row. When such an ACK answers a probe, it also tells
+the path manager that the path works, which clears paths_tried as progress does.
+
+Selective recovery
+~~~~~~~~~~~~~~~~~~
+
+Selective recovery runs on ACKs. After the write-back the range engine walks the zero
+runs below the highest set bit of the bitmap, starting at the retransmit mark, and emits
+each run as one loss range. The mark (kept relative to acked_psn) then moves to the
+highest SACKed PSN, so a later ACK does not resend the same run. The in-flight tracker
+splits each range at WR boundaries outside any lock, stepping from the per-QP cursor,
+and emits one piece per WR and at most PIECE_PKTS (4) packets, so a long range becomes
+several pieces. The scheduler fetches the WQE again into one of the 8 retransmit slots
+and issues retransmit jobs ahead of new data. A slot is freed once its piece is issued,
+so no piece holds a slot for more than 4 packets. Urgent pieces (the first packet of a
+migration), ordinary pieces and new data each have a fetch register of their own,
+offered to ``tsh_wqe`` in that order, and urgent pieces also have a pending queue of
+their own, so an urgent piece is taken while an ordinary fetch waits for a slot and its
+job goes ahead of ordinary resends. A resend fetch never waits behind a new-data fetch,
+because that one can wait for a WQE slot that only a pick frees, a pick can wait for
+room in the arm queue, and the retransmit manager takes arms only while the in-flight
+tracker, and so the scheduler, takes its pieces. Any part of a piece that acked_psn
+already covers is skipped when the job is built.
+
+Expiries
+~~~~~~~~
 
 An expiry needs the age of what is outstanding. The scheduler keeps the packet count of
 its last new-data job in last_job_npkts, next to token_time, which it writes at every job.
@@ -573,22 +656,42 @@ in that field, and such a QP treats every job as old.
 
 An expiry then takes the first rule that fits:
 
-* When the partner's ePSN is old, the old PSNs from ePSN are resent up to the lowest PSN
-  that the last bitmap showed received, and a retry is counted. hole_length keeps that
-  distance in 4 bits. All ones means the bitmap showed nothing within 14 PSNs of ePSN,
-  and the resend then runs to the newest old PSN, which can repeat PSNs that the partner
-  already holds in a long run of losses. When retry_count is already above 0, the
-  previous expiry went unanswered and the resend is cut to the one packet at ePSN.
-* When the partner's ePSN equals next_psn, everything has arrived and only ackPSN lags.
-  A probe asks for a fresh ACK, and a retry is counted.
-* When ePSN is young, the deadline moves to rto_us after the last job (the job's age
-  is taken off now plus rto_us) and young_hold is set. No retry is counted. Moving it
-  a whole rto_us instead cost a send into a dying path, made soon after an ACK, a
-  whole RTO before its first retry.
-* A QP blocked on credit with nothing outstanding sends a probe. It counts a retry only
-  while probe_pending shows that the previous probe has no answer yet. Every accepted
-  ACK clears probe_pending.
-* Anything else leaves the wheel.
+1. When an old PSN at or after the partner's ePSN is outstanding, the old PSNs from ePSN
+   are resent up to the lowest PSN that the last bitmap showed received, and a retry is
+   counted. hole_length keeps that distance in 4 bits. All ones means the bitmap showed
+   nothing within 14 PSNs of ePSN, and the resend then runs to the newest old PSN, which
+   can repeat PSNs that the partner already holds in a long run of losses. The first
+   expiry after an advancing ACK starts at the retransmit mark when that is past ePSN,
+   because SACK recovery has resent everything below it since that ACK, and it sends a
+   probe instead when nothing is left. When retry_count is already above 0, the
+   previous expiry went unanswered and the resend is cut to the one packet at ePSN,
+   mark or not, which also covers a SACK resend that was lost again.
+2. When every old PSN is below the partner's ePSN and at least one old PSN is
+   outstanding, or when ePSN equals next_psn, the partner holds everything that could
+   have been lost and only ackPSN lags. A probe asks for a fresh ACK, and a retry is
+   counted.
+3. When every outstanding PSN is young, the deadline moves to rto_us after the last job
+   (the job's age is taken off now plus rto_us) and young_hold is set. No retry is
+   counted.
+4. A QP blocked on credit with nothing outstanding sends a probe, and its deadline moves
+   to now plus rto_us. It counts a retry only while probe_pending shows that the
+   previous probe has no answer yet. Every accepted ACK clears probe_pending.
+5. Anything else leaves the wheel.
+
+Rule 3 applies only when every outstanding PSN belongs to the last job. That job was
+then sent after the last advancing ACK with nothing outstanding, which is where the
+failover bound starts, so moving the deadline to an RTO after it costs the bound nothing.
+Before, rule 3 also took a QP whose old PSNs had all arrived but were not yet
+acknowledged (the partner's writes were slow), and a second job sent after the first
+then held the whole migration back by the gap between the two jobs. Rule 2 now counts a
+retry there.
+
+Rule 4 restarts the deadline at the visit for the same reason. The probe after an
+answered probe counts no retry (design review case 19), so a credit-blocked QP needs
+five expiries to migrate where a QP with data needs four. Its bound starts at that
+first unanswered probe. With each later deadline rto_us - RTO_LEAD after the one
+before, the deadline that migrates falls 40 + 3 x 37 = 151 us after the visit that
+sent the probe, at RTO 40 us.
 
 young_hold covers a wrap of the age field. Without an advancing ACK, the PSNs that were
 young at one expiry are at least an RTO old at the next one, unless a newer job has been
@@ -605,7 +708,49 @@ after an idle spell does not push back the deadline of the last advancing ACK.
 *Example.* QP 17 has PSNs 200 to 219 outstanding, the last ACK reported ePSN 204 with
 an empty bitmap, and the scheduler's last job sent 212 to 219 seven microseconds before
 the expiry (RTO 40 us). The expiry resends 204 to 211 and leaves 212 to 219 to the
-ACKs that are still on their way.
+ACKs that are still on their way. Had the ACK reported ePSN 212, the expiry would have
+sent a probe and counted a retry.
+
+A full range queue
+~~~~~~~~~~~~~~~~~~
+
+Resends and probes of expiries leave through the 8-entry range queue. A visit that
+needs the queue and finds it full changes nothing in the context. It counts no retry,
+keeps its deadline and mark, and puts the QP on a wait list instead of a bucket. The
+wait list is a FIFO chained through the link RAM like a bucket, with head and tail
+registers. Whenever the queue has room and no operation is due ahead of it, the QP at
+the head of the list is visited again, so a waiting QP is visited once per entry that
+frees up and not once per bucket.
+
+The queue is full only while the in-flight tracker and the scheduler are busy with
+earlier resends, and they can be held up for long (a paused resend holds a retransmit
+slot at the scheduler's head). The wait is therefore bounded. A visit that would still
+wait more than half an RTO after its deadline counts its retry and moves its deadline by
+rto_us without the resend, as the design did before. A QP on a dead path then keeps the
+pace of its expiries whatever the queue does, and its third expiry runs before its
+migrating visit is due. On a live path the next expiry resends the packet at ePSN.
+
+Expiries under pause
+~~~~~~~~~~~~~~~~~~~~
+
+A due visit of a QP whose priority is paused would only send a resend that cannot leave.
+The visit therefore changes nothing in the context and puts the QP on the paused list
+of its priority instead of a bucket. There are eight paused lists, one per priority,
+FIFOs like the wait list. When XOFF of a priority falls, its whole list is taken at once
+as if it were a bucket that had just come due, ahead of the wait list and the next
+bucket, and every QP on it takes the expiry it missed, oldest first.
+
+A paused list of N QPs takes about 10N cycles to visit after XON. Each resend then needs
+a WQE read and waits behind the resends queued before it and the new data already in
+the transmit builder. For up to 8 QPs of a priority the first packet of every resend
+leaves within 10 us of XON at full load (1 us of visits and fetches, 8 x 0.17 us of
+resends ahead and 6.7 us of new data, as in the budget below). Beyond 8, each further
+QP adds its own resend and, for every 7 QPs, one more WQE read (1.1 us). A QP that goes
+to ERROR while it waits on a paused list leaves the list at XON, and its move to RESET
+waits for that.
+
+The migrating expiry is not parked. Its resend waits in the scheduler like any paused
+piece and leaves once the pause ends.
 
 Why a dead path gets at most one packet per RTO
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -634,9 +779,7 @@ path needs more lead than an ordinary resend (see the budget below). The retrans
 manager sees that the next expiry migrates when retry_count equals retry_limit, and links
 the QP at the earlier bucket. Every other expiry keeps RTO_LEAD, and the deadline itself
 still moves by exactly rto_us. The migrating visit goes on when the QP's priority is
-paused, and its resend waits in the scheduler like any paused piece. An ordinary visit
-under pause still only moves the deadline, because visiting paused QPs every bucket
-would take more wheel time than 1,024 QPs leave.
+paused, and its resend waits in the scheduler like any paused piece.
 
 At that visit the retransmit manager sends a retry-exceeded event and holds a one-packet
 resend of acked_psn, marked urgent (or, for a QP blocked on credit, a probe). The same
@@ -671,12 +814,19 @@ tracker:
   scheduler sees ahead of the ordinary piece queue.
 * The scheduler takes an urgent piece while an ordinary fetch waits, and the WQE fetch
   keeps the last free retransmit slot for an urgent fetch.
-* A visit no longer waits for room in the 8-entry range queue. A visit that finds the
-  queue full still counts its retry and moves the deadline, so the migration keeps its
-  time, but its resend or probe is dropped and the mark stays where it was. The
-  migrating visit needs no room in the queue. Putting such a visit back on the wheel
-  instead was tried first, and at full load with 64 QPs it held one QP's third expiry
-  back for 34 us, which made the QP migrate an RTO late.
+* The migrating visit needs no room in the range queue. An ordinary visit waits for
+  room on the wait list for at most half an RTO after its deadline (see A full range
+  queue), so the third expiry of a dying path runs at least 8 us before the migrating
+  visit is due at RTO 40 us.
+
+Because the migrating visit comes MIGRATE_LEAD before the deadline, a path is given up
+12 us early, and an ACK that would have arrived in those 12 us no longer keeps the QP on
+it. Leaving only at the deadline needs the first packet on the new path to be staged
+before the deadline and held in the transmit builder until the deadline decides,
+because the new data ahead of it takes up to 6.7 us. That hold needs a staging reserve
+that keeps the line busy, a notice from the scheduler for every held piece that never
+becomes a frame, a release that outlives a pause, and exemptions from the path and
+flush checks of the scheduler and the builder. It is not built.
 
 Budget for a migration resend
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -716,15 +866,14 @@ overtake.
 
 ``make test`` measures the result in ``ref_failover`` (8 QPs) and ``ref_failover_64``
 (64 QPs at full load), from the time the specification's rules last set each QP's
-deadline to its first packet on the new path. The worst QP takes 153.5 us and 153.3 us,
-so the migrating visit at 148 us is followed by its first packet within 5.5 us. With the
+deadline to its first packet on the new path. The worst QP takes 153.5 us and 154.1 us,
+so the migrating visit at 148 us is followed by its first packet within 6.1 us. With the
 migrating visit at the ordinary RTO_LEAD instead, the same tests gave 163.7 us and
 172.7 us, and 3 of the 8 QPs and most of the 64 missed 161 us.
 
 The bound is measured from the later of the QP's last advancing ACK and its first send
-after that ACK with nothing outstanding. A young verdict at the first expiry moves the
-deadline to an RTO after the last job, so a second job sent more than 3 us after that
-first send can push the migration past the bound. A QP that has nothing outstanding when the
+after that ACK with nothing outstanding, and for a QP blocked on credit from its first
+probe that gets no answer. A QP that has nothing outstanding when the
 path dies starts its RTO only with its next send into the dead path, so measured from
 the death it resumes later by the time it waits for that turn (up to a DRR round, 174 us
 with 64 QPs at full load). Sharing a failed path among the QPs that use the same route

@@ -249,6 +249,21 @@ package tsh_pkg;
     logic [HOLE_W-1:0] hole_length;
   } ctx_retx_t;
 
+  // Retransmit manager operations, one locked context access each
+  typedef enum logic [1:0] {
+    DO_CTRL,
+    DO_ARM,
+    DO_VISIT
+  } retx_op_e;
+
+  // Where the retransmit manager links a QP: a wheel bucket, the paused list
+  // of its priority, or the list of visits waiting for range queue room
+  typedef enum logic [1:0] {
+    LINK_BUCKET,
+    LINK_PAUSED,
+    LINK_WAIT
+  } retx_link_e;
+
   // Path manager and rate control. ceiling_saved marks that the path
   // manager holds the QP's QP_RATE in its ceiling array.
   typedef struct packed {
