@@ -722,7 +722,7 @@ package tsh_pkg;
     return (d != '0) && !d[PSN_W-1];
   endfunction
 
-  function automatic int unsigned mtu_bytes(input mtu_e mtu);
+  function automatic logic [31:0] mtu_bytes(input mtu_e mtu);
     return 32'd1024 << mtu;
   endfunction
 
