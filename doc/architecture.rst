@@ -1182,6 +1182,86 @@ unit's owed bits through its write-back handshake, and the in-flight tracker's
 write-back data is formed in the cycle it is offered. No make target measures the
 margin of the paths that the log does not list.
 
+Unknown values from the RAM models
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The simulation models of the PDK's one-port macros drive their read data to X after a
+write, because the real macro leaves it undefined then. These models are the only text
+in the design that writes an unknown value (the register-file models write none). The
+synthesis lint (``make elab``) follows that X forward and prints a warning that an
+unknown value may reach two-state logic at each operator where simulation would read it
+as 0 and the netlist could take any value. Every such warning is listed in the table
+below, and a new one needs a row before it is merged.
+
+None of them can reach a used result. ``tsh_ram_sp`` shows the macro output only in the
+cycle after a read (``read_r``) and shows ``hold_r`` otherwise, which loads only in such a
+cycle. An X written by the macro therefore stays inside the wrapper. The lint does not
+see through that select, and it appears to treat a struct register as unknown when one
+field may be, so it reports on the paths from a RAM's read data onward. Each consumer in
+the table also takes the data only under a valid or state of its own. Most warnings come
+through the context SRAM. A cache line is filled in ``ST_FILL``, the cycle after the
+``ST_READ`` read of ``u_ctx_ram``, and the units see the context only in the cycle their
+response valid is asserted.
+
+==================  ==========================================  =======================  ==========================================
+Unit                Signal or operator                          Unknown comes from       Why no used result sees it
+==================  ==========================================  =======================  ==========================================
+Scheduler           Context capture in ``tsh_sched_job``:       Context response         Loaded only on ``i_capture``
+(job pipeline)      ``c_rts``, ``c_win_used``, ``c_elapsed``,   (``u_ctx_ram`` through   (``S_RSP`` with the context response
+                    ``c_credit_ok``, ``c_idle``,                the line RAM), deficit   valid). The deficit word is read in
+                    ``c_has_work``, ``c_paced``,                RAM ``u_deficits``       ``S_REQ`` and is used only when the
+                    ``c_retx_behind``, ``c_deficit``                                     context's ``deficit_valid`` is set
+Scheduler           ``j_window_ok_r``, ``deficit_left``,        Captured context, WQE    The stage registers load every cycle,
+(job pipeline)      ``deficit_charged``, ``tokens_left``,       slot RAM ``u_slots`` of  but a job is taken only on ``i_decide``
+                    ``j_turn_r`` (also the WQE opcode           ``tsh_wqe``              and ``i_job`` for the QP just captured.
+                    compare), ``j_tokens_charged_r``,                                    The WQE slot is read with
+                    ``j_park_after_r``, ``o_job.park_fold``                              ``o_slot_rd_valid`` in the capture cycle
+Register port       Receive doorbell sum                        Context response         ``ctx_r`` loads in ``S_RSP`` with the
+                    ``ctx_r.db.rq_posted + rq_count`` in                                 response valid, and the sum is written
+                    ``tsh_regs_qp``                                                      back only after the reservation answer
+Package             ``psn_lt`` (the compare in the function,    PSNs of the context,     Each caller compares under its own
+                    named once for all its calls)               of a resend piece or of  valid. The scheduler's
+                                                                an entry of the          ``c_retx_behind`` is the capture
+                                                                in-flight table          above, and the in-flight walk compares
+                                                                                         the entry in ``S_RNG_CURSOR``, the cycle
+                                                                                         after ``S_RSP`` reads it
+Package             ``mtu_bytes``, called for the transmit      MTU of the job, from     Changed: the result was ``int
+                    segmenter's ``mtu_len``                     the context              unsigned``, so simulation turned an
+                                                                                         unknown MTU into 0. It is now a
+                                                                                         four-state 32-bit value with the same
+                                                                                         logic, and the warning is gone
+Retransmit manager  First decision stage of                     Context response         ``c_r`` loads on ``i_rsp_take``
+                    ``tsh_retx_decide``: ``p_out``,             (``c_r``)                (``ST_WAIT`` with the response valid),
+                    ``p_out_adv``, ``p_epsn_rel``,                                       and the stage is strobed by ``i_dec_0``
+                    ``p_mark_rel_adv``, ``p_start_rel``,                                 only after that
+                    ``p_resend_lo``, ``p_next_m1``,
+                    ``p_mark_lo``
+Retransmit manager  ``sack_hi_rel`` (SACK end against the       ``p_epsn_rel``           Formed under ``i_dec_1`` and used only
+                    window)                                                              for an ACK with ``i_high_any``
+Retransmit manager  ``range_data.psn_hi``                       ``acked_psn`` of the     Pushed only with ``o_push_range``,
+                                                                context                  after the write-back
+Retransmit manager  ``loss_range.psn_hi`` in ``tsh_retx``       Discard PSN of the       Pushed only on ``loss_push``, which
+                                                                transmit builder's       needs ``i_loss_valid``
+                                                                frame slots (from the
+                                                                scheduler's job)
+Context store       Victim choice (``usable``, and the walk     Write data in the same   The lint counts the struct whole.
+                    of ``tsh_ctx_plru``)                        struct as                ``s2_op_r.way`` comes from the tags and
+                                                                ``s2_op_r.way``          carries no RAM data
+Transmit builder    ``span_nxt`` in ``tsh_tx_read``             MTU of the job           Formed only for a job taken on
+                                                                                         ``job_fire``
+Scheduler           ``biased`` in ``tsh_sched_decide``,         Captured context and     As the job pipeline rows above
+                    ``j_cap_r``, the refill sum and             deficit word
+                    ``j_tokens_short_r`` in ``tsh_sched_job``
+==================  ==========================================  =======================  ==========================================
+
+The rows of the retransmit manager and the last three rows were printed with the
+four-stage retransmit manager built into the present RTL. The lint names only the first
+operators it meets on a path, so the set it prints can change when unrelated code moves
+(after ``mtu_bytes`` was changed, ``deficit_left`` was named in its place). A warning
+whose operand comes from ``tsh_ram_sp`` is covered by the wrapper's select as long as
+the consumer takes the data under a valid. A warning from any other source would be a
+real unknown and must be fixed.
+
 Not built yet
 -------------
 
