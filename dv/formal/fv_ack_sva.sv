@@ -5,6 +5,13 @@ module fv_ack_sva
   input logic            i_clk,
   input logic            i_rst_n,
   input port_cfg_t       i_cfg,
+  input logic            i_tick,
+  input logic            i_report_valid,
+  input logic            i_nak_valid,
+  input logic            i_credit_valid,
+  input logic            i_ackpsn_valid,
+  input logic            o_ackpsn_ready,
+  input ackpsn_update_t  i_ackpsn,
   input logic            wr_fire,
   input logic            send_r,
   input ctx_wr_t         wr_r,
@@ -39,6 +46,11 @@ module fv_ack_sva
   logic [PSN_W-1:0] last_ack_psn [NUM_QP];
   logic             timer_missing;
   logic             timer_twice;
+  logic             news [NUM_QP];
+  logic [PSN_W-1:0] news_psn [NUM_QP];
+  int unsigned      news_age [NUM_QP];
+  logic             news_late;
+  logic             idle;
 
   assign limit      = (i_cfg.ack_count == '0) ? 4'd1 : ((i_cfg.ack_count > 4'd8) ? 4'd8 : i_cfg.ack_count);
   assign live       = (wr_r.mask != '0);
@@ -48,11 +60,14 @@ module fv_ack_sva
                       || ((op_r == DO_REPORT) && (op_report_r.kind inside {RPT_NAK_SEQUENCE, RPT_NAK_ACCESS,
                                                                            RPT_NAK_RNR, RPT_NAK_REMOTE_OP}));
   assign frame_fire = o_frame_valid && i_frame_ready;
+  assign idle       = (state_r == ST_IDLE) && !i_report_valid && !i_nak_valid && !i_credit_valid && !i_ackpsn_valid;
 
   always_comb begin
     timer_missing = 1'b0;
     timer_twice   = 1'b0;
+    news_late     = 1'b0;
     for (int q = 0; q < NUM_QP; q++) begin
+      news_late     = news_late || (news_age[q] > 32'(i_cfg.ack_timer_ticks) + 4);
       timer_missing = timer_missing || (uncovered[q] && (timers[q] == 0));
       timer_twice   = timer_twice || (timers[q] > 1);
     end
@@ -67,8 +82,28 @@ module fv_ack_sva
         naks_in[q]   = 0;
         naks_out[q]  = 0;
         sent_any[q]  = 1'b0;
+        news[q]      = 1'b0;
+        news_age[q]  = 0;
       end
     end else begin
+      // An ackPSN not yet on the wire ages by the ticks in which the unit has nothing else to do
+      for (int q = 0; q < NUM_QP; q++) begin
+        if (news[q] && idle && i_tick) begin
+          news_age[q]++;
+        end
+      end
+      if (i_ackpsn_valid && o_ackpsn_ready) begin
+        news[i_ackpsn.qp]     = 1'b1;
+        news_psn[i_ackpsn.qp] = i_ackpsn.ack_psn;
+      end
+      if (frame_fire && !psn_lt(o_frame.ack_psn, news_psn[o_frame.qp])) begin
+        news[o_frame.qp]     = 1'b0;
+        news_age[o_frame.qp] = 0;
+      end
+      if (wr_fire && !live) begin
+        news[op_qp_r]     = 1'b0;
+        news_age[op_qp_r] = 0;
+      end
       if (wr_fire && live) begin
         if (send_r) begin
           counted[op_qp_r]   = 0;
@@ -118,6 +153,10 @@ module fv_ack_sva
 
   a_fv_timer_once : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !timer_twice);
+
+  // An ackPSN advance is sent before the unit idles longer than the timer delay
+  a_fv_news_in_time : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !news_late);
 
 endmodule
 

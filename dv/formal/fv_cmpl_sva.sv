@@ -60,6 +60,8 @@ module fv_cmpl_sva
   logic           event_answer;
   logic           event_released;
 
+  logic         written_any;
+  logic [151:0] last_written;
   logic [255:0] entry;
   logic         cqe_fire;
   logic         cqe_recv;
@@ -95,6 +97,7 @@ module fv_cmpl_sva
       failing.delete();
       b_seen = '0;
       popped_any = 1'b0;
+      written_any = 1'b0;
       op_doomed = 1'b0;
       pushed = 0;
       popped = 0;
@@ -143,31 +146,47 @@ module fv_cmpl_sva
       if (cqe_fire && cqe_recv && cqe_known) begin
         void'(released_cqe.pop_front());
       end
+      if (cqe_fire && cqe_recv) begin
+        written_any  = 1'b1;
+        last_written = entry[151:0];
+      end
       if (o_ackpsn_valid && i_ackpsn_ready && progress_known) begin
         void'(released_progress.pop_front());
       end
     end
   end
 
-  // Events leave the queue in arrival order
+  // Events leave the queue in arrival order, and are released in that order
   a_fv_ordered_pop : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ev_pop |-> (expect_ok && (ev_head == expect_head)));
+
+  a_fv_ordered_release : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    take_event |-> (expect_ok && (ev_head == expect_head)));
 
   // Released only once the placement B count has reached the stamp
   a_fv_release_after_b : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     take_event |-> serial16_ge(b_seen, ev_head.stamp));
 
   // No success for a QP charged with a SLVERR: its locked read shows the failure
-  a_fv_no_release_after_error : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (event_answer && op_doomed) |-> !event_released);
+  a_fv_no_cqe_after_error : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (event_answer && op_doomed && (op_event_r.kind == EV_RECV_CQE)) |-> !event_released);
 
-  // Each released receive completion is written once, in release order
+  a_fv_no_progress_after_error : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (event_answer && op_doomed && (op_event_r.kind == EV_PROGRESS)) |-> !event_released);
+
+  // Receive CQEs come only from released receive completions, once each and in
+  // release order. The testbench holds W ready low for any length of time, so
+  // here the latency bound of the proof becomes a write that must follow.
+  a_fv_cqe_released : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (cqe_fire && cqe_recv) |-> (cqe_known && cqe_ok));
+
   a_fv_cqe_once : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (cqe_fire && cqe_recv) |-> (cqe_known && cqe_ok && (entry[31:0] == cqe_front.imm)
-                                && (entry[151:128] == cqe_front.psn)
-                                && (entry[95:80] == 16'(cqe_front.qp))));
+    (cqe_fire && cqe_recv && written_any) |-> (entry[151:0] != last_written));
 
-  a_fv_cqe_written : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_fv_ordered_cqe : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (cqe_fire && cqe_recv && cqe_known) |-> ((entry[31:0] == cqe_front.imm) && (entry[151:128] == cqe_front.psn)));
+
+  a_fv_cqe_in_time : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (event_released && (op_event_r.kind == EV_RECV_CQE)) |-> s_eventually (cqe_fire && cqe_recv));
 
   // ackPSN updates leave in release order

@@ -13,16 +13,24 @@ module fv_resp_sva
   input ctx_resp_t              new_resp_r,
   input logic                   emit_drop_r,
   input logic [NUM_BITMAPS-1:0] free_mask_r,
-  input logic [BITMAP_IDX_W:0]  in_use_r
+  input logic [BITMAP_IDX_W:0]  in_use_r,
+  input logic                   push_fire,
+  input place_item_t            item_push,
+  input ctx_wr_t                o_ctx_wr
 );
 
+  localparam logic [3:0] ST_IDLE = 4'd0;
   localparam logic [3:0] ST_WRITE = 4'd6;
   localparam logic [3:0] ST_FLUSH_WRITE = 4'd8;
 
   typedef logic [PSN_W-1:0] psn_t;
 
-  // PSNs accepted ahead of ePSN, per QP
+  // PSNs accepted ahead of ePSN and PSNs placed, per QP, and the QPs holding a bitmap
   logic             ahead [NUM_QP][psn_t];
+  logic             placed [NUM_QP][psn_t];
+  logic             holds [NUM_QP];
+  int unsigned      holders;
+  logic             placing;
   logic             job;
   logic             flush_job;
   logic [QP_W-1:0]  qp;
@@ -37,6 +45,7 @@ module fv_resp_sva
   assign qp        = desc_r.qp;
   assign accept    = !emit_drop_r;
   assign distance  = desc_r.psn - ctx_r.resp.epsn;
+  assign placing   = push_fire && !item_push.is_event && !item_push.drop;
 
   // Reference ePSN and bitmap state after this packet
   always_comb begin
@@ -57,6 +66,27 @@ module fv_resp_sva
                                          || (accept && (psn == desc_r.psn)))) begin
           expect_bitmap = 1'b1;
         end
+      end
+    end
+  end
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      holders = 0;
+      for (int q = 0; q < NUM_QP; q++) begin
+        placed[q].delete();
+        holds[q] = 1'b0;
+      end
+    end else begin
+      if (placing) begin
+        placed[qp][desc_r.psn] = 1'b1;
+      end
+      if (flush_job) begin
+        placed[flush_r.qp].delete();
+      end
+      if (ctx_wr_fire && (o_ctx_wr.mask[CTX_RESP_LO])) begin
+        holders = holders + 32'(o_ctx_wr.data.resp.bitmap_valid) - 32'(holds[o_ctx_wr.qp]);
+        holds[o_ctx_wr.qp] = o_ctx_wr.data.resp.bitmap_valid;
       end
     end
   end
@@ -100,6 +130,13 @@ module fv_resp_sva
 
   a_fv_pool_credit : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ($countones(free_mask_r) + 32'(in_use_r)) == NUM_BITMAPS);
+
+  a_fv_pool_in_use : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == ST_IDLE) |-> (32'(in_use_r) == holders));
+
+  // Each PSN is placed at most once
+  a_fv_placed_once : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    placing |-> !placed[qp].exists(desc_r.psn));
 
 endmodule
 
