@@ -27,10 +27,10 @@ SDC_FILE  := $(CURDIR)/syn/constraints.sdc
 include syn/synth.mk
 include tools/flow.mk
 
-.PHONY: help check-tools lint elab test loss_long model synth pnr pnr-unit gls coverage formal mutants clean
+.PHONY: help check-tools lint elab test loss_long model synth pnr pnr-unit gls coverage formal formal-bugs mutants clean
 
 help:
-	@echo "targets: lint elab test loss_long model synth pnr gls coverage formal mutants clean"
+	@echo "targets: lint elab test loss_long model synth pnr gls coverage formal formal-bugs mutants clean"
 
 check-tools:
 	@for tool in verilator verilator_coverage slang gcc sby yosys yosys-abc eqy tshark $(FLOW_TOOLS); do \
@@ -149,6 +149,10 @@ coverage:
 
 formal:
 	BUILD_DIR=$(BUILD_DIR) bash dv/formal/run_formal.sh
+
+# Planted bugs of the proofs, outside CI
+formal-bugs:
+	BUILD_DIR=$(BUILD_DIR) bash dv/formal/run_formal.sh --bugs
 
 mutants:
 	BUILD_DIR=$(BUILD_DIR) SIM_RUN=$(SIM_RUN) JOBS=$(NPROC) bash dv/mutants/run_mutants.sh

@@ -1,13 +1,20 @@
+[tasks]
+bmc
+cover
+
 [options]
-mode bmc
-depth 16
+bmc: mode bmc
+cover: mode cover
+depth 17
 multiclock off
 
 [engines]
-abc bmc3
+bmc: abc bmc3
+cover: smtbmc yices
 
 [script]
-read_slang -f rtl.f fv_ack.sv --top fv_ack
+bmc: read_slang -f rtl.f fv_ack.sv --top fv_ack
+cover: read_slang -D COVER_READY -f rtl.f fv_ack.sv --top fv_ack
 prep -top fv_ack
 async2sync
 

@@ -1,13 +1,20 @@
+[tasks]
+bmc
+cover
+
 [options]
-mode bmc
+bmc: mode bmc
+cover: mode cover
 depth 16
 multiclock off
 
 [engines]
-abc bmc3
+bmc: abc bmc3
+cover: smtbmc yices
 
 [script]
-read_slang -f rtl.f fv_cmpl.sv --top fv_cmpl
+bmc: read_slang -f rtl.f fv_cmpl.sv --top fv_cmpl
+cover: read_slang -D COVER_READY -f rtl.f fv_cmpl.sv --top fv_cmpl
 prep -top fv_cmpl
 async2sync
 

@@ -10,7 +10,6 @@ module fv_ack
   input logic                 i_credit_qp,
   input logic                 i_advance,
   input logic                 i_advance_qp,
-  input logic                 i_advance_epsn,
   input logic [1:0]           i_advance_by,
   input logic                 i_watch,
   input logic                 i_ctx_req_ready,
@@ -22,7 +21,6 @@ module fv_ack
 
   localparam int MAX_INPUTS = 3;
   localparam int MAX_TIMER_TICKS = 2;
-  localparam int IDLE_BOUND = 6;
   localparam int NAK_BOUND = 12;
 
   // Reset for one cycle, then free running
@@ -133,24 +131,34 @@ module fv_ack
     .o_cnt()
   );
 
-  // Context store of two QPs. The completion unit advances ackPSN between
-  // our locks and then reports it. ePSN stays, because its reports are free.
-  ctx_t [1:0] store;
-  logic [3:0] inputs;
-  logic       rsp_due;
-  logic       rsp_qp;
-  logic       locked;
-  logic       advancing;
+  // Context store of two QPs. Only the unit's own group and the ackPSN are
+  // kept, and the completion unit advances ackPSN between our locks and then
+  // reports it. ePSN stays, because the harness's reports are free.
+  ctx_ack_t [1:0]         ack_of;
+  logic [1:0][PSN_W-1:0]  ack_psn_of;
+  logic [3:0]             inputs;
+  logic                   rsp_due;
+  logic                   rsp_qp;
+  logic                   locked;
+  logic                   advancing;
 
   assign ctx_rsp_valid = rsp_due && i_ctx_rsp_now;
-  assign ctx_rsp_data  = store[rsp_qp];
   assign advancing     = i_advance && !locked && !ackpsn_valid && (inputs < 4'(MAX_INPUTS));
+
+  always_comb begin
+    ctx_rsp_data              = ctx_start[rsp_qp];
+    ctx_rsp_data.ack          = ack_of[rsp_qp];
+    ctx_rsp_data.cmpl.ack_psn = ack_psn_of[rsp_qp];
+  end
 
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
-      store   <= ctx_start;
-      rsp_due <= 1'b0;
-      locked  <= 1'b0;
+      ack_of[0]     <= ctx_start[0].ack;
+      ack_of[1]     <= ctx_start[1].ack;
+      ack_psn_of[0] <= start_psn[0];
+      ack_psn_of[1] <= start_psn[1];
+      rsp_due       <= 1'b0;
+      locked        <= 1'b0;
     end else begin
       if (ctx_req_valid && i_ctx_req_ready) begin
         rsp_due <= 1'b1;
@@ -161,16 +169,12 @@ module fv_ack
       end
       if (ctx_wr_valid && i_ctx_wr_ready) begin
         locked <= 1'b0;
-        for (int i = 0; i < CTX_BYTES; i++) begin
-          if (ctx_wr.mask[i]) begin
-            store[ctx_wr.qp[0]][8*i+:8] <= ctx_wr.data[8*i+:8];
-          end
+        if (ctx_wr.mask[CTX_ACK_LO]) begin
+          ack_of[ctx_wr.qp[0]] <= ctx_wr.data.ack;
         end
       end
-      if (advancing && i_advance_epsn) begin
-        store[i_advance_qp].resp.epsn <= store[i_advance_qp].resp.epsn + PSN_W'(i_advance_by) + PSN_W'(1);
-      end else if (advancing) begin
-        store[i_advance_qp].cmpl.ack_psn <= store[i_advance_qp].cmpl.ack_psn + PSN_W'(i_advance_by) + PSN_W'(1);
+      if (advancing) begin
+        ack_psn_of[i_advance_qp] <= ack_psn_of[i_advance_qp] + PSN_W'(i_advance_by) + PSN_W'(1);
       end
     end
   end
@@ -201,7 +205,7 @@ module fv_ack
       inputs <= inputs + 4'(offer && !report_r && i_offer_report)
                        + 4'(offer && !nak_r && i_offer_nak)
                        + 4'(offer && !credit_r && i_offer_credit)
-                       + 4'(advancing && !i_advance_epsn);
+                       + 4'(advancing);
       if (report_r && report_ready) begin
         report_r <= 1'b0;
       end else if (offer && !report_r && i_offer_report) begin
@@ -229,10 +233,10 @@ module fv_ack
       end
       if (ackpsn_r && ackpsn_ready) begin
         ackpsn_r <= 1'b0;
-      end else if (advancing && !i_advance_epsn) begin
+      end else if (advancing) begin
         ackpsn_r            <= 1'b1;
         ackpsn_data.qp      <= QP_W'(i_advance_qp);
-        ackpsn_data.ack_psn <= store[i_advance_qp].cmpl.ack_psn + PSN_W'(i_advance_by) + PSN_W'(1);
+        ackpsn_data.ack_psn <= ack_psn_of[i_advance_qp] + PSN_W'(i_advance_by) + PSN_W'(1);
       end
     end
   end
@@ -254,10 +258,19 @@ module fv_ack
 
   always_comb begin
     assume (cfg.ack_timer_ticks <= 16'(MAX_TIMER_TICKS));
+`ifdef COVER_READY
+    assume (i_ctx_req_ready && i_ctx_wr_ready && i_bm_rd_ready && i_frame_ready);
+    assume (i_ctx_rsp_now == rsp_due);
+`endif
+
+    // PSNs start in the last 256 before the wrap, and reports stay near their QP's
+    for (int q = 0; q < 2; q++) begin
+      assume (start_psn[q][PSN_W-1:8] == '1);
+    end
+    assume ((i_report.psn - start_psn[i_report.qp[0]]) < PSN_W'(32));
     for (int q = 0; q < 2; q++) begin
       assume (start_state[q] inside {QPS_RTR, QPS_RTS, QPS_ERROR});
     end
-    assume (!i_advance_epsn);
     assume (i_report.kind inside {RPT_ACCEPT, RPT_DUPLICATE, RPT_NEW_GAP, RPT_NAK_SEQUENCE,
                                   RPT_NAK_ACCESS, RPT_NAK_RNR, RPT_PROBE, RPT_DROP, RPT_NAK_REMOTE_OP});
     if (!rsp_due) begin
@@ -323,7 +336,7 @@ module fv_ack
             uncovered[q] <= 1'b1;
           end
         end
-        if (store[q].ack.ack_psn_sent == store[q].cmpl.ack_psn) begin
+        if (ack_of[q].ack_psn_sent == ack_psn_of[q]) begin
           news_age[q] <= '0;
         end else if (idle) begin
           news_age[q] <= news_age[q] + 6'd1;
@@ -396,31 +409,41 @@ module fv_ack
     end
   end
 
-  // Properties
+  // Properties, each with a cover of the case that can break it
   always_ff @(posedge i_clk) begin
     if (rst_n) begin
       // An ACK at the latest with the ACK_COUNT-th counted report
       ack_within_count : assert ((counted[0] < count_limit) && (counted[1] < count_limit));
+      ack_within_count_c : cover (op_done && op_counted && frame_push && (counted[op_qp] != '0));
 
       // A report not yet covered waits on the ACK timer, and only once
       timer_once : assert ((timers[0] <= 2'd1) && (timers[1] <= 2'd1));
+      timer_once_c : cover (op_done && op_counted && (timers[op_qp] == 2'd1));
       if (u_dut.state_r == 3'd0) begin
         uncovered_has_timer : assert ((!uncovered[0] || (timers[0] == 2'd1))
                                       && (!uncovered[1] || (timers[1] == 2'd1)));
       end
+      uncovered_has_timer_c : cover ((u_dut.state_r == 3'd0) && (uncovered != '0) && timer_pop);
 
       // An ackPSN advance is sent before the unit idles longer than the timer delay
-      news_in_time : assert ((news_age[0] <= 6'(IDLE_BOUND)) && (news_age[1] <= 6'(IDLE_BOUND)));
+      news_in_time : assert ((news_age[0] <= 6'(cfg.ack_timer_ticks) + 6'd4) && (news_age[1] <= 6'(cfg.ack_timer_ticks) + 6'd4));
+      news_in_time_c : cover ((news_age[0] != '0) || (news_age[1] != '0));
 
       // ackPSN never goes backwards on the wire
       if (frame_fire && sent_any[frame.qp[0]]) begin
         ackpsn_monotonic : assert (!psn_lt(frame.ack_psn, last_ack_psn[frame.qp[0]]));
       end
+      ackpsn_monotonic_c : cover (frame_fire && sent_any[frame.qp[0]] && (frame.ack_psn != last_ack_psn[frame.qp[0]]));
 
       // A NAK report leaves as a NAK frame of its syndrome
       if (watch_open) begin
         nak_sent : assert (watch_age < 6'(NAK_BOUND));
       end
+      nak_sent_c : cover (watch_open && frame_fire && (frame.opcode == OP_NAK) && (frame.qp[0] == watch_qp));
+
+      // The timer macro of the formal copy has 8 rows, which the queue must not pass
+      timer_rows : assert ((u_dut.u_timer.wr_ptr_r < 8'd8) && (u_dut.u_timer.rd_ptr_r < 8'd8));
+      timer_rows_c : cover (u_dut.u_timer.rd_ptr_r != '0);
     end
   end
 

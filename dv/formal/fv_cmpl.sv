@@ -28,7 +28,7 @@ module fv_cmpl
   localparam int MAX_EVENTS = 5;
   localparam int MAX_WRITES = 8;
   localparam int TAG_W = 3;
-  localparam int CQE_LATENCY = 12;
+  localparam int CQE_LATENCY = 8;
 
   typedef logic [TAG_W-1:0] tag_t;
 
@@ -249,18 +249,24 @@ module fv_cmpl
     end
   end
 
-  // Context store of two QPs, one lock
-  ctx_t [1:0] store;
-  logic       rsp_due;
-  logic       rsp_qp;
+  // Context store of two QPs, one lock. Only the unit's own group is kept, the
+  // rest of each context stays at its start value.
+  ctx_cmpl_t [1:0] cmpl_of;
+  logic            rsp_due;
+  logic            rsp_qp;
 
   assign ctx_rsp_valid = rsp_due && i_ctx_rsp_now;
-  assign ctx_rsp_data  = store[rsp_qp];
+
+  always_comb begin
+    ctx_rsp_data      = ctx_start[rsp_qp];
+    ctx_rsp_data.cmpl = cmpl_of[rsp_qp];
+  end
 
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
-      store   <= ctx_start;
-      rsp_due <= 1'b0;
+      cmpl_of[0] <= ctx_start[0].cmpl;
+      cmpl_of[1] <= ctx_start[1].cmpl;
+      rsp_due    <= 1'b0;
     end else begin
       if (ctx_req_valid && i_ctx_req_ready) begin
         rsp_due <= 1'b1;
@@ -268,12 +274,8 @@ module fv_cmpl
       end else if (ctx_rsp_valid) begin
         rsp_due <= 1'b0;
       end
-      if (ctx_wr_valid && i_ctx_wr_ready) begin
-        for (int i = 0; i < CTX_BYTES; i++) begin
-          if (ctx_wr.mask[i]) begin
-            store[ctx_wr.qp[0]][8*i+:8] <= ctx_wr.data[8*i+:8];
-          end
-        end
+      if (ctx_wr_valid && i_ctx_wr_ready && ctx_wr.mask[CTX_CMPL_LO]) begin
+        cmpl_of[ctx_wr.qp[0]] <= ctx_wr.data.cmpl;
       end
     end
   end
@@ -312,6 +314,12 @@ module fv_cmpl
     if (i_offer_event) begin
       assume (!flushed[i_event_qp] && !(flush_r && (flush_data.qp[0] == i_event_qp)));
     end
+    // PSNs start in the last 256 before the wrap
+    assume (psn_base[PSN_W-1:8] == '1);
+`ifdef COVER_READY
+    assume (i_ctx_req_ready && i_ctx_wr_ready && i_aw_ready && i_w_ready && i_ackpsn_ready);
+    assume (i_ctx_rsp_now == rsp_due);
+`endif
     for (int q = 0; q < 2; q++) begin
       assume (start_state[q] inside {QPS_RTR, QPS_RTS, QPS_ERROR});
     end
@@ -456,7 +464,7 @@ module fv_cmpl
     end
   end
 
-  // Properties
+  // Properties, each with a cover of the case that can break it
   always_ff @(posedge i_clk) begin
     if (rst_n) begin
       // Events leave the queue in arrival order, released or discarded
@@ -472,11 +480,16 @@ module fv_cmpl
       if (ackpsn_fire && ackpsn_any) begin
         ordered_ackpsn : assert (ackpsn_tag > last_ackpsn);
       end
+      ordered_pop_c : cover (pop && (popped >= 4'd2));
+      ordered_release_c : cover (take && released_any);
+      ordered_cqe_c : cover (cqe_fire && cqe_recv_ok && cqe_any);
+      ordered_ackpsn_c : cover (ackpsn_fire && ackpsn_any);
 
       // Released only once its placement B count is reached
       if (take) begin
         release_after_b : assert (b_seen >= 4'(stamp_of[head_tag]));
       end
+      release_after_b_c : cover (take && (stamp_of[head_tag] >= 16'd2));
 
       // Every receive CQE written once, and within the latency bound
       if (cqe_fire && cqe_recv_ok) begin
@@ -486,6 +499,9 @@ module fv_cmpl
       if (watch_open) begin
         cqe_in_time : assert (watch_age < 6'(CQE_LATENCY));
       end
+      cqe_once_c : cover (cqe_fire && cqe_recv_ok && (written != '0));
+      cqe_released_c : cover (cqe_fire && cqe_recv_ok && (kind_of[0] != EV_RECV_CQE));
+      cqe_in_time_c : cover (watch_open && cqe_fire && cqe_recv_ok && (cqe_tag == watch_tag));
 
       // No success after a SLVERR charged to the QP
       if (cqe_fire && cqe_recv_ok) begin
@@ -494,6 +510,8 @@ module fv_cmpl
       if (ackpsn_fire) begin
         no_progress_after_error : assert (!doomed(ackpsn_tag));
       end
+      no_cqe_after_error_c : cover (cqe_fire && cqe_recv_ok && (b_failed != '0));
+      no_progress_after_error_c : cover (ackpsn_fire && (b_failed != '0));
     end
   end
 

@@ -20,8 +20,8 @@ module fv_resp
   input logic [BITMAP_IDX_W-1:0] i_bm_rd_idx
 );
 
-  localparam int SPAN = 512;
   localparam int SPAN_W = 9;
+  localparam int EDGE = BITMAP_W - 8;
 
   typedef logic [SPAN_W-1:0] offset_t;
 
@@ -166,20 +166,30 @@ module fv_resp
     end
   end
 
-  // Context store of two QPs
-  ctx_t [1:0] store;
-  logic       rsp_due;
-  logic       rsp_qp;
+  // Context store of two QPs. Only the responder's own group and the QP state
+  // are kept, the rest of each context stays at its start value.
+  ctx_resp_t [1:0] resp_of;
+  qp_state_e [1:0] state_of;
+  logic            rsp_due;
+  logic            rsp_qp;
 
   assign ctx_rsp_valid = rsp_due && i_ctx_rsp_now;
-  assign ctx_rsp_data  = store[rsp_qp];
+
+  always_comb begin
+    ctx_rsp_data          = ctx_start[rsp_qp];
+    ctx_rsp_data.resp     = resp_of[rsp_qp];
+    ctx_rsp_data.db.state = state_of[rsp_qp];
+  end
 
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
-      store   <= ctx_start;
-      rsp_due <= 1'b0;
-      locked  <= 1'b0;
-      flushed <= '0;
+      resp_of[0]  <= ctx_start[0].resp;
+      resp_of[1]  <= ctx_start[1].resp;
+      state_of[0] <= start_state[0];
+      state_of[1] <= start_state[1];
+      rsp_due     <= 1'b0;
+      locked      <= 1'b0;
+      flushed     <= '0;
     end else begin
       if (ctx_req_valid && i_ctx_req_ready) begin
         rsp_due <= 1'b1;
@@ -190,15 +200,13 @@ module fv_resp
       end
       if (ctx_wr_valid && i_ctx_wr_ready) begin
         locked <= 1'b0;
-        for (int i = 0; i < CTX_BYTES; i++) begin
-          if (ctx_wr.mask[i]) begin
-            store[ctx_wr.qp[0]][8*i+:8] <= ctx_wr.data[8*i+:8];
-          end
+        if (ctx_wr.mask[CTX_RESP_LO]) begin
+          resp_of[ctx_wr.qp[0]] <= ctx_wr.data.resp;
         end
       end
       if (!flush_r && i_offer_flush && !locked) begin
-        store[i_flush_qp].db.state <= QPS_ERROR;
-        flushed[i_flush_qp]        <= 1'b1;
+        state_of[i_flush_qp] <= QPS_ERROR;
+        flushed[i_flush_qp]  <= 1'b1;
       end
     end
   end
@@ -221,15 +229,22 @@ module fv_resp
   end
 
   always_comb begin
+    // ePSN starts in the last 256 PSNs before the wrap
     for (int q = 0; q < 2; q++) begin
       assume (start_state[q] inside {QPS_RTR, QPS_RTS});
+      assume (start_epsn[q][PSN_W-1:8] == '1);
     end
     assume (signed'(i_desc_delta) >= -10'sd4);
     assume ((signed'(i_desc_delta) <= 10'sd8)
-            || ((i_desc_delta >= 10'd248) && (i_desc_delta <= 10'd260)));
+            || ((i_desc_delta >= 10'(EDGE)) && (i_desc_delta <= 10'(EDGE + 12))));
     assume (i_desc_opcode inside {OP_WRITE_FIRST, OP_WRITE_MIDDLE, OP_WRITE_LAST, OP_WRITE_ONLY,
                                   OP_WRITE_LAST_IMM, OP_WRITE_ONLY_IMM, OP_PROBE});
     assume (i_desc_length <= 13'd4096);
+`ifdef COVER_READY
+    assume (i_ctx_req_ready && i_ctx_wr_ready && i_item_ready && i_report_ready && i_err_ready);
+    assume (i_ctx_rsp_now == rsp_due);
+    assume (!i_offer_flush && !i_bm_rd_valid && (i_desc_opcode == OP_WRITE_ONLY) && (i_desc_length == 13'd64));
+`endif
     if (!rsp_due) begin
       assume (!i_ctx_rsp_now);
     end
@@ -243,36 +258,57 @@ module fv_resp
     end
   end
 
-  // Reference: received PSNs by offset from the starting ePSN. The four
-  // offsets below it count as received long ago.
-  logic [SPAN-1:0] received [2];
-  logic [SPAN-1:0] placed [2];
-  offset_t         advance [2];
+  // Reference: received PSNs per QP, by offset from the starting ePSN. Only the
+  // offsets that the harness sends get a slot: -4 to -1 (slots 0 to 3, counted
+  // as received long ago), 0 to 8 (slots 4 to 12) and the 13 offsets from 8
+  // below the window edge (slots 13 to 25). Offset 9 is never sent, so ePSN
+  // stays within offsets 0 to 9.
+  localparam int SLOTS = 26;
+
+  typedef logic [SLOTS-1:0] slots_t;
+
+  function automatic logic [4:0] slot_of(input offset_t offset);
+    if (offset >= 9'd508) begin
+      return 5'(offset - 9'd508);
+    end
+    if (offset <= 9'd8) begin
+      return 5'(offset + 9'd4);
+    end
+    return 5'(offset - offset_t'(EDGE - 13));
+  endfunction
+
+  function automatic logic sent_offset(input offset_t offset);
+    return (offset <= 9'd8) || ((offset >= offset_t'(EDGE)) && (offset <= offset_t'(EDGE + 12)));
+  endfunction
 
   // First offset at or after from that is not received
-  function automatic offset_t first_gap(input logic [SPAN-1:0] bits, input offset_t from);
-    offset_t result;
-    logic    found;
-    result = from;
-    found  = 1'b0;
-    for (int k = 0; k < 264; k++) begin
-      if (!found && !bits[offset_t'(from + offset_t'(k))]) begin
-        result = offset_t'(from + offset_t'(k));
-        found  = 1'b1;
+  function automatic logic [3:0] first_gap(input slots_t bits, input logic [3:0] from);
+    logic [3:0] gap;
+    gap = 4'd9;
+    for (int k = 8; k >= 0; k--) begin
+      if ((4'(k) >= from) && !bits[k + 4]) begin
+        gap = 4'(k);
       end
     end
-    return result;
+    return gap;
   endfunction
 
   // Any offset received beyond from, within the window
-  function automatic logic any_beyond(input logic [SPAN-1:0] bits, input offset_t from);
+  function automatic logic any_beyond(input slots_t bits, input logic [3:0] from);
     logic any;
     any = 1'b0;
-    for (int k = 1; k < WINDOW; k++) begin
-      any = any || bits[offset_t'(from + offset_t'(k))];
+    for (int k = 0; k <= 8; k++) begin
+      any = any || ((4'(k) > from) && bits[k + 4]);
+    end
+    for (int k = EDGE; k <= EDGE + 12; k++) begin
+      any = any || ((k <= 32'(from) + BITMAP_W - 1) && bits[k - EDGE + 13]);
     end
     return any;
   endfunction
+
+  slots_t     received [2];
+  slots_t     placed [2];
+  logic [3:0] advance [2];
 
   // Placement items leaving the unit
   logic    item_fire;
@@ -284,24 +320,24 @@ module fv_resp
   assign item_offset = item.addr[SPAN_W-1:0];
 
   // Descriptor write-back inside the unit
-  logic            job_write;
-  logic            job_qp;
-  offset_t         job_offset;
-  offset_t         job_distance;
-  logic            job_accept;
-  logic [SPAN-1:0] job_received;
-  offset_t         job_new_advance;
+  logic       job_write;
+  logic       job_qp;
+  offset_t    job_offset;
+  offset_t    job_distance;
+  logic       job_accept;
+  slots_t     job_received;
+  logic [3:0] job_new_advance;
 
   assign job_write    = ctx_wr_valid && i_ctx_wr_ready && (u_dut.state_r == 4'd6);
   assign job_qp       = u_dut.desc_r.qp[0];
   assign job_offset   = u_dut.desc_r.remote_addr[SPAN_W-1:0];
-  assign job_distance = job_offset - advance[job_qp];
+  assign job_distance = job_offset - offset_t'(advance[job_qp]);
   assign job_accept   = !u_dut.emit_drop_r;
 
   always_comb begin
     job_received = received[job_qp];
     if (job_accept) begin
-      job_received[job_offset] = 1'b1;
+      job_received[slot_of(job_offset)] = 1'b1;
     end
     job_new_advance = first_gap(job_received, advance[job_qp]);
   end
@@ -309,10 +345,9 @@ module fv_resp
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
       for (int q = 0; q < 2; q++) begin
-        received[q]            <= '0;
-        received[q][SPAN-1:SPAN-4] <= '1;
-        placed[q]              <= '0;
-        advance[q]             <= '0;
+        received[q] <= slots_t'(4'hf);
+        placed[q]   <= '0;
+        advance[q]  <= '0;
       end
     end else begin
       if (job_write && job_accept) begin
@@ -320,39 +355,44 @@ module fv_resp
         advance[job_qp]  <= job_new_advance;
       end
       if (item_fire) begin
-        placed[item_qp][item_offset] <= 1'b1;
+        placed[item_qp][slot_of(item_offset)] <= 1'b1;
       end
     end
   end
 
-  // Properties
+  // Properties, each with a cover of the case that can break it
   always_ff @(posedge i_clk) begin
     if (rst_n) begin
       // ePSN moves past exactly the received PSNs
       if (job_write && !flushed[job_qp]) begin
-        epsn_advance : assert (ctx_wr.data.resp.epsn
-                               == ctx_start[job_qp].resp.epsn + PSN_W'(job_new_advance));
+        epsn_advance : assert (ctx_wr.data.resp.epsn == ctx_start[job_qp].resp.epsn + PSN_W'(job_new_advance));
       end
+      epsn_advance_c : cover (job_write && job_accept && (job_new_advance > advance[job_qp] + 4'd1));
 
       // Only PSNs inside the window and not yet received are accepted
       if (job_write && job_accept) begin
-        accept_in_window : assert (job_distance < offset_t'(WINDOW));
-        accept_once : assert (!received[job_qp][job_offset]);
+        accept_in_window : assert (job_distance < offset_t'(BITMAP_W));
+        accept_once : assert (!received[job_qp][slot_of(job_offset)]);
       end
+      accept_in_window_c : cover (job_write && job_accept && (job_distance >= offset_t'(EDGE)));
+      accept_once_c : cover (job_write && received[job_qp][slot_of(job_offset)] && sent_offset(job_offset));
 
       // Each PSN is placed at most once
       if (item_fire) begin
-        placed_once : assert (!placed[item_qp][item_offset] && (item_offset < 9'd261));
+        placed_once : assert (!placed[item_qp][slot_of(item_offset)] && sent_offset(item_offset));
       end
+      placed_once_c : cover (item_fire && (placed[item_qp] != '0));
 
       // Pool credit, and a bitmap held exactly while PSNs beyond ePSN wait
       pool_credit : assert (($countones(u_dut.free_mask_r) + 32'(u_dut.in_use_r)) == NUM_BITMAPS);
+      pool_credit_c : cover (u_dut.pool_free);
       if (u_dut.state_r == 4'd0) begin
-        pool_in_use : assert (32'(u_dut.in_use_r)
-                              == 32'(store[0].resp.bitmap_valid) + 32'(store[1].resp.bitmap_valid));
-        bitmap_held : assert ((flushed[0] || (store[0].resp.bitmap_valid == any_beyond(received[0], advance[0])))
-                              && (flushed[1] || (store[1].resp.bitmap_valid == any_beyond(received[1], advance[1]))));
+        pool_in_use : assert (32'(u_dut.in_use_r) == 32'(resp_of[0].bitmap_valid) + 32'(resp_of[1].bitmap_valid));
+        bitmap_held : assert ((flushed[0] || (resp_of[0].bitmap_valid == any_beyond(received[0], advance[0])))
+                              && (flushed[1] || (resp_of[1].bitmap_valid == any_beyond(received[1], advance[1]))));
       end
+      pool_in_use_c : cover ((u_dut.state_r == 4'd0) && (u_dut.in_use_r == 7'd2));
+      bitmap_held_c : cover (u_dut.pool_free && !u_dut.flush_free);
     end
   end
 

@@ -1,13 +1,20 @@
+[tasks]
+bmc
+cover
+
 [options]
-mode bmc
-depth 17
+bmc: mode bmc
+cover: mode cover
+depth 20
 multiclock off
 
 [engines]
-abc bmc3
+bmc: abc bmc3
+cover: smtbmc bitwuzla
 
 [script]
-read_slang -f rtl.f fv_resp.sv --top fv_resp
+bmc: read_slang -f rtl.f fv_resp.sv --top fv_resp
+cover: read_slang -D COVER_READY -f rtl.f fv_resp.sv --top fv_resp
 prep -top fv_resp
 async2sync
 
