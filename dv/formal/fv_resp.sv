@@ -386,12 +386,13 @@ module fv_resp
       // Pool credit, and a bitmap held exactly while PSNs beyond ePSN wait
       pool_credit : assert (($countones(u_dut.free_mask_r) + 32'(u_dut.in_use_r)) == NUM_BITMAPS);
       pool_credit_c : cover (u_dut.pool_free);
-      if (u_dut.state_r == 4'd0) begin
+      // The pool and the context change in the write state, so they are compared outside it
+      if (!(u_dut.state_r inside {4'd6, 4'd8})) begin
         pool_in_use : assert (32'(u_dut.in_use_r) == 32'(resp_of[0].bitmap_valid) + 32'(resp_of[1].bitmap_valid));
         bitmap_held : assert ((flushed[0] || (resp_of[0].bitmap_valid == any_beyond(received[0], advance[0])))
                               && (flushed[1] || (resp_of[1].bitmap_valid == any_beyond(received[1], advance[1]))));
       end
-      pool_in_use_c : cover ((u_dut.state_r == 4'd0) && (u_dut.in_use_r == 7'd2));
+      pool_in_use_c : cover (u_dut.in_use_r == 7'd2);
       bitmap_held_c : cover (u_dut.pool_free && !u_dut.flush_free);
     end
   end

@@ -19,7 +19,6 @@ module fv_resp_sva
   input ctx_wr_t                o_ctx_wr
 );
 
-  localparam logic [3:0] ST_IDLE = 4'd0;
   localparam logic [3:0] ST_WRITE = 4'd6;
   localparam logic [3:0] ST_FLUSH_WRITE = 4'd8;
 
@@ -132,7 +131,7 @@ module fv_resp_sva
     ($countones(free_mask_r) + 32'(in_use_r)) == NUM_BITMAPS);
 
   a_fv_pool_in_use : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (state_r == ST_IDLE) |-> (32'(in_use_r) == holders));
+    !(state_r inside {ST_WRITE, ST_FLUSH_WRITE}) |-> (32'(in_use_r) == holders));
 
   // Each PSN is placed at most once
   a_fv_placed_once : assert property (@(posedge i_clk) disable iff (!i_rst_n)
