@@ -381,7 +381,7 @@ module fv_resp
       if (item_fire) begin
         placed_once : assert (!placed[item_qp][slot_of(item_offset)] && sent_offset(item_offset));
       end
-      placed_once_c : cover (item_fire && (placed[item_qp] != '0));
+      placed_once_c : cover (job_write && (job_offset >= 9'd508));
 
       // Pool credit, and a bitmap held exactly while PSNs beyond ePSN wait
       pool_credit : assert (($countones(u_dut.free_mask_r) + 32'(u_dut.in_use_r)) == NUM_BITMAPS);
