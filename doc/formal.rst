@@ -6,86 +6,103 @@ Three units carry state that simulation exercises poorly: the completion sequenc
 Each gets a SymbiYosys job in ``dv/formal`` that checks the unit's own RTL inside a small
 harness. The harness drives the unit's inputs from free signals, holds every offered
 transfer until it is taken, and stands in for the context cache with a store of two QPs
-and one lock. Properties are immediate assertions in a clocked block of the harness. A
-few of them look inside the unit by hierarchical name (the event queue head, the write
-of the locked context, the ACK timer pushes and the bitmap pool), where the port alone
-does not show when a decision was made.
+and one lock. The store keeps only the unit's own context group (and the fields that
+the harness itself changes). The rest of each context stays at its start value.
+Properties are immediate assertions in a clocked block of the harness. A few of them
+look inside the unit by hierarchical name (the event queue head, the write of the
+locked context, the ACK timer pushes and the bitmap pool), where the ports alone do not
+show when a decision was made.
 
-``make formal`` runs ``dv/formal/run_formal.sh``. It blanks the concurrent assertions
-of a copy of the RTL in the build folder (the formal front end does not read them, and
-lines are kept so messages point at the source), runs the three jobs in parallel and
-prints one line per property. Any failed, undecided, timed-out or missing result fails
-the target.
+Every property comes with a cover of the case that could break it, for example a second
+receive CQE for ``ordered_cqe`` or a bitmap returned by an in-order packet for
+``bitmap_held``. A bounded proof only means something if its depth reaches such a case,
+so the cover run shows that it does. Every property also has a planted bug in a copy of
+the RTL that must make it fail within the same depth (see Planted bugs below).
 
-Sizes
------
+Running
+-------
+
+``make formal`` runs ``dv/formal/run_formal.sh``. It copies the RTL of the three units
+into the build folder, blanks the concurrent assertions (the formal front end does not
+read them, and lines are kept so messages point at the source), sets the formal sizes
+below and runs two tasks of each job, two at a time:
+
+* ``bmc``: a bounded proof of every assertion with ``abc bmc3``;
+* ``cover``: every cover with ``smtbmc``, to the same depth, with yices for ``cmpl``
+  and ``ack`` and bitwuzla for ``resp``, which it solves about twice as fast. The
+  assertions are also checked on the traces it finds. This task reads the harness with
+  ``COVER_READY`` defined, which holds every ready signal of the harness high, and in
+  the ``resp`` harness also sends only write-only packets of 64 bytes, with no flushes
+  and no bitmap reads by the ACK unit. The traces are then found much sooner, and a
+  cover that is reached with these restrictions is also reached without them.
+
+It prints one line per assertion and cover. The target fails when an assertion fails,
+when a cover is not reached, and when a task ends in an error, a time-out
+(``FORMAL_TIMEOUT``, 1,800 s by default) or any result other than a pass.
+
+``make formal-bugs`` runs the planted bugs and is not part of CI (see below).
+
+Formal sizes
+------------
+
+The copy of the RTL is changed in three places, all of them sizes:
+
+==========================  ========  ======  =====================================================
+Constant                    Product   Proofs  Reason
+==========================  ========  ======  =====================================================
+``NUM_QP``                  1,024     64      the owed-report bits of ``tsh_cmpl`` shrink to two
+                                              groups of 32, and every harness uses QPs 0 and 1
+``NUM_BITMAPS``             64        2       the bitmap pool has one bitmap for each QP of the
+                                              harness, and its RAMs become flops
+ACK timer macro rows        256       8       the 256 x 32 macro model of the ACK timer queue
+                                              keeps 8 rows
+==========================  ========  ======  =====================================================
+
+The harness of ``tsh_ack`` asserts ``timer_rows``, that the queue's read and write
+pointers stay below 8, so the smaller macro can never hide a fault: a run that needs more
+rows fails. With two QPs and at most one timer entry each, the pointers move by one per
+entry that has to wait behind the head.
+
+Harnesses
+---------
 
 Every harness keeps one cycle of reset and then runs freely. Ready signals of the
 harness's side are random, but none stays low for two cycles in a row, so the latency
-bounds below are finite. PSNs start from a free value, so the 24-bit wrap is covered
-without a special case.
+bounds below are finite.
 
 ========  ========================================================================
-Job       Size
+Job       Inputs
 ========  ========================================================================
 cmpl      2 QPs, 5 events of any kind, 8 placement writes with OKAY or SLVERR B
           responses, send completions and flushes at any time
 ack       2 QPs, 3 inputs (reports of any kind, completion NAKs, credits and
           ackPSN advances), ``ack_count`` free, ACK timer of 0 to 2 ticks
-resp      2 QPs, descriptors at ePSN -4 to +8 and +248 to +260, every opcode,
-          selective and go-back-N QPs, flushes, bitmap reads by the ACK unit
+resp      2 QPs, descriptors at ePSN -4 to +8 and at the window edge (+248 to +260),
+          every write opcode and probes, selective and go-back-N QPs, flushes, bitmap
+          reads by the ACK unit at any time
 ========  ========================================================================
 
-Depth
------
+Step 0 is the reset cycle and a job of depth N checks steps 0 to N-1. Each unit runs
+one locked operation at a time. ``tsh_cmpl`` and ``tsh_ack`` need 4 steps for an
+operation with every ready high, and ``tsh_resp`` needs 9 for a packet with placement
+items (request, wait, check, decide, update, write, emit). The depth of each job is set
+by its longest failing sequence:
 
-A bounded check can only fail on a run that fits in its depth, so the depth has to reach
-the longest sequence that a property needs. Step 0 is the reset cycle and a job of
-depth N checks steps 0 to N-1. An input that the harness offers at step 1 is seen by
-the unit at step 2. Each unit runs one locked operation at a time, and with every ready
-high an operation takes a fixed number of steps. We counted them from the units' state
-machines:
+* ``cmpl`` (depth 16): the first receive completion is released at step 6 at the
+  earliest and watched from step 7, so a CQE that never comes breaks the bound of 8
+  cycles at step 15;
+* ``ack`` (depth 17): a NAK that is never sent breaks its bound of 12 cycles at step 16;
+* ``resp`` (depth 20): a second packet of the responder is written back at step 18 at
+  the earliest, and the unit has left the write state, with the bitmap that the packet
+  emptied back in the pool, at step 19. The placement item of that second packet leaves
+  the item FIFO only at step 20, so within the depth ``placed_once`` can fail on a
+  duplicate of a PSN received before the run (offsets -4 to -1), whose item can leave
+  by step 11. Its cover is such a duplicate reaching the write-back. ``pool_in_use``
+  and ``bitmap_held`` are checked in every state but the two write states, where the
+  pool and the context change one after the other.
 
-* ``tsh_cmpl`` takes an event, requests the context, waits for it and writes it back,
-  which is 4 steps. An event enters the event queue at step 2, so events are taken at
-  steps 3, 7, 11 and 15. An event is released when its locked read returns, 2 steps
-  after it is taken, and its receive CQE is written 4 steps after that.
-* ``tsh_ack`` needs the same 4 steps for an operation. It would need 2 more for a bitmap
-  read, but the harness contexts hold no bitmap. Its inputs are taken at steps 2, 6 and
-  10, and the frame that the third one causes leaves at step 14.
-* ``tsh_resp`` needs 9 steps for an accepted packet with placement items (request, wait,
-  check, decide, update, write, emit). A descriptor is taken at step 2 and written back
-  at step 8, and the next one is taken at step 11 and written back at step 17. A dropped
-  packet has no placement items, and the next descriptor is then written back at step 16.
-
-This gives the following reach. No depth reaches the longest sequence of its harness.
-The ``ack`` job comes closest, with every input processed.
-
-========  =====  ===========================================  ==================================================
-Job       Depth  Reached within the depth                     Not reached
-========  =====  ===========================================  ==================================================
-cmpl      16     four events taken, three released and two    the last three CQEs of the five events (steps 17,
-                 receive CQEs written (steps 9 and 13), so    21 and 25). ``cqe_in_time`` cannot fail, because a
-                 ordering, the B rule and the SLVERR rule     watched event is released at step 5 at the
-                 are checked over two to four events          earliest, and its bound of 12 is first exceeded
-                                                              at step 18.
-ack       16     all three inputs and the frame of the third  an ACK sent by the timer after the third input,
-                 (step 14), ``ack_count`` of 0 to 3 and the   which needs one more operation after step 13,
-                 timer queue pushes                           and ``ack_count`` above 3. ``nak_sent`` can fail
-                                                              only for a NAK taken at step 2, because its bound
-                                                              of 12 is first exceeded at step 15.
-resp      17     one accepted descriptor with its placement   a second accepted descriptor, so a bitmap is taken
-                 items, or a dropped one followed by a        but never returned within the depth.
-                 second, bitmap allocation and the pool       ``accept_once`` is checked only against the four
-                 count                                        offsets counted as received long ago, and
-                                                              ``placed_once`` cannot fail.
-========  =====  ===========================================  ==================================================
-
-The five events of ``cmpl`` need depth 26 for the fifth CQE. The ``resp`` harness has no
-input budget, so its properties set the length it needs: a bitmap taken and returned
-needs depth 18, the placement items of the second packet a few steps more. At about 2.5
-times the run time per extra step, and with the ``cmpl`` job already at two thirds of
-its time limit, neither fits in CI.
+PSNs start in the last 256 before the 24-bit wrap, so every run can cross it, and the
+reports of the ``ack`` harness stay within 32 PSNs of their QP's start.
 
 Completion ordering
 -------------------
@@ -96,9 +113,10 @@ placement writes issued before the event, and B responses never outnumber the wr
 The reference for a SLVERR is the unit's rule: the failing B is charged to the first
 event, in arrival order, stamped at or beyond it, and that event and every later event
 of its QP must not complete. An event counts as released when its locked context read
-shows a live QP with place_failed clear, because the unit takes every event under the
-lock and discards a failed QP's events only there. Once a flush of a QP has been offered, the harness sends
-no more events for that QP, because the responder drops packets of a QP in error.
+shows a live QP with ``place_failed`` clear, because the unit takes every event under
+the lock and discards a failed QP's events only there. Once a flush of a QP has been
+offered, the harness sends no more events for that QP, because the responder drops
+packets of a QP in error.
 
 =============================  ==============================================================
 Property                       Meaning
@@ -110,7 +128,7 @@ Property                       Meaning
 ``release_after_b``            no event is released before the B count reaches its stamp
 ``cqe_once``                   each receive CQE is written at most once
 ``cqe_released``               a receive CQE comes only from a receive-completion event
-``cqe_in_time``                a released receive completion is written within 12 cycles
+``cqe_in_time``                a released receive completion is written within 8 cycles
 ``no_cqe_after_error``         no successful receive CQE for an event charged with a SLVERR
 ``no_progress_after_error``    no ackPSN advance for such an event
 =============================  ==============================================================
@@ -123,14 +141,14 @@ ACK coalescing
 
 The harness plays the completion unit between the ACK unit's locks: it advances the
 ackPSN of a QP by 1 to 4 and sends the ackPSN update. ePSN is left alone, because the
-harness's reports are free and would not match an ePSN change. The unit's
-rule is that the report that brings a QP's count to ``ack_count`` sends the ACK, that
-the count never exceeds 8 and that ``ack_count`` of zero sends on every report. Reports
-of kind accept, duplicate, new gap and probe are counted. Note that a timer expiry
-sends only when ackPSN or ePSN has moved since the last ACK. A counted report with no
-such news (an out-of-order accept, for example) stays on the timer queue, which is
-re-armed, until the count or a later event sends it, so we check that it always has a
-timer rather than that it is sent.
+harness's reports are free and would not match an ePSN change. The unit's rule is that
+the report that brings a QP's count to ``ack_count`` sends the ACK, that the count never
+exceeds 8 and that ``ack_count`` of zero sends on every report. Reports of kind accept,
+duplicate, new gap and probe are counted. Note that a timer expiry sends only when
+ackPSN or ePSN has moved since the last ACK. A counted report with no such news (an
+out-of-order accept, for example) stays on the timer queue, which is re-armed, until the
+count or a later event sends it, so we check that it always has a timer rather than that
+it is sent.
 
 =========================  ==============================================================
 Property                   Meaning
@@ -144,7 +162,8 @@ Property                   Meaning
 ``uncovered_has_timer``    a counted report not yet covered by a frame always has its QP
                            on the timer queue, so nothing is lost
 ``news_in_time``           an ackPSN advance not yet sent never waits through more than
-                           6 cycles in which the unit has no other work
+                           ``ack_timer_ticks`` + 4 ticks in which the unit has no other work
+``timer_rows``             the timer queue stays within the 8 rows of the formal macro
 =========================  ==============================================================
 
 Responder bitmap
@@ -152,8 +171,10 @@ Responder bitmap
 
 Every region check passes and receive slots are plentiful, so acceptance depends on the
 PSN alone. The remote address of a descriptor carries its QP and PSN offset, which
-identifies every placement item. The reference keeps the set of accepted offsets per QP.
-Offsets -4 to -1 count as received long ago.
+identifies every placement item. The reference keeps, per QP, one bit for each offset
+that the harness can send: -4 to -1 (counted as received long ago), 0 to 8, and 248 to
+260. Offset 9 is never sent, so ePSN stays within offsets 0 to 9, and the window edge
+is still crossed from both sides.
 
 =========================  ==============================================================
 Property                   Meaning
@@ -162,8 +183,9 @@ Property                   Meaning
                            in-order packet advances past exactly the received PSNs
 ``accept_in_window``       only PSNs from ePSN to ePSN+255 are accepted
 ``accept_once``            a received PSN is never accepted again
-``placed_once``            each PSN gets at most one placement item
-``pool_credit``            free bitmaps plus bitmaps in use equal 64
+``placed_once``            each PSN gets at most one placement item, and no PSN counted
+                           as received long ago gets one
+``pool_credit``            free bitmaps plus bitmaps in use equal the pool size
 ``pool_in_use``            bitmaps in use equal the QPs whose context holds one
 ``bitmap_held``            a QP holds a bitmap exactly while PSNs beyond ePSN are received,
                            so the bitmap returns when ePSN passes its last set bit
@@ -172,88 +194,100 @@ Property                   Meaning
 Results
 -------
 
-All three jobs are bounded model checks with ``abc bmc3``, counted in steps from the
-reset cycle. No property is proved for all time (see Induction below). The figures
-below are from ``make formal``, with the three jobs in parallel on an 8-core machine.
-The cmpl figure is from the job run alone (``FORMAL_JOBS=cmpl``) on a loaded machine,
-after the failed-QP bit moved into the context, the pending-failure FIFO grew to 64
-entries and the owed reports became one bit per QP. Those 2,048 extra state bits more
-than doubled the time, which now takes about two thirds of the job's 1,500-second
-limit.
+Every job is a bounded model check, counted in steps from the reset cycle, and no
+property is proved for all time. The figures are from one ``make formal`` run, two tasks
+at a time on the shared 8-core machine, which took 12 minutes. The same run under a
+heavier load took about twice as long.
 
-========  ===========  =====  =========================  ========
-Job       Engine       Depth  Result                     Time (s)
-========  ===========  =====  =========================  ========
-cmpl      abc bmc3     16     every property holds       1,055
-ack       abc bmc3     16     every property holds       528
-resp      abc bmc3     17     every property holds       513
-========  ===========  =====  =========================  ========
+========  =====  ===========================  ==============================  ========  =========
+Job       Depth  Proofs (``abc bmc3``)        Covers (``smtbmc``)             Proof, s  Covers, s
+========  =====  ===========================  ==============================  ========  =========
+cmpl      16     all 10 hold                  all 10 reached, steps 6 to 14   51        24
+ack       17     all 7 hold                   all 7 reached, steps 7 to 12    24        44
+resp      20     all 7 hold                   all 7 reached, steps 9 to 19    121       610
+========  =====  ===========================  ==============================  ========  =========
 
-Deeper runs take about 2.5 times longer per extra cycle. The ``ack`` job was also run
-to depth 18 once and held, in about 12 minutes on a loaded machine.
+One more step costs about two and a half times as much, so the depths are the shortest
+that reach every failing sequence above.
 
-A property counts as failing on any counterexample, and a job that times out counts as
-failing. The Depth section above says which latency bounds can show a violation within
-these depths.
+Planted bugs
+------------
 
-To show that a property can fail, a one-line fault is planted in a copy of the RTL in
-the build folder and the job is run with every other assertion removed
-(``chformal -assert -remove``). The formal runs of these faults have not been completed
-yet. The simulator checkers below failed on planted faults as listed, and passed on the
-unchanged RTL with seeds 1 and 2.
+``dv/formal/bugs.tsv`` lists deliberate test bugs, one for each property. Each row holds
+the job, the file and line, the old and the new text of one line, and the property that
+must fail. ``make formal-bugs`` applies each row to its own copy of the RTL in the build
+folder, removes every other assertion and every cover of the job (``chformal``), and
+runs the ``bmc`` task at the job's depth. A row passes only when that property fails.
+A row whose property holds to the depth, or whose run ends in an error or a time-out,
+fails the target. The product RTL never carries these changes. The target takes longer
+than ``make formal``, because every row is a run of its own, so it is left out of CI and
+run when a harness or its depth changes.
 
-===============================  ===================================================
-Checker assertion                Planted fault
-===============================  ===================================================
-``a_fv_ordered_ackpsn``          a released event is not popped from the event queue
-``a_fv_release_after_b``         an event is due one B response early
-``a_fv_cqe_once``                a CQE request is pushed on every cycle of the write-back
-``a_fv_ack_within_count``        the count compares with ``>`` instead of ``>=``
-``a_fv_ackpsn_monotonic``        the frame takes the report PSN as its ackPSN
-``a_fv_nak_sent``                an RNR NAK report does not send
-``a_fv_timer_once``              a QP is queued on the timer even when already queued
-``a_fv_epsn_advance``            ePSN advances by one whatever the bitmap holds
-``a_fv_accept_once``             the bitmap bit of a PSN is ignored
-``a_fv_accept_in_window``        the window check takes 512 PSNs instead of 256
-``a_fv_bitmap_held``             a bitmap is freed one PSN late
-``a_fv_pool_credit``             a freed bitmap is not taken off the in-use count
-===============================  ===================================================
+The last ``make formal-bugs`` run caught every row, at these steps:
 
-Induction
----------
+====  ===========================  ===============================================================  ====
+Id    Property                     Deliberate bug                                                   Step
+====  ===========================  ===============================================================  ====
+F01   ``ordered_pop``              events of QP 1 are accepted but never queued                     6
+F02   ``ordered_release``          a released event is not popped, so it is taken again             8
+F03   ``ordered_cqe``              a CQE request is pushed on every cycle of a stalled write-back   12
+F04   ``ordered_ackpsn``           an ackPSN update is pushed on every cycle of a stalled write     9
+F05   ``release_after_b``          an event is due one B response early                             5
+F06   ``cqe_once``                 as F03                                                           12
+F07   ``cqe_released``             a send completion with immediate gets the receive opcode         9
+F08   ``cqe_in_time``              receive CQEs are never pushed                                    15
+F09   ``no_cqe_after_error``       a SLVERR does not mark the QP's context                          15
+F10   ``no_progress_after_error``  a SLVERR is charged to the event after the right one             9
+F11   ``ack_within_count``         the count compares with ``>`` instead of ``>=``                  7
+F12   ``timer_once``               a QP is queued on the timer even when already queued             11
+F13   ``uncovered_has_timer``      the timer push is dropped when no frame is sent                  7
+F14   ``news_in_time``             an unsent ackPSN does not keep the QP on the timer               12
+F15   ``ackpsn_monotonic``         the frame takes the report PSN as its ackPSN                     11
+F16   ``nak_sent``                 an RNR NAK is sent with the sequence syndrome                    16
+F17   ``epsn_advance``             ePSN advances by one whatever the bitmap holds                   18
+F18   ``accept_in_window``         the window check takes 512 PSNs instead of 256                   9
+F19   ``accept_once``              the bitmap bit of a PSN is ignored                               18
+F20   ``placed_once``              only state drops lose their placement item                       11
+F21   ``pool_credit``              a freed bitmap is not taken off the in-use count                 16
+F22   ``pool_in_use``              an emptied bitmap is freed but stays in the context              19
+F23   ``bitmap_held``              a bitmap is freed one PSN late                                   19
+F24   ``timer_rows``               the timer queue's write pointer steps by 8                       11
+====  ===========================  ===============================================================  ====
 
-An induction step would prove a property for every reachable state, not only for the
-first 16 or 17 steps. It does not close for these harnesses as they stand. The harness
-reference models (the event stamps and tags of ``cmpl``, the counted reports and timer
-shadows of ``ack``, the received offsets of ``resp``) are not tied to the unit's own
-queues and counters by any assertion, so an induction step may start from a state in
-which the two disagree and then fail although no run from reset reaches that state.
-Closing it needs strengthening invariants that relate each shadow to the unit's
-registers, which have not been written.
-
-We also ran the ``ack`` job with property-directed reachability (``abc pdr`` in
-``mode prove``), which finds such invariants itself when the state is small enough. It
-ran for 54 minutes on a shared, heavily loaded machine, proved none of the six
-properties and was stopped. The ``cmpl`` and ``resp`` jobs, whose harness state is
-larger, were not run that way to the end. So all three jobs stay bounded model checks,
-and no ``.sby`` file has a prove mode.
+The run took 17 minutes with one row at a time on the shared 8-core machine.
 
 Simulation
 ----------
 
 Every property is also written as concurrent SVA in a checker module that is bound into
-the unit (``fv_cmpl_sva``, ``fv_ack_sva``, ``fv_resp_sva``). The checkers keep their own
-scoreboards instead of the formal tags, so they run under the unit's existing testbench.
-The tests ``fv_cmpl``, ``fv_ack`` and ``fv_resp`` of ``make test`` run them.
+the unit (``fv_cmpl_sva``, ``fv_ack_sva``, ``fv_resp_sva``), one assertion named
+``a_fv_<property>`` for each. The checkers keep their own scoreboards instead of the
+formal tags, so they run under the unit's existing testbench, and the tests ``fv_cmpl``,
+``fv_ack`` and ``fv_resp`` of ``make test`` run them. Two of them differ from the proofs,
+because the unit testbenches hold ready signals low for any length of time:
+``a_fv_cqe_in_time`` checks that the CQE is written eventually, and ``a_fv_nak_sent``
+checks that the NAK's write-back sends a frame. ``fv_ack_sva`` also checks that NAK
+frames never outnumber NAK inputs (``a_fv_nak_not_duplicated``), which has no proof.
+``timer_rows`` guards the formal macro and has no checker.
 
 What is left out
 ----------------
 
 The proofs are bounded. They show that no violation exists within the depth from reset,
-not for every reachable state, and the Depth section says which sequences fit in that
-depth. The 16-bit stamp wrap of
-``tsh_cmpl`` is not reached, because its B counter starts from zero at reset. The ACK
-timer queue and the bitmap RAMs are the unit's own, but only a few of their rows are
-used within the depth. The frame contents that the ACK unit copies from the context
-(routes, bitmap, credits) and the CQE ring addresses are not checked here, and the unit
-testbenches cover them.
+not for every reachable state, and the covers show which cases fit in that depth. The
+latency bounds hold to the depth only (8 cycles for a receive CQE, 12 for a NAK), and
+a second placement of a PSN that was received within the run would leave the
+responder one step after the depth. No
+induction step closes, because the harness reference models (the event tags of ``cmpl``,
+the counted reports of ``ack``, the received offsets of ``resp``) are not tied to the
+unit's queues and counters by strengthening invariants.
+
+Each job sees at most two or three operations of each kind within its depth, so queues
+never fill: the event queue of ``tsh_cmpl`` holds at most five events, its 64-entry
+failure FIFO at most eight, and the responder's placement FIFO one packet's items. With
+two QPs and two bitmaps the pool never runs dry, so ``ACT_NO_BITMAP`` is not reached. The
+16-bit stamp wrap of ``tsh_cmpl`` is not reached, because its B counter starts from zero
+at reset. The frame contents that the ACK unit copies from the context (routes, bitmap,
+credits), the held immediates of the responder and the CQE ring addresses are not
+checked here, and the unit testbenches cover them. The store writes back only the unit's
+own context group, so a write outside it would go unseen.
