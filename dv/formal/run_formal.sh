@@ -54,7 +54,7 @@ run_job() {
   (cd "$dir" && TMPDIR=/tmp timeout "$TIMEOUT" sby -f "${job}_$task.sby" "$task" > "${job}_$task.log" 2>&1)
 }
 
-for tool in sby yosys yosys-abc yosys-smtbmc yices-smt2; do
+for tool in sby yosys yosys-abc yosys-smtbmc yices-smt2 bitwuzla; do
   command -v "$tool" > /dev/null || { echo "formal: $tool not found"; exit 1; }
 done
 
