@@ -240,12 +240,22 @@ package tsh_tests_scale_pkg;
     // error response at the responder, all within 1 us. Placement writes take 2 us, so
     // every immediate has arrived and is being written when the first error returns. No
     // QP may report its immediate received, and both ends of every QP fail.
+    // Doorbells of a run of QPs, each answered OKAY
+    static task ring_all(int first_qp, int count);
+      for (int i = 0; i < count; i++) begin
+        bit [1:0] resp;
+        tsh_ref_tests::fw[0].doorbell(first_qp + i, resp);
+        tb_env::check(resp == RESP_OKAY, $sformatf("QP %0d: doorbell answered %0d", first_qp + i, resp));
+      end
+    endtask
+
     static task test_slverr_16qp();
       localparam int QPS = 16;
       localparam int FIRST_QP = 816;
       localparam int WRITE_BYTES = 256;
       localparam int IMM_BYTES = 256;
       localparam real SPREAD_US = 1.0;
+      localparam real IMM_DELAY_US = 0.4;
       realtime first_error = -1;
       realtime last_error = -1;
       int slverrs = 0;
@@ -261,25 +271,29 @@ package tsh_tests_scale_pkg;
         post_recv_ok(1, FIRST_QP + i, 1);
       end
 
-      // Credit ACKs first. The sender's priority is then paused while every WR is posted, so
-      // the writes leave back to back when it resumes.
+      // Credit ACKs first. The sender's priority is then paused while the failing writes are
+      // posted, so they leave back to back when it resumes. The write-with-immediates are
+      // posted once the writes are on their way. Posted together, each immediate follows
+      // its write in the same turn, and at three events a pair the responder's 24 event
+      // slots fill after eight QPs, which holds the last failing writes back by one memory
+      // latency.
       tsh_ref_tests::wait_us(5.0);
       tb_env::mac[0].pause(0);
       for (int i = 0; i < QPS; i++) begin
         tb_wqe early = tsh_ref_tests::make_wr(0, WRITE_BYTES, 1'b0, 0);
-        tb_wqe late = tsh_ref_tests::make_wr(0, IMM_BYTES, 1'b1, 32'h5E16_0000 | 32'(i));
         bit [47:0] failing = early.remote_addr[47:0];
         tb_env::mem[1].slverr_add_range(failing, failing + 48'(WRITE_BYTES - 1), 1'b1);
         tsh_ref_tests::fw[0].write_wqe(FIRST_QP + i, early);
-        tsh_ref_tests::fw[0].write_wqe(FIRST_QP + i, late);
       end
-      for (int i = 0; i < QPS; i++) begin
-        bit [1:0] resp;
-        tsh_ref_tests::fw[0].doorbell(FIRST_QP + i, resp);
-        tb_env::check(resp == RESP_OKAY, $sformatf("QP %0d: doorbell answered %0d", FIRST_QP + i, resp));
-      end
+      ring_all(FIRST_QP, QPS);
       tsh_ref_tests::wait_us(3.0);
       tb_env::mac[0].resume(0);
+      tsh_ref_tests::wait_us(IMM_DELAY_US);
+      for (int i = 0; i < QPS; i++) begin
+        tb_wqe late = tsh_ref_tests::make_wr(0, IMM_BYTES, 1'b1, 32'h5E16_0000 | 32'(i));
+        tsh_ref_tests::fw[0].write_wqe(FIRST_QP + i, late);
+      end
+      ring_all(FIRST_QP, QPS);
       tsh_ref_tests::finish(400.0);
 
       foreach (tb_env::mem[1].writes[i]) begin
