@@ -222,7 +222,7 @@ module tb_tsh_sched;
     elapsed = (int'(seen_now[qp][11:0]) - m_token_time[qp]) & 12'hFFF;
     refill = (longint'(rate) * elapsed) >> (cfg.pace_200g ? 7 : 8);
     if (refill > 16383) refill = 16383;
-    cap = 1344 + (rate >> (cfg.pace_200g ? 4 : 5));
+    cap = 1344 + (rate >> (cfg.pace_200g ? 6 : 7));
     bal = m_tokens[qp] + int'(refill);
     return (bal > cap) ? cap : bal;
   endfunction
