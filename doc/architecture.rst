@@ -990,23 +990,25 @@ slots back, like a QP blocked on window, so
 its WQE is read again when it wakes. We tried letting QPs parked for a slot or two keep
 theirs, but a slot held on the wheel can be the one that a waiting new-data fetch
 needs, while that fetch holds up the wake queue that would return it, and with 256
-paced QPs that loop closed. The bucket cap of 8 KB plus half a slot of refill is about
-the same at every MTU and leaves 4 KB above the wake target, so the wait for a turn after
-a wake costs no tokens unless it is longer than 4 KB of the QP's rate (56 us at 0x00C0).
+paced QPs that loop closed. The bucket cap of 8 KB plus three quarters of a slot of
+refill is about the same at every MTU and leaves 4 KB above the wake target, so the
+wait for a turn after a wake costs no tokens unless it is longer than 4 KB of the QP's
+rate (56 us at 0x00C0).
 
 The cap also bounds what a QP sends above its rate after it has been held up, because
 over any stretch it sends at most its rate times the stretch plus the cap. We had two
 slots of refill in the cap at first, which at rate 0x7FFF is 20 KB. With the transmit
 builder at line rate, a QP cut from 0xFFFF to 0x7FFF waited about 2 us for a wake and
 its WQE read while the frames issued before the cut drained, came back with a full
-bucket and sent 9% over its new rate across the next 14 us. Half a slot keeps the cap
-at 11 KB at that rate. The cost falls on fast QPs with MTU 4,096, which wake for one
-packet at a time and wait for a WQE read at each wake: at rate 0x8000 such a QP runs
-2.9% under its rate. A rate change takes effect at the QP's next job, since every job
-reads the rate afresh.
+bucket and sent 9% over its new rate across the next 14 us. With three quarters of a
+slot the cap is 12.9 KB at that rate and the same QP runs 1.5% over. The cap cannot go
+much lower, because fast QPs with MTU 4,096 wake for one packet at a time and wait for
+a WQE read at each wake. A QP at rate 0x8000 and MTU 4,096 runs 0.4% under its rate
+with this cap and 2.9% under with half a slot, while a whole slot lets the cut QP run
+4.7% over. A rate change takes effect at the QP's next job, since every job reads the
+rate afresh.
 
-A QP
-that a doorbell or an ACK wakes with nothing outstanding starts from one full packet,
+A QP that a doorbell or an ACK wakes with nothing outstanding starts from one full packet,
 because its stamp may be older than the 12-bit time reaches. A QP that comes off the
 wheel keeps its refilled bucket, because parking keeps its stamp within the 12-bit
 span (a stamp 1,024 ticks old is moved when the QP is parked again).

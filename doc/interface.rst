@@ -1084,8 +1084,9 @@ packet costs ceil(payload x 21 / 128) tokens and a full 1,024-byte packet costs 
 bucket is refilled when the QP is reached, by floor(rate x ticks / 128) tokens at the
 200 Gb/s base or floor(rate x ticks / 256) at the 100 Gb/s base, where ticks is the time
 since the QP's last job in 125 ns ticks, and it is capped at 8,192 payload bytes plus
-half a wheel slot of refill: 1,344 + floor(rate / 64) tokens (floor(rate / 128) at
-100 Gb/s).
+three quarters of a wheel slot of refill: 1,344 + floor(rate / 64) + floor(rate / 128)
+tokens at the 200 Gb/s base, and 1,344 + floor(rate / 128) + floor(rate / 256) at the
+100 Gb/s base.
 Because the refill is counted from the last job and not from the last visit, it is
 rounded once per job. A job of a paced QP is cut to the full packets that
 floor(tokens x 195 / 32) bytes cover, and its packets are then charged to the bucket.

@@ -189,7 +189,8 @@ module tsh_sched_job
     j_budget_r <= c_deficit + (i_add_quantum ? budget_t'({1'b0, i_cfg.drr_quantum}) : '0);
     j_carry_max_r <= budget_t'({1'b0, i_cfg.drr_quantum}) + (budget_t'(1024) << c_mtu) - budget_t'(1);
     j_quantum_pkts_r <= 8'(i_cfg.drr_quantum >> (10 + int'(c_mtu)));
-    j_cap_r <= 13'd1344 + (i_cfg.pace_200g ? 13'(c_rate >> 6) : 13'(c_rate >> 7));
+    j_cap_r <= 13'd1344 + (i_cfg.pace_200g ? 13'(c_rate >> 6) + 13'(c_rate >> 7)
+                                           : 13'(c_rate >> 7) + 13'(c_rate >> 8));
     j_rate_exp_r <= rate_exp;
     j_sq_ci_inc_r <= c_sched.sq_ci + SQ_IDX_W'(1);
     j_local_hi_inc_r <= i_wqe.local_addr[47:32] + 16'd1;

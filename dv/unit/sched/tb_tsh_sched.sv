@@ -222,7 +222,8 @@ module tb_tsh_sched;
     elapsed = (int'(seen_now[qp][11:0]) - m_token_time[qp]) & 12'hFFF;
     refill = (longint'(rate) * elapsed) >> (cfg.pace_200g ? 7 : 8);
     if (refill > 16383) refill = 16383;
-    cap = 1344 + (rate >> (cfg.pace_200g ? 6 : 7));
+    // 8 KB and three quarters of a slot of refill
+    cap = cfg.pace_200g ? 1344 + rate / 64 + rate / 128 : 1344 + rate / 128 + rate / 256;
     bal = m_tokens[qp] + int'(refill);
     return (bal > cap) ? cap : bal;
   endfunction
