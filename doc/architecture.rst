@@ -1042,10 +1042,26 @@ writes list code 0, gives its slots back (or marks the chain for release) and cl
 its deficit. Its link stays where it was and is dropped when reached. A 1,024-bit
 linked vector marks every QP that is threaded in a list or bucket, set at each push and
 cleared at each pop, and a QP whose bit is set is masked out of the wake search. So a
-stale link is never overwritten. A QP that is reset and opened again while its old link
-is still threaded has its first wake held until the link is reached: at its wheel slot
-(at most 127.5 us), at the head of the ready list (at most one round of the list) or at
-the head of the fetch queue. ERROR to RESET no longer waits for any of these.
+stale link is never overwritten, and a QP that is reset and opened again while its old
+link is still threaded has its first wake held until the link is reached.
+
+The hold must stay short, because firmware may reuse the QP as soon as ERROR to RESET
+is accepted. On the ready list it lasts at most one round of the list, and on the
+fetch or wake queue until the QP reaches the head. A link in a wheel bucket could wait
+for its slot, up to 127.5 us, so a flush of a QP whose list code is the wheel starts a
+sweep of the wheel (``tsh_sched_wheel``). The sweep steps through the 256 buckets one a
+cycle and offers each nonempty one to the sequencer, which splices it onto the wake
+queue like a due bucket. Due buckets go first. The buckets are singly linked through
+the link RAM and cannot be searched for the one QP, so every parked QP is woken early.
+Each of them costs one WQE read and a pick, finds its bucket short of the wake target
+and is parked again, and its bucket keeps filling meanwhile. A flush that comes during
+a sweep starts it again for a full round.
+
+*Example.* A QP at rate 0x0100 is parked 88 slots ahead when it goes to ERROR. Its
+flush starts a sweep, which splices its bucket within 256 cycles, and the wake queue
+reaches its stale link a few WQE reads later, which clears its linked bit. Firmware
+resets it and rings it at rate 0xFFFF, and its first packet leaves about 0.5 us after
+the doorbell.
 
 Rate control
 ~~~~~~~~~~~~

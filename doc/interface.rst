@@ -562,7 +562,11 @@ FLUSH_PENDING until the QP's flush is done and the QP has also left the schedule
 queues and the retransmit timer, which it does within one pass of the timer (at most
 256 us). The scheduler's queues, the pacing wheel included, let go of the QP within
 1 us of its move to ERROR, or when its last outstanding WQE read returns if that is
-later. A read command (bit 31 clear) reads the context in any state.
+later. A QP that is reset and opened again can be used at once. Its first doorbell is
+served like that of any idle QP, within 20 us even when the QP was parked on the
+pacing wheel when it went to ERROR. To take such a QP off the wheel, the engine wakes
+every QP parked on the wheel early, and each of them is parked again after one WQE
+read. A read command (bit 31 clear) reads the context in any state.
 
 Leaving RESET writes the whole context: the configuration from QP_CFG0 to QP_CFG7,
 the send PSN counters from QP_SQ_PSN, the expected PSN and the acknowledgeable PSN

@@ -94,6 +94,7 @@ module tsh_sched
   logic fetch_nonempty;
   logic [QP_W-1:0] fetch_head;
   logic wheel_due;
+  logic sweep;
   logic push_go;
 
   // Sequencer
@@ -383,6 +384,7 @@ module tsh_sched
     .i_pick(start_pick),
     .i_fetch(start_fetch),
     .i_splice(start_splice),
+    .i_sweep(sweep),
     .i_push(push_go),
     .i_push_list(push_r),
     .i_push_head(push_head_r),
@@ -394,6 +396,12 @@ module tsh_sched
     .o_fetch_head(fetch_head),
     .o_wheel_due(wheel_due)
   );
+
+  // A flush of a QP parked on the wheel sweeps the wheel onto the wake queue,
+  // so the QP's link is reached within microseconds and its next wake is not
+  // held until its old slot. The other parked QPs find their buckets short at
+  // their next turn and are parked again.
+  assign sweep = (state_r == S_DECIDE) && (op_r == OP_FLUSH) && (cap.sched.list == LIST_WHEEL);
 
   // Context request, slot read and deficit read
   assign o_ctx_req_valid = (state_r == S_REQ);

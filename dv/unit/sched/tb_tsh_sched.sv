@@ -1545,36 +1545,14 @@ module tb_tsh_sched;
       expect_jobs(DRR_QP, want, "debt repaid by turns");
     end
 
-    // Pacing wheel. WHEEL_QP waits about 22 slots a packet, SPAN_QP's first
-    // wait is past the span and is computed again at the far end, and
-    // FLUSH_QP is flushed while it is parked.
+    // Pacing wheel. WHEEL_QP waits about 22 slots a packet, and SPAN_QP's
+    // first wait is past the span and is computed again at the far end.
     begin
       int wakes;
-      int fetches_at_park;
       start_directed(WHEEL_QP, 2, 16'h0400, 5);
       start_directed(SPAN_QP, 2, 16'd57, 4);
-      start_directed(FLUSH_QP, 2, 16'h0100, 3);
       post_directed(WHEEL_QP, 6 * 4096);
       post_directed(SPAN_QP, 2 * 4096);
-      post_directed(FLUSH_QP, 2 * 4096);
-
-      wait (parks.size() > 0 && parks[$].qp == FLUSH_QP || directed_jobs[FLUSH_QP].size() > 1 || cycle > 900000);
-      // The job whose write-back parked the QP leaves a few cycles later
-      repeat (40) @(posedge i_clk);
-      foreach (parks[i]) if (parks[i].qp == FLUSH_QP) fetches_at_park = fetch_cycles[FLUSH_QP].size();
-      check(directed_jobs[FLUSH_QP].size() == 1, "flush QP parked after its first packet");
-      wait_unlocked(FLUSH_QP);
-      ctx_mem[FLUSH_QP].db.state = QPS_ERROR;
-      flush_q.push_back(QP_W'(FLUSH_QP));
-      begin
-        int flush_cycle;
-        flush_cycle = cycle;
-        wait (flush_q.size() == 0 || cycle > 900000);
-        check(cycle - flush_cycle < 480, "flush of a parked QP taken within 1 us");
-        repeat (100) @(posedge i_clk);
-        check(ctx_mem[FLUSH_QP].sched.list == 2'd0 && !ctx_mem[FLUSH_QP].sched.slot_valid && !locked[FLUSH_QP],
-              $sformatf("parked QP off the wheel %0d cycles after its flush", cycle - flush_cycle));
-      end
 
       wait_directed_idle(WHEEL_QP, 200000);
       wait_directed_idle(SPAN_QP, 200000);
@@ -1601,11 +1579,68 @@ module tb_tsh_sched;
       end
       check(directed_jobs[SPAN_QP].size() == 2, "QP past the span sent both packets");
       directed_jobs[SPAN_QP].delete();
+    end
 
+    // FLUSH_QP is flushed while it is parked, beside WHEEL_QP parked for
+    // about 22 slots. The flush sweeps the wheel, so WHEEL_QP is woken early
+    // and parked again, and FLUSH_QP, opened again unpaced, sends at once.
+    begin
+      int fetches_at_park;
+      int bystander_fetches;
+      int flush_cycle;
+      start_directed(WHEEL_QP, 2, 16'h0400, 5);
+      start_directed(FLUSH_QP, 2, 16'h0100, 3);
+      post_directed(WHEEL_QP, 2 * 4096);
+      post_directed(FLUSH_QP, 2 * 4096);
+
+      wait (parks.size() > 0 && parks[$].qp == FLUSH_QP || directed_jobs[FLUSH_QP].size() > 1 || cycle > 900000);
+      // The job whose write-back parked the QP leaves a few cycles later
+      repeat (40) @(posedge i_clk);
+      wait (ctx_mem[WHEEL_QP].sched.list == 2'd3 || cycle > 900000);
+      repeat (40) @(posedge i_clk);
+      fetches_at_park = fetch_cycles[FLUSH_QP].size();
+      bystander_fetches = fetch_cycles[WHEEL_QP].size();
+      check(directed_jobs[FLUSH_QP].size() == 1, "flush QP parked after its first packet");
+      check(directed_jobs[WHEEL_QP].size() == 1, "bystander parked after its first packet");
+      wait_unlocked(FLUSH_QP);
+      ctx_mem[FLUSH_QP].db.state = QPS_ERROR;
+      flush_q.push_back(QP_W'(FLUSH_QP));
+      flush_cycle = cycle;
+      wait (flush_q.size() == 0 || cycle > 900000);
+      check(cycle - flush_cycle < 480, "flush of a parked QP taken within 1 us");
+      repeat (100) @(posedge i_clk);
+      check(ctx_mem[FLUSH_QP].sched.list == 2'd0 && !ctx_mem[FLUSH_QP].sched.slot_valid && !locked[FLUSH_QP],
+            $sformatf("parked QP off the wheel %0d cycles after its flush", cycle - flush_cycle));
+
+      // The sweep reaches every bucket within 256 cycles and the wake queue
+      // is read soon after
+      wait (fetch_cycles[WHEEL_QP].size() > bystander_fetches || cycle - flush_cycle > 2000);
+      check(fetch_cycles[WHEEL_QP].size() > bystander_fetches,
+            $sformatf("parked bystander woken %0d cycles after the flush", cycle - flush_cycle));
+      repeat (200) @(posedge i_clk);
       check(directed_jobs[FLUSH_QP].size() == 1, "no job for the flushed QP after its park");
       check(fetch_cycles[FLUSH_QP].size() == fetches_at_park, "no WQE read for the flushed QP after its park");
       check(ctx_mem[FLUSH_QP].sched.list == 2'd0 && !ctx_mem[FLUSH_QP].sched.slot_valid,
-            "flushed QP stays off the lists after its old wheel slot");
+            "flushed QP stays off the lists");
+
+      // Reset and opened again, not paced
+      directed_jobs[FLUSH_QP].delete();
+      start_directed(FLUSH_QP, 2, 16'hFFFF, 3);
+      post_directed(FLUSH_QP, 4096);
+      begin
+        int ring_cycle;
+        ring_cycle = cycle;
+        wait (directed_jobs[FLUSH_QP].size() > 0 || cycle - ring_cycle > 4800);
+        check(directed_jobs[FLUSH_QP].size() > 0,
+              $sformatf("QP opened again after a flush on the wheel sent %0d cycles after its doorbell",
+                        cycle - ring_cycle));
+      end
+
+      wait_directed_idle(WHEEL_QP, 200000);
+      wait_directed_idle(FLUSH_QP, 200000);
+      check(directed_jobs[WHEEL_QP].size() == 2, "bystander sent both packets after the sweep");
+      directed_jobs[WHEEL_QP].delete();
+      directed_jobs[FLUSH_QP].delete();
     end
 
     // XOFF with a QP on the wheel: it wakes at its slot but sends nothing
