@@ -1141,10 +1141,25 @@ slots back, like a QP blocked on window, so
 its WQE is read again when it wakes. We tried letting QPs parked for a slot or two keep
 theirs, but a slot held on the wheel can be the one that a waiting new-data fetch
 needs, while that fetch holds up the wake queue that would return it, and with 256
-paced QPs that loop closed. The bucket cap of 8 KB plus two slots of refill is the same
-at every MTU and leaves 4 KB above the wake target, so the wait for a turn after a wake
-costs no tokens unless it is longer than 4 KB of the QP's rate (56 us at 0x00C0). A QP
-that a doorbell or an ACK wakes with nothing outstanding starts from one full packet,
+paced QPs that loop closed. The bucket cap of 8 KB plus three quarters of a slot of
+refill is about the same at every MTU and leaves 4 KB above the wake target, so the
+wait for a turn after a wake costs no tokens unless it is longer than 4 KB of the QP's
+rate (56 us at 0x00C0).
+
+The cap also bounds what a QP sends above its rate after it has been held up, because
+over any stretch it sends at most its rate times the stretch plus the cap. We had two
+slots of refill in the cap at first, which at rate 0x7FFF is 20 KB. With the transmit
+builder at line rate, a QP cut from 0xFFFF to 0x7FFF waited about 2 us for a wake and
+its WQE read while the frames issued before the cut drained, came back with a full
+bucket and sent 9% over its new rate across the next 14 us. With three quarters of a
+slot the cap is 12.9 KB at that rate and the same QP runs 1.5% over. The cap cannot go
+much lower, because fast QPs with MTU 4,096 wake for one packet at a time and wait for
+a WQE read at each wake. A QP at rate 0x8000 and MTU 4,096 runs 0.4% under its rate
+with this cap and 2.9% under with half a slot, while a whole slot lets the cut QP run
+4.7% over. A rate change takes effect at the QP's next job, since every job reads the
+rate afresh.
+
+A QP that a doorbell or an ACK wakes with nothing outstanding starts from one full packet,
 because its stamp may be older than the 12-bit time reaches. A QP that comes off the
 wheel keeps its refilled bucket, because parking keeps its stamp within the 12-bit
 span (a stamp 1,024 ticks old is moved when the QP is parked again).
@@ -1178,10 +1193,26 @@ writes list code 0, gives its slots back (or marks the chain for release) and cl
 its deficit. Its link stays where it was and is dropped when reached. A 1,024-bit
 linked vector marks every QP that is threaded in a list or bucket, set at each push and
 cleared at each pop, and a QP whose bit is set is masked out of the wake search. So a
-stale link is never overwritten. A QP that is reset and opened again while its old link
-is still threaded has its first wake held until the link is reached: at its wheel slot
-(at most 127.5 us), at the head of the ready list (at most one round of the list) or at
-the head of the fetch queue. ERROR to RESET no longer waits for any of these.
+stale link is never overwritten, and a QP that is reset and opened again while its old
+link is still threaded has its first wake held until the link is reached.
+
+The hold must stay short, because firmware may reuse the QP as soon as ERROR to RESET
+is accepted. On the ready list it lasts at most one round of the list, and on the
+fetch or wake queue until the QP reaches the head. A link in a wheel bucket could wait
+for its slot, up to 127.5 us, so a flush of a QP whose list code is the wheel starts a
+sweep of the wheel (``tsh_sched_wheel``). The sweep steps through the 256 buckets one a
+cycle and offers each nonempty one to the sequencer, which splices it onto the wake
+queue like a due bucket. Due buckets go first. The buckets are singly linked through
+the link RAM and cannot be searched for the one QP, so every parked QP is woken early.
+Each of them costs one WQE read and a pick, finds its bucket short of the wake target
+and is parked again, and its bucket keeps filling meanwhile. A flush that comes during
+a sweep starts it again for a full round.
+
+*Example.* A QP at rate 0x0100 is parked 88 slots ahead when it goes to ERROR. Its
+flush starts a sweep, which splices its bucket within 256 cycles, and the wake queue
+reaches its stale link a few WQE reads later, which clears its linked bit. Firmware
+resets it and rings it at rate 0xFFFF, and its first packet leaves about 0.5 us after
+the doorbell.
 
 Rate control
 ~~~~~~~~~~~~

@@ -562,7 +562,11 @@ FLUSH_PENDING until the QP's flush is done and the QP has also left the schedule
 queues and the retransmit timer, which it does within one pass of the timer (at most
 256 us). The scheduler's queues, the pacing wheel included, let go of the QP within
 1 us of its move to ERROR, or when its last outstanding WQE read returns if that is
-later. A read command (bit 31 clear) reads the context in any state.
+later. A QP that is reset and opened again can be used at once. Its first doorbell is
+served like that of any idle QP, within 20 us even when the QP was parked on the
+pacing wheel when it went to ERROR. To take such a QP off the wheel, the engine wakes
+every QP parked on the wheel early, and each of them is parked again after one WQE
+read. A read command (bit 31 clear) reads the context in any state.
 
 Leaving RESET writes the whole context: the configuration from QP_CFG0 to QP_CFG7,
 the send PSN counters from QP_SQ_PSN, the expected PSN and the acknowledgeable PSN
@@ -1084,7 +1088,9 @@ packet costs ceil(payload x 21 / 128) tokens and a full 1,024-byte packet costs 
 bucket is refilled when the QP is reached, by floor(rate x ticks / 128) tokens at the
 200 Gb/s base or floor(rate x ticks / 256) at the 100 Gb/s base, where ticks is the time
 since the QP's last job in 125 ns ticks, and it is capped at 8,192 payload bytes plus
-two wheel slots of refill: 1,344 + rate / 16 tokens (rate / 32 at 100 Gb/s).
+three quarters of a wheel slot of refill: 1,344 + floor(rate / 64) + floor(rate / 128)
+tokens at the 200 Gb/s base, and 1,344 + floor(rate / 128) + floor(rate / 256) at the
+100 Gb/s base.
 Because the refill is counted from the last job and not from the last visit, it is
 rounded once per job. A job of a paced QP is cut to the full packets that
 floor(tokens x 195 / 32) bytes cover, and its packets are then charged to the bucket.
