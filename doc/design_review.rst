@@ -290,9 +290,11 @@ or run that covers it. "No test yet" means exactly that.
      - The 127.5 us hold on a reopened QP's first wake holds only for a link on the
        wheel. A link on the ready list is reached after up to one round of the list.
      - medium
-     - The bound now names the wheel slot, a round of the ready list and the fetch
-       queue. ERROR to RESET does not wait for any of them.
-     - No test yet
+     - A flush of a QP parked on the pacing wheel sweeps the wheel, so the stale link
+       is reached within microseconds, and the other parked QPs are parked again after
+       one WQE read each. ERROR to RESET waits for none of it.
+     - ``sched_flush_parked`` (the reopened QP sends 0.5 us after its doorbell),
+       ``sched`` unit test
    * - 34
      - The text puts the deficit words into the link RAM's macros, which have 6 spare
        bits a word, while the RAM table adds four macros.
@@ -464,6 +466,6 @@ or run that covers it. "No test yet" means exactly that.
        probe at RTO 40 us.
      - ``retx`` unit test (credit probe deadline)
 
-Every covering test above passes, and cases 33 and 39 have none. Cases 21, 36 and 45
+Every covering test above passes, and case 39 has none. Cases 21, 36 and 45
 are not fixed, or fixed only in part, and stand among the README's known issues. Cases 24
 and 25 are fixed by cases 48 and 55.
