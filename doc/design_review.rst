@@ -466,6 +466,7 @@ or run that covers it. "No test yet" means exactly that.
        probe at RTO 40 us.
      - ``retx`` unit test (credit probe deadline)
 
-Every covering test above passes, and case 39 has none. Cases 21, 36 and 45
+Every covering test above passes except the mixed WR size test of case 30
+(``sched_drr_mixed``), and case 39 has none. Cases 21, 36 and 45
 are not fixed, or fixed only in part, and stand among the README's known issues. Cases 24
 and 25 are fixed by cases 48 and 55.
