@@ -107,7 +107,7 @@ module tsh_sched
   logic pick_turn_r;
   logic retx_paused_r;
   logic run_r;
-
+  logic [NUM_PRIO-1:0] xoff_r;
 
   // Op starts
   logic start_splice;
@@ -278,6 +278,7 @@ module tsh_sched
       pick_turn_r <= 1'b1;
       retx_paused_r <= 1'b0;
       run_r <= 1'b0;
+      xoff_r <= '0;
     end else begin
       if (state_r == S_DECIDE && op_r == OP_RETX && dec.paused && !dec.retx_pop) begin
         retx_paused_r <= 1'b1;
@@ -286,6 +287,7 @@ module tsh_sched
         retx_paused_r <= 1'b0;
       end
       run_r <= 1'b1;
+      xoff_r <= i_xoff;
       state_r <= state_nxt;
       if (state_r == S_RSP) begin
         stage_r <= 3'd1;
@@ -480,7 +482,7 @@ module tsh_sched
     .i_cap(cap),
     .i_job(job),
     .i_chain(chain),
-    .i_xoff(i_xoff),
+    .i_xoff(xoff_r),
     .i_start_fetched(start_fetched),
     .i_fetched(i_fetched),
     .i_piece(piece_r),
@@ -638,7 +640,7 @@ module tsh_sched
     |-> ((cap.win_used + PSN_W'(job.npkts)) <= PSN_W'(WINDOW)));
 
   a_no_paused_job : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (state_r == S_DECIDE && dec.job) |-> !i_xoff[dec.job_data.prio]);
+    (state_r == S_DECIDE && dec.job) |-> !xoff_r[dec.job_data.prio]);
 
   a_job_nonzero : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (state_r == S_DECIDE && dec.job) |-> (dec.job_data.npkts != '0));
