@@ -126,6 +126,18 @@ module tsh_sched
   logic wake_valid;
   logic [QP_W-1:0] wake_qp;
 
+  // Retransmit piece input
+  logic piece_in_ready;
+  logic urgent_skid_ready;
+  logic ordinary_skid_ready;
+  logic urgent_piece_valid;
+  retx_piece_t urgent_piece;
+  logic ordinary_piece_valid;
+  retx_piece_t ordinary_piece;
+  logic piece_valid;
+  retx_piece_t piece;
+  logic piece_take;
+
   // Captured request
   retx_entry_t piece_r;
 
@@ -167,6 +179,42 @@ module tsh_sched
   retx_ready_t retx_head;
   logic [PSN_W-1:0] retx_psn;
 
+  // Urgent and ordinary pieces wait in skid buffers of their own, so the
+  // piece port ends at flops and an urgent piece still passes an ordinary one
+  // that waits for its fetch register.
+  assign piece_in_ready = urgent_skid_ready && ordinary_skid_ready;
+  assign o_piece_ready = run_r && piece_in_ready;
+
+  tsh_skid #(
+    .WIDTH($bits(retx_piece_t))
+  ) u_urgent_piece (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_valid(i_piece_valid && i_piece.urgent && o_piece_ready),
+    .o_ready(urgent_skid_ready),
+    .i_data(i_piece),
+    .o_valid(urgent_piece_valid),
+    .i_ready(piece_take),
+    .o_data(urgent_piece)
+  );
+
+  tsh_skid #(
+    .WIDTH($bits(retx_piece_t))
+  ) u_ordinary_piece (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_valid(i_piece_valid && !i_piece.urgent && o_piece_ready),
+    .o_ready(ordinary_skid_ready),
+    .i_data(i_piece),
+    .o_valid(ordinary_piece_valid),
+    .i_ready(piece_take && !urgent_piece_valid),
+    .o_data(ordinary_piece)
+  );
+
+  assign piece_valid = urgent_piece_valid || ordinary_piece_valid;
+  assign piece = urgent_piece_valid ? urgent_piece : ordinary_piece;
+  assign piece_take = start_piece || start_probe;
+
   // Op selection
   assign work_enable = run_r && i_cfg.enable && !i_cfg.quiesce;
   assign can_pick = work_enable && ready_nonempty && !job_valid_r
@@ -190,11 +238,11 @@ module tsh_sched
         start_fetched = 1'b1;
       end else if (work_enable && retx_valid && !job_valid_r && !retx_paused_r) begin
         start_retx = 1'b1;
-      end else if (work_enable && i_piece_valid && i_piece.probe && !fetched_retx_fire
+      end else if (work_enable && piece_valid && piece.probe && !fetched_retx_fire
                    && rready_push_ready) begin
         start_probe = 1'b1;
-      end else if (work_enable && i_piece_valid && !i_piece.probe
-                   && (i_piece.urgent ? (!urgent_fetch_valid_r && urgent_pending_push_ready)
+      end else if (work_enable && piece_valid && !piece.probe
+                   && (piece.urgent ? (!urgent_fetch_valid_r && urgent_pending_push_ready)
                                       : (!retx_fetch_valid_r && pending_push_ready))) begin
         start_piece = 1'b1;
       end else if (pick_turn_r && can_pick) begin
@@ -216,7 +264,6 @@ module tsh_sched
   assign o_wake_ready = run_r;
   assign o_ack_wake_ready = run_r;
   assign o_flush_ready = start_flush;
-  assign o_piece_ready = start_piece || start_probe;
   assign o_fetched_ready = start_fetched || fetched_retx_fire;
 
   // Sequencer
@@ -337,15 +384,15 @@ module tsh_sched
       qp_r <= retx_next_qp;
     end
     if (start_piece) begin
-      qp_r <= i_piece.qp;
-      piece_r.qp <= i_piece.qp;
+      qp_r <= piece.qp;
+      piece_r.qp <= piece.qp;
       piece_r.probe <= 1'b0;
-      piece_r.urgent <= i_piece.urgent;
-      piece_r.path_idx <= i_piece.path_idx;
-      piece_r.sq_idx <= i_piece.sq_idx;
-      piece_r.wr_psn <= i_piece.wr_psn;
-      piece_r.psn <= i_piece.psn;
-      piece_r.psn_end <= i_piece.psn + PSN_W'(i_piece.npkts);
+      piece_r.urgent <= piece.urgent;
+      piece_r.path_idx <= piece.path_idx;
+      piece_r.sq_idx <= piece.sq_idx;
+      piece_r.wr_psn <= piece.wr_psn;
+      piece_r.psn <= piece.psn;
+      piece_r.psn_end <= piece.psn + PSN_W'(piece.npkts);
     end
     if (start_wake) begin
       qp_r <= wake_qp;
@@ -428,7 +475,7 @@ module tsh_sched
     .o_pending_ready(pending_push_ready),
     .o_urgent_pending_ready(urgent_pending_push_ready),
     .i_probe_push(start_probe),
-    .i_probe(i_piece),
+    .i_probe(piece),
     .o_probe_ready(rready_push_ready),
     .i_fetched_valid(i_fetched_valid),
     .i_fetched(i_fetched),
@@ -669,6 +716,9 @@ module tsh_sched
 
   a_urgent_fetch_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (urgent_fetch_valid_r && !i_fetch_ready) |=> (urgent_fetch_valid_r && $stable(urgent_fetch_r)));
+
+  a_piece_take_valid : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    piece_take |-> piece_valid);
 
   a_one_start : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     $onehot0({start_splice, start_fetched, start_retx, start_piece, start_probe, start_wake,
