@@ -108,6 +108,7 @@ module tsh_sched
   logic retx_paused_r;
   logic run_r;
   logic [NUM_PRIO-1:0] xoff_r;
+  logic ahead_room_r;
 
   // Op starts
   logic start_splice;
@@ -137,6 +138,11 @@ module tsh_sched
   logic piece_valid;
   retx_piece_t piece;
   logic piece_take;
+
+  // Flush input
+  logic flush_in_ready;
+  logic flush_valid;
+  logic [QP_W-1:0] flush_qp;
 
   // Captured request
   retx_entry_t piece_r;
@@ -215,6 +221,22 @@ module tsh_sched
   assign piece = urgent_piece_valid ? urgent_piece : ordinary_piece;
   assign piece_take = start_piece || start_probe;
 
+  // Flushes come through a skid buffer too
+  assign o_flush_ready = run_r && flush_in_ready;
+
+  tsh_skid #(
+    .WIDTH(QP_W)
+  ) u_flush (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_valid(i_flush_valid && o_flush_ready),
+    .o_ready(flush_in_ready),
+    .i_data(i_flush.qp),
+    .o_valid(flush_valid),
+    .i_ready(start_flush),
+    .o_data(flush_qp)
+  );
+
   // Op selection
   assign work_enable = run_r && i_cfg.enable && !i_cfg.quiesce;
   assign can_pick = work_enable && ready_nonempty && !job_valid_r
@@ -247,7 +269,7 @@ module tsh_sched
         start_piece = 1'b1;
       end else if (pick_turn_r && can_pick) begin
         start_pick = 1'b1;
-      end else if (i_flush_valid) begin
+      end else if (flush_valid) begin
         start_flush = 1'b1;
       end else if (wake_valid) begin
         start_wake = 1'b1;
@@ -263,7 +285,6 @@ module tsh_sched
   // paused retransmit piece stays at the head, so new data gets the next turn.
   assign o_wake_ready = run_r;
   assign o_ack_wake_ready = run_r;
-  assign o_flush_ready = start_flush;
   assign o_fetched_ready = start_fetched || fetched_retx_fire;
 
   // Sequencer
@@ -326,6 +347,7 @@ module tsh_sched
       retx_paused_r <= 1'b0;
       run_r <= 1'b0;
       xoff_r <= '0;
+      ahead_room_r <= 1'b0;
     end else begin
       if (state_r == S_DECIDE && op_r == OP_RETX && dec.paused && !dec.retx_pop) begin
         retx_paused_r <= 1'b1;
@@ -335,6 +357,7 @@ module tsh_sched
       end
       run_r <= 1'b1;
       xoff_r <= i_xoff;
+      ahead_room_r <= i_ahead_room;
       state_r <= state_nxt;
       if (state_r == S_RSP) begin
         stage_r <= 3'd1;
@@ -398,7 +421,7 @@ module tsh_sched
       qp_r <= wake_qp;
     end
     if (start_flush) begin
-      qp_r <= i_flush.qp;
+      qp_r <= flush_qp;
     end
     if (start_fetch) begin
       qp_r <= fetch_head;
@@ -535,7 +558,7 @@ module tsh_sched
     .i_piece(piece_r),
     .i_retx_head(retx_head),
     .i_fetch_free(!fetch_valid_r),
-    .i_ahead_room(i_ahead_room),
+    .i_ahead_room(ahead_room_r),
     .o_dec(dec)
   );
 

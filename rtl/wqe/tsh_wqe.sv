@@ -330,7 +330,8 @@ module tsh_wqe
     end
   end
 
-  // Read-ahead room, a cycle late, which the reserve covers
+  // Read-ahead room. The scheduler registers it once more, so it is two
+  // cycles late, which the reserve covers.
   logic ahead_room_r;
 
   always_ff @(posedge i_clk) begin
