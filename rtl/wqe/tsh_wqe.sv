@@ -60,6 +60,12 @@ module tsh_wqe
     logic ahead;
   } pending_t;
 
+  typedef struct packed {
+    pending_t req;
+    wqe_t wqe;
+    status_e status;
+  } parse_t;
+
   // Slot pools
   slot_vec_t free_r;
   slot_vec_t free_nxt;
@@ -94,10 +100,11 @@ module tsh_wqe
 
   // Parse stage
   logic r_fire;
-  logic parse_valid_r;
-  pending_t parse_req_r;
-  wqe_t parse_wqe_r;
-  status_e parse_status_r;
+  logic parse_in_ready;
+  logic parse_valid;
+  parse_t parse;
+  parse_t beat_parse;
+  logic [1:0] parse_count_r;
   wqe_t beat_wqe;
   logic beat_malformed;
   status_e beat_status;
@@ -217,37 +224,48 @@ module tsh_wqe
     end
   end
 
-  assign o_r_ready = run_r && pend_pop_valid && (!parse_valid_r || parse_advance);
+  // Parsed beats wait in a skid buffer, so R ready comes from flops and not
+  // from the slot read that can hold the parse stage.
+  assign o_r_ready = run_r && pend_pop_valid && parse_in_ready;
   assign r_fire = i_r_valid && o_r_ready;
   assign pend_pop = r_fire;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      parse_valid_r <= 1'b0;
-    end else if (r_fire) begin
-      parse_valid_r <= 1'b1;
-    end else if (parse_advance) begin
-      parse_valid_r <= 1'b0;
-    end
-  end
+  assign beat_parse.req = pend_head;
+  assign beat_parse.wqe = beat_wqe;
+  assign beat_parse.status = beat_status;
+
+  tsh_skid #(
+    .WIDTH($bits(parse_t))
+  ) u_parse (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_valid(r_fire),
+    .o_ready(parse_in_ready),
+    .i_data(beat_parse),
+    .o_valid(parse_valid),
+    .i_ready(parse_advance),
+    .o_data(parse)
+  );
 
   always_ff @(posedge i_clk) begin
-    if (r_fire) begin
-      parse_req_r <= pend_head;
-      parse_wqe_r <= beat_wqe;
-      parse_status_r <= beat_status;
+    if (!i_rst_n) begin
+      parse_count_r <= '0;
+    end else if (r_fire && !parse_advance) begin
+      parse_count_r <= parse_count_r + 2'd1;
+    end else if (parse_advance && !r_fire) begin
+      parse_count_r <= parse_count_r - 2'd1;
     end
   end
 
   // Slot write waits for a cycle without a slot read, because the scheduler
   // expects read data exactly one cycle after its request.
-  assign parse_ok = (parse_status_r == ST_OK);
-  assign parse_advance = parse_valid_r && done_push_ready
+  assign parse_ok = (parse.status == ST_OK);
+  assign parse_advance = parse_valid && done_push_ready
                       && (parse_ok ? !i_slot_rd_valid : err_push_ready);
 
   assign ram_en = i_rst_n && (i_slot_rd_valid || (parse_advance && parse_ok));
   assign ram_we = !i_slot_rd_valid;
-  assign ram_addr = i_slot_rd_valid ? i_slot_rd_slot : parse_req_r.slot;
+  assign ram_addr = i_slot_rd_valid ? i_slot_rd_slot : parse.req.slot;
 
   tsh_ram_sp #(
     .WIDTH(WQE_W),
@@ -257,25 +275,25 @@ module tsh_wqe
     .i_en(ram_en),
     .i_we(ram_we),
     .i_addr(ram_addr),
-    .i_wdata(parse_wqe_r),
+    .i_wdata(parse.wqe),
     .o_rdata(ram_rdata)
   );
 
   assign o_slot_rd_data = ram_rdata;
 
   // Results
-  assign done_push_data.qp = parse_req_r.qp;
-  assign done_push_data.slot = parse_req_r.slot;
-  assign done_push_data.sq_idx = parse_req_r.sq_idx;
-  assign done_push_data.retx = parse_req_r.retx;
-  assign done_push_data.urgent = parse_req_r.urgent;
-  assign done_push_data.ahead = parse_req_r.ahead;
-  assign done_push_data.status = parse_status_r;
+  assign done_push_data.qp = parse.req.qp;
+  assign done_push_data.slot = parse.req.slot;
+  assign done_push_data.sq_idx = parse.req.sq_idx;
+  assign done_push_data.retx = parse.req.retx;
+  assign done_push_data.urgent = parse.req.urgent;
+  assign done_push_data.ahead = parse.req.ahead;
+  assign done_push_data.status = parse.status;
 
-  assign err_push_data.qp = parse_req_r.qp;
-  assign err_push_data.status = parse_status_r;
+  assign err_push_data.qp = parse.req.qp;
+  assign err_push_data.status = parse.status;
   assign err_push_data.has_idx = 1'b1;
-  assign err_push_data.sq_idx = parse_req_r.sq_idx;
+  assign err_push_data.sq_idx = parse.req.sq_idx;
 
   tsh_fifo #(
     .WIDTH($bits(fetch_done_t)),
@@ -317,11 +335,11 @@ module tsh_wqe
       fetching_nxt[alloc_slot] = 1'b1;
     end
     if (parse_advance) begin
-      fetching_nxt[parse_req_r.slot] = 1'b0;
+      fetching_nxt[parse.req.slot] = 1'b0;
       if (parse_ok) begin
-        occupied_nxt[parse_req_r.slot] = 1'b1;
+        occupied_nxt[parse.req.slot] = 1'b1;
       end else begin
-        free_nxt[parse_req_r.slot] = 1'b1;
+        free_nxt[parse.req.slot] = 1'b1;
       end
     end
     if (i_slot_free_valid && occupied_r[i_slot_free_slot]) begin
@@ -378,7 +396,7 @@ module tsh_wqe
 
   a_read_tags : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (int'(pend_count) <= WQE_READS)
-    && (int'(pend_count) + int'(parse_valid_r) == $countones(fetching_r)));
+    && (int'(pend_count) + int'(parse_count_r) == $countones(fetching_r)));
 
   a_r_expected : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_r_valid && o_r_ready) |-> i_r.last);
