@@ -65,6 +65,14 @@ Ports
        later than 4 cycles after its bit is sampled high. A frame already started
        finishes.
 
+The 4 cycles count from the clock edge that samples the bit high. The transmit builder
+registers the pause bits at its input, and its frame output stage (``tsh_tx_out``)
+registers them once more. A frame whose start is decided in the first cycle after the
+sampling edge still puts its first beat on ``o_tx_tvalid`` in the second cycle, and no
+frame of that priority starts after it, so 2 of the 4 cycles are used. The scheduler
+decides on a registered copy of its own and can still hand the transmit builder a job
+of the paused priority in that time. Its frames then wait for XON.
+
 .. list-table:: MAC transmit (AXI4-Stream master)
    :header-rows: 1
 

@@ -58,6 +58,7 @@ module tsh_tx_ackq
   logic [31:0]           crc_value;
 
   logic [NUM_PRIO-1:0]   ready_prio;
+  logic [NUM_PRIO-1:0]   paused_r;
   logic [2:0]            head_prio;
 
   // Intake
@@ -149,10 +150,19 @@ module tsh_tx_ackq
     end
   end
 
+  // Pause bits registered at the input
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      paused_r <= '0;
+    end else begin
+      paused_r <= i_paused;
+    end
+  end
+
   // Highest unpaused priority with a finished entry
   always_comb begin
     for (int p = 0; p < NUM_PRIO; p++) begin
-      ready_prio[p] = (count_r[p] != '0) && crc_ok_r[p][head_r[p]] && !i_paused[p];
+      ready_prio[p] = (count_r[p] != '0) && crc_ok_r[p][head_r[p]] && !paused_r[p];
     end
     head_prio = '0;
     for (int p = 0; p < NUM_PRIO; p++) begin

@@ -63,6 +63,18 @@ module tsh_tx_out
 
   typedef logic [CRC_VEC_BYTES-1:0][7:0] crc_vec_t;
 
+  // Pause bits, registered at the input. This is one of the cycles of the
+  // 4-cycle XOFF budget that the interface document counts.
+  logic [NUM_PRIO-1:0] paused_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      paused_r <= '0;
+    end else begin
+      paused_r <= i_paused;
+    end
+  end
+
   // Header checksum constants from the port configuration
   logic [17:0] cfg_sum_a_r;
   logic [16:0] cfg_sum_b_r;
@@ -273,8 +285,8 @@ module tsh_tx_out
                        || (lbuf_count_r >= ((p_nlines >= 6'd2) ? 2'd2 : 2'd1));
   assign prep_flushed = i_prep_drop && !p_is_ack_r;
   assign cancel       = (p_state_r == P_READY) && !t_active_r
-                        && (i_paused[p_prio_r] || prep_flushed);
-  assign start        = (p_state_r == P_READY) && !t_active_r && !i_paused[p_prio_r]
+                        && (paused_r[p_prio_r] || prep_flushed);
+  assign start        = (p_state_r == P_READY) && !t_active_r && !paused_r[p_prio_r]
                         && !prep_flushed && out_free && lines_ready;
 
   assign o_data_cancel  = cancel && !p_is_ack_r;
@@ -508,7 +520,7 @@ module tsh_tx_out
     (o_tx_tvalid && !o_tx_tlast) |-> (o_tx_tkeep == '1));
 
   a_start_not_paused : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    start |-> !i_paused[p_prio_r]);
+    start |-> !paused_r[p_prio_r]);
 
   a_lbuf_bound : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (3'(lbuf_count_r) + 3'(rd_inflight_r)) <= 3'(LBUF_DEPTH));
