@@ -166,8 +166,55 @@ Registered in this tree:
      - ``o_idle``
      - idle for ``STATUS.idle``
      - registered
+   * - ``tsh_sched``
+     - ``i_xoff``
+     - ``o_ctx_wr``
+     - pause in the write-back of a decision
+     - registered at the input
+   * - ``tsh_sched``
+     - ``i_piece_valid``, ``i_piece``, ``i_cfg``
+     - ``o_piece_ready``, ``o_flush_ready``
+     - input select, with the urgent piece ahead of the rest
+     - a skid buffer for urgent pieces and one for ordinary pieces, so an urgent piece
+       still passes an ordinary one that waits
+   * - ``tsh_sched``
+     - ``i_flush_valid``
+     - ``o_flush_ready``
+     - flush take
+     - skid buffer
+   * - ``tsh_sched``
+     - ``i_ahead_room``
+     - ``o_ctx_wr``
+     - read-ahead room in the write-back of a pick
+     - registered at the input, two cycles late in all, which the reserve of 16 slots
+       covers
+   * - ``tsh_wqe``
+     - ``i_slot_rd_valid``
+     - ``o_r_ready``
+     - parse stage held by a slot read
+     - parsed beats wait in a skid buffer, which replaces the parse register
+   * - ``tsh_tx_ackq``
+     - ``i_paused``
+     - ``o_head``, ``o_head_valid``
+     - head that skips paused priorities
+     - registered
+   * - ``tsh_tx_out``
+     - ``i_paused``
+     - ``o_ack_pop``, ``o_data_cancel``
+     - start or hand-back of the prepared frame
+     - registered, within the XOFF budget that ``doc/interface.rst`` counts
+   * - ``tsh_tx_seg``
+     - ``i_slot_avail``, ``i_slot``, ``i_fill_room``
+     - ``o_pkt_valid``, ``o_pkt_slot``, ``o_slot_wait``
+     - packet issue into a free slot
+     - registered. Issues are at least four cycles apart, so the slot and the filler's
+       room are still there when the issue arrives a cycle later
 
 ``tsh_time`` has none. A skid buffer adds a cycle of latency and keeps the throughput.
+The wake inputs of ``tsh_sched`` were listed in the first census, but both wake readies
+come from the run flag, and the walk finds no path from them. In ``tsh_wqe`` the parse
+stage keeps its latency, because the skid buffer's output entry is the old parse
+register.
 On the completion side the owed-report bit of a failed QP is now set from a register one
 cycle after the write-back, so the write ready of the cache ends at a flop there instead
 of at the 1,024-way decode.
@@ -245,30 +292,25 @@ Left open, for the units' owners and for the cache:
      - operation select
      - skid buffer on each input
    * - ``tsh_sched``
-     - ``i_piece_valid`` and ``i_piece`` (the urgent piece), ``i_fetched_valid``, ``i_fetched``, ``i_wake_valid``, ``i_ack_wake_valid``, ``i_flush_valid``, ``i_cfg``
-     - ``o_piece_ready``, ``o_wake_ready``, ``o_ack_wake_ready``, ``o_flush_ready``, ``o_fetched_ready``
-     - input select, with the urgent piece ahead of the rest
-     - skid buffer on each input, after which ``i_cfg`` reaches registers only
-   * - ``tsh_sched``
-     - ``i_xoff``
-     - ``o_ctx_wr`` (123 bits)
-     - pause in the combinational write-back of a decision
-     - register ``i_xoff`` at the input, within the 4-cycle XOFF budget
+     - ``i_fetched_valid``, ``i_fetched``
+     - ``o_fetched_ready``
+     - fetch result take
+     - a skid buffer works, but its cycle on every landing lets QP 641 of
+       ``ref_failover_64`` finish before the path dies, and the test expects all 64 QPs
+       to migrate
    * - ``tsh_sched``
      - ``i_ctx_rsp_valid``, ``i_ctx_rsp_data``
      - ``o_slot_rd_valid``, ``o_slot_rd_slot``
      - WQE slot read issued from the context response
-     - register the slot read request
+     - register the slot read request, with the job pipeline taking the WQE a stage
+       later, which adds a cycle to every pick and resend decision
    * - ``tsh_wqe``
      - ``i_fetch``, ``i_ar_ready``, ``i_cfg``
      - ``o_fetch_ready``
-     - fetch taken together with its read address
-     - skid buffer on the fetch input
-   * - ``tsh_wqe``
-     - ``i_slot_rd_valid``
-     - ``o_r_ready``
-     - read data taken as the slot read returns
-     - register the slot read valid
+     - fetch taken together with its slot and read address
+     - one skid buffer per fetch class, because a new-data fetch must never hold up a
+       resend fetch. The unit test checks that a fetch with no slot of its kind waits at
+       the port, which a skid buffer no longer shows
    * - ``tsh_resp``
      - ``i_flush_valid``, ``i_desc_valid``, ``i_desc``
      - ``o_desc_ready``, ``o_mr_rd_valid``, ``o_mr_rd_idx``
@@ -280,20 +322,33 @@ Left open, for the units' owners and for the cache:
      - bitmap port held off by a context response
      - register ``o_bm_rd_ready``
    * - ``tsh_tx_seg``
-     - ``i_slot_avail``, ``i_slot``, ``i_ar_ready``, ``i_kill_valid``, ``i_kill_job``, ``i_kill_tag``
-     - ``o_pkt_valid``, ``o_pkt_slot``, ``o_slot_wait``
-     - packet issue into a free slot
-     - register the packet issue
+     - ``i_queue_valid``
+     - ``o_queue_pop``
+     - job load from the read issuer's queue
+     - a registered pop, with the queue head read a cycle later
    * - ``tsh_tx_ackq``
-     - ``i_ack``, ``i_paused``
-     - ``o_ack_ready``, ``o_head``, ``o_head_valid``
-     - queue room by priority, and a head that skips paused priorities
-     - register ``o_ack_ready`` and ``i_paused``
+     - ``i_ack``
+     - ``o_ack_ready``
+     - room of the frame's priority
+     - a skid buffer on the frame input works, but like the one on the scheduler's
+       fetch results it lets QP 641 of ``ref_failover_64`` finish before the path dies
    * - ``tsh_tx_out``
-     - ``i_ack_avail``, ``i_data_avail``, ``i_paused``, ``i_prep_drop``, ``i_tx_tready``, ``i_rd_phase``
-     - ``o_data_take``, ``o_ack_pop``, ``o_data_cancel``, ``o_sent_valid``, ``o_rd_en``
-     - frame select and send
-     - register ``i_paused``, the two avail inputs and ``i_prep_drop``; ``i_tx_tready`` and ``i_rd_phase`` need a flop on the outputs
+     - ``i_ack_avail``, ``i_data_avail``
+     - ``o_data_take``
+     - frame select
+     - register the two avail inputs, with no select in the cycle after a take, since
+       the registered avail still shows the head that was just taken
+   * - ``tsh_tx_out``
+     - ``i_prep_drop``
+     - ``o_ack_pop``, ``o_data_cancel``
+     - start or hand-back of a prepared frame of a flushed QP
+     - register ``i_prep_drop``, once the flush rule of ``doc/interface.rst`` allows a
+       start a cycle later
+   * - ``tsh_tx_out``
+     - ``i_tx_tready``, ``i_rd_phase``
+     - ``o_ack_pop``, ``o_sent_valid``, ``o_rd_en``
+     - frame send and staging read
+     - a flop on the outputs
    * - ``tsh_tx_fill``
      - ``i_page_avail``, ``i_pkt_valid``, ``i_hold``, ``i_r_valid``, ``i_r``, ``i_wr_phase``
      - ``o_page_take``, ``o_pkt_pop``, ``o_r_ready``, ``o_read_done``, ``o_wait_page``, ``o_wr_en``
