@@ -108,7 +108,8 @@ module tsh_sched
   logic pick_turn_r;
   logic retx_paused_r;
   logic run_r;
-
+  logic [NUM_PRIO-1:0] xoff_r;
+  logic ahead_room_r;
 
   // Op starts
   logic start_splice;
@@ -126,6 +127,23 @@ module tsh_sched
   logic fetched_retx_fire;
   logic wake_valid;
   logic [QP_W-1:0] wake_qp;
+
+  // Retransmit piece input
+  logic piece_in_ready;
+  logic urgent_skid_ready;
+  logic ordinary_skid_ready;
+  logic urgent_piece_valid;
+  retx_piece_t urgent_piece;
+  logic ordinary_piece_valid;
+  retx_piece_t ordinary_piece;
+  logic piece_valid;
+  retx_piece_t piece;
+  logic piece_take;
+
+  // Flush input
+  logic flush_in_ready;
+  logic flush_valid;
+  logic [QP_W-1:0] flush_qp;
 
   // Captured request
   retx_entry_t piece_r;
@@ -168,6 +186,58 @@ module tsh_sched
   retx_ready_t retx_head;
   logic [PSN_W-1:0] retx_psn;
 
+  // Urgent and ordinary pieces wait in skid buffers of their own, so the
+  // piece port ends at flops and an urgent piece still passes an ordinary one
+  // that waits for its fetch register.
+  assign piece_in_ready = urgent_skid_ready && ordinary_skid_ready;
+  assign o_piece_ready = run_r && piece_in_ready;
+
+  tsh_skid #(
+    .WIDTH($bits(retx_piece_t))
+  ) u_urgent_piece (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_valid(i_piece_valid && i_piece.urgent && o_piece_ready),
+    .o_ready(urgent_skid_ready),
+    .i_data(i_piece),
+    .o_valid(urgent_piece_valid),
+    .i_ready(piece_take),
+    .o_data(urgent_piece)
+  );
+
+  tsh_skid #(
+    .WIDTH($bits(retx_piece_t))
+  ) u_ordinary_piece (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_valid(i_piece_valid && !i_piece.urgent && o_piece_ready),
+    .o_ready(ordinary_skid_ready),
+    .i_data(i_piece),
+    .o_valid(ordinary_piece_valid),
+    .i_ready(piece_take && !urgent_piece_valid),
+    .o_data(ordinary_piece)
+  );
+
+  assign piece_valid = urgent_piece_valid || ordinary_piece_valid;
+  assign piece = urgent_piece_valid ? urgent_piece : ordinary_piece;
+  assign piece_take = start_piece || start_probe;
+
+  // Flushes come through a skid buffer too
+  assign o_flush_ready = run_r && flush_in_ready;
+
+  tsh_skid #(
+    .WIDTH(QP_W)
+  ) u_flush (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_valid(i_flush_valid && o_flush_ready),
+    .o_ready(flush_in_ready),
+    .i_data(i_flush.qp),
+    .o_valid(flush_valid),
+    .i_ready(start_flush),
+    .o_data(flush_qp)
+  );
+
   // Op selection
   assign work_enable = run_r && i_cfg.enable && !i_cfg.quiesce;
   assign can_pick = work_enable && ready_nonempty && !job_valid_r
@@ -191,16 +261,16 @@ module tsh_sched
         start_fetched = 1'b1;
       end else if (work_enable && retx_valid && !job_valid_r && !retx_paused_r) begin
         start_retx = 1'b1;
-      end else if (work_enable && i_piece_valid && i_piece.probe && !fetched_retx_fire
+      end else if (work_enable && piece_valid && piece.probe && !fetched_retx_fire
                    && rready_push_ready) begin
         start_probe = 1'b1;
-      end else if (work_enable && i_piece_valid && !i_piece.probe
-                   && (i_piece.urgent ? (!urgent_fetch_valid_r && urgent_pending_push_ready)
+      end else if (work_enable && piece_valid && !piece.probe
+                   && (piece.urgent ? (!urgent_fetch_valid_r && urgent_pending_push_ready)
                                       : (!retx_fetch_valid_r && pending_push_ready))) begin
         start_piece = 1'b1;
       end else if (pick_turn_r && can_pick) begin
         start_pick = 1'b1;
-      end else if (i_flush_valid) begin
+      end else if (flush_valid) begin
         start_flush = 1'b1;
       end else if (wake_valid) begin
         start_wake = 1'b1;
@@ -216,8 +286,6 @@ module tsh_sched
   // paused retransmit piece stays at the head, so new data gets the next turn.
   assign o_wake_ready = run_r;
   assign o_ack_wake_ready = run_r;
-  assign o_flush_ready = start_flush;
-  assign o_piece_ready = start_piece || start_probe;
   assign o_fetched_ready = start_fetched || fetched_retx_fire;
 
   // Sequencer
@@ -279,6 +347,8 @@ module tsh_sched
       pick_turn_r <= 1'b1;
       retx_paused_r <= 1'b0;
       run_r <= 1'b0;
+      xoff_r <= '0;
+      ahead_room_r <= 1'b0;
     end else begin
       if (state_r == S_DECIDE && op_r == OP_RETX && dec.paused && !dec.retx_pop) begin
         retx_paused_r <= 1'b1;
@@ -287,6 +357,8 @@ module tsh_sched
         retx_paused_r <= 1'b0;
       end
       run_r <= 1'b1;
+      xoff_r <= i_xoff;
+      ahead_room_r <= i_ahead_room;
       state_r <= state_nxt;
       if (state_r == S_RSP) begin
         stage_r <= 3'd1;
@@ -336,21 +408,21 @@ module tsh_sched
       qp_r <= retx_next_qp;
     end
     if (start_piece) begin
-      qp_r <= i_piece.qp;
-      piece_r.qp <= i_piece.qp;
+      qp_r <= piece.qp;
+      piece_r.qp <= piece.qp;
       piece_r.probe <= 1'b0;
-      piece_r.urgent <= i_piece.urgent;
-      piece_r.path_idx <= i_piece.path_idx;
-      piece_r.sq_idx <= i_piece.sq_idx;
-      piece_r.wr_psn <= i_piece.wr_psn;
-      piece_r.psn <= i_piece.psn;
-      piece_r.psn_end <= i_piece.psn + PSN_W'(i_piece.npkts);
+      piece_r.urgent <= piece.urgent;
+      piece_r.path_idx <= piece.path_idx;
+      piece_r.sq_idx <= piece.sq_idx;
+      piece_r.wr_psn <= piece.wr_psn;
+      piece_r.psn <= piece.psn;
+      piece_r.psn_end <= piece.psn + PSN_W'(piece.npkts);
     end
     if (start_wake) begin
       qp_r <= wake_qp;
     end
     if (start_flush) begin
-      qp_r <= i_flush.qp;
+      qp_r <= flush_qp;
     end
     if (start_fetch) begin
       qp_r <= fetch_head;
@@ -434,7 +506,7 @@ module tsh_sched
     .o_pending_ready(pending_push_ready),
     .o_urgent_pending_ready(urgent_pending_push_ready),
     .i_probe_push(start_probe),
-    .i_probe(i_piece),
+    .i_probe(piece),
     .o_probe_ready(rready_push_ready),
     .i_fetched_valid(i_fetched_valid),
     .i_fetched(i_fetched),
@@ -488,13 +560,13 @@ module tsh_sched
     .i_cap(cap),
     .i_job(job),
     .i_chain(chain),
-    .i_xoff(i_xoff),
+    .i_xoff(xoff_r),
     .i_start_fetched(start_fetched),
     .i_fetched(i_fetched),
     .i_piece(piece_r),
     .i_retx_head(retx_head),
     .i_fetch_free(!fetch_valid_r),
-    .i_ahead_room(i_ahead_room),
+    .i_ahead_room(ahead_room_r),
     .o_dec(dec)
   );
 
@@ -646,7 +718,7 @@ module tsh_sched
     |-> ((cap.win_used + PSN_W'(job.npkts)) <= PSN_W'(WINDOW)));
 
   a_no_paused_job : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (state_r == S_DECIDE && dec.job) |-> !i_xoff[dec.job_data.prio]);
+    (state_r == S_DECIDE && dec.job) |-> !xoff_r[dec.job_data.prio]);
 
   a_job_nonzero : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (state_r == S_DECIDE && dec.job) |-> (dec.job_data.npkts != '0));
@@ -675,6 +747,9 @@ module tsh_sched
 
   a_urgent_fetch_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (urgent_fetch_valid_r && !i_fetch_ready) |=> (urgent_fetch_valid_r && $stable(urgent_fetch_r)));
+
+  a_piece_take_valid : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    piece_take |-> piece_valid);
 
   a_one_start : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     $onehot0({start_splice, start_fetched, start_retx, start_piece, start_probe, start_wake,
