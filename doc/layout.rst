@@ -446,8 +446,8 @@ Current constraints
 The first layout of ``tsh_path`` under the current SDC showed 453.7 ps of setup slack,
 but the SDC then set the outputs' minimum delay without ``-add_delay``, which dropped
 their maximum delay, so no output was timed for setup and no feedthrough could show.
-With that fixed, two units were laid out on the RTL of this tree
-(``make pnr-unit PNR_UNIT=UNIT``):
+With that fixed, two units were laid out on the RTL before the scheduler, transmit and
+recovery work of this release was merged (``make pnr-unit PNR_UNIT=UNIT``):
 
 ================  =======  ===========  ==========  ===========  ==========  =========
 Unit              Cells    Setup        Hold        Hold cells   Latency     Report
@@ -463,7 +463,7 @@ intends. ``tsh_time`` meets timing, but its tree reaches the registers 98 to 116
 before the stated 450 ps, because the router did not pad its tree up to the figure.
 Its outputs can then change that much earlier than its neighbours assume for hold.
 
-``make synth`` of the whole design on the same RTL and SDC gives 343,683 cells,
+``make synth`` of the whole design on that RTL and the same SDC gave 343,683 cells,
 155.89 KB of on-chip RAM and +7 ps of setup slack by its layout estimate after repair
 (-2,303 ps with ideal clocks and fan-out wires before repair). Its latest path runs
 from the QP state of the register port into the SACK state of the retransmit manager.
