@@ -203,12 +203,6 @@ Registered in this tree:
      - ``o_ack_pop``, ``o_data_cancel``
      - start or hand-back of the prepared frame
      - registered, within the XOFF budget that ``doc/interface.rst`` counts
-   * - ``tsh_tx_seg``
-     - ``i_slot_avail``, ``i_slot``, ``i_fill_room``
-     - ``o_pkt_valid``, ``o_pkt_slot``, ``o_slot_wait``
-     - packet issue into a free slot
-     - registered. Issues are at least four cycles apart, so the slot and the filler's
-       room are still there when the issue arrives a cycle later
 
 ``tsh_time`` has none. A skid buffer adds a cycle of latency and keeps the throughput.
 The wake inputs of ``tsh_sched`` were listed in the first census, but both wake readies
@@ -326,6 +320,13 @@ Left open, for the units' owners and for the cache:
      - ``o_queue_pop``
      - job load from the read issuer's queue
      - a registered pop, with the queue head read a cycle later
+   * - ``tsh_tx_seg``
+     - ``i_slot_avail``, ``i_slot``, ``i_fill_room``
+     - ``o_pkt_valid``, ``o_pkt_slot``, ``o_slot_wait``
+     - packet issue into a free slot
+     - open. A registered issue was built and taken back, because its cycle a packet
+       put the first stretch after a rate cut in ``sched_aimd`` at 5.45% over the
+       new rate, against 3%
    * - ``tsh_tx_ackq``
      - ``i_ack``
      - ``o_ack_ready``

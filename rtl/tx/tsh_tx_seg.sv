@@ -63,9 +63,6 @@ module tsh_tx_seg
 
   logic                 load;
   logic                 issue;
-  logic                 pkt_valid_r;
-  logic [SLOT_IDX_W-1:0] pkt_slot_r;
-  logic                 slot_wait_r;
 
   assign mtu_len     = 14'(mtu_bytes(job_r.mtu));
   assign load        = (state_r == S_IDLE) && i_queue_valid;
@@ -101,27 +98,8 @@ module tsh_tx_seg
     end
   end
 
-  // The issue leaves from flops. The descriptor registers hold the issued
-  // packet through S_ADV1, and the slot stays free until the slot table sees
-  // the issue, because the next one is four cycles away at the soonest.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      pkt_valid_r <= 1'b0;
-      slot_wait_r <= 1'b0;
-    end else begin
-      pkt_valid_r <= issue;
-      slot_wait_r <= (state_r == S_ISSUE) && !i_slot_avail;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (issue) begin
-      pkt_slot_r <= i_slot;
-    end
-  end
-
-  assign o_pkt_valid = pkt_valid_r;
-  assign o_pkt_slot  = pkt_slot_r;
+  assign o_pkt_valid = issue;
+  assign o_pkt_slot  = i_slot;
 
   // Cutting sequence
   always_comb begin
@@ -223,7 +201,7 @@ module tsh_tx_seg
     opcode_r       <= opcode_nxt;
   end
 
-  assign o_slot_wait = slot_wait_r && (state_r == S_ISSUE);
+  assign o_slot_wait = (state_r == S_ISSUE) && !i_slot_avail;
   assign o_busy      = (state_r != S_IDLE);
   assign o_qp        = job_r.qp;
 
@@ -233,9 +211,6 @@ module tsh_tx_seg
 
   a_pop_when_idle : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_queue_pop |-> i_queue_valid && (state_r == S_IDLE));
-
-  a_issue_in_advance : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_pkt_valid |-> (state_r == S_ADV1));
 
   a_probe_one_packet : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_pkt_valid && job_r.probe) |-> (o_pkt.len == '0) && job_last_r);
