@@ -223,7 +223,8 @@ fails the target. The product RTL never carries these changes. The target takes 
 than ``make formal``, because every row is a run of its own, so it is left out of CI and
 run when a harness or its depth changes.
 
-The last ``make formal-bugs`` run caught every row, at these steps:
+The last ``make formal-bugs`` run, on the RTL as it ships, caught every row, at these
+steps:
 
 ====  ===========================  ===============================================================  ====
 Id    Property                     Deliberate bug                                                   Step
@@ -234,15 +235,15 @@ F03   ``ordered_cqe``              a CQE request is pushed on every cycle of a s
 F04   ``ordered_ackpsn``           an ackPSN update is pushed on every cycle of a stalled write     9
 F05   ``release_after_b``          an event is due one B response early                             5
 F06   ``cqe_once``                 as F03                                                           12
-F07   ``cqe_released``             a send completion with immediate gets the receive opcode         9
+F07   ``cqe_released``             a send completion with immediate gets the receive opcode         10
 F08   ``cqe_in_time``              receive CQEs are never pushed                                    15
 F09   ``no_cqe_after_error``       a SLVERR does not mark the QP's context                          15
 F10   ``no_progress_after_error``  a SLVERR is charged to the event after the right one             9
-F11   ``ack_within_count``         the count compares with ``>`` instead of ``>=``                  7
-F12   ``timer_once``               a QP is queued on the timer even when already queued             11
-F13   ``uncovered_has_timer``      the timer push is dropped when no frame is sent                  7
+F11   ``ack_within_count``         the count compares with ``>`` instead of ``>=``                  8
+F12   ``timer_once``               a QP is queued on the timer even when already queued             12
+F13   ``uncovered_has_timer``      the timer push is dropped when no frame is sent                  8
 F14   ``news_in_time``             an unsent ackPSN does not keep the QP on the timer               12
-F15   ``ackpsn_monotonic``         the frame takes the report PSN as its ackPSN                     11
+F15   ``ackpsn_monotonic``         the frame takes the report PSN as its ackPSN                     12
 F16   ``nak_sent``                 an RNR NAK is sent with the sequence syndrome                    16
 F17   ``epsn_advance``             ePSN advances by one whatever the bitmap holds                   18
 F18   ``accept_in_window``         the window check takes 512 PSNs instead of 256                   9
@@ -251,7 +252,7 @@ F20   ``placed_once``              only state drops lose their placement item   
 F21   ``pool_credit``              a freed bitmap is not taken off the in-use count                 16
 F22   ``pool_in_use``              an emptied bitmap is freed but stays in the context              19
 F23   ``bitmap_held``              a bitmap is freed one PSN late                                   19
-F24   ``timer_rows``               the timer queue's write pointer steps by 8                       11
+F24   ``timer_rows``               the timer queue's write pointer steps by 8                       12
 ====  ===========================  ===============================================================  ====
 
 The run took 17 minutes with one row at a time on the shared 8-core machine.
