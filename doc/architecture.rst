@@ -1328,39 +1328,36 @@ The figures below are from ``make synth``.
 =====================================  ==================  ==================  ==================
 Figure (``make synth``)                Before the repairs  After the repairs   RTL as it ships
 =====================================  ==================  ==================  ==================
-Layout estimate after repair           +62 ps              +8 ps               +6 ps
-Ideal clocks, before repair            -3,054 ps           -3,174 ps           -3,190 ps
-Cells                                  309,003             342,395             343,285
-On-chip RAM                            155.89 KB           155.89 KB           157.89 KB
+Layout estimate after repair           +62 ps              +8 ps               +26 ps
+Ideal clocks, before repair            -3,054 ps           -3,174 ps           -3,962 ps
+Cells                                  309,003             342,395             382,069
+On-chip RAM                            155.89 KB           155.89 KB           159.89 KB
 =====================================  ==================  ==================  ==================
 
-The run after the repairs also holds the new scheduler and the three-stage retransmit
-decision, which account for most of the added cells. The last column is the RTL as it
-ships, with the four-stage decision and the rate ceilings (157.27 KB in macros and
-0.62 KB in flop arrays). The latest paths of the run after the repairs
-are:
+The run after the repairs also holds the previous scheduler and the three-stage
+retransmit decision. The last column is the RTL as it ships, with the scheduler's
+read-ahead and exact deficits, the transmit builder's 4 KB reads, the split
+retransmit manager, the rate ceilings and the registered unit boundaries (159.27 KB in
+macros and 0.62 KB in flop arrays). Its latest paths are:
 
-==================================  ================================  ========
-Start                               End                               Slack
-==================================  ================================  ========
-``u_inflight.qp_r``                 ``u_ctx.s1_op_r`` (write data)    8
-``u_path.pending_data_r`` (flush)   ``u_tx.page_free_r``              8
-``u_resp.state_r``                  ``u_cmpl.owed_r``                 10
-``u_ctx.u_line_ram`` row select     ``u_retx.p_epsn_rel``             10
-``u_mem_mux.u_r_skid``              ``o_mem_rready``                  57
-==================================  ================================  ========
+==========================================  ======================================  ========
+Start                                       End                                     Slack
+==========================================  ======================================  ========
+``u_retx.u_decide.c_r`` (context)           ``u_retx.u_decide.p_mark_rel_adv``      26
+``u_ctx.s3_fwd_r`` (forward select)         ``u_sched.u_job.c_win_used``            27
+``u_sched.u_wake.cand_r``                   scheduler link RAM address              46
+``u_place.ready_r``                         ``o_axil_wready``, ``o_axil_awready``   78
+``i_tx_tready``                             ``u_tx.u_out.out_data_r``               111
+``i_xoff``                                  ``u_retx.u_ranges.mem_r``               139
+==========================================  ======================================  ========
 
-Slacks are in picoseconds. Before the repairs the latest paths ran from the cache's
-forward select into the retransmit manager (62 to 74), from ``i_xoff`` through the
-scheduler's write-back data into the cache's port select (122 to 178), and from the
-memory port to ``o_mem_wdata`` (187 to 198) and ``o_mem_rready`` (110). The memory
-port's skid buffers removed its two, and the transmit builder's flush release and
-commit return were registered. Three paths under 208 ps (a tenth of the period) are
-still in units of this list: the flush request reaches the page free list through the
-transmit builder's discard choice, the cache's write grant reaches the completion
-unit's owed bits through its write-back handshake, and the in-flight tracker's
-write-back data is formed in the cycle it is offered. No make target measures the
-margin of the paths that the log does not list.
+Slacks are in picoseconds. The flush request into the page free list, the cache's
+write grant into the completion unit's owed bits, ``i_xoff`` through the scheduler's
+write-back and the in-flight tracker's urgent piece into the scheduler are no longer
+among the latest paths, since the owed bits are set from a register, XOFF is
+registered at the scheduler and the piece input sits behind skid buffers. The paths
+above are under 208 ps (a tenth of the period). No make target measures the margin of
+the paths that the log does not list.
 
 Unknown values from the RAM models
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

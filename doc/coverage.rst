@@ -185,7 +185,7 @@ binds to.
    * - RTO expiry while its QP's context line is being evicted or waits in the eviction
        buffer
      - ``c_expiry_meets_eviction``
-     - ``case_evict_expiry``, ``case_evict_sets`` (the merged run does not tell which)
+     - not reached in the last run, listed as known unreached (see Results)
    * - ACK whose context access finds its QP in the eviction buffer
      - ``c_ack_meets_eviction_buffer``
      - ``case_evict_expiry``, ``case_evict_sets``
