@@ -821,12 +821,38 @@ tracker:
 
 Because the migrating visit comes MIGRATE_LEAD before the deadline, a path is given up
 12 us early, and an ACK that would have arrived in those 12 us no longer keeps the QP on
-it. Leaving only at the deadline needs the first packet on the new path to be staged
-before the deadline and held in the transmit builder until the deadline decides,
-because the new data ahead of it takes up to 6.7 us. That hold needs a staging reserve
-that keeps the line busy, a notice from the scheduler for every held piece that never
-becomes a frame, a release that outlives a pause, and exemptions from the path and
-flush checks of the scheduler and the builder. It is not built.
+it. Leaving only at the deadline leaves 1 us, the slack of the requirement, from the
+decision to the first packet on the new path. A payload read started after the deadline
+uses up that 1 us by itself at 1 us of memory latency, so the first packet must be read
+and staged before the deadline and held until the deadline decides. The exit at the
+deadline is not built. Three ways to get there were worked out.
+
+The first holds the prepared frame from the migrating visit at MIGRATE_LEAD. With 64 KB
+jobs ahead of it the frame waits in staging for up to about 9 us, and in
+``ref_failover_64`` the migrating visits come about 2.7 us apart, so four held 4 KB
+frames would fill the 16 KB of staging and stop the line (design review case 45).
+
+The second reads only the WQE ahead and keeps it in the QP's retransmit slot. The
+payload read would then come back behind up to 56 KB of committed reads, because every
+payload read uses ARID 1, and it would still have to start about 1.5 us before the
+deadline into 4 KB of staging. A staging area of its own for held frames does not fit,
+because the RAM is at 159.89 KB of the 160 KB allowed (``make synth``).
+
+The third came out of the review of the first two (design review cases 56 to 62). A
+prepare visit 6 us before the deadline sends a held one-packet resend, built with the
+next path's route, and new-data jobs are cut to 16 KB so that the frame waits in the
+shared staging for about 3 us at most. At the deadline the retransmit manager sends the
+builder a release after the path write, or a cancel when an advancing ACK came first,
+and the builder frees a cancelled frame like a covered one. It costs no RAM and about
+250 flops. It allows only two migrating deadlines in the same microsecond, where the
+built design allows about 20, because each first packet takes 0.17 us of the 1 us of
+line time. It leaves 0.3 us of margin before the deadline at 1 us of memory latency, and
+its job cap makes a 64 KB turn four scheduler picks. It needs the migration model to
+gain the prepare, release and cancel messages first, and the payload figures measured
+again with the job cap.
+
+Until one of these is built, the bound is kept and the QP leaves MIGRATE_LEAD early.
+``ref_answer_before_migration`` records the cost.
 
 Budget for a migration resend
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

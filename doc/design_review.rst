@@ -8,7 +8,8 @@ Cases 20 to 25 come from a review of the later recovery and migration rules. Cas
 40 come from a review of the throughput rules: the scheduler's read-ahead, exact deficit
 and wakes (26 to 34), the transmit builder's 4 KB reads (35 to 39) and the QP_RATE
 ceiling (40). Cases 41 to 55 come from a review of the rules that fixed the resend ratio
-at 1,024 QPs, the full range queue, expiries under pause and migration at the deadline.
+at 1,024 QPs, the full range queue, expiries under pause and migration at the deadline,
+and cases 56 to 62 from a review of two later designs for migration at the deadline.
 Each row gives the failing case, its severity, the fix now in the design, and the test
 or run that covers it. "No test yet" means exactly that.
 
@@ -465,8 +466,57 @@ or run that covers it. "No test yet" means exactly that.
        deadline to now plus rto_us, so the migrating deadline falls 151 us after that
        probe at RTO 40 us.
      - ``retx`` unit test (credit probe deadline)
+   * - 56
+     - The argument that the transmit builder cannot both leave at the deadline and meet
+       4 RTO + 1 us costed its held frame with the 12 us lead and 64 KB jobs. With a
+       6 us prepare lead and 16 KB jobs the hold is about 3 us, two frames at most.
+     - high
+     - The architecture now describes that third design and its costs. It is not built.
+     - ``ref_answer_before_migration`` (known failure)
+   * - 57
+     - The time for new data ahead of a migration resend is 6.7 us in two places and
+       7.4 us in the budget table, and the example's total is 8.9 us against 9.6 us.
+       Counted in frames of 4,096 bytes the term is 7.8 us, which puts the 10 us claim
+       for resends after XON at 10.2 us.
+     - medium
+     - Not fixed. The figures stand as written.
+     - ``ref_failover_64``, ``ref_pause_expiry`` (measured, within their bounds)
+   * - 58
+     - With the migrating visit at RTO_LEAD, ``ref_failover_64`` gave 172.7 us, 15.7 us
+       after the visit, against the table's 9.6 us.
+     - medium
+     - Not fixed. That run was made on an earlier RTL, and the missing term has not been
+       traced.
+     - No test yet
+   * - 59
+     - The tolerance of about 26 migrations a bucket leaves out each migration's own
+       0.17 us packet. It is about 20.
+     - low
+     - Not fixed in the text.
+     - No test yet
+   * - 60
+     - Any design that leaves at the deadline fits only two or three 4 KB first packets
+       in the 1 us, and the spacing of deadlines shrinks with DRR_QUANTUM.
+     - medium
+     - Stated with the third design. The number of deadlines per bucket in
+       ``ref_failover_64`` has not been measured.
+     - No test yet
+   * - 61
+     - The needs listed for the first design include a flush exemption, which would be
+       wrong, and a notice for held pieces, a path exemption and an output lane, which
+       can be avoided.
+     - low
+     - The list is gone from the architecture with the first design's costing.
+     - No test
+   * - 62
+     - With 1 us of slack, the bound holds only from where the specification starts it
+       (the last advancing ACK or the first send after it), not from the path's death.
+     - low
+     - The start point is stated in ``doc/interface.rst`` and beside the README's
+       figure.
+     - ``ref_failover``, ``ref_failover_64``
 
 Every covering test above passes except the mixed WR size test of case 30
-(``sched_drr_mixed``), and case 39 has none. Cases 21, 36 and 45
+(``sched_drr_mixed``), and case 39 has none. Cases 21, 36, 45 and 56 to 60
 are not fixed, or fixed only in part, and stand among the README's known issues. Cases 24
 and 25 are fixed by cases 48 and 55.
