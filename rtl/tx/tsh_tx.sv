@@ -57,6 +57,13 @@ module tsh_tx
   logic                running_r;
   logic                read_job_ready;
   logic                ackq_ready;
+  logic                job_drop_ready_r;
+  logic                flush_ready_r;
+  logic                flush_ready_nxt;
+  logic                ack_valid;
+  ack_frame_t          ack_in;
+  logic                ack_held_r;
+  ack_frame_t          ack_held_data_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -245,9 +252,25 @@ module tsh_tx
     end
   end
 
-  assign flush_take    = i_flush_valid && running_r && !flush_qp_held
-                         && !(i_job_valid && job_flushed);
-  assign o_flush_ready = flush_take;
+  // Flush and job readies come from flops. Once a flush is no longer held it
+  // stays so, because no job or packet of its QP can enter any more, so the
+  // ready is decided a cycle ahead. A job waiting at the input is held
+  // unchanged until taken, so one that is to be dropped can be taken in the
+  // next cycle even while the read issuer is busy.
+  assign flush_take      = i_flush_valid && flush_ready_r;
+  assign o_flush_ready   = flush_ready_r;
+  assign flush_ready_nxt = i_flush_valid && !flush_take && !flush_qp_held
+                           && !(i_job_valid && job_flushed && !o_job_ready);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      flush_ready_r    <= 1'b0;
+      job_drop_ready_r <= 1'b0;
+    end else begin
+      flush_ready_r    <= flush_ready_nxt;
+      job_drop_ready_r <= i_job_valid && !o_job_ready && (job_failed || job_flushed);
+    end
+  end
 
   assign covered_release = release_covered
                            || (done_valid && done_covered && !done.err && !done_killed && !done_failed
@@ -391,8 +414,8 @@ module tsh_tx
     .o_count     (fq_count)
   );
 
-  assign o_job_ready = (read_job_ready || job_failed || job_flushed) && running_r;
-  assign o_ack_ready = ackq_ready && running_r;
+  assign o_job_ready = (read_job_ready || job_drop_ready_r) && running_r;
+
   // The filler takes a packet only while every packet it holds could still
   // put its QP on the failed list, so a read error always finds an entry.
   always_comb begin
@@ -452,13 +475,33 @@ module tsh_tx
     .o_rdata(stage_rdata)
   );
 
+  // ACK frames wait in a skid register when their queue has no room, so the
+  // port ready comes from a flop and a frame that finds room goes straight in.
+  assign o_ack_ready = running_r && !ack_held_r;
+  assign ack_valid   = ack_held_r || (i_ack_valid && o_ack_ready);
+  assign ack_in      = ack_held_r ? ack_held_data_r : i_ack;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ack_held_r <= 1'b0;
+    end else begin
+      ack_held_r <= ack_valid && !ackq_ready;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!ack_held_r) begin
+      ack_held_data_r <= i_ack;
+    end
+  end
+
   tsh_tx_ackq u_ackq (
     .i_clk       (i_clk),
     .i_rst_n     (i_rst_n),
     .i_paused    (xoff_r),
-    .i_ack_valid (i_ack_valid && running_r),
+    .i_ack_valid (ack_valid),
     .o_ack_ready (ackq_ready),
-    .i_ack       (i_ack),
+    .i_ack       (ack_in),
     .o_head_valid(ack_head_valid),
     .o_head      (ack_head),
     .i_pop       (ack_pop),
@@ -543,19 +586,32 @@ module tsh_tx
     .o_count     (loss_count)
   );
 
-  // Counters and idle
+  // Counters, a cycle after their events, and idle
+  cnt_vec_t cnt_nxt;
+  cnt_vec_t cnt_r;
+
   always_comb begin
-    o_cnt                     = '0;
-    o_cnt[CNT_TX_FRAMES]      = sent_valid;
-    o_cnt[CNT_TX_RETX_PKTS]   = sent_data && sent_retx;
-    o_cnt[CNT_TX_LOCAL_LOSS]  = discard;
-    o_cnt[CNT_ACK_SENT]       = sent_valid && sent_ack && (sent_opcode == OP_ACK);
-    o_cnt[CNT_NAK_SENT]       = sent_valid && sent_ack && (sent_opcode == OP_NAK);
-    o_cnt[CNT_TX_RETX_COVERED] = covered_release;
+    cnt_nxt                      = '0;
+    cnt_nxt[CNT_TX_FRAMES]       = sent_valid;
+    cnt_nxt[CNT_TX_RETX_PKTS]    = sent_data && sent_retx;
+    cnt_nxt[CNT_TX_LOCAL_LOSS]   = discard;
+    cnt_nxt[CNT_ACK_SENT]        = sent_valid && sent_ack && (sent_opcode == OP_ACK);
+    cnt_nxt[CNT_NAK_SENT]        = sent_valid && sent_ack && (sent_opcode == OP_NAK);
+    cnt_nxt[CNT_TX_RETX_COVERED] = covered_release;
   end
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cnt_r <= '0;
+    end else begin
+      cnt_r <= cnt_nxt;
+    end
+  end
+
+  assign o_cnt = cnt_r;
+
   assign o_idle = !slots_used && !read_busy && !seg_busy && (reads_out == '0) && !fill_busy && !out_busy
-                  && ackq_empty && (err_count == '0) && (loss_count == '0) && (fq_count == '0);
+                  && ackq_empty && !ack_held_r && (err_count == '0) && (loss_count == '0) && (fq_count == '0);
 
   // XOFF age per priority, for the start rule
   logic [NUM_PRIO-1:0][XOFF_AGE_W-1:0] xoff_age_r;
@@ -598,7 +654,14 @@ module tsh_tx
     done_report |-> !done_failed);
 
   a_flush_released : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    flush_take |-> !flush_hit_any && !seg_flush_busy && (flush_wait_r == '0));
+    flush_take |-> flush_armed_r && !flush_hit_any && !seg_flush_busy && (flush_wait_r == '0)
+                   && !(i_job_valid && job_flushed));
+
+  a_job_drop_ready : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_job_valid && job_drop_ready_r && !read_job_ready) |-> (job_failed || job_flushed));
+
+  a_ack_held_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (ack_held_r && !ackq_ready) |=> (ack_held_r && $stable(ack_held_data_r)));
 
   a_fill_held_bound : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     done_report |-> (fill_held_r <= failed_free));

@@ -29,6 +29,7 @@ module tsh_tx_read
   localparam logic [COMMIT_W-1:0] COMMIT_CAP = COMMIT_W'(COMMIT_CAP_BYTES);
   localparam logic [TAG_CNT_W-1:0] READ_TAGS = TAG_CNT_W'(PAYLOAD_READS);
   localparam int TAKE_W = 13;
+  localparam int QUEUED_W = $clog2(JOB_QUEUE_DEPTH + 1);
 
   typedef enum logic [2:0] {
     R_IDLE,
@@ -74,9 +75,11 @@ module tsh_tx_read
   // Job queue
   logic                 push;
   logic                 push_ready;
-  logic [$clog2(JOB_QUEUE_DEPTH+1)-1:0] queued;
+  logic [QUEUED_W-1:0]  queued;
+  logic [QUEUED_W-1:0]  queued_nxt;
+  logic                 job_ready_r;
 
-  assign o_job_ready = (state_r == R_IDLE) && push_ready;
+  assign o_job_ready = job_ready_r;
   assign job_fire    = i_job_valid && o_job_ready;
   assign ar_free     = !ar_valid_r || i_ar_ready;
   assign issue       = (state_r == R_ISSUE) && ar_free && (reads_r < READ_TAGS)
@@ -168,17 +171,22 @@ module tsh_tx_read
     endcase
   end
 
+  // Job ready from flops: idle in the next cycle with room in the queue
+  assign queued_nxt = queued + QUEUED_W'(push) - QUEUED_W'(o_queue_valid && i_queue_pop);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r    <= R_IDLE;
-      ar_valid_r <= 1'b0;
-      reads_r    <= '0;
-      room_r     <= COMMIT_CAP;
+      state_r     <= R_IDLE;
+      job_ready_r <= 1'b0;
+      ar_valid_r  <= 1'b0;
+      reads_r     <= '0;
+      room_r      <= COMMIT_CAP;
     end else begin
-      state_r    <= state_nxt;
-      ar_valid_r <= issue || (ar_valid_r && !i_ar_ready);
-      reads_r    <= reads_r + TAG_CNT_W'(issue) - TAG_CNT_W'(i_read_done);
-      room_r     <= room_r - (issue ? COMMIT_W'(take_r) : '0) + i_uncommit;
+      state_r     <= state_nxt;
+      job_ready_r <= (state_nxt == R_IDLE) && (queued_nxt < QUEUED_W'(JOB_QUEUE_DEPTH));
+      ar_valid_r  <= issue || (ar_valid_r && !i_ar_ready);
+      reads_r     <= reads_r + TAG_CNT_W'(issue) - TAG_CNT_W'(i_read_done);
+      room_r      <= room_r - (issue ? COMMIT_W'(take_r) : '0) + i_uncommit;
     end
   end
 
@@ -238,6 +246,9 @@ module tsh_tx_read
 
   a_queue_room : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     push |-> push_ready);
+
+  a_job_ready_state : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $past(i_rst_n) |-> (o_job_ready == ((state_r == R_IDLE) && push_ready)));
 
   a_take_nonzero : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (state_r == R_ISSUE) |-> (take_r != '0) && (take_r <= 13'h1000));
