@@ -48,6 +48,9 @@ module tsh_wqe
   localparam int OUT_DEPTH = 2;
   localparam logic [LEN_W-1:0] MAX_LENGTH = 32'h8000_0000;
   localparam int AHEAD_RESERVE = 16;
+  localparam int AR_DEPTH = 2;
+  localparam int PEND_W = $clog2(WQE_READS + 1);
+  localparam int AR_CNT_W = $clog2(AR_DEPTH + 1);
 
   typedef logic [WQE_SLOTS-1:0] slot_vec_t;
 
@@ -84,9 +87,20 @@ module tsh_wqe
   logic kind_found;
   logic [SLOT_W-1:0] alloc_slot;
 
-  // Read issue
-  logic ar_valid_r;
-  mem_a_t ar_r;
+  // Fetch accept and read issue
+  logic fetch_ready_r;
+  logic fetch_ready_nxt;
+  logic fetch_waits;
+  logic new_found_nxt;
+  logic [WQE_SLOTS_RETX-1:0] retx_free_nxt;
+  logic retx_found_nxt;
+  logic retx_spare_nxt;
+  logic kind_next;
+  logic [PEND_W-1:0] pend_count_nxt;
+  logic [AR_CNT_W-1:0] ar_count;
+  logic [AR_CNT_W-1:0] ar_count_nxt;
+  logic ar_push_ready;
+  mem_a_t ar_push_data;
   logic fetch_fire;
   logic ar_fire;
 
@@ -152,31 +166,63 @@ module tsh_wqe
   assign kind_found = !i_fetch.retx ? new_found : i_fetch.urgent ? retx_found : retx_spare;
   assign alloc_slot = i_fetch.retx ? retx_slot : new_slot;
 
-  // Fetch accept: a slot of the kind, a read tag and an empty AR register
-  assign o_fetch_ready = run_r && !i_cfg.quiesce && kind_found && pend_push_ready
-                      && (!ar_valid_r || i_ar_ready);
-  assign fetch_fire = i_fetch_valid && o_fetch_ready;
-  assign ar_fire = ar_valid_r && i_ar_ready;
+  // Fetch accept: a slot of the kind, a read tag and room for the address.
+  // The ready is decided a cycle ahead from the next slot state. A fetch that
+  // waits is held unchanged, so its own kind decides. A new offer could be of
+  // any kind and needs a slot of every kind, which costs it a cycle only while
+  // some kind runs short.
+  assign retx_free_nxt = free_nxt[WQE_SLOTS-1:NEW_SLOTS];
+  assign new_found_nxt = (free_nxt[NEW_SLOTS-1:0] != '0);
+  assign retx_found_nxt = (retx_free_nxt != '0);
+  assign retx_spare_nxt = ((retx_free_nxt & (retx_free_nxt - 1'b1)) != '0);
+  assign fetch_waits = i_fetch_valid && !fetch_fire;
+
+  always_comb begin
+    if (!fetch_waits) begin
+      kind_next = new_found_nxt && retx_spare_nxt;
+    end else if (!i_fetch.retx) begin
+      kind_next = new_found_nxt;
+    end else if (i_fetch.urgent) begin
+      kind_next = retx_found_nxt;
+    end else begin
+      kind_next = retx_spare_nxt;
+    end
+  end
+
+  assign pend_count_nxt = pend_count + PEND_W'(fetch_fire) - PEND_W'(pend_pop);
+  assign ar_count_nxt = ar_count + AR_CNT_W'(fetch_fire) - AR_CNT_W'(ar_fire);
+  assign fetch_ready_nxt = !i_cfg.quiesce && kind_next && (pend_count_nxt < PEND_W'(WQE_READS))
+                        && (ar_count_nxt < AR_CNT_W'(AR_DEPTH));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ar_valid_r <= 1'b0;
-    end else if (fetch_fire) begin
-      ar_valid_r <= 1'b1;
-    end else if (ar_fire) begin
-      ar_valid_r <= 1'b0;
+      fetch_ready_r <= 1'b0;
+    end else begin
+      fetch_ready_r <= fetch_ready_nxt;
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (fetch_fire) begin
-      ar_r.addr <= {i_fetch.addr[ADDR_W-1:6], 6'b0};
-      ar_r.len <= 8'd0;
-    end
-  end
+  assign o_fetch_ready = fetch_ready_r;
+  assign fetch_fire = i_fetch_valid && o_fetch_ready;
+  assign ar_fire = o_ar_valid && i_ar_ready;
 
-  assign o_ar_valid = ar_valid_r;
-  assign o_ar = ar_r;
+  assign ar_push_data.addr = {i_fetch.addr[ADDR_W-1:6], 6'b0};
+  assign ar_push_data.len = 8'd0;
+
+  tsh_fifo #(
+    .WIDTH($bits(mem_a_t)),
+    .DEPTH(AR_DEPTH)
+  ) u_ar (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_push_valid(fetch_fire),
+    .o_push_ready(ar_push_ready),
+    .i_push_data(ar_push_data),
+    .o_pop_valid(o_ar_valid),
+    .i_pop_ready(i_ar_ready),
+    .o_pop_data(o_ar),
+    .o_count(ar_count)
+  );
 
   assign pend_push_data.qp = i_fetch.qp;
   assign pend_push_data.slot = alloc_slot;
@@ -386,7 +432,13 @@ module tsh_wqe
     && ((fetching_r & occupied_r) == '0));
 
   a_slot_kind : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    fetch_fire |-> ((int'(alloc_slot) >= NEW_SLOTS) == i_fetch.retx) && free_r[alloc_slot]);
+    fetch_fire |-> kind_found && ((int'(alloc_slot) >= NEW_SLOTS) == i_fetch.retx) && free_r[alloc_slot]);
+
+  a_fetch_room : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    fetch_fire |-> run_r && pend_push_ready && ar_push_ready);
+
+  a_fetch_held : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_fetch_valid && !o_fetch_ready) |=> (!i_fetch_valid || $stable(i_fetch)));
 
   a_urgent_slot_kept : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (fetch_fire && i_fetch.retx && !i_fetch.urgent) |-> ($countones(retx_free) >= 2));
