@@ -140,6 +140,17 @@ module tsh_sched
   retx_piece_t piece;
   logic piece_take;
 
+  // Fetch result input
+  logic fetched_held_r;
+  fetch_done_t fetched_held_data_r;
+  logic fetched_valid;
+  fetch_done_t fetched;
+  logic fetched_take;
+
+  // Slot read
+  logic slot_rd_valid_r;
+  logic [SLOT_W-1:0] slot_rd_slot_r;
+
   // Flush input
   logic flush_in_ready;
   logic flush_valid;
@@ -171,6 +182,10 @@ module tsh_sched
   fetch_req_t urgent_fetch_r;
   logic retx_fetch_valid_r;
   fetch_req_t retx_fetch_r;
+  logic fetch_take;
+  logic fetch_withdraw_r;
+  logic [1:0] offer_class;
+  logic [1:0] decided_class;
   logic append_push_ready;
   logic arm_push_ready;
   append_req_t append_data;
@@ -238,6 +253,28 @@ module tsh_sched
     .o_data(flush_qp)
   );
 
+  // A fetch result that the sequencer cannot start on at once waits in a skid
+  // register, so the port ready comes from a flop. A result that can start
+  // goes straight in, which keeps the landing of a migration resend on time.
+  assign o_fetched_ready = run_r && !fetched_held_r;
+  assign fetched_valid = fetched_held_r || (i_fetched_valid && o_fetched_ready);
+  assign fetched = fetched_held_r ? fetched_held_data_r : i_fetched;
+  assign fetched_take = start_fetched || fetched_retx_fire;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fetched_held_r <= 1'b0;
+    end else begin
+      fetched_held_r <= fetched_valid && !fetched_take;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!fetched_held_r) begin
+      fetched_held_data_r <= i_fetched;
+    end
+  end
+
   // Op selection
   assign work_enable = run_r && i_cfg.enable && !i_cfg.quiesce;
   assign can_pick = work_enable && ready_nonempty && !job_valid_r
@@ -257,7 +294,7 @@ module tsh_sched
     if (run_r && state_r == S_IDLE) begin
       if (wheel_due) begin
         start_splice = 1'b1;
-      end else if (i_fetched_valid && !i_fetched.retx) begin
+      end else if (fetched_valid && !fetched.retx) begin
         start_fetched = 1'b1;
       end else if (work_enable && retx_valid && !job_valid_r && !retx_paused_r) begin
         start_retx = 1'b1;
@@ -286,7 +323,6 @@ module tsh_sched
   // paused retransmit piece stays at the head, so new data gets the next turn.
   assign o_wake_ready = run_r;
   assign o_ack_wake_ready = run_r;
-  assign o_fetched_ready = start_fetched || fetched_retx_fire;
 
   // Sequencer
   assign push_go = (state_r == S_PUSH) && !(push_r == PUSH_WHEEL && post_r != 2'(PARK_STAGES));
@@ -402,7 +438,7 @@ module tsh_sched
 
   always_ff @(posedge i_clk) begin
     if (start_fetched) begin
-      qp_r <= i_fetched.qp;
+      qp_r <= fetched.qp;
     end
     if (start_retx) begin
       qp_r <= retx_next_qp;
@@ -480,9 +516,25 @@ module tsh_sched
   assign o_ctx_req.qp = qp_r;
   assign o_ctx_req.lock = lock_r;
 
-  assign o_slot_rd_valid = (state_r == S_RSP) && i_ctx_rsp_valid
-                        && ((op_r == OP_PICK) || (op_r == OP_RETX && !retx_head.piece.probe));
-  assign o_slot_rd_slot = (op_r == OP_RETX) ? retx_head.slot : i_ctx_rsp_data.sched.slot;
+  // The WQE slot is read from a register a cycle after the context response,
+  // and the job pipeline takes the WQE in its second stage.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_rd_valid_r <= 1'b0;
+    end else begin
+      slot_rd_valid_r <= (state_r == S_RSP) && i_ctx_rsp_valid
+                      && ((op_r == OP_PICK) || (op_r == OP_RETX && !retx_head.piece.probe));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == S_RSP) begin
+      slot_rd_slot_r <= (op_r == OP_RETX) ? retx_head.slot : i_ctx_rsp_data.sched.slot;
+    end
+  end
+
+  assign o_slot_rd_valid = slot_rd_valid_r;
+  assign o_slot_rd_slot = slot_rd_slot_r;
 
   // The deficit word is read while the context request waits and written in
   // the decision cycle, so the one port never sees both at once.
@@ -508,8 +560,8 @@ module tsh_sched
     .i_probe_push(start_probe),
     .i_probe(piece),
     .o_probe_ready(rready_push_ready),
-    .i_fetched_valid(i_fetched_valid),
-    .i_fetched(i_fetched),
+    .i_fetched_valid(fetched_valid),
+    .i_fetched(fetched),
     .o_fetched_fire(fetched_retx_fire),
     .i_start(start_retx),
     .o_valid(retx_valid),
@@ -562,7 +614,7 @@ module tsh_sched
     .i_chain(chain),
     .i_xoff(xoff_r),
     .i_start_fetched(start_fetched),
-    .i_fetched(i_fetched),
+    .i_fetched(fetched),
     .i_piece(piece_r),
     .i_retx_head(retx_head),
     .i_fetch_free(!fetch_valid_r),
@@ -604,6 +656,7 @@ module tsh_sched
     if (!i_rst_n) begin
       job_valid_r <= 1'b0;
       fetch_valid_r <= 1'b0;
+      fetch_withdraw_r <= 1'b0;
       urgent_fetch_valid_r <= 1'b0;
       retx_fetch_valid_r <= 1'b0;
     end else begin
@@ -614,19 +667,21 @@ module tsh_sched
       end
       if (state_r == S_DECIDE && dec.fetch && !dec.fetch_data.retx) begin
         fetch_valid_r <= 1'b1;
-      end else if (i_fetch_ready && !urgent_fetch_valid_r && !retx_fetch_valid_r) begin
+      end else if (fetch_take && !urgent_fetch_valid_r && !retx_fetch_valid_r) begin
         fetch_valid_r <= 1'b0;
       end
       if (state_r == S_DECIDE && dec.fetch && dec.fetch_data.retx && !dec.fetch_data.urgent) begin
         retx_fetch_valid_r <= 1'b1;
-      end else if (i_fetch_ready && !urgent_fetch_valid_r) begin
+      end else if (fetch_take && !urgent_fetch_valid_r) begin
         retx_fetch_valid_r <= 1'b0;
       end
       if (state_r == S_DECIDE && dec.fetch && dec.fetch_data.urgent) begin
         urgent_fetch_valid_r <= 1'b1;
-      end else if (i_fetch_ready) begin
+      end else if (fetch_take) begin
         urgent_fetch_valid_r <= 1'b0;
       end
+      fetch_withdraw_r <= o_fetch_valid && !i_fetch_ready && (state_r == S_DECIDE) && dec.fetch
+                          && (decided_class > offer_class);
     end
   end
 
@@ -652,8 +707,14 @@ module tsh_sched
   // it is taken. A resend fetch must never wait behind a new-data fetch: that
   // one can wait for a slot that only a pick frees, while picks can wait on
   // the arm queue and so on the retransmit manager, which waits for the
-  // scheduler to take its pieces.
-  assign o_fetch_valid = fetch_valid_r || retx_fetch_valid_r || urgent_fetch_valid_r;
+  // scheduler to take its pieces. The WQE fetch decides its ready a cycle
+  // ahead from the offer it sees waiting, so the offer is withdrawn for one
+  // cycle when it changes to a higher class.
+  assign offer_class = urgent_fetch_valid_r ? 2'd2 : (retx_fetch_valid_r ? 2'd1 : 2'd0);
+  assign decided_class = dec.fetch_data.urgent ? 2'd2 : (dec.fetch_data.retx ? 2'd1 : 2'd0);
+  assign o_fetch_valid = (fetch_valid_r || retx_fetch_valid_r || urgent_fetch_valid_r)
+                      && !fetch_withdraw_r;
+  assign fetch_take = o_fetch_valid && i_fetch_ready;
   assign o_fetch = urgent_fetch_valid_r ? urgent_fetch_r : (retx_fetch_valid_r ? retx_fetch_r : fetch_r);
 
   // Append and arm queues, space reserved when the pick starts
@@ -740,13 +801,25 @@ module tsh_sched
     (o_job_valid && !i_job_ready) |=> (o_job_valid && $stable(o_job)));
 
   a_fetch_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_fetch_valid && !i_fetch_ready) |=> (o_fetch_valid && ($stable(o_fetch) || o_fetch.retx)));
+    (o_fetch_valid && !i_fetch_ready) |=> ((o_fetch_valid && $stable(o_fetch)) || fetch_withdraw_r));
+
+  a_fetch_withdrawn : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    fetch_withdraw_r |=> (o_fetch_valid && o_fetch.retx));
 
   a_retx_fetch_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (retx_fetch_valid_r && !i_fetch_ready) |=> (retx_fetch_valid_r && $stable(retx_fetch_r)));
 
   a_urgent_fetch_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (urgent_fetch_valid_r && !i_fetch_ready) |=> (urgent_fetch_valid_r && $stable(urgent_fetch_r)));
+
+  a_fetched_take_valid : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    fetched_take |-> fetched_valid);
+
+  a_fetched_held_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (fetched_held_r && !fetched_take) |=> (fetched_held_r && $stable(fetched_held_data_r)));
+
+  a_slot_rd_in_stage : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_slot_rd_valid |-> (state_r == S_STAGE) && (stage_r == 3'd1));
 
   a_piece_take_valid : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     piece_take |-> piece_valid);

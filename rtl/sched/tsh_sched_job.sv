@@ -55,8 +55,6 @@ module tsh_sched_job
 
   // Stages
   wqe_t j_wqe_r;
-  pkts_t j_floor_r;
-  logic j_rem_r;
   logic [PSN_W-1:0] j_start_r;
   logic [PSN_W-1:0] j_base_r;
   logic j_window_ok_r;
@@ -142,7 +140,7 @@ module tsh_sched_job
     end
   end
 
-  // Stage 1: WQE in, first subtractions done, refill product alone in its stage
+  // Stage 1: first subtractions done, refill product alone in its stage
   logic [SQ_IDX_W-1:0] ring_mask;
   logic [SQ_IDX_W-1:0] ring_src;
   logic [LEN_W-1:0] len_low_mask;
@@ -157,8 +155,6 @@ module tsh_sched_job
       default: ring_src = c_sched.sq_ci;
     endcase
   end
-  assign len_low_mask = LEN_W'((33'd1 << (10 + int'(c_mtu))) - 33'd1);
-  assign len_low = i_wqe.length & len_low_mask;
 
   always_comb begin
     rate_exp = '0;
@@ -168,14 +164,6 @@ module tsh_sched_job
   end
 
   always_ff @(posedge i_clk) begin
-    j_wqe_r <= i_wqe;
-    j_floor_r <= pkts_t'(i_wqe.length >> (10 + int'(c_mtu)));
-    j_rem_r <= (len_low != '0) || (i_wqe.length == '0);
-    if (len_low != '0) begin
-      j_last_len_r <= 13'(len_low);
-    end else begin
-      j_last_len_r <= (i_wqe.length == '0) ? 13'd0 : (13'd1024 << c_mtu);
-    end
     if (i_op == OP_PICK) begin
       j_start_r <= c_sched.next_psn;
       j_base_r <= c_sched.wr_active ? c_sched.wr_psn : c_sched.next_psn;
@@ -193,12 +181,15 @@ module tsh_sched_job
                                            : 13'(c_rate >> 7) + 13'(c_rate >> 8));
     j_rate_exp_r <= rate_exp;
     j_sq_ci_inc_r <= c_sched.sq_ci + SQ_IDX_W'(1);
-    j_local_hi_inc_r <= i_wqe.local_addr[47:32] + 16'd1;
-    j_remote_hi_inc_r <= i_wqe.remote_addr[63:32] + 32'd1;
     j_ring_idx_r <= ring_src & ring_mask;
   end
 
-  // Stage 2: token balance, full packets the deficit covers
+  // Stage 2: WQE in, token balance, full packets the deficit covers. The
+  // slot read leaves a cycle after the context response, from a register, so
+  // the WQE arrives here and its packet count is formed in one step.
+  assign len_low_mask = LEN_W'((33'd1 << (10 + int'(c_mtu))) - 33'd1);
+  assign len_low = i_wqe.length & len_low_mask;
+
   logic [20:0] refill;
   logic [TOKEN_W:0] balance_sum;
   logic [7:0] deficit_pkts;
@@ -227,7 +218,16 @@ module tsh_sched_job
   end
 
   always_ff @(posedge i_clk) begin
-    j_total_r <= j_floor_r + pkts_t'(j_rem_r);
+    j_wqe_r <= i_wqe;
+    j_total_r <= pkts_t'(i_wqe.length >> (10 + int'(c_mtu)))
+               + pkts_t'((len_low != '0) || (i_wqe.length == '0));
+    if (len_low != '0) begin
+      j_last_len_r <= 13'(len_low);
+    end else begin
+      j_last_len_r <= (i_wqe.length == '0) ? 13'd0 : (13'd1024 << c_mtu);
+    end
+    j_local_hi_inc_r <= i_wqe.local_addr[47:32] + 16'd1;
+    j_remote_hi_inc_r <= i_wqe.remote_addr[63:32] + 32'd1;
     j_sent_r <= j_start_r - j_base_r;
     j_retx_avail_r <= i_retx_piece.psn_end - j_start_r;
     j_retx_done_r <= !psn_lt(j_start_r, i_retx_piece.psn_end);
@@ -235,7 +235,6 @@ module tsh_sched_job
     j_deficit_pkts_r <= deficit_pkts;
     j_lim_room_r <= lim_room;
     j_rate_index_r <= 7'((c_rate << (4'd15 - j_rate_exp_r)) >> 8);
-    j_last_tokens_r <= 10'((17'(j_last_len_r) * 17'd21 + 17'd127) >> 7);
     j_more_work_r <= (j_sq_ci_inc_r != c_sq_pi);
     j_addr_r <= {c_sq_base + 36'(j_ring_idx_r[SQ_IDX_W-1:6]), j_ring_idx_r[5:0], 6'b0};
   end
@@ -257,6 +256,7 @@ module tsh_sched_job
     j_token_bytes_r <= 16'((24'(j_balance_r) * 24'd195) >> 5);
     j_tokens_short_r <= (j_balance_r < need);
     j_budget_less_last_r <= j_budget_r - budget_t'(j_last_len_r);
+    j_last_tokens_r <= 10'((17'(j_last_len_r) * 17'd21 + 17'd127) >> 7);
     j_recip_r <= recip;
   end
 
