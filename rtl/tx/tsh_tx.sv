@@ -611,7 +611,8 @@ module tsh_tx
   assign o_cnt = cnt_r;
 
   assign o_idle = !slots_used && !read_busy && !seg_busy && (reads_out == '0) && !fill_busy && !out_busy
-                  && ackq_empty && !ack_held_r && (err_count == '0) && (loss_count == '0) && (fq_count == '0);
+                  && ackq_empty && !ack_held_r && (err_count == '0) && (loss_count == '0)
+                  && (fq_count == '0);
 
   // XOFF age per priority, for the start rule
   logic [NUM_PRIO-1:0][XOFF_AGE_W-1:0] xoff_age_r;

@@ -432,7 +432,8 @@ module tsh_wqe
     && ((fetching_r & occupied_r) == '0));
 
   a_slot_kind : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    fetch_fire |-> kind_found && ((int'(alloc_slot) >= NEW_SLOTS) == i_fetch.retx) && free_r[alloc_slot]);
+    fetch_fire |-> kind_found && ((int'(alloc_slot) >= NEW_SLOTS) == i_fetch.retx)
+                   && free_r[alloc_slot]);
 
   a_fetch_room : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     fetch_fire |-> run_r && pend_push_ready && ar_push_ready);
