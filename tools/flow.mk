@@ -22,18 +22,11 @@ SYNTH_REPORT_CMD = bash $(CURDIR)/tools/synth_report.sh $(SYNTH_DIR)/synth.log $
 PNR_EXE := $(shell command -v $(LAYPNR) 2>/dev/null)
 
 # One unit alone for layout, with the inner stages kept for the equivalence check
-UNIT_SYNTH_CMD = SYNTH_STAGES_DIR=$(PNR_UNIT_DIR)/synth/stages SYNTH_BLACKBOXES="$(PNR_SUBMODULES)" $(GATESYN) $(CURDIR)/tools/synth.tcl \
+UNIT_SYNTH_CMD = SYNTH_STAGES_DIR=$(PNR_UNIT_DIR)/synth/stages $(GATESYN) $(CURDIR)/tools/synth.tcl \
   $(PNR_UNIT) $(DESIGN_F) $(PNR_UNIT_DIR)/synth $(SDC_FILE) $(PNR_CORES) $(SYNTH_LIB_FILES) $(SYNTH_MACRO_LIB_FILES)
 
-# Port declarations of the submodules that a unit leaves as black boxes
-UNIT_BOXES_CMD = $(GATESYN) ref --top $(PNR_UNIT) $(foreach lib,$(SYNTH_MACRO_LIB_FILES),--lib $(lib)) \
-  $(foreach module,$(PNR_SUBMODULES),--blackbox $(module)) --ignore-assertions \
-  -o $(PNR_UNIT_DIR)/synth/boxes/ref.v -f $(DESIGN_F)
-UNIT_BOXES = $(PNR_UNIT_DIR)/synth/boxes/ref.v.boxes
-
 # Routed netlist of one unit against its RTL
-EQUIV_CMD = EQUIV_BLACKBOXES="$(PNR_SUBMODULES)" EQUIV_SYNTH_NETLIST=$(PNR_UNIT_DIR)/synth/$(PNR_UNIT).v \
-  EQUIV_CUT_NETLIST=$(PNR_UNIT_DIR)/synth/cut/$(PNR_UNIT).v bash $(CURDIR)/tools/equiv.sh $(PNR_UNIT) $(DESIGN_F) $(PNR_UNIT_DIR)/synth/stages \
+EQUIV_CMD = EQUIV_THREADS=$(PNR_CORES) bash $(CURDIR)/tools/equiv.sh $(PNR_UNIT) $(DESIGN_F) $(PNR_UNIT_DIR)/synth/stages \
   $(PNR_UNIT_DIR)/results/asap7/$(PNR_UNIT)/base/6_final.v $(PNR_UNIT_DIR)/equiv $(SYNTH_LIB_FILES) $(SYNTH_MACRO_LIB_FILES)
 
 # Netlist simulation: the kit's cell models carry specify blocks, which are

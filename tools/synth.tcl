@@ -28,14 +28,7 @@ foreach lib $libs {
   read_liberty $lib
 }
 set_design_rules -same_polarity
-# Submodules laid out on their own are left as black boxes
-set blackboxes {}
-if {[info exists ::env(SYNTH_BLACKBOXES)]} {
-  foreach module $::env(SYNTH_BLACKBOXES) {
-    lappend blackboxes -blackbox $module
-  }
-}
-read_rtl -top $top -ignore_assertions {*}$blackboxes {*}[read_filelist $filelist]
+read_rtl -top $top -ignore_assertions {*}[read_filelist $filelist]
 link_design $top
 read_sdc $sdc
 # Inner stages guide the equivalence check of the layout
