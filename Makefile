@@ -31,10 +31,10 @@ SYNTH_MACRO_LIB_FILES = $(sort $(wildcard $(ASAP7_LIB_DIR)/fakeram*.lib $(ASAP7_
 
 include tools/flow.mk
 
-.PHONY: help check-tools lint elab test loss_long loss_1024 model synth pnr pnr-unit gls coverage formal formal-bugs mutants clean
+.PHONY: help check-tools lint elab test loss_long loss_1024 model synth pnr pnr-check pnr-unit pnr-layout gls coverage formal formal-bugs mutants clean
 
 help:
-	@echo "targets: lint elab test loss_long loss_1024 model synth pnr gls coverage formal formal-bugs mutants clean"
+	@echo "targets: lint elab test loss_long loss_1024 model synth pnr pnr-unit gls coverage formal formal-bugs mutants clean"
 
 check-tools:
 	@for tool in verilator verilator_coverage slang gcc sby yosys yosys-abc eqy tshark $(FLOW_TOOLS); do \
@@ -92,50 +92,53 @@ synth:
 	TERM=xterm TMPDIR=/tmp SDC_PRE_PLACEMENT=1 $(SYNTH_CMD) > $(SYNTH_DIR)/synth.log 2>&1 || { tail -20 $(SYNTH_DIR)/synth.log; exit 1; }
 	$(SYNTH_REPORT_CMD)
 
-# Layout units, each under about 40,000 cells. The transmit builder is over
-# that, so its six submodules are laid out on their own and the rest of it as
-# the unit tsh_tx, with the submodules cut out and their pins made ports.
-PNR_UNITS ?= tsh_time tsh_path tsh_mem_mux tsh_tx_read tsh_tx_seg tsh_wqe tsh_ack tsh_inflight \
-             tsh_sched tsh_cmpl tsh_retx tsh_ctx tsh_place tsh_tx_slots tsh_tx_ackq tsh_tx_out \
-             tsh_tx_fill tsh_tx tsh_resp tsh_regs tsh_rx
+# Layout units, each one module of rtl/ with everything below it, laid out
+# whole from the same config and SDC
+PNR_UNITS ?= tsh_time tsh_path tsh_mem_mux tsh_wqe tsh_ack tsh_inflight tsh_sched tsh_cmpl \
+             tsh_retx tsh_ctx tsh_place tsh_tx tsh_resp tsh_regs tsh_rx
+
+# make pnr lays out PNR_JOBS units at a time, each on PNR_CORES cores, and
+# starts the longest ones first
+PNR_JOBS  ?= 1
 PNR_CORES ?= 3
+PNR_FIRST ?= tsh_tx tsh_rx tsh_regs tsh_resp tsh_sched tsh_place tsh_ctx
+PNR_ORDER  = $(foreach unit,$(PNR_FIRST),$(filter $(unit),$(PNR_UNITS))) $(filter-out $(PNR_FIRST),$(PNR_UNITS))
+
 PNR_UNIT_DIR = $(PNR_DIR)/$(PNR_UNIT)
-PNR_SUBMODULES_tsh_tx = tsh_tx_read tsh_tx_seg tsh_tx_slots tsh_tx_fill tsh_tx_ackq tsh_tx_out
-PNR_SUBMODULES = $(PNR_SUBMODULES_$(PNR_UNIT))
-PNR_NETLIST = $(PNR_UNIT_DIR)/synth/$(if $(PNR_SUBMODULES),cut/)$(PNR_UNIT).v
-PNR_FLOW = $(MAKE) --no-print-directory -f $$FLOW_HOME/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+PNR_NETLIST  = $(PNR_UNIT_DIR)/synth/$(PNR_UNIT).v
+PNR_FLOW = $(MAKE) --no-print-directory -j1 -f $$FLOW_HOME/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
   DESIGN_NAME=$(PNR_UNIT) SYNTH_NETLIST_FILES=$(PNR_NETLIST) \
   OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES)
 
-pnr: synth
+pnr-check:
 	@[[ -n "$(PNR_EXE)" ]] || { echo "pnr: the router is not installed"; exit 1; }
 	@[[ -n "$${FLOW_HOME:-}" ]] || { echo "pnr: FLOW_HOME is not set"; exit 1; }
-	@for unit in $(PNR_UNITS); do \
-	  $(MAKE) --no-print-directory pnr-unit PNR_UNIT=$$unit || echo "pnr: $$unit stopped early"; \
-	done
+	@[[ -f $(DESIGN_F) ]] || { echo "pnr: $(DESIGN_F) is missing"; exit 1; }
+
+# A unit that stops early shows in the report as missing figures
+pnr: pnr-check
+	$(MAKE) --no-print-directory -k -j$(PNR_JOBS) -Otarget $(addprefix pnr-layout-,$(PNR_ORDER)) || true
 	python3 syn/layout_report.py $(PNR_DIR) $(PNR_UNITS)
 
+pnr-unit: pnr-check
+	$(MAKE) --no-print-directory pnr-layout-$(PNR_UNIT) || true
+	python3 syn/layout_report.py $(PNR_DIR) $(PNR_UNIT)
+
 # One unit: synthesis, layout at both corners, equivalence. Each step logs
-# into the unit's folder, and the report marks what is missing.
-pnr-unit:
+# into the unit's folder and leaves a time stamp.
+pnr-layout-%:
+	$(MAKE) --no-print-directory pnr-layout PNR_UNIT=$*
+
+pnr-layout:
 	rm -rf $(PNR_UNIT_DIR)
 	mkdir -p $(PNR_UNIT_DIR)/synth
 	@date +%s > $(PNR_UNIT_DIR)/start.txt
 	TERM=xterm TMPDIR=/tmp SDC_PRE_PLACEMENT=1 $(UNIT_SYNTH_CMD) > $(PNR_UNIT_DIR)/synth/synth.log 2>&1
-ifneq ($(PNR_SUBMODULES),)
-	mkdir -p $(PNR_UNIT_DIR)/synth/boxes $(PNR_UNIT_DIR)/synth/cut
-	$(UNIT_BOXES_CMD) > $(PNR_UNIT_DIR)/synth/boxes/boxes.log 2>&1
-	TERM=xterm TMPDIR=/tmp yosys -q -l $(PNR_UNIT_DIR)/synth/cut/cut.log -p "read_verilog -lib $(UNIT_BOXES); \
-	  read_verilog $(PNR_UNIT_DIR)/synth/$(PNR_UNIT).v; hierarchy -top $(PNR_UNIT); \
-	  expose -evert -sep __ $(foreach module,$(PNR_SUBMODULES),$(PNR_UNIT)/t:$(module)); \
-	  write_verilog -noattr -noexpr $(PNR_NETLIST)"
-endif
 	@date +%s > $(PNR_UNIT_DIR)/synth_done.txt
 	cd $(PNR_UNIT_DIR) && TERM=xterm TMPDIR=/tmp $(PNR_FLOW) > flow.log 2>&1
 	@date +%s > $(PNR_UNIT_DIR)/layout_done.txt
 	$(EQUIV_CMD) > $(PNR_UNIT_DIR)/equiv.txt 2>&1 || true
 	@date +%s > $(PNR_UNIT_DIR)/equiv_done.txt
-	python3 syn/layout_report.py $(PNR_DIR) $(PNR_UNIT)
 
 # Netlist simulation of the whole synthesized design, outside CI: one
 # two-engine test with both engines as the netlist, and a reset from unknown state

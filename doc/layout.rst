@@ -7,8 +7,17 @@ synthesized on its own from the same file list, then placed and routed from one
 configuration, ``syn/config.mk``, and one SDC, ``syn/constraints.sdc``, which
 ``make synth`` also uses for the whole design. ``make pnr`` passes the unit's module as
 ``DESIGN_NAME`` and its netlist as ``SYNTH_NETLIST_FILES``, and nothing else changes
-from one unit to the next. The team tools behind each step are listed in
-``tools/README.rst``.
+from one unit to the next but the floorplan settings listed below. The team tools
+behind each step are listed in ``tools/README.rst``.
+
+``make pnr`` lays out ``PNR_JOBS`` units at a time, each on ``PNR_CORES`` cores, and
+starts the longest units first (``PNR_FIRST``). Each unit is synthesized, laid out and
+checked for equivalence in its own folder under ``build/pnr``, and one table from
+``syn/layout_report.py`` closes the run. A unit that stops early still gets its row,
+with the missing figures named below the table. ``make pnr-unit PNR_UNIT=tsh_path``
+does the same for one unit. For example, on a machine where three cores are free,
+``make pnr PNR_JOBS=3 PNR_CORES=1`` runs three small units side by side, and
+``make pnr PNR_JOBS=1 PNR_CORES=3`` gives each unit all three.
 
 Units
 -----
@@ -31,23 +40,19 @@ Layout unit       Modules                                      Cells
 ``tsh_retx``      retransmit manager                           20,763
 ``tsh_ctx``       context store and cache                      22,769
 ``tsh_place``     placement                                    23,586
+``tsh_tx``        transmit builder                             113,522
 ``tsh_resp``      responder                                    29,355
 ``tsh_regs``      register and doorbell port                   35,562
 ``tsh_rx``        receive parser                               42,027
-``tsh_tx_seg``    transmit segmentation                        2,343
-``tsh_tx_ackq``   transmit ACK queues                          23,252
-``tsh_tx_out``    transmit output                              24,107
-``tsh_tx_fill``   transmit fill and CRC                        26,990
-``tsh_tx``        transmit builder without the four above      28,353
 ================  ===========================================  ========
 
-The transmit builder was 100,847 cells whole when it was last synthesized in one
-piece, so its four submodules are laid out as units of their own. What is left of
-``tsh_tx`` (frame slot descriptors, staging RAM, FIFOs and the glue) is synthesized
-with the four as black boxes, and the pins of each black box are then made ports of
-the unit, so that it can be laid out alone. The receive parser has no submodule to
-split at and is laid out whole, slightly over the 40,000 mark. Only the OR of the
-units' counter strobes in ``tsh_rdma`` itself lies outside every unit.
+The transmit builder is laid out whole, with its six submodules (read issue,
+segmentation, frame slots, fill and CRC, ACK queues and output) inside it, so the
+wires between them are timed as the internal paths they are. At about 114,000 cells it
+is far over the 40,000 mark, but at 35 % utilization the router took it to a clean
+final layout in about ten minutes on three cores, and it is the longest unit of
+``make pnr``. The receive parser is also laid out whole, slightly over the mark. Only the OR of the units' counter strobes in ``tsh_rdma``
+itself lies outside every unit.
 
 Constraints
 -----------
@@ -56,18 +61,40 @@ There is one clock, ``i_clk``, at 480 MHz (2,083 ps). Every unit is timed as if 
 the chip between neighbours of the same kind, so its port delays describe the registers
 of the units around it. The chip's clock tree is taken to reach the registers of every
 unit 450 ps after the edge, and the port delays count from that moment through a
-virtual clock, ``port_clk``, with that source latency. Each unit's tree must reach its
-registers at the same latency, within the setup uncertainty, so that a unit's own
-registers and its neighbours' registers see the clock at the same time. For example,
-the tree of ``tsh_path`` reaches its registers 414 to 432 ps after the edge at the slow
-corner (``make pnr-unit``). The router does not pad every tree up to the figure, so the
-layout report checks it.
+virtual clock, ``port_clk``, with that source latency.
+
+A unit's own tree is shallower than that, and how much depends on its size and shape.
+The chip's tree makes up the difference. It balances each unit as one sink whose
+insertion delay is the middle of the unit's own tree at the slow corner, as a
+top-level tree does with a block's clock tree path in its timing model. The branch
+that reaches a unit's clock pin is therefore 450 ps less that middle. Once the unit's
+tree is built, ``syn/clock_branch.tcl`` (the flow's ``POST_CTS_TCL``) gives ``i_clk``
+this branch as source latency, so the repair after global routing and the final
+reports time the unit's ports as they will be in the chip. For example, the tree of
+``tsh_time`` reached its registers 337 to 355 ps after the edge at the slow corner once
+it was built, so its middle was at 346 ps and its branch 104 ps, and after routing its
+worst skew pair saw the clock at 438 and 456 ps with the branch.
+
+This gives every unit two rules, which the layout report checks:
+
+* the middle of its own tree is at most 450 ps at the slow corner, because a branch
+  cannot be negative, and
+* with the branch, the two registers of its worst skew pair see the clock within the
+  setup uncertainty (50 ps) of 450 ps.
+
+The rules hold the registers of two neighbouring units at the same stated latency
+within the same tolerance as before, so the port budgets below still add up between
+them. Padding a small unit's own tree up to 450 ps would do the same at the same cost
+in buffers, but a tree cannot be aimed at a latency with the router's own clock tree
+options, only nudged by its buffer choice, and it would have to be tuned again for
+every unit and every RTL change.
 
 ==============================  =============  ======================================
 Figure                          Value          Reason
 ==============================  =============  ======================================
 Clock latency at the registers  450 ps         at least the deepest unit tree seen at
-                                               the slow corner (433 ps, ``tsh_tx``)
+                                               the slow corner (433 ps, ``tsh_tx``
+                                               cut into pieces)
 Input maximum delay             625 ps (30 %)  the driver's share ends here
 Output maximum delay            1,458 ps       the receiver's 70 % starts at its
                                 (70 %)         input, so the driver keeps 30 %
@@ -93,15 +120,16 @@ unit's layout. Every such boundary must be registered on one side. The only timi
 exception is a false path from ``i_rst_n``, and it applies to synthesis alone
 (``SDC_PRE_PLACEMENT=1``). The reset net is buffered only during placement, so before
 that its fan-out of tens of thousands of registers would look like one slow wire. In
-layout the reset is timed like any other input. The clock feeds of submodules that a
-unit cuts out (``u_seg__i_clk`` and the like) carry no data and get no output delay.
+layout the reset is timed like any other input.
 
-One latency serves both corners, because every tree, the chip's included, is about
-half as deep at the fast corner (221 to 243 ps for ``tsh_path``). The fast-corner hold
-check of a unit's inputs is therefore lenient by the difference, about 220 ps, and
-covers the unit's internal paths in full but its inputs only against the stated
-latency. Before the tree is built, ``i_clk`` carries the same latency as an ideal
-figure, so synthesis and placement see the ports as the routed unit will.
+One latency and one branch serve both corners, because every tree, the chip's
+included, is about half as deep at the fast corner (221 to 243 ps for ``tsh_path``).
+At the fast corner a unit's registers see the branch plus their own fast tree, well
+before the 450 ps from which its inputs count. The fast-corner hold check of a unit's
+inputs is therefore lenient by the difference, about 200 ps, and covers the unit's
+internal paths in full but its inputs only against the stated latency. Before the
+tree is built, ``i_clk`` carries the same latency as an ideal figure, so synthesis and
+placement see the ports as the routed unit will.
 
 Under the previous constraints the port delays counted from the clock at the first
 register that the timer listed, inputs and outputs both had 30 % of the period, and
@@ -116,10 +144,12 @@ Because an input-to-output path of a unit has no budget, every such path must be
 registered on one side of the boundary. The census below lists every combinational
 path from an input port to an output port of each layout unit. It was taken from the RTL
 with Yosys (``proc``, ``flatten``, ``memory`` and ``techmap``, then a walk through the
-gates that stops at every register), with the RAM macros as registered black boxes and,
-for ``tsh_tx``, the pins of its four cut-out submodules taken as ports. A structural
-walk before logic optimization can only over-report, and the timer confirmed the paths
-of ``tsh_path`` on its netlist. The make synth paths known before the census show up as
+gates that stops at every register), with the RAM macros as registered black boxes.
+The rows of the six submodules of ``tsh_tx`` come from the time when they were laid
+out as units of their own. Inside the whole ``tsh_tx`` their paths between two
+submodules are internal paths and are timed as such, and only those that reach a port
+of ``tsh_tx`` remain feedthroughs. A structural walk before logic optimization can
+only over-report, and the timer confirmed the paths of ``tsh_path`` on its netlist. The make synth paths known before the census show up as
 follows: the cache's write grant into the completion unit's owed-report bits runs
 through the write ready of ``tsh_ctx``, ``i_xoff`` through the scheduler's write-back
 and the in-flight tracker's urgent piece are inputs of ``tsh_sched``, and the path
@@ -356,10 +386,10 @@ Left open, for the units' owners and for the cache:
      - page and packet take, read done
      - register ``i_page_avail`` and the packet input, and ``o_read_done``
    * - ``tsh_tx``
-     - ``i_job_valid``, ``i_job``, ``i_flush_valid``, ``i_flush``, and the pins of the four cut submodules
-     - ``o_job_ready``, ``o_flush_ready``, ``o_cnt``, ``o_idle``, and the pins of the four cut submodules
-     - job and flush take, and the wires between the unit's ports and its cut submodules
-     - skid buffer on the job and flush inputs; the wires need a budget of their own, or the submodule pins brought out to the engine
+     - ``i_job_valid``, ``i_job``, ``i_flush_valid``, ``i_flush``
+     - ``o_job_ready``, ``o_flush_ready``, ``o_cnt``, ``o_idle``
+     - job and flush take
+     - skid buffer on the job and flush inputs
 
 ``tsh_regs`` and ``tsh_rx`` have none. Most units also qualify a ready or a valid with
 ``i_rst_n`` so that no port takes a transfer in reset, which is a path from ``i_rst_n`` to
@@ -381,12 +411,10 @@ Setting                     Value and reason
 ``CORNERS``                 ``WC BC``, the slow and the fast corner of the platform,
                             with the macros' libraries added to both
 ``CORE_UTILIZATION``        45 %, except for units whose ports need a longer edge
-                            than their cells: 20 % for ``tsh_tx`` (about 14,000
-                            port bits with the cut submodules), 25 % for
-                            ``tsh_path`` and 5 % for ``tsh_mem_mux`` and
-                            ``tsh_time``, and 25 % for ``tsh_tx_seg``, whose rows
-                            at 45 % had no room left for the hold buffers of its
-                            packet output
+                            than their cells (25 % for ``tsh_path`` and 5 % for
+                            ``tsh_mem_mux`` and ``tsh_time``), and 35 % for
+                            ``tsh_tx``, to leave room for the routes of its
+                            512-bit datapath
 ``CORE_ASPECT_RATIO``       1, except 2 at 20 % utilization for ``tsh_inflight``,
                             whose 2,048 x 39 macro is 167 um tall
 ``PLACE_DENSITY``           0.60
@@ -395,14 +423,19 @@ Setting                     Value and reason
 ``MACRO_PLACE_HALO``        2 um around every RAM macro
 ``ADDITIONAL_LEFS``,        the macros that the unit's netlist instantiates, and no
 ``ADDITIONAL_LIBS``         others
+``POST_CTS_TCL``            ``syn/clock_branch.tcl``, which gives ``i_clk`` the
+                            chip's branch as source latency once the unit's tree
+                            is built
 ``HOLD_SLACK_MARGIN``       10 ps
 ``GDS_ALLOW_EMPTY``         ``fake.*``, because the platform's RAM macros have no
                             layout
 ==========================  ==========================================================
 
-Hold is repaired by the stock flow's own step after the clock tree. The previous
-constraints needed a repeated repair of their own, because every output had to hold
-for 104 ps after the unit's clock, and that is gone with them.
+Hold is repaired by the stock flow's own steps after the clock tree and after global
+routing. The branch is set after the first of them, so the second repairs the port
+paths against it. The previous constraints needed a repeated repair of their own,
+because every output had to hold for 104 ps after the unit's clock, and that is gone
+with them.
 
 Checks
 ------
@@ -418,22 +451,34 @@ and the final DEF) and fails on any of the following:
 * a violation left by the detailed router,
 * an equivalence check that does not end with the two designs proved equal,
 * hold repair adding more than 10 % of the unit's cells before repair,
-* a clock tree latency more than the setup uncertainty (50 ps) away from the figure
-  stated in the SDC (450 ps).
+* a unit's own tree whose middle at the slow corner lies past the latency stated in
+  the SDC (450 ps), or no record of the branch in the clock tree log,
+* a clock arrival, with the branch, more than the setup uncertainty (50 ps) away from
+  the stated latency.
 
 The flow times every corner and reports the worst slack of each check over both, so the
 table gives the setup and hold slack with the corner where each is worst, and a failing
-unit gets its worst path listed below the table. The latency column gives the clock
-arrival at the two registers of the worst skew pair of ``i_clk`` in the finish report.
-A tree far shorter than stated is a fault as well as a far longer one, because the
-neighbours of the unit time their inputs against the stated figure. Hold cells are the
-buffers that the repair after the clock tree and after global routing inserted.
-``make pnr-unit`` prints the table for its unit.
+unit gets its worst path listed below the table. The branch column gives the chip's
+branch that ``syn/clock_branch.tcl`` set, and the latency column the clock arrival,
+branch included, at the two registers of the worst skew pair of ``i_clk`` in the finish
+report, which is taken at the slow corner, where the skew is widest. An arrival far
+earlier than stated is a fault as well as a far later one, because the neighbours of
+the unit time their inputs against the stated figure. Hold cells are the buffers that
+the repair after the clock tree and after global routing inserted. The last column
+gives the minutes from the start of the unit's synthesis to the end of its equivalence
+check. ``make pnr-unit`` prints the table for its unit.
 
 The equivalence check compares the routed netlist with the RTL of the unit, with the RAM
-macros compared at their pins. For ``tsh_tx`` it takes two steps: the synthesized
-netlist with its four black boxes against the RTL with the same black boxes, and then
-the routed netlist against that netlist cut in the same way.
+macros compared at their pins. It first pairs the registers one to one, which is the
+stronger claim. Where synthesis has merged registers of the same next state, dropped
+registers that reach no port or tied off constant ones, no such pairing exists, and
+the unit is proved again with the registers free, so that the checker may match the
+netlist's state to the RTL's as it finds. An x in the RTL, such as the default of a
+case that matches no item, needs free registers as well, because the netlist may then
+take any value there. ``equiv/free.txt`` in the unit's folder lists every register and
+every x that was left free, each with its reason and, for an x, the registers that it
+reaches. For example, in ``tsh_path`` the upper bits of ``op_err_r`` reach no port and
+were dropped, and the default of the operation select reaches ``op_is_err_r``.
 
 Results
 -------

@@ -33,11 +33,7 @@ ifeq ($(DESIGN_NAME),tsh_path)
 export CORE_UTILIZATION = 25
 endif
 ifeq ($(DESIGN_NAME),tsh_tx)
-export CORE_UTILIZATION = 20
-endif
-# Hold buffers on the wide packet output fill the rows at 45 %
-ifeq ($(DESIGN_NAME),tsh_tx_seg)
-export CORE_UTILIZATION = 25
+export CORE_UTILIZATION = 35
 endif
 # The in-flight table's macro is 167 um tall
 ifeq ($(DESIGN_NAME),tsh_inflight)
@@ -56,6 +52,10 @@ export GDS_ALLOW_EMPTY   = fake.*
 # Pins on two layers in each direction
 export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
+
+# Clock tree. The chip's tree makes up the rest of the stated latency, and
+# the hook gives that branch to the unit's clock once its own tree is built.
+export POST_CTS_TCL = $(SYN_DIR)clock_branch.tcl
 
 # Timing repair
 export HOLD_SLACK_MARGIN  = 10

@@ -3,15 +3,22 @@ set clock_period 2083
 
 # The chip's clock tree reaches the registers of every unit this long after the
 # edge, and port delays count from that moment, so two neighbouring units agree
-# on when a port may change. The figure is at least the natural depth of the
-# largest unit's tree at the slow corner (433 ps), so the router pads a smaller
-# unit's tree up to it rather than the other way round. One figure serves both
-# corners because every tree, the chip's included, shrinks alike at the fast one.
+# on when a port may change. The chip's tree balances each unit as one sink, by
+# the middle of the unit's own tree, as a top-level tree does with the insertion
+# delay of a block. The branch to a unit's clock pin is then this figure less
+# that middle, and clock_branch.tcl gives it to i_clk once the unit's tree is
+# built. A unit's tree must therefore have its middle at or below this figure at
+# the slow corner, and reach every register within the setup uncertainty of it.
+# One figure serves both corners because every tree, the chip's included,
+# shrinks alike at the fast one.
 set clock_latency 450
 
-# A net between two units is shared as 70 % of the period up to the driver's output
-# and 30 % from the receiver's input. Every path from a register of one unit to a
-# register of another then fits in one period, less the setup uncertainty.
+# A net between two units gives the driver 30 % of the period from its clock to its
+# output, and the receiver the other 70 % from its input to its register. An input
+# therefore arrives 30 % of the period after the clock, and an output must leave
+# within 30 %, so the external receiver keeps its 70 %. Every path from a register of
+# one unit to a register of another then fits in one period, less the setup
+# uncertainty.
 set input_max  [expr {0.30 * $clock_period}]
 set output_max [expr {0.70 * $clock_period}]
 
@@ -38,13 +45,12 @@ set_clock_uncertainty -setup $setup_uncertainty $timing_clocks
 set_clock_uncertainty -hold $hold_uncertainty $timing_clocks
 
 # Before the tree is built the unit's registers see the stated latency. After it,
-# the flow propagates the clock and the tree's own delays replace this figure.
+# the flow propagates the clock, and the chip branch and the tree's own delays
+# replace this figure.
 set_clock_latency $clock_latency [get_clocks i_clk]
 
-# The clock feeds of submodules cut out for layout carry no data
-set clock_feeds [get_ports -quiet *__i_clk]
 set inputs [delete_from_list [all_inputs] [get_ports i_clk]]
-set outputs [delete_from_list [all_outputs] $clock_feeds]
+set outputs [all_outputs]
 
 set_input_delay -max $input_max -clock port_clk $inputs
 set_input_delay -min $input_min -clock port_clk $inputs

@@ -69,6 +69,29 @@ def clock_latency(report):
     return min(values), max(values)
 
 
+def clock_branch(log_path):
+    """The unit's own tree at the slow corner and the chip branch given to its clock."""
+    try:
+        text = log_path.read_text()
+    except OSError:
+        raise Missing(log_path.name)
+    match = re.search(r"^Clock branch: unit tree (-?[0-9.]+) to (-?[0-9.]+) ps at the slow corner, "
+                      r"middle (-?[0-9.]+) ps, branch (-?[0-9.]+) ps$", text, re.M)
+    if not match:
+        raise Missing(f"clock branch in {log_path.name}")
+    return tuple(float(value) for value in match.groups())
+
+
+def minutes(base):
+    """Minutes from the start of the unit's synthesis to the end of its equivalence check."""
+    try:
+        start = int((base / "start.txt").read_text())
+        end = int((base / "equiv_done.txt").read_text())
+    except (OSError, ValueError):
+        return "-"
+    return f"{(end - start) / 60:.1f}"
+
+
 def unrouted_nets(def_path):
     """Signal nets with two or more pins and no routing in the final DEF."""
     count = 0
@@ -128,6 +151,7 @@ def unit_row(pnr_dir, unit, stated_latency, tolerance):
     setup_path = worst_path(report, "report_checks -path_delay max")
     hold_path = worst_path(report, "report_checks -path_delay min")
     early, late = clock_latency(report)
+    _, _, tree_middle, branch = clock_branch(logs / "4_1_cts.log")
     unrouted = unrouted_nets(base / "results/asap7" / unit / "base/6_final.def")
 
     status = base / "equiv/status.txt"
@@ -147,13 +171,16 @@ def unit_row(pnr_dir, unit, stated_latency, tolerance):
         faults.append(f"equivalence {equivalence}")
     if share > HOLD_SHARE_LIMIT:
         faults.append(f"hold repair added {share:.1f} % of the cells")
+    if tree_middle > stated_latency:
+        faults.append(f"own clock tree {tree_middle:.0f} ps deep in the middle, past the stated "
+                      f"{stated_latency:.0f} ps")
     if early < stated_latency - tolerance or late > stated_latency + tolerance:
-        faults.append(f"clock tree {early:.0f} to {late:.0f} ps, more than {tolerance:.0f} ps "
-                      f"from the stated {stated_latency:.0f} ps")
+        faults.append(f"clock at the registers {early:.0f} to {late:.0f} ps with the chip branch, "
+                      f"more than {tolerance:.0f} ps from the stated {stated_latency:.0f} ps")
 
     row = [unit, str(cells), f"{setup:.1f} {setup_path[0]}", f"{hold:.1f} {hold_path[0]}",
            f"{setup_count}/{hold_count}", str(unrouted), str(drc), equivalence,
-           f"{hold_cells} ({share:.1f} %)", f"{early:.0f}-{late:.0f}"]
+           f"{hold_cells} ({share:.1f} %)", f"{branch:.0f}", f"{early:.0f}-{late:.0f}", minutes(base)]
     return row, faults
 
 
@@ -171,7 +198,7 @@ def main():
     tolerance = figures["setup_uncertainty"]
 
     header = ["unit", "cells", "setup ps", "hold ps", "violations", "unrouted", "drc",
-              "equivalence", "hold cells", "latency ps"]
+              "equivalence", "hold cells", "branch ps", "latency ps", "minutes"]
     rows = [header]
     failures = []
     for unit in sys.argv[2:]:
@@ -185,8 +212,9 @@ def main():
     widths = [max(len(row[i]) for row in rows) for i in range(len(header))]
     for row in rows:
         print("  ".join(cell.ljust(width) for cell, width in zip(row, widths)).rstrip())
-    print(f"latency against the stated {stated_latency:.0f} ps within {tolerance:.0f} ps, hold cells "
-          f"against a limit of {HOLD_SHARE_LIMIT:.0f} % of the cells before repair")
+    print(f"latency with the chip branch against the stated {stated_latency:.0f} ps within "
+          f"{tolerance:.0f} ps, hold cells against a limit of {HOLD_SHARE_LIMIT:.0f} % of the cells "
+          f"before repair")
 
     if failures:
         print()
