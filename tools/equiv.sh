@@ -94,11 +94,21 @@ if [[ $has_x -eq 1 ]]; then
 fi
 job paired paired free
 job free free $golden_x
-steps=paired
 status=0
-run paired || status=$?
-if { [[ $status -eq 2 ]] && grep -q 'unmatched-registers' paired.out; } || [[ $status -eq 1 && $has_x -eq 1 ]]; then
-  steps="paired free"
+if python3 "$here/equiv_free.py" "$work" names; then
+  steps=paired
+  run paired || status=$?
+else
+  # A register with no flip-flop of its name stops the pairing, but only at the
+  # end of its search, which had not ended after 15 minutes on the transmit
+  # builder
+  steps=names
+  status=2
+  echo "equivalence $unit paired: not run, some register has no flip-flop of its name"
+fi
+if { [[ $status -eq 2 ]] && { [[ $steps == names ]] || grep -q 'unmatched-registers' paired.out; }; } ||
+  [[ $status -eq 1 && $has_x -eq 1 ]]; then
+  steps="$steps free"
   status=0
   run free || status=$?
 fi
