@@ -472,13 +472,15 @@ The equivalence check compares the routed netlist with the RTL of the unit, with
 macros compared at their pins. It first pairs the registers one to one, which is the
 stronger claim. Where synthesis has merged registers of the same next state, dropped
 registers that reach no port or tied off constant ones, no such pairing exists, and
-the unit is proved again with the registers free, so that the checker may match the
-netlist's state to the RTL's as it finds. An x in the RTL, such as the default of a
+the unit is proved with the registers free, so that the checker may match the
+netlist's state to the RTL's as it finds. The registers pair by name, so where some
+register of the RTL has no flip-flop of its name in the netlist, the paired proof is
+not tried at all, because it would only give up at the end of its search. An x in the RTL, such as the default of a
 case that matches no item, needs free registers as well, because the netlist may then
 take any value there. ``equiv/free.txt`` in the unit's folder lists every register and
 every x that was left free, each with its reason and, for an x, the registers that it
-reaches. For example, in ``tsh_path`` the upper bits of ``op_err_r`` reach no port and
-were dropped, and the default of the operation select reaches ``op_is_err_r``.
+reaches. For example, in ``tsh_place`` 6 of the 48 bits of ``aw_addr_r`` have no
+flip-flop of their name, and the default of a case reaches ``aw_addr_r``.
 
 Results
 -------
