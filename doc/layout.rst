@@ -15,9 +15,9 @@ starts the longest units first (``PNR_FIRST``). Each unit is synthesized, laid o
 checked for equivalence in its own folder under ``build/pnr``, and one table from
 ``syn/layout_report.py`` closes the run. A unit that stops early still gets its row,
 with the missing figures named below the table. ``make pnr-unit PNR_UNIT=tsh_path``
-does the same for one unit. For example, on a machine where three cores are free,
-``make pnr PNR_JOBS=3 PNR_CORES=1`` runs three small units side by side, and
-``make pnr PNR_JOBS=1 PNR_CORES=3`` gives each unit all three.
+does the same for one unit. Most steps of a layout run on one core, so on a machine
+with three free cores we run three units at a time on one core each
+(``make pnr PNR_JOBS=3 PNR_CORES=1``). ``tsh_tx`` then sets the length of the run.
 
 Units
 -----
