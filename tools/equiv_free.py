@@ -143,7 +143,7 @@ def main():
                         seen.add(net)
                         for reader_kind, reader, outputs in readers.get(net, []):
                             if "dff" in reader_kind:
-                                ends.add(registers.get(reader, reader))
+                                ends.add(registers.get(reader, reader).lstrip("\\"))
                             else:
                                 queue.append(set().union(*(names(o) for o in outputs)) if outputs else set())
                         if net.startswith("o_"):
