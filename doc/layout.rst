@@ -75,6 +75,13 @@ reports time the unit's ports as they will be in the chip. For example, the tree
 it was built, so its middle was at 346 ps and its branch 104 ps, and after routing its
 worst skew pair saw the clock at 438 and 456 ps with the branch.
 
+The middle is taken from the placement estimate of the tree, because the repair
+after global routing needs the branch. On ``tsh_time``, ``tsh_place``, ``tsh_regs``,
+``tsh_rx`` and ``tsh_tx`` the routed tree came out 3 to 23 ps shallower than that
+estimate, so their registers see the clock that much before 450 ps. A unit whose own
+tree is wide, such as ``tsh_tx``, whose RAM macros are clocked some 80 ps before its
+flip-flops, has little room left for that.
+
 This gives every unit two rules, which the layout report checks:
 
 * the middle of its own tree is at most 450 ps at the slow corner, because a branch
