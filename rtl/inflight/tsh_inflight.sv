@@ -474,7 +474,9 @@ module tsh_inflight
   always_ff @(posedge i_clk) begin
     if (walk_yield) begin
       resume_qp_r <= qp_r;
-      resume_psn_r <= emit_ok ? piece_end_r : piece_start_r;
+      // A skipped WR ends below the walk's position, so its end is no place
+      // to resume from.
+      resume_psn_r <= walk_skip_r ? psn_r : emit_ok ? piece_end_r : piece_start_r;
       resume_hi_end_r <= psn_hi_end_r;
       resume_path_r <= path_idx_r;
     end
