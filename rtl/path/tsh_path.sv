@@ -64,11 +64,25 @@ module tsh_path
   logic              cnt_error_r;
   logic              cnt_migration_r;
   logic              retry_event_r;
+  logic              migrate_done_r;
+  cnt_vec_t          cnt_r;
+  logic              run_r;
 
   // Flush fork
   logic [NUM_FLUSH_DST-1:0] pending_r;
   err_req_t          pending_data_r;
   logic              fork_free;
+
+  // Request holds
+  logic [NUM_ERR_SRC-1:0] err_held_r;
+  err_req_t [NUM_ERR_SRC-1:0] err_held_data_r;
+  logic [NUM_ERR_SRC-1:0] err_valid;
+  err_req_t [NUM_ERR_SRC-1:0] err_data;
+  logic [NUM_ERR_SRC-1:0] err_take;
+  logic              event_held_r;
+  path_event_t       event_held_data_r;
+  logic              event_valid;
+  path_event_t       event_data;
 
   // Round-robin pick over the error sources
   logic [SRC_W-1:0]  rr_r;
@@ -91,6 +105,57 @@ module tsh_path
 
   assign now_stamp = i_time[STAMP_W-1:0];
 
+  // Run flag
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      run_r <= 1'b0;
+    end else begin
+      run_r <= 1'b1;
+    end
+  end
+
+  // Every source and the event input have a one-entry hold, and a port is
+  // ready whenever its hold is empty, so the readies come from flops. A
+  // request that can be taken at once goes straight to the select.
+  always_comb begin
+    for (int s = 0; s < NUM_ERR_SRC; s++) begin
+      o_err_ready[s] = run_r && !err_held_r[s];
+      err_valid[s]   = err_held_r[s] || (i_err_valid[s] && o_err_ready[s]);
+      err_data[s]    = err_held_r[s] ? err_held_data_r[s] : i_err[s];
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < NUM_ERR_SRC; s++) begin
+      err_take[s] = take_err && (err_pick == SRC_W'(s));
+    end
+  end
+
+  assign o_event_ready = run_r && !event_held_r;
+  assign event_valid   = event_held_r || (i_event_valid && o_event_ready);
+  assign event_data    = event_held_r ? event_held_data_r : i_event;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      err_held_r   <= '0;
+      event_held_r <= 1'b0;
+    end else begin
+      err_held_r   <= err_valid & ~err_take;
+      event_held_r <= event_valid && !take_event;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int s = 0; s < NUM_ERR_SRC; s++) begin
+      if (!err_held_r[s]) begin
+        err_held_data_r[s] <= i_err[s];
+      end
+    end
+    if (!event_held_r) begin
+      event_held_data_r <= i_event;
+    end
+  end
+
   // First requester at or after the pointer, else the first one at all
   always_comb begin
     logic             upper_any;
@@ -102,7 +167,7 @@ module tsh_path
     lower_pick = '0;
     err_sel    = '0;
     for (int s = NUM_ERR_SRC - 1; s >= 0; s--) begin
-      if (i_err_valid[s]) begin
+      if (err_valid[s]) begin
         err_any    = 1'b1;
         lower_pick = SRC_W'(s);
         if (SRC_W'(s) >= rr_r) begin
@@ -114,23 +179,14 @@ module tsh_path
     err_pick = upper_any ? upper_pick : lower_pick;
     for (int s = 0; s < NUM_ERR_SRC; s++) begin
       if (err_pick == SRC_W'(s)) begin
-        err_sel = i_err[s];
+        err_sel = err_data[s];
       end
     end
   end
 
   assign fork_free  = (pending_r == '0);
-  assign take_err   = (state_r == ST_IDLE) && i_rst_n && fork_free && err_any;
-  assign take_event = (state_r == ST_IDLE) && i_rst_n && fork_free && !err_any && i_event_valid;
-
-  always_comb begin
-    o_err_ready = '0;
-    for (int s = 0; s < NUM_ERR_SRC; s++) begin
-      o_err_ready[s] = take_err && (err_pick == SRC_W'(s));
-    end
-  end
-
-  assign o_event_ready = take_event;
+  assign take_err   = (state_r == ST_IDLE) && run_r && fork_free && err_any;
+  assign take_event = (state_r == ST_IDLE) && run_r && fork_free && !err_any && event_valid;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -147,8 +203,8 @@ module tsh_path
       op_qp_r     <= err_sel.qp;
     end else if (take_event) begin
       op_is_err_r <= 1'b0;
-      op_event_r  <= i_event;
-      op_qp_r     <= i_event.qp;
+      op_event_r  <= event_data;
+      op_qp_r     <= event_data.qp;
     end
   end
 
@@ -323,9 +379,18 @@ module tsh_path
     end
   end
 
-  // Every retry-limit event is answered once its write is in the cache, so
-  // the resend that the retransmit manager holds back reads the new path.
-  assign o_migrate_done = wr_fire && retry_event_r;
+  // Every retry-limit event is answered in the cycle after the cache takes
+  // its write, so the resend that the retransmit manager holds back reads the
+  // new path.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      migrate_done_r <= 1'b0;
+    end else begin
+      migrate_done_r <= wr_fire && retry_event_r;
+    end
+  end
+
+  assign o_migrate_done = migrate_done_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -360,11 +425,17 @@ module tsh_path
   assign o_flush       = pending_data_r;
 
   // Counters
-  always_comb begin
-    o_cnt = '0;
-    o_cnt[CNT_QP_ERROR]  = wr_fire && cnt_error_r;
-    o_cnt[CNT_MIGRATION] = wr_fire && cnt_migration_r;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cnt_r <= '0;
+    end else begin
+      cnt_r <= '0;
+      cnt_r[CNT_QP_ERROR]  <= wr_fire && cnt_error_r;
+      cnt_r[CNT_MIGRATION] <= wr_fire && cnt_migration_r;
+    end
   end
+
+  assign o_cnt = cnt_r;
 
   // Assertions
   // The write-back is presented within LOCK_LIMIT of the response; the wait
@@ -382,7 +453,7 @@ module tsh_path
     (o_ctx_wr_valid && (o_ctx_wr.mask[CTX_DB_LO])) |-> (o_ctx_wr.data.db.state == QPS_ERROR));
 
   a_one_err_grant : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $onehot0(o_err_ready));
+    $onehot0(err_take) && (!take_err || err_valid[err_pick]));
 
   a_req_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_ctx_req_valid && !i_ctx_req_ready) |=> (o_ctx_req_valid && $stable(o_ctx_req)));

@@ -112,8 +112,12 @@ module tb_tsh_path;
   int       migrations;
   int       retry_answers;
   logic     hold_consumers;
+  logic     wr_taken_last;
+  logic [QP_W-1:0] wr_qp_last;
 
   always @(posedge clk) begin
+    wr_taken_last <= rst_n && ctx_wr_valid && ctx_wr_ready;
+    wr_qp_last <= ctx_wr.qp;
     if (!rst_n) begin
       flush_ready <= '0;
     end else begin
@@ -127,8 +131,8 @@ module tb_tsh_path;
       migrations += int'(cnt[CNT_MIGRATION]);
       if (migrate_done) begin
         retry_answers++;
-        check(ctx_wr_valid && ctx_wr_ready && ctx_wr.qp == ev.qp,
-              "retry-limit answer without the context write of its QP");
+        check(wr_taken_last && wr_qp_last == ev.qp,
+              "retry-limit answer not in the cycle after the context write of its QP");
       end
     end
   end
