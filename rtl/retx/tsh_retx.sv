@@ -146,6 +146,19 @@ module tsh_retx
   logic              req_fire;
   logic              wr_valid;
   logic              wr_fire;
+  logic              run_r;
+  cnt_vec_t          cnt_r;
+
+  // Arm and local loss holds
+  logic              arm_held_r;
+  logic [QP_W-1:0]   arm_held_qp_r;
+  logic              arm_first_r;
+  logic              arm_valid;
+  logic [QP_W-1:0]   arm_qp;
+  logic              loss_held_r;
+  local_loss_t       loss_held_data_r;
+  logic              loss_valid;
+  local_loss_t       loss;
 
   // ACK intake
   logic              intake_valid_r;
@@ -172,10 +185,11 @@ module tsh_retx
   // ACKs and arms go on meanwhile, because the path manager may wait on units
   // that wait on them. A walk step also waits for a link in progress.
   assign range_room       = range_push_ready;
-  assign space_ok         = (state_r == ST_IDLE) && i_rst_n && !wheel_clearing && free_push_ready
+  assign space_ok         = (state_r == ST_IDLE) && run_r && !wheel_clearing && free_push_ready
                             && wake_push_ready && path_push_ready && err_push_ready;
-  assign take_ctrl        = space_ok && range_room && intake_ready && !(sack_busy && high_any);
-  assign take_arm         = space_ok && !take_ctrl && i_arm_valid;
+  assign take_ctrl        = space_ok && range_room && intake_ready && !(sack_busy && high_any)
+                            && !(arm_held_r && arm_first_r);
+  assign take_arm         = space_ok && !take_ctrl && arm_valid;
   assign take_walk_next   = space_ok && !take_ctrl && !take_arm && wheel_idle && walk_has_cur
                             && !held_valid_r;
 
@@ -199,11 +213,59 @@ module tsh_retx
       wait_poke_r <= 1'b1;
     end
   end
-  assign idle_free        = (state_r == ST_IDLE) && i_rst_n && !wheel_clearing && !take_ctrl && !take_arm
+  assign idle_free        = (state_r == ST_IDLE) && run_r && !wheel_clearing && !take_ctrl && !take_arm
                             && !take_walk_next && !take_walk_bucket && !take_walk_paused && !take_walk_wait;
 
-  assign o_ctrl_ready = i_rst_n && (!intake_valid_r || take_ctrl);
-  assign o_arm_ready  = take_arm;
+  // Run flag
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      run_r <= 1'b0;
+    end else begin
+      run_r <= 1'b1;
+    end
+  end
+
+  // The ACK intake register already stands in front of the select, so the
+  // ACK port needs no hold of its own.
+  assign o_ctrl_ready = run_r && (!intake_valid_r || take_ctrl);
+
+  // Arms and local losses each have a one-entry hold, and a port is ready
+  // whenever its hold is empty. An arm or a loss that can be taken at once
+  // goes straight to the select, in the cycle it arrives.
+  assign o_arm_ready = run_r && !arm_held_r;
+  assign arm_valid   = arm_held_r || (i_arm_valid && o_arm_ready);
+  assign arm_qp      = arm_held_r ? arm_held_qp_r : i_arm_qp;
+
+  assign o_loss_ready = run_r && !loss_held_r;
+  assign loss_valid   = loss_held_r || (i_loss_valid && o_loss_ready);
+  assign loss         = loss_held_r ? loss_held_data_r : i_loss;
+
+  // A held arm goes ahead of any ACK that entered the intake after it, so
+  // arms and ACKs of one QP are applied in the order they were taken.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      arm_held_r  <= 1'b0;
+      arm_first_r <= 1'b0;
+      loss_held_r <= 1'b0;
+    end else begin
+      arm_held_r  <= arm_valid && !take_arm;
+      loss_held_r <= loss_valid && !loss_push;
+      if (!arm_held_r) begin
+        arm_first_r <= !intake_valid_r;
+      end else if (take_ctrl) begin
+        arm_first_r <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!arm_held_r) begin
+      arm_held_qp_r <= i_arm_qp;
+    end
+    if (!loss_held_r) begin
+      loss_held_data_r <= i_loss;
+    end
+  end
 
   // ACK intake. The bitmap search takes two cycles, so it runs here while
   // the previous operation is still going, and the ACK starts its context
@@ -245,7 +307,7 @@ module tsh_retx
       ctrl_low_r      <= low;
     end else if (take_arm) begin
       op_r    <= DO_ARM;
-      op_qp_r <= i_arm_qp;
+      op_qp_r <= arm_qp;
     end else if (take_walk_next) begin
       op_r    <= DO_VISIT;
       op_qp_r <= walk_cur;
@@ -430,9 +492,9 @@ module tsh_retx
   // SACK ranges and local losses use the queue only while no operation runs.
   always_comb begin
     loss_range         = '0;
-    loss_range.qp      = i_loss.qp;
-    loss_range.psn_lo  = i_loss.psn;
-    loss_range.psn_hi  = i_loss.psn + PSN_W'(i_loss.npkts) - PSN_W'(1);
+    loss_range.qp      = loss.qp;
+    loss_range.psn_lo  = loss.psn;
+    loss_range.psn_hi  = loss.psn + PSN_W'(loss.npkts) - PSN_W'(1);
   end
 
   // Migration resend, held until o_migrate_done
@@ -481,8 +543,7 @@ module tsh_retx
   assign o_range        = urgent_out_valid_r ? urgent_out_r : fifo_pop_data;
   assign fifo_pop_ready = i_range_ready && !urgent_out_valid_r;
   assign sack_ready     = idle_free && range_room;
-  assign loss_push      = idle_free && range_room && !sack_valid && i_loss_valid;
-  assign o_loss_ready   = loss_push;
+  assign loss_push      = idle_free && range_room && !sack_valid && loss_valid;
 
   always_comb begin
     range_push      = 1'b0;
@@ -574,10 +635,16 @@ module tsh_retx
   );
 
   // Counters
-  always_comb begin
-    o_cnt = '0;
-    o_cnt[CNT_RTO_EXPIRY] = wr_fire && expiry_r;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cnt_r <= '0;
+    end else begin
+      cnt_r <= '0;
+      cnt_r[CNT_RTO_EXPIRY] <= wr_fire && expiry_r;
+    end
   end
+
+  assign o_cnt = cnt_r;
 
   // Assertions
 

@@ -742,7 +742,9 @@ module tb_tsh_retx;
             $sformatf("paused expiry counted: retry %0d, %0d expiries", c.retx.retry_count, expiries - expiries_before));
       check(c.retx.on_wheel && d1 == d0, $sformatf("deadline moved from %0d to %0d us under pause", d0, d1));
       check(paths.size() == 0 && errs.size() == 0, "path event while paused");
-      @(negedge clk);
+      // XON is set at the start of a microsecond, so the check below does not
+      // depend on where in the microsecond the test happens to be.
+      do @(negedge clk); while (now[2:0] != 3'd0);
       xoff = 8'b1101_1111;
       t_xon = now_us();
       expect_range("expiry after the pause", 10'd19, 1'b0, 1'b0, 24'd800, 24'd809, 2 * US_CYCLES, t_exp);
