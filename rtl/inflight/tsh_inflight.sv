@@ -136,6 +136,32 @@ module tsh_inflight
   logic urgent_piece_valid_r;
   retx_piece_t urgent_piece_r;
 
+  // Request holds
+  logic table_ready;
+  logic append_held_r;
+  append_req_t append_held_data_r;
+  logic append_valid;
+  append_req_t append;
+  logic free_held_r;
+  free_req_t free_held_data_r;
+  logic free_valid;
+  free_req_t free;
+  logic flush_held_r;
+  err_req_t flush_held_data_r;
+  logic flush_valid;
+  err_req_t flush;
+  logic range_in;
+  logic urgent_offered_r;
+  logic urgent_held_r;
+  loss_range_t urgent_held_data_r;
+  logic urgent_valid;
+  loss_range_t urgent_range;
+  logic ordinary_held_r;
+  loss_range_t ordinary_held_data_r;
+  logic ordinary_valid;
+  loss_range_t ordinary_range;
+  loss_range_t range;
+
   // Request selection
   logic start_flush;
   logic start_requeue;
@@ -151,16 +177,85 @@ module tsh_inflight
   logic fresh_turn_r;
   logic unstarted;
 
+  // Every input has a one-entry hold, and a port is ready whenever its hold
+  // is empty, so the readies come from flops. A request that can be started
+  // at once goes straight to the select. Nothing is taken before the table
+  // sweep after reset is done.
+  assign table_ready = (state_r != S_SWEEP);
+
+  assign o_append_ready = table_ready && !append_held_r;
+  assign append_valid = append_held_r || (i_append_valid && o_append_ready);
+  assign append = append_held_r ? append_held_data_r : i_append;
+
+  assign o_free_ready = table_ready && !free_held_r;
+  assign free_valid = free_held_r || (i_free_valid && o_free_ready);
+  assign free = free_held_r ? free_held_data_r : i_free;
+
+  assign o_flush_ready = table_ready && !flush_held_r;
+  assign flush_valid = flush_held_r || (i_flush_valid && o_flush_ready);
+  assign flush = flush_held_r ? flush_held_data_r : i_flush;
+
+  // Urgent and ordinary ranges are held apart, so an urgent range still
+  // passes an ordinary one that waits. The ready cannot look at the kind of
+  // the range offered, so a held ordinary range would also keep out an
+  // urgent one. We therefore note an urgent range that waits at the port and
+  // open the ready for it in the next cycle. The retransmit manager holds an
+  // offered urgent range until it is taken (a_urgent_offer_held).
+  assign o_range_ready = table_ready && !urgent_held_r && (!ordinary_held_r || urgent_offered_r);
+  assign range_in = i_range_valid && o_range_ready;
+  assign urgent_valid = urgent_held_r || (range_in && i_range.urgent);
+  assign urgent_range = urgent_held_r ? urgent_held_data_r : i_range;
+  assign ordinary_valid = ordinary_held_r || (range_in && !i_range.urgent);
+  assign ordinary_range = ordinary_held_r ? ordinary_held_data_r : i_range;
+  assign range = start_urgent ? urgent_range : ordinary_range;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      append_held_r <= 1'b0;
+      free_held_r <= 1'b0;
+      flush_held_r <= 1'b0;
+      urgent_held_r <= 1'b0;
+      ordinary_held_r <= 1'b0;
+      urgent_offered_r <= 1'b0;
+    end else begin
+      append_held_r <= append_valid && !start_append;
+      free_held_r <= free_valid && !start_free;
+      flush_held_r <= flush_valid && !start_flush;
+      urgent_held_r <= urgent_valid && !start_urgent;
+      ordinary_held_r <= ordinary_valid && !start_range;
+      urgent_offered_r <= i_range_valid && i_range.urgent && !o_range_ready;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!append_held_r) begin
+      append_held_data_r <= i_append;
+    end
+    if (!free_held_r) begin
+      free_held_data_r <= i_free;
+    end
+    if (!flush_held_r) begin
+      flush_held_data_r <= i_flush;
+    end
+    if (!urgent_held_r) begin
+      urgent_held_data_r <= i_range;
+    end
+    if (!ordinary_held_r) begin
+      ordinary_held_data_r <= i_range;
+    end
+  end
+
   assign can_pop_ops = cmpl_push_ready && requeue_push_ready;
 
   // New requests alternate with re-queued steps, so a long flush does not
   // hold off appends and frees of other QPs.
-  assign fresh_pending = (i_append_valid && (free_count_r != '0) && requeue_push_ready)
-                      || (i_free_valid && can_pop_ops)
-                      || (i_range_valid && piece_push_ready);
+  assign fresh_pending = (append_valid && (free_count_r != '0) && requeue_push_ready)
+                      || (free_valid && can_pop_ops)
+                      || ((urgent_valid || ordinary_valid) && piece_push_ready);
 
   // An urgent range goes first, and ordinary ranges wait for a parked rest.
-  assign urgent_waiting = i_range_valid && i_range.urgent;
+  // An urgent range that waits at the port already stops an ordinary walk.
+  assign urgent_waiting = urgent_held_r || (i_range_valid && i_range.urgent);
 
   always_comb begin
     start_flush = 1'b0;
@@ -171,27 +266,24 @@ module tsh_inflight
     start_resume = 1'b0;
     start_range = 1'b0;
     if (state_r == S_IDLE) begin
-      if (i_flush_valid && can_pop_ops) begin
+      if (flush_valid && can_pop_ops) begin
         start_flush = 1'b1;
-      end else if (urgent_waiting && !urgent_piece_valid_r) begin
+      end else if (urgent_valid && !urgent_piece_valid_r) begin
         start_urgent = 1'b1;
       end else if (requeue_valid && cmpl_push_ready && !(fresh_turn_r && fresh_pending)) begin
         start_requeue = 1'b1;
-      end else if (i_append_valid && (free_count_r != '0) && requeue_push_ready) begin
+      end else if (append_valid && (free_count_r != '0) && requeue_push_ready) begin
         start_append = 1'b1;
-      end else if (i_free_valid && can_pop_ops) begin
+      end else if (free_valid && can_pop_ops) begin
         start_free = 1'b1;
       end else if (resume_valid_r && piece_push_ready) begin
         start_resume = 1'b1;
-      end else if (i_range_valid && !i_range.urgent && !resume_valid_r && piece_push_ready) begin
+      end else if (ordinary_valid && !resume_valid_r && piece_push_ready) begin
         start_range = 1'b1;
       end
     end
   end
 
-  assign o_append_ready = start_append;
-  assign o_free_ready = start_free;
-  assign o_range_ready = start_range || start_urgent;
   assign requeue_pop = start_requeue;
 
   // Table, free stack and request registers
@@ -207,10 +299,10 @@ module tsh_inflight
     .i_start_range  (start_range),
     .i_start_urgent (start_urgent),
     .i_start_resume (start_resume),
-    .i_flush        (i_flush),
-    .i_free         (i_free),
-    .i_append       (i_append),
-    .i_range        (i_range),
+    .i_flush        (flush),
+    .i_free         (free),
+    .i_append       (append),
+    .i_range        (range),
     .i_requeue      (requeue_head),
     .i_resume_qp    (resume_qp_r),
     .i_resume_psn   (resume_psn_r),
@@ -268,7 +360,7 @@ module tsh_inflight
         if (start_flush || start_requeue || start_append || start_free || start_resume) begin
           state_nxt = S_REQ;
         end else if (start_range || start_urgent) begin
-          state_nxt = i_range.probe ? S_IDLE : S_REQ;
+          state_nxt = range.probe ? S_IDLE : S_REQ;
         end
       end
       S_REQ: begin
@@ -439,14 +531,14 @@ module tsh_inflight
     piece_push = 1'b0;
     urgent_push = 1'b0;
     piece_push_data = '0;
-    if ((start_range || start_urgent) && i_range.probe) begin
-      piece_push = !i_range.urgent;
-      urgent_push = i_range.urgent;
-      piece_push_data.qp = i_range.qp;
+    if ((start_range || start_urgent) && range.probe) begin
+      piece_push = !range.urgent;
+      urgent_push = range.urgent;
+      piece_push_data.qp = range.qp;
       piece_push_data.probe = 1'b1;
-      piece_push_data.urgent = i_range.urgent;
-      piece_push_data.path_idx = i_range.path_idx;
-      piece_push_data.psn = i_range.psn_lo;
+      piece_push_data.urgent = range.urgent;
+      piece_push_data.path_idx = range.path_idx;
+      piece_push_data.psn = range.psn_lo;
       piece_push_data.npkts = 16'd1;
     end else if (state_r == S_RNG_EMIT && !walk_skip_r && psn_lt(piece_start_r, piece_end_r)) begin
       piece_push = !urgent_r && piece_push_ready;
@@ -518,9 +610,6 @@ module tsh_inflight
     .o_count(piece_count)
   );
 
-  // A flush is taken at once and continues through the re-queue
-  assign o_flush_ready = start_flush;
-
   assign o_cnt = '0;
 
   // Lock age
@@ -563,8 +652,11 @@ module tsh_inflight
   a_resume_one : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     walk_yield |-> !resume_valid_r);
 
-  a_ready_idle : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_append_ready || o_free_ready || o_range_ready) |-> (state_r == S_IDLE));
+  a_urgent_offer_held : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    urgent_offered_r |-> (i_range_valid && i_range.urgent));
+
+  a_range_room : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (range_in && !i_range.urgent) |-> !ordinary_held_r);
 
   a_req_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_ctx_req_valid && !i_ctx_req_ready) |=> (o_ctx_req_valid && $stable(o_ctx_req)));

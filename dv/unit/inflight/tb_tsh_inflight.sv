@@ -353,7 +353,9 @@ module tb_tsh_inflight;
       @(posedge i_clk);
       if (append_q.size() == 0 && free_q.size() == 0 && range_q.size() == 0 && !append_valid
           && !free_valid && !range_valid && !cmpl_valid && !piece_valid
-          && u_dut.state_r == tsh_inflight_pkg::S_IDLE && !u_dut.requeue_valid) begin
+          && u_dut.state_r == tsh_inflight_pkg::S_IDLE && !u_dut.requeue_valid
+          && !u_dut.append_held_r && !u_dut.free_held_r && !u_dut.flush_held_r
+          && !u_dut.urgent_held_r && !u_dut.ordinary_held_r) begin
         idle++;
       end else begin
         idle = 0;
