@@ -25,6 +25,7 @@ package tsh_tests_scale_pkg;
         "case_slverr_16qp",
         "case_evict_expiry",
         "case_evict_sets",
+        "case_evict_sweep",
         "ref_scale_1024",
         "ref_loss_long": begin
         end
@@ -42,6 +43,7 @@ package tsh_tests_scale_pkg;
         "case_slverr_16qp": test_slverr_16qp();
         "case_evict_expiry": test_evict_expiry();
         "case_evict_sets": test_evict_sets();
+        "case_evict_sweep": test_evict_sweep();
         "ref_scale_1024": test_scale_1024();
         "ref_loss_long": test_loss_long();
         default: begin
@@ -467,6 +469,153 @@ package tsh_tests_scale_pkg;
                               planned));
       tb_env::check(expiries > 0, "no timer expiry");
       tb_env::check(errors == 0, $sformatf("%0d QPs moved to ERROR", errors));
+    endtask
+
+    // In each step a group of QPs loses the first copy of a one-packet write, so their RTO
+    // visits come together a known time after the sends, and a burst of short writes over
+    // a pool of other QPs thrashes the context cache around that time. The burst start
+    // moves against the visits by a fixed step over a span much wider than a wheel bucket,
+    // so the thrash pushes a group's lines out as they are visited in some of the steps
+    // whatever the exact timing of the visit. Both engines run the sweep at once, each
+    // with QPs of its own.
+    static task test_evict_sweep();
+      localparam int STEPS = 32;
+      localparam int GROUP = 12;
+      localparam int POOL = 64;
+      localparam int RTO_US = 10;
+      localparam int MAX_BYTES = 1024;
+      localparam int POOL_BYTES = 512;
+      localparam real FIRST_OFFSET_US = -4.0;
+      localparam real OFFSET_STEP_US = 0.15;
+      localparam int PER_ENGINE = STEPS * GROUP + POOL;
+      int timer_qps[2][STEPS][GROUP];
+      int pool_qps[2][$];
+      realtime sent[2][STEPS][GROUP];
+      int unsent[2];
+      int late[2];
+      real worst_us[2];
+      int expiries[2];
+      int migrations[2];
+      int errors[2];
+
+      tsh_ref_tests::setup_pair(12, 12);
+      for (int i = 0; i < 2 * PER_ENGINE; i++) begin
+        int qp = (i * 37 + 11) % 1024;
+        int engine = i / PER_ENGINE;
+        int index = i % PER_ENGINE;
+        connect_pair(qp, int'(tsh_ref_tests::rng.range(0, 2)), i % 2 == 1, 2, 1'b0, RTO_US, 3);
+        if (index < STEPS * GROUP) begin
+          timer_qps[engine][index / GROUP][index % GROUP] = qp;
+        end else begin
+          pool_qps[engine].push_back(qp);
+        end
+      end
+
+      for (int engine = 0; engine < 2; engine++) begin
+        automatic int e = engine;
+        fork
+          for (int step = 0; step < STEPS; step++) begin
+            real offset_us = FIRST_OFFSET_US + OFFSET_STEP_US * real'(step);
+            realtime last_sent = 0;
+            realtime thrash_start;
+
+            // Timer group, every packet lost once
+            for (int i = 0; i < GROUP; i++) begin
+              tb_wqe wqes[$];
+              int qp = timer_qps[e][step][i];
+              tsh_ref_tests::faults.drop(e, qp, tsh_ref_tests::cfgs[e][qp].sq_psn, 1);
+              wqes.push_back(tsh_ref_tests::make_wr(e, int'(tsh_ref_tests::rng.range(1, MAX_BYTES)), 1'b0, 0,
+                                                    1'b1));
+              post_ok(e, qp, wqes);
+            end
+            for (int i = 0; i < GROUP; i++) begin
+              int qp = timer_qps[e][step][i];
+              real limit = tsh_ref_tests::sys.now_ns() + 20_000.0;
+              sent[e][step][i] = -1;
+              while (sent[e][step][i] < 0 && tsh_ref_tests::sys.now_ns() < limit) begin
+                sent[e][step][i] = tsh_ref_tests::first_on_path(e, TB_DIR_TX, qp, -1, 0,
+                                                                int'(tsh_ref_tests::cfgs[e][qp].sq_psn));
+                if (sent[e][step][i] < 0) begin
+                  tsh_ref_tests::sys.wait_cycles(24);
+                end
+              end
+              tb_env::check(sent[e][step][i] >= 0, $sformatf("engine %s QP %0d sent nothing within 20 us",
+                                                             tb_env::engine_name(e), qp));
+              if (sent[e][step][i] > last_sent) begin
+                last_sent = sent[e][step][i];
+              end
+            end
+
+            // Thrash burst at the swept offset from the last send's deadline less RTO_LEAD
+            thrash_start = last_sent + (real'(RTO_US) - tsh_ref_tests::RTO_LEAD_US + offset_us) * 1.0e6;
+            if (thrash_start > $realtime) begin
+              tsh_ref_tests::wait_us((thrash_start - $realtime) / 1.0e6);
+            end
+            $display("evict_sweep: engine %s step %0d, last timer packet at %0.3f us, burst from %0.3f us (offset %0.2f us)",
+                     tb_env::engine_name(e), step, last_sent / 1.0e6, $realtime / 1.0e6, offset_us);
+            pool_qps[e].shuffle();
+            for (int i = 0; i < POOL; i++) begin
+              tb_wqe wqes[$];
+              wqes.push_back(tsh_ref_tests::make_wr(e, int'(tsh_ref_tests::rng.range(0, POOL_BYTES)), 1'b0, 0,
+                                                    1'b1));
+              post_ok(e, pool_qps[e][i], wqes);
+            end
+
+            // The pool's own visits come RTO_LEAD before their deadlines and must be over
+            // before the next group is sent, or they stir the cache in its quiet spell.
+            tsh_ref_tests::wait_us(real'(RTO_US) + 2.0);
+          end
+        join_none
+      end
+      wait fork;
+
+      tsh_ref_tests::finish(1000.0);
+
+      // Resend of every lost packet against its deadline, the send plus RTO, since nothing
+      // was outstanding before it
+      for (int engine = 0; engine < 2; engine++) begin
+        worst_us[engine] = -1.0e9;
+        for (int step = 0; step < STEPS; step++) begin
+          for (int i = 0; i < GROUP; i++) begin
+            int qp = timer_qps[engine][step][i];
+            realtime deadline = sent[engine][step][i] + real'(RTO_US) * 1.0e6;
+            realtime resent = tsh_ref_tests::first_on_path(engine, TB_DIR_TX, qp, -1, sent[engine][step][i] + 1.0,
+                                                           int'(tsh_ref_tests::cfgs[engine][qp].sq_psn));
+            if (resent < 0) begin
+              unsent[engine]++;
+              continue;
+            end
+            if ((resent - deadline) / 1.0e6 > worst_us[engine]) begin
+              worst_us[engine] = (resent - deadline) / 1.0e6;
+            end
+            if (resent > deadline) begin
+              late[engine]++;
+              $display("evict_sweep: engine %s QP %0d sent at %0.3f us, resent at %0.3f us, %0.3f us past its deadline",
+                       tb_env::engine_name(engine), qp, sent[engine][step][i] / 1.0e6, resent / 1.0e6,
+                       (resent - deadline) / 1.0e6);
+            end
+          end
+        end
+        counter(engine, CNT_RTO_EXPIRY, expiries[engine]);
+        counter(engine, CNT_MIGRATION, migrations[engine]);
+        counter(engine, CNT_QP_ERROR, errors[engine]);
+        $display("evict_sweep: engine %s %0d timer expiries, %0d migrations, latest resend %0.3f us from its deadline",
+                 tb_env::engine_name(engine), expiries[engine], migrations[engine], worst_us[engine]);
+        tb_env::check(unsent[engine] == 0, $sformatf("engine %s: %0d of %0d lost packets never resent",
+                                                     tb_env::engine_name(engine), unsent[engine], STEPS * GROUP));
+        tb_env::check(late[engine] == 0, $sformatf("engine %s: %0d lost packets resent after their deadline",
+                                                   tb_env::engine_name(engine), late[engine]));
+        tb_env::check(expiries[engine] >= STEPS * GROUP,
+                      $sformatf("engine %s: %0d timer expiries for %0d lost packets", tb_env::engine_name(engine),
+                                expiries[engine], STEPS * GROUP));
+        tb_env::check(migrations[engine] == 0, $sformatf("engine %s: %0d path migrations",
+                                                         tb_env::engine_name(engine), migrations[engine]));
+        tb_env::check(errors[engine] == 0, $sformatf("engine %s: %0d QPs moved to ERROR",
+                                                     tb_env::engine_name(engine), errors[engine]));
+      end
+      tb_env::check(tsh_ref_tests::faults.dropped == 2 * STEPS * GROUP,
+                    $sformatf("%0d of %0d packets lost on purpose", tsh_ref_tests::faults.dropped,
+                              2 * STEPS * GROUP));
     endtask
 
     // Every QP is open at once on two paths and posts a few small writes and
