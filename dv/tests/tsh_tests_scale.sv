@@ -471,26 +471,29 @@ package tsh_tests_scale_pkg;
       tb_env::check(errors == 0, $sformatf("%0d QPs moved to ERROR", errors));
     endtask
 
-    // In each step a group of QPs loses the first copy of a one-packet write, so their RTO
-    // visits come together a known time after the sends, and a burst of short writes over
-    // a pool of other QPs thrashes the context cache around that time. The burst start
-    // moves against the visits by a fixed step over a span much wider than a wheel bucket,
-    // so the thrash pushes a group's lines out as they are visited in some of the steps
-    // whatever the exact timing of the visit. Both engines run the sweep at once, each
-    // with QPs of its own.
+    // In each step two groups of QPs lose the first copy of a one-packet write, so the
+    // RTO visits of each group come together a known time after its sends, and a burst of
+    // short writes over a pool of other QPs thrashes the context cache around that time.
+    // The burst start moves against the visits by a fixed step over a span much wider than
+    // a wheel bucket, so the thrash pushes a group's lines out as they are visited in some
+    // of the steps whatever the exact timing of the visit. Both engines run the sweep at
+    // once, each with QPs of its own.
     static task test_evict_sweep();
       localparam int STEPS = 32;
       localparam int GROUP = 12;
+      localparam int TIMERS = 2 * GROUP;
       localparam int POOL = 64;
       localparam int RTO_US = 10;
       localparam int MAX_BYTES = 1024;
       localparam int POOL_BYTES = 512;
+      localparam real GROUP_GAP_US = 0.75;
       localparam real FIRST_OFFSET_US = -4.0;
       localparam real OFFSET_STEP_US = 0.15;
-      localparam int PER_ENGINE = STEPS * GROUP + POOL;
-      int timer_qps[2][STEPS][GROUP];
+      localparam int PER_ENGINE = TIMERS + POOL;
+      int timer_qps[2][TIMERS];
       int pool_qps[2][$];
-      realtime sent[2][STEPS][GROUP];
+      bit [23:0] lost_psn[2][STEPS][TIMERS];
+      realtime sent[2][STEPS][TIMERS];
       int unsent[2];
       int late[2];
       real worst_us[2];
@@ -504,8 +507,8 @@ package tsh_tests_scale_pkg;
         int engine = i / PER_ENGINE;
         int index = i % PER_ENGINE;
         connect_pair(qp, int'(tsh_ref_tests::rng.range(0, 2)), i % 2 == 1, 2, 1'b0, RTO_US, 3);
-        if (index < STEPS * GROUP) begin
-          timer_qps[engine][index / GROUP][index % GROUP] = qp;
+        if (index < TIMERS) begin
+          timer_qps[engine][index] = qp;
         end else begin
           pool_qps[engine].push_back(qp);
         end
@@ -519,22 +522,26 @@ package tsh_tests_scale_pkg;
             realtime last_sent = 0;
             realtime thrash_start;
 
-            // Timer group, every packet lost once
-            for (int i = 0; i < GROUP; i++) begin
+            // Two timer groups, every packet lost once. The timer QPs of one step have
+            // recovered before the next, so each step reuses them.
+            for (int i = 0; i < TIMERS; i++) begin
               tb_wqe wqes[$];
-              int qp = timer_qps[e][step][i];
-              tsh_ref_tests::faults.drop(e, qp, tsh_ref_tests::cfgs[e][qp].sq_psn, 1);
+              int qp = timer_qps[e][i];
+              if (i == GROUP) begin
+                tsh_ref_tests::wait_us(GROUP_GAP_US);
+              end
+              lost_psn[e][step][i] = model().find_qp(e, qp).next_psn;
+              tsh_ref_tests::faults.drop(e, qp, lost_psn[e][step][i], 1);
               wqes.push_back(tsh_ref_tests::make_wr(e, int'(tsh_ref_tests::rng.range(1, MAX_BYTES)), 1'b0, 0,
                                                     1'b1));
               post_ok(e, qp, wqes);
             end
-            for (int i = 0; i < GROUP; i++) begin
-              int qp = timer_qps[e][step][i];
+            for (int i = 0; i < TIMERS; i++) begin
+              int qp = timer_qps[e][i];
               real limit = tsh_ref_tests::sys.now_ns() + 20_000.0;
               sent[e][step][i] = -1;
               while (sent[e][step][i] < 0 && tsh_ref_tests::sys.now_ns() < limit) begin
-                sent[e][step][i] = tsh_ref_tests::first_on_path(e, TB_DIR_TX, qp, -1, 0,
-                                                                int'(tsh_ref_tests::cfgs[e][qp].sq_psn));
+                sent[e][step][i] = tsh_ref_tests::first_on_path(e, TB_DIR_TX, qp, -1, 0, int'(lost_psn[e][step][i]));
                 if (sent[e][step][i] < 0) begin
                   tsh_ref_tests::sys.wait_cycles(24);
                 end
@@ -562,7 +569,7 @@ package tsh_tests_scale_pkg;
             end
 
             // The pool's own visits come RTO_LEAD before their deadlines and must be over
-            // before the next group is sent, or they stir the cache in its quiet spell.
+            // before the next groups are sent, or they stir the cache in its quiet spell.
             tsh_ref_tests::wait_us(real'(RTO_US) + 2.0);
           end
         join_none
@@ -576,11 +583,11 @@ package tsh_tests_scale_pkg;
       for (int engine = 0; engine < 2; engine++) begin
         worst_us[engine] = -1.0e9;
         for (int step = 0; step < STEPS; step++) begin
-          for (int i = 0; i < GROUP; i++) begin
-            int qp = timer_qps[engine][step][i];
+          for (int i = 0; i < TIMERS; i++) begin
+            int qp = timer_qps[engine][i];
             realtime deadline = sent[engine][step][i] + real'(RTO_US) * 1.0e6;
             realtime resent = tsh_ref_tests::first_on_path(engine, TB_DIR_TX, qp, -1, sent[engine][step][i] + 1.0,
-                                                           int'(tsh_ref_tests::cfgs[engine][qp].sq_psn));
+                                                           int'(lost_psn[engine][step][i]));
             if (resent < 0) begin
               unsent[engine]++;
               continue;
@@ -602,20 +609,20 @@ package tsh_tests_scale_pkg;
         $display("evict_sweep: engine %s %0d timer expiries, %0d migrations, latest resend %0.3f us from its deadline",
                  tb_env::engine_name(engine), expiries[engine], migrations[engine], worst_us[engine]);
         tb_env::check(unsent[engine] == 0, $sformatf("engine %s: %0d of %0d lost packets never resent",
-                                                     tb_env::engine_name(engine), unsent[engine], STEPS * GROUP));
+                                                     tb_env::engine_name(engine), unsent[engine], STEPS * TIMERS));
         tb_env::check(late[engine] == 0, $sformatf("engine %s: %0d lost packets resent after their deadline",
                                                    tb_env::engine_name(engine), late[engine]));
-        tb_env::check(expiries[engine] >= STEPS * GROUP,
+        tb_env::check(expiries[engine] >= STEPS * TIMERS,
                       $sformatf("engine %s: %0d timer expiries for %0d lost packets", tb_env::engine_name(engine),
-                                expiries[engine], STEPS * GROUP));
+                                expiries[engine], STEPS * TIMERS));
         tb_env::check(migrations[engine] == 0, $sformatf("engine %s: %0d path migrations",
                                                          tb_env::engine_name(engine), migrations[engine]));
         tb_env::check(errors[engine] == 0, $sformatf("engine %s: %0d QPs moved to ERROR",
                                                      tb_env::engine_name(engine), errors[engine]));
       end
-      tb_env::check(tsh_ref_tests::faults.dropped == 2 * STEPS * GROUP,
+      tb_env::check(tsh_ref_tests::faults.dropped == 2 * STEPS * TIMERS,
                     $sformatf("%0d of %0d packets lost on purpose", tsh_ref_tests::faults.dropped,
-                              2 * STEPS * GROUP));
+                              2 * STEPS * TIMERS));
     endtask
 
     // Every QP is open at once on two paths and posts a few small writes and
