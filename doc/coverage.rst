@@ -185,10 +185,10 @@ binds to.
    * - RTO expiry while its QP's context line is being evicted or waits in the eviction
        buffer
      - ``c_expiry_meets_eviction``
-     - not reached in the last run, listed as known unreached (see Results)
+     - ``case_evict_sweep``
    * - ACK whose context access finds its QP in the eviction buffer
      - ``c_ack_meets_eviction_buffer``
-     - ``case_evict_expiry``, ``case_evict_sets``
+     - ``case_evict_sets``, ``case_evict_sweep``
    * - RTO expiry that finds the 8-entry range queue full and waits for room
      - ``c_expiry_range_full``
      - ``ref_resend_bucket``
@@ -215,6 +215,23 @@ expiry, and the ACK point the ACK operations whose request finds the QP in the b
 The evictions of interest come from other QPs' misses, so the test keeps more QPs busy
 than the cache has lines.
 
+An expiry meets its own eviction only when its QP's line reaches the end of the cache
+within a few cycles of the visit. Loss traffic over many QPs gets there only by chance,
+and the retransmit manager's faster visits were enough to lose the point in
+``case_evict_expiry`` and ``case_evict_sets``. ``case_evict_sweep`` therefore sets the
+meeting up and moves it over a wide range of timings. In each of its 32 steps, two
+groups of 12 QPs, sent 0.75 us apart, lose the first copy of a one-packet write (RTO
+10 us). The visits of each group then come together about 3 to 4.5 us before its
+deadline, while the cache is otherwise quiet and the groups' lines are the newest in it.
+A burst of short writes over 64 other QPs then pushes lines out. The burst starts at an
+offset from the last send's deadline less RTO_LEAD which moves from -4.0 us to +0.65 us
+in steps of 0.15 us, so the burst reaches a group's lines as they are visited in several
+steps. If the visits or the evictions shift by up to about a microsecond, the meeting
+moves to other steps instead of being lost. Both engines run the sweep at once, each with
+QPs of its own. The test checks that every lost packet is resent by its deadline (the
+send plus RTO), and the reference model checks memory and completions as in the ``ref_``
+tests.
+
 Receive backpressure was a cover point and was removed. ``o_rx_tready`` is low only in
 reset and rises at the first clock edge after it, which is the earliest edge at which
 an AXI4-Stream master may raise ``tvalid``. The specification states that receive never
@@ -232,12 +249,12 @@ Results
 The figures below are from one run of ``make test coverage`` with ``NPROC=8`` on a clean
 checkout of the RTL as it ships, on an 8-core machine with other work running beside
 it. 25 of the 26 cover points of the test plan were reached. The one left,
-``c_expiry_meets_eviction``, is listed as known unreached in
-``dv/coverage/exclusions.txt`` with its reason, so the run passes with that point
-reported: the retransmit manager's faster visits no longer line an expiry up with its
-own line's eviction in ``case_evict_expiry`` and ``case_evict_sets``, and their stimulus
-has not been retuned. The other context cache point, ``c_ack_meets_eviction_buffer``,
-was reached. The three exclusions removed 97 lines and 50 branches.
+``c_expiry_meets_eviction``, was then listed as known unreached, because the retransmit
+manager's faster visits no longer lined an expiry up with its own line's eviction in
+``case_evict_expiry`` and ``case_evict_sets``. ``case_evict_sweep`` was added after
+that run and reaches it (see below). The other context cache point,
+``c_ack_meets_eviction_buffer``, was reached. The three exclusions removed 97 lines and
+50 branches.
 
 .. list-table::
    :header-rows: 1
@@ -296,6 +313,50 @@ was reached. The three exclusions removed 97 lines and 50 branches.
 
 The low line figure of ``sched`` comes mostly from ``tsh_sched_recip``, a case table of
 constants of which the tests use a few entries.
+
+The whole set has not been run again since ``case_evict_sweep`` was added. We ran the
+three eviction cases alone through the coverage script, ``case_evict_expiry`` and
+``case_evict_sets`` at seed 1 and ``case_evict_sweep`` at seeds 1 to 3, on the RTL of
+that run and with the expiry point no longer listed as unreached. Every run passed. The
+table gives the cycles in which each eviction point fired, summed over both engines, and
+the run time in Verilator with coverage, two runs at a time on a shared machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Seed
+     - ``c_expiry_meets_eviction``
+     - ``c_ack_meets_eviction_buffer``
+     - Run time
+   * - ``case_evict_expiry``
+     - 1
+     - 0
+     - 0
+     - 79 s
+   * - ``case_evict_sets``
+     - 1
+     - 0
+     - 1
+     - 61 s
+   * - ``case_evict_sweep``
+     - 1
+     - 5
+     - 1
+     - 96 s
+   * - ``case_evict_sweep``
+     - 2
+     - 3
+     - 0
+     - 92 s
+   * - ``case_evict_sweep``
+     - 3
+     - 9
+     - 0
+     - 104 s
+
+Each run of ``case_evict_sweep`` had 768 expiries on each engine and resent every lost
+packet at least 1.9 us before its deadline.
 
 Scheduler and rate control tests
 --------------------------------
