@@ -316,10 +316,13 @@ constants of which the tests use a few entries.
 
 The whole set has not been run again since ``case_evict_sweep`` was added. We ran the
 three eviction cases alone through the coverage script, ``case_evict_expiry`` and
-``case_evict_sets`` at seed 1 and ``case_evict_sweep`` at seeds 1 to 3, on the RTL of
-that run and with the expiry point no longer listed as unreached. Every run passed. The
-table gives the cycles in which each eviction point fired, summed over both engines, and
-the run time in Verilator with coverage, two runs at a time on a shared machine.
+``case_evict_sets`` at seed 1 and ``case_evict_sweep`` at seeds 1 to 3, with the expiry
+point no longer listed as unreached. The RTL now registers the fetch results of the
+scheduler and the readies of the WQE fetch and the transmit builder, which the run above
+did not have. Every run passed. The table gives the cycles in which each eviction point
+fired, summed over both engines, and the run time in Verilator with coverage, two runs at
+a time on a shared machine. The same runs on the RTL of the whole-set run gave the same
+counts for ``case_evict_sweep`` (5, 3 and 9).
 
 .. list-table::
    :header-rows: 1
@@ -333,27 +336,27 @@ the run time in Verilator with coverage, two runs at a time on a shared machine.
      - 1
      - 0
      - 0
-     - 79 s
+     - 86 s
    * - ``case_evict_sets``
      - 1
      - 0
-     - 1
-     - 61 s
+     - 4
+     - 57 s
    * - ``case_evict_sweep``
      - 1
      - 5
      - 1
-     - 96 s
+     - 83 s
    * - ``case_evict_sweep``
      - 2
      - 3
      - 0
-     - 92 s
+     - 78 s
    * - ``case_evict_sweep``
      - 3
      - 9
      - 0
-     - 104 s
+     - 74 s
 
 Each run of ``case_evict_sweep`` had 768 expiries on each engine and resent every lost
 packet at least 1.9 us before its deadline.
