@@ -57,6 +57,11 @@ export IO_PLACER_V = M5 M7
 # the hook gives that branch to the unit's clock once its own tree is built.
 export POST_CTS_TCL = $(SYN_DIR)clock_branch.tcl
 
+# The registers of a unit must see the clock within the setup uncertainty of
+# the stated latency, so the tree's own skew is held to 40 ps. The routed tree
+# comes out up to about 25 ps shallower than the estimate that sets the branch.
+export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -max_skew 40
+
 # Timing repair
 export HOLD_SLACK_MARGIN  = 10
 export SETUP_SLACK_MARGIN = 0
