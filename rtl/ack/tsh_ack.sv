@@ -92,6 +92,7 @@ module tsh_ack
   logic                           timer_expired;
 
   // Input skid buffers
+  logic                           running_r;
   logic                           report_in_ready;
   logic                           report_valid;
   ack_report_t                    report;
@@ -216,10 +217,20 @@ module tsh_ack
       .o_data (credit_qp)
   );
 
-  assign o_report_ready = i_rst_n && report_in_ready;
-  assign o_nak_ready = i_rst_n && nak_in_ready;
-  assign o_ackpsn_ready = i_rst_n && ackpsn_in_ready;
-  assign o_credit_ready = i_rst_n && credit_in_ready;
+  // The readies rise one cycle after reset ends, so that no input is taken in
+  // reset and none depends on i_rst_n within the cycle.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      running_r <= 1'b0;
+    end else begin
+      running_r <= 1'b1;
+    end
+  end
+
+  assign o_report_ready = running_r && report_in_ready;
+  assign o_nak_ready = running_r && nak_in_ready;
+  assign o_ackpsn_ready = running_r && ackpsn_in_ready;
+  assign o_credit_ready = running_r && credit_in_ready;
 
   // Operation select: completion NAKs, then reports, credits, ackPSN, timer
   assign space_ok = (state_r == ST_IDLE) && i_rst_n && frame_push_ready;

@@ -200,6 +200,7 @@ module tsh_cmpl
   logic                                           release_placed;
   logic                                           req_fire;
   logic                                           wr_fire;
+  logic                                           running_r;
 
   // Results of the locked read
   ctx_t                                           new_ctx;
@@ -211,6 +212,16 @@ module tsh_cmpl
   logic                                           res_fail;
   logic                                           err_cqe_due;
   status_e                                        err_status;
+
+  // The input readies rise one cycle after reset ends, so that no input is
+  // taken in reset and none depends on i_rst_n within the cycle.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      running_r <= 1'b0;
+    end else begin
+      running_r <= 1'b1;
+    end
+  end
 
   // Event queue
   tsh_fifo #(
@@ -228,7 +239,7 @@ module tsh_cmpl
       .o_count()
   );
 
-  assign o_event_ready = i_rst_n && ev_push_ready;
+  assign o_event_ready = running_r && ev_push_ready;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -383,8 +394,8 @@ module tsh_cmpl
       .o_data (send)
   );
 
-  assign o_flush_ready = i_rst_n && flush_in_ready;
-  assign o_send_cmpl_ready = i_rst_n && send_in_ready;
+  assign o_flush_ready = running_r && flush_in_ready;
+  assign o_send_cmpl_ready = running_r && send_in_ready;
 
   // Operation select
   assign space_ok = cqe_q_push_ready && ackpsn_push_ready;

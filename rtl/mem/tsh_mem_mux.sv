@@ -4,7 +4,9 @@
 // which client the W channel serves next and which client each B response
 // (returned in issue order) belongs to. Every channel passes a skid buffer,
 // so no ready or data path runs between the AXI port and a client, and write
-// responses reach their owner through a register.
+// responses reach their owner through a register. A client's address that
+// loses arbitration waits in its own holding register, so the client's ready
+// is a flop and an address granted at once loses no cycle.
 module tsh_mem_mux
   import tsh_pkg::*;
 #(
@@ -127,6 +129,19 @@ module tsh_mem_mux
   } ar_entry_t;
 
   // Read address
+  logic wqe_ar_held_r;
+  mem_a_t wqe_ar_held_data_r;
+  logic wqe_ar_request;
+  mem_a_t wqe_ar_data;
+  logic pay_ar_held_r;
+  mem_a_t pay_ar_held_data_r;
+  logic pay_ar_request;
+  mem_a_t pay_ar_data;
+  logic wqe_ar_ready_r;
+  logic pay_ar_ready_r;
+  logic wqe_ar_held_nxt;
+  logic pay_ar_held_nxt;
+  logic ar_last_pay_nxt;
   logic ar_skid_ready;
   logic ar_out_valid;
   ar_entry_t ar_in;
@@ -156,6 +171,16 @@ module tsh_mem_mux
   logic aw_fire;
   logic [1:0] aw_pending_r;
   logic aw_open;
+  logic [WRITERS-1:0] aw_in_valid;
+  mem_a_t [WRITERS-1:0] aw_in;
+  logic [WRITERS-1:0] aw_ready;
+  logic [WRITERS-1:0] aw_ready_r;
+  logic [WRITERS-1:0] aw_ready_nxt;
+  logic [WRITERS-1:0] aw_held_r;
+  logic [WRITERS-1:0] aw_held_nxt;
+  owner_e aw_last_nxt;
+  mem_a_t [WRITERS-1:0] aw_held_data_r;
+  mem_a_t [WRITERS-1:0] aw_data;
   logic [WRITERS-1:0] aw_request;
   logic [WRITERS-1:0] aw_grant;
   owner_e aw_last_r;
@@ -188,12 +213,46 @@ module tsh_mem_mux
   mem_w_t w_out;
   logic [7:0] w_beat_r;
 
+  // Read address holding registers. A reader is not ready while it holds an
+  // address, or while the other reader holds one that the round robin serves
+  // first, so that no reader is taken twice while the other waits.
+  assign o_wqe_ar_ready = i_rst_n && wqe_ar_ready_r;
+  assign o_pay_ar_ready = i_rst_n && pay_ar_ready_r;
+  assign wqe_ar_request = wqe_ar_held_r || (i_wqe_ar_valid && o_wqe_ar_ready);
+  assign pay_ar_request = pay_ar_held_r || (i_pay_ar_valid && o_pay_ar_ready);
+  assign wqe_ar_data = wqe_ar_held_r ? wqe_ar_held_data_r : i_wqe_ar;
+  assign pay_ar_data = pay_ar_held_r ? pay_ar_held_data_r : i_pay_ar;
+  assign wqe_ar_held_nxt = wqe_ar_request && !ar_grant_wqe;
+  assign pay_ar_held_nxt = pay_ar_request && !ar_grant_pay;
+  assign ar_last_pay_nxt = (ar_grant_wqe || ar_grant_pay) ? ar_grant_pay : ar_last_pay_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wqe_ar_held_r <= 1'b0;
+      pay_ar_held_r <= 1'b0;
+      wqe_ar_ready_r <= 1'b1;
+      pay_ar_ready_r <= 1'b1;
+    end else begin
+      wqe_ar_held_r <= wqe_ar_held_nxt;
+      pay_ar_held_r <= pay_ar_held_nxt;
+      wqe_ar_ready_r <= !wqe_ar_held_nxt && !(pay_ar_held_nxt && !ar_last_pay_nxt);
+      pay_ar_ready_r <= !pay_ar_held_nxt && !(wqe_ar_held_nxt && ar_last_pay_nxt);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!wqe_ar_held_r) begin
+      wqe_ar_held_data_r <= i_wqe_ar;
+    end
+    if (!pay_ar_held_r) begin
+      pay_ar_held_data_r <= i_pay_ar;
+    end
+  end
+
   // Read address: round robin between WQE and payload reads
   assign ar_open = ar_skid_ready;
-  assign ar_grant_wqe = i_rst_n && ar_open && i_wqe_ar_valid && (!i_pay_ar_valid || ar_last_pay_r);
-  assign ar_grant_pay = i_rst_n && ar_open && i_pay_ar_valid && !ar_grant_wqe;
-  assign o_wqe_ar_ready = ar_grant_wqe;
-  assign o_pay_ar_ready = ar_grant_pay;
+  assign ar_grant_wqe = i_rst_n && ar_open && wqe_ar_request && (!pay_ar_request || ar_last_pay_r);
+  assign ar_grant_pay = i_rst_n && ar_open && pay_ar_request && !ar_grant_wqe;
   assign ar_fire = o_mem_arvalid && i_mem_arready;
 
   always_ff @(posedge i_clk) begin
@@ -205,7 +264,7 @@ module tsh_mem_mux
   end
 
   assign ar_in.id = ar_grant_wqe ? ARID_WQE : ARID_PAYLOAD;
-  assign ar_in.a  = ar_grant_wqe ? i_wqe_ar : i_pay_ar;
+  assign ar_in.a  = ar_grant_wqe ? wqe_ar_data : pay_ar_data;
 
   tsh_skid #(
       .WIDTH($bits(ar_entry_t))
@@ -269,14 +328,57 @@ module tsh_mem_mux
     end
   end
 
+  // Write address holding registers. As for reads, a writer is not ready while
+  // a held address of a writer that the round robin serves first waits.
+  assign aw_in_valid = {i_msi_aw_valid, i_cqe_aw_valid, i_place_aw_valid};
+  assign aw_in = {i_msi_aw, i_cqe_aw, i_place_aw};
+  assign aw_ready = i_rst_n ? aw_ready_r : '0;
+  assign aw_request = aw_held_r | (aw_in_valid & aw_ready);
+  assign aw_held_nxt = aw_request & ~aw_grant;
+  assign aw_last_nxt = (|aw_grant) ? aw_pick : aw_last_r;
+
+  // Ready unless an earlier turn holds an address
+  always_comb begin
+    for (int c = 0; c < WRITERS; c++) begin
+      aw_ready_nxt[c] = !aw_held_nxt[c];
+      for (int o = 0; o < WRITERS; o++) begin
+        if (aw_held_nxt[o] && (((o - int'(aw_last_nxt) + 2) % WRITERS) < ((c - int'(aw_last_nxt) + 2) % WRITERS))) begin
+          aw_ready_nxt[c] = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < WRITERS; c++) begin
+      aw_data[c] = aw_held_r[c] ? aw_held_data_r[c] : aw_in[c];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      aw_held_r  <= '0;
+      aw_ready_r <= '1;
+    end else begin
+      aw_held_r  <= aw_held_nxt;
+      aw_ready_r <= aw_ready_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int c = 0; c < WRITERS; c++) begin
+      if (!aw_held_r[c]) begin
+        aw_held_data_r[c] <= aw_in[c];
+      end
+    end
+  end
+
   // Write address: round robin over placement, CQE, MSI. An address is taken
   // only when both owner FIFOs have room, because they are written then.
   assign aw_open = i_rst_n && aw_skid_ready && w_order_ready && b_order_ready;
-  assign aw_request = {i_msi_aw_valid, i_cqe_aw_valid, i_place_aw_valid};
 
   always_comb begin
     aw_pick = OWNER_PLACE;
-    aw_pick_data = i_place_aw;
     case (aw_last_r)
       OWNER_PLACE: begin
         if (aw_request[OWNER_CQE]) aw_pick = OWNER_CQE;
@@ -294,11 +396,7 @@ module tsh_mem_mux
         else aw_pick = OWNER_MSI;
       end
     endcase
-    case (aw_pick)
-      OWNER_CQE: aw_pick_data = i_cqe_aw;
-      OWNER_MSI: aw_pick_data = i_msi_aw;
-      default:   aw_pick_data = i_place_aw;
-    endcase
+    aw_pick_data = aw_data[aw_pick];
   end
 
   always_comb begin
@@ -308,9 +406,9 @@ module tsh_mem_mux
     end
   end
 
-  assign o_place_aw_ready = aw_grant[OWNER_PLACE];
-  assign o_cqe_aw_ready = aw_grant[OWNER_CQE];
-  assign o_msi_aw_ready = aw_grant[OWNER_MSI];
+  assign o_place_aw_ready = aw_ready[OWNER_PLACE];
+  assign o_cqe_aw_ready = aw_ready[OWNER_CQE];
+  assign o_msi_aw_ready = aw_ready[OWNER_MSI];
 
   // Addresses taken but not yet accepted by the port, at most the two of the skid buffer
   assign aw_fire = o_mem_awvalid && i_mem_awready;
@@ -482,6 +580,15 @@ module tsh_mem_mux
     (o_mem_wvalid && !i_mem_wready) |=> (o_mem_wvalid && $stable(
       {o_mem_wdata, o_mem_wstrb, o_mem_wlast}
   )));
+
+  a_ar_held_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (wqe_ar_held_r && !ar_grant_wqe) |=> (wqe_ar_held_r && $stable(wqe_ar_held_data_r)));
+
+  a_aw_held_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (aw_held_r[OWNER_PLACE] && !aw_grant[OWNER_PLACE]) |=> (aw_held_r[OWNER_PLACE]
+                                                           && $stable(aw_held_data_r[OWNER_PLACE])));
 
   a_w_beats :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -97,16 +97,27 @@ module tsh_resp
              && (report_count < REPORT_CNT_W'(REPORT_DEPTH))
              && (err_count < ERR_CNT_W'(ERR_DEPTH));
 
-  // Job intake: a flush goes ahead of descriptors
+  // Job intake: a flush goes ahead of descriptors. A flush is held at the port
+  // until it is done, so we look at the offer of the cycle before, which keeps
+  // the descriptor ready off i_flush_valid.
   logic     start_flush;
   logic     start_desc;
   logic     job_flush_r;
+  logic     flush_offered_r;
   rx_desc_t desc_r;
   err_req_t flush_r;
 
-  assign start_flush  = ready_r && (state_r == ST_IDLE) && room && i_flush_valid;
-  assign start_desc   = ready_r && (state_r == ST_IDLE) && room && !i_flush_valid && i_desc_valid;
-  assign o_desc_ready = ready_r && (state_r == ST_IDLE) && room && !i_flush_valid;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      flush_offered_r <= 1'b0;
+    end else begin
+      flush_offered_r <= i_flush_valid && !o_flush_ready;
+    end
+  end
+
+  assign start_flush  = ready_r && (state_r == ST_IDLE) && room && flush_offered_r;
+  assign start_desc   = ready_r && (state_r == ST_IDLE) && room && !flush_offered_r && i_desc_valid;
+  assign o_desc_ready = ready_r && (state_r == ST_IDLE) && room && !flush_offered_r;
 
   always_ff @(posedge i_clk) begin
     if (start_desc) begin
@@ -140,8 +151,19 @@ module tsh_resp
     end
   end
 
-  assign o_mr_rd_valid = start_desc;
-  assign o_mr_rd_idx   = i_desc.rkey[MR_W-1:0];
+  // Region read, issued the cycle after the take from the registered descriptor
+  logic mr_rd_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mr_rd_valid_r <= 1'b0;
+    end else begin
+      mr_rd_valid_r <= start_desc;
+    end
+  end
+
+  assign o_mr_rd_valid = mr_rd_valid_r;
+  assign o_mr_rd_idx   = desc_r.rkey[MR_W-1:0];
 
   // Bitmap pool free list
   logic [NUM_BITMAPS-1:0]  free_mask_r;
@@ -186,6 +208,8 @@ module tsh_resp
 
   // Bitmap, tag and held-word stores
   logic                    my_rd;
+  logic                    my_rd_due;
+  logic                    my_rd_late_r;
   logic [BITMAP_IDX_W-1:0] my_rd_idx;
   logic                    bm_we;
   logic                    meta_we;
@@ -205,14 +229,25 @@ module tsh_resp
   held_meta_t              meta_rdata;
   held_row_t               held_rdata;
 
-  assign my_rd     = rsp_fire && !job_flush_r;
-  assign my_rd_idx = i_ctx_rsp_data.resp.bitmap_idx;
+  assign my_rd_due = rsp_fire && !job_flush_r;
+  assign my_rd     = (my_rd_due && !bm_rd_fire) || my_rd_late_r;
+  assign my_rd_idx = my_rd_late_r ? ctx_r.resp.bitmap_idx : i_ctx_rsp_data.resp.bitmap_idx;
   assign bm_we     = (state_r == ST_WRITE) && write_first_r && wr_bm_r;
   assign meta_we   = (state_r == ST_WRITE) && write_first_r && wr_meta_r;
   assign held_we   = (state_r == ST_WRITE) && write_first_r && wr_held_r;
 
   // The acknowledgment unit reads whenever we do not; data shows the next cycle.
-  assign o_bm_rd_ready = ready_r && !my_rd && !bm_we;
+  // Its ready comes from flops, so when its read meets the one of a context
+  // response, our read moves a cycle later and the check stage waits for it.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      my_rd_late_r <= 1'b0;
+    end else begin
+      my_rd_late_r <= my_rd_due && bm_rd_fire;
+    end
+  end
+
+  assign o_bm_rd_ready = ready_r && !my_rd_late_r && !bm_we;
   assign bm_rd_fire    = i_bm_rd_valid && o_bm_rd_ready;
   assign bm_en         = i_rst_n && (my_rd || bm_we || bm_rd_fire);
   assign bm_addr       = bm_we ? wr_idx_r : (my_rd ? my_rd_idx : i_bm_rd_idx);
@@ -275,7 +310,7 @@ module tsh_resp
   tsh_resp_decide u_decide (
     .i_clk        (i_clk),
     .i_rst_n      (i_rst_n),
-    .i_start      (start_desc),
+    .i_start      (mr_rd_valid_r),
     .i_desc       (desc_r),
     .i_mr_rd_data (i_mr_rd_data),
     .i_ctx        (ctx_r),
@@ -284,7 +319,7 @@ module tsh_resp
     .i_held_rdata (held_rdata),
     .i_pick_valid (pick_valid_r),
     .i_pick_idx   (pick_idx_r),
-    .i_check      (state_r == ST_CHECK),
+    .i_check      ((state_r == ST_CHECK) && !my_rd_late_r),
     .i_decide     (state_r == ST_DECIDE),
     .i_update     (state_r == ST_UPDATE),
     .o_mr_done    (mr_done_r),
@@ -522,7 +557,9 @@ module tsh_resp
         end
       end
       ST_CHECK: begin
-        state_nxt = ST_DECIDE;
+        if (!my_rd_late_r) begin
+          state_nxt = ST_DECIDE;
+        end
       end
       ST_DECIDE: begin
         if (mr_done_r) begin
@@ -666,6 +703,12 @@ module tsh_resp
 
   a_req_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_ctx_req_valid && !i_ctx_req_ready) |=> (o_ctx_req_valid && $stable(o_ctx_req)));
+
+  a_bitmap_port_alone : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $onehot0({my_rd, bm_we, bm_rd_fire}));
+
+  a_flush_held : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    flush_offered_r |-> i_flush_valid);
 
   a_ready_in_reset : assert property (@(posedge i_clk)
     !i_rst_n |=> (!o_desc_ready && !o_bm_rd_ready && !o_flush_ready));
