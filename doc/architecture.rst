@@ -113,6 +113,17 @@ which every unit reads for its timers. The retransmit manager works in microseco
 RAM contents are never reset, so three stores are swept after reset before their owner
 takes work. The cache and every other control register are reset directly.
 
+Most ports between units open one cycle after reset ends. The acknowledgment,
+completion, retransmit and path units, like the scheduler, the WQE fetch and the
+transmit builder, raise their readies from a run flag that is cleared in reset and set
+in the first cycle after it, so no ready depends on ``i_rst_n`` within the cycle. The
+in-flight tracker opens its ports when its table sweep ends. A ready from a flop can
+still be high in the first cycle of a reset, before the reset is sampled, which loses
+nothing because both sides of every internal port share the reset. The memory port and
+the context store qualify their readies and valids with ``i_rst_n`` itself, so that they
+are low in every cycle of a reset. The engine's AXI ports must be, and the context
+store's testbench checks the same of its own ports.
+
 ======================  =================================================  ======
 Store                   Sweep                                              Cycles
 ======================  =================================================  ======
@@ -418,7 +429,10 @@ buffer never costs an acknowledgment. Good data frames and probes become descrip
 (16 deep) in arrival order.
 
 The responder serves one descriptor at a time. It locks the context and reads the MR
-entry together, then decides in four short stages. The PSN distance from ePSN selects
+entry together, then decides in four short stages. A flush from the path manager goes
+ahead of descriptors. The responder decides from the flush offer of the cycle before,
+so it starts a flush the cycle after it is offered, which needs the path manager to hold
+the offer until it is taken (``a_flush_held``). The PSN distance from ePSN selects
 one of these actions:
 
 =================================  ====================================================
@@ -521,6 +535,11 @@ limit, and the ECN echo. A packet-caused ACK or NAK goes on that packet's path, 
 timer or credit ACK goes on ack_path. Frames wait in 2-entry queues per priority, where
 the builder computes their CRC on the way in.
 
+The responder's bitmap port gives the acknowledgment unit a ready from flops. When its
+read meets the responder's own bitmap read at a context response, the acknowledgment
+unit's read goes first, and the responder reads a cycle later from its context register
+while its check stage waits.
+
 On the sender, ``tsh_retx`` takes each ACK under the lock. An ACK that advances acked_psn
 resets the retry count, re-arms the RTO at now plus rto_us, frees WRs through the
 in-flight tracker and wakes the scheduler. The credit limit is stored and a rise wakes
@@ -550,11 +569,14 @@ Operations and their cost
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ACKs and NAKs, arms from the scheduler and wheel visits are each one locked operation,
-and they run one at a time, in that order of priority. A port holds one lock at a time,
-so an operation takes the request cycle, the cache's answer (3 cycles on a hit, about 5
-on a miss) and the four decision stages up to the write-back, 8 cycles on a hit and
-about 10 on a miss. At 1,024 QPs nearly every operation misses. Three things keep the
-operation at that length:
+and they run one at a time, in that order of priority. Arms and local losses wait in
+one-entry holds at their ports, and ACKs in the intake described below. An arm that
+waits goes ahead of any ACK that entered the intake after it (``arm_first_r``), so the
+arms and ACKs of a QP are applied in the order the retransmit manager took them. A port
+holds one lock at a time, so an operation takes the request cycle, the cache's answer
+(3 cycles on a hit, about 5 on a miss) and the four decision stages up to the
+write-back, 8 cycles on a hit and about 10 on a miss. At 1,024 QPs nearly every
+operation misses. Three things keep the operation at that length:
 
 * The highest and lowest set bits of an ACK's bitmap are found in a two-stage intake
   ahead of the sequence, while the previous operation runs, so an ACK sends its context
@@ -631,13 +653,15 @@ several pieces. The scheduler fetches the WQE again into one of the 8 retransmit
 and issues retransmit jobs ahead of new data. A slot is freed once its piece is issued,
 so no piece holds a slot for more than 4 packets. Urgent pieces (the first packet of a
 migration), ordinary pieces and new data each have a fetch register of their own,
-offered to ``tsh_wqe`` in that order, and urgent pieces also have a pending queue of
-their own, so an urgent piece is taken while an ordinary fetch waits for a slot and its
-job goes ahead of ordinary resends. A resend fetch never waits behind a new-data fetch,
-because that one can wait for a WQE slot that only a pick frees, a pick can wait for
-room in the arm queue, and the retransmit manager takes arms only while the in-flight
-tracker, and so the scheduler, takes its pieces. Any part of a piece that acked_psn
-already covers is skipped when the job is built.
+offered to ``tsh_wqe`` in that order. The WQE fetch decides its ready a cycle ahead
+from the offer that waits, so when a higher class replaces a waiting offer the
+scheduler withdraws it for one cycle (``fetch_withdraw_r``). Urgent pieces also have a
+pending queue of their own, so an urgent piece is taken while an ordinary fetch waits
+for a slot and its job goes ahead of ordinary resends. A resend fetch never waits
+behind a new-data fetch, because that one can wait for a WQE slot that only a pick
+frees, a pick can wait for room in the arm queue, and the retransmit manager takes arms
+only while the in-flight tracker, and so the scheduler, takes its pieces. Any part of a
+piece that acked_psn already covers is skipped when the job is built.
 
 Expiries
 ~~~~~~~~
@@ -784,10 +808,10 @@ paused, and its resend waits in the scheduler like any paused piece.
 At that visit the retransmit manager sends a retry-exceeded event and holds a one-packet
 resend of acked_psn, marked urgent (or, for a QP blocked on credit, a probe). The same
 write clears retry_count, young_hold and probe_pending, so the new path gets its own
-retry_limit expiries. The path
-manager moves path_idx to the next path, counts it in paths_tried and pulses
-o_migrate_done once its write is in the cache. Only then is the held resend released, so
-the scheduler, which reads path_idx when it builds each job, sends it on the new path.
+retry_limit expiries. The path manager moves path_idx to the next path, counts it in
+paths_tried and pulses o_migrate_done in the cycle after the cache takes its write.
+Only then is the held resend released, so the scheduler, which reads path_idx when it
+builds each job, sends it on the new path.
 The visit also sets catch_up and moves the mark to the end of the window. While the
 resend is held the wheel waits, but ACKs and arms go on, because the path manager can
 wait on flush consumers that in turn wait on the retransmit manager. Progress clears
@@ -809,7 +833,11 @@ tracker:
 * The in-flight tracker takes an urgent range ahead of ordinary ranges. A walk of an
   ordinary range that finds an urgent range waiting stops after its current piece, keeps
   the rest of its range in a resume register and goes on from the cursor once the urgent
-  range is done.
+  range is done. Ranges enter through two one-entry holds, one for each kind, and the
+  range ready, a flop, cannot see the kind offered. While an ordinary range is held, an
+  urgent offer is therefore refused for one cycle, noted, and let in the next cycle.
+  This relies on the retransmit manager keeping an urgent range offered, unchanged,
+  until it is taken, which ``a_urgent_offer_held`` checks.
 * An urgent piece leaves the in-flight tracker through its own output register, which the
   scheduler sees ahead of the ordinary piece queue.
 * The scheduler takes an urgent piece while an ordinary fetch waits, and the WQE fetch
@@ -1117,15 +1145,21 @@ response and held, valid and unchanged, until the cache takes it. The lock-age
 assertion counts to the offer. The wake slot of a parked QP is finished in three more
 stages, needed only when the QP is pushed to the wheel after the write-back.
 
+The WQE slot read leaves ``tsh_sched`` from a register in stage 1, a cycle after the
+context response, so that no path runs from the cache's response into the WQE fetch.
+The WQE then arrives in stage 2, which forms the WR's packet count in one step (the
+length shifted by the MTU, plus one for a remainder), so the registered read adds no
+cycle to a pick or a resend.
+
 =====  ================================================================================
 Stage  Work
 =====  ================================================================================
-1      WQE fields, window room, deficit plus quantum, refill product rate x ticks
-       (16 x 12 bits), position of the rate's highest bit, bucket cap
-2      Bucket refill and cap, packets the deficit covers and the window allows,
-       rate mantissa, tokens and bytes of the WR's last packet
+1      Window room, deficit plus quantum, refill product rate x ticks (16 x 12
+       bits), position of the rate's highest bit, bucket cap, WQE slot read
+2      WQE fields, packet count and bytes of the WR's last packet, bucket refill
+       and cap, packets the deficit covers and the window allows, rate mantissa
 3      Packets left in the WR, payload offset, bytes the bucket covers (a 14 x 8
-       multiply), reciprocal table lookup
+       multiply), tokens of the WR's last packet, reciprocal table lookup
 4      Packet count, with the bytes and tokens charged for both the count that ends
        the WR and the count that is cut short, addresses
 5      Deficit left and its carry cap, resend floor, whether the turn goes on,
@@ -1334,7 +1368,11 @@ The clock period is 2.08 ns. The RTL follows these rules so that every stage fit
 * RAM read data arrives the cycle after the read. The macro output is held in flops
   because it is undefined after a write.
 * Every AXI channel of the memory port passes a two-entry skid buffer, so no client's
-  ready or data logic reaches a port.
+  ready or data logic reaches a port. Each client's address reaches the round robin
+  through a one-entry holding register. An address that wins at once passes in the
+  cycle it is offered, and one that loses waits there. The client's ready is a flop,
+  low while its own address waits and while a waiting address of another client comes
+  first in the round robin, so no client is taken twice while another waits.
 * The retransmit manager decides on a locked context in four registered stages. The
   first takes the context alone, because the cache's forward select fills most of the
   response cycle. The second forms every 24-bit difference and compare the decision
@@ -1406,64 +1444,60 @@ through the context SRAM. A cache line is filled in ``ST_FILL``, the cycle after
 ``ST_READ`` read of ``u_ctx_ram``, and the units see the context only in the cycle their
 response valid is asserted.
 
+The RAM models are not the only source of unknowns in simulation, though. Registers
+without a reset start as X, and the one-entry holds at the unit boundaries (the arm and
+loss holds of ``tsh_retx``, the request holds of ``tsh_inflight`` and ``tsh_path``, and
+the skid and holding registers of ``tsh_sched``, ``tsh_tx`` and ``tsh_mem_mux``) have
+unreset data registers that load whatever their input carries in every cycle they are
+empty, valid or not. The lint does not follow these, because no text writes the X. We
+checked that every consumer takes a hold's data only under the hold's flag or the
+input's valid. For example, ``tsh_retx`` loads ``arm_qp`` into ``op_qp_r`` only on
+``take_arm``, and pushes ``loss_range`` only on ``loss_push``, both of which need the held
+or offered valid.
+
 ==================  ==========================================  =======================  ==========================================
 Unit                Signal or operator                          Unknown comes from       Why no used result sees it
 ==================  ==========================================  =======================  ==========================================
-Scheduler           Context capture in ``tsh_sched_job``:       Context response         Loaded only on ``i_capture``
-(job pipeline)      ``c_rts``, ``c_win_used``, ``c_elapsed``,   (``u_ctx_ram`` through   (``S_RSP`` with the context response
-                    ``c_credit_ok``, ``c_idle``,                the line RAM), deficit   valid). The deficit word is read in
-                    ``c_has_work``, ``c_paced``,                RAM ``u_deficits``       ``S_REQ`` and is used only when the
-                    ``c_retx_behind``, ``c_deficit``                                     context's ``deficit_valid`` is set
-Scheduler           ``j_window_ok_r``, ``deficit_left``,        Captured context, WQE    The stage registers load every cycle,
-(job pipeline)      ``deficit_charged``, ``tokens_left``,       slot RAM ``u_slots`` of  but a job is taken only on ``i_decide``
-                    ``j_turn_r`` (also the WQE opcode           ``tsh_wqe``              and ``i_job`` for the QP just captured.
-                    compare), ``j_tokens_charged_r``,                                    The WQE slot is read with
-                    ``j_park_after_r``, ``o_job.park_fold``                              ``o_slot_rd_valid`` in the capture cycle
-Register port       Receive doorbell sum                        Context response         ``ctx_r`` loads in ``S_RSP`` with the
-                    ``ctx_r.db.rq_posted + rq_count`` in                                 response valid, and the sum is written
-                    ``tsh_regs_qp``                                                      back only after the reservation answer
-Package             ``psn_lt`` (the compare in the function,    PSNs of the context,     Each caller compares under its own
-                    named once for all its calls)               of a resend piece or of  valid. The scheduler's
-                                                                an entry of the          ``c_retx_behind`` is the capture
-                                                                in-flight table          above, and the in-flight walk compares
-                                                                                         the entry in ``S_RNG_CURSOR``, the cycle
-                                                                                         after ``S_RSP`` reads it
-Package             ``mtu_bytes``, called for the transmit      MTU of the job, from     Changed: the result was ``int
-                    segmenter's ``mtu_len``                     the context              unsigned``, so simulation turned an
-                                                                                         unknown MTU into 0. It is now a
-                                                                                         four-state 32-bit value with the same
-                                                                                         logic, and the warning is gone
+Context store       Victim choice (``usable``, and the walk     Write data in the same   The lint counts the struct whole.
+                    of ``tsh_ctx_plru``)                        struct as                ``s2_op_r.way`` comes from the tags and
+                                                                ``s2_op_r.way``          carries no RAM data
+Scheduler (lists)   ``nonempty`` in ``list_popped`` of          Link RAM ``u_links``,    A pop is applied only to a list that is
+                    ``tsh_sched_lists`` (head against tail)     through a list's head    not empty (``a_pop_nonempty``), whose
+                                                                                         head was pushed or linked. The head left
+                                                                                         by popping the last entry is never
+                                                                                         compared, because the push or splice
+                                                                                         that fills the list writes it
+In-flight tracker   Walk index step (``walk_idx_r``) in         Context response         Loaded in ``S_RSP`` with the response
+                    ``tsh_inflight_data``                       (``cursor_idx`` or       valid, or in ``S_RNG_CURSOR`` from the
+                                                                ``sq_done``)             captured ``inf_r``, and stepped only in
+                                                                                         the walk that follows. It leaves only
+                                                                                         with a piece push and in the locked
+                                                                                         write-back
 Retransmit manager  First decision stage of                     Context response         ``c_r`` loads on ``i_rsp_take``
                     ``tsh_retx_decide``: ``p_out``,             (``c_r``)                (``ST_WAIT`` with the response valid),
-                    ``p_out_adv``, ``p_epsn_rel``,                                       and the stage is strobed by ``i_dec_0``
-                    ``p_mark_rel_adv``, ``p_start_rel``,                                 only after that
-                    ``p_resend_lo``, ``p_next_m1``,
-                    ``p_mark_lo``
+                    ``p_out_adv``, ``p_mark_rel_adv``,                                   and the stage is strobed by ``i_dec_0``
+                    ``p_start_rel``, ``p_next_m1``,                                      only after that
+                    ``p_young_deadline``, ``p_now_rto``,
+                    ``p_deadline_rto``
+Retransmit manager  Expiry rules of ``tsh_retx_expiry`` (the    ``c_r`` and ``p_out``    The rules are combinational, and their
+                    second decision stage of a wheel visit):                             results enter the decision registers
+                    ``retry_next``, ``old_end``,                                         only on ``i_dec_1``, which follows
+                    ``hole_end``, ``resend_cap``,                                        ``i_dec_0``
+                    ``catch_up``
 Retransmit manager  ``sack_hi_rel`` (SACK end against the       ``p_epsn_rel``           Formed under ``i_dec_1`` and used only
                     window)                                                              for an ACK with ``i_high_any``
 Retransmit manager  ``range_data.psn_hi``                       ``acked_psn`` of the     Pushed only with ``o_push_range``,
                                                                 context                  after the write-back
-Retransmit manager  ``loss_range.psn_hi`` in ``tsh_retx``       Discard PSN of the       Pushed only on ``loss_push``, which
-                                                                transmit builder's       needs ``i_loss_valid``
-                                                                frame slots (from the
-                                                                scheduler's job)
-Context store       Victim choice (``usable``, and the walk     Write data in the same   The lint counts the struct whole.
-                    of ``tsh_ctx_plru``)                        struct as                ``s2_op_r.way`` comes from the tags and
-                                                                ``s2_op_r.way``          carries no RAM data
-Transmit builder    ``span_nxt`` in ``tsh_tx_read``             MTU of the job           Formed only for a job taken on
-                                                                                         ``job_fire``
-Scheduler           ``biased`` in ``tsh_sched_decide``,         Captured context and     As the job pipeline rows above
-                    ``j_cap_r``, the refill sum and             deficit word
-                    ``j_tokens_short_r`` in ``tsh_sched_job``
 ==================  ==========================================  =======================  ==========================================
 
-The rows of the retransmit manager and the last three rows were printed with the
-four-stage retransmit manager built into the present RTL. The lint names only the first
-operators it meets on a path, so the set it prints can change when unrelated code moves
-(after ``mtu_bytes`` was changed, ``deficit_left`` was named in its place). A warning
-whose operand comes from ``tsh_ram_sp`` is covered by the wrapper's select as long as
-the consumer takes the data under a valid. A warning from any other source would be a
-real unknown and must be fixed.
+The table holds the 19 warnings that ``make elab`` prints on the current RTL. The lint
+names only the first operators it meets on a path, and which paths it names moves with
+code that has nothing to do with them. Paths that earlier prints named and this one
+does not, such as the context capture of the scheduler's job pipeline and the receive
+doorbell sum of the register port, are left out of the table. A warning whose operand
+comes from ``tsh_ram_sp`` is covered by the wrapper's select as long as the consumer
+takes the data under a valid. A warning from any other source would be a real unknown
+and must be fixed.
 
 Not built yet
 -------------
