@@ -148,20 +148,20 @@ Feedthroughs
 ------------
 
 Because an input-to-output path of a unit has no budget, every such path must be
-registered on one side of the boundary. The census below lists every combinational
-path from an input port to an output port of each layout unit. It was taken from the RTL
-with Yosys (``proc``, ``flatten``, ``memory`` and ``techmap``, then a walk through the
-gates that stops at every register), with the RAM macros as registered black boxes.
-The rows of the six submodules of ``tsh_tx`` come from the time when they were laid
-out as units of their own. Inside the whole ``tsh_tx`` their paths between two
-submodules are internal paths and are timed as such, and only those that reach a port
-of ``tsh_tx`` remain feedthroughs. A structural walk before logic optimization can
-only over-report, and the timer confirmed the paths of ``tsh_path`` on its netlist. The make synth paths known before the census show up as
-follows: the cache's write grant into the completion unit's owed-report bits runs
-through the write ready of ``tsh_ctx``, ``i_xoff`` through the scheduler's write-back
-and the in-flight tracker's urgent piece are inputs of ``tsh_sched``, and the path
-manager's flush request into the transmit builder's page free list is no feedthrough
-(it starts at a register of ``tsh_path`` and ends at one of ``tsh_tx``).
+registered on one side of the boundary. We take a census of these paths from the RTL
+with a walk through the gates after Yosys ``proc``, ``flatten``, ``memory`` and
+``techmap``, stopping at every register, with the RAM macros as registered black boxes.
+A structural walk before logic optimization can only over-report, and on ``tsh_path``
+the timer found the paths that the walk had listed. No make target runs the walk. On
+the current RTL it finds no path in 12 of the 15 units. It lists 18 outputs of
+``tsh_mem_mux``, 3 of ``tsh_ctx`` and 2 of ``tsh_resp``, which are the rows of the
+second table below.
+
+Most paths are closed in one of three ways. A one-entry hold in front of a unit's
+select makes the port ready whenever the hold is empty, and a request that the select
+can take at once passes in the cycle it arrives, so neither latency nor throughput
+changes in the common case. A ready can instead be decided a cycle ahead into a flop.
+An output strobe, such as a counter event, can simply leave a cycle later.
 
 Registered in this tree:
 
@@ -171,111 +171,130 @@ Registered in this tree:
    * - Unit
      - Inputs
      - Outputs
-     - Path
-     - Done
-   * - ``tsh_cmpl``
-     - ``i_flush_valid``, ``i_send_cmpl_valid``
-     - ``o_flush_ready``, ``o_send_cmpl_ready``
-     - operation select
-     - skid buffer on each input
-   * - ``tsh_cmpl``
-     - ``i_cqe_b_valid``, ``i_cqe_b_resp``
-     - ``o_cqe_done_valid``, ``o_cqe_done``, ``o_cnt``
-     - CQE write response to the register port
-     - registered
-   * - ``tsh_ack``
-     - the four input valids
-     - the four input readies
-     - fixed-priority operation select
-     - skid buffer on each input
-   * - ``tsh_ack``
+     - How
+   * - ``tsh_tx``
+     - ``i_ack``
+     - ``o_ack_ready``
+     - skid register in front of the ACK queues, ready from ``running_r`` and the
+       register. A frame that finds room in its priority's queue goes straight in.
+   * - ``tsh_tx``
+     - ``i_job``, ``i_job_valid``, ``i_flush``, ``i_flush_valid``
+     - ``o_job_ready``, ``o_flush_ready``
+     - both readies from flops. The read issuer's ready is decided a cycle ahead, and
+       a waiting job of a failed or flushed QP is dropped from a registered decision,
+       a cycle later while the issuer is busy. A flush that is no longer held stays so,
+       so its ready is decided a cycle ahead too, and it is taken a cycle later.
+   * - ``tsh_tx``
+     - ``i_flush``, ``i_flush_valid``, ``i_tx_tready``
+     - ``o_cnt``
+     - counter strobes registered
+   * - ``tsh_wqe``
+     - ``i_fetch``, ``i_cfg``, ``i_ar_ready``
+     - ``o_fetch_ready``
+     - ready from a flop, decided from the next slot state. A waiting fetch gets the
+       ready of its own kind, and a new offer needs a slot of every kind. Read
+       addresses wait in a two-entry FIFO, and quiesce stops fetches a cycle later.
+   * - ``tsh_wqe``
+     - ``i_slot_rd_valid``
+     - ``o_r_ready``
+     - parsed beats wait in a skid buffer, which replaces the parse register
+   * - ``tsh_sched``
+     - ``i_fetched``, ``i_fetched_valid``
+     - ``o_fetched_ready``
+     - skid register for fetch results. A result that the sequencer can start on at
+       once goes straight in, so a migration resend lands on time.
+   * - ``tsh_sched``
+     - ``i_ctx_rsp_data``, ``i_ctx_rsp_valid``
+     - ``o_slot_rd_slot``, ``o_slot_rd_valid``
+     - WQE slot read from a register a cycle after the context response. The job
+       pipeline takes the WQE in stage 2.
+   * - ``tsh_sched``
+     - ``i_piece``, ``i_piece_valid``, ``i_cfg``, ``i_flush_valid``
+     - ``o_piece_ready``, ``o_flush_ready``
+     - a skid buffer for urgent pieces, one for ordinary pieces and one for flushes,
+       so an urgent piece still passes an ordinary one that waits
+   * - ``tsh_sched``
+     - ``i_xoff``, ``i_ahead_room``
+     - ``o_ctx_wr``
+     - both registered at the input. The read-ahead room is then two cycles late in
+       all, which the reserve of 16 slots covers.
+   * - ``tsh_retx``
+     - ``i_arm_valid``, ``i_loss_valid``, ``i_time``, ``i_xoff``, ``i_rst_n``
+     - ``o_arm_ready``, ``o_loss_ready``, ``o_ctrl_ready``
+     - a hold on the arm input and one on the local-loss input, readies from the holds
+       and ``run_r``. The ACK intake register already stands in front of the select.
+       A held arm goes ahead of an ACK that entered the intake after it.
+   * - ``tsh_retx``
      - ``i_ctx_wr_ready``
      - ``o_cnt``
-     - frame counters at the write-back
      - registered
+   * - ``tsh_inflight``
+     - ``i_append_valid``, ``i_free_valid``, ``i_flush_valid``, ``i_range_valid``,
+       ``i_range``
+     - ``o_append_ready``, ``o_free_ready``, ``o_flush_ready``, ``o_range_ready``
+     - a hold on each input, readies from the holds and the sweep state. Urgent and
+       ordinary ranges have holds of their own, and an urgent range offered behind a
+       held ordinary one is let in the next cycle.
+   * - ``tsh_path``
+     - ``i_err_valid``, ``i_event_valid``, ``i_rst_n``
+     - ``o_err_ready``, ``o_event_ready``
+     - a hold on each of the six error sources and on the event input, readies from
+       the holds and ``run_r``
+   * - ``tsh_path``
+     - ``i_ctx_wr_ready``
+     - ``o_cnt``, ``o_migrate_done``
+     - registered, a cycle after the cache takes the write
+   * - ``tsh_mem_mux``
+     - ``i_wqe_ar_valid``, ``i_pay_ar_valid``, and the three ``aw_valid`` inputs
+     - ``o_wqe_ar_ready``, ``o_pay_ar_ready``, and the three ``aw_ready`` outputs
+     - a holding register per client in front of the round robin. An address that
+       wins at once passes straight through. The ready is a flop, low while the
+       client holds an address or while another client that the round robin serves
+       first holds one.
    * - ``tsh_mem_mux``
      - ``i_mem_bvalid``, ``i_mem_bresp``
      - ``o_*_b_valid``, ``o_*_b_resp``
-     - B response routed by its owner
+     - registered
+   * - ``tsh_resp``
+     - ``i_flush_valid``
+     - ``o_desc_ready``, ``o_mr_rd_valid``
+     - flush offer registered (``flush_offered_r``). A flush starts a cycle after it
+       is offered and still goes ahead of descriptors.
+   * - ``tsh_resp``
+     - ``i_ctx_rsp_valid``
+     - ``o_bm_rd_ready``
+     - ready from flops. When the acknowledgment unit's read meets the responder's own
+       at a context response, the responder reads a cycle later and ``ST_CHECK``
+       waits a cycle.
+   * - ``tsh_ack``
+     - the four input valids, ``i_rst_n``
+     - the four input readies
+     - a skid buffer on each input, readies from the buffers and ``running_r``
+   * - ``tsh_ack``
+     - ``i_ctx_wr_ready``
+     - ``o_cnt``
+     - registered
+   * - ``tsh_cmpl``
+     - ``i_flush_valid``, ``i_send_cmpl_valid``, ``i_rst_n``
+     - ``o_flush_ready``, ``o_send_cmpl_ready``, ``o_event_ready``
+     - a skid buffer on the flush and send completion inputs, readies from the
+       buffers or the event queue and ``running_r``
+   * - ``tsh_cmpl``
+     - ``i_cqe_b_valid``, ``i_cqe_b_resp``
+     - ``o_cqe_done_valid``, ``o_cqe_done``, ``o_cnt``
      - registered
    * - ``tsh_place``
      - ``i_item_valid``
      - ``o_idle``
-     - idle for ``STATUS.idle``
      - registered
-   * - ``tsh_sched``
-     - ``i_xoff``
-     - ``o_ctx_wr``
-     - pause in the write-back of a decision
-     - registered at the input
-   * - ``tsh_sched``
-     - ``i_piece_valid``, ``i_piece``, ``i_cfg``
-     - ``o_piece_ready``, ``o_flush_ready``
-     - input select, with the urgent piece ahead of the rest
-     - a skid buffer for urgent pieces and one for ordinary pieces, so an urgent piece
-       still passes an ordinary one that waits
-   * - ``tsh_sched``
-     - ``i_flush_valid``
-     - ``o_flush_ready``
-     - flush take
-     - skid buffer
-   * - ``tsh_sched``
-     - ``i_ahead_room``
-     - ``o_ctx_wr``
-     - read-ahead room in the write-back of a pick
-     - registered at the input, two cycles late in all, which the reserve of 16 slots
-       covers
-   * - ``tsh_wqe``
-     - ``i_slot_rd_valid``
-     - ``o_r_ready``
-     - parse stage held by a slot read
-     - parsed beats wait in a skid buffer, which replaces the parse register
-   * - ``tsh_tx_ackq``
-     - ``i_paused``
-     - ``o_head``, ``o_head_valid``
-     - head that skips paused priorities
-     - registered
-   * - ``tsh_tx_out``
-     - ``i_paused``
-     - ``o_ack_pop``, ``o_data_cancel``
-     - start or hand-back of the prepared frame
-     - registered, within the XOFF budget that ``doc/interface.rst`` counts
 
-``tsh_time`` has none. A skid buffer adds a cycle of latency and keeps the throughput.
-The wake inputs of ``tsh_sched`` were listed in the first census, but both wake readies
-come from the run flag, and the walk finds no path from them. In ``tsh_wqe`` the parse
-stage keeps its latency, because the skid buffer's output entry is the old parse
-register.
-On the completion side the owed-report bit of a failed QP is now set from a register one
-cycle after the write-back, so the write ready of the cache ends at a flop there instead
-of at the 1,024-way decode.
+``tsh_time``, ``tsh_regs`` and ``tsh_rx`` have none. The run flags of ``tsh_retx``,
+``tsh_path``, ``tsh_ack`` and ``tsh_cmpl``, like those of ``tsh_wqe``, ``tsh_sched`` and
+``tsh_tx``, are cleared in reset and set one cycle after it ends. A ready from such a
+flag can still be high in the first cycle of a reset, before the reset is sampled. That
+is harmless, because both sides of every port between units share the reset.
 
-Grants decided a cycle ahead and held in flops were tried for the cache and for the
-address arbiters of ``tsh_mem_mux`` and taken back. They add a cycle to every access,
-and a client that was just granted waits one turn. ``case_slverr_16qp`` needs its 16
-error responses within 1 us, and these grants moved them past it:
-
-==============================================  ======  ==========
-RTL                                             Seed    Spread
-==============================================  ======  ==========
-before the changes of this tree                 1       0.684 us
-address grants of ``tsh_mem_mux`` registered    1       1.192 us
-before the changes of this tree                 2       0.834 us
-both grants of the cache registered             2       1.050 us
-write grant of the cache registered             2       0.971 us
-write grant of the cache and address grants of  2       1.096 us
-``tsh_mem_mux`` registered, with the other
-changes of this tree
-==============================================  ======  ==========
-
-Each row but the last changed only what it names. Registering the write responses of
-``tsh_mem_mux`` alone left both seeds as they were. The write grant of the cache alone
-stays inside the limit by little and would not close the cache, whose request ready
-cannot simply be registered, because a request is checked against the locks held in the
-cycle it is taken. Closing the cache's feedthroughs needs a protocol in which a client
-offers its access a cycle before it needs it.
-
-Left open, for the units' owners and for the cache:
+Left open:
 
 .. list-table::
    :header-rows: 1
@@ -283,129 +302,43 @@ Left open, for the units' owners and for the cache:
    * - Unit
      - Inputs
      - Outputs
-     - Path
-     - To register
+     - Reason
+   * - ``tsh_resp``
+     - ``i_desc``, ``i_desc_valid``
+     - ``o_mr_rd_idx``, ``o_mr_rd_valid``
+     - The memory region read goes out with the descriptor take. Issuing it a cycle
+       later from ``desc_r`` passed the unit and top-level tests, but the responder's
+       proof harness answers context reads in one cycle, so every decision then waited
+       a cycle for the region, and ``make formal`` no longer reached five of the
+       responder's covers at depth 20. A skid buffer on the descriptor input failed
+       the responder's unit test, because a descriptor is then taken before the
+       responder is free. Closing the path needs a deeper cover bound or a shorter
+       region check.
    * - ``tsh_ctx``
-     - ``i_wr_valid``, ``i_req_valid``, ``i_req``
-     - ``o_wr_ready``, ``o_req_ready``
-     - write-back grant, and round robin over requests whose QP is not locked, held off
-       while a write-back is offered
-     - needs accesses offered a cycle early, see above
+     - ``i_req``, ``i_req_valid``, ``i_wr_valid``
+     - ``o_req_ready``, ``o_wr_ready``
+     - A request is checked against the locks held in the cycle it is taken, and a
+       waiting write-back holds requests off. A hold in front of the cache would take
+       a request before its lock check, and a client that then goes to its wait state
+       can hold up the lock holder (the responder's bitmap port and the acknowledgment
+       unit, for one). Grants decided a cycle ahead add a cycle to every access. On
+       an earlier RTL with both grants of the cache registered, ``case_slverr_16qp``
+       (``make test``, seed 2) needed 1.050 us for its 16 error responses, against
+       0.834 us without them and its limit of 1 us. Closing the path needs a
+       protocol in which a client offers its access a cycle before it needs it.
    * - ``tsh_mem_mux``
-     - ``i_wqe_ar_valid``, ``i_pay_ar_valid``, and the three ``aw_valid`` inputs
-     - ``o_wqe_ar_ready``, ``o_pay_ar_ready``, and the three ``aw_ready`` outputs
-     - read and write address round robin
-     - a skid buffer on each client's address channel, checked against
-       ``case_slverr_16qp`` (see above)
-   * - ``tsh_path``
-     - ``i_err_valid``, ``i_event_valid``
-     - ``o_err_ready``, ``o_event_ready``
-     - round-robin error select and event take
-     - skid buffer on each error source and on the event input
-   * - ``tsh_path``
-     - ``i_ctx_wr_ready``
-     - ``o_cnt``, ``o_migrate_done``
-     - strobes at the write-back
-     - register both outputs
-   * - ``tsh_retx``
-     - ``i_arm_valid``, ``i_ctrl_valid``, ``i_loss_valid``, ``i_time``
-     - ``o_arm_ready``, ``o_ctrl_ready``, ``o_loss_ready``
-     - operation select, with the loss queue's due check on ``i_time``
-     - skid buffer on the arm, control and loss inputs
-   * - ``tsh_retx``
-     - ``i_ctx_wr_ready``
-     - ``o_cnt``
-     - counter strobe at the write-back
-     - register ``o_cnt``
-   * - ``tsh_inflight``
-     - ``i_append_valid``, ``i_free_valid``, ``i_flush_valid``, ``i_range_valid``, ``i_range``
-     - ``o_append_ready``, ``o_free_ready``, ``o_flush_ready``, ``o_range_ready``
-     - operation select
-     - skid buffer on each input
-   * - ``tsh_sched``
-     - ``i_fetched_valid``, ``i_fetched``
-     - ``o_fetched_ready``
-     - fetch result take
-     - a skid buffer works, but its cycle on every landing lets QP 641 of
-       ``ref_failover_64`` finish before the path dies, and the test expects all 64 QPs
-       to migrate
-   * - ``tsh_sched``
-     - ``i_ctx_rsp_valid``, ``i_ctx_rsp_data``
-     - ``o_slot_rd_valid``, ``o_slot_rd_slot``
-     - WQE slot read issued from the context response
-     - register the slot read request, with the job pipeline taking the WQE a stage
-       later, which adds a cycle to every pick and resend decision
-   * - ``tsh_wqe``
-     - ``i_fetch``, ``i_ar_ready``, ``i_cfg``
-     - ``o_fetch_ready``
-     - fetch taken together with its slot and read address
-     - one skid buffer per fetch class, because a new-data fetch must never hold up a
-       resend fetch. The unit test checks that a fetch with no slot of its kind waits at
-       the port, which a skid buffer no longer shows
-   * - ``tsh_resp``
-     - ``i_flush_valid``, ``i_desc_valid``, ``i_desc``
-     - ``o_desc_ready``, ``o_mr_rd_valid``, ``o_mr_rd_idx``
-     - descriptor take, and the memory region read by its key
-     - skid buffer on the descriptor input, which also registers the region read
-   * - ``tsh_resp``
-     - ``i_ctx_rsp_valid``
-     - ``o_bm_rd_ready``
-     - bitmap port held off by a context response
-     - register ``o_bm_rd_ready``
-   * - ``tsh_tx_seg``
-     - ``i_queue_valid``
-     - ``o_queue_pop``
-     - job load from the read issuer's queue
-     - a registered pop, with the queue head read a cycle later
-   * - ``tsh_tx_seg``
-     - ``i_slot_avail``, ``i_slot``, ``i_fill_room``
-     - ``o_pkt_valid``, ``o_pkt_slot``, ``o_slot_wait``
-     - packet issue into a free slot
-     - open. A registered issue was built and taken back, because its cycle a packet
-       put the first stretch after a rate cut in ``sched_aimd`` at 5.45% over the
-       new rate, against 3%
-   * - ``tsh_tx_ackq``
-     - ``i_ack``
-     - ``o_ack_ready``
-     - room of the frame's priority
-     - a skid buffer on the frame input works, but like the one on the scheduler's
-       fetch results it lets QP 641 of ``ref_failover_64`` finish before the path dies
-   * - ``tsh_tx_out``
-     - ``i_ack_avail``, ``i_data_avail``
-     - ``o_data_take``
-     - frame select
-     - register the two avail inputs, with no select in the cycle after a take, since
-       the registered avail still shows the head that was just taken
-   * - ``tsh_tx_out``
-     - ``i_prep_drop``
-     - ``o_ack_pop``, ``o_data_cancel``
-     - start or hand-back of a prepared frame of a flushed QP
-     - register ``i_prep_drop``, once the flush rule of ``doc/interface.rst`` allows a
-       start a cycle later
-   * - ``tsh_tx_out``
-     - ``i_tx_tready``, ``i_rd_phase``
-     - ``o_ack_pop``, ``o_sent_valid``, ``o_rd_en``
-     - frame send and staging read
-     - a flop on the outputs
-   * - ``tsh_tx_fill``
-     - ``i_page_avail``, ``i_pkt_valid``, ``i_hold``, ``i_r_valid``, ``i_r``, ``i_wr_phase``
-     - ``o_page_take``, ``o_pkt_pop``, ``o_r_ready``, ``o_read_done``, ``o_wait_page``, ``o_wr_en``
-     - page and packet take, read done
-     - register ``i_page_avail`` and the packet input, and ``o_read_done``
-   * - ``tsh_tx``
-     - ``i_job_valid``, ``i_job``, ``i_flush_valid``, ``i_flush``
-     - ``o_job_ready``, ``o_flush_ready``, ``o_cnt``, ``o_idle``
-     - job and flush take
-     - skid buffer on the job and flush inputs
-
-``tsh_regs`` and ``tsh_rx`` have none. Most units also qualify a ready or a valid with
-``i_rst_n`` so that no port takes a transfer in reset, which is a path from ``i_rst_n`` to
-the output: ``tsh_ctx``, ``tsh_cmpl``, ``tsh_ack``, ``tsh_mem_mux``, ``tsh_path`` and
-``tsh_retx``. ``tsh_wqe`` already uses a registered run flag (``run_r``) instead, which
-keeps a port closed from the first cycle after reset is sampled and open from the first
-cycle after it ends. The same flag serves every port between two units. The engine's
-own ports (``o_mem_*valid`` and ``o_mem_*ready``) must stay low in the cycle that reset
-is first asserted, so for them the path must be timed at the chip level instead.
+     - ``i_rst_n``
+     - every ready and valid toward the clients and the AXI port (18 outputs)
+     - The interface specification (Clock and reset) keeps every valid and ready at
+       the engine's ports low during reset, and a registered one is still high in the
+       first cycle of a reset. The memory port drives the engine's AXI valids and
+       readies, and its testbench holds all 18 outputs to the rule in every cycle with
+       reset low, so these paths stay combinational and are timed at the chip level.
+   * - ``tsh_ctx``
+     - ``i_rst_n``
+     - ``o_req_ready``, ``o_wr_ready``, ``o_rsp_valid``
+     - Same rule. The context store's testbench checks that no ready or response is
+       high in any cycle of a reset, including one in mid-traffic.
 
 Settings
 --------
