@@ -122,6 +122,7 @@ module tsh_retx_decide
   us_t             p_half_rto_ahead;
   logic            p_defer_ok;
   logic [PSN_W-1:0] p_mark_lo;
+  logic            p_arm_soon;
   us_t             now_lead_r;
   us_t             now_migrate_r;
 
@@ -180,6 +181,7 @@ module tsh_retx_decide
       p_half_rto_ahead <= now_us + (us_t'(c_r.cfg.rto_us) >> 1);
       p_defer_ok     <= serial_ge(c_r.retx.rto_deadline + (us_t'(c_r.cfg.rto_us) >> 1), now_us);
       p_mark_lo      <= c_r.retx.acked_psn + PSN_W'(c_r.retx.mark_offset);
+      p_arm_soon     <= !serial_ge(c_r.retx.rto_deadline, now_lead_r + (us_t'(c_r.cfg.rto_us) >> 1));
     end
   end
 
@@ -438,9 +440,13 @@ module tsh_retx_decide
       end
 
       // First send with nothing outstanding: the deadline of the last
-      // advancing ACK stands while it is still ahead
+      // advancing ACK stands while it is still ahead. A deadline whose visit
+      // would come less than half an RTO after this send restarts here
+      // instead. That visit could only find the send young, and the young
+      // count covers the last job alone, so the older jobs of the same burst
+      // went as old and were resent although their ACK was on its way.
       DO_ARM: begin
-        if ((p_ahead == '0) || (p_ahead > us_t'(c.cfg.rto_us))) begin
+        if ((p_ahead == '0) || (p_ahead > us_t'(c.cfg.rto_us)) || p_arm_soon) begin
           deadline = p_now_rto;
         end
         new_retx.hole_length = '1;

@@ -599,6 +599,39 @@ module tb_tsh_retx;
     wakes.delete();
     paths.delete();
 
+    // A send late in the ACK's RTO restarts the deadline. The scheduler counted
+    // only the second of its two jobs as the last one, so a visit at the ACK's
+    // deadline would have resent the first job.
+    begin
+      int t_arm;
+      int gap;
+      set_qp(10'd32, 1'b0, 24'd9990, 24'd10000);
+      send_arm(10'd32);
+      send_ctrl(10'd32, OP_ACK, SYN_NONE, 24'd10000, 24'd10000, 16'd100, 1'b0, '0);
+      t_ack = now_us();
+      settle((RTO_US - 10) * US_CYCLES);
+      c = u_ctx.mem[10'd32];
+      c.sched.next_psn = 24'd10004;
+      u_ctx.mem[10'd32] = c;
+      set_last_job(10'd32, 2);
+      send_arm(10'd32);
+      t_arm = now_us();
+      settle(PROMPT_CYCLES);
+      c = u_ctx.mem[10'd32];
+      gap = (int'(c.retx.rto_deadline) - t_arm) & 16'h3FFF;
+      check(gap >= RTO_US - 1 && gap <= RTO_US + 1,
+            $sformatf("late send: deadline %0d us, send at %0d us, ACK at %0d us", c.retx.rto_deadline, t_arm,
+                      t_ack));
+      settle((t_ack + RTO_US + 2 - now_us()) * US_CYCLES);
+      check(ranges.size() == 0, "late send resent at the ACK's deadline");
+      send_ctrl(10'd32, OP_ACK, SYN_NONE, 24'd10004, 24'd10004, 16'd100, 1'b0, '0);
+      settle(PROMPT_CYCLES);
+      check(ranges.size() == 0, "late send: range after its ACK");
+      frees.delete();
+      wakes.delete();
+      paths.delete();
+    end
+
     // The migration resend waits for the path write while ACKs go on
     begin
       int waited;
