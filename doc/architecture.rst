@@ -593,12 +593,26 @@ load. The expiries were not spurious in themselves and the partner's ACKs were o
 With the intake, the link engine and the early leave, the control FIFOs of both
 engines of ``ref_scale_1024`` drop no ACK. Between 270 and 560 us engine A's manager
 runs 7,265 operations in 139,155 cycles and is busy 64% of the time, about 12 cycles an
-operation with the walk steps and the cache's grant. Engine A resends 51 data frames
-for 47 lost. The 44 losses of QPs in selective mode cost
-exactly 44 resends. The other 7 went to 3 losses of go-back-N QPs (every 16th QP of
-the test), whose partner drops what follows a gap, so those packets are resent as
-well. The resend target therefore holds in selective mode, and a go-back-N QP pays
-for every packet in flight behind a loss.
+operation with the walk steps and the cache's grant.
+
+Engine A now resends 73 data frames for 47 lost. The 41 losses of QPs in selective
+mode cost exactly 41 resends. The other 32 went to 6 losses of go-back-N QPs (every
+16th QP of the test), whose partner drops what follows a gap, so those packets are
+resent as well. The resend target therefore holds in selective mode, and a go-back-N
+QP pays for every packet in flight behind a loss.
+
+Once the inputs of the recovery units were held in registers and the scheduler's
+fetch results went through a skid register, the same test resent 44 frames for 41
+lost in selective mode (1.073). All three extra frames came from one spurious expiry.
+QP 941 of engine A had everything acknowledged at 524.7 us, which set its deadline to
+564 us. Its next burst of five packets was armed at 556.2 us, 8 us before that
+deadline, and the arm kept it. The scheduler issued the burst as two jobs of 3 and 2
+packets and did not count them as one turn, so last_job_npkts held 2. The visit at
+561.2 us therefore took the first three packets as old and resent them, 2.7 us after
+they had reached the partner and 0.8 us before its ACK came back. Of the 46 arms in
+the run that kept a deadline, 20 kept one less than RTO/2 + RTO_LEAD ahead, and this
+was the only one whose ACK lost the race. Such an arm now restarts the deadline (see
+Expiries), so the test no longer depends on how the scheduler counts a turn.
 
 The payload rate of ``ref_scale_1024`` (167.6 Gb/s from A to B, 154.7 Gb/s before) is
 now set by the new-data side of the scheduler, not by recovery. In the same window all
@@ -701,9 +715,16 @@ ACK clears young_hold.
 
 In go-back-N mode an old ePSN resends everything from ePSN to next_psn, because the
 partner drops what follows a gap, and a sequence NAK resends from the PSN in the NAK. An
-RNR NAK sets rnr_wait and re-arms the QP at RNR_DELAY without counting a retry. An arm
-from the scheduler keeps a deadline that lies ahead by at most rto_us, so the first send
-after an idle spell does not push back the deadline of the last advancing ACK.
+RNR NAK sets rnr_wait and re-arms the QP at RNR_DELAY without counting a retry.
+
+An arm from the scheduler (a send with nothing outstanding) keeps the deadline of the
+last advancing ACK, so the first send after an idle spell does not push it back. This
+holds only while that deadline lies at most rto_us and at least RTO/2 + RTO_LEAD ahead
+(23 to 40 us at RTO 40 us). Otherwise the deadline restarts at the arm plus rto_us. A
+deadline closer than that would bring a visit that finds the new send less than half
+an RTO old, and because the young count covers only the scheduler's last job, the
+earlier jobs of the same burst would go as old and be resent while their ACK is still
+on its way. The restarted deadline is where a correct young verdict would have put it.
 
 *Example.* QP 17 has PSNs 200 to 219 outstanding, the last ACK reported ePSN 204 with
 an empty bitmap, and the scheduler's last job sent 212 to 219 seven microseconds before

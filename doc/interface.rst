@@ -1234,8 +1234,9 @@ Loss recovery and failover
 
 The sender keeps a retransmit timeout (RTO) per QP. Its deadline is the time of the
 last ACK that advanced the QP plus RTO. When a packet is sent with nothing
-outstanding, that deadline is kept if it is still ahead, and otherwise the deadline
-becomes the send time plus RTO. A resend of the oldest outstanding PSN restarts the
+outstanding, that deadline is kept if it lies at least RTO/2 + RTO_LEAD ahead, so that
+its timer finds the send at least half an RTO old, and otherwise the deadline becomes
+the send time plus RTO. A resend of the oldest outstanding PSN restarts the
 deadline, and so does a credit probe. Each expiry moves the deadline by exactly RTO,
 except an expiry that comes so late (after a pause) that the next deadline would be
 less than RTO/2 ahead, which moves it to the expiry's time plus RTO. The timer fires
