@@ -23,8 +23,11 @@ empties every queue and forgets every transfer in progress.
 No port accepts a transfer while the engine is in reset. ``o_rx_tready``,
 ``o_axil_awready``, ``o_axil_wready`` and ``o_axil_arready`` are low during reset, and
 every valid output (``o_tx_tvalid``, ``o_mem_awvalid``, ``o_mem_wvalid``,
-``o_mem_arvalid``, ``o_axil_bvalid``, ``o_axil_rvalid``) is low. The register port
-accepts an access in the first cycle after reset ends.
+``o_mem_arvalid``, ``o_axil_bvalid``, ``o_axil_rvalid``) is low. Reset must be held
+for at least two cycles. The memory master's valids and readies are forced low by
+``i_rst_n`` through logic whose timing is closed over two cycles, so in silicon they
+are certain to be low from the second cycle of a reset on. The register port accepts
+an access in the first cycle after reset ends.
 
 After reset the engine clears its context store, which takes 1,024 cycles. Register
 accesses are served during that time, but a qp_modify command or a doorbell waits

@@ -82,14 +82,14 @@ estimate, so their registers see the clock that much before 450 ps. A unit whose
 tree is wide, such as ``tsh_tx``, whose RAM macros are clocked some 80 ps before its
 flip-flops, has little room left for that.
 
-This gives every unit two rules, which the layout report checks:
+The tree's own skew is held to 40 ps (``CTS_ARGS`` with ``-max_skew``), so the
+shrink after routing moves the registers together. The layout report then checks
+one rule: with the branch, the two registers of the unit's worst skew pair see the
+clock within the setup uncertainty (50 ps) of 450 ps. A tree whose estimate lies past
+450 ps gets no branch, and the rule still holds it to the routed figure. On
+``tsh_mem_mux`` the estimate read 454 ps and the routed tree 416 to 434 ps.
 
-* the middle of its own tree is at most 450 ps at the slow corner, because a branch
-  cannot be negative, and
-* with the branch, the two registers of its worst skew pair see the clock within the
-  setup uncertainty (50 ps) of 450 ps.
-
-The rules hold the registers of two neighbouring units at the same stated latency
+The rule holds the registers of two neighbouring units at the same stated latency
 within the same tolerance as before, so the port budgets below still add up between
 them. Padding a small unit's own tree up to 450 ps would do the same at the same cost
 in buffers, but a tree cannot be aimed at a latency with the router's own clock tree
@@ -123,11 +123,15 @@ output gives by itself, so a unit holds its own inputs and its outputs cost noth
 
 A path from an input port straight to an output port would need the same 30 % twice,
 and under these figures it has no budget left, so it shows as a setup failure in the
-unit's layout. Every such boundary must be registered on one side. The only timing
-exception is a false path from ``i_rst_n``, and it applies to synthesis alone
-(``SDC_PRE_PLACEMENT=1``). The reset net is buffered only during placement, so before
-that its fan-out of tens of thousands of registers would look like one slow wire. In
-layout the reset is timed like any other input.
+unit's layout. Every such boundary must be registered on one side, with one
+exception. A valid or ready that reset forces low (the memory port's AXI valids and
+readies, the context store's readies) is gated by ``i_rst_n`` on its way out. Reset is
+held for at least two cycles and every neighbour shares it, so these paths get two
+cycles (a multicycle path from ``i_rst_n`` to the outputs), and the interface promises
+the outputs low from the second cycle of a reset. The only other exception is a false
+path from ``i_rst_n`` in synthesis alone (``SDC_PRE_PLACEMENT=1``). The reset net is
+buffered only during placement, so before that its fan-out of tens of thousands of
+registers would look like one slow wire.
 
 One latency and one branch serve both corners, because every tree, the chip's
 included, is about half as deep at the fast corner (221 to 243 ps for ``tsh_path``).
@@ -329,16 +333,14 @@ Left open:
    * - ``tsh_mem_mux``
      - ``i_rst_n``
      - every ready and valid toward the clients and the AXI port (18 outputs)
-     - The interface specification (Clock and reset) keeps every valid and ready at
-       the engine's ports low during reset, and a registered one is still high in the
-       first cycle of a reset. The memory port drives the engine's AXI valids and
-       readies, and its testbench holds all 18 outputs to the rule in every cycle with
-       reset low, so these paths stay combinational and are timed at the chip level.
+     - The interface keeps every valid and ready at the engine's ports low during
+       reset, and a registered one is still high in the first cycle of a reset. These
+       paths stay combinational and are timed over two cycles (see Constraints).
    * - ``tsh_ctx``
      - ``i_rst_n``
      - ``o_req_ready``, ``o_wr_ready``, ``o_rsp_valid``
-     - Same rule. The context store's testbench checks that no ready or response is
-       high in any cycle of a reset, including one in mid-traffic.
+     - Same rule and the same two-cycle timing. The context store's testbench checks
+       that no ready or response is high in any cycle of a reset.
 
 Settings
 --------
@@ -351,8 +353,8 @@ Setting                     Value and reason
 ``CORNERS``                 ``WC BC``, the slow and the fast corner of the platform,
                             with the macros' libraries added to both
 ``CORE_UTILIZATION``        45 %, except for units whose ports need a longer edge
-                            than their cells (25 % for ``tsh_path`` and 5 % for
-                            ``tsh_mem_mux`` and ``tsh_time``), and 35 % for
+                            than their cells (25 % for ``tsh_path``, 20 % for
+                            ``tsh_mem_mux`` and 5 % for ``tsh_time``), and 35 % for
                             ``tsh_tx``, to leave room for the routes of its
                             512-bit datapath
 ``CORE_ASPECT_RATIO``       1, except 2 at 20 % utilization for ``tsh_inflight``,

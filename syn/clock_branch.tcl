@@ -6,7 +6,7 @@
 # latency less that middle, and we give it to i_clk as source latency. Port
 # paths are timed from here on as they will be in the chip. A tree whose middle
 # lies past the stated latency would need a negative branch, so it gets none,
-# and the layout report fails it.
+# and the layout report holds its routed registers to the stated latency.
 # The stated latency is the source latency of port_clk in the SDC that this
 # stage read, because the flow gives a hook no path to the original
 set sdc_file [open $::env(RESULTS_DIR)/3_place.sdc]

@@ -27,7 +27,7 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # their die is sized for the pins.
 export CORE_UTILIZATION ?= 45
 ifeq ($(DESIGN_NAME),tsh_mem_mux)
-export CORE_UTILIZATION = 5
+export CORE_UTILIZATION = 20
 endif
 ifeq ($(DESIGN_NAME),tsh_path)
 export CORE_UTILIZATION = 25

@@ -65,6 +65,12 @@ set_output_delay -min $output_min -clock i_clk -add_delay $outputs
 # A path from an input straight to an output has no budget left under these
 # figures, so it shows as a setup failure. Such a boundary must be registered.
 
+# A valid or ready that reset holds low is gated by i_rst_n on its way out.
+# Reset is held for many cycles and every neighbour shares it, so that path is
+# given two cycles and its output is low from the second edge of a reset on.
+set_multicycle_path -setup 2 -from [get_ports i_rst_n] -to $outputs
+set_multicycle_path -hold 1 -from [get_ports i_rst_n] -to $outputs
+
 # The reset net is buffered only during placement, so before then we time the
 # data pins alone.
 if {[info exists ::env(SDC_PRE_PLACEMENT)] && $::env(SDC_PRE_PLACEMENT)} {

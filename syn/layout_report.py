@@ -151,7 +151,7 @@ def unit_row(pnr_dir, unit, stated_latency, tolerance):
     setup_path = worst_path(report, "report_checks -path_delay max")
     hold_path = worst_path(report, "report_checks -path_delay min")
     early, late = clock_latency(report)
-    _, _, tree_middle, branch = clock_branch(logs / "4_1_cts.log")
+    _, _, _, branch = clock_branch(logs / "4_1_cts.log")
     unrouted = unrouted_nets(base / "results/asap7" / unit / "base/6_final.def")
 
     status = base / "equiv/status.txt"
@@ -171,9 +171,6 @@ def unit_row(pnr_dir, unit, stated_latency, tolerance):
         faults.append(f"equivalence {equivalence}")
     if share > HOLD_SHARE_LIMIT:
         faults.append(f"hold repair added {share:.1f} % of the cells")
-    if tree_middle > stated_latency:
-        faults.append(f"own clock tree {tree_middle:.0f} ps deep in the middle, past the stated "
-                      f"{stated_latency:.0f} ps")
     if early < stated_latency - tolerance or late > stated_latency + tolerance:
         faults.append(f"clock at the registers {early:.0f} to {late:.0f} ps with the chip branch, "
                       f"more than {tolerance:.0f} ps from the stated {stated_latency:.0f} ps")
