@@ -23,3 +23,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/sched/tsh_sched_decide.sv" -match "*'i_c
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sched/tsh_sched_decide.sv" -match "*'i_job'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sched/tsh_sched_decide.sv" -match "*'i_piece'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sched/tsh_sched_decide.sv" -match "*'fetched_r'*"
+// The decision copy of the last stage is read for its write-back and flags alone, and the full decision's flags are not read.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sched/tsh_sched.sv" -match "*'wr_dec'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sched/tsh_sched.sv" -match "*'dec'[1:0]*"

@@ -162,15 +162,27 @@ module tsh_sched
   // Context capture, job pipeline, chain and decision
   sched_cap_t cap;
   sched_job_t job;
+  sched_job_t job_nxt;
   chain_t chain;
   decision_t dec;
+  decision_t wr_dec;
   logic [DEFICIT_LO_W-1:0] deficit_lo;
+  logic last_stage;
+  push_e push_r;
+  logic push_head_r;
 
+  // Context write-back
+  logic wr_valid_r;
   ctx_mask_t wr_mask_r;
   ctx_sched_t wr_sched_r;
   ctx_sched_ext_t wr_ext_r;
-  push_e push_r;
-  logic push_head_r;
+  logic wr_pausable_r;
+  logic wr_slot_on_issue_r;
+  logic wr_hold;
+  logic wr_slot_lost;
+  ctx_mask_t wr_mask;
+  ctx_sched_t wr_sched;
+  ctx_sched_ext_t wr_ext;
 
 
   // Outputs
@@ -590,7 +602,8 @@ module tsh_sched
     .i_decide(state_r == S_DECIDE),
     .i_job(dec.job),
     .o_cap(cap),
-    .o_job(job)
+    .o_job(job),
+    .o_job_nxt(job_nxt)
   );
 
   tsh_sched_ahead u_ahead (
@@ -622,33 +635,95 @@ module tsh_sched
     .o_dec(dec)
   );
 
+  // The write-back is decided in the last stage from the job as it will read
+  // in the decision cycle, so the context port leaves from registers. That
+  // copy of the decision sees no pause and room for a read-ahead, and the two
+  // are applied in the decision cycle from its flags.
+  tsh_sched_decide u_decide_wr (
+    .i_clk(i_clk),
+    .i_op(op_r),
+    .i_qp(qp_r),
+    .i_cap(cap),
+    .i_job(job_nxt),
+    .i_chain(chain),
+    .i_xoff('0),
+    .i_start_fetched(start_fetched),
+    .i_fetched(fetched),
+    .i_piece(piece_r),
+    .i_retx_head(retx_head),
+    .i_fetch_free(1'b1),
+    .i_ahead_room(1'b1),
+    .o_dec(wr_dec)
+  );
+
   // Decision apply
+  assign last_stage = (state_nxt == S_DECIDE);
+
   always_ff @(posedge i_clk) begin
     if (state_r == S_DECIDE) begin
-      wr_mask_r <= dec.mask;
-      wr_sched_r <= dec.sched;
-      wr_ext_r <= dec.ext;
       push_r <= dec.push;
       push_head_r <= dec.push_head;
     end
   end
 
-  // The write-back leaves straight from the decision to keep the lock short,
-  // and from the registered copy if the cache does not take it at once.
-  assign o_ctx_wr_valid = (state_r == S_CTX_WR) || (state_r == S_DECIDE && lock_r);
+  // Context write-back
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_valid_r <= 1'b0;
+      wr_pausable_r <= 1'b0;
+      wr_slot_on_issue_r <= 1'b0;
+    end else begin
+      if (last_stage) begin
+        wr_valid_r <= lock_r;
+      end else if (i_ctx_wr_ready) begin
+        wr_valid_r <= 1'b0;
+      end
+      wr_pausable_r <= last_stage && wr_dec.pausable;
+      wr_slot_on_issue_r <= last_stage && wr_dec.slot_on_issue;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (last_stage) begin
+      wr_mask_r <= wr_dec.mask;
+      wr_sched_r <= wr_dec.sched;
+      wr_ext_r <= wr_dec.ext;
+    end else if (state_r == S_DECIDE) begin
+      wr_mask_r <= wr_mask;
+      wr_sched_r <= wr_sched;
+      wr_ext_r <= wr_ext;
+    end
+  end
+
+  // The pause and the fetch register are those that the job and the fetch of
+  // the decision cycle see. A paused pick writes back what it read, and a
+  // paused resend writes nothing. The flags last only for that cycle, which
+  // folds the result into the registers.
+  assign wr_hold = wr_pausable_r && xoff_r[cap.prio];
+  assign wr_slot_lost = wr_slot_on_issue_r && (fetch_valid_r || !ahead_room_r);
+
+  always_comb begin
+    wr_mask = wr_mask_r;
+    wr_sched = wr_sched_r;
+    wr_ext = wr_ext_r;
+    if (wr_slot_lost) begin
+      wr_sched.slot_valid = 1'b0;
+    end
+    if (wr_hold) begin
+      wr_mask = (op_r == OP_RETX) ? '0 : wr_mask_r;
+      wr_sched = cap.sched;
+      wr_ext = cap.ext;
+    end
+  end
+
+  assign o_ctx_wr_valid = wr_valid_r;
 
   always_comb begin
     o_ctx_wr.qp = qp_r;
     o_ctx_wr.data = '0;
-    if (state_r == S_DECIDE) begin
-      o_ctx_wr.mask = dec.mask;
-      o_ctx_wr.data.sched = dec.sched;
-      o_ctx_wr.data.sched_ext = dec.ext;
-    end else begin
-      o_ctx_wr.mask = wr_mask_r;
-      o_ctx_wr.data.sched = wr_sched_r;
-      o_ctx_wr.data.sched_ext = wr_ext_r;
-    end
+    o_ctx_wr.mask = wr_mask;
+    o_ctx_wr.data.sched = wr_sched;
+    o_ctx_wr.data.sched_ext = wr_ext;
   end
 
   // Job and fetches
@@ -796,6 +871,14 @@ module tsh_sched
 
   a_ctx_wr_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_ctx_wr_valid && !i_ctx_wr_ready) |=> (o_ctx_wr_valid && $stable(o_ctx_wr)));
+
+  a_ctx_wr_offered : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_ctx_wr_valid == ((state_r == S_CTX_WR) || (state_r == S_DECIDE && lock_r)));
+
+  a_ctx_wr_decided : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == S_DECIDE && lock_r)
+    |-> ((o_ctx_wr.mask == dec.mask) && (o_ctx_wr.data.sched == dec.sched)
+         && (o_ctx_wr.data.sched_ext == dec.ext)));
 
   a_job_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_job_valid && !i_job_ready) |=> (o_job_valid && $stable(o_job)));

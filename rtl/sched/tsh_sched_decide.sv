@@ -2,7 +2,9 @@
 // pipeline's sizing and the head slot's read-ahead chain it forms the
 // write-back, the job, the fetch, the list the QP goes to and the order to the
 // chain, all in the cycle after the last stage. It also keeps the fetch result
-// that its op decides on.
+// that its op decides on. Two flags mark where the pause of the QP's priority
+// and the room for a read-ahead change the write-back, so that the write-back
+// can be decided a cycle earlier without them.
 module tsh_sched_decide
   import tsh_pkg::*;
   import tsh_sched_pkg::*;
@@ -51,15 +53,17 @@ module tsh_sched_decide
   logic last_in_flight;
   logic [SQ_IDX_W-1:0] ring_left;
   logic [SQ_IDX_W-1:0] expected_idx;
+  logic issue_room;
   logic can_issue;
 
   assign in_flight = (i_chain.issued != i_chain.landed);
   assign last_in_flight = (i_chain.issued - i_chain.landed == AHEAD_W'(1));
   assign ring_left = i_cap.sq_pi - c_sched.sq_ci;
   assign expected_idx = c_sched.sq_ci + (i_chain.done ? '0 : SQ_IDX_W'(i_chain.landed) + SQ_IDX_W'(1));
-  assign can_issue = i_fetch_free && i_ahead_room && !i_cap.paced && !i_chain.releasing
-                  && (i_chain.issued < AHEAD_W'(AHEAD_MAX))
-                  && (ring_left > SQ_IDX_W'(i_chain.issued) + SQ_IDX_W'(1));
+  assign issue_room = !i_cap.paced && !i_chain.releasing
+                   && (i_chain.issued < AHEAD_W'(AHEAD_MAX))
+                   && (ring_left > SQ_IDX_W'(i_chain.issued) + SQ_IDX_W'(1));
+  assign can_issue = i_fetch_free && i_ahead_room && issue_room;
 
   // The retransmit manager counts the PSNs of the last job as young. Jobs of
   // one turn follow each other within a few ticks, so a job that goes on with
@@ -93,6 +97,8 @@ module tsh_sched_decide
   logic dec_deficit_write;
   budget_t dec_deficit;
   chain_cmd_t dec_chain;
+  logic dec_pausable;
+  logic dec_slot_on_issue;
 
   always_comb begin
     dec_mask = '0;
@@ -119,6 +125,8 @@ module tsh_sched_decide
     dec_deficit_write = 1'b0;
     dec_deficit = i_cap.deficit;
     dec_chain = '0;
+    dec_pausable = 1'b0;
+    dec_slot_on_issue = 1'b0;
 
     // Job fields
     dec_job_data.qp = i_qp;
@@ -262,6 +270,8 @@ module tsh_sched_decide
 
       OP_RETX: begin
         dec_slot_free_slot = i_retx_head.slot;
+        dec_pausable = !i_retx_head.piece.probe && c_rts && !i_job.retx_done
+                    && (i_retx_head.piece.path_idx == i_cap.path_idx);
         if (i_retx_head.piece.probe) begin
           dec_job_data.probe = 1'b1;
           dec_job_data.retx = 1'b0;
@@ -300,6 +310,7 @@ module tsh_sched_decide
       OP_PICK: begin
         if (list_now == LIST_READY) begin
           dec_mask = CTX_MASK_SCHED;
+          dec_pausable = c_rts && c_sched.slot_valid;
           if (!c_rts || !c_sched.slot_valid) begin
             dec_sched.list = LIST_NONE;
             dec_sched.wr_active = 1'b0;
@@ -393,6 +404,7 @@ module tsh_sched_decide
               end else if (in_flight || can_issue) begin
                 // The QP waits off the lists until its next WQE lands
                 dec_chain.wait_done = 1'b1;
+                dec_slot_on_issue = !in_flight;
                 dec_sched.list = LIST_FETCH;
               end else begin
                 dec_chain.turn_valid = 1'b0;
@@ -466,6 +478,8 @@ module tsh_sched_decide
     o_dec.paused = dec_paused;
     o_dec.landed = fetched_r.slot;
     o_dec.chain = dec_chain;
+    o_dec.pausable = dec_pausable;
+    o_dec.slot_on_issue = dec_slot_on_issue;
   end
 
 endmodule

@@ -24,7 +24,8 @@ module tsh_sched_job
   input  logic              i_decide,
   input  logic              i_job,
   output sched_cap_t        o_cap,
-  output sched_job_t        o_job
+  output sched_job_t        o_job,
+  output sched_job_t        o_job_nxt
 );
 
   // Context capture
@@ -317,18 +318,30 @@ module tsh_sched_job
   budget_t deficit_left;
   budget_t deficit_charged;
   logic [TOKEN_W-1:0] tokens_left;
+  budget_t deficit_kept;
+  budget_t deficit_floored;
+  logic turn_goes_on;
+  logic [TOKEN_W-1:0] tokens_charged;
+  logic park_after;
 
   assign deficit_left = j_budget_r - budget_t'(j_byte_charge_r);
   assign deficit_charged = c_deficit - budget_t'(j_byte_charge_r);
   assign tokens_left = j_balance_r - TOKEN_W'(j_token_charge_r);
+  assign deficit_kept = (deficit_left > j_carry_max_r) ? j_carry_max_r : deficit_left;
+  assign deficit_floored = (deficit_charged < DEFICIT_FLOOR) ? DEFICIT_FLOOR : deficit_charged;
+  assign turn_goes_on = (deficit_left >= (budget_t'(1024) << c_mtu))
+                     && !(j_fits_r && j_wqe_r.opcode == WR_WRITE_IMM);
+  assign tokens_charged = (16'(c_sched.tokens) > j_token_charge_r)
+                        ? c_sched.tokens - TOKEN_W'(j_token_charge_r) : '0;
+  assign park_after = c_paced && (tokens_left < need);
 
   always_ff @(posedge i_clk) begin
-    j_deficit_kept_r <= (deficit_left > j_carry_max_r) ? j_carry_max_r : deficit_left;
-    j_deficit_charged_r <= (deficit_charged < DEFICIT_FLOOR) ? DEFICIT_FLOOR : deficit_charged;
-    j_turn_r <= (deficit_left >= (budget_t'(1024) << c_mtu)) && !(j_fits_r && j_wqe_r.opcode == WR_WRITE_IMM);
+    j_deficit_kept_r <= deficit_kept;
+    j_deficit_charged_r <= deficit_floored;
+    j_turn_r <= turn_goes_on;
     j_tokens_left_r <= tokens_left;
-    j_tokens_charged_r <= (16'(c_sched.tokens) > j_token_charge_r) ? c_sched.tokens - TOKEN_W'(j_token_charge_r) : '0;
-    j_park_after_r <= c_paced && (tokens_left < need);
+    j_tokens_charged_r <= tokens_charged;
+    j_park_after_r <= park_after;
   end
 
   // Stages 6 to 8, from the decision on: shortfall against the wake target of
@@ -414,6 +427,19 @@ module tsh_sched_job
     o_job.tokens_charged = j_tokens_charged_r;
     o_job.park_fold = (c_elapsed[11:10] != 2'b00);
     o_job.wake_slots = j_wake_slots_r;
+  end
+
+  // The job as it reads a cycle later. In the last stage only the fifth
+  // stage's results still differ, so the write-back can be decided from it a
+  // cycle ahead of the rest of the decision.
+  always_comb begin
+    o_job_nxt = o_job;
+    o_job_nxt.deficit_kept = deficit_kept;
+    o_job_nxt.deficit_charged = deficit_floored;
+    o_job_nxt.turn_goes_on = turn_goes_on;
+    o_job_nxt.park_after = park_after;
+    o_job_nxt.tokens_left = tokens_left;
+    o_job_nxt.tokens_charged = tokens_charged;
   end
 
 endmodule

@@ -144,7 +144,9 @@ package tsh_sched_pkg;
     logic [WHEEL_W-1:0] wake_slots;
   } sched_job_t;
 
-  // Decision of one op
+  // Decision of one op. A pausable op writes back what it read while its
+  // priority is paused (a resend writes nothing), and a write-back marked
+  // slot_on_issue keeps slot_valid only if the read-ahead is issued.
   typedef struct packed {
     ctx_mask_t mask;
     ctx_sched_t sched;
@@ -165,6 +167,8 @@ package tsh_sched_pkg;
     logic paused;
     logic [SLOT_W-1:0] landed;
     chain_cmd_t chain;
+    logic pausable;
+    logic slot_on_issue;
   } decision_t;
 
 endpackage
