@@ -176,9 +176,8 @@ module tsh_sched
   ctx_mask_t wr_mask_r;
   ctx_sched_t wr_sched_r;
   ctx_sched_ext_t wr_ext_r;
-  logic wr_pausable_r;
+  logic wr_hold_r;
   logic wr_slot_on_issue_r;
-  logic wr_hold;
   logic wr_slot_lost;
   ctx_mask_t wr_mask;
   ctx_sched_t wr_sched;
@@ -670,7 +669,7 @@ module tsh_sched
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       wr_valid_r <= 1'b0;
-      wr_pausable_r <= 1'b0;
+      wr_hold_r <= 1'b0;
       wr_slot_on_issue_r <= 1'b0;
     end else begin
       if (last_stage) begin
@@ -678,7 +677,7 @@ module tsh_sched
       end else if (i_ctx_wr_ready) begin
         wr_valid_r <= 1'b0;
       end
-      wr_pausable_r <= last_stage && wr_dec.pausable;
+      wr_hold_r <= last_stage && wr_dec.pausable && i_xoff[cap.prio];
       wr_slot_on_issue_r <= last_stage && wr_dec.slot_on_issue;
     end
   end
@@ -696,10 +695,10 @@ module tsh_sched
   end
 
   // The pause and the fetch register are those that the job and the fetch of
-  // the decision cycle see. A paused pick writes back what it read, and a
-  // paused resend writes nothing. The flags last only for that cycle, which
-  // folds the result into the registers.
-  assign wr_hold = wr_pausable_r && xoff_r[cap.prio];
+  // the decision cycle see, so the hold is sampled from i_xoff as xoff_r is.
+  // A paused pick writes back what it read, and a paused resend writes
+  // nothing. The flags last only for the decision cycle, which folds the
+  // result into the registers.
   assign wr_slot_lost = wr_slot_on_issue_r && (fetch_valid_r || !ahead_room_r);
 
   always_comb begin
@@ -709,7 +708,7 @@ module tsh_sched
     if (wr_slot_lost) begin
       wr_sched.slot_valid = 1'b0;
     end
-    if (wr_hold) begin
+    if (wr_hold_r) begin
       wr_mask = (op_r == OP_RETX) ? '0 : wr_mask_r;
       wr_sched = cap.sched;
       wr_ext = cap.ext;
