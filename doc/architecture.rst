@@ -1166,6 +1166,16 @@ response and held, valid and unchanged, until the cache takes it. The lock-age
 assertion counts to the offer. The wake slot of a parked QP is finished in three more
 stages, needed only when the QP is pushed to the wheel after the write-back.
 
+The write-back leaves ``tsh_sched`` from registers, so that none of the decision logic
+runs into the cache's port in the same cycle. A second copy of the decision
+(``u_decide_wr``) computes only the written fields a cycle early, from the fifth
+stage's results before they are registered, and the offer goes out in the same cycle
+as before. Only two inputs can change in that last cycle. A pause of the QP's priority
+makes a pick write back what it read and a resend write nothing, and a fetch register
+that is busy or a read-ahead that has no room clears the slot's valid bit. The early
+copy flags both cases, and ``a_ctx_wr_decided`` checks in every simulation that the
+offered write-back equals the full decision.
+
 The WQE slot read leaves ``tsh_sched`` from a register in stage 1, a cycle after the
 context response, so that no path runs from the cache's response into the WQE fetch.
 The WQE then arrives in stage 2, which forms the WR's packet count in one step (the
