@@ -24,33 +24,33 @@ Units
 
 Each unit is one module of ``rtl/`` with everything below it. The counts are cells
 after synthesis of the unit alone, before layout adds buffers, and come from
-``make pnr-unit`` on the current RTL.
+``make pnr`` on the current RTL.
 
 ================  ===========================================  ========
 Layout unit       Modules                                      Cells
 ================  ===========================================  ========
-``tsh_time``      time base                                    158
-``tsh_path``      path manager                                 2,872
-``tsh_mem_mux``   memory port sharing                          8,785
-``tsh_wqe``       WQE fetch                                    3,732
-``tsh_ack``       acknowledgment                               5,714
-``tsh_inflight``  in-flight tracker                            6,546
-``tsh_sched``     scheduler                                    34,796
-``tsh_cmpl``      completion                                   21,344
-``tsh_retx``      retransmit manager                           20,763
-``tsh_ctx``       context store and cache                      22,769
-``tsh_place``     placement                                    23,586
-``tsh_tx``        transmit builder                             113,522
-``tsh_resp``      responder                                    29,355
-``tsh_regs``      register and doorbell port                   35,562
-``tsh_rx``        receive parser                               42,027
+``tsh_time``      time base                                    160
+``tsh_path``      path manager                                 3,769
+``tsh_mem_mux``   memory port sharing                          9,784
+``tsh_wqe``       WQE fetch                                    4,831
+``tsh_ack``       acknowledgment                               6,082
+``tsh_inflight``  in-flight tracker                            7,252
+``tsh_sched``     scheduler                                    59,764
+``tsh_cmpl``      completion                                   21,573
+``tsh_retx``      retransmit manager                           22,684
+``tsh_ctx``       context store and cache                      23,134
+``tsh_place``     placement                                    23,549
+``tsh_tx``        transmit builder                             115,565
+``tsh_resp``      responder                                    29,357
+``tsh_regs``      register and doorbell port                   35,628
+``tsh_rx``        receive parser                               41,923
 ================  ===========================================  ========
 
 The transmit builder is laid out whole, with its six submodules (read issue,
 segmentation, frame slots, fill and CRC, ACK queues and output) inside it, so the
-wires between them are timed as the internal paths they are. At about 114,000 cells it
+wires between them are timed as the internal paths they are. At about 116,000 cells it
 is far over the 40,000 mark, but at 35 % utilization the router took it to a clean
-final layout in about ten minutes on three cores, and it is the longest unit of
+final layout in about twelve minutes on two cores, and it is the longest unit of
 ``make pnr``. The receive parser is also laid out whole, slightly over the mark. Only the OR of the units' counter strobes in ``tsh_rdma``
 itself lies outside every unit.
 
@@ -427,158 +427,67 @@ flip-flop of their name, and the default of a case reaches ``aw_addr_r``.
 Results
 -------
 
-Cells are counted after layout, without fillers and taps, so they include the buffers
-that layout adds. Slacks are in picoseconds at the slow (WC) and the fast (BC) corner.
+One ``make pnr`` run on the current RTL laid out all 15 units, three at a time on two
+cores each, in 20 minutes. Cells are counted after layout, without fillers and taps,
+so they include the buffers that layout adds. Setup and hold are the worst slack over
+both corners, in picoseconds, with the corner where it occurs. Hold cells are the
+buffers that hold repair added, as a share of the cells before repair. Latency is the
+clock at the two registers of the worst skew pair at the slow corner, with the branch.
 
-Current constraints
-~~~~~~~~~~~~~~~~~~~
+================  =======  ===========  ==========  ==========  =============  ======  =========
+Unit              Cells    Setup        Hold        Violations  Hold cells     Branch  Latency
+================  =======  ===========  ==========  ==========  =============  ======  =========
+``tsh_time``      210      255.1 WC     19.5 BC     0/0         0 (0.0 %)      104     438-456
+``tsh_path``      5,673    265.9 WC     14.6 BC     0/0         109 (2.0 %)    83      412-435
+``tsh_mem_mux``   13,973   159.8 WC     14.1 BC     0/0         6 (0.0 %)      0       416-434
+``tsh_wqe``       6,460    265.0 WC     13.0 BC     0/0         471 (7.9 %)    126     435-457
+``tsh_ack``       8,562    271.8 WC     13.9 BC     0/0         137 (1.6 %)    7       421-438
+``tsh_inflight``  8,544    206.0 WC     13.2 BC     0/0         340 (4.1 %)    7       433-455
+``tsh_sched``     66,967   258.1 WC     9.5 BC      0/0         690 (1.0 %)    17      404-431
+``tsh_cmpl``      25,806   159.9 WC     13.2 BC     0/0         204 (0.8 %)    12      407-429
+``tsh_retx``      25,546   186.8 WC     12.7 BC     0/0         315 (1.2 %)    11      418-439
+``tsh_ctx``       38,364   -513.4 WC    13.1 BC     16/0        1,511 (4.1 %)  7       399-442
+``tsh_place``     26,883   196.9 WC     15.1 BC     0/0         208 (0.8 %)    8       418-438
+``tsh_tx``        135,053  123.8 WC     5.7 BC      0/0         1,937 (1.5 %)  51      406-443
+``tsh_resp``      34,901   -119.1 WC    13.5 BC     9/0         1,137 (3.4 %)  22      411-439
+``tsh_regs``      44,818   228.1 WC     14.0 BC     0/0         221 (0.5 %)    45      418-444
+``tsh_rx``        50,298   75.0 WC      11.1 BC     0/0         1,075 (2.2 %)  50      418-447
+================  =======  ===========  ==========  ==========  =============  ======  =========
 
-The first layout of ``tsh_path`` under the current SDC showed 453.7 ps of setup slack,
-but the SDC then set the outputs' minimum delay without ``-add_delay``, which dropped
-their maximum delay, so no output was timed for setup and no feedthrough could show.
-With that fixed, two units were laid out on the RTL before the scheduler, transmit and
-recovery work of this release was merged (``make pnr-unit PNR_UNIT=UNIT``):
+Every unit has every net routed and no violation left by the detailed router, and its
+routed netlist was proved equal to its RTL. Thirteen units pass every check of the
+report. Two fail setup, on exactly the paths that the census leaves open:
 
-================  =======  ===========  ==========  ===========  ==========  =========
-Unit              Cells    Setup        Hold        Hold cells   Latency     Report
-================  =======  ===========  ==========  ===========  ==========  =========
-``tsh_time``      210      255.1 (WC)   19.5 (BC)   0            334-352     fails
-``tsh_path``      4,729    -258.8 (WC)  13.0 (BC)   39 (0.8 %)   414-432     fails
-================  =======  ===========  ==========  ===========  ==========  =========
+* ``tsh_ctx`` misses by up to 513.4 ps on 16 endpoints, all of them ``o_req_ready``
+  and ``o_wr_ready`` (worst ``i_req[36]`` to ``o_req_ready[4]``). Its worst skew pair
+  also sees the clock at 399 ps, 1 ps outside the tolerance.
+* ``tsh_resp`` misses by up to 119.1 ps on 9 endpoints, ``o_mr_rd_valid`` and the 8
+  bits of ``o_mr_rd_idx`` (worst ``i_desc_valid`` to ``o_mr_rd_valid``). The index is
+  a bare wire from ``i_desc`` and misses by the setup uncertainty alone.
 
-Both have every net routed, no violation left by the detailed router and their routed
-netlists proved equal to their RTL. ``tsh_path`` fails setup on the feedthroughs of the
-census (10 endpoints, worst ``i_err_valid[2]`` to ``o_err_ready[3]``), as the SDC
-intends. ``tsh_time`` meets timing, but its tree reaches the registers 98 to 116 ps
-before the stated 450 ps, because the router did not pad its tree up to the figure.
-Its outputs can then change that much earlier than its neighbours assume for hold.
+The report of this run therefore fails (``make pnr``). Hold is tightest at the fast
+corner, where repair stops a few picoseconds above zero by design, and no unit's hold
+repair comes near the 10 % limit.
 
-``make synth`` of the whole design on that RTL and the same SDC gave 343,683 cells,
-155.89 KB of on-chip RAM and +7 ps of setup slack by its layout estimate after repair
-(-2,303 ps with ideal clocks and fan-out wires before repair). Its latest path runs
-from the QP state of the register port into the SACK state of the retransmit manager.
-The completion unit's owed-report bits and the transmit builder's page free list are no
-longer among the latest paths, and the in-flight tracker's urgent piece into the
-scheduler is, with 14.5 ps to spare.
+Only ``tsh_time`` was proved with every register paired. In the other 14 units
+synthesis merged, tied off or dropped some register bits (constant fields, duplicated
+flags, unused struct members), so some registers of the RTL have no flip-flop of the
+same name, and the check goes straight to a proof with every register free. Each
+unit's ``equiv/free.txt`` lists every register and every x left free with its reason.
 
-Constraints counted from one register
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+``make synth`` of the whole design on this RTL gives 382,208 cells, 159.89 KB of
+on-chip RAM (159.27 KB in macros) and +8 ps of setup slack by its layout estimate after
+repair (-3,168 ps with ideal clocks and fan-out wires before repair).
 
-The units below were laid out each on its own under the constraints before the current
-ones, with the port delays counted from the clock at the first register that the timer
-listed (``make pnr-unit PNR_UNIT=UNIT``). Every one of them has every net routed, no
-violation left by the detailed router and no negative slack, and its routed netlist
-was proved equal to its RTL.
+Earlier runs
+~~~~~~~~~~~~
 
-================  =======  ==========  =========  ==========  =========
-Unit              Cells    Setup, WC   Hold, WC   Setup, BC   Hold, BC
-================  =======  ==========  =========  ==========  =========
-``tsh_time``      484      69.1        84.9       1,090.3     13.1
-``tsh_path``      10,467   239.2       56.6       525.1       10.9
-``tsh_mem_mux``   27,213   202.5       63.4       506.0       6.6
-``tsh_wqe``       9,240    355.0       61.2       579.4       9.7
-``tsh_ack``       18,449   351.8       58.8       580.9       8.9
-``tsh_inflight``  12,126   249.9       54.2       528.5       9.5
-``tsh_sched``     61,722   52.8        29.5       434.3       7.8
-``tsh_cmpl``      47,546   200.2       60.7       499.9       8.2
-``tsh_retx``      35,100   41.4        57.9       438.0       6.3
-``tsh_ctx``       50,112   137.9       38.0       472.1       6.1
-``tsh_place``     44,821   457.9       60.8       623.9       9.3
-``tsh_resp``      57,996   42.8        24.2       519.0       8.1
-``tsh_regs``      95,128   313.7       44.1       876.4       7.6
-``tsh_rx``        85,456   466.0       61.0       961.1       5.7
-``tsh_tx_seg``    6,611    286.8       72.2       547.7       9.8
-``tsh_tx_ackq``   46,948   54.7        74.9       428.3       8.8
-``tsh_tx_out``    50,316   263.4       52.2       538.1       6.8
-``tsh_tx_fill``   48,938   342.7       69.7       574.6       5.5
-``tsh_tx``        -        -           -          -           -
-================  =======  ==========  =========  ==========  =========
-
-``tsh_time`` was laid out first, as a check of the new constraints. ``tsh_tx_seg``
-first missed hold at the fast corner by 15.0 ps at 45 % utilization, on 218 register
-paths for which hold repair found no room left in the rows. It passes at 25 %, which
-gives the figures above. The tightest setup paths are now in the retransmit manager
-(41.4 ps) and the responder (42.8 ps).
-
-``tsh_tx`` did not finish under these constraints either. With the port delays counted
-from its own clock, the inputs no longer miss hold, but every one of its 7,337 output
-bits must now hold for 104 ps after its own clock, which runs 162 to 361 ps late
-(the clock tree synthesis report). Hold repair added some 52,700 buffers after the
-tree and met hold, with the placement estimate at +2.1 ps of hold and +0.02 ps of
-setup slack. Global routing then stopped on congestion, 9,208 tracks short on 6,950
-edges of its grid, worst at the left edge of the die between 178 and 224 um, where
-1,321 nets must cross 790 tracks. It was laid out under two changed constraints, a
-virtual clock that took the latency of the unit's own tree and the register
-reference, and no more.
-
-``tsh_ack``, ``tsh_place`` and ``tsh_rx`` were laid out last, after the units whose RTL
-had changed, so every unit but ``tsh_tx`` has figures under these constraints. Under
-them the 18 units grow from 334,701 cells after synthesis to 708,673 after layout.
-
-Constraints counted from the ideal edge
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-An earlier SDC counted every port delay from the ideal clock edge. These are the
-figures of ``make pnr`` under it at 480 MHz, on the RTL as it stood before the
-scheduler's timing wheel, the four-stage retransmit decision and the changes merged
-with them. Every unit but ``tsh_tx`` had every net routed and no violation left by the
-detailed router, and its routed netlist was proved equal to its RTL.
-
-================  =======  ==========  =========  ==========  =========
-Unit              Cells    Setup, WC   Hold, WC   Setup, BC   Hold, BC
-================  =======  ==========  =========  ==========  =========
-``tsh_time``      473      103.1       84.4       1,097.8     11.6
-``tsh_path``      8,525    373.0       20.8       585.2       5.4
-``tsh_mem_mux``   11,170   380.4       14.9       593.7       9.5
-``tsh_wqe``       8,078    574.8       36.2       686.7       3.0
-``tsh_ack``       14,812   477.6       27.7       632.1       4.6
-``tsh_inflight``  10,842   421.6       29.9       617.3       4.0
-``tsh_sched``     26,567   176.6       22.4       530.9       2.4
-``tsh_cmpl``      32,510   269.7       34.6       571.2       7.4
-``tsh_retx``      38,348   99.5        27.6       468.8       1.8
-``tsh_ctx``       51,461   165.6       26.6       488.7       3.6
-``tsh_place``     43,934   614.1       49.9       703.8       2.5
-``tsh_resp``      58,523   51.2        31.5       637.1       9.6
-``tsh_regs``      70,598   298.1       31.1       949.1       7.4
-``tsh_rx``        77,262   429.3       46.2       913.8       5.2
-``tsh_tx_seg``    5,619    388.5       17.8       596.0       7.3
-``tsh_tx_ackq``   49,037   194.0       41.3       486.2       3.2
-``tsh_tx_out``    55,713   436.9       42.2       618.6       6.5
-``tsh_tx_fill``   43,840   422.9       23.0       614.7       5.1
-``tsh_tx``        -        -           -          -           -
-================  =======  ==========  =========  ==========  =========
-
-There ``tsh_tx`` did not finish. Its clock tree was 433 ps deep at the slow corner, but
-the minimum input delay of 104 ps counted from the ideal edge, so about 13,000 input
-bits missed hold by up to 344 ps (``i_xoff[7]`` to ``xoff_r[7]``), and hold repair
-stopped at its buffer limit after adding some 45,000 buffers. This led to the
-constraints counted from one register.
-
-Under the constraints counted from the ideal edge the units below were also laid out
-alone on a later RTL (``make pnr-unit PNR_UNIT=UNIT``), with the same checks, and
-passed them all.
-
-================  =======  ==========  =========  ==========  =========
-Unit              Cells    Setup, WC   Hold, WC   Setup, BC   Hold, BC
-================  =======  ==========  =========  ==========  =========
-``tsh_retx``      38,546   175.4       65.9       491.9       7.5
-``tsh_sched``     62,508   181.6       43.1       501.6       9.7
-``tsh_inflight``  11,782   413.5       49.8       604.7       3.2
-``tsh_cmpl``      42,526   264.4       35.3       571.5       5.7
-================  =======  ==========  =========  ==========  =========
-
-Hold is tightest at the fast corner, where the repair stops a few picoseconds above
-zero by design. The units whose RTL holds an x somewhere were proved with that x free
-to take any value. In the runs counted from the ideal edge these were ``tsh_ack``,
-``tsh_cmpl``, ``tsh_ctx``, ``tsh_mem_mux``, ``tsh_path``, ``tsh_place``, ``tsh_regs``,
-``tsh_resp``, ``tsh_retx``, ``tsh_sched``, ``tsh_tx_ackq`` and ``tsh_tx_out``. In the
-runs counted from one register ``tsh_inflight`` joined them.
-
-Under the constraints counted from one register a unit took 2 to 7 minutes of layout
-on one to four cores of a shared machine, and about a minute each for its synthesis and
-its equivalence check. Under the constraints
-counted from the ideal edge, ``make pnr`` over 18 units took 91 minutes, 11 of them for
-the synthesis of the whole design. ``tsh_path`` took 3 minutes under the current SDC.
+Earlier releases were laid out under two older SDCs, one with port delays counted from
+the ideal clock edge and one counted from the first register of the unit, with
+``tsh_tx`` cut into its submodules. Under both, every unit but ``tsh_tx`` met timing
+and passed its equivalence check, and ``tsh_tx`` stopped at hold repair or at global
+routing. Those constraints let a path through two units take up to 140 % of the period,
+so their figures do not carry over.
 
 Netlist simulation
 ------------------
@@ -592,7 +501,7 @@ past the 2,048-cycle sweep of the in-flight table, that every valid and ready at
 ports is known and that no valid is asserted. A ``tlast`` or ``wlast`` is checked only
 while its valid is high.
 
-On the current RTL both tests pass (``make gls``), as they did on the RTL of the
-layout results. In ``e2e_one_qp`` the reference model made 878 checks with no error,
-and the 300 frames captured in each direction have clean framing. The two tests ran
-side by side in six to seven minutes, after five to eleven minutes of synthesis.
+On the current RTL both tests pass (``make gls``). In ``e2e_one_qp`` the reference
+model made 878 checks with no error, and the 300 frames captured in each direction
+have clean framing. The whole target took about eight minutes, three of them for
+synthesis.
