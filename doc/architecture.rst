@@ -1498,6 +1498,26 @@ Scheduler (lists)   ``nonempty`` in ``list_popped`` of          Link RAM ``u_lin
                                                                                          by popping the last entry is never
                                                                                          compared, because the push or splice
                                                                                          that fills the list writes it
+Scheduler           Context capture in ``tsh_sched_job``:       Context response         Loaded only on ``i_capture``
+(job pipeline)      ``c_rts``, ``c_win_used``, ``c_elapsed``,   (``u_ctx_ram`` through   (``S_RSP`` with the context response
+                    ``c_credit_ok``, ``c_idle``,                the line RAM), deficit   valid). The deficit word is read in
+                    ``c_has_work``, ``c_paced``,                RAM ``u_deficits``       ``S_REQ`` and is used only when the
+                    ``c_retx_behind``, ``c_deficit``                                     context's ``deficit_valid`` is set
+Scheduler           ``deficit_left``, ``deficit_charged``,      Captured context, WQE    The stage registers load every cycle,
+(job pipeline)      ``tokens_left``, ``deficit_kept``,          slot RAM ``u_slots`` of  but a job is taken only on ``i_decide``
+                    ``deficit_floored``, ``turn_goes_on``       ``tsh_wqe``              and ``i_job`` for the QP just captured.
+                    (also the WQE opcode compare),                                       The WQE reaches the pipeline in stage 2
+                    ``tokens_charged``, ``park_after``                                   from the registered slot read
+Scheduler           ``dec_pausable`` in ``tsh_sched_decide``    Captured context and     Used by the early copy of the decision
+(decision)          (probe, RTS and path of the retransmit      the retransmit head      only when the QP's priority is paused,
+                    head)                                       piece                    and the write-back it forms is offered
+                                                                                         only for the QP captured in ``S_RSP``
+Package             ``psn_lt`` (the compare in the function,    PSNs of the context,     Each caller compares under its own
+                    named once for all its calls)               of a resend piece or of  valid. The scheduler's
+                                                                an entry of the          ``c_retx_behind`` is the capture
+                                                                in-flight table          above, and the in-flight walk compares
+                                                                                         the entry in ``S_RNG_CURSOR``, the cycle
+                                                                                         after ``S_RSP`` reads it
 In-flight tracker   Walk index step (``walk_idx_r``) in         Context response         Loaded in ``S_RSP`` with the response
                     ``tsh_inflight_data``                       (``cursor_idx`` or       valid, or in ``S_RNG_CURSOR`` from the
                                                                 ``sq_done``)             captured ``inf_r``, and stepped only in
@@ -1521,11 +1541,11 @@ Retransmit manager  ``range_data.psn_hi``                       ``acked_psn`` of
                                                                 context                  after the write-back
 ==================  ==========================================  =======================  ==========================================
 
-The table holds the 19 warnings that ``make elab`` prints on the current RTL. The lint
-names only the first operators it meets on a path, and which paths it names moves with
-code that has nothing to do with them. Paths that earlier prints named and this one
-does not, such as the context capture of the scheduler's job pipeline and the receive
-doorbell sum of the register port, are left out of the table. A warning whose operand
+The table holds every warning that ``make elab`` printed on this RTL and on the changes
+merged into it, 18 on the final tree. The lint names only the first operators it meets
+on a path, and which paths it names moves with code that has nothing to do with them,
+so a row stays while its path is still real. Paths that only older prints named, such
+as the receive doorbell sum of the register port, are left out. A warning whose operand
 comes from ``tsh_ram_sp`` is covered by the wrapper's select as long as the consumer
 takes the data under a valid. A warning from any other source would be a real unknown
 and must be fixed.
