@@ -67,7 +67,7 @@ Running it
 .. code-block:: sh
 
    make coverage
-   make coverage BUILD_DIR=/tmp/cov NPROC=4
+   make coverage BUILD_DIR=build/cov NPROC=4
    make coverage COVERAGE_TESTS=
 
 The script is ``dv/coverage/run_coverage.sh``. It writes into ``$BUILD_DIR/coverage/``:
