@@ -76,6 +76,7 @@ module tsh_rdma_cover
   logic retx_in_buffer;
   logic ack_op_r;
   logic op_met_eviction_r;
+  logic op_met_written_r;
 
   assign retx_wr_fire = i_retx_wr_valid && i_retx_wr_ready;
   assign retx_evicting = ((i_ctx_state == CTX_ST_READ) || (i_ctx_state == CTX_ST_FILL)) &&
@@ -86,7 +87,9 @@ module tsh_rdma_cover
     if (!i_rst_n) begin
       ack_op_r <= 1'b0;
       op_met_eviction_r <= 1'b0;
+      op_met_written_r <= 1'b0;
     end else begin
+      op_met_written_r <= retx_wr_fire && op_met_eviction_r;
       if (i_ack_valid && i_ack_ready) begin
         ack_op_r <= (i_ack.opcode == OP_ACK);
       end else if (retx_wr_fire) begin
@@ -120,9 +123,10 @@ module tsh_rdma_cover
   c_rto_expiry : cover property (@(posedge i_clk) disable iff (!i_rst_n) i_cnt[CNT_RTO_EXPIRY]);
   c_expiry_range_full : cover property (@(posedge i_clk) disable iff (!i_rst_n) i_retx_range_wait);
 
-  // Timer and ACK against an eviction of their own QP's line
+  // Timer and ACK against an eviction of their own QP's line. The expiry strobe
+  // comes a cycle after the operation's write, so the mark is kept for that cycle.
   c_expiry_meets_eviction : cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_cnt[CNT_RTO_EXPIRY] && op_met_eviction_r);
+    i_cnt[CNT_RTO_EXPIRY] && op_met_written_r);
   c_ack_meets_eviction_buffer : cover property (@(posedge i_clk) disable iff (!i_rst_n)
     ack_op_r && i_retx_req_valid && retx_in_buffer);
   c_migration : cover property (@(posedge i_clk) disable iff (!i_rst_n) i_cnt[CNT_MIGRATION]);
