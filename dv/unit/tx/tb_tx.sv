@@ -123,6 +123,7 @@ module tb_tx;
   int data_frames_checked;
   int ack_frames_checked;
   int losses_seen;
+  int losses_reset;
   int read_errors_seen;
   int max_xoff_start_age;
   int resets_done;
@@ -1507,6 +1508,12 @@ module tb_tx;
     clear_model();
     poison.delete();
     repeat (5) @(posedge i_clk);
+
+    // A local loss counted just before the reset can have its report still in the
+    // builder's two-entry loss queue, which the reset empties
+    if (cnt_loss - losses_seen - losses_reset < 0 || cnt_loss - losses_seen - losses_reset > 2)
+      fail($sformatf("local loss counter %0d against %0d reports at the reset", cnt_loss, losses_seen));
+    losses_reset = cnt_loss - losses_seen;
     resets_done++;
     for (int n = 0; n < RESET_JOBS; n++) begin
       if ($urandom_range(0, 4) == 0) random_ack();
@@ -1527,7 +1534,9 @@ module tb_tx;
     // Counters against what was seen, before the throughput runs
     if (cnt_ack != acks_rx || cnt_nak != naks_rx)
       fail($sformatf("ACK/NAK counters %0d/%0d, frames %0d/%0d", cnt_ack, cnt_nak, acks_rx, naks_rx));
-    if (cnt_loss != losses_seen) fail($sformatf("local loss counter %0d, reports %0d", cnt_loss, losses_seen));
+    if (cnt_loss != losses_seen + losses_reset)
+      fail($sformatf("local loss counter %0d, reports %0d and %0d forgotten at the reset", cnt_loss, losses_seen,
+                     losses_reset));
 
     // Throughput
     measure(0, MTU_4096, gbps_fast, cpf_fast);
