@@ -185,11 +185,11 @@ binds to.
    * - RTO expiry while its QP's context line is being evicted or waits in the eviction
        buffer
      - ``c_expiry_meets_eviction``
-     - none on this RTL, known unreached (``case_evict_sweep`` before)
+     - ``case_evict_sweep``
    * - ACK whose context access finds its QP in the eviction buffer
      - ``c_ack_meets_eviction_buffer``
      - none on this RTL, known unreached (``case_evict_sets`` and ``case_evict_sweep``
-       before)
+       before the unit boundaries were registered)
    * - RTO expiry that finds the 8-entry range queue full and waits for room
      - ``c_expiry_range_full``
      - ``ref_resend_bucket``
@@ -248,16 +248,23 @@ Results
 -------
 
 The figures below are from one run of ``make coverage`` within ``.ci/run`` on a clean
-checkout of the RTL as it ships, on an 8-core machine with the layout run beside it.
-24 of the 26 cover points of the test plan were reached. The two context cache points,
-``c_expiry_meets_eviction`` and ``c_ack_meets_eviction_buffer``, were not, so the first
-run failed, and both are now listed as known unreached in ``dv/coverage/exclusions.txt``.
-``case_evict_sweep`` reached both when it was added (5, 3 and 9 expiry hits at seeds 1 to
-3), but since then the unit boundaries were registered and an arm keeps the last ACK's
-deadline only when it lies at least RTO/2 + RTO_LEAD ahead. Its sweep no longer lines an
-expiry up with the eviction. The coverage script on ``case_evict_sweep`` at seeds 1 to
-4, ``case_evict_sets`` at 1 to 3 and ``case_evict_expiry`` at 1 and 2 found neither point
-in any run, and every run passed. The three exclusions of code removed 97 lines and 50
+checkout of the RTL as it ships, on an 8-core machine with the layout run beside it,
+and a second run of ``make coverage`` after two fixes to the testbench. The first run
+reached 24 of the 26 cover points, and ``tx`` failed at seed 3 in its coverage build.
+
+* The expiry point was lost because the retransmit manager now registers its expiry
+  strobe, a cycle after the operation's context write, when the cover module had
+  already cleared its mark. The cover module now keeps the mark for that cycle, and
+  ``case_evict_sweep`` reaches the point again (7 times at seed 1).
+* ``tx`` at seed 3 counted a local loss one cycle before a reset whose report was still
+  in the builder's two-entry loss queue, which the reset empties. The test now allows
+  up to two such reports to be forgotten at a reset.
+
+The second run reached 25 of the 26 points. The ACK point,
+``c_ack_meets_eviction_buffer``, needs an ACK to land in the three cycles that the
+eviction buffer holds a victim, and no ACK of ``case_evict_sets`` or
+``case_evict_sweep`` does so on this RTL. It is listed as known unreached in
+``dv/coverage/exclusions.txt``. The three exclusions of code removed 97 lines and 50
 branches.
 
 .. list-table::
