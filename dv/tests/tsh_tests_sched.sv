@@ -108,6 +108,9 @@ package tsh_tests_sched_pkg;
     localparam int MIN_RATE_PACKETS = 100;
     localparam real LINE_SHARE_TARGET = 0.95;
 
+    // Requirement target without loss
+    localparam real TARGET_PAYLOAD_GBPS = 190.0;
+
     static tb_fw fw[2];
     static tb_memory mem[2];
     static tb_sys sys;
@@ -132,7 +135,10 @@ package tsh_tests_sched_pkg;
         "sched_drr_mixed",
         "sched_rate_ceiling",
         "sched_doorbell_pause",
-        "sched_flush_parked": begin
+        "sched_flush_parked",
+        "sched_perf_imm_4k",
+        "sched_perf_imm_64k",
+        "sched_perf_imm_4k_1024qp": begin
         end
         default: begin
           known = 0;
@@ -155,6 +161,9 @@ package tsh_tests_sched_pkg;
         "sched_rate_ceiling": test_rate_ceiling();
         "sched_doorbell_pause": test_doorbell_pause();
         "sched_flush_parked": test_flush_parked();
+        "sched_perf_imm_4k": test_perf_imm(64, 4096, 32, 2.0, TARGET_PAYLOAD_GBPS);
+        "sched_perf_imm_64k": test_perf_imm(64, 65536, 4, 2.0, TARGET_PAYLOAD_GBPS);
+        "sched_perf_imm_4k_1024qp": test_perf_imm(1024, 4096, 4, 10.0, 0.0);
         default: begin
         end
       endcase
@@ -190,10 +199,13 @@ package tsh_tests_sched_pkg;
 
     // Both ends of one QP, RESET to RTS, with its own rate, priority and UDP source ports
     static task connect(int qp, int mtu_code, bit ipv6, bit [15:0] rate, int prio = 0,
-                        bit [15:0] sport = 16'hC101, int rto_us = 40);
+                        bit [15:0] sport = 16'hC101, int rto_us = 40, int only_engine = -1);
       for (int engine = 0; engine < 2; engine++) begin
         tb_qp_cfg cfg = new();
         int result;
+        if (only_engine >= 0 && engine != only_engine) begin
+          continue;
+        end
         cfg.mtu_code = mtu_code;
         cfg.ipv6 = ipv6;
         cfg.prio = prio;
@@ -1053,6 +1065,146 @@ package tsh_tests_sched_pkg;
                samples > 0 ? 100.0 * real'(full_samples) / real'(samples) : 0.0);
       tb_env::check(gbps >= target, $sformatf("payload rate %0.1f Gb/s at MTU %0d, under %0.1f (95%% of the line's %0.1f)",
                                               gbps, mtu, target, line_payload_gbps(mtu)));
+    endtask
+
+    // ----------------------------------------------------------------------------------------
+    // Payload rate with the array's write-with-immediates
+
+    // Every QP posts its write-with-immediates of one size with a single doorbell, at MTU
+    // 4,096, 1 us memory latency (no jitter) and no loss. Local and remote buffers start on
+    // 4 KB boundaries, as the array's committed writes do. The rate is the first-copy payload
+    // leaving engine A between 10% and 90% of the total, as in perf_64qp, and the reference
+    // model checks every completion. A target of 0 only prints the figure.
+    static task test_perf_imm(int qps, int wr_bytes, int wrs, real round_trip_us, real target);
+      localparam int FIRST_QP_64 = 100;
+      localparam int CQ_LOG2 = 13;
+      localparam int MAX_PAYLOAD_READS = 16;
+      localparam int MAX_WQE_READS = 8;
+      int first_qp = qps > 64 ? 0 : FIRST_QP_64;
+      longint total = longint'(qps) * wrs * wr_bytes;
+      longint cumulative = 0;
+      longint window_bytes = 0;
+      realtime from = -1;
+      realtime stop = -1;
+      int resends = 0;
+      real gbps;
+      bit sampling = 1;
+      realtime trace_start = -1;
+      byte unsigned payload_reads[$];
+      byte unsigned wqe_reads[$];
+      longint samples = 0;
+      longint payload_sum = 0;
+      longint payload_full = 0;
+      longint wqe_sum = 0;
+      longint wqe_full = 0;
+
+      for (int engine = 0; engine < 2; engine++) begin
+        mem[engine].latency_mean_ns = 1000;
+        mem[engine].latency_jitter_pct = 0;
+        tb_env::fabric.set_delay(engine, round_trip_us * 1000.0 / 2.0);
+      end
+      tsh_ref_tests::setup_pair(CQ_LOG2, CQ_LOG2);
+
+      // Both engines opened at once, which matters at 1,024 QPs
+      fork
+        for (int q = 0; q < qps; q++) begin
+          connect(first_qp + q, MTU_4096, 1'b0, NOT_PACED, 0, 16'hC101, 40, 0);
+        end
+        for (int q = 0; q < qps; q++) begin
+          connect(first_qp + q, MTU_4096, 1'b0, NOT_PACED, 0, 16'hC101, 40, 1);
+        end
+      join
+      for (int q = 0; q < qps; q++) begin
+        bit [1:0] resp;
+        fw[1].post_recv(first_qp + q, wrs, resp);
+        tb_env::check(resp == RESP_OKAY, $sformatf("QP %0d: receive post of %0d answered %0d",
+                                                   first_qp + q, wrs, resp));
+      end
+
+      for (int q = 0; q < qps; q++) begin
+        tb_wqe wqes[$];
+        bit [1:0] resp;
+        for (int w = 0; w < wrs; w++) begin
+          // Destination on a 4 KB boundary, with the model's guard bytes just below it
+          tsh_ref_tests::next_dst[1] = tsh_ref_tests::round_up_4k(
+              tsh_ref_tests::next_dst[1] + 48'(REF_GUARD_BYTES)) - 48'(REF_GUARD_BYTES);
+          wqes.push_back(tsh_ref_tests::make_wr(0, wr_bytes, 1'b1, 32'h9E00_0000 | 32'(q * 256 + w)));
+        end
+        tsh_ref_tests::post(0, first_qp + q, wqes, resp);
+        tb_env::check(resp == RESP_OKAY, $sformatf("QP %0d: doorbell of %0d WRs answered %0d",
+                                                   first_qp + q, wrs, resp));
+      end
+
+      fork
+        while (sampling) begin
+          sys.wait_cycles(1);
+          if (meter.frame_start.size() > 0) begin
+            if (trace_start < 0) begin
+              trace_start = $realtime;
+            end
+            payload_reads.push_back(8'(mem[0].reads_outstanding[1]));
+            wqe_reads.push_back(8'(mem[0].reads_outstanding[0]));
+          end
+        end
+      join_none
+      tsh_ref_tests::finish(4000.0);
+      sampling = 0;
+
+      // Window from 10% to 90% of the first-copy payload, by frame start
+      foreach (meter.frame_start[i]) begin
+        if (!meter.frame_is_data[i]) begin
+          continue;
+        end
+        if (meter.frame_is_repeat[i]) begin
+          resends++;
+          continue;
+        end
+        cumulative += meter.frame_payload[i];
+        if (from < 0 && cumulative >= total / 10) begin
+          from = meter.frame_start[i];
+        end
+        if (stop < 0 && cumulative >= total * 9 / 10) begin
+          stop = meter.frame_start[i];
+        end
+      end
+      if (from < 0 || stop <= from) begin
+        tb_env::error("throughput window not reached");
+        return;
+      end
+      foreach (meter.frame_start[i]) begin
+        if (meter.frame_is_data[i] && !meter.frame_is_repeat[i] && meter.frame_start[i] >= from &&
+            meter.frame_start[i] < stop) begin
+          window_bytes += meter.frame_payload[i];
+        end
+      end
+      gbps = real'(window_bytes) * 8.0 / ((stop - from) / 1000.0);
+
+      foreach (payload_reads[i]) begin
+        realtime at = trace_start + i * CLOCK_PERIOD_PS;
+        if (at >= from && at < stop) begin
+          samples++;
+          payload_sum += payload_reads[i];
+          wqe_sum += wqe_reads[i];
+          if (payload_reads[i] >= MAX_PAYLOAD_READS) begin
+            payload_full++;
+          end
+          if (wqe_reads[i] >= MAX_WQE_READS) begin
+            wqe_full++;
+          end
+        end
+      end
+      $display("PERF qps=%0d wr_bytes=%0d payload_gbps=%0.1f target=%s", qps, wr_bytes, gbps,
+               target > 0.0 ? $sformatf("%0.0f", target) : "none");
+      $display("SCHED perf_imm window=%0.1f..%0.1f us resends=%0d payload reads %0.1f outstanding on average, 16 in %0.1f%% of cycles; WQE reads %0.1f outstanding on average, 8 in %0.1f%% of cycles",
+               to_us(from), to_us(stop), resends,
+               samples > 0 ? real'(payload_sum) / real'(samples) : 0.0,
+               samples > 0 ? 100.0 * real'(payload_full) / real'(samples) : 0.0,
+               samples > 0 ? real'(wqe_sum) / real'(samples) : 0.0,
+               samples > 0 ? 100.0 * real'(wqe_full) / real'(samples) : 0.0);
+      if (target > 0.0) begin
+        tb_env::check(gbps >= target, $sformatf("payload rate %0.1f Gb/s with %0d QPs of %0d-byte write-with-immediates, under the target %0.0f",
+                                                gbps, qps, wr_bytes, target));
+      end
     endtask
 
     // ----------------------------------------------------------------------------------------
