@@ -161,9 +161,9 @@ package tsh_tests_sched_pkg;
         "sched_rate_ceiling": test_rate_ceiling();
         "sched_doorbell_pause": test_doorbell_pause();
         "sched_flush_parked": test_flush_parked();
-        "sched_perf_imm_4k": test_perf_imm(64, 4096, 32, 2.0, TARGET_PAYLOAD_GBPS);
-        "sched_perf_imm_64k": test_perf_imm(64, 65536, 4, 2.0, TARGET_PAYLOAD_GBPS);
-        "sched_perf_imm_4k_1024qp": test_perf_imm(1024, 4096, 4, 10.0, 0.0);
+        "sched_perf_imm_4k": test_perf_imm(64, 4096, 32, TARGET_PAYLOAD_GBPS, 1'b0);
+        "sched_perf_imm_64k": test_perf_imm(64, 65536, 4, TARGET_PAYLOAD_GBPS, 1'b0);
+        "sched_perf_imm_4k_1024qp": test_perf_imm(1024, 4096, 4, 0.0, 1'b1);
         default: begin
         end
       endcase
@@ -1075,11 +1075,19 @@ package tsh_tests_sched_pkg;
     // 4 KB boundaries, as the array's committed writes do. The rate is the first-copy payload
     // leaving engine A between 10% and 90% of the total, as in perf_64qp, and the reference
     // model checks every completion. A target of 0 only prints the figure.
-    static task test_perf_imm(int qps, int wr_bytes, int wrs, real round_trip_us, real target);
+    //
+    // With all_misses each QP holds one WR at a time, posted in rounds over all QPs, and the
+    // run checks that between two accesses of one QP's context that the wire shows (its sends
+    // and the ACKs engine A receives) at least as many other QPs are touched as the cache
+    // has lines.
+    static task test_perf_imm(int qps, int wr_bytes, int wrs, real target, bit all_misses);
       localparam int FIRST_QP_64 = 100;
       localparam int CQ_LOG2 = 13;
       localparam int MAX_PAYLOAD_READS = 16;
       localparam int MAX_WQE_READS = 8;
+      localparam int CACHE_LINES = 32;
+      localparam int POST_LAG = 64;
+      localparam real POST_WAIT_US = 500.0;
       int first_qp = qps > 64 ? 0 : FIRST_QP_64;
       longint total = longint'(qps) * wrs * wr_bytes;
       longint cumulative = 0;
@@ -1097,7 +1105,11 @@ package tsh_tests_sched_pkg;
       longint payload_full = 0;
       longint wqe_sum = 0;
       longint wqe_full = 0;
+      real round_trip_us = 2.0;
+      int send_reuse;
+      int ack_reuse;
 
+      void'($value$plusargs("PERF_ROUND_TRIP_US=%f", round_trip_us));
       for (int engine = 0; engine < 2; engine++) begin
         mem[engine].latency_mean_ns = 1000;
         mem[engine].latency_jitter_pct = 0;
@@ -1121,20 +1133,6 @@ package tsh_tests_sched_pkg;
                                                    first_qp + q, wrs, resp));
       end
 
-      for (int q = 0; q < qps; q++) begin
-        tb_wqe wqes[$];
-        bit [1:0] resp;
-        for (int w = 0; w < wrs; w++) begin
-          // Destination on a 4 KB boundary, with the model's guard bytes just below it
-          tsh_ref_tests::next_dst[1] = tsh_ref_tests::round_up_4k(
-              tsh_ref_tests::next_dst[1] + 48'(REF_GUARD_BYTES)) - 48'(REF_GUARD_BYTES);
-          wqes.push_back(tsh_ref_tests::make_wr(0, wr_bytes, 1'b1, 32'h9E00_0000 | 32'(q * 256 + w)));
-        end
-        tsh_ref_tests::post(0, first_qp + q, wqes, resp);
-        tb_env::check(resp == RESP_OKAY, $sformatf("QP %0d: doorbell of %0d WRs answered %0d",
-                                                   first_qp + q, wrs, resp));
-      end
-
       fork
         while (sampling) begin
           sys.wait_cycles(1);
@@ -1147,6 +1145,55 @@ package tsh_tests_sched_pkg;
           end
         end
       join_none
+
+      if (!all_misses) begin
+        for (int q = 0; q < qps; q++) begin
+          post_imms(first_qp + q, wr_bytes, wrs, 0);
+        end
+      end else begin
+        int sent_of[int];
+        int last_sent_at[int];
+        int scanned = 0;
+        int sent = 0;
+
+        // One WR a QP under the pause, then each QP's next WR once its last one is sent and
+        // POST_LAG other packets have followed it. More WRs at once would be read ahead
+        // and sent together in one visit of the QP.
+        tb_env::mac[0].pause(0);
+        for (int q = 0; q < qps; q++) begin
+          post_imms(first_qp + q, wr_bytes, 1, 0);
+        end
+        tsh_ref_tests::wait_us(5.0);
+        tb_env::mac[0].resume(0);
+        for (int round = 1; round < wrs; round++) begin
+          for (int q = 0; q < qps; q++) begin
+            int qp = first_qp + q;
+            realtime deadline = $realtime + POST_WAIT_US * US;
+            forever begin
+              for (; scanned < meter.frame_qp.size(); scanned++) begin
+                if (meter.frame_is_data[scanned] && !meter.frame_is_repeat[scanned]) begin
+                  sent++;
+                  sent_of[meter.frame_qp[scanned]] = sent_of.exists(meter.frame_qp[scanned]) ?
+                                                     sent_of[meter.frame_qp[scanned]] + 1 : 1;
+                  last_sent_at[meter.frame_qp[scanned]] = sent;
+                end
+              end
+              if ((sent_of.exists(qp) && sent_of[qp] >= round && sent - last_sent_at[qp] >= POST_LAG) ||
+                  $realtime > deadline) begin
+                break;
+              end
+              sys.wait_cycles(16);
+            end
+            if ($realtime > deadline) begin
+              tb_env::error($sformatf("QP %0d: WR %0d not sent within %0.0f us", qp, round - 1,
+                                      POST_WAIT_US));
+              return;
+            end
+            post_imms(qp, wr_bytes, 1, round);
+          end
+        end
+      end
+
       tsh_ref_tests::finish(4000.0);
       sampling = 0;
 
@@ -1193,6 +1240,14 @@ package tsh_tests_sched_pkg;
           end
         end
       end
+      if (all_misses) begin
+        context_reuse(from, stop, send_reuse, ack_reuse);
+        $display("SCHED perf_imm context reuse in the window: at least %0d other QPs between two sends of a QP, %0d between a send or ACK and the QP's next ACK",
+                 send_reuse, ack_reuse);
+        tb_env::check(send_reuse >= CACHE_LINES && ack_reuse >= CACHE_LINES,
+                      $sformatf("only %0d other QPs between two sends and %0d before an ACK, so not every context access misses the %0d-line cache",
+                                send_reuse, ack_reuse, CACHE_LINES));
+      end
       $display("PERF qps=%0d wr_bytes=%0d payload_gbps=%0.1f target=%s", qps, wr_bytes, gbps,
                target > 0.0 ? $sformatf("%0.0f", target) : "none");
       $display("SCHED perf_imm window=%0.1f..%0.1f us resends=%0d payload reads %0.1f outstanding on average, 16 in %0.1f%% of cycles; WQE reads %0.1f outstanding on average, 8 in %0.1f%% of cycles",
@@ -1206,6 +1261,67 @@ package tsh_tests_sched_pkg;
                                                 gbps, qps, wr_bytes, target));
       end
     endtask
+
+    // Write-with-immediates of one size for engine A with one doorbell, each buffer on a
+    // 4 KB boundary
+    static task post_imms(int qp, int wr_bytes, int count, int first_index);
+      tb_wqe wqes[$];
+      bit [1:0] resp;
+      for (int w = 0; w < count; w++) begin
+        // Destination with the model's guard bytes just below the boundary
+        tsh_ref_tests::next_dst[1] = tsh_ref_tests::round_up_4k(
+            tsh_ref_tests::next_dst[1] + 48'(REF_GUARD_BYTES)) - 48'(REF_GUARD_BYTES);
+        wqes.push_back(tsh_ref_tests::make_wr(0, wr_bytes, 1'b1,
+                                              32'h9E00_0000 | 32'(qp * 256 + first_index + w)));
+      end
+      tsh_ref_tests::post(0, qp, wqes, resp);
+      tb_env::check(resp == RESP_OKAY, $sformatf("QP %0d: doorbell of %0d WRs answered %0d", qp,
+                                                 count, resp));
+    endtask
+
+    // Fewest other QPs touched before a QP's context is touched again, over engine A's data
+    // frame starts and ACK arrivals in a window, kept apart for sends and ACKs. A QP's first
+    // touch is not counted.
+    static function void context_reuse(realtime from, realtime stop, output int send_min,
+                                       output int ack_min);
+      int recent[$];
+      int send_at = 0;
+      int ack_at = 0;
+      send_min = -1;
+      ack_min = -1;
+      while (send_at < meter.frame_start.size() || ack_at < meter.ack_time.size()) begin
+        bit is_ack;
+        int qp;
+        realtime at;
+        int found[$];
+        if (send_at < meter.frame_start.size() && !meter.frame_is_data[send_at]) begin
+          send_at++;
+          continue;
+        end
+        is_ack = send_at >= meter.frame_start.size() ||
+                 (ack_at < meter.ack_time.size() && meter.ack_time[ack_at] < meter.frame_start[send_at]);
+        qp = is_ack ? meter.ack_qp[ack_at] : meter.frame_qp[send_at];
+        at = is_ack ? meter.ack_time[ack_at] : meter.frame_start[send_at];
+        if (is_ack) begin
+          ack_at++;
+        end else begin
+          send_at++;
+        end
+        found = recent.find_first_index(x) with (x == qp);
+        if (found.size() > 0) begin
+          if (at >= from && at < stop) begin
+            if (is_ack && (ack_min < 0 || found[0] < ack_min)) begin
+              ack_min = found[0];
+            end
+            if (!is_ack && (send_min < 0 || found[0] < send_min)) begin
+              send_min = found[0];
+            end
+          end
+          recent.delete(found[0]);
+        end
+        recent.push_front(qp);
+      end
+    endfunction
 
     // ----------------------------------------------------------------------------------------
     // Deficit round robin with short and long WRs
