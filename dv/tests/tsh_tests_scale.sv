@@ -23,6 +23,7 @@ package tsh_tests_scale_pkg;
       case (name)
         "ref_failover_64",
         "case_slverr_16qp",
+        "case_slverr_16qp_pairs",
         "case_evict_expiry",
         "case_evict_sets",
         "case_evict_sweep",
@@ -40,7 +41,8 @@ package tsh_tests_scale_pkg;
       tb_hooks::add_observer(log);
       case (name)
         "ref_failover_64": test_failover_64();
-        "case_slverr_16qp": test_slverr_16qp();
+        "case_slverr_16qp": test_slverr_16qp(1'b0);
+        "case_slverr_16qp_pairs": test_slverr_16qp(1'b1);
         "case_evict_expiry": test_evict_expiry();
         "case_evict_sets": test_evict_sets();
         "case_evict_sweep": test_evict_sweep();
@@ -251,7 +253,7 @@ package tsh_tests_scale_pkg;
       end
     endtask
 
-    static task test_slverr_16qp();
+    static task test_slverr_16qp(bit pairs);
       localparam int QPS = 16;
       localparam int FIRST_QP = 816;
       localparam int WRITE_BYTES = 256;
@@ -279,6 +281,9 @@ package tsh_tests_scale_pkg;
       // its write in the same turn, and at three events a pair the responder's 24 event
       // slots fill after eight QPs, which holds the last failing writes back by one memory
       // latency.
+      //
+      // With pairs, each failing write and its write-with-immediate are posted together
+      // under the pause, as the array posts them, and leave back to back.
       tsh_ref_tests::wait_us(5.0);
       tb_env::mac[0].pause(0);
       for (int i = 0; i < QPS; i++) begin
@@ -286,16 +291,22 @@ package tsh_tests_scale_pkg;
         bit [47:0] failing = early.remote_addr[47:0];
         tb_env::mem[1].slverr_add_range(failing, failing + 48'(WRITE_BYTES - 1), 1'b1);
         tsh_ref_tests::fw[0].write_wqe(FIRST_QP + i, early);
+        if (pairs) begin
+          tb_wqe late = tsh_ref_tests::make_wr(0, IMM_BYTES, 1'b1, 32'h5E16_0000 | 32'(i));
+          tsh_ref_tests::fw[0].write_wqe(FIRST_QP + i, late);
+        end
       end
       ring_all(FIRST_QP, QPS);
       tsh_ref_tests::wait_us(3.0);
       tb_env::mac[0].resume(0);
-      tsh_ref_tests::wait_us(IMM_DELAY_US);
-      for (int i = 0; i < QPS; i++) begin
-        tb_wqe late = tsh_ref_tests::make_wr(0, IMM_BYTES, 1'b1, 32'h5E16_0000 | 32'(i));
-        tsh_ref_tests::fw[0].write_wqe(FIRST_QP + i, late);
+      if (!pairs) begin
+        tsh_ref_tests::wait_us(IMM_DELAY_US);
+        for (int i = 0; i < QPS; i++) begin
+          tb_wqe late = tsh_ref_tests::make_wr(0, IMM_BYTES, 1'b1, 32'h5E16_0000 | 32'(i));
+          tsh_ref_tests::fw[0].write_wqe(FIRST_QP + i, late);
+        end
+        ring_all(FIRST_QP, QPS);
       end
-      ring_all(FIRST_QP, QPS);
       tsh_ref_tests::finish(400.0);
 
       foreach (tb_env::mem[1].writes[i]) begin
