@@ -262,6 +262,8 @@ package tsh_tests_scale_pkg;
       localparam real IMM_DELAY_US = 0.4;
       realtime first_error = -1;
       realtime last_error = -1;
+      realtime first_arrival = -1;
+      realtime last_arrival = -1;
       int slverrs = 0;
       int errors_a;
       int errors_b;
@@ -321,12 +323,24 @@ package tsh_tests_scale_pkg;
           end
         end
       end
-      $display("slverr_16qp: %0d error responses from %0.3f to %0.3f us", slverrs, first_error / 1.0e6,
-               last_error / 1.0e6);
+      // The failing writes' own spread at the responder, which the errors cannot undercut
+      for (int i = 0; i < QPS; i++) begin
+        realtime arrival = tsh_ref_tests::first_on_path(1, TB_DIR_RX, FIRST_QP + i, -1, 0,
+                                                        int'(tsh_ref_tests::cfgs[0][FIRST_QP + i].sq_psn));
+        if (first_arrival < 0 || arrival < first_arrival) begin
+          first_arrival = arrival;
+        end
+        if (arrival > last_arrival) begin
+          last_arrival = arrival;
+        end
+      end
+      $display("slverr_16qp: %0d error responses from %0.3f to %0.3f us, failing writes reached the responder from %0.3f to %0.3f us",
+               slverrs, first_error / 1.0e6, last_error / 1.0e6, first_arrival / 1.0e6, last_arrival / 1.0e6);
       tb_env::check(slverrs == QPS, $sformatf("%0d error responses for %0d failing writes", slverrs, QPS));
       tb_env::check(slverrs > 0 && (last_error - first_error) / 1.0e6 <= SPREAD_US,
-                    $sformatf("error responses spread over %0.3f us, the case needs them within %0.1f us",
-                              (last_error - first_error) / 1.0e6, SPREAD_US));
+                    $sformatf("error responses spread over %0.3f us, the case needs them within %0.1f us (the failing writes reached the responder over %0.3f us)",
+                              (last_error - first_error) / 1.0e6, SPREAD_US,
+                              (last_arrival - first_arrival) / 1.0e6));
 
       for (int i = 0; i < QPS; i++) begin
         int qp = FIRST_QP + i;
