@@ -21,6 +21,10 @@ class tb_fabric;
   realtime ecn_window_until;
   tb_frame_filter filters[$];
 
+  // Control frames of the QPs in hold_qp wait in held, per direction, until released
+  bit hold_qp[2][int];
+  tb_frame held[2][$];
+
   tb_rng drop_rng[2];
   tb_rng burst_rng[2];
   tb_rng dup_rng[2];
@@ -137,6 +141,10 @@ class tb_fabric;
       end
       marked[direction]++;
     end
+    if (!item.is_data() && item.has_transport() && hold_qp[direction].exists(item.dest_qp())) begin
+      held[direction].push_back(item);
+      return;
+    end
 
     // Corrupt one byte after the UDP header, so only the transport CRC catches it
     if (corrupt_next[direction] > 0 && item.is_data() && item.has_transport()) begin
@@ -177,6 +185,25 @@ class tb_fabric;
       return item;
     end
     return null;
+  endfunction
+
+  // Held frames leave in the order they were held, gap_ns apart from now, and again in
+  // each further round as duplicates
+  function int release_held(int direction, realtime now, realtime gap_ns = 0, int rounds = 1);
+    int count = held[direction].size();
+    for (int round = 0; round < rounds; round++) begin
+      foreach (held[direction][i]) begin
+        tb_frame item = held[direction][i];
+        if (round > 0) begin
+          item = item.copy();
+          item.duplicate = 1'b1;
+          duplicated[direction]++;
+        end
+        insert(direction, item, now + gap_ns * 1000.0 * (round * count + i));
+      end
+    end
+    held[direction].delete();
+    return count;
   endfunction
 
   function int in_flight(int direction);

@@ -23,7 +23,7 @@ package tsh_tests_cover_pkg;
       if (known) begin
         return;
       end
-      if (name != "cover_rx_events") begin
+      if (name != "cover_rx_events" && name != "cover_ack_eviction") begin
         return;
       end
       known = 1;
@@ -35,7 +35,11 @@ package tsh_tests_cover_pkg;
       builder.dst_mac = tsh_ref_tests::MAC_B;
       builder.src_ipv4 = tsh_ref_tests::IPV4_A;
       builder.dst_ipv4 = tsh_ref_tests::IPV4_B;
-      test_rx_events();
+      if (name == "cover_rx_events") begin
+        test_rx_events();
+      end else begin
+        test_ack_eviction();
+      end
       tsh_ref_tests::sb.final_check();
     endtask
 
@@ -227,6 +231,102 @@ package tsh_tests_cover_pkg;
 
       tsh_ref_tests::post_one(0, ECN_QP, 4096, 1'b0, 0);
       tsh_cases_finish(100.0);
+    endtask
+
+    // ACKs that come back while engine A's context cache is pushing their QPs' lines out.
+    // In each step engine A sends a short write on each of the ACK QPs while the fabric
+    // holds their ACKs. Once every ACK is held, short writes over the pool QPs stream misses
+    // through the cache, and the held ACKs are released over and over in the same order,
+    // a gap apart, as duplicates after the first round. Each ACK makes its QP's line the
+    // newest again, so a line is pushed out at about the time its next ACK comes when the
+    // misses of one round reach the cache size. The gap moves by GAP_STEP_NS a step, so
+    // some steps land the ACKs on the evictions even when the miss rate moves.
+    static task test_ack_eviction();
+      localparam int STEPS = 40;
+      localparam int GROUP = 16;
+      localparam int POOL = 192;
+      localparam int ROUNDS = 8;
+      localparam int WRITE_BYTES = 64;
+      localparam real FIRST_GAP_NS = 20.0;
+      localparam real GAP_STEP_NS = 2.0;
+      localparam real RELEASE_US = 1.0;
+      localparam real HOLD_WAIT_US = 20.0;
+      localparam real SETTLE_US = 12.0;
+      int ack_qps[GROUP];
+      int pool_qps[$];
+      int released = 0;
+      int unheld = 0;
+      int start_drops;
+      int drops;
+
+      tsh_ref_tests::setup_pair(12, 12);
+      for (int i = 0; i < GROUP + POOL; i++) begin
+        int qp = (i * 37 + 11) % 1024;
+        tsh_ref_tests::connect(qp, MTU_1024, 1'b0, 1);
+        if (i < GROUP) begin
+          ack_qps[i] = qp;
+        end else begin
+          pool_qps.push_back(qp);
+        end
+      end
+      tsh_ref_tests::wait_us(5.0);
+      counter(0, CNT_CTRL_DROP, start_drops);
+
+      for (int step = 0; step < STEPS; step++) begin
+        real gap_ns = FIRST_GAP_NS + GAP_STEP_NS * real'(step);
+        realtime stream_start;
+        realtime deadline;
+        bit all_held = 0;
+
+        // ACK QPs sent, their ACKs held
+        foreach (ack_qps[i]) begin
+          tb_env::fabric.hold_qp[1][ack_qps[i]] = 1'b1;
+        end
+        foreach (ack_qps[i]) begin
+          tsh_ref_tests::post_one(0, ack_qps[i], WRITE_BYTES, 1'b0, 0);
+        end
+        deadline = $realtime + HOLD_WAIT_US * 1.0e6;
+        while (!all_held && $realtime < deadline) begin
+          bit seen[int];
+          tsh_ref_tests::sys.wait_cycles(48);
+          foreach (tb_env::fabric.held[1][i]) begin
+            seen[tb_env::fabric.held[1][i].dest_qp()] = 1'b1;
+          end
+          all_held = seen.size() == GROUP;
+        end
+        if (!all_held) begin
+          unheld++;
+        end
+
+        // Miss stream, and the ACK rounds from shortly after its start
+        pool_qps.shuffle();
+        stream_start = $realtime;
+        fork
+          begin
+            tsh_ref_tests::wait_us(RELEASE_US);
+            foreach (ack_qps[i]) begin
+              tb_env::fabric.hold_qp[1].delete(ack_qps[i]);
+            end
+            released += tb_env::fabric.release_held(1, $realtime, gap_ns, ROUNDS);
+          end
+          foreach (pool_qps[i]) begin
+            tsh_ref_tests::post_one(0, pool_qps[i], WRITE_BYTES, 1'b0, 0);
+          end
+        join
+        $display("ack_eviction: step %0d, stream from %0.3f us, %0d ACK rounds %0.0f ns apart from %0.3f us",
+                 step, stream_start / 1.0e6, ROUNDS, gap_ns, (stream_start + RELEASE_US * 1.0e6) / 1.0e6);
+        tsh_ref_tests::wait_us(SETTLE_US);
+        tsh_ref_tests::poll_all();
+      end
+      tsh_cases_finish(200.0);
+
+      counter(0, CNT_CTRL_DROP, drops);
+      $display("ack_eviction: %0d ACK frames held and released %0d times each over %0d steps, %0d control frames dropped at engine A",
+               released, ROUNDS, STEPS, drops - start_drops);
+      tb_env::check(unheld == 0, $sformatf("in %0d of %0d steps not every ACK QP had an ACK held within %0.0f us",
+                                           unheld, STEPS, HOLD_WAIT_US));
+      tb_env::check(released >= STEPS * GROUP, $sformatf("%0d ACK frames released, expected at least %0d",
+                                                         released, STEPS * GROUP));
     endtask
 
     static task tsh_cases_finish(real timeout_us);
