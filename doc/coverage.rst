@@ -30,7 +30,8 @@ failover runs (``perf_64qp``, ``perf_64qp_1us``, ``ref_loss_perf``, ``ref_one_qp
 ``ref_failover``, ``ref_failover_64``, ``ref_failover_credit``,
 ``ref_failover_second_job``, ``ref_scale_1024``, ``sched_aimd``, the three
 ``sched_drr_fair`` runs, ``sched_flush_parked``, ``sched_perf_mtu1024``,
-``sched_perf_mtu2048``, ``sched_rate_ceiling`` and ``random_start_mixed``). The testbench
+``sched_perf_mtu2048``, the four ``sched_perf_imm`` runs, ``sched_rate_ceiling`` and
+``random_start_mixed``). The testbench
 self-test is left out because it contains no RTL, and the formal checker tests
 (``fv_cmpl``, ``fv_ack``, ``fv_resp``) because they replay the unit tests of the same
 units with the same seeds, so they add checkers but no coverage. Known failures are not
@@ -188,8 +189,7 @@ binds to.
      - ``case_evict_sweep``
    * - ACK whose context access finds its QP in the eviction buffer
      - ``c_ack_meets_eviction_buffer``
-     - none on this RTL, known unreached (``case_evict_sets`` and ``case_evict_sweep``
-       before the unit boundaries were registered)
+     - ``cover_ack_eviction``
    * - RTO expiry that finds the 8-entry range queue full and waits for room
      - ``c_expiry_range_full``
      - ``ref_resend_bucket``
