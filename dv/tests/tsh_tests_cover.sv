@@ -313,7 +313,7 @@ package tsh_tests_cover_pkg;
             tsh_ref_tests::post_one(0, pool_qps[i], WRITE_BYTES, 1'b0, 0);
           end
         join
-        $display("ack_eviction: step %0d, stream from %0.3f us, %0d ACK rounds %0.0f ns apart from %0.3f us",
+        $display("ack_eviction: step %0d, stream from %0.3f us, %0d rounds of ACKs, one every %0.0f ns, from %0.3f us",
                  step, stream_start / 1.0e6, ROUNDS, gap_ns, (stream_start + RELEASE_US * 1.0e6) / 1.0e6);
         tsh_ref_tests::wait_us(SETTLE_US);
         tsh_ref_tests::poll_all();
