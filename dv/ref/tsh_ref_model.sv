@@ -105,6 +105,9 @@ class tsh_ref_qp;
   bit peer_failed;
   int imm_started;
 
+  // Every path of the QP silenced by a test's filter rather than by the fabric's dead paths
+  bit paths_cut;
+
   // Responder state for packets that a test plays as the partner
   bit played_started;
   bit [23:0] played_epsn;
@@ -214,6 +217,9 @@ class tsh_ref_model extends tb_observer;
   // Fabric and memory facts
 
   function bit all_paths_dead(tsh_ref_qp q);
+    if (q.paths_cut) begin
+      return 1;
+    end
     for (int path = 0; path < q.cfg.num_paths; path++) begin
       if (!tb_env::fabric.dead_path[path]) begin
         return 0;

@@ -346,6 +346,11 @@ module tb_axi_mem
         end
         if (pick >= 0 && store.rng.chance_pct(store.rvalid_pct)) begin
           r_current = r_queue[pick].pop_front();
+          r_current.answer_time = now;
+          if (r_current.resp == RESP_OKAY && store.late_error_for(r_current.addr, r_current.beats, now)) begin
+            r_current.resp = RESP_SLVERR;
+            store.slverr_reads++;
+          end
         end
       end
       // Memory is read when a beat is first shown, and the beat is then held until taken

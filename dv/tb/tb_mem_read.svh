@@ -6,5 +6,6 @@ class tb_mem_read;
   int beats_sent;
   realtime ar_time;
   realtime ready_time;
+  realtime answer_time = -1;
   bit [1:0] resp;
 endclass

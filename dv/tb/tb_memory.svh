@@ -14,6 +14,9 @@ class tb_memory;
   bit [47:0] slverr_low[$];
   bit [47:0] slverr_high[$];
   bit slverr_is_write[$];
+  bit [47:0] late_error_low[$];
+  bit [47:0] late_error_high[$];
+  realtime late_error_from[$];
   int slverr_read_ppm;
   int slverr_write_ppm;
 
@@ -134,10 +137,31 @@ class tb_memory;
     slverr_is_write.push_back(is_write);
   endfunction
 
+  // Reads of a range answered from a time on fail, as when firmware has unmapped a buffer
+  // that a read already in flight still names
+  function void late_error_add(bit [47:0] low, bit [47:0] high, realtime from);
+    late_error_low.push_back(low);
+    late_error_high.push_back(high);
+    late_error_from.push_back(from);
+  endfunction
+
+  function bit late_error_for(bit [47:0] address, int beats, realtime now);
+    bit [47:0] last = address + 48'(beats * BEAT_BYTES) - 1;
+    foreach (late_error_low[i]) begin
+      if (now >= late_error_from[i] && address <= late_error_high[i] && last >= late_error_low[i]) begin
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
   function void slverr_clear();
     slverr_low.delete();
     slverr_high.delete();
     slverr_is_write.delete();
+    late_error_low.delete();
+    late_error_high.delete();
+    late_error_from.delete();
     slverr_read_ppm = 0;
     slverr_write_ppm = 0;
   endfunction
