@@ -549,83 +549,116 @@ package tsh_tests_recovery_pkg;
       expect_counter(0, CNT_MIGRATION, 0, "path migrations");
     endtask
 
-    // Every ACK of the QP is held back in the fabric, so the sender sees a dead path and
-    // counts its retries. The latest held ACK is then delivered 5 us before the fourth
-    // deadline, the one whose expiry would migrate. The path has answered in time, so the
-    // QP must stay on path 0. The deadlines are RTO apart from the first send, which found
-    // nothing outstanding.
+    // Every ACK of QPs 69 and 70 is held back in the fabric, so each sender sees a dead path
+    // and counts its retries. The deadlines are RTO apart from the first send, which found
+    // nothing outstanding, and the migrating expiry fires at most 4 x RTO_LEAD before the
+    // fourth. The latest held ACK of QP 69 arrives 4 us before that earliest firing, so QP
+    // 69 must stay on path 0. That of QP 70 arrives 5 us before the fourth deadline, after
+    // the expiry has fired and the QP has left, so QP 70 must go on over path 1. A second
+    // write of each then completes on its path, with nothing lost or duplicated.
     static task test_answer_before_migration();
-      localparam int QP = 70;
-      localparam real ANSWER_LEAD_US = 5.0;
+      localparam int QPS = 2;
+      localparam int FIRST_QP = 69;
+      localparam real EARLY_LEAD_US = 4.0 * tsh_ref_tests::RTO_LEAD_US + 4.0;
+      localparam real LATE_LEAD_US = 5.0;
       localparam real ARRIVAL_TOLERANCE_US = 0.25;
-      tsh_recovery_ack_hold hold = new();
-      bit [23:0] first_psn;
-      realtime t_first;
-      realtime fourth_deadline;
-      realtime answer_due;
-      realtime arrival = -1;
-      int expiries;
-      tb_frame moved;
+      real answer_lead_us[QPS] = '{EARLY_LEAD_US, LATE_LEAD_US};
+      int expected_path[QPS] = '{0, 1};
+      tsh_recovery_ack_hold holds[QPS];
+      bit [23:0] first_psn[QPS];
+      realtime t_first[QPS];
+      realtime fourth_deadline[QPS];
+      realtime answer_due[QPS];
+      realtime arrival[QPS];
+      int expiries[QPS];
 
       tsh_ref_tests::setup_pair();
-      connect_qp(QP, 2);
-      tsh_ref_tests::post_recv(1, QP, 2);
-      first_psn = tsh_ref_tests::cfgs[0][QP].sq_psn;
-
-      // The credit ACK goes through before the hold starts
-      tsh_ref_tests::wait_us(5.0);
-      hold.qp = QP;
-      tb_env::fabric.filters.push_back(hold);
-      tsh_ref_tests::post_one(0, QP, 4 * 4096, 1'b1, 32'hA4CE_0001);
-      wait_sent(QP, first_psn, 50.0, t_first);
-      tb_env::check(t_first >= 0, "the first packet was never sent");
-      if (t_first < 0) begin
-        return;
+      for (int i = 0; i < QPS; i++) begin
+        connect_qp(FIRST_QP + i, 2);
+        tsh_ref_tests::post_recv(1, FIRST_QP + i, 2);
+        first_psn[i] = tsh_ref_tests::cfgs[0][FIRST_QP + i].sq_psn;
       end
 
-      fourth_deadline = t_first + 4.0 * RTO_US * 1.0e6;
-      answer_due = fourth_deadline - ANSWER_LEAD_US * 1.0e6;
-      tsh_ref_tests::wait_us((answer_due - $realtime) / 1.0e6 - 1.5);
-      counter(0, CNT_RTO_EXPIRY, expiries);
-      hold.holding = 0;
-      tb_env::check(hold.latest != null && hold.latest.ack_psn() == first_psn + 24'd4,
-                    hold.latest == null ? "the responder sent no ACK" :
-                    $sformatf("the latest held ACK has ackPSN %0d, expected %0d", hold.latest.ack_psn(),
-                              first_psn + 24'd4));
-      if (hold.latest != null) begin
-        hold.latest.dir = TB_DIR_RX;
-        hold.latest.engine = 0;
-        tb_env::fabric.insert(1, hold.latest, answer_due - 20_000.0);
+      // The credit ACKs go through before the hold starts
+      tsh_ref_tests::wait_us(5.0);
+      for (int i = 0; i < QPS; i++) begin
+        holds[i] = new();
+        holds[i].qp = FIRST_QP + i;
+        tb_env::fabric.filters.push_back(holds[i]);
+        tsh_ref_tests::post_one(0, FIRST_QP + i, 4 * 4096, 1'b1, 32'hA4CE_0001 | 32'(i << 8));
+      end
+      for (int i = 0; i < QPS; i++) begin
+        wait_sent(FIRST_QP + i, first_psn[i], 50.0, t_first[i]);
+        tb_env::check(t_first[i] >= 0, $sformatf("QP %0d never sent its first packet", FIRST_QP + i));
+        if (t_first[i] < 0) begin
+          return;
+        end
+        fourth_deadline[i] = t_first[i] + 4.0 * RTO_US * 1.0e6;
+        answer_due[i] = fourth_deadline[i] - answer_lead_us[i] * 1.0e6;
+      end
+
+      // The early answer first, then the late one
+      for (int i = 0; i < QPS; i++) begin
+        tsh_ref_tests::wait_us((answer_due[i] - $realtime) / 1.0e6 - 1.5);
+        counter(0, CNT_RTO_EXPIRY, expiries[i]);
+        holds[i].holding = 0;
+        tb_env::check(holds[i].latest != null && holds[i].latest.ack_psn() == first_psn[i] + 24'd4,
+                      holds[i].latest == null ? $sformatf("the responder sent QP %0d no ACK", FIRST_QP + i) :
+                      $sformatf("the latest held ACK of QP %0d has ackPSN %0d, expected %0d", FIRST_QP + i,
+                                holds[i].latest.ack_psn(), first_psn[i] + 24'd4));
+        if (holds[i].latest != null) begin
+          holds[i].latest.dir = TB_DIR_RX;
+          holds[i].latest.engine = 0;
+          tb_env::fabric.insert(1, holds[i].latest, answer_due[i] - 20_000.0);
+        end
       end
       tsh_ref_tests::finish(300.0);
 
-      foreach (tb_env::frames[0][TB_DIR_RX][i]) begin
-        tb_frame item = tb_env::frames[0][TB_DIR_RX][i];
-        if (arrival < 0 && item.t_start > t_first && item.has_transport() && item.is_ack_or_nak() &&
-            item.dest_qp() == QP) begin
-          arrival = item.t_end;
-        end
+      // A second write on the path each QP is left on
+      for (int i = 0; i < QPS; i++) begin
+        tsh_ref_tests::post_one(0, FIRST_QP + i, 4096, 1'b1, 32'hA4CE_0002 | 32'(i << 8));
       end
-      moved = first_sent(QP, 0, 1);
-      tsh_case_tests::show_timeline("answer_before_migration", QP);
-      $display("answer_before_migration: first send %0.2f us, fourth deadline %0.2f us, first ACK after it in at %0.2f us, %0d ACKs held, %0d expiries before it",
-               t_first / 1.0e6, fourth_deadline / 1.0e6, arrival / 1.0e6, hold.held, expiries);
-      tb_env::check(arrival >= 0 && ((fourth_deadline - arrival) / 1.0e6 - ANSWER_LEAD_US) <= ARRIVAL_TOLERANCE_US &&
-                    ((fourth_deadline - arrival) / 1.0e6 - ANSWER_LEAD_US) >= -ARRIVAL_TOLERANCE_US,
-                    $sformatf("the first ACK reached the sender %0.2f us before the fourth deadline, the case needs %0.1f us",
-                              (fourth_deadline - arrival) / 1.0e6, ANSWER_LEAD_US));
-      tb_env::check(expiries >= RETRY_LIMIT, $sformatf("%0d timer expiries before the answer, the case needs %0d",
-                                                       expiries, RETRY_LIMIT));
-      tb_env::check(moved == null, moved == null ? "" :
-                    $sformatf("the QP sent %s on path 1 at %0.2f us, %0.2f us before the fourth deadline",
-                              moved.describe(), moved.t_start / 1.0e6, (fourth_deadline - moved.t_start) / 1.0e6));
-      expect_counter(0, CNT_MIGRATION, 0, "path migrations");
-
-      // Still on path 0 afterwards
-      tsh_ref_tests::post_one(0, QP, 4096, 1'b1, 32'hA4CE_0002);
       tsh_ref_tests::finish(100.0);
-      tb_env::check(model().count_status(0, QP, ST_OK) == 2, "the two write-with-immediates did not both complete ok");
-      tb_env::check(first_sent(QP, 0, 1) == null, "the QP sent on path 1");
+
+      for (int i = 0; i < QPS; i++) begin
+        int qp = FIRST_QP + i;
+        tb_frame moved = first_sent(qp, 0, 1);
+        bit [23:0] second_psn = first_psn[i] + 24'd4;
+        arrival[i] = -1;
+        foreach (tb_env::frames[0][TB_DIR_RX][f]) begin
+          tb_frame item = tb_env::frames[0][TB_DIR_RX][f];
+          if (arrival[i] < 0 && item.t_start > t_first[i] && item.has_transport() && item.is_ack_or_nak() &&
+              item.dest_qp() == qp) begin
+            arrival[i] = item.t_end;
+          end
+        end
+        tsh_case_tests::show_timeline("answer_before_migration", qp);
+        $display("answer_before_migration: QP %0d first send %0.2f us, fourth deadline %0.2f us, first ACK after it in at %0.2f us (%0.2f us before the deadline), %0d expiries before it, %s",
+                 qp, t_first[i] / 1.0e6, fourth_deadline[i] / 1.0e6, arrival[i] / 1.0e6,
+                 (fourth_deadline[i] - arrival[i]) / 1.0e6, expiries[i],
+                 moved == null ? "nothing sent on path 1" : $sformatf("first sent on path 1 at %0.2f us", moved.t_start / 1.0e6));
+        tb_env::check(arrival[i] >= 0 && ((fourth_deadline[i] - arrival[i]) / 1.0e6 - answer_lead_us[i]) <= ARRIVAL_TOLERANCE_US &&
+                      ((fourth_deadline[i] - arrival[i]) / 1.0e6 - answer_lead_us[i]) >= -ARRIVAL_TOLERANCE_US,
+                      $sformatf("the first ACK of QP %0d reached the sender %0.2f us before the fourth deadline, the case needs %0.1f us",
+                                qp, (fourth_deadline[i] - arrival[i]) / 1.0e6, answer_lead_us[i]));
+        tb_env::check(expiries[i] >= RETRY_LIMIT * (i + 1),
+                      $sformatf("%0d timer expiries before the answer of QP %0d, the case needs %0d", expiries[i], qp,
+                                RETRY_LIMIT * (i + 1)));
+        if (expected_path[i] == 0) begin
+          tb_env::check(moved == null, moved == null ? "" :
+                        $sformatf("QP %0d sent %s on path 1 at %0.2f us, although its answer came before the migrating expiry",
+                                  qp, moved.describe(), moved.t_start / 1.0e6));
+        end else begin
+          tb_env::check(moved != null && moved.t_start < arrival[i],
+                        $sformatf("QP %0d did not move to path 1 before its answer arrived after the migrating expiry", qp));
+        end
+        tb_env::check(tsh_ref_tests::first_on_path(0, TB_DIR_TX, qp, expected_path[i], 0, int'(second_psn)) >= 0 &&
+                      tsh_ref_tests::first_on_path(0, TB_DIR_TX, qp, 1 - expected_path[i], 0, int'(second_psn)) < 0,
+                      $sformatf("QP %0d did not send its second write on path %0d alone", qp, expected_path[i]));
+        tb_env::check(model().count_status(0, qp, ST_OK) == 2,
+                      $sformatf("QP %0d: the two write-with-immediates did not both complete ok", qp));
+      end
+      expect_counter(0, CNT_MIGRATION, 1, "path migrations");
     endtask
 
     // Two QPs have one receive slot each. The first write-with-immediate completes, and the
