@@ -279,14 +279,17 @@ package tsh_tests_edges_pkg;
     // ----------------------------------------------------------------------------------------
     // Tests
 
-    // Eight QPs of priority 0 and sixteen of priority 1 stream at one packet a turn. Each
+    // Four QPs of priority 0 and sixteen of priority 1 stream at one packet a turn. Each
     // priority 0 QP loses one packet, and the ACKs that show the gap are held until just
     // after priority 0 is paused, so their resends fall due under the pause, which lasts
     // three RTOs. Priority 1 loses 1% of its data throughout. Every priority 1 loss must be
-    // resent by its deadline and no priority 1 QP may move, and after XON the lost packet of
-    // every priority 0 QP must reach the wire within 10 us.
+    // resent by its deadline and no priority 1 QP may move. After XON the lost packet of
+    // every priority 0 QP, and its first packet of any kind, must reach the wire within
+    // 10 us. The 10 us hold for up to 8 resends, so the packets that the pause discards
+    // before the wire, each of which becomes a resend too, must leave room for the four.
     static task test_pause_isolation();
-      localparam int PAUSED_QPS = 8;
+      localparam int PAUSED_QPS = 4;
+      localparam int XON_RESENDS = 8;
       localparam int FIRST_PAUSED = 500;
       localparam int OTHER_QPS = 16;
       localparam int FIRST_OTHER = 520;
@@ -310,6 +313,7 @@ package tsh_tests_edges_pkg;
       int late = 0;
       int moved = 0;
       int slow_paused = 0;
+      int local_losses;
       real worst_us = -1.0e9;
       real worst_xon_us = -1.0;
       bit ready;
@@ -360,6 +364,7 @@ package tsh_tests_edges_pkg;
         released += filter.put_back(FIRST_PAUSED + i, 100_000.0);
       end
       tsh_ref_tests::wait_us(PAUSE_US - 1.0);
+      tsh_recovery_tests::counter(0, CNT_TX_LOCAL_LOSS, local_losses);
       tb_env::mac[0].resume(PAUSED_PRIO);
       t_xon = $realtime;
       tsh_ref_tests::finish(3000.0);
@@ -407,12 +412,14 @@ package tsh_tests_edges_pkg;
         if (index >= 0) begin
           copies_of(qp, filter.lost_psn[index], found);
         end
+        realtime first_after = tsh_ref_tests::first_on_path(0, TB_DIR_TX, qp, -1, t_xon);
         if (found.size() >= 2) begin
           after_xon_us = to_us(found[1].t_start - t_xon);
         end
-        $display("pause_isolation: priority 0 QP %0d lost PSN %0d, first resend %0.2f us after XON",
-                 qp, index >= 0 ? filter.lost_psn[index] : 0, after_xon_us);
-        if (after_xon_us < 0.0 || after_xon_us > XON_RESEND_US) begin
+        $display("pause_isolation: priority 0 QP %0d lost PSN %0d, first resend %0.2f us after XON, first packet %0.2f us after XON",
+                 qp, index >= 0 ? filter.lost_psn[index] : 0, after_xon_us, to_us(first_after - t_xon));
+        if (after_xon_us < 0.0 || after_xon_us > XON_RESEND_US || first_after < 0 ||
+            to_us(first_after - t_xon) > XON_RESEND_US) begin
           slow_paused++;
         end
         if (after_xon_us > worst_xon_us) begin
@@ -420,17 +427,20 @@ package tsh_tests_edges_pkg;
         end
       end
 
-      $display("pause_isolation: XOFF %0.2f to %0.2f us, %0d held ACKs put back, %0d priority 1 first copies lost (%0d in the pause), latest resend %0.2f us after its deadline, %0d priority 1 QPs on path 1",
-               to_us(t_xoff), to_us(t_xon), released, first_losses, in_pause, worst_us, moved);
+      $display("pause_isolation: XOFF %0.2f to %0.2f us, %0d held ACKs put back, %0d packets discarded before the wire, %0d priority 1 first copies lost (%0d in the pause), latest resend %0.2f us after its deadline, %0d priority 1 QPs on path 1",
+               to_us(t_xoff), to_us(t_xon), released, local_losses, first_losses, in_pause, worst_us, moved);
       tb_env::check(released == PAUSED_QPS, $sformatf("%0d of %0d priority 0 QPs had a held ACK to put back under the pause",
                                                       released, PAUSED_QPS));
+      tb_env::check(local_losses + PAUSED_QPS <= XON_RESENDS,
+                    $sformatf("%0d packets discarded before the wire by XON, so priority 0 may have more than %0d resends waiting",
+                              local_losses, XON_RESENDS));
       tb_env::check(in_pause >= MIN_LOST_IN_PAUSE, $sformatf("%0d priority 1 losses fell in the pause, the case needs %0d",
                                                              in_pause, MIN_LOST_IN_PAUSE));
       tb_env::check(unsent == 0, $sformatf("%0d of %0d priority 1 losses never resent", unsent, first_losses));
       tb_env::check(late == 0, $sformatf("%0d of %0d priority 1 losses resent more than %0.1f us after their deadline, worst %0.2f us",
                                          late, first_losses, DEADLINE_TOLERANCE_US, worst_us));
       tb_env::check(moved == 0, $sformatf("%0d priority 1 QPs moved to path 1", moved));
-      tb_env::check(slow_paused == 0, $sformatf("%0d of %0d priority 0 QPs did not resend their loss within %0.0f us of XON, latest %0.2f us",
+      tb_env::check(slow_paused == 0, $sformatf("%0d of %0d priority 0 QPs did not resend their loss and send again within %0.0f us of XON, latest resend %0.2f us",
                                                 slow_paused, PAUSED_QPS, XON_RESEND_US, worst_xon_us));
       expect_counter(0, CNT_MIGRATION, 0, "path migrations");
       expect_counter(0, CNT_QP_ERROR, 0, "QPs moved to ERROR");
