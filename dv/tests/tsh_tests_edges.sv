@@ -1,5 +1,4 @@
-// Top-level tests of loss recovery at its edges: pauses, a full resend queue, go-back-N,
-// resend read errors, flushes under XOFF, receive credit and the migrating expiry
+// Top-level tests of loss recovery at its edges, chosen with +TEST=edge_<name>
 `timescale 1ps / 1ps
 package tsh_tests_edges_pkg;
   import tb_pkg::*;
@@ -840,6 +839,7 @@ package tsh_tests_edges_pkg;
                  tries[i], to_us(t_xon - t_xoff));
       end
 
+      // Engine A's completions, for the log
       foreach (tsh_case_tests::log.cqes[i]) begin
         if (tsh_case_tests::log.engine_of[i] == 0) begin
           $display("flush_under_xoff: CQE %s at %0.2f us", tsh_case_tests::log.cqes[i].describe(),
@@ -913,6 +913,7 @@ package tsh_tests_edges_pkg;
       real paced_target;
       int plain_probes = 0;
       int idle_probes = 0;
+      bit [23:0] imm_psn[4];
 
       tsh_ref_tests::setup_pair();
       for (int kind = 0; kind < KINDS; kind++) begin
@@ -1011,17 +1012,13 @@ package tsh_tests_edges_pkg;
       // A write-with-immediate waits for credit and probes for it
       t_imm = $realtime;
       foreach (blocked[i]) begin
-        bit [23:0] psn = model().find_qp(0, blocked[i]).next_psn;
-        int sent;
-        int count;
-        if (i == 0) begin
-          foreach (blocked[j]) begin
-            tsh_ref_tests::post_one(0, blocked[j], 4096, 1'b1, 32'hC7ED_1000 | 32'(j));
-          end
-          tsh_ref_tests::wait_us(4.0 * QP_RTO_US);
-        end
-        count = probes(blocked[i], t_imm);
-        sent = tsh_case_tests::count_data(0, TB_DIR_TX, blocked[i], int'(psn));
+        imm_psn[i] = model().find_qp(0, blocked[i]).next_psn;
+        tsh_ref_tests::post_one(0, blocked[i], 4096, 1'b1, 32'hC7ED_1000 | 32'(i));
+      end
+      tsh_ref_tests::wait_us(4.0 * QP_RTO_US);
+      foreach (blocked[i]) begin
+        int count = probes(blocked[i], t_imm);
+        int sent = tsh_case_tests::count_data(0, TB_DIR_TX, blocked[i], int'(imm_psn[i]));
         $display("plain_write_credit: QP %0d write-with-immediate: %0d copies sent, %0d probes in %0d us",
                  blocked[i], sent, count, 4 * QP_RTO_US);
         tb_env::check(sent == 0, $sformatf("QP %0d started a write-with-immediate with no credit", blocked[i]));
