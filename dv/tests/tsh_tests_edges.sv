@@ -8,6 +8,7 @@ package tsh_tests_edges_pkg;
   import tsh_tests_recovery_pkg::*;
 
   localparam int CNT_RESEND_READ_COVERED = 25;
+  localparam bit [19:0] REG_CTX_READ4 = 20'h01090;
 
   // Fabric faults aimed at chosen QPs: random loss of one priority's data, the next data
   // packet of an armed QP, every frame of a cut QP, and the ACKs of a held QP, of which the
@@ -271,6 +272,20 @@ package tsh_tests_edges_pkg;
       return total;
     endfunction
 
+    // Active path of a QP of engine A, from its context (CTX_READ4 bits 31:30), or -1
+    static task active_path(int qp, output int path);
+      bit [31:0] status;
+      bit [31:0] word;
+      int polls = 0;
+      tsh_ref_tests::fw[0].write_ok(REG_QP_CMD, 32'(qp & 10'h3FF));
+      do begin
+        tsh_ref_tests::fw[0].read_ok(REG_QP_CMD_STATUS, status);
+        polls++;
+      end while (status[0] && polls < 1000);
+      tsh_ref_tests::fw[0].read_ok(REG_CTX_READ4, word);
+      path = !status[0] && status[7:4] == MOD_OK ? int'(word[31:30]) : -1;
+    endtask
+
     static function real to_us(realtime value);
       return value / 1.0e6;
     endfunction
@@ -397,7 +412,9 @@ package tsh_tests_edges_pkg;
         end
       end
       for (int i = 0; i < OTHER_QPS; i++) begin
-        if (tsh_recovery_tests::first_sent(FIRST_OTHER + i, 0, 1) != null) begin
+        int path;
+        active_path(FIRST_OTHER + i, path);
+        if (tsh_recovery_tests::first_sent(FIRST_OTHER + i, 0, 1) != null || path != 0) begin
           moved++;
         end
       end
@@ -438,7 +455,7 @@ package tsh_tests_edges_pkg;
       tb_env::check(unsent == 0, $sformatf("%0d of %0d priority 1 losses never resent", unsent, first_losses));
       tb_env::check(late == 0, $sformatf("%0d of %0d priority 1 losses resent more than %0.1f us after their deadline, worst %0.2f us",
                                          late, first_losses, DEADLINE_TOLERANCE_US, worst_us));
-      tb_env::check(moved == 0, $sformatf("%0d priority 1 QPs moved to path 1", moved));
+      tb_env::check(moved == 0, $sformatf("%0d priority 1 QPs sent on path 1 or left path 0", moved));
       tb_env::check(slow_paused == 0, $sformatf("%0d of %0d priority 0 QPs did not resend their loss and send again within %0.0f us of XON, latest resend %0.2f us",
                                                 slow_paused, PAUSED_QPS, XON_RESEND_US, worst_xon_us));
       expect_counter(0, CNT_MIGRATION, 0, "path migrations");
@@ -450,6 +467,9 @@ package tsh_tests_edges_pkg;
     // engine A takes 5 us, so the 8 resend slots drain the range queue slowly and most
     // expiries wait far longer than half an RTO for room. A retry counted without its
     // resend would take a QP to its second retry and to path 1 although its path answers.
+    // The RTO of 60 us leaves a resend taken from a full queue, which needs up to two
+    // rounds of the slots (20 us) and a round trip, well inside the 48 us before the
+    // migrating expiry.
     static task test_queue_full_retry();
       localparam int QPS = 64;
       localparam int FIRST_QP = 700;
@@ -457,6 +477,7 @@ package tsh_tests_edges_pkg;
       localparam int SLOW_READ_NS = 5000;
       localparam int MIN_IN_BUCKET = 16;
       localparam int MIN_LONG_WAITS = 8;
+      localparam real QP_RTO_US = 60.0;
       tsh_recovery_resend resends[$];
       realtime sends[$];
       real deadline;
@@ -465,11 +486,12 @@ package tsh_tests_edges_pkg;
       int unsent = 0;
       int wrong_copies = 0;
       int moved = 0;
+      int path;
       real worst_us = -1.0e9;
 
       tsh_ref_tests::setup_pair();
       for (int i = 0; i < QPS; i++) begin
-        connect_qp(FIRST_QP + i, 0, 2, int'(RTO_US), 1);
+        connect_qp(FIRST_QP + i, 0, 2, int'(QP_RTO_US), 1);
       end
       tsh_ref_tests::wait_us(5.0);
 
@@ -494,7 +516,7 @@ package tsh_tests_edges_pkg;
       for (int i = 0; i < QPS; i++) begin
         int qp = FIRST_QP + i;
         bit [23:0] psn = tsh_ref_tests::cfgs[0][qp].sq_psn;
-        tsh_recovery_resend resend = new(qp, psn, RTO_US);
+        tsh_recovery_resend resend = new(qp, psn, QP_RTO_US);
         tb_frame found[$];
         resend.measure(psn);
         resends.push_back(resend);
@@ -506,7 +528,7 @@ package tsh_tests_edges_pkg;
           if (resend.late_us() > worst_us) begin
             worst_us = resend.late_us();
           end
-          if (resend.late_us() > RTO_US / 2.0) begin
+          if (resend.late_us() > QP_RTO_US / 2.0) begin
             long_waits++;
           end
         end
@@ -517,7 +539,11 @@ package tsh_tests_edges_pkg;
           end
           wrong_copies++;
         end
-        if (tsh_recovery_tests::first_sent(qp, 0, 1) != null) begin
+        active_path(qp, path);
+        if (tsh_recovery_tests::first_sent(qp, 0, 1) != null || path != 0) begin
+          if (moved < 8) begin
+            $display("queue_full_retry: QP %0d is on path %0d", qp, path);
+          end
           moved++;
         end
       end
@@ -546,7 +572,7 @@ package tsh_tests_edges_pkg;
                               MIN_LONG_WAITS));
       tb_env::check(wrong_copies == 0, $sformatf("%0d of %0d QPs did not resend their lost PSN exactly once on path 0",
                                                  wrong_copies, QPS));
-      tb_env::check(moved == 0, $sformatf("%0d QPs moved to path 1 while path 0 answered", moved));
+      tb_env::check(moved == 0, $sformatf("%0d QPs sent on path 1 or left path 0 while path 0 answered", moved));
       expect_counter(0, CNT_MIGRATION, 0, "path migrations");
       expect_counter(0, CNT_QP_ERROR, 0, "QPs moved to ERROR");
     endtask
