@@ -1077,6 +1077,7 @@ package tsh_tests_edges_pkg;
       realtime retries[$];
       realtime t_dead;
       int short_gaps = 0;
+      int path;
       real shortest_us = 1.0e9;
 
       tsh_ref_tests::setup_pair();
@@ -1120,6 +1121,8 @@ package tsh_tests_edges_pkg;
       tb_env::check(model().count_status(0, QP, ST_OK) == 1 &&
                     tsh_case_tests::log.count(1, QP, CQE_WRITE_IMM_RECV, ST_OK) == 1,
                     "the write-with-immediate did not complete ok exactly once on both sides");
+      active_path(QP, path);
+      tb_env::check(path == 1, $sformatf("QP %0d ends on path %0d, expected 1", QP, path));
       expect_counter(0, CNT_MIGRATION, 1, "path migrations");
     endtask
   endclass
