@@ -7,6 +7,7 @@ package tsh_tests_edges_pkg;
   import tsh_tests_cases_pkg::*;
   import tsh_tests_recovery_pkg::*;
 
+  localparam int CNT_RESEND_COVERED = 24;
   localparam int CNT_RESEND_READ_COVERED = 25;
   localparam bit [19:0] REG_CTX_READ4 = 20'h01090;
 
@@ -637,7 +638,9 @@ package tsh_tests_edges_pkg;
     // read is issued, the held ACK, which covers the packet, is put back. Its send
     // completion is written, the buffer is unmapped at once, and the read in flight is
     // answered with SLVERR after ACKs of the other QPs have come in. The QP must stay in
-    // RTS, count the dropped packet in counter 25, and complete its next WRs.
+    // RTS, drop the packet and complete its next WRs. The packet is counted in counter 25,
+    // or in counter 24 when the transmit builder found it covered first, which depends on
+    // when the builder cuts the resend into frames.
     static task test_covered_resend_error();
       localparam int QP = 620;
       localparam int FIRST_OTHER = 621;
@@ -650,6 +653,8 @@ package tsh_tests_edges_pkg;
       tb_frame covering;
       tb_frame found[$];
       int others_between = 0;
+      int dropped_covered;
+      int dropped_read_error;
       real deadline;
 
       tb_env::mem[0].latency_mean_ns = READ_NS;
@@ -728,7 +733,12 @@ package tsh_tests_edges_pkg;
       // The outcome
       tb_env::check(found.size() == 1, $sformatf("the covered packet went to the wire %0d times, expected once",
                                                   found.size()));
-      expect_counter(0, CNT_RESEND_READ_COVERED, 1, "covered resends whose read failed");
+      tsh_recovery_tests::counter(0, CNT_RESEND_COVERED, dropped_covered);
+      tsh_recovery_tests::counter(0, CNT_RESEND_READ_COVERED, dropped_read_error);
+      $display("covered_resend_error: counter 24 reads %0d and counter 25 %0d", dropped_covered, dropped_read_error);
+      tb_env::check(dropped_covered + dropped_read_error == 1,
+                    $sformatf("counters 24 and 25 read %0d and %0d, expected the one covered resend in one of them",
+                              dropped_covered, dropped_read_error));
       expect_counter(0, CNT_QP_ERROR, 0, "QPs moved to ERROR");
       tb_env::check(model().count_status(0, QP, ST_OK) == 3,
                     $sformatf("QP %0d completed %0d of its 3 WRs ok", QP, model().count_status(0, QP, ST_OK)));
