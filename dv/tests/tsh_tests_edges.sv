@@ -465,20 +465,22 @@ package tsh_tests_edges_pkg;
 
     // 64 QPs of one priority and retry limit 1 each send one packet after a pause, so their
     // deadlines crowd together, and every first copy is lost. From then on every read of
-    // engine A takes 5 us, so the 8 resend slots drain the range queue slowly and most
-    // expiries wait far longer than half an RTO for room. A retry counted without its
-    // resend would take a QP to its second retry and to path 1 although its path answers.
-    // The RTO of 60 us leaves a resend taken from a full queue, which needs up to two
-    // rounds of the slots (20 us) and a round trip, well inside the 48 us before the
-    // migrating expiry.
+    // engine A takes 30 us. The resend slots pass about six resends per read latency, so
+    // the last resends are queued about 250 us after their deadlines, while a resend that
+    // has just been queued reaches the wire and is answered about 100 us later (the queue
+    // ahead of it, its two reads and a round trip). At RTO 300 us an expiry queued just
+    // short of RTO/2 after its deadline keeps that deadline, and its answer comes before
+    // the migrating expiry 12 us ahead of the next one. A retry counted at RTO/2 without
+    // its resend, as well, takes the QPs queued last to a second retry before their answer,
+    // and so to path 1 although their path answers.
     static task test_queue_full_retry();
       localparam int QPS = 64;
       localparam int FIRST_QP = 700;
       localparam int BYTES = 512;
-      localparam int SLOW_READ_NS = 5000;
+      localparam int SLOW_READ_NS = 30_000;
       localparam int MIN_IN_BUCKET = 16;
       localparam int MIN_LONG_WAITS = 8;
-      localparam real QP_RTO_US = 60.0;
+      localparam real QP_RTO_US = 300.0;
       tsh_recovery_resend resends[$];
       realtime sends[$];
       real deadline;
