@@ -426,10 +426,10 @@ package tsh_tests_edges_pkg;
         int index = filter.lost_index(qp, 1);
         tb_frame found[$];
         real after_xon_us = -1.0;
+        realtime first_after = tsh_ref_tests::first_on_path(0, TB_DIR_TX, qp, -1, t_xon);
         if (index >= 0) begin
           copies_of(qp, filter.lost_psn[index], found);
         end
-        realtime first_after = tsh_ref_tests::first_on_path(0, TB_DIR_TX, qp, -1, t_xon);
         if (found.size() >= 2) begin
           after_xon_us = to_us(found[1].t_start - t_xon);
         end
