@@ -479,7 +479,7 @@ Completion ordering
 
 Every memory write uses one AWID, so B responses come back in issue order and one
 16-bit counter of placement B responses tells how many bursts are done. The completion
-unit holds stamped events in a 16-entry queue and releases the head once the B count
+unit holds stamped events in a 56-entry queue and releases the head once the B count
 has reached its stamp in 16-bit serial order. EV_PROGRESS sets the QP's ackPSN and tells
 the acknowledgment unit. EV_RECV_CQE becomes a receive CQE. A completion is therefore
 written exactly once, in PSN order, and only after its own data and every earlier
@@ -490,7 +490,7 @@ ring space. Once the CQE's B response is back, the register port sends an MSI if
 is armed.
 
 A placement SLVERR is charged to the first event stamped at or beyond the failing B.
-Its number waits in a 64-entry FIFO until that event reaches the head. The unit then
+Its number waits in a 132-entry FIFO until that event reaches the head. The unit then
 locks the QP's context and sets place_failed in the completion group, and only if the
 bit was clear does it owe the QP a remote operation NAK and an error request. Every later
 event of the QP takes the lock like any other, finds place_failed and is discarded
@@ -506,9 +506,46 @@ placement and on our event queue, so a unit that stopped its events until the pa
 manager took its next error request could deadlock, and did with 16 QPs failing at once.
 
 The FIFO holds the failing B numbers above the stamp of the last event that left.
-Placement stops issuing bursts once its own 8 events and our 16 are queued, every
+Placement stops issuing bursts once its own 8 events and our 56 are queued, every
 packet has at most two bursts, and every packet that writes also sends an event, so at
-most 52 can wait there.
+most 2 x 64 + 2 = 130 can wait there.
+
+Event slots
+~~~~~~~~~~~
+
+An event takes a slot when placement stamps it and gives it back when the completion
+unit releases it, so the loop turns around in one memory write latency plus the wait
+for the lock. Over that time placement can have at most 32 bursts outstanding. Every
+packet sends one EV_PROGRESS or EV_PLACED and at most one receive CQE (its own, or a
+held one when ePSN later passes it), and every packet that writes has at least one
+burst, so over any run of packets with payload a burst brings at most two events. By
+the turnaround rule of "NoC credit flow control", section 3 (Turnaround time: where the
+lower bound on buffer depth comes from), the slots must cover 32 bursts x 2 events =
+64, and then placement's 32 writes are the limit.
+
+The 64 slots are the 8 of placement's event FIFO and 56 in the completion unit. Only
+EV_RECV_CQE and EV_QP_ERROR carry an immediate, a length or a status, so the completion
+unit keeps its events in two FIFOs: an order queue of 56 x 52 bits {stamp, kind, QP,
+PSN} that every event enters, and a payload queue of 32 x 72 bits {imm, length,
+status} that only those two kinds enter and leave. Both keep event order, so the head of
+the payload queue always belongs to the first such event in the order queue. An event
+is taken only when both queues have room. A stream of one-packet write-with-immediates needs one payload entry per burst,
+and the 32 entries here plus placement's 8 full entries cover the 32 bursts.
+
+*Example.* Sixteen QPs at MTU 4,096 each post a 2 KB write and a 256-byte
+write-with-immediate together, so the 32 packets arrive back to back. Each write sends
+one EV_PROGRESS and each write-with-immediate an EV_RECV_CQE and an EV_PROGRESS, 48
+events for 32 bursts.
+With only 24 slots placement would stop after 16 bursts, and the other 16 would wait
+for the first B, one memory latency later. With 64 slots all 32 bursts go out at once
+and 16 slots stay free.
+
+A packet with no payload sends its events without a burst. Those events are due as
+soon as the bursts before them are back, so they wait only for the lock.
+
+The arrays are kept in flops, each under the 4,096 bits that the RAM wrapper keeps in
+flops, so the RAM budget does not change. The two queues and the failing-B FIFO take
+7,328 flops, against 3,008 for the single 16-entry queue and the 64-entry FIFO before.
 
 *Example.* Suppose placement had issued 40 bursts before QP 17's packets. The three
 packets are one burst each (4,096 bytes on a 4 KB boundary, then 4,096, then 1,808), so
@@ -1036,6 +1073,8 @@ Control FIFO        8 frames    receive       retransmit manager   one locked op
 Placement writes    32 bursts   placement     B response           1 us write latency at line
                                                                    rate in 1 KB packets,
                                                                    about 24 bursts
+Event slots         8 + 56      placement     completion unit      32 bursts x 2 events in one
+                                              releases the event   write latency (Event slots)
 Bitmaps, held       64, 4 each  responder     ePSN passes the      QPs with a gap open at once
 immediates                                    last set bit, or
                                               flush
