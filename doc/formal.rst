@@ -99,7 +99,10 @@ by its longest failing sequence:
   duplicate of a PSN received before the run (offsets -4 to -1), whose item can leave
   by step 11. Its cover is such a duplicate reaching the write-back. ``pool_in_use``
   and ``bitmap_held`` are checked in every state but the two write states, where the
-  pool and the context change one after the other.
+  pool and the context change one after the other. The region read leaves a cycle
+  after the descriptor is taken, but the region check is a stage shorter and still
+  ends as the decide stage starts, so a packet takes the same 9 steps and the depth
+  stays at 20.
 
 PSNs start in the last 256 before the 24-bit wrap, so every run can cross it, and the
 reports of the ``ack`` harness stay within 32 PSNs of their QP's start.

@@ -156,10 +156,10 @@ registered on one side of the boundary. We take a census of these paths from the
 with a walk through the gates after Yosys ``proc``, ``flatten``, ``memory`` and
 ``techmap``, stopping at every register, with the RAM macros as registered black boxes.
 A structural walk before logic optimization can only over-report, and on ``tsh_path``
-the timer found the paths that the walk had listed. No make target runs the walk. On
-the current RTL it finds no path in 12 of the 15 units. It lists 18 outputs of
-``tsh_mem_mux``, 3 of ``tsh_ctx`` and 2 of ``tsh_resp``, which are the rows of the
-second table below.
+the timer found the paths that the walk had listed. No make target runs the walk. Its
+last run found no path in 12 of the 15 units. It listed 18 outputs of
+``tsh_mem_mux``, 3 of ``tsh_ctx`` and 2 of ``tsh_resp``. The two of ``tsh_resp`` (the
+region read) have been registered since, and the walk has not been run again.
 
 Most paths are closed in one of three ways. A one-entry hold in front of a unit's
 select makes the port ready whenever the hold is empty, and a request that the select
@@ -265,6 +265,13 @@ Registered in this tree:
      - flush offer registered (``flush_offered_r``). A flush starts a cycle after it
        is offered and still goes ahead of descriptors.
    * - ``tsh_resp``
+     - ``i_desc``, ``i_desc_valid``
+     - ``o_mr_rd_idx``, ``o_mr_rd_valid``
+     - the region read leaves a cycle after the descriptor is taken, from ``desc_r``
+       and a registered strobe. The length is added to the address in that cycle, so
+       the region check takes two stages after the read instead of three and is done
+       in the same cycle as before.
+   * - ``tsh_resp``
      - ``i_ctx_rsp_valid``
      - ``o_bm_rd_ready``
      - ready from flops. When the acknowledgment unit's read meets the responder's own
@@ -307,17 +314,6 @@ Left open:
      - Inputs
      - Outputs
      - Reason
-   * - ``tsh_resp``
-     - ``i_desc``, ``i_desc_valid``
-     - ``o_mr_rd_idx``, ``o_mr_rd_valid``
-     - The memory region read goes out with the descriptor take. Issuing it a cycle
-       later from ``desc_r`` passed the unit and top-level tests, but the responder's
-       proof harness answers context reads in one cycle, so every decision then waited
-       a cycle for the region, and ``make formal`` no longer reached five of the
-       responder's covers at depth 20. A skid buffer on the descriptor input failed
-       the responder's unit test, because a descriptor is then taken before the
-       responder is free. Closing the path needs a deeper cover bound or a shorter
-       region check.
    * - ``tsh_ctx``
      - ``i_req``, ``i_req_valid``, ``i_wr_valid``
      - ``o_req_ready``, ``o_wr_ready``
@@ -449,21 +445,24 @@ Unit              Cells    Setup        Hold        Violations  Hold cells     B
 ``tsh_ctx``       38,364   -513.4 WC    13.1 BC     16/0        1,511 (4.1 %)  7       399-442
 ``tsh_place``     26,883   196.9 WC     15.1 BC     0/0         208 (0.8 %)    8       418-438
 ``tsh_tx``        135,053  123.8 WC     5.7 BC      0/0         1,937 (1.5 %)  51      406-443
-``tsh_resp``      34,901   -119.1 WC    13.5 BC     9/0         1,137 (3.4 %)  22      411-439
+``tsh_resp``      35,306   91.4 WC      13.1 BC     0/0         1,454 (4.3 %)  101     415-444
 ``tsh_regs``      44,818   228.1 WC     14.0 BC     0/0         221 (0.5 %)    45      418-444
 ``tsh_rx``        50,298   75.0 WC      11.1 BC     0/0         1,075 (2.2 %)  50      418-447
 ================  =======  ===========  ==========  ==========  =============  ======  =========
 
+The ``tsh_resp`` row is from one ``make pnr-unit PNR_UNIT=tsh_resp PNR_CORES=2`` run on
+the RTL with the region read registered, which took 3.0 minutes. In the ``make pnr``
+run before it, the unit missed setup by up to 119.1 ps on ``o_mr_rd_valid`` and the 8
+bits of ``o_mr_rd_idx``, which then followed ``i_desc_valid`` and ``i_desc`` in the same
+cycle. The other rows are from the ``make pnr`` run.
+
 Every unit has every net routed and no violation left by the detailed router, and its
-routed netlist was proved equal to its RTL. Thirteen units pass every check of the
-report. Two fail setup, on exactly the paths that the census leaves open:
+routed netlist was proved equal to its RTL. Fourteen units pass every check of the
+report. One fails setup, on exactly the paths that the census leaves open:
 
 * ``tsh_ctx`` misses by up to 513.4 ps on 16 endpoints, all of them ``o_req_ready``
   and ``o_wr_ready`` (worst ``i_req[36]`` to ``o_req_ready[4]``). Its worst skew pair
   also sees the clock at 399 ps, 1 ps outside the tolerance.
-* ``tsh_resp`` misses by up to 119.1 ps on 9 endpoints, ``o_mr_rd_valid`` and the 8
-  bits of ``o_mr_rd_idx`` (worst ``i_desc_valid`` to ``o_mr_rd_valid``). The index is
-  a bare wire from ``i_desc`` and misses by the setup uncertainty alone.
 
 The report of this run therefore fails (``make pnr``). Hold is tightest at the fast
 corner, where repair stops a few picoseconds above zero by design, and no unit's hold

@@ -151,8 +151,19 @@ module tsh_resp
     end
   end
 
-  assign o_mr_rd_valid = start_desc;
-  assign o_mr_rd_idx   = i_desc.rkey[MR_W-1:0];
+  // Region read, a cycle after the take so that it leaves from registers
+  logic mr_rd_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mr_rd_r <= 1'b0;
+    end else begin
+      mr_rd_r <= start_desc;
+    end
+  end
+
+  assign o_mr_rd_valid = mr_rd_r;
+  assign o_mr_rd_idx   = desc_r.rkey[MR_W-1:0];
 
   // Bitmap pool free list
   logic [NUM_BITMAPS-1:0]  free_mask_r;
@@ -299,7 +310,7 @@ module tsh_resp
   tsh_resp_decide u_decide (
     .i_clk        (i_clk),
     .i_rst_n      (i_rst_n),
-    .i_start      (start_desc),
+    .i_mr_rd      (mr_rd_r),
     .i_desc       (desc_r),
     .i_mr_rd_data (i_mr_rd_data),
     .i_ctx        (ctx_r),

@@ -1,5 +1,5 @@
-// Responder decision pipeline. The memory region check runs three stages
-// from the region read, while the locked context and the bitmap row arrive.
+// Responder decision pipeline. The memory region check runs two stages
+// after the region read, while the locked context and the bitmap row arrive.
 // Stage 1 measures the PSN against ePSN and scans the bitmap in 16-bit
 // groups, stage 2 picks the action, and stage 3 builds the new responder
 // group, the store writes and what the job emits.
@@ -9,7 +9,7 @@ module tsh_resp_decide
 (
   input  logic                       i_clk,
   input  logic                       i_rst_n,
-  input  logic                       i_start,
+  input  logic                       i_mr_rd,
   input  rx_desc_t                   i_desc,
   input  mr_t                        i_mr_rd_data,
   input  ctx_t                       i_ctx,
@@ -49,44 +49,48 @@ module tsh_resp_decide
   output held_row_t                  o_held_wdata
 );
 
-  // Memory region check, three stages from the read
-  logic [1:0]  mr_step_r;
-  logic        mr_done_r;
-  logic [48:0] mr_off_r;
-  logic        mr_key_ok_r;
-  logic        mr_high_ok_r;
-  logic [31:0] mr_length_r;
-  logic [32:0] mr_end_r;
-  logic        mr_off_ok_r;
-  logic        mr_ok_r;
+  // Memory region check. The read leaves a cycle after the descriptor is
+  // taken, from registers, so we add the length to the address in that cycle
+  // and check the region in the two cycles after it, done in time for the
+  // decide stage as before.
+  logic [1:0]        mr_step_r;
+  logic              mr_done_r;
+  logic [ADDR_W:0]   mr_addr_end_r;
+  logic [ADDR_W:0]   mr_off_r;
+  logic [ADDR_W+1:0] mr_end_r;
+  logic              mr_key_ok_r;
+  logic              mr_high_ok_r;
+  logic [31:0]       mr_length_r;
+  logic              mr_ok_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       mr_step_r <= '0;
       mr_done_r <= 1'b0;
-    end else if (i_start) begin
+    end else if (i_mr_rd) begin
       mr_step_r <= 2'd1;
       mr_done_r <= 1'b0;
     end else if (mr_step_r != '0) begin
-      mr_step_r <= mr_step_r + 2'd1;
-      mr_done_r <= (mr_step_r == 2'd3);
+      mr_step_r <= (mr_step_r == 2'd2) ? 2'd0 : mr_step_r + 2'd1;
+      mr_done_r <= (mr_step_r == 2'd2);
     end
   end
 
   always_ff @(posedge i_clk) begin
+    if (i_mr_rd) begin
+      mr_addr_end_r <= {1'b0, i_desc.remote_addr[ADDR_W-1:0]} + (ADDR_W + 1)'(i_desc.length);
+    end
     if (mr_step_r == 2'd1) begin
       mr_off_r     <= {1'b0, i_desc.remote_addr[ADDR_W-1:0]} - {1'b0, i_mr_rd_data.base};
+      mr_end_r     <= {1'b0, mr_addr_end_r} - {2'b0, i_mr_rd_data.base};
       mr_key_ok_r  <= i_mr_rd_data.valid && i_mr_rd_data.write_enable
                       && (i_mr_rd_data.key_tag == i_desc.rkey[31:8]);
       mr_high_ok_r <= (i_desc.remote_addr[63:ADDR_W] == '0);
       mr_length_r  <= i_mr_rd_data.length;
     end
     if (mr_step_r == 2'd2) begin
-      mr_end_r    <= {1'b0, mr_off_r[31:0]} + 33'(i_desc.length);
-      mr_off_ok_r <= !mr_off_r[48] && (mr_off_r[47:32] == '0);
-    end
-    if (mr_step_r == 2'd3) begin
-      mr_ok_r <= mr_key_ok_r && mr_high_ok_r && mr_off_ok_r && (mr_end_r <= {1'b0, mr_length_r});
+      mr_ok_r <= mr_key_ok_r && mr_high_ok_r && !mr_off_r[ADDR_W] && (mr_off_r[ADDR_W-1:32] == '0)
+                 && (mr_end_r[ADDR_W+1:33] == '0) && (mr_end_r[32:0] <= {1'b0, mr_length_r});
     end
   end
 
