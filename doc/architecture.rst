@@ -87,7 +87,7 @@ Responder (``tsh_resp``,       PSN window, bitmap pool, held immediates, MR chec
 Placement (``tsh_place``)      AXI write bursts from the receive buffer, B-count
                                stamps on events
 Completion (``tsh_cmpl``,      In-order release of events, ackPSN, CQE writes,
-``tsh_cmpl_cqe``)              placement error handling
+``_events``, ``_cqe``)         placement error handling
 Acknowledgment (``tsh_ack``,   ACK and NAK decisions, coalescing, ACK timer queue
 ``tsh_ack_timer``)
 Retransmit manager             ACK and NAK processing, RTO wheel, SACK loss ranges,

@@ -1,2 +1,3 @@
 rtl/cmpl/tsh_cmpl_cqe.sv
+rtl/cmpl/tsh_cmpl_events.sv
 rtl/cmpl/tsh_cmpl.sv

@@ -4,5 +4,6 @@
 lint_off -rule UNUSEDSIGNAL -file "*rtl/cmpl/tsh_cmpl.sv" -match "*'i_cfg'*"
 // FIFO occupancy is not needed where the queue's own ready flag gives the space.
 lint_off -rule PINCONNECTEMPTY -file "*rtl/cmpl/tsh_cmpl.sv"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/cmpl/tsh_cmpl_events.sv"
 // The failing WR's send ring index in a flush is used by the in-flight tracker, not here.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/cmpl/tsh_cmpl.sv" -match "*'i_flush'*"

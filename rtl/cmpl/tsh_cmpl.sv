@@ -62,12 +62,6 @@ module tsh_cmpl
     output cnt_vec_t o_cnt
 );
 
-  localparam int EVENT_DEPTH = 16;
-  // Every failing B above the stamp of the last event that left is held here.
-  // Placement stops issuing once its 8 events and our 16 are queued, and each
-  // packet has at most two bursts and at least one event, so at most 52 can be
-  // waiting.
-  localparam int FAIL_PENDING_DEPTH = 64;
   localparam int OWED_GROUP_W = 32;
   localparam int OWED_GROUPS = NUM_QP / OWED_GROUP_W;
   localparam int OWED_GROUP_IDX_W = $clog2(OWED_GROUPS);
@@ -77,7 +71,6 @@ module tsh_cmpl
   localparam int CQE_OUTSTANDING = 8;
   localparam int LOCK_LIMIT = 8;
   localparam int ENTRY_W = CQE_BYTES * 8;
-  localparam int EVENT_W = $bits(stamped_event_t);
   localparam int CQE_REQ_W = CQ_W + ENTRY_W;
 
   typedef enum logic [1:0] {
@@ -147,25 +140,13 @@ module tsh_cmpl
   logic                                           report_push;
   logic                                           report_load;
 
-  // Event queue and B counting
-  logic                                           ev_push_ready;
+  // Event queue and SLVERR attribution
   logic                                           ev_valid;
   stamped_event_t                                 ev_head;
   logic                                           ev_pop;
-  logic           [                         15:0] b_count_r;
-  logic           [                         15:0] push_seq_r;
-  logic           [                         15:0] pop_seq_r;
   logic                                           head_due;
-
-  // SLVERR attribution
-  logic                                           fail_push_ready;
-  logic                                           fail_valid;
-  logic           [                         15:0] fail_stamp;
-  logic                                           fail_pop;
   logic                                           head_at_fail;
   logic                                           fail_already_popped;
-  logic           [                         15:0] last_pop_stamp_r;
-  logic                                           last_pop_valid_r;
 
   // Output queues
   logic                                           cqe_q_push_ready;
@@ -224,77 +205,24 @@ module tsh_cmpl
   end
 
   // Event queue
-  tsh_fifo #(
-      .WIDTH(EVENT_W),
-      .DEPTH(EVENT_DEPTH)
-  ) u_events (
-      .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push_valid(i_event_valid && o_event_ready),
-      .o_push_ready(ev_push_ready),
-      .i_push_data(i_event),
-      .o_pop_valid(ev_valid),
-      .i_pop_ready(ev_pop),
-      .o_pop_data(ev_head),
-      .o_count()
+  tsh_cmpl_events u_events (
+      .i_clk                (i_clk),
+      .i_rst_n              (i_rst_n),
+      .i_running            (running_r),
+      .i_event_valid        (i_event_valid),
+      .o_event_ready        (o_event_ready),
+      .i_event              (i_event),
+      .i_b_valid            (i_b_valid),
+      .i_b_resp             (i_b_resp),
+      .o_head_valid         (ev_valid),
+      .o_head               (ev_head),
+      .o_head_due           (head_due),
+      .i_pop                (ev_pop),
+      .o_head_at_fail       (head_at_fail),
+      .o_fail_already_popped(fail_already_popped),
+      .i_take_fail          (take_fail)
   );
 
-  assign o_event_ready = running_r && ev_push_ready;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      b_count_r  <= '0;
-      push_seq_r <= '0;
-      pop_seq_r  <= '0;
-    end else begin
-      if (i_b_valid) begin
-        b_count_r <= b_count_r + 16'd1;
-      end
-      if (i_event_valid && o_event_ready) begin
-        push_seq_r <= push_seq_r + 16'd1;
-      end
-      if (ev_pop) begin
-        pop_seq_r <= pop_seq_r + 16'd1;
-      end
-    end
-  end
-
-  assign head_due = serial16_ge(b_count_r, ev_head.stamp);
-
-  // Failing B numbers, waiting for the event they belong to
-  tsh_fifo #(
-      .WIDTH(16),
-      .DEPTH(FAIL_PENDING_DEPTH)
-  ) u_fail_pending (
-      .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push_valid(i_b_valid && (i_b_resp != AXI_OKAY)),
-      .o_push_ready(fail_push_ready),
-      .i_push_data(b_count_r + 16'd1),
-      .o_pop_valid(fail_valid),
-      .i_pop_ready(fail_pop),
-      .o_pop_data(fail_stamp),
-      .o_count()
-  );
-
-  assign head_at_fail = fail_valid && ev_valid && serial16_ge(ev_head.stamp, fail_stamp);
-
-  // A failing B at or below the stamp of an event already popped belongs to a
-  // write whose QP was failed when that event left, so it is only discarded.
-  assign fail_already_popped = fail_valid && last_pop_valid_r && serial16_ge(
-      last_pop_stamp_r, fail_stamp
-  );
-  assign fail_pop = take_fail || fail_already_popped;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      last_pop_valid_r <= 1'b0;
-      last_pop_stamp_r <= '0;
-    end else if (ev_pop) begin
-      last_pop_valid_r <= 1'b1;
-      last_pop_stamp_r <= ev_head.stamp;
-    end
-  end
   // Owed reports. A failure sets its QP's bit the cycle after the write-back,
   // and a scan over 32 groups of 32 QPs takes one bit at a time into the
   // report register. The set waits a cycle in a register because the write
@@ -729,16 +657,6 @@ module tsh_cmpl
     (wr_fire && push_fail_r) |-> !owed_r[op_qp_r] && !(report_valid_r && (report_qp_r == op_qp_r))
                                  && !(owed_set_r && (owed_set_qp_r == op_qp_r)));
 
-  a_fail_before_release :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (take_event || release_placed) |-> !(fail_valid && serial16_ge(
-      ev_head.stamp, fail_stamp
-  )));
-
-  a_fail_pending_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_b_valid && (i_b_resp != AXI_OKAY)) |-> fail_push_ready);
-
   a_cqe_outstanding :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cqe_outstanding <= ($clog2(
       CQE_OUTSTANDING + 1
@@ -762,11 +680,5 @@ module tsh_cmpl
   a_rsp_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_ctx_rsp_valid |-> (state_r == ST_WAIT));
-
-  a_event_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_event_valid && !o_event_ready) |=> (i_event_valid && $stable(
-      i_event
-  )));
 
 endmodule

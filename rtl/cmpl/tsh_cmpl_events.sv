@@ -1,0 +1,147 @@
+// Event queue of the completion unit. Stamped events from placement wait here
+// in arrival order, and the head is due once the count of placement B
+// responses reaches its stamp. Failing B numbers wait beside the queue until
+// the event they are charged to, the first stamped at or beyond them, is at
+// the head.
+module tsh_cmpl_events
+  import tsh_pkg::*;
+(
+    input  logic           i_clk,
+    input  logic           i_rst_n,
+    input  logic           i_running,
+
+    input  logic           i_event_valid,
+    output logic           o_event_ready,
+    input  stamped_event_t i_event,
+    input  logic           i_b_valid,
+    input  logic     [1:0] i_b_resp,
+
+    output logic           o_head_valid,
+    output stamped_event_t o_head,
+    output logic           o_head_due,
+    input  logic           i_pop,
+
+    output logic           o_head_at_fail,
+    output logic           o_fail_already_popped,
+    input  logic           i_take_fail
+);
+
+  localparam int EVENT_DEPTH = 16;
+  // Every failing B above the stamp of the last event that left is held here.
+  // Placement stops issuing once its 8 events and our 16 are queued, and each
+  // packet has at most two bursts and at least one event, so at most 52 can be
+  // waiting.
+  localparam int FAIL_PENDING_DEPTH = 64;
+  localparam int EVENT_W = $bits(stamped_event_t);
+
+  // a is at or after b in 16-bit serial order
+  function automatic logic serial16_ge(input logic [15:0] a, input logic [15:0] b);
+    return ((a - b) & 16'h8000) == 16'h0000;
+  endfunction
+
+  logic           ev_push_ready;
+  logic           ev_valid;
+  stamped_event_t ev_head;
+  logic           ev_pop;
+  logic [15:0]    b_count_r;
+  logic           head_due;
+  logic           fail_push_ready;
+  logic           fail_valid;
+  logic [15:0]    fail_stamp;
+  logic           fail_pop;
+  logic           take_fail;
+  logic           head_at_fail;
+  logic           fail_already_popped;
+  logic [15:0]    last_pop_stamp_r;
+  logic           last_pop_valid_r;
+
+  assign ev_pop                = i_pop;
+  assign take_fail             = i_take_fail;
+  assign o_head_valid          = ev_valid;
+  assign o_head                = ev_head;
+  assign o_head_due            = head_due;
+  assign o_head_at_fail        = head_at_fail;
+  assign o_fail_already_popped = fail_already_popped;
+
+  // Event queue
+  tsh_fifo #(
+      .WIDTH(EVENT_W),
+      .DEPTH(EVENT_DEPTH)
+  ) u_events (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push_valid(i_event_valid && o_event_ready),
+      .o_push_ready(ev_push_ready),
+      .i_push_data(i_event),
+      .o_pop_valid(ev_valid),
+      .i_pop_ready(ev_pop),
+      .o_pop_data(ev_head),
+      .o_count()
+  );
+
+  assign o_event_ready = i_running && ev_push_ready;
+
+  // B count
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      b_count_r <= '0;
+    end else if (i_b_valid) begin
+      b_count_r <= b_count_r + 16'd1;
+    end
+  end
+
+  assign head_due = serial16_ge(b_count_r, ev_head.stamp);
+
+  // Failing B numbers, waiting for the event they belong to
+  tsh_fifo #(
+      .WIDTH(16),
+      .DEPTH(FAIL_PENDING_DEPTH)
+  ) u_fail_pending (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push_valid(i_b_valid && (i_b_resp != AXI_OKAY)),
+      .o_push_ready(fail_push_ready),
+      .i_push_data(b_count_r + 16'd1),
+      .o_pop_valid(fail_valid),
+      .i_pop_ready(fail_pop),
+      .o_pop_data(fail_stamp),
+      .o_count()
+  );
+
+  assign head_at_fail = fail_valid && ev_valid && serial16_ge(ev_head.stamp, fail_stamp);
+
+  // A failing B at or below the stamp of an event already popped belongs to a
+  // write whose QP was failed when that event left, so it is only discarded.
+  assign fail_already_popped = fail_valid && last_pop_valid_r && serial16_ge(
+      last_pop_stamp_r, fail_stamp
+  );
+  assign fail_pop = take_fail || fail_already_popped;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      last_pop_valid_r <= 1'b0;
+      last_pop_stamp_r <= '0;
+    end else if (ev_pop) begin
+      last_pop_valid_r <= 1'b1;
+      last_pop_stamp_r <= ev_head.stamp;
+    end
+  end
+
+  // Assertions
+  a_fail_before_release :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (ev_pop && !take_fail) |-> !(fail_valid && serial16_ge(
+      ev_head.stamp, fail_stamp
+  )));
+
+  a_fail_pending_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_b_valid && (i_b_resp != AXI_OKAY)) |-> fail_push_ready);
+
+  a_event_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_event_valid && !o_event_ready) |=> (i_event_valid && $stable(
+      i_event
+  )));
+
+endmodule
