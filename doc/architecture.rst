@@ -459,7 +459,11 @@ duplicates included. The responder writes the context back and only then emits, 
 FIFOs reserved up front, one placement item for the packet, the events it releases and
 one report to the acknowledgment unit. Events go out in PSN order: the packet's own
 receive completion, then held completions that the new ePSN passes, then one EV_PROGRESS
-with the new ePSN.
+with the new ePSN. A packet accepted out of order moves no ePSN and sends one
+EV_PLACED instead, which carries only its QP and PSN and lets the completion unit charge
+an SLVERR on its write to the QP. A dropped packet sends no event. A flush sends one
+EV_QP_ERROR with the flush status. Only EV_RECV_CQE and EV_QP_ERROR carry an immediate,
+a length or a status.
 
 ``tsh_place`` takes items in order. The front stage issues each packet's AW bursts
 (split at 4 KB and at 64 beats, so at most two for one packet) and stamps every event
@@ -515,13 +519,12 @@ Event slots
 
 An event takes a slot when placement stamps it and gives it back when the completion
 unit releases it, so the loop turns around in one memory write latency plus the wait
-for the lock. Over that time placement can have at most 32 bursts outstanding. Every
-packet sends one EV_PROGRESS or EV_PLACED and at most one receive CQE (its own, or a
-held one when ePSN later passes it), and every packet that writes has at least one
-burst, so over any run of packets with payload a burst brings at most two events. By
-the turnaround rule of "NoC credit flow control", section 3 (Turnaround time: where the
-lower bound on buffer depth comes from), the slots must cover 32 bursts x 2 events =
-64, and then placement's 32 writes are the limit.
+for the lock. Over that time placement can have at most 32 bursts outstanding. A packet
+taken in order sends one EV_PROGRESS and at most its own receive CQE, and every packet
+that writes has at least one burst, so in-order traffic brings at most two events a
+burst. By the turnaround rule of "NoC credit flow control", section 3 (Turnaround time:
+where the lower bound on buffer depth comes from), the slots must cover 32 bursts x 2
+events = 64, and then placement's 32 writes are the limit.
 
 The 64 slots are the 8 of placement's event FIFO and 56 in the completion unit. Only
 EV_RECV_CQE and EV_QP_ERROR carry an immediate, a length or a status, so the completion
@@ -542,6 +545,20 @@ and 16 slots stay free.
 
 A packet with no payload sends its events without a burst. Those events are due as
 soon as the bursts before them are back, so they wait only for the lock.
+
+Two cases fall outside the rule. A packet that fills a gap also releases the held
+completions that the new ePSN passes, up to 4, so it brings up to 6 events (5 of them
+with payload) for its one burst. The held packets' bursts have long finished, so right
+after such gap fills the slots can run out with far fewer than 32 bursts outstanding.
+A receive CQE also leaves only as fast as ``tsh_cmpl_cqe`` writes CQEs, with at most 8
+CQE writes outstanding, which is about 8 CQEs a microsecond at 1 us of write latency.
+A run of receive CQEs longer than the payload queue therefore holds placement until
+the CQE writes catch up, and while placement waits the receive buffer fills and then
+drops whole packets, which the sender's SACK recovers. For example, 8 selective QPs
+that each lose one 4 KB write-with-immediate and hold the next 4 release 40 receive
+CQEs when the 8 resends arrive, and these take about 5 us to write. The slots are not
+sized for this, because no depth would help while the CQE writes are the limit. With
+24 slots the same case stalls sooner, and no test measures the stall.
 
 The arrays are kept in flops, each under the 4,096 bits that the RAM wrapper keeps in
 flops, so the RAM budget does not change. The two queues and the failing-B FIFO take
