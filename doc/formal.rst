@@ -45,7 +45,7 @@ when a cover is not reached, and when a task ends in an error, a time-out
 Formal sizes
 ------------
 
-The copy of the RTL is changed in three places, all of them sizes:
+The copy of the RTL is changed in six places, all of them sizes:
 
 ==========================  ========  ======  =====================================================
 Constant                    Product   Proofs  Reason
@@ -56,6 +56,10 @@ Constant                    Product   Proofs  Reason
                                               harness, and its RAMs become flops
 ACK timer macro rows        256       8       the 256 x 32 macro model of the ACK timer queue
                                               keeps 8 rows
+``EVENT_DEPTH``,            56, 32,   8 each  the event, payload and failing-B queues of
+``PAYLOAD_DEPTH``,          132               ``tsh_cmpl_events`` hold at most the 5 events and 8
+``FAIL_PENDING_DEPTH``                        failing B responses that the ``cmpl`` harness offers,
+                                              so they never fill
 ==========================  ========  ======  =====================================================
 
 The harness of ``tsh_ack`` asserts ``timer_rows``, that the queue's read and write
@@ -111,7 +115,9 @@ Completion ordering
 -------------------
 
 Each event carries its arrival number in ``imm`` and as its PSN offset from a free base,
-so a released event can be recognized at the unit's outputs. The stamp is the number of
+so a released event can be recognized at the unit's outputs. The harness reads the
+number from the PSN offset, because the unit keeps ``imm`` only for receive completions
+and QP errors. The stamp is the number of
 placement writes issued before the event, and B responses never outnumber the writes.
 The reference for a SLVERR is the unit's rule: the failing B is charged to the first
 event, in arrival order, stamped at or beyond it, and that event and every later event
@@ -287,8 +293,8 @@ the counted reports of ``ack``, the received offsets of ``resp``) are not tied t
 unit's queues and counters by strengthening invariants.
 
 Each job sees at most two or three operations of each kind within its depth, so queues
-never fill: the event queue of ``tsh_cmpl`` holds at most five events, its 64-entry
-failure FIFO at most eight, and the responder's placement FIFO one packet's items. With
+never fill: the event queue of ``tsh_cmpl`` holds at most five events, its failing-B
+FIFO at most eight, and the responder's placement FIFO one packet's items. With
 two QPs and two bitmaps the pool never runs dry, so ``ACT_NO_BITMAP`` is not reached. The
 16-bit stamp wrap of ``tsh_cmpl`` is not reached, because its B counter starts from zero
 at reset. The frame contents that the ACK unit copies from the context (routes, bitmap,

@@ -396,10 +396,10 @@ module fv_cmpl
   assign take         = u_dut.take_event;
   assign pop          = u_dut.ev_pop;
   assign head         = u_dut.ev_head;
-  assign head_tag     = head.event_data.imm[TAG_W-1:0];
+  assign head_tag     = tag_t'(head.event_data.psn - psn_base);
   assign released     = (2'(u_dut.state_r) == 2'd2) && ctx_rsp_valid && (2'(u_dut.op_r) == 2'd0)
                         && (ctx_rsp_data.db.state != QPS_RESET) && !ctx_rsp_data.cmpl.place_failed;
-  assign released_tag = u_dut.op_event_r.imm[TAG_W-1:0];
+  assign released_tag = tag_t'(u_dut.op_event_r.psn - psn_base);
 
   // Outputs seen by the harness
   logic             cqe_fire;

@@ -36,6 +36,18 @@ module fv_cmpl_sva
     return ((a - b) & 16'h8000) == 16'h0000;
   endfunction
 
+  // Only receive completions and QP errors keep their immediate, length and status
+  function automatic stamped_event_t as_queued(input stamped_event_t e);
+    stamped_event_t q;
+    q = e;
+    if (!(e.event_data.kind inside {EV_RECV_CQE, EV_QP_ERROR})) begin
+      q.event_data.imm        = '0;
+      q.event_data.msg_length = '0;
+      q.event_data.status     = ST_OK;
+    end
+    return q;
+  endfunction
+
   // Arrival order, B count and released work
   stamped_event_t arrived [$];
   resp_event_t    released_cqe [$];
@@ -107,7 +119,7 @@ module fv_cmpl_sva
       end
     end else begin
       if (i_event_valid && o_event_ready) begin
-        arrived.push_back(i_event);
+        arrived.push_back(as_queued(i_event));
         arrival.push_back(pushed);
         pushed++;
       end
