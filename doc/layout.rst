@@ -24,7 +24,8 @@ Units
 
 Each unit is one module of ``rtl/`` with everything below it. The counts are cells
 after synthesis of the unit alone, before layout adds buffers, and come from
-``make pnr`` on the current RTL.
+``make pnr`` on the current RTL, except those of ``tsh_cmpl`` and ``tsh_resp``, which
+come from one ``make pnr-unit`` run of each (see Results).
 
 ================  ===========================================  ========
 Layout unit       Modules                                      Cells
@@ -36,12 +37,12 @@ Layout unit       Modules                                      Cells
 ``tsh_ack``       acknowledgment                               6,082
 ``tsh_inflight``  in-flight tracker                            7,252
 ``tsh_sched``     scheduler                                    59,764
-``tsh_cmpl``      completion                                   21,573
+``tsh_cmpl``      completion                                   33,931
 ``tsh_retx``      retransmit manager                           22,684
 ``tsh_ctx``       context store and cache                      23,134
 ``tsh_place``     placement                                    23,549
 ``tsh_tx``        transmit builder                             115,565
-``tsh_resp``      responder                                    29,357
+``tsh_resp``      responder                                    29,655
 ``tsh_regs``      register and doorbell port                   35,628
 ``tsh_rx``        receive parser                               41,923
 ================  ===========================================  ========
@@ -440,7 +441,7 @@ Unit              Cells    Setup        Hold        Violations  Hold cells     B
 ``tsh_ack``       8,562    271.8 WC     13.9 BC     0/0         137 (1.6 %)    7       421-438
 ``tsh_inflight``  8,544    206.0 WC     13.2 BC     0/0         340 (4.1 %)    7       433-455
 ``tsh_sched``     66,967   258.1 WC     9.5 BC      0/0         690 (1.0 %)    17      404-431
-``tsh_cmpl``      25,806   159.9 WC     13.2 BC     0/0         204 (0.8 %)    12      407-429
+``tsh_cmpl``      38,989   297.1 WC     13.6 BC     0/0         29 (0.1 %)     12      410-436
 ``tsh_retx``      25,546   186.8 WC     12.7 BC     0/0         315 (1.2 %)    11      418-439
 ``tsh_ctx``       38,364   -513.4 WC    13.1 BC     16/0        1,511 (4.1 %)  7       399-442
 ``tsh_place``     26,883   196.9 WC     15.1 BC     0/0         208 (0.8 %)    8       418-438
@@ -450,11 +451,14 @@ Unit              Cells    Setup        Hold        Violations  Hold cells     B
 ``tsh_rx``        50,298   75.0 WC      11.1 BC     0/0         1,075 (2.2 %)  50      418-447
 ================  =======  ===========  ==========  ==========  =============  ======  =========
 
-The ``tsh_resp`` row is from one ``make pnr-unit PNR_UNIT=tsh_resp PNR_CORES=2`` run on
-the RTL with the region read registered, which took 3.0 minutes. In the ``make pnr``
-run before it, the unit missed setup by up to 119.1 ps on ``o_mr_rd_valid`` and the 8
+The ``tsh_resp`` and ``tsh_cmpl`` rows are from one ``make pnr-unit PNR_UNIT=tsh_resp
+PNR_CORES=2`` run on the RTL with the region read registered (3.0 minutes) and one
+``make pnr-unit PNR_UNIT=tsh_cmpl PNR_CORES=2`` run with the 56 event slots of the
+completion unit (8.3 minutes, 5,599 um2 at 50 % utilization). In the ``make pnr`` run
+before them, ``tsh_resp`` missed setup by up to 119.1 ps on ``o_mr_rd_valid`` and the 8
 bits of ``o_mr_rd_idx``, which then followed ``i_desc_valid`` and ``i_desc`` in the same
-cycle. The other rows are from the ``make pnr`` run.
+cycle, and ``tsh_cmpl`` had 25,806 cells with its 16 event slots. The other rows are
+from the ``make pnr`` run.
 
 Every unit has every net routed and no violation left by the detailed router, and its
 routed netlist was proved equal to its RTL. Fourteen units pass every check of the
