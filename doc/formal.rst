@@ -205,15 +205,15 @@ Results
 
 Every job is a bounded model check, counted in steps from the reset cycle, and no
 property is proved for all time. The figures are from one ``make formal`` run, two tasks
-at a time on the shared 8-core machine, which took 12 minutes. The same run under a
+at a time on the shared 8-core machine, which took 11 minutes. The same run under a
 heavier load took about twice as long.
 
 ========  =====  ===========================  ==============================  ========  =========
 Job       Depth  Proofs (``abc bmc3``)        Covers (``smtbmc``)             Proof, s  Covers, s
 ========  =====  ===========================  ==============================  ========  =========
-cmpl      16     all 10 hold                  all 10 reached, steps 6 to 14   51        24
-ack       17     all 7 hold                   all 7 reached, steps 7 to 12    24        44
-resp      20     all 7 hold                   all 7 reached, steps 9 to 19    121       610
+cmpl      16     all 10 hold                  all 10 reached, steps 6 to 14   63        31
+ack       17     all 7 hold                   all 7 reached, steps 5 to 13    69        64
+resp      20     all 7 hold                   all 7 reached, steps 9 to 19    112       539
 ========  =====  ===========================  ==============================  ========  =========
 
 One more step costs about two and a half times as much, so the depths are the shortest
