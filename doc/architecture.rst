@@ -187,43 +187,74 @@ Cache and locks
 Eight client ports (register port, scheduler, in-flight tracker, retransmit manager,
 path manager, responder, completion, acknowledgment) share one pipeline. S0 arbitrates,
 S1 compares all 32 tags, S2 reads the line RAM, and S3 answers or merges a write. A hit
-answers 3 cycles after it is taken and one access is taken a cycle. A miss holds the
-pipeline, reads the SRAM and answers after about 5 cycles. The line RAM is 1R1W and the
-context SRAM is one-port, and the SRAM only ever sees whole-context reads and writes,
-because byte masks are merged into the line.
+answers 3 cycles after it enters S1's register and one access enters a cycle. A miss
+holds the pipeline, reads the SRAM and answers after about 5 cycles. The line RAM is
+1R1W and the context SRAM is one-port, and the SRAM only ever sees whole-context reads
+and writes, because byte masks are merged into the line.
+
+Every port has two one-entry holds in front of S0, one for its requests and one for
+its write-backs. A port's ready is high whenever its hold is empty and the sweep is
+over, so it comes from flops alone and no path runs from a port's inputs to a ready.
+An offer that is taken either enters the pipeline at once, when S0 picks it in the
+same cycle, or waits in its hold. S0 picks among the held entries and the offers taken
+in that cycle, by the rules below, exactly as it would among offers that waited at
+the ports. A request that S0 can take at once therefore answers 3 cycles after its
+offer was taken, as without the holds. A hold empties in the cycle its entry enters
+the pipeline, and its port's ready rises in the next cycle.
 
 A request is either a plain read or a locked read-modify-write. A locked read sets the
-port's lock entry for that QP, and the same port must send back a write, with a byte
-mask of its own group, that clears it. A mask of 0 only releases the lock. The rules
-are:
+port's lock entry for that QP when it enters the pipeline, and the same port must send
+back a write, with a byte mask of its own group, that clears it when the write enters
+the pipeline. A mask of 0 only releases the lock. A client sees its request taken
+before the lock check and its write-back taken before it is applied. The rules are:
 
-* Write-backs win arbitration over new requests, round robin among ports, and always hit
+* Write-backs win arbitration over requests, round robin among ports, and always hit
   because locked lines are never chosen as victims.
-* A request for a QP that any port holds locked is not accepted. It waits at its port
-  while the other ports go on, and once the write is taken it reads the written data.
+* No request enters the pipeline in a cycle in which any write-back is held or taken.
+  A write-back and a request taken in the same cycle therefore apply in that order,
+  and a port's next request waits behind its own write-back, whatever QP it names.
+* A request for a QP that any port holds locked waits in its hold while the other
+  ports go on. The lock entry is cleared when the write-back leaves its hold, not when
+  it is taken, so a request for that QP taken in the same cycle as the write-back, or
+  while the write-back waits, reads the written data.
 * A line written in S3 in the same cycle that the next access to it reads the line RAM
   is taken from a forward register, because the 1R1W RAM returns the old data then.
 * The victim is an empty line, else the pseudo-LRU choice among lines that are neither
   locked nor in S2. A dirty victim goes to a one-line eviction buffer, which is written
-  to the SRAM when the next dirty victim displaces it or when the store is idle. A miss
-  for the QP in the buffer fills from the buffer.
+  to the SRAM when the next dirty victim displaces it or when no access is held, taken
+  or in S1. A miss for the QP in the buffer fills from the buffer.
+* A held request claims no line. The line of its QP can be evicted while it waits, and
+  it then misses and fills from the SRAM or the eviction buffer. A held write-back
+  always finds its line, because the line stays locked until the write-back leaves the
+  hold.
+
+For example, the acknowledgment unit returns its write-back of QP 17 in the same cycle
+as the responder offers a locked read of QP 17. Both are taken. The write-back enters
+S1 at once and clears the acknowledgment unit's lock entry, the read waits one cycle in
+its hold and enters S1 the next cycle, and its S3 takes the written line from the
+forward register.
 
 Locks cannot deadlock because every port holds at most one lock, returns it within 8
 cycles of the response, and never waits on another unit while holding it. Each unit
 reserves room in its output FIFOs before it locks, computes, writes back, and only then
 pushes its outputs. So every lock is released within a bounded time whatever the other
-units do, and a waiting request waits at most for one write-back. With 8 ports at most
-8 lines are locked, so a miss always finds a victim among the 32. ``tsh_ctx`` asserts
-one lock per port, one port per locked QP, the 8-cycle return, own-group masks and
-unique tags.
+units do, and a waiting request waits at most for one write-back. The one read under a
+lock that crosses units is the acknowledgment unit's read of the responder's bitmap
+RAM, and the responder's bitmap port is ready whether its own request waits in the hold
+or at the port, so a client whose request is held serves the lock holder as before.
+With 8 ports at most 8 lines are locked, so a miss always finds a victim among the 32.
+``tsh_ctx`` asserts one lock per port, one port per locked QP, the 8-cycle return,
+own-group masks and unique tags.
 
 The 8 cycles run from the response to the cycle in which the unit presents its
-write-back, which it then holds until taken. The grant can come later, because
-write-backs are taken round robin and up to seven others can be ahead, and a miss in
-progress holds the pipeline for up to 3 cycles. No new request is taken while a
-write-back waits, so every presented write-back is granted within 10 cycles, and
-``tsh_ctx`` asserts that bound. The units count their own lock age to the presented
-write-back too.
+write-back. The write-back is taken into its hold in that cycle, because the port's
+hold is empty (the port's previous write-back left before its next request entered
+the pipeline), and the unit goes on at once. It enters the pipeline later when other
+write-backs are ahead, because write-backs leave round robin and up to seven others
+can be ahead, and a miss in progress holds the pipeline for up to 3 cycles. No request
+enters while a write-back is held, so every write-back leaves its hold within 10 cycles
+of being taken, and ``tsh_ctx`` asserts that bound. The units count their own lock age
+to the presented write-back too.
 
 Send path
 ---------
