@@ -193,8 +193,11 @@ holds the pipeline, reads the SRAM and answers after about 5 cycles. The line RA
 and writes, because byte masks are merged into the line.
 
 Every port has two one-entry holds in front of S0, one for its requests and one for
-its write-backs. A port's ready is high whenever its hold is empty and the sweep is
-over, so it comes from flops alone and no path runs from a port's inputs to a ready.
+its write-backs. A port's ready is high whenever its hold is empty, the sweep is over
+and ``i_rst_n`` is high, so it comes from flops and the reset alone and no path runs
+from a port's inputs to a ready. The reset term keeps the readies low in every cycle
+of a reset, including the first, as the reset rules above require of the context
+store.
 An offer that is taken either enters the pipeline at once, when S0 picks it in the
 same cycle, or waits in its hold. S0 picks among the held entries and the offers taken
 in that cycle, by the rules below, exactly as it would among offers that waited at
