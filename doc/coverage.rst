@@ -208,9 +208,9 @@ binds to.
 
 The two eviction points watch the retransmit manager's port of the context store. An
 operation of the manager is one locked read and one write-back, and an operation is
-marked when its read request is pending while the cache is filling a miss whose victim
-line belongs to the same QP, or while that QP's context waits in the eviction buffer.
-Such a request misses and is filled from the buffer, or from the SRAM after the victim
+marked when its read request is pending (offered, or waiting in the cache's hold)
+while the cache is filling a miss whose victim line belongs to the same QP, or while
+that QP's context waits in the eviction buffer. Such a request misses and is filled from the buffer, or from the SRAM after the victim
 is written back. The expiry point counts the marked operations that end in an RTO
 expiry, and the ACK point the ACK operations whose request finds the QP in the buffer.
 The evictions of interest come from other QPs' misses, so the test keeps more QPs busy

@@ -1,8 +1,10 @@
 // Context store: 1,024 contexts of 80 bytes in one-port SRAM behind a 32-line
-// fully associative write-back cache with per-QP locks. Accesses run down one
-// in-order pipeline (S0 takes a write-back first, else a request whose QP is
-// not locked, S1 compares the tags, S2 reads the line, S3 returns it or merges
-// the masked bytes), so a hit answers 3 cycles after it is taken. A miss holds
+// fully associative write-back cache with per-QP locks. Every port offers into
+// a one-entry request hold and a one-entry write-back hold, whose readies come
+// from the holds alone. Accesses run down one in-order pipeline (S0 takes a
+// held or newly offered write-back first, else a request whose QP is not
+// locked, S1 compares the tags, S2 reads the line, S3 returns it or merges the
+// masked bytes), so a hit answers 3 cycles after it leaves S0. A miss holds
 // the pipeline while the SRAM is read and answers after 5 cycles; the victim is
 // the tree pseudo-LRU choice among unlocked lines, and a dirty victim waits in
 // a one-line eviction buffer until the next dirty victim displaces it or the
@@ -112,6 +114,21 @@ module tsh_ctx
   state_e state_nxt;
   qp_t sweep_qp_r;
 
+  // Holds
+  port_vec_t port_open;
+  port_vec_t req_held_r;
+  port_vec_t req_held_nxt;
+  ctx_req_t [NUM_CTX_PORTS-1:0] req_hold_r;
+  port_vec_t req_take;
+  port_vec_t req_pend_valid;
+  ctx_req_t [NUM_CTX_PORTS-1:0] req_pend;
+  port_vec_t wr_held_r;
+  port_vec_t wr_held_nxt;
+  ctx_wr_t [NUM_CTX_PORTS-1:0] wr_hold_r;
+  port_vec_t wr_take;
+  port_vec_t wr_pend_valid;
+  ctx_wr_t [NUM_CTX_PORTS-1:0] wr_pend;
+
   // Locks and arbitration
   port_vec_t lock_valid_r;
   port_vec_t lock_valid_nxt;
@@ -190,25 +207,74 @@ module tsh_ctx
   ctx_t sram_wdata;
   ctx_t sram_rdata;
 
-  // S0: lock check and arbitration
+  // Holds. A port is open while its hold is empty, so its ready is a flop.
+  // An offer taken while open joins S0 in the same cycle and stays in the
+  // hold only if S0 does not pick it. A write-back keeps only its port's own
+  // bytes.
+  assign o_init_done = (state_r != ST_SWEEP);
+
+  assign port_open = {NUM_CTX_PORTS{state_r != ST_SWEEP}};
+
+  assign o_req_ready = i_rst_n ? (port_open & ~req_held_r) : '0;
+  assign o_wr_ready = i_rst_n ? (port_open & ~wr_held_r) : '0;
+  assign req_take = i_req_valid & port_open & ~req_held_r;
+  assign wr_take = i_wr_valid & port_open & ~wr_held_r;
+  assign req_pend_valid = req_held_r | req_take;
+  assign wr_pend_valid = wr_held_r | wr_take;
+
+  always_comb begin
+    for (int p = 0; p < NUM_CTX_PORTS; p++) begin
+      req_pend[p] = req_held_r[p] ? req_hold_r[p] : i_req[p];
+      wr_pend[p] = wr_held_r[p] ? wr_hold_r[p] : i_wr[p];
+      for (int b = 0; b < CTX_BYTES; b++) begin
+        if (!PORT_MASK[p][b]) begin
+          wr_pend[p].mask[b] = 1'b0;
+          wr_pend[p].data[b*8+:8] = '0;
+        end
+      end
+    end
+  end
+
+  assign req_held_nxt = req_pend_valid & ~req_grant;
+  assign wr_held_nxt = wr_pend_valid & ~wr_grant;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      req_held_r <= '0;
+      wr_held_r <= '0;
+    end else begin
+      req_held_r <= req_held_nxt;
+      wr_held_r <= wr_held_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int p = 0; p < NUM_CTX_PORTS; p++) begin
+      if (req_take[p]) begin
+        req_hold_r[p] <= i_req[p];
+      end
+      if (wr_take[p]) begin
+        wr_hold_r[p] <= wr_pend[p];
+      end
+    end
+  end
+
+  // S0: lock check and arbitration over the held and taken accesses
   always_comb begin
     for (int p = 0; p < NUM_CTX_PORTS; p++) begin
       req_blocked[p] = 1'b0;
       for (int q = 0; q < NUM_CTX_PORTS; q++) begin
-        if (lock_valid_r[q] && (lock_qp_r[q] == i_req[p].qp)) begin
+        if (lock_valid_r[q] && (lock_qp_r[q] == req_pend[p].qp)) begin
           req_blocked[p] = 1'b1;
         end
       end
     end
   end
 
-  assign o_init_done = (state_r != ST_SWEEP);
   assign accept_en = (state_r != ST_SWEEP) && (!s1_valid_r || (state_r == ST_IDLE));
-  assign wr_grant = accept_en ? rr_pick(i_wr_valid, wr_first_r) : '0;
-  assign req_grant = (accept_en && !(|i_wr_valid)) ? rr_pick(i_req_valid & ~req_blocked, req_first_r) : '0;
+  assign wr_grant = accept_en ? rr_pick(wr_pend_valid, wr_first_r) : '0;
+  assign req_grant = (accept_en && !(|wr_pend_valid)) ? rr_pick(req_pend_valid & ~req_blocked, req_first_r) : '0;
   assign s0_valid = (|wr_grant) || (|req_grant);
-  assign o_wr_ready = i_rst_n ? wr_grant : '0;
-  assign o_req_ready = i_rst_n ? req_grant : '0;
 
   always_comb begin
     s0_op = '0;
@@ -216,19 +282,19 @@ module tsh_ctx
       if (wr_grant[p]) begin
         s0_op.write = 1'b1;
         s0_op.port = port_t'(p);
-        s0_op.qp = i_wr[p].qp;
-        s0_op.mask = i_wr[p].mask;
-        s0_op.data = i_wr[p].data;
+        s0_op.qp = wr_pend[p].qp;
+        s0_op.mask = wr_pend[p].mask;
+        s0_op.data = wr_pend[p].data;
       end
       if (req_grant[p]) begin
-        s0_op.lock = i_req[p].lock;
+        s0_op.lock = req_pend[p].lock;
         s0_op.port = port_t'(p);
-        s0_op.qp = i_req[p].qp;
+        s0_op.qp = req_pend[p].qp;
       end
     end
   end
 
-  // Lock table: set when a locked read is taken, cleared when its write is taken
+  // Lock table: set when a locked read leaves S0, cleared when its write does
   always_comb begin
     lock_valid_nxt = lock_valid_r;
     lock_qp_nxt = lock_qp_r;
@@ -236,9 +302,9 @@ module tsh_ctx
       if (wr_grant[p]) begin
         lock_valid_nxt[p] = 1'b0;
       end
-      if (req_grant[p] && i_req[p].lock) begin
+      if (req_grant[p] && req_pend[p].lock) begin
         lock_valid_nxt[p] = 1'b1;
-        lock_qp_nxt[p] = i_req[p].qp;
+        lock_qp_nxt[p] = req_pend[p].qp;
       end
     end
   end
@@ -465,7 +531,7 @@ module tsh_ctx
 
   // Eviction buffer
   assign evb_displace = (state_r == ST_FILL) && victim_dirty && evb_valid_r && !evb_match;
-  assign evb_drain = (state_r == ST_IDLE) && evb_valid_r && !s1_valid_r && !(|i_req_valid) && !(|i_wr_valid);
+  assign evb_drain = (state_r == ST_IDLE) && evb_valid_r && !s1_valid_r && !(|req_pend_valid) && !(|wr_pend_valid);
 
   always_comb begin
     evb_valid_nxt = evb_valid_r;
@@ -571,19 +637,19 @@ module tsh_ctx
     end
 
     a_one_lock_per_port : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (req_grant[p] && i_req[p].lock) |-> !lock_valid_r[p]);
+      (req_grant[p] && req_pend[p].lock) |-> !lock_valid_r[p]);
 
     a_lock_returned : assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (o_rsp_valid[p] && s3_op_r.lock) |-> ##[1:LOCK_CYCLES] i_wr_valid[p]);
 
     a_write_granted : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_wr_valid[p] |-> ##[0:WRITE_WAIT] wr_grant[p]);
+      wr_pend_valid[p] |-> ##[0:WRITE_WAIT] wr_grant[p]);
 
     a_write_holds_lock : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      wr_grant[p] |-> (lock_valid_r[p] && (lock_qp_r[p] == i_wr[p].qp)));
+      wr_grant[p] |-> (lock_valid_r[p] && (lock_qp_r[p] == wr_pend[p].qp)));
 
     a_write_own_bytes : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      wr_grant[p] |-> ((i_wr[p].mask & ~PORT_MASK[p]) == '0));
+      wr_take[p] |-> ((i_wr[p].mask & ~PORT_MASK[p]) == '0));
 
     a_response_requested : assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_rsp_valid[p] |-> (outstanding_r[p] != '0));

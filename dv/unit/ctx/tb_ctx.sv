@@ -1,5 +1,6 @@
 // Context store test: eight ports of random locked and plain accesses checked
-// against a reference array, with directed latency, eviction and reset cases.
+// against a reference array, with directed latency, hold, eviction and reset
+// cases.
 module tb_ctx;
   import tsh_pkg::*;
 
@@ -16,10 +17,10 @@ module tb_ctx;
   typedef logic [QP_W-1:0] qp_t;
 
   typedef struct {
-    ctx_t data;
     int qp;
     logic lock;
     longint accepted;
+    longint free_since;
   } pending_t;
 
   logic clk;
@@ -74,9 +75,13 @@ module tb_ctx;
   int latency_last [PORTS];
   int latency_min;
   int latency_max;
+  int release_wait_max;
   int accepts_in_window;
   bit count_accepts;
   int cover_lock_wait;
+  int cover_same_cycle;
+  int cover_behind_own_write;
+  int cover_held_evicted;
   int cover_evb_fill;
   int cover_evb_displace;
   int cover_dirty_evict;
@@ -126,7 +131,10 @@ module tb_ctx;
     end
   end
 
-  // Monitor: writes apply before requests taken in the same cycle
+  // Monitor. A write-back applies when it is taken. A request is checked
+  // when it answers: no port may hold its QP then, and the data must carry
+  // every write-back taken before, because write-backs leave the holds ahead
+  // of requests and a locked QP's readers wait for its write-back.
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (cycle > WATCHDOG_CYCLES) begin
@@ -172,20 +180,16 @@ module tb_ctx;
           if (count_accepts) begin
             accepts_in_window++;
           end
-          if (lock_owner[qp] >= 0) begin
-            fail($sformatf("port %0d access to qp %0d taken while port %0d holds its lock", p, qp, lock_owner[qp]));
+          for (int w = 0; w < PORTS; w++) begin
+            if (wr_valid[w] && wr_ready[w] && (int'(wr[w].qp) == qp) && (w != p)) begin
+              cover_same_cycle++;
+            end
           end
-          if (req[p].lock) begin
-            lock_owner[qp] = p;
-          end
-          entry.data = ref_ctx[qp];
           entry.qp = qp;
           entry.lock = req[p].lock;
           entry.accepted = cycle;
+          entry.free_since = cycle;
           pending[p].push_back(entry);
-        end
-        if (req_valid[p] && !req_ready[p] && (lock_owner[int'(req[p].qp)] >= 0)) begin
-          cover_lock_wait++;
         end
       end
 
@@ -200,14 +204,30 @@ module tb_ctx;
             latency_last[p] = int'(cycle - entry.accepted);
             if (latency_last[p] < latency_min) latency_min = latency_last[p];
             if (latency_last[p] > latency_max) latency_max = latency_last[p];
-            if (rsp_data !== entry.data) begin
+            if (cycle - entry.free_since > release_wait_max) release_wait_max = int'(cycle - entry.free_since);
+            if (lock_owner[entry.qp] >= 0) begin
+              fail($sformatf("port %0d qp %0d answered while port %0d holds its lock", p, entry.qp, lock_owner[entry.qp]));
+            end
+            if (rsp_data !== ref_ctx[entry.qp]) begin
               fail($sformatf("port %0d qp %0d stale or wrong data", p, entry.qp));
+            end
+            if (entry.lock) begin
+              lock_owner[entry.qp] = p;
             end
           end
           rsp_seen[p]++;
         end
-        if ((pending[p].size() != 0) && (cycle - pending[p][0].accepted > RESPONSE_LIMIT)) begin
-          fail($sformatf("port %0d no response within %0d cycles", p, RESPONSE_LIMIT));
+        // A taken request may wait in its hold for as long as other ports hold
+        // its QP, so its response limit counts from the last cycle the QP was
+        // locked, and the limit on an offer's wait at the port covers the rest.
+        foreach (pending[p][i]) begin
+          if (lock_owner[pending[p][i].qp] >= 0) begin
+            pending[p][i].free_since = cycle;
+          end
+        end
+        if ((pending[p].size() != 0) && ((cycle - pending[p][0].free_since > RESPONSE_LIMIT) ||
+                                         (cycle - pending[p][0].accepted > ACCEPT_LIMIT))) begin
+          fail($sformatf("port %0d no response within %0d cycles of its QP's release", p, RESPONSE_LIMIT));
           void'(pending[p].pop_front());
         end
       end
@@ -222,6 +242,14 @@ module tb_ctx;
       if ((dut.state_r == 2'd3) && dut.victim_dirty) cover_dirty_evict++;
       if (dut.s3_fwd_r) cover_forward++;
       if (dut.evb_drain) cover_drain++;
+      for (int p = 0; p < PORTS; p++) begin
+        if (dut.req_held_r[p] && dut.req_blocked[p]) cover_lock_wait++;
+        if (dut.req_held_r[p] && (dut.state_r == 2'd3) && dut.line_valid_r[dut.victim_r] &&
+            (dut.victim_qp == dut.req_hold_r[p].qp)) begin
+          cover_held_evicted++;
+        end
+        if (dut.wr_held_r[p] && dut.req_held_r[p]) cover_behind_own_write++;
+      end
     end
   end
 
@@ -480,9 +508,13 @@ module tb_ctx;
     checks = 0;
     latency_min = 1 << 30;
     latency_max = 0;
+    release_wait_max = 0;
     count_accepts = 1'b0;
     accepts_in_window = 0;
     cover_lock_wait = 0;
+    cover_same_cycle = 0;
+    cover_behind_own_write = 0;
+    cover_held_evicted = 0;
     cover_evb_fill = 0;
     cover_evb_displace = 0;
     cover_dirty_evict = 0;
@@ -522,10 +554,14 @@ module tb_ctx;
     wait_idle();
     check_quiet();
 
-    $display("checks %0d, errors %0d, latency %0d..%0d cycles", checks, errors, latency_min, latency_max);
-    $display("cover: lock waits %0d, buffer fills %0d, buffer write-backs %0d and drains %0d, dirty evictions %0d, forwards %0d",
-             cover_lock_wait, cover_evb_fill, cover_evb_displace, cover_drain, cover_dirty_evict, cover_forward);
-    if (cover_lock_wait == 0 || cover_evb_fill == 0 || cover_evb_displace == 0 ||
+    $display("checks %0d, errors %0d, latency %0d..%0d cycles, at most %0d after the QP's release",
+             checks, errors, latency_min, latency_max, release_wait_max);
+    $display("cover: held lock waits %0d, write-back and request of one QP taken together %0d, request held behind its own write-back %0d, held request's line evicted %0d",
+             cover_lock_wait, cover_same_cycle, cover_behind_own_write, cover_held_evicted);
+    $display("cover: buffer fills %0d, buffer write-backs %0d and drains %0d, dirty evictions %0d, forwards %0d",
+             cover_evb_fill, cover_evb_displace, cover_drain, cover_dirty_evict, cover_forward);
+    if (cover_lock_wait == 0 || cover_same_cycle == 0 || cover_behind_own_write == 0 ||
+        cover_held_evicted == 0 || cover_evb_fill == 0 || cover_evb_displace == 0 ||
         cover_dirty_evict == 0 || cover_forward == 0 || cover_drain == 0) begin
       fail("a cover point was not reached");
     end
