@@ -5,8 +5,8 @@
 # latency. The branch that reaches this unit's clock pin is then the stated
 # latency less that middle, and we give it to i_clk as source latency. Port
 # paths are timed from here on as they will be in the chip. A tree whose middle
-# lies past the stated latency would need a negative branch, so it gets none,
-# and the layout report holds its routed registers to the stated latency.
+# lies past the aim would need a negative branch, so it gets none, and the
+# layout report holds its routed registers to the stated latency.
 # The stated latency is the source latency of port_clk in the SDC that this
 # stage read, because the flow gives a hook no path to the original
 set sdc_file [open $::env(RESULTS_DIR)/3_place.sdc]
@@ -22,8 +22,13 @@ with_output_to_variable latency_report { report_clock_latency -clocks i_clk -sce
 if {![regexp {rise -> rise.*?\n\s*(-?[0-9.]+)\s+(-?[0-9.]+) latency\n} $latency_report -> tree_early tree_late]} {
   error "clock branch: no latency of i_clk at the slow corner"
 }
+# In one layout of all 15 units the routed trees came out 3 to 33 ps shallower
+# than this estimate, and tsh_ctx's earliest register fell 1 ps outside the
+# tolerance. We aim the estimate 20 ps past the stated latency, near the middle
+# of that range, so the routed registers land close to it.
+set routed_shrink 20.0
 set tree_middle [expr {($tree_early + $tree_late) / 2.0}]
-set branch [expr {max(0.0, $stated_latency - $tree_middle)}]
+set branch [expr {max(0.0, $stated_latency + $routed_shrink - $tree_middle)}]
 set_clock_latency -source $branch [get_clocks i_clk]
 puts [format "Clock branch: unit tree %.1f to %.1f ps at the slow corner, middle %.1f ps, branch %.1f ps" \
   $tree_early $tree_late $tree_middle $branch]
