@@ -220,6 +220,13 @@ before the lock check and its write-back taken before it is applied. The rules a
   ports go on. The lock entry is cleared when the write-back leaves its hold, not when
   it is taken, so a request for that QP taken in the same cycle as the write-back, or
   while the write-back waits, reads the written data.
+* Requests for one QP leave their holds in the order they were taken, and two taken in
+  the same cycle go by the round robin. Without this a port whose QP is locked at its
+  turn could be passed over again and again by later requests for the QP, each taken
+  while the lock was still held and granted as soon as it was released. The protocol
+  model of the cache found such a run, in which one port locked a QP again after each
+  of its write-backs while another port waited for the same QP. The same arbiter
+  without holds allowed it too.
 * A line written in S3 in the same cycle that the next access to it reads the line RAM
   is taken from a forward register, because the 1R1W RAM returns the old data then.
 * The victim is an empty line, else the pseudo-LRU choice among lines that are neither
@@ -241,7 +248,8 @@ Locks cannot deadlock because every port holds at most one lock, returns it with
 cycles of the response, and never waits on another unit while holding it. Each unit
 reserves room in its output FIFOs before it locks, computes, writes back, and only then
 pushes its outputs. So every lock is released within a bounded time whatever the other
-units do, and a waiting request waits at most for one write-back. The one read under a
+units do, and a waiting request waits at most for the locks of the older requests for
+its QP, one write-back each. The one read under a
 lock that crosses units is the acknowledgment unit's read of the responder's bitmap
 RAM, and the responder's bitmap port is ready whether its own request waits in the hold
 or at the port, so a client whose request is held serves the lock holder as before.

@@ -1,15 +1,16 @@
 // Context store: 1,024 contexts of 80 bytes in one-port SRAM behind a 32-line
 // fully associative write-back cache with per-QP locks. Every port offers into
 // a one-entry request hold and a one-entry write-back hold, whose readies come
-// from the holds alone. Accesses run down one in-order pipeline (S0 takes a
-// held or newly offered write-back first, else a request whose QP is not
-// locked, S1 compares the tags, S2 reads the line, S3 returns it or merges the
-// masked bytes), so a hit answers 3 cycles after it leaves S0. A miss holds
-// the pipeline while the SRAM is read and answers after 5 cycles; the victim is
-// the tree pseudo-LRU choice among unlocked lines, and a dirty victim waits in
-// a one-line eviction buffer until the next dirty victim displaces it or the
-// store goes idle. After reset all 1,024 contexts are written to zero (1,024
-// cycles) before the first request is taken.
+// from the holds and the reset alone. Accesses run down one in-order pipeline
+// (S0 takes a held or newly offered write-back first, else the oldest request
+// for a QP that is not locked, S1 compares the tags, S2 reads the line, S3
+// returns it or merges the masked bytes), so a hit answers 3 cycles after it
+// leaves S0. A miss holds the pipeline while the SRAM is read and answers
+// after 5 cycles; the victim is the tree pseudo-LRU choice among unlocked
+// lines, and a dirty victim waits in a one-line eviction buffer until the next
+// dirty victim displaces it or the store goes idle. After reset all 1,024
+// contexts are written to zero (1,024 cycles) before the first request is
+// taken.
 module tsh_ctx
   import tsh_pkg::*;
 #(
@@ -122,6 +123,7 @@ module tsh_ctx
   port_vec_t req_take;
   port_vec_t req_pend_valid;
   ctx_req_t [NUM_CTX_PORTS-1:0] req_pend;
+  port_vec_t [NUM_CTX_PORTS-1:0] elder_r;
   port_vec_t wr_held_r;
   port_vec_t wr_held_nxt;
   ctx_wr_t [NUM_CTX_PORTS-1:0] wr_hold_r;
@@ -259,12 +261,35 @@ module tsh_ctx
     end
   end
 
-  // S0: lock check and arbitration over the held and taken accesses
+  // Age of the held requests. elder_r[q][p] is set when q's request was
+  // already held as p's was taken. A request waits behind an older one for
+  // the same QP, because otherwise a port that finds its QP locked at its
+  // round-robin turn can be overtaken for ever by later requests for it.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      elder_r <= '0;
+    end else begin
+      for (int p = 0; p < NUM_CTX_PORTS; p++) begin
+        if (req_take[p]) begin
+          for (int q = 0; q < NUM_CTX_PORTS; q++) begin
+            elder_r[q][p] <= req_held_r[q];
+            elder_r[p][q] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // S0: lock and age check, and arbitration over the held and taken accesses
   always_comb begin
     for (int p = 0; p < NUM_CTX_PORTS; p++) begin
       req_blocked[p] = 1'b0;
       for (int q = 0; q < NUM_CTX_PORTS; q++) begin
         if (lock_valid_r[q] && (lock_qp_r[q] == req_pend[p].qp)) begin
+          req_blocked[p] = 1'b1;
+        end
+        if ((q != p) && req_held_r[q] && (req_take[p] || elder_r[q][p]) &&
+            (req_hold_r[q].qp == req_pend[p].qp)) begin
           req_blocked[p] = 1'b1;
         end
       end

@@ -132,9 +132,10 @@ module tb_ctx;
   end
 
   // Monitor. A write-back applies when it is taken. A request is checked
-  // when it answers: no port may hold its QP then, and the data must carry
-  // every write-back taken before, because write-backs leave the holds ahead
-  // of requests and a locked QP's readers wait for its write-back.
+  // when it answers: no port may hold its QP then, the data must carry every
+  // write-back taken before, because write-backs leave the holds ahead of
+  // requests and a locked QP's readers wait for its write-back, and no request
+  // for the QP taken in an earlier cycle may still be waiting.
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (cycle > WATCHDOG_CYCLES) begin
@@ -213,6 +214,14 @@ module tb_ctx;
             end
             if (entry.lock) begin
               lock_owner[entry.qp] = p;
+            end
+            foreach (pending[q]) begin
+              foreach (pending[q][i]) begin
+                if ((q != p) && (pending[q][i].qp == entry.qp) && (pending[q][i].accepted < entry.accepted)) begin
+                  fail($sformatf("port %0d qp %0d answered ahead of port %0d's request taken %0d cycles earlier",
+                                 p, entry.qp, q, entry.accepted - pending[q][i].accepted));
+                end
+              end
             end
           end
           rsp_seen[p]++;
