@@ -24,7 +24,8 @@ Units
 
 Each unit is one module of ``rtl/`` with everything below it. The counts are cells
 after synthesis of the unit alone, before layout adds buffers, and come from
-``make pnr`` on the current RTL.
+``make pnr`` on the current RTL, except that of ``tsh_ctx``, which comes from
+``make pnr-unit PNR_UNIT=tsh_ctx`` after its ports were registered.
 
 ================  ===========================================  ========
 Layout unit       Modules                                      Cells
@@ -38,7 +39,7 @@ Layout unit       Modules                                      Cells
 ``tsh_sched``     scheduler                                    59,764
 ``tsh_cmpl``      completion                                   21,573
 ``tsh_retx``      retransmit manager                           22,684
-``tsh_ctx``       context store and cache                      23,134
+``tsh_ctx``       context store and cache                      25,688
 ``tsh_place``     placement                                    23,549
 ``tsh_tx``        transmit builder                             115,565
 ``tsh_resp``      responder                                    29,357
@@ -67,20 +68,26 @@ A unit's own tree is shallower than that, and how much depends on its size and s
 The chip's tree makes up the difference. It balances each unit as one sink whose
 insertion delay is the middle of the unit's own tree at the slow corner, as a
 top-level tree does with a block's clock tree path in its timing model. The branch
-that reaches a unit's clock pin is therefore 450 ps less that middle. Once the unit's
-tree is built, ``syn/clock_branch.tcl`` (the flow's ``POST_CTS_TCL``) gives ``i_clk``
+that reaches a unit's clock pin is therefore 450 ps less that middle, and we add 10 ps
+to it for the reason below. Once the unit's tree is built, ``syn/clock_branch.tcl`` (the flow's ``POST_CTS_TCL``) gives ``i_clk``
 this branch as source latency, so the repair after global routing and the final
 reports time the unit's ports as they will be in the chip. For example, the tree of
 ``tsh_time`` reached its registers 337 to 355 ps after the edge at the slow corner once
-it was built, so its middle was at 346 ps and its branch 104 ps, and after routing its
-worst skew pair saw the clock at 438 and 456 ps with the branch.
+it was built, so its middle was at 346 ps and its branch 104 ps (before the 10 ps were
+added), and after routing its worst skew pair saw the clock at 438 and 456 ps with the
+branch.
 
 The middle is taken from the placement estimate of the tree, because the repair
-after global routing needs the branch. On ``tsh_time``, ``tsh_place``, ``tsh_regs``,
-``tsh_rx`` and ``tsh_tx`` the routed tree came out 3 to 23 ps shallower than that
-estimate, so their registers see the clock that much before 450 ps. A unit whose own
-tree is wide, such as ``tsh_tx``, whose RAM macros are clocked some 80 ps before its
-flip-flops, has little room left for that.
+after global routing needs the branch. In the ``make pnr`` run of the results below,
+the routed trees of the 15 units came out 3 to 33 ps shallower than that estimate, so
+their registers saw the clock that much before 450 ps, and the earliest register of
+``tsh_ctx`` fell 1 ps outside the tolerance. The branch therefore aims the estimate
+10 ps past 450 ps, which keeps a tree 50 ps wide inside the tolerance for any shrink
+up to 35 ps. The tree of ``tsh_ctx`` with its holds shrank by 39 ps, and being 33 ps
+wide it still came out inside, at 404 to 437 ps. Aiming later costs hold buffers, because a register that sees the clock later
+must hold an input that comes straight from a port for longer. A unit whose own tree
+is wide, such as ``tsh_tx``, whose RAM macros are clocked some 80 ps before its
+flip-flops, has little room left for the shrink.
 
 The tree's own skew is held to 40 ps (``CTS_ARGS`` with ``-max_skew``), so the
 shrink after routing moves the registers together. The layout report then checks
@@ -159,7 +166,9 @@ A structural walk before logic optimization can only over-report, and on ``tsh_p
 the timer found the paths that the walk had listed. No make target runs the walk. On
 the current RTL it finds no path in 12 of the 15 units. It lists 18 outputs of
 ``tsh_mem_mux``, 3 of ``tsh_ctx`` and 2 of ``tsh_resp``, which are the rows of the
-second table below.
+second table below. The walk of ``tsh_ctx`` was repeated after its holds were added.
+It now reaches the three outputs from ``i_rst_n`` alone, and on the RTL before the holds
+it reached ``o_req_ready`` and ``o_wr_ready`` from the data inputs as well.
 
 Most paths are closed in one of three ways. A one-entry hold in front of a unit's
 select makes the port ready whenever the hold is empty, and a request that the select
@@ -291,8 +300,17 @@ Registered in this tree:
      - ``i_item_valid``
      - ``o_idle``
      - registered
+   * - ``tsh_ctx``
+     - ``i_req``, ``i_req_valid``, ``i_wr``, ``i_wr_valid``
+     - ``o_req_ready``, ``o_wr_ready``
+     - a one-entry hold on each request and each write-back port, readies from the
+       holds, the sweep state and ``i_rst_n``. An access that S0 takes at once
+       passes in the cycle it is offered. A request whose QP is locked waits in its
+       hold, and a write-back keeps only the bytes of its port's group.
 
-``tsh_time``, ``tsh_regs`` and ``tsh_rx`` have none. The run flags of ``tsh_retx``,
+``tsh_time``, ``tsh_regs`` and ``tsh_rx`` have none. The holds of ``tsh_ctx`` take a
+request before its lock check, which is safe because no client serves the lock holder
+differently while its own request waits (see the architecture, Cache and locks). The run flags of ``tsh_retx``,
 ``tsh_path``, ``tsh_ack`` and ``tsh_cmpl``, like those of ``tsh_wqe``, ``tsh_sched`` and
 ``tsh_tx``, are cleared in reset and set one cycle after it ends. A ready from such a
 flag can still be high in the first cycle of a reset, before the reset is sampled. That
@@ -318,18 +336,6 @@ Left open:
        the responder's unit test, because a descriptor is then taken before the
        responder is free. Closing the path needs a deeper cover bound or a shorter
        region check.
-   * - ``tsh_ctx``
-     - ``i_req``, ``i_req_valid``, ``i_wr_valid``
-     - ``o_req_ready``, ``o_wr_ready``
-     - A request is checked against the locks held in the cycle it is taken, and a
-       waiting write-back holds requests off. A hold in front of the cache would take
-       a request before its lock check, and a client that then goes to its wait state
-       can hold up the lock holder (the responder's bitmap port and the acknowledgment
-       unit, for one). Grants decided a cycle ahead add a cycle to every access. On
-       an earlier RTL with both grants of the cache registered, ``case_slverr_16qp``
-       (``make test``, seed 2) needed 1.050 us for its 16 error responses, against
-       0.834 us without them and its limit of 1 us. Closing the path needs a
-       protocol in which a client offers its access a cycle before it needs it.
    * - ``tsh_mem_mux``
      - ``i_rst_n``
      - every ready and valid toward the clients and the AXI port (18 outputs)
@@ -446,7 +452,7 @@ Unit              Cells    Setup        Hold        Violations  Hold cells     B
 ``tsh_sched``     66,967   258.1 WC     9.5 BC      0/0         690 (1.0 %)    17      404-431
 ``tsh_cmpl``      25,806   159.9 WC     13.2 BC     0/0         204 (0.8 %)    12      407-429
 ``tsh_retx``      25,546   186.8 WC     12.7 BC     0/0         315 (1.2 %)    11      418-439
-``tsh_ctx``       38,364   -513.4 WC    13.1 BC     16/0        1,511 (4.1 %)  7       399-442
+``tsh_ctx``       34,960   196.2 WC     9.2 BC      0/0         2,313 (7.1 %)  71      404-437
 ``tsh_place``     26,883   196.9 WC     15.1 BC     0/0         208 (0.8 %)    8       418-438
 ``tsh_tx``        135,053  123.8 WC     5.7 BC      0/0         1,937 (1.5 %)  51      406-443
 ``tsh_resp``      34,901   -119.1 WC    13.5 BC     9/0         1,137 (3.4 %)  22      411-439
@@ -455,17 +461,25 @@ Unit              Cells    Setup        Hold        Violations  Hold cells     B
 ================  =======  ===========  ==========  ==========  =============  ======  =========
 
 Every unit has every net routed and no violation left by the detailed router, and its
-routed netlist was proved equal to its RTL. Thirteen units pass every check of the
-report. Two fail setup, on exactly the paths that the census leaves open:
+routed netlist was proved equal to its RTL. The ``tsh_ctx`` row comes from one
+``make pnr-unit PNR_UNIT=tsh_ctx PNR_CORES=2`` run (9 minutes) on the RTL with the holds
+at its ports and the 10 ps aim of the branch, and the other rows from the whole run,
+before either change. In the whole run ``tsh_ctx`` missed setup by up to 513.4 ps on
+16 endpoints, all of them ``o_req_ready`` and ``o_wr_ready`` (worst ``i_req[36]`` to
+``o_req_ready[4]``), and its worst skew pair saw the clock at 399 ps, 1 ps outside
+the tolerance. With the holds it passes every check of the report. Its hold repair
+added 2,313 buffers against 1,511 before, mostly on the paths from the write-back
+inputs straight into the holds, and its tree came out 39 ps shallower than the
+estimate, so its earliest register sees the clock 4 ps inside the tolerance. Fourteen
+units pass every check of the report, ``tsh_ctx`` in its own run. One fails setup, on
+exactly the path that the census leaves open:
 
-* ``tsh_ctx`` misses by up to 513.4 ps on 16 endpoints, all of them ``o_req_ready``
-  and ``o_wr_ready`` (worst ``i_req[36]`` to ``o_req_ready[4]``). Its worst skew pair
-  also sees the clock at 399 ps, 1 ps outside the tolerance.
 * ``tsh_resp`` misses by up to 119.1 ps on 9 endpoints, ``o_mr_rd_valid`` and the 8
   bits of ``o_mr_rd_idx`` (worst ``i_desc_valid`` to ``o_mr_rd_valid``). The index is
   a bare wire from ``i_desc`` and misses by the setup uncertainty alone.
 
-The report of this run therefore fails (``make pnr``). Hold is tightest at the fast
+The report of the whole run therefore fails (``make pnr``), and a whole run on this
+RTL has not been made. Hold is tightest at the fast
 corner, where repair stops a few picoseconds above zero by design, and no unit's hold
 repair comes near the 10 % limit.
 

@@ -24,9 +24,10 @@ if {![regexp {rise -> rise.*?\n\s*(-?[0-9.]+)\s+(-?[0-9.]+) latency\n} $latency_
 }
 # In one layout of all 15 units the routed trees came out 3 to 33 ps shallower
 # than this estimate, and tsh_ctx's earliest register fell 1 ps outside the
-# tolerance. We aim the estimate 20 ps past the stated latency, near the middle
-# of that range, so the routed registers land close to it.
-set routed_shrink 20.0
+# tolerance. We aim the estimate 10 ps past the stated latency, which keeps a
+# tree 50 ps wide inside the tolerance over that whole range. Aiming later
+# costs hold buffers on the paths from inputs straight into registers.
+set routed_shrink 10.0
 set tree_middle [expr {($tree_early + $tree_late) / 2.0}]
 set branch [expr {max(0.0, $stated_latency + $routed_shrink - $tree_middle)}]
 set_clock_latency -source $branch [get_clocks i_clk]
