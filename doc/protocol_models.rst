@@ -42,24 +42,25 @@ CPU time of a single-thread verifier is also given.
      - not measured
      - pass
    * - ``context_cache``
-     - 1,024,471
-     - 5,615,540
-     - 83 s
-     - 121 s
+     - 1,116,868
+     - 3,213,879
+     - 82 s
+     - not measured
      - pass
 
-Both rows are from one ``make model`` run on a machine with a load average
-near 30, with the recovery rules of one packet after an unanswered expiry,
-the catch-up after a migration and the first expiry starting at the
-retransmit mark. The duplicated-packet run below is from before that last
+The cache row is from a ``make model`` run of the cache model with the
+holds, on a machine with a load average near 40, in which the message model
+gave the states and rules of its row in 16 s. The message row is from an
+earlier run on a machine with a load average near 30, with the recovery
+rules of one packet after an unanswered expiry, the catch-up after a
+migration and the first expiry starting at the retransmit mark. The duplicated-packet run below is from before that last
 rule. With the fabric allowed
 one duplicated packet (``DUP_BUDGET`` 1) the model found no violation and
 reached every cover point in 2,274,657 states, but took 418 s, most of it
 in the liveness proof, which is past the five-minute limit. ``make model``
 therefore runs it without duplication (``DUP_BUDGET`` 0), which leaves
 duplicated data packets and ACKs to the ``ref_duplicates`` test. Its
-single-thread CPU time was not measured, and the context cache's is from an
-earlier run.
+single-thread CPU time was not measured, nor was the cache model's.
 
 The checks were also run on copies of the models with one rule removed,
 and each copy failed: an ACK that reports ePSN as its cumulative PSN, a
@@ -163,28 +164,37 @@ Context cache model
 One rule firing is one clock cycle. Two RMW ports and a timer port share a
 cache of 2 fully associative lines over a backing SRAM of 3 QPs, so a miss
 on the third QP evicts. Port 0 does RMWs of QP 0 or 1, port 1 RMWs of QP 1
-or 2, and the timer reads or RMWs QP 0, so every pair of ports meets on one
-QP. Each QP has 3 fields and each port owns one of them. A port holds a
-lock for 1 or 2 cycles after its data returns and then returns a write with
-its own field in the byte mask, or with an empty mask.
+or 2, and the timer reads QP 0, so port 0 meets each other port on one QP.
+Each QP has 3 fields and each port owns one of them. A port returns its
+write in the cycle after its data returns, with its own field in the byte
+mask or with an empty mask.
 
-The pipeline is the plan's. A round-robin arbiter puts one request a cycle
-into the tag stage, which compares both tags and checks the lock. The data
-stage then returns the line. The data read is launched in the tag stage, so
-it returns the line as it was before that cycle's returned writes, and a
-write that returns in the same cycle is forwarded into it. A miss holds the
-tag stage until its fill is written to the line. Its victim is an invalid
-line if there is one, otherwise the least recently used unlocked line, and
-a dirty victim moves to the single-entry write-back buffer. The single-port
-SRAM serves a fill read ahead of the buffer drain. The drain may also be put
-off at will, which stands for the port being busy with misses that the
-model leaves out, but never while a miss is waiting for the buffer.
+The pipeline is the RTL's, with S1 to S3 folded into a tag stage and a
+data stage. Every port has a request hold and a write hold, and an offer
+joins arbitration in the cycle it is made. The arbiter puts one access a
+cycle into the tag stage: a held write if there is one, else a held request
+whose QP is not locked, round robin over ports. A QP is locked from the
+cycle an RMW leaves its request hold until its write leaves the write hold,
+so a request for a locked QP waits in its hold, and a port's next request
+may enter its hold while its own write is still held. Requests for one QP
+leave in the order they were taken. A write unlocks its
+line in the tag stage and merges its field in the data stage. A read is
+launched in the tag stage, so it returns the line as it was before that
+cycle's merge, and a write that merges in the same cycle is forwarded into
+it. A miss holds the tag stage until its fill is written to the line. Its
+victim is an invalid line if there is one, otherwise the least recently
+used line that is neither locked nor merged into by the write in the data
+stage, and a dirty victim moves to the single-entry write-back buffer. The
+single-port SRAM serves a fill read ahead of the buffer drain. The buffer
+drains, as in the RTL, when no access is held, offered or in the tag stage,
+and at once when a miss needs it.
 
 Data values are not stored. Every copy of every field (line, buffer, fill
 in flight, SRAM, data stage) carries a flag that says whether it holds the
-newest write. A returned write sets the flag in the line and clears it in
-every other copy. This is exact for stale data and smaller than a ghost
-copy of real values.
+newest write. A returned write clears the flag in every copy when it enters
+its hold, and sets it in the line when it merges, so an access that passes
+a held write reads a stale flag. This is exact for stale data and smaller
+than a ghost copy of real values.
 
 .. list-table::
    :header-rows: 1
@@ -194,24 +204,32 @@ copy of real values.
    * - No access sees stale data
      - assertion in the data stage that every field of the returned line is the newest
    * - No write is lost
-     - invariant: the newest copy of every field is the cached line, else the fill in flight, else the buffer, else the SRAM
+     - invariant: the newest copy of every field is a returned write that has not merged, else the cached line, else the fill in flight, else the buffer, else the SRAM
    * - One lock holder per QP
-     - invariants: no two holders of one QP, a holder owns a locked line of its QP, a locked line belongs to its holder
+     - invariants: no two holders of one QP, no port holding two QPs, a holder and a held write own a locked line of their QP, a locked line belongs to its holder or to the write in the tag stage
    * - Locked lines stay cached
-     - assertion at eviction, and a returned write must find its line
+     - assertions at eviction, at a returned write and at a write in the tag stage, which must find its line locked by its port, and at the merge, which must find the line it unlocked
    * - Every request served within a bound
-     - one request, picked when it is raised, is timed to its data. The data returns at most 17 cycles after the cycle in which the request is raised (3 at best), and a bound one cycle shorter fails
+     - one request, picked when it is raised, is timed to its data. The data returns at most 19 cycles after the cycle in which the request is raised (2 at best), and a bound one cycle shorter fails
    * - Corner cases reached
-     - cover points: write forwarded to a waiting access, fill from the write-back buffer, timer access meeting its own evicted context, timer read of a QP locked by another port, miss that finds every line locked
+     - cover points: write forwarded to a waiting access, fill from the write-back buffer, timer access meeting its own evicted context, timer read waiting in its hold on a QP locked by another port, a write-back and a request of its QP taken together, a request waiting behind its own held write-back, a held request whose line is evicted
 
-With 2 lines and 3 locking ports a miss can find every line locked. The
-model lets it wait for a lock to return. The full cache never needs that
-stall, because it has 32 lines and fewer than 16 ports hold locks.
+With 2 lines and 2 locking ports a miss could find every line locked. The
+full cache never meets that case, because it has 32 lines and at most 8
+locks, and in the model a miss stalled in the tag stage would hold back the
+write-backs that unlock the lines. The model's arbiter therefore does not
+take a request that would miss while both lines are locked.
 
 The model leaves out the real number of lines, QPs and ports, field
 values, LRU order among more than two lines, SRAM latency above one cycle,
-hits under a miss, firmware context access through the register port, and
-locks held longer than 2 cycles after the data returns.
+hits under a miss, the separate S2 and S3 of the RTL, firmware context
+access through the register port, and locks held longer than 1 cycle after
+the data returns. With the holds, RMWs of the timer port and a buffer drain
+put off for misses the model does not have took it past the five-minute
+limit (4.5 million states after 5 minutes, unfinished), so the timer only
+reads and the buffer drains by the RTL's rule. RMWs of two ports still meet
+on QP 1, and the unit test of the context store covers locked accesses of
+every port on shared QPs.
 
 Findings
 --------
@@ -251,6 +269,23 @@ Proposed rule: an expiry of a QP blocked on credit counts a retry only when
 the probe of the previous expiry is still unanswered. After a migration the
 probe on the new path is sent at once and counts from then on. The model
 holds the rule as ``PROBE_RETRY_WHEN_UNANSWERED``.
+
+Finding 3: a request for a locked QP can be passed over for ever
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Port 0 waits in its hold for QP 0, which port 2 holds locked. Port 1 works
+on QP 1 at the same time. Each time port 2's write leaves its hold, port 2
+offers its next request for QP 0 at once, and the round robin, which skips
+a request whose QP is locked, reaches port 0 only in cycles in which QP 0
+is locked again or a write takes the slot. Port 0 is never served. The
+cache arbiter without holds had the same fault, because it skipped blocked
+offers in the same way, and the earlier model did not show it because its
+lock check sat in the tag stage.
+
+Rule: requests for one QP leave their holds in the order they were taken,
+and requests taken in the same cycle go by the round robin. The model holds
+the rule as ``AGE_ORDER``. The unit test of the context store checks it at
+every response, and fails on the RTL without it.
 
 Rules fixed by the models
 -------------------------
@@ -316,9 +351,15 @@ Responder
 Context cache
 ~~~~~~~~~~~~~
 
-- A returned write releases its lock in the cycle it returns. An access
-  waiting on that QP passes the tag stage in the same cycle and takes the
-  write's masked bytes by forwarding. Reads wait on a locked QP as RMWs do.
+- A returned write waits in its port's write hold and leaves ahead of every
+  request. It releases its lock when it leaves the hold, and an access
+  waiting on that QP enters the tag stage in the next cycle, reads the line
+  while the write merges and takes the write's masked bytes by forwarding.
+  Reads wait on a locked QP as RMWs do, in their holds.
+- A port's next request may enter its hold while its write is held, and
+  leaves only after the write, so a port never holds two locks.
+- The line that a write merges into in the data stage is never the victim,
+  because the write has already unlocked it (``KEEP_WRITTEN_LINE``).
 - A write with an empty byte mask releases the lock and leaves the line
   clean if it was clean.
 - A miss holds the tag stage until its line is filled. The victim is an
@@ -331,7 +372,8 @@ Context cache
   drain, the drain's older data is overwritten when the dirty line is
   evicted in turn.
 - The arbiter is round robin over ports, and one access enters the tag
-  stage in any cycle in which the stage is empty or its access moves on.
+  stage in any cycle in which the stage is empty or its access moves on. An
+  offer made in that cycle competes with the held accesses.
 
 Directed tests
 --------------

@@ -7,12 +7,14 @@ const
   TIMER: 2;
   NUM_FIELDS: 3;
   LOCK_MAX: 2;
-  SERVE_BOUND: 16;
+  SERVE_BOUND: 18;
   NONE: NUM_CLIENTS;
 
   -- bypasses stated by the plan, kept switchable to show that each is needed
   FORWARD_WRITE: true;
   FILL_READS_BUFFER: true;
+  KEEP_WRITTEN_LINE: true;
+  AGE_ORDER: true;
 
 type
   Qp: 0..NUM_QPS-1;
@@ -22,6 +24,9 @@ type
   Field: 0..NUM_FIELDS-1;
   Fresh: array [Field] of boolean;
 
+  -- C_REQ is a request in the port's request hold, C_PIPE one that left it,
+  -- and C_HOLD a lock holder that has not returned its write. A returned write
+  -- waits in the port's write hold (wrHeld) until the arbiter takes it.
   ClientState: enum { C_IDLE, C_REQ, C_PIPE, C_HOLD };
 
   Client: record
@@ -29,6 +34,9 @@ type
     qp: Qp;
     rmw: boolean;
     held: 0..LOCK_MAX-1;
+    wrHeld: boolean;
+    wrQp: Qp;
+    wrMasked: boolean;
   end;
 
   -- fresh[f] means the copy holds the last value written to field f
@@ -55,9 +63,13 @@ type
     fresh: Fresh;
   end;
 
+  -- an access in the pipeline, a read of its client or a returned write
   Stage: record
     valid: boolean;
+    write: boolean;
     client: ClientId;
+    qp: Qp;
+    masked: boolean;
     line: LineId;
     fresh: Fresh;
   end;
@@ -72,6 +84,9 @@ var
   tagStage: Stage;
   dataStage: Stage;
   rr: ClientId;
+  wrr: ClientId;
+  -- older[d][c]: d's request was already held when c's was taken
+  older: array [ClientId] of array [ClientId] of boolean;
 
   -- ghost: one request, picked when it is raised, is timed to its data
   watched: Owner;
@@ -105,6 +120,48 @@ begin
   endif;
 end;
 
+procedure clearWrite(c: ClientId);
+begin
+  client[c].wrHeld := false;
+  undefine client[c].wrQp;
+  undefine client[c].wrMasked;
+end;
+
+-- the lock table: an RMW holds its QP from the cycle it leaves the request
+-- hold until its write leaves the write hold
+function holdsLock(c: ClientId; q: Qp): boolean;
+begin
+  return ((client[c].st = C_PIPE & client[c].rmw) | client[c].st = C_HOLD) & client[c].qp = q
+         | client[c].wrHeld & client[c].wrQp = q;
+end;
+
+-- A request that would miss while every line is locked is not taken. The
+-- RTL never meets that case, because it has 32 lines and at most 8 locks,
+-- and a miss stalled in the tag stage would hold back the writes that free
+-- the lines.
+function roomFor(q: Qp): boolean;
+begin
+  if lineOf(q) < NUM_LINES then
+    return true;
+  endif;
+  for l: LineId do
+    if !line[l].valid | line[l].lock = NONE then
+      return true;
+    endif;
+  end;
+  return false;
+end;
+
+function locked(q: Qp): boolean;
+begin
+  for c: ClientId do
+    if holdsLock(c, q) then
+      return true;
+    endif;
+  end;
+  return false;
+end;
+
 procedure clearLine(l: LineId);
 begin
   line[l].valid := false;
@@ -117,7 +174,10 @@ end;
 procedure clearStage(var s: Stage);
 begin
   s.valid := false;
+  undefine s.write;
   undefine s.client;
+  undefine s.qp;
+  undefine s.masked;
   undefine s.line;
   undefine s.fresh;
 end;
@@ -143,6 +203,7 @@ begin
   undefine watchWait;
   for c: ClientId do
     clearClient(c);
+    clearWrite(c);
   end;
   for l: LineId do
     clearLine(l);
@@ -158,19 +219,26 @@ begin
   clearStage(tagStage);
   clearStage(dataStage);
   rr := 0;
+  wrr := 0;
+  for d: ClientId do
+    for e: ClientId do
+      older[d][e] := false;
+    end;
+  end;
 end;
 
 -- A port's input for the cycle. An idle port requests nothing (0) or an
 -- access (1, 2). Port 0 asks for an RMW of QP 0 or 1, port 1 for an RMW of
--- QP 1 or 2, and the timer for a read or an RMW of QP 0, so every pair of
--- ports meets on one QP and three QPs share the two lines. A lock holder
+-- QP 1 or 2, and the timer for a read of QP 0, so port 0 meets each other
+-- port on one QP and three QPs share the two lines. A lock holder
 -- keeps the lock (0), returns its write (1) or returns a write with an
--- empty byte mask (2), and must return in its last allowed cycle.
+-- empty byte mask (2), and must return in its last allowed cycle. A port
+-- whose write still waits in its hold may already raise its next request.
 function inputOk(c: ClientId; a: 0..2): boolean;
 begin
   switch client[c].st
   case C_IDLE:
-    return true;
+    return c != TIMER | a != 2;
   case C_HOLD:
     return a != 0 | client[c].held < LOCK_MAX - 1;
   else
@@ -183,18 +251,15 @@ begin
   return client[c].st = C_IDLE & a != 0;
 end;
 
--- A drain choice of false keeps the write-back buffer waiting, as when
--- other misses hold the SRAM port. A watch choice names the port whose new
--- request is timed.
+-- A watch choice names the port whose new request is timed.
 ruleset
   in0: 0..2;
   in1: 0..2;
   in2: 0..2;
-  drain: boolean;
   watch: Owner
 do
 rule "clock"
-  (wb.valid | !drain) & (watch = NONE | watched = NONE)
+  (watch = NONE | watched = NONE)
   & inputOk(0, in0) & inputOk(1, in1) & inputOk(2, in2)
   & (watch = NONE
      | (watched = NONE
@@ -209,18 +274,18 @@ var
   preLine: array [LineId] of Line;
   preWb: Buffer;
   preFill: Fill;
+  preData: Stage;
   nextData: Stage;
-  newLock: Owner;
-  lockLine: LineId;
   c: ClientId;
   q: Qp;
   hit: Owner;
   victim: Owner;
-  owner: Owner;
   f: Field;
   picked: boolean;
-  released: boolean;
   portBusy: boolean;
+  quiet: boolean;
+  wasHeld: array [ClientId] of boolean;
+  overtakes: boolean;
 begin
   for k: ClientId do
     ret[k] := false;
@@ -233,16 +298,21 @@ begin
   preLine := line;
   preWb := wb;
   preFill := fill;
+  preData := dataStage;
   clearStage(nextData);
-  newLock := NONE;
-  undefine lockLine;
+  quiet := !tagStage.valid;
+  for k: ClientId do
+    if client[k].st = C_REQ | client[k].wrHeld | req[k] != 0 | ret[k] then
+      quiet := false;
+    endif;
+  end;
   bufferNeeded := false;
 
-  -- data stage returns the read data
-  if dataStage.valid then
-    c := dataStage.client;
+  -- data stage returns the read data; a write merges at the end of the cycle
+  if preData.valid & !preData.write then
+    c := preData.client;
     for g: Field do
-      assert dataStage.fresh[g] "access returned stale data";
+      assert preData.fresh[g] "access returned stale data";
     end;
     if client[c].rmw then
       client[c].st := C_HOLD;
@@ -260,39 +330,41 @@ begin
   -- tag stage against the state at the start of the cycle
   if tagStage.valid then
     c := tagStage.client;
-    q := client[c].qp;
+    q := tagStage.qp;
     hit := lineOf(q);
-    if hit < NUM_LINES then
-      owner := preLine[hit].lock;
-      released := owner = NONE;
-      if !released then
-        released := ret[owner];
+    if tagStage.write then
+      -- a write-back always hits its locked line and unlocks it here
+      assert hit < NUM_LINES & preLine[hit].lock = c "write-back finds no line it locks";
+      line[hit].lock := NONE;
+      nextData := tagStage;
+      nextData.line := hit;
+      lru := (hit + 1) % NUM_LINES;
+      clearStage(tagStage);
+    elsif hit < NUM_LINES then
+      assert preLine[hit].lock = NONE "access passes a locked line";
+      nextData := tagStage;
+      nextData.line := hit;
+      nextData.fresh := preLine[hit].fresh;
+      if client[c].rmw then
+        line[hit].lock := c;
       endif;
-      if released then
-        -- a write returned in this cycle releases the lock at once
-        nextData.valid := true;
-        nextData.client := c;
-        nextData.line := hit;
-        nextData.fresh := preLine[hit].fresh;
-        if client[c].rmw then
-          newLock := c;
-          lockLine := hit;
-        endif;
-        lru := (hit + 1) % NUM_LINES;
-        clearStage(tagStage);
-      endif;
+      lru := (hit + 1) % NUM_LINES;
+      clearStage(tagStage);
     elsif preFill.phase = F_IDLE then
-      -- miss: pick an unlocked victim, invalid lines first, then LRU
+      -- miss: pick a victim, invalid lines first, then LRU, never a locked
+      -- line or the line that a write in the data stage merges into
       victim := NUM_LINES;
       for l: LineId do
         if victim = NUM_LINES & !preLine[l].valid then
           victim := l;
         endif;
       end;
-      if victim = NUM_LINES & preLine[lru].lock = NONE then
+      if victim = NUM_LINES & preLine[lru].lock = NONE
+         & !(KEEP_WRITTEN_LINE & preData.valid & preData.write & preData.line = lru) then
         victim := lru;
       endif;
-      if victim = NUM_LINES & preLine[(lru + 1) % NUM_LINES].lock = NONE then
+      if victim = NUM_LINES & preLine[(lru + 1) % NUM_LINES].lock = NONE
+         & !(KEEP_WRITTEN_LINE & preData.valid & preData.write & preData.line = (lru + 1) % NUM_LINES) then
         victim := (lru + 1) % NUM_LINES;
       endif;
       if victim < NUM_LINES then
@@ -304,6 +376,11 @@ begin
       endif;
       if victim < NUM_LINES then
         assert !preLine[victim].valid | preLine[victim].lock = NONE "locked line evicted";
+        for h: ClientId do
+          if preLine[victim].valid & client[h].st = C_REQ & client[h].qp = preLine[victim].qp then
+            cover "held request's line evicted" true;
+          endif;
+        end;
         if preLine[victim].valid & preLine[victim].dirty then
           wb.valid := true;
           wb.qp := preLine[victim].qp;
@@ -314,8 +391,6 @@ begin
         fill.line := victim;
         fill.qp := q;
         undefine fill.fresh;
-      else
-        cover "miss finds every line locked" true;
       endif;
     endif;
   endif;
@@ -340,41 +415,30 @@ begin
       fill.fresh := sram[preFill.qp];
     endif;
   endif;
-  -- the drain may wait for a free port, but never behind a stalled miss
-  if !portBusy & preWb.valid & (drain | bufferNeeded) then
+  -- the buffer drains when no access is held, offered or in the tag
+  -- stage, or at once for a miss that needs it, and never ahead of a fill
+  if !portBusy & preWb.valid & (quiet | bufferNeeded) then
     sram[preWb.qp] := preWb.fresh;
     clearBuffer();
   endif;
 
-  -- returned writes, byte-masked to the owner's field
-  for w: ClientId do
-    if ret[w] then
-      q := client[w].qp;
-      f := fieldOf(w);
-      hit := lineOf(q);
-      assert hit < NUM_LINES & line[hit].lock = w "write returns to a line it does not lock";
-      if masked[w] then
-        sram[q][f] := false;
-        if wb.valid & wb.qp = q then
-          wb.fresh[f] := false;
+  -- a write in the data stage merges its field into the line, and the read
+  -- that read the line in the tag stage in this cycle takes it by forwarding
+  if preData.valid & preData.write then
+    q := preData.qp;
+    hit := lineOf(q);
+    assert hit = preData.line "written line evicted before the write merged";
+    if preData.masked then
+      f := fieldOf(preData.client);
+      line[hit].fresh[f] := true;
+      line[hit].dirty := true;
+      if nextData.valid & !nextData.write & nextData.qp = q then
+        if FORWARD_WRITE then
+          cover "write forwarded to a waiting access" true;
+          nextData.fresh[f] := true;
         endif;
-        if nextData.valid & client[nextData.client].qp = q then
-          if FORWARD_WRITE then
-            cover "write forwarded to a waiting access" true;
-            nextData.fresh[f] := true;
-          else
-            nextData.fresh[f] := false;
-          endif;
-        endif;
-        line[hit].fresh[f] := true;
-        line[hit].dirty := true;
       endif;
-      line[hit].lock := NONE;
-      clearClient(w);
     endif;
-  end;
-  if newLock != NONE then
-    line[lockLine].lock := newLock;
   endif;
   dataStage := nextData;
 
@@ -391,39 +455,108 @@ begin
     watchWait := watchWait + 1;
   endif;
 
-  -- round-robin arbiter fills a free tag stage
-  if !tagStage.valid then
-    picked := false;
-    for k := 0 to NUM_CLIENTS - 1 do
-      c := (rr + k) % NUM_CLIENTS;
-      if !picked & client[c].st = C_REQ then
-        picked := true;
-        tagStage.valid := true;
-        tagStage.client := c;
-        undefine tagStage.line;
-        undefine tagStage.fresh;
-        client[c].st := C_PIPE;
-        rr := (c + 1) % NUM_CLIENTS;
+  -- returned writes enter the write holds. A write makes every copy of its
+  -- field stale until it merges, so an access that passes it reads stale data.
+  for w: ClientId do
+    if ret[w] then
+      assert !client[w].wrHeld "write hold full at a return";
+      q := client[w].qp;
+      client[w].wrHeld := true;
+      client[w].wrQp := q;
+      client[w].wrMasked := masked[w];
+      if masked[w] then
+        f := fieldOf(w);
+        hit := lineOf(q);
+        assert hit < NUM_LINES & line[hit].lock = w "write returns to a line it does not lock";
+        line[hit].fresh[f] := false;
+        sram[q][f] := false;
+        if wb.valid & wb.qp = q then
+          wb.fresh[f] := false;
+        endif;
       endif;
-    end;
-  endif;
+      clearClient(w);
+    endif;
+  end;
 
-  -- new requests join arbitration next cycle
+  -- new requests enter the request holds, behind every request held before
+  for d: ClientId do
+    wasHeld[d] := client[d].st = C_REQ;
+  end;
   for r: ClientId do
     if client[r].st = C_IDLE & req[r] != 0 then
       client[r].st := C_REQ;
+      for d: ClientId do
+        older[d][r] := wasHeld[d];
+        older[r][d] := false;
+      end;
       if r = TIMER then
         client[r].qp := 0;
-        client[r].rmw := req[r] = 2;
+        client[r].rmw := false;
       else
         client[r].qp := r + req[r] - 1;
         client[r].rmw := true;
       endif;
+      for w: ClientId do
+        if ret[w] & w != r & client[w].wrQp = client[r].qp then
+          cover "write-back and a request of its QP taken together" true;
+        endif;
+      end;
     endif;
   end;
   if watch != NONE then
     watched := watch;
     watchWait := 0;
+  endif;
+
+  -- arbiter: held and new writes first, round robin, then a request whose
+  -- QP is not locked
+  for h: ClientId do
+    if client[h].st = C_REQ & client[h].wrHeld then
+      cover "request waits behind its own held write-back" true;
+    endif;
+  end;
+  if !tagStage.valid then
+    picked := false;
+    for k := 0 to NUM_CLIENTS - 1 do
+      c := (wrr + k) % NUM_CLIENTS;
+      if !picked & client[c].wrHeld then
+        picked := true;
+        tagStage.valid := true;
+        tagStage.write := true;
+        tagStage.client := c;
+        tagStage.qp := client[c].wrQp;
+        tagStage.masked := client[c].wrMasked;
+        undefine tagStage.line;
+        undefine tagStage.fresh;
+        clearWrite(c);
+        wrr := (c + 1) % NUM_CLIENTS;
+      endif;
+    end;
+    for k := 0 to NUM_CLIENTS - 1 do
+      c := (rr + k) % NUM_CLIENTS;
+      overtakes := false;
+      for d: ClientId do
+        if AGE_ORDER & client[d].st = C_REQ & older[d][c] & client[d].qp = client[c].qp then
+          overtakes := true;
+        endif;
+      end;
+      if !picked & client[c].st = C_REQ & !locked(client[c].qp) & !overtakes & roomFor(client[c].qp) then
+        picked := true;
+        tagStage.valid := true;
+        tagStage.write := false;
+        tagStage.client := c;
+        tagStage.qp := client[c].qp;
+        undefine tagStage.masked;
+        undefine tagStage.line;
+        undefine tagStage.fresh;
+        client[c].st := C_PIPE;
+        for d: ClientId do
+          older[c][d] := false;
+          older[d][c] := false;
+        end;
+        rr := (c + 1) % NUM_CLIENTS;
+      endif;
+    end;
   endif;
 end;
 end;
@@ -434,27 +567,46 @@ invariant "one line per QP"
   end end;
 
 invariant "at most one lock holder per QP"
-  forall c: ClientId do forall d: ClientId do
-    (c != d & client[c].st = C_HOLD & client[d].st = C_HOLD) -> client[c].qp != client[d].qp
-  end end;
+  forall c: ClientId do forall d: ClientId do forall q: Qp do
+    (c != d & holdsLock(c, q)) -> !holdsLock(d, q)
+  end end end;
+
+invariant "a port holds at most one lock"
+  forall c: ClientId do forall q: Qp do forall r: Qp do
+    (q != r & holdsLock(c, q)) -> !holdsLock(c, r)
+  end end end;
 
 invariant "a lock holder owns its cached line"
   forall c: ClientId do
-    client[c].st = C_HOLD ->
-      exists l: LineId do line[l].valid & line[l].qp = client[c].qp & line[l].lock = c end
+    (client[c].st = C_HOLD ->
+      exists l: LineId do line[l].valid & line[l].qp = client[c].qp & line[l].lock = c end)
+    & (client[c].wrHeld ->
+      exists l: LineId do line[l].valid & line[l].qp = client[c].wrQp & line[l].lock = c end)
   end;
 
 invariant "a locked line belongs to a holder"
   forall l: LineId do
     (line[l].valid & line[l].lock != NONE) ->
-      (client[line[l].lock].st = C_HOLD | client[line[l].lock].st = C_PIPE)
-      & client[line[l].lock].qp = line[l].qp
+      (holdsLock(line[l].lock, line[l].qp)
+       | (tagStage.valid & tagStage.write & tagStage.client = line[l].lock & tagStage.qp = line[l].qp))
   end;
 
--- the newest copy of every field is the cached line, else the fill in
--- flight, else the write-back buffer, else the SRAM
+-- the newest copy of every field is a returned write not yet merged, else
+-- the cached line, else the fill in flight, else the write-back buffer,
+-- else the SRAM
 function newestFresh(q: Qp; f: Field): boolean;
 begin
+  for c: ClientId do
+    if client[c].wrHeld & client[c].wrQp = q & client[c].wrMasked & fieldOf(c) = f then
+      return true;
+    endif;
+  end;
+  if tagStage.valid & tagStage.write & tagStage.qp = q & tagStage.masked & fieldOf(tagStage.client) = f then
+    return true;
+  endif;
+  if dataStage.valid & dataStage.write & dataStage.qp = q & dataStage.masked & fieldOf(dataStage.client) = f then
+    return true;
+  endif;
   for l: LineId do
     if line[l].valid & line[l].qp = q then
       return line[l].fresh[f];
@@ -472,6 +624,6 @@ end;
 invariant "no write is lost"
   forall q: Qp do forall f: Field do newestFresh(q, f) end end;
 
-cover "timer reads a QP that another port has locked"
-  client[TIMER].st = C_PIPE & !client[TIMER].rmw
-  & exists c: ClientId do c != TIMER & client[c].st = C_HOLD & client[c].qp = client[TIMER].qp end;
+cover "timer read waits in its hold on a QP that another port has locked"
+  client[TIMER].st = C_REQ & !client[TIMER].rmw
+  & exists c: ClientId do c != TIMER & holdsLock(c, client[TIMER].qp) end;
