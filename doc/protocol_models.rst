@@ -64,11 +64,14 @@ single-thread CPU time was not measured, nor was the cache model's.
 
 The checks were also run on copies of the models with one rule removed,
 and each copy failed: an ACK that reports ePSN as its cumulative PSN, a
-sender that ignores its credit limit, B responses taken out of order, a
-fill that ignores the write-back buffer, a cache without write forwarding,
-a locked line chosen as victim, an access that ignores the lock, and a
-serve bound one cycle shorter. Each finding below also returns when its
-rule is switched off in the model.
+sender that ignores its credit limit and B responses taken out of order in
+the message model, and in the cache model with the holds a fill that
+ignores the write-back buffer (a lost write), a cache without write
+forwarding (stale data), a victim that may be the line a write is merging
+into (the write finds its line gone), requests of one QP out of the order
+taken (a request not served within the bound), an arbiter that ignores the
+lock (two holders of one QP) and a serve bound one cycle shorter. Each
+finding below also returns when its rule is switched off in the model.
 
 Selective repeat model
 ----------------------
@@ -273,14 +276,16 @@ holds the rule as ``PROBE_RETRY_WHEN_UNANSWERED``.
 Finding 3: a request for a locked QP can be passed over for ever
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Port 0 waits in its hold for QP 0, which port 2 holds locked. Port 1 works
-on QP 1 at the same time. Each time port 2's write leaves its hold, port 2
-offers its next request for QP 0 at once, and the round robin, which skips
-a request whose QP is locked, reaches port 0 only in cycles in which QP 0
-is locked again or a write takes the slot. Port 0 is never served. The
-cache arbiter without holds had the same fault, because it skipped blocked
-offers in the same way, and the earlier model did not show it because its
-lock check sat in the tag stage.
+Port 1 waits in its hold for QP 1, which port 0 holds locked, while the
+timer reads QP 0. Each time port 0's write leaves its hold, port 0 offers
+its next RMW of QP 1 at once, and the round robin, which skips a request
+whose QP is locked, reaches port 1 only in cycles in which QP 1 is locked
+again or another access takes the slot. Port 1 is never served. An earlier
+version of the model, in which the timer also did RMWs, found the same with
+the timer relocking QP 0 against port 0. The cache arbiter without holds
+had the same fault, because it skipped blocked offers in the same way, and
+the earlier model did not show it because its lock check sat in the tag
+stage.
 
 Rule: requests for one QP leave their holds in the order they were taken,
 and requests taken in the same cycle go by the round robin. The model holds
