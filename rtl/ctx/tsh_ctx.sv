@@ -31,9 +31,9 @@ module tsh_ctx
 );
 
   localparam int WAY_W = $clog2(LINES);
-  // An offered write-back waits at most for the miss in progress (read and
+  // A taken write-back waits at most for the miss in progress (read and
   // fill, and the cycle that starts them) and one grant to each other port,
-  // because no new request is taken while a write-back is offered.
+  // because no request leaves S0 while a write-back is held or offered.
   localparam int MISS_HOLD = 3;
   localparam int WRITE_WAIT = MISS_HOLD + NUM_CTX_PORTS - 1;
   localparam int PORT_W = $clog2(NUM_CTX_PORTS);
