@@ -192,18 +192,16 @@ holds the pipeline, reads the SRAM and answers after about 5 cycles. The line RA
 1R1W and the context SRAM is one-port, and the SRAM only ever sees whole-context reads
 and writes, because byte masks are merged into the line.
 
-Every port has two one-entry holds in front of S0, one for its requests and one for
-its write-backs. A port's ready is high whenever its hold is empty, the sweep is over
-and ``i_rst_n`` is high, so it comes from flops and the reset alone and no path runs
-from a port's inputs to a ready. The reset term keeps the readies low in every cycle
-of a reset, including the first, as the reset rules above require of the context
-store.
-An offer that is taken either enters the pipeline at once, when S0 picks it in the
-same cycle, or waits in its hold. S0 picks among the held entries and the offers taken
-in that cycle, by the rules below, exactly as it would among offers that waited at
-the ports. A request that S0 can take at once therefore answers 3 cycles after its
-offer was taken, as without the holds. A hold empties in the cycle its entry enters
-the pipeline, and its port's ready rises in the next cycle.
+Every port has two one-entry holds in front of S0, one for its requests and one for its
+write-backs. A port's ready is high whenever its hold is empty, the sweep is over and
+``i_rst_n`` is high, so it comes from flops and the reset alone and no path runs from a
+port's inputs to a ready. The reset term keeps the readies low in every cycle of a
+reset, including the first, as the reset rules above require of the context store. An
+offer that is taken either enters the pipeline at once, when S0 picks it in the same
+cycle, or waits in its hold. S0 picks among the held entries and the offers taken in
+that cycle, by the rules below, as it would among offers that waited at the ports. A request that S0 can take at once therefore answers 3 cycles after its offer was
+taken, as without the holds. A hold empties in the cycle its entry enters the pipeline,
+and its port's ready rises in the next cycle.
 
 A request is either a plain read or a locked read-modify-write. A locked read sets the
 port's lock entry for that QP when it enters the pipeline, and the same port must send
@@ -249,13 +247,12 @@ cycles of the response, and never waits on another unit while holding it. Each u
 reserves room in its output FIFOs before it locks, computes, writes back, and only then
 pushes its outputs. So every lock is released within a bounded time whatever the other
 units do, and a waiting request waits at most for the locks of the older requests for
-its QP, one write-back each. The one read under a
-lock that crosses units is the acknowledgment unit's read of the responder's bitmap
-RAM, and the responder's bitmap port is ready whether its own request waits in the hold
-or at the port, so a client whose request is held serves the lock holder as before.
-With 8 ports at most 8 lines are locked, so a miss always finds a victim among the 32.
-``tsh_ctx`` asserts one lock per port, one port per locked QP, the 8-cycle return,
-own-group masks and unique tags.
+its QP, one write-back each. The one read under a lock that crosses units is the
+acknowledgment unit's read of the responder's bitmap RAM, and the responder's bitmap
+port is ready whether its own request waits in the hold or at the port, so a client
+whose request is held serves the lock holder as before. With 8 ports at most 8 lines are
+locked, so a miss always finds a victim among the 32. ``tsh_ctx`` asserts one lock per
+port, one port per locked QP, the 8-cycle return, own-group masks and unique tags.
 
 The 8 cycles run from the response to the cycle in which the unit presents its
 write-back. The write-back is taken into its hold in that cycle, because the port's
