@@ -84,7 +84,10 @@ their registers saw the clock that much before 450 ps, and the earliest register
 ``tsh_ctx`` fell 1 ps outside the tolerance. The branch therefore aims the estimate
 10 ps past 450 ps, which keeps a tree 50 ps wide inside the tolerance for any shrink
 up to 35 ps. The tree of ``tsh_ctx`` with its holds shrank by 39 ps, and being 33 ps
-wide it still came out inside, at 404 to 437 ps. Aiming later costs hold buffers, because a register that sees the clock later
+wide it still came out inside, at 404 to 437 ps. ``tsh_wqe``, whose hold repair came
+closest to its limit, was laid out again with the aim (``make pnr-unit``) and saw the
+clock at 444 to 466 ps with 479 hold buffers (8.0 %), against 435 to 457 ps and 471
+(7.9 %) in the whole run. The other units have not been laid out again. Aiming later costs hold buffers, because a register that sees the clock later
 must hold an input that comes straight from a port for longer. A unit whose own tree
 is wide, such as ``tsh_tx``, whose RAM macros are clocked some 80 ps before its
 flip-flops, has little room left for the shrink.
