@@ -767,13 +767,19 @@ registers. Whenever the queue has room and no operation is due ahead of it, the 
 the head of the list is visited again, so a waiting QP is visited once per entry that
 frees up and not once per bucket.
 
-The queue is full only while the in-flight tracker and the scheduler are busy with
-earlier resends, and they can be held up for long (a paused resend holds a retransmit
-slot at the scheduler's head). The wait is therefore bounded. A visit that would still
-wait more than half an RTO after its deadline counts its retry and moves its deadline by
-rto_us without the resend, as the design did before. A QP on a dead path then keeps the
-pace of its expiries whatever the queue does, and its third expiry runs before its
-migrating visit is due. On a live path the next expiry resends the packet at ePSN.
+A visit waits on the list for as long as the queue stays full, and its retry is counted
+only in the write that pushes its range. The queue is full only while the in-flight
+tracker and the scheduler are busy with earlier resends. They used to be held up for as
+long as a pause lasted, because a paused resend kept its retransmit slot at the head of
+the scheduler, and a visit then gave up after half an RTO and counted its retry without
+the resend. A local queue could thus move a QP to another path or to ERROR. Paused
+resends are now set aside (see Expiries under pause), so the queue drains at the rate
+the scheduler issues resends, and the give-up is gone.
+
+A long wait still costs the failover bound. The deadline moves by exactly rto_us from
+the old one, so a wait of less than half an RTO changes none of the later visits. A
+longer wait moves the deadline to now plus rto_us, which delays the migrating visit by
+the excess.
 
 Expiries under pause
 ~~~~~~~~~~~~~~~~~~~~
@@ -785,17 +791,38 @@ FIFOs like the wait list. When XOFF of a priority falls, its whole list is taken
 as if it were a bucket that had just come due, ahead of the wait list and the next
 bucket, and every QP on it takes the expiry it missed, oldest first.
 
-A paused list of N QPs takes about 10N cycles to visit after XON. Each resend then needs
-a WQE read and waits behind the resends queued before it and the new data already in
-the transmit builder. For up to 8 QPs of a priority the first packet of every resend
-leaves within 10 us of XON at full load (1 us of visits and fetches, 8 x 0.17 us of
-resends ahead and 6.7 us of new data, as in the budget below). Beyond 8, each further
-QP adds its own resend and, for every 7 QPs, one more WQE read (1.1 us). A QP that goes
-to ERROR while it waits on a paused list leaves the list at XON, and its move to RESET
-waits for that.
+The migrating expiry is not parked. It moves the QP to its next path at once, and its
+one-packet resend is set aside like any other paused resend.
 
-The migrating expiry is not parked. Its resend waits in the scheduler like any paused
-piece and leaves once the pause ends.
+Resends already on their way when XOFF rises, and those that ACKs, NAKs, local losses
+and migrations bring during the pause, are set aside in the scheduler. ``tsh_sched_retx``
+holds up to 16 of them (ASIDE_DEPTH) in a table of {QP, priority, path index, PSN,
+packet count, probe}, 44 bits an entry. A resend op whose QP's priority is paused takes
+its piece off the head of the retransmit or urgent queue, frees its retransmit WQE slot
+and writes the piece into the table, from the PSN it had reached. The op writes nothing
+in the context, and the next op can be another resend. When the table is full the op
+leaves the piece at the head as before (``retx_paused_r``) until an entry is free or the
+pause ends, and only then do resends of other priorities wait behind it.
+
+An entry whose priority's registered XOFF bit is low is offered to the retransmit
+manager, lowest index first, as a range with its path index known. The manager takes it
+through a one-entry hold into the range queue, after SACK ranges and local losses, and
+it goes through the in-flight tracker and the WQE fetch again like any resend. A piece
+whose QP has moved on is dropped at the scheduler's path check, and one that the
+acknowledged PSN has passed is trimmed to nothing. A flush op clears every entry of its
+QP. A set-aside piece costs one WQE read before it is set aside and another when it is
+taken up, which the pause leaves time for.
+
+A paused list of N QPs takes about 10N cycles to visit after XON, and the set-aside
+entries enter the range queue one every few cycles. Each resend then needs a WQE read
+and waits behind the resends queued before it and the new data already in the transmit
+builder. With up to 8 resends waiting and 12 packets in them, the first packet of each
+leaves within 10 us of XON at full load (1 us of visits and fetches, 2 us of resends
+ahead and 6.7 us of new data, as in the budget below).
+
+A QP that goes to ERROR keeps whatever link it has on the RTO wheel, in a bucket, on the
+wait list or on a paused list, and ERROR to RESET does not wait for it (see Errors and
+flush).
 
 Why a dead path gets at most one packet per RTO
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -976,18 +1003,31 @@ In-flight tracker      Pops every started WR, one per lock. The first completes 
                        the error status and the rest with FLUSHED.
 Responder              Frees the QP's bitmap and held immediates
 Scheduler              Takes the QP off its list or the wheel at once, frees its
-                       WQE slots and clears its deficit. Retransmit pieces of a QP
-                       not in RTS are dropped when reached.
+                       WQE slots, clears its deficit and its set-aside resends.
+                       Retransmit pieces of a QP not in RTS are dropped when
+                       reached.
 Completion             Writes one QP-error CQE on the receive CQ, and sets flush_done
                        once that CQE is out and the in-flight list is empty
-Retransmit manager     Clears on_wheel at the QP's next visit
+Retransmit manager     Not a consumer. The QP's link on the RTO wheel stays and is
+                       dropped when reached
 Transmit builder       Drops the QP's jobs and packets and releases its staged frames,
                        and takes the flush once the jobs queued before it are cut
 =====================  ==============================================================
 
 ERROR to RESET is refused with MOD_FLUSH_PENDING until flush_done is set and the QP is
-off every list, off the wheel and holds no slot. The register port then zeroes the
+off the scheduler's lists and holds no WQE slot. The register port then zeroes the
 context and releases CQE reservations that were never used.
+
+The RTO wheel is not waited for, because its lists are singly linked and a QP cannot be
+taken out of the middle of one. A QP in a bucket would hold up its reset for up to an
+RTO, and one on a paused list until XON. Instead the wheel keeps a linked bit per QP,
+set when the QP is linked and cleared when the walk reads its link, and drops a link
+request for a QP whose bit is set. A QP that is reset and opened again while its old
+link is threaded is therefore never linked twice. Its first arm sets on_wheel as usual,
+and the old link brings its first visit, which links it at its own deadline. A visit
+that finds on_wheel clear drops the link. The old link is due at most one old RTO after
+the failure, or at XON of the old priority, so the first expiry is late only for a QP
+opened again with a shorter RTO or another priority.
 
 *Example.* A packet of QP 17 carries an rkey whose tag does not match MR 0x31. The
 partner's responder NAKs it (remote access), emits EV_QP_ERROR and sends an error

@@ -1264,10 +1264,8 @@ sequence NAK the sender resends from the NAK's ePSN.
 
 An expiry of a QP whose priority is paused waits for the pause to end, with nothing
 counted and the deadline unchanged, except the expiry that passes the retry limit,
-which migrates as below and whose resend then waits for the pause to end. After XON
-every such expiry of that priority is taken at once, those of earlier deadlines
-first. With up to 8 of them, the first packet of each resend reaches the wire within
-10 us of XON. Otherwise the first of these rules that applies is taken:
+which migrates as below and whose resend is then set aside (see Recovery under pause).
+Otherwise the first of these rules that applies is taken:
 
 #. Outstanding PSNs that are not known to be received and were sent at least half an
    RTO earlier are resent, starting at the partner's ePSN and ending at the lowest PSN
@@ -1290,9 +1288,11 @@ first. With up to 8 of them, the first packet of each resend reaches the wire wi
 #. Otherwise the QP leaves the timer.
 
 An expiry whose resend or probe finds the engine's queue of resends full waits, with
-nothing counted and the deadline unchanged, and is taken as soon as there is room. An
-expiry that would still wait RTO/2 after its deadline counts its retry and moves its
-deadline by RTO without sending, and the next expiry resends.
+nothing counted and the deadline unchanged, and is taken as soon as there is room. A
+retry is counted only when the expiry's resend or probe is queued, so a full queue,
+however long it stays full, never counts a retry and never moves a QP to another path
+or to ERROR. An expiry taken so late that the next deadline would be less than RTO/2
+ahead moves the deadline to its own time plus RTO, as after a pause.
 
 For example, with RTO 40 us and a tail of 64 packets lost in a burst, the first expiry
 resends all 64, because none of them is known to be received. If nothing answers, the
@@ -1361,6 +1361,30 @@ to 19, which CTX_READ3 and CTX_READ4 hold.
    * - Ceiling saved by the path manager
      - CTX_READ3 [18]
 
+Recovery under pause
+~~~~~~~~~~~~~~~~~~~~
+
+XOFF is per priority, and a paused priority never holds up the resends of another. A
+resend or probe of a QP whose priority is paused is set aside. This holds for resends
+queued before the XOFF and for those that ACKs, NAKs, a migration or a packet
+discarded before the wire bring during the pause. A set-aside resend holds no WQE slot
+and no place in a queue that resends of other priorities use, and it counts no retry.
+Up to 16 resends are set aside at once, over all priorities. While all 16 are in use,
+the next paused resend waits at the head of the engine's resend queue until one is
+free or its XOFF falls, and resends of other priorities wait behind it.
+
+When XOFF of a priority falls, every expiry of that priority that waited is taken at
+once, those of earlier deadlines first, and every resend of that priority that was set
+aside is queued again, in any order. With up to 8 resends of that priority waiting
+(expiries and set-aside resends together) and no more than 12 packets in them, the
+first packet of each reaches the wire within 10 us of XON. A set-aside resend is
+dropped when its QP is flushed. One whose QP has moved to another path, or whose PSNs
+have all been acknowledged by the time it is queued again, is not sent.
+
+For example, priority 0 is paused while QP 3 of priority 0 has a SACK resend of PSN
+700 queued behind it and QP 9 of priority 1 loses PSN 40. QP 3's resend is set aside,
+QP 9's resend goes out within its RTO, and PSN 700 is queued again at XON.
+
 Errors
 ------
 
@@ -1402,8 +1426,15 @@ been written, because the partner had not acknowledged it when the QP entered ER
 is also flushed. Its data may still have reached the partner. A WR that an error
 request does not name (a NAK or the retry limit) takes the error status at the oldest
 uncompleted WR. Doorbells to the QP are ignored and counted. The flush returns
-every resource the QP holds, and ERROR to RESET is refused until it is done. An error
-on one QP changes no other QP's state or traffic.
+every resource the QP holds, and ERROR to RESET is refused until it is done. The flush
+does not wait for the QP's retransmit timer, for XON, or for an expiry that waits on a
+pause or on a full queue of resends. An error on one QP changes no other QP's state or
+traffic.
+
+A QP that is opened again while an old timer entry of it is still pending takes its
+first expiry no earlier than that entry. The entry is due at most one old RTO after
+the failure, or at XON of the old priority when it waits on a pause, so a QP opened
+again with the same priority and an RTO no shorter than before sees no difference.
 
 Where requests meet
 -------------------
@@ -1431,6 +1462,10 @@ Where requests meet
    * - A doorbell to a QP whose priority is paused
      - Taken and answered as at any other time. The QP's WQEs are read and its
        packets wait for XON.
+   * - qp_modify ERROR to RESET, then RESET to RTS, while the QP's priority is paused
+     - Each is accepted as soon as the flush is done, which the pause does not hold
+       up. WRs posted after the QP is opened again are sent after XON. Resends set
+       aside before the reset are not sent.
    * - XOFF during a frame
      - The frame finishes. No new frame of that priority starts more than 4 cycles
        after XOFF is sampled.
@@ -1483,3 +1518,5 @@ Numbers
      - 10 us (RNR_DELAY)
    * - Pause reaction
      - 4 cycles
+   * - Set-aside resends
+     - 16, over all priorities
