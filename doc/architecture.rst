@@ -795,14 +795,33 @@ The migrating expiry is not parked. It moves the QP to its next path at once, an
 one-packet resend is set aside like any other paused resend.
 
 Resends already on their way when XOFF rises, and those that ACKs, NAKs, local losses
-and migrations bring during the pause, are set aside in the scheduler. ``tsh_sched_retx``
-holds up to 16 of them (ASIDE_DEPTH) in a table of {QP, priority, path index, PSN,
-packet count, probe}, 44 bits an entry. A resend op whose QP's priority is paused takes
-its piece off the head of the retransmit or urgent queue, frees its retransmit WQE slot
-and writes the piece into the table, from the PSN it had reached. The op writes nothing
-in the context, and the next op can be another resend. When the table is full the op
-leaves the piece at the head as before (``retx_paused_r``) until an entry is free or the
-pause ends, and only then do resends of other priorities wait behind it.
+and migrations bring during the pause, are handled in the scheduler. A resend op whose
+QP's priority is paused leaves the piece at the head of the retransmit or urgent queue
+(``retx_paused_r``) as long as nothing else waits: no second piece in the ready queues,
+nothing pending a WQE read and no piece at the input. The piece keeps its WQE there,
+so a short XON is enough to send it. As soon as another resend waits
+(``o_aside_go`` of ``tsh_sched_retx``), the op takes the paused piece off the head,
+frees its retransmit WQE slot and sets it aside, from the PSN it had reached. The op
+writes nothing in the context, and the next op can be another resend.
+
+``tsh_sched_retx`` holds up to 16 set-aside pieces (ASIDE_DEPTH) in a table of {QP,
+priority, path index, PSN, packet count, probe}, 44 bits an entry. With the table full,
+the piece is dropped instead and sent to the retransmit manager as a drop, which runs
+DO_ROLL under the lock. That op moves the mark back to the dropped PSN, or clears
+probe_pending for a dropped probe. The next ACK's SACK walk starts at the mark and the
+first expiry after an advancing ACK starts there too, so the dropped PSN is resent
+like a fresh loss. A drop can resend PSNs between the new and the old mark a second
+time, which only happens past 16 set-aside pieces.
+
+The retransmit manager asks the scheduler whether the QP of each operation has a piece
+in the table or in its output register (``o_aside_query_qp``, answered from a register
+a cycle later, long before D1 samples it), and it checks its own hold as well. A visit
+that would expire while the answer is yes sends nothing, counts no retry and moves the
+deadline by rto_us, because the set-aside piece will go at XON. Without this, the
+paused-list visits at XON would resend what the table releases a few cycles later. A QP
+whose paused frames were all discarded as local losses would then send its whole job
+twice after XON, once from the table and once from its first expiry, which finds every
+PSN old.
 
 An entry whose priority's registered XOFF bit is low is offered to the retransmit
 manager, lowest index first, as a range with its path index known. The manager takes it
@@ -823,6 +842,13 @@ ahead and 6.7 us of new data, as in the budget below).
 A QP that goes to ERROR keeps whatever link it has on the RTO wheel, in a bucket, on the
 wait list or on a paused list, and ERROR to RESET does not wait for it (see Errors and
 flush).
+
+Short XON intervals are the weak spot. A set-aside piece that is queued again at XON
+needs a WQE read before its job can be issued, and if XOFF returns within that read it
+is set aside again. The paused-list visits at XON see the piece still in the table and
+count nothing. A visit that falls due while the piece is between the table and the
+wire cannot see it, counts its retry and resends. Without contention the piece stays
+at the head with its WQE and is sent in the first interval, as the design did before.
 
 Why a dead path gets at most one packet per RTO
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1024,10 +1050,13 @@ RTO, and one on a paused list until XON. Instead the wheel keeps a linked bit pe
 set when the QP is linked and cleared when the walk reads its link, and drops a link
 request for a QP whose bit is set. A QP that is reset and opened again while its old
 link is threaded is therefore never linked twice. Its first arm sets on_wheel as usual,
-and the old link brings its first visit, which links it at its own deadline. A visit
-that finds on_wheel clear drops the link. The old link is due at most one old RTO after
-the failure, or at XON of the old priority, so the first expiry is late only for a QP
-opened again with a shorter RTO or another priority.
+and its dropped link puts it in a 4-entry orphan table in ``tsh_retx_wheel``. Each
+orphan is offered for a visit of its own at every wheel step, after the due bucket, so
+its expiries come on time whatever its old link waits for. The walk that reads the old
+link takes the QP out of the table, and that visit links it at its own deadline. A
+visit that finds on_wheel clear drops the link. A fifth QP opened again at the same
+time waits for its old link, which is at most 255 us ahead, or waits for XON of the old
+priority.
 
 *Example.* A packet of QP 17 carries an rkey whose tag does not match MR 0x31. The
 partner's responder NAKs it (remote access), emits EV_QP_ERROR and sends an error

@@ -1292,7 +1292,8 @@ nothing counted and the deadline unchanged, and is taken as soon as there is roo
 retry is counted only when the expiry's resend or probe is queued, so a full queue,
 however long it stays full, never counts a retry and never moves a QP to another path
 or to ERROR. An expiry taken so late that the next deadline would be less than RTO/2
-ahead moves the deadline to its own time plus RTO, as after a pause.
+ahead moves the deadline to its own time plus RTO, as after a pause, and the QP's later
+expiries and any move to another path come that much later.
 
 For example, with RTO 40 us and a tail of 64 packets lost in a burst, the first expiry
 resends all 64, because none of them is known to be received. If nothing answers, the
@@ -1365,13 +1366,17 @@ Recovery under pause
 ~~~~~~~~~~~~~~~~~~~~
 
 XOFF is per priority, and a paused priority never holds up the resends of another. A
-resend or probe of a QP whose priority is paused is set aside. This holds for resends
-queued before the XOFF and for those that ACKs, NAKs, a migration or a packet
-discarded before the wire bring during the pause. A set-aside resend holds no WQE slot
-and no place in a queue that resends of other priorities use, and it counts no retry.
-Up to 16 resends are set aside at once, over all priorities. While all 16 are in use,
-the next paused resend waits at the head of the engine's resend queue until one is
-free or its XOFF falls, and resends of other priorities wait behind it.
+resend or probe of a QP whose priority is paused waits at the head of the engine's
+queue of resends only while no other resend is queued behind it. As soon as one is,
+the paused resend is set aside. This holds for resends queued before the XOFF and for
+those that ACKs, NAKs, a migration or a packet discarded before the wire bring during
+the pause. A set-aside resend holds no WQE slot and no place in a queue, and it counts
+no retry.
+
+Up to 16 resends are set aside at once, over all priorities. A paused resend that
+finds all 16 in use is dropped instead. The QP's SACK recovery then starts again from
+the dropped PSN, so the QP's next ACK or expiry resends it, and a dropped probe no
+longer counts as unanswered.
 
 When XOFF of a priority falls, every expiry of that priority that waited is taken at
 once, those of earlier deadlines first, and every resend of that priority that was set
@@ -1380,6 +1385,15 @@ aside is queued again, in any order. With up to 8 resends of that priority waiti
 first packet of each reaches the wire within 10 us of XON. A set-aside resend is
 dropped when its QP is flushed. One whose QP has moved to another path, or whose PSNs
 have all been acknowledged by the time it is queued again, is not sent.
+
+An expiry taken while a resend of its QP is set aside sends nothing and counts no
+retry, and its deadline moves on as after any expiry. The set-aside resend stands in
+for it, so the two do not send the same packets twice, and no retry is counted for a
+resend that has not left. The migrating expiry is the exception and goes on as above.
+A set-aside resend is queued again at XON and needs its WQE read again. If XOFF returns
+before that read lands, it is set aside once more. An expiry that falls due in the
+short time between its resend leaving the set-aside store and reaching the wire counts
+its retry and resends as usual.
 
 For example, priority 0 is paused while QP 3 of priority 0 has a SACK resend of PSN
 700 queued behind it and QP 9 of priority 1 loses PSN 40. QP 3's resend is set aside,
@@ -1431,10 +1445,11 @@ does not wait for the QP's retransmit timer, for XON, or for an expiry that wait
 pause or on a full queue of resends. An error on one QP changes no other QP's state or
 traffic.
 
-A QP that is opened again while an old timer entry of it is still pending takes its
-first expiry no earlier than that entry. The entry is due at most one old RTO after
-the failure, or at XON of the old priority when it waits on a pause, so a QP opened
-again with the same priority and an RTO no shorter than before sees no difference.
+A QP that is opened again while an old timer entry of it is still pending keeps a
+working timer. Until that entry is reached, the QP is visited once a microsecond, so its
+expiries come as they would for any other QP. This holds for up to 4 such QPs at a
+time. A fifth is visited only when its old entry is reached, which is at most 255 us
+after the failure, or at XON of its old priority when the entry waits on a pause.
 
 Where requests meet
 -------------------
@@ -1464,8 +1479,8 @@ Where requests meet
        packets wait for XON.
    * - qp_modify ERROR to RESET, then RESET to RTS, while the QP's priority is paused
      - Each is accepted as soon as the flush is done, which the pause does not hold
-       up. WRs posted after the QP is opened again are sent after XON. Resends set
-       aside before the reset are not sent.
+       up. WRs posted after the QP is opened again on the same priority are sent after
+       XON. Resends set aside before the reset are not sent.
    * - XOFF during a frame
      - The frame finishes. No new frame of that priority starts more than 4 cycles
        after XOFF is sampled.
@@ -1520,3 +1535,5 @@ Numbers
      - 4 cycles
    * - Set-aside resends
      - 16, over all priorities
+   * - QPs opened again with an old timer entry pending
+     - 4 visited once a microsecond
