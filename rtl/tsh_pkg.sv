@@ -249,11 +249,13 @@ package tsh_pkg;
     logic [HOLE_W-1:0] hole_length;
   } ctx_retx_t;
 
-  // Retransmit manager operations, one locked context access each
+  // Retransmit manager operations, one locked context access each. DO_ROLL
+  // moves the mark back for a paused resend that the scheduler dropped.
   typedef enum logic [1:0] {
     DO_CTRL,
     DO_ARM,
-    DO_VISIT
+    DO_VISIT,
+    DO_ROLL
   } retx_op_e;
 
   // Where the retransmit manager links a QP: a wheel bucket, the paused list

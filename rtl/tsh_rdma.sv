@@ -165,6 +165,14 @@ module tsh_rdma
   logic loss_ready;
   local_loss_t loss;
 
+  // Resends set aside under a pause, back to the retransmit manager at XON
+  logic aside_valid;
+  logic aside_ready;
+  loss_range_t aside;
+  logic aside_drop;
+  logic [QP_W-1:0] aside_query_qp;
+  logic aside_query_hit;
+
   // Receive parser outputs
   logic rx_ctrl_valid;
   logic rx_ctrl_ready;
@@ -385,6 +393,12 @@ module tsh_rdma
     .i_piece_valid(piece_valid),
     .o_piece_ready(piece_ready),
     .i_piece(piece),
+    .o_aside_valid(aside_valid),
+    .i_aside_ready(aside_ready),
+    .o_aside(aside),
+    .o_aside_drop(aside_drop),
+    .i_aside_query_qp(aside_query_qp),
+    .o_aside_query_hit(aside_query_hit),
     .o_fetch_valid(fetch_valid),
     .i_fetch_ready(fetch_ready),
     .o_fetch(fetch),
@@ -706,6 +720,12 @@ module tsh_rdma
     .i_loss_valid(loss_valid),
     .o_loss_ready(loss_ready),
     .i_loss(loss),
+    .i_aside_valid(aside_valid),
+    .o_aside_ready(aside_ready),
+    .i_aside(aside),
+    .i_aside_drop(aside_drop),
+    .o_aside_query_qp(aside_query_qp),
+    .i_aside_query_hit(aside_query_hit),
     .o_ctx_req_valid(ctx_req_valid[CTX_PORT_RETX]),
     .i_ctx_req_ready(ctx_req_ready[CTX_PORT_RETX]),
     .o_ctx_req(ctx_req[CTX_PORT_RETX]),

@@ -23,6 +23,12 @@ module tsh_retx
   input  logic              i_loss_valid,
   output logic              o_loss_ready,
   input  local_loss_t       i_loss,
+  input  logic              i_aside_valid,
+  output logic              o_aside_ready,
+  input  loss_range_t       i_aside,
+  input  logic              i_aside_drop,
+  output logic [QP_W-1:0]   o_aside_query_qp,
+  input  logic              i_aside_query_hit,
 
   output logic              o_ctx_req_valid,
   input  logic              i_ctx_req_ready,
@@ -140,8 +146,9 @@ module tsh_retx
   logic              take_walk_bucket;
   logic              take_walk_paused;
   logic              take_walk_wait;
+  logic              take_roll;
   logic              walk_start_ok;
-  logic              wait_poke_r;
+  logic              roll_probe_r;
   logic              idle_free;
   logic              req_fire;
   logic              wr_valid;
@@ -159,6 +166,13 @@ module tsh_retx
   local_loss_t       loss_held_data_r;
   logic              loss_valid;
   local_loss_t       loss;
+  logic              aside_held_r;
+  loss_range_t       aside_held_data_r;
+  logic              aside_held_drop_r;
+  logic              aside_valid;
+  loss_range_t       aside;
+  logic              aside_drop;
+  logic              aside_held;
 
   // ACK intake
   logic              intake_valid_r;
@@ -176,6 +190,7 @@ module tsh_retx
   loss_range_t       sack_range;
   logic              sack_ready;
   logic              loss_push;
+  logic              aside_push;
   logic              range_push;
   loss_range_t       range_push_data;
   loss_range_t       loss_range;
@@ -190,31 +205,20 @@ module tsh_retx
   assign take_ctrl        = space_ok && range_room && intake_ready && !(sack_busy && high_any)
                             && !(arm_held_r && arm_first_r);
   assign take_arm         = space_ok && !take_ctrl && arm_valid;
-  assign take_walk_next   = space_ok && !take_ctrl && !take_arm && wheel_idle && walk_has_cur
+  assign take_roll        = space_ok && !take_ctrl && !take_arm && aside_valid && aside_drop;
+  assign take_walk_next   = space_ok && !take_ctrl && !take_arm && !take_roll && wheel_idle && walk_has_cur
                             && !held_valid_r;
 
   // A new detached list: paused lists whose pause has ended, then one QP of
   // the wait list when the range queue has room, then the due bucket
-  assign walk_start_ok    = space_ok && !take_ctrl && !take_arm && wheel_idle && !walk_has_cur
+  assign walk_start_ok    = space_ok && !take_ctrl && !take_arm && !take_roll && wheel_idle && !walk_has_cur
                             && !held_valid_r;
   assign take_walk_paused = walk_start_ok && paused_ready;
-  assign take_walk_wait   = walk_start_ok && !paused_ready && wait_valid && (range_room || wait_poke_r);
-  assign take_walk_bucket = walk_start_ok && !paused_ready && !(wait_valid && (range_room || wait_poke_r))
-                            && bucket_due;
-
-  // While the queue stays full, the head of the wait list is still visited
-  // once per bucket, so a wait that passes half an RTO ends.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      wait_poke_r <= 1'b0;
-    end else if (take_walk_wait) begin
-      wait_poke_r <= 1'b0;
-    end else if (take_walk_bucket) begin
-      wait_poke_r <= 1'b1;
-    end
-  end
+  assign take_walk_wait   = walk_start_ok && !paused_ready && wait_valid && range_room;
+  assign take_walk_bucket = walk_start_ok && !paused_ready && !(wait_valid && range_room) && bucket_due;
   assign idle_free        = (state_r == ST_IDLE) && run_r && !wheel_clearing && !take_ctrl && !take_arm
-                            && !take_walk_next && !take_walk_bucket && !take_walk_paused && !take_walk_wait;
+                            && !take_roll && !take_walk_next && !take_walk_bucket && !take_walk_paused
+                            && !take_walk_wait;
 
   // Run flag
   always_ff @(posedge i_clk) begin
@@ -240,16 +244,32 @@ module tsh_retx
   assign loss_valid   = loss_held_r || (i_loss_valid && o_loss_ready);
   assign loss         = loss_held_r ? loss_held_data_r : i_loss;
 
+  // Resends that the scheduler set aside under a pause come back here at XON
+  // to be queued again. One it dropped for want of room is a DO_ROLL instead.
+  assign o_aside_ready = run_r && !aside_held_r;
+  assign aside_valid   = aside_held_r || (i_aside_valid && o_aside_ready);
+  assign aside         = aside_held_r ? aside_held_data_r : i_aside;
+  assign aside_drop    = aside_held_r ? aside_held_drop_r : i_aside_drop;
+
+  // Whether the QP of the operation in hand has a set-aside resend still to
+  // go, in the scheduler's table or in the hold here. The scheduler answers
+  // from a register, well before the decision reads it.
+  assign o_aside_query_qp = op_qp_r;
+  assign aside_held       = i_aside_query_hit
+                            || (aside_held_r && !aside_held_drop_r && (aside_held_data_r.qp == op_qp_r));
+
   // A held arm goes ahead of any ACK that entered the intake after it, so
   // arms and ACKs of one QP are applied in the order they were taken.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      arm_held_r  <= 1'b0;
-      arm_first_r <= 1'b0;
-      loss_held_r <= 1'b0;
+      arm_held_r   <= 1'b0;
+      arm_first_r  <= 1'b0;
+      loss_held_r  <= 1'b0;
+      aside_held_r <= 1'b0;
     end else begin
-      arm_held_r  <= arm_valid && !take_arm;
-      loss_held_r <= loss_valid && !loss_push;
+      arm_held_r   <= arm_valid && !take_arm;
+      loss_held_r  <= loss_valid && !loss_push;
+      aside_held_r <= aside_valid && !aside_push && !take_roll;
       if (!arm_held_r) begin
         arm_first_r <= !intake_valid_r;
       end else if (take_ctrl) begin
@@ -264,6 +284,10 @@ module tsh_retx
     end
     if (!loss_held_r) begin
       loss_held_data_r <= i_loss;
+    end
+    if (!aside_held_r) begin
+      aside_held_data_r <= i_aside;
+      aside_held_drop_r <= i_aside_drop;
     end
   end
 
@@ -308,6 +332,13 @@ module tsh_retx
     end else if (take_arm) begin
       op_r    <= DO_ARM;
       op_qp_r <= arm_qp;
+    end else if (take_roll) begin
+      op_r         <= DO_ROLL;
+      op_qp_r      <= aside.qp;
+      ctrl_r       <= '0;
+      ctrl_r.qp    <= aside.qp;
+      ctrl_r.epsn  <= aside.psn_lo;
+      roll_probe_r <= aside.probe;
     end else if (take_walk_next) begin
       op_r    <= DO_VISIT;
       op_qp_r <= walk_cur;
@@ -325,7 +356,7 @@ module tsh_retx
       ST_IDLE: begin
         if (take_ctrl) begin
           state_nxt = ST_REQ;
-        end else if (take_arm) begin
+        end else if (take_arm || take_roll) begin
           state_nxt = ST_REQ;
         end else if (take_walk_next) begin
           state_nxt = ST_NEXT;
@@ -424,6 +455,8 @@ module tsh_retx
     .i_op(op_r),
     .i_qp(op_qp_r),
     .i_ctrl(ctrl_r),
+    .i_roll_probe(roll_probe_r),
+    .i_aside_held(aside_held),
     .i_high_any(ctrl_high_any_r),
     .i_high(ctrl_high_r),
     .i_low(ctrl_low_r),
@@ -489,7 +522,8 @@ module tsh_retx
   );
 
   // Range queue: an ACK has its slot reserved and a visit checks for room;
-  // SACK ranges and local losses use the queue only while no operation runs.
+  // SACK ranges, local losses and set-aside resends use the queue only while
+  // no operation runs.
   always_comb begin
     loss_range         = '0;
     loss_range.qp      = loss.qp;
@@ -544,6 +578,7 @@ module tsh_retx
   assign fifo_pop_ready = i_range_ready && !urgent_out_valid_r;
   assign sack_ready     = idle_free && range_room;
   assign loss_push      = idle_free && range_room && !sack_valid && loss_valid;
+  assign aside_push     = idle_free && range_room && !sack_valid && !loss_valid && aside_valid && !aside_drop;
 
   always_comb begin
     range_push      = 1'b0;
@@ -556,6 +591,9 @@ module tsh_retx
     end else if (loss_push) begin
       range_push      = 1'b1;
       range_push_data = loss_range;
+    end else if (aside_push) begin
+      range_push      = 1'b1;
+      range_push_data = aside;
     end
   end
 
@@ -671,7 +709,13 @@ module tsh_retx
     range_push |-> range_push_ready);
 
   a_one_range_source : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (wr_fire && push_range_r) |-> !(sack_valid && sack_ready) && !loss_push);
+    (wr_fire && push_range_r) |-> !(sack_valid && sack_ready) && !loss_push && !aside_push);
+
+  a_aside_ordinary : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    aside_valid |-> !aside.urgent && aside.path_known);
+
+  a_one_start : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $onehot0({take_ctrl, take_arm, take_roll, take_walk_next, take_walk_bucket, take_walk_paused, take_walk_wait}));
 
   a_migrate_range : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (wr_fire && migrate_r) |-> push_range_r && push_path_r && !held_valid_r);

@@ -18,6 +18,8 @@ module tsh_retx_decide
   input  retx_op_e              i_op,
   input  logic [QP_W-1:0]       i_qp,
   input  rx_ctrl_t              i_ctrl,
+  input  logic                  i_roll_probe,
+  input  logic                  i_aside_held,
   input  logic                  i_high_any,
   input  logic [7:0]            i_high,
   input  logic [7:0]            i_low,
@@ -108,6 +110,7 @@ module tsh_retx_decide
   logic            p_nak_ok;
   logic            p_nak_ok_adv;
   logic            p_job_young;
+  logic            p_aside_held;
   us_t             p_young_deadline;
   logic [TICK_W-1:0] job_age_ticks;
   logic [US_W+2:0] job_time_ticks;
@@ -120,7 +123,6 @@ module tsh_retx_decide
   us_t             p_now_rnr;
   us_t             p_deadline_rto;
   us_t             p_half_rto_ahead;
-  logic            p_defer_ok;
   logic [PSN_W-1:0] p_mark_lo;
   logic            p_arm_soon;
   us_t             now_lead_r;
@@ -164,6 +166,7 @@ module tsh_retx_decide
       // Half an RTO is compared in ticks on the 12-bit field, which spans
       // 512 us. From RTO 1,024 us on half an RTO does not fit, so every job
       // counts as old.
+      p_aside_held   <= i_aside_held;
       p_job_young    <= (c_r.cfg.rto_us[11:10] == 2'b00) && (c_r.sched.last_job_npkts != '0)
                         && ({2'b00, job_age_ticks} < {c_r.cfg.rto_us, 2'b00});
       p_credit_up    <= serial12_lt(c_r.retx.credit_limit, i_ctrl.credit_limit[RQ_CNT_W-1:0]);
@@ -179,7 +182,6 @@ module tsh_retx_decide
       p_now_rnr      <= now_us + rnr_us;
       p_deadline_rto <= c_r.retx.rto_deadline + us_t'(c_r.cfg.rto_us);
       p_half_rto_ahead <= now_us + (us_t'(c_r.cfg.rto_us) >> 1);
-      p_defer_ok     <= serial_ge(c_r.retx.rto_deadline + (us_t'(c_r.cfg.rto_us) >> 1), now_us);
       p_mark_lo      <= c_r.retx.acked_psn + PSN_W'(c_r.retx.mark_offset);
       p_arm_soon     <= !serial_ge(c_r.retx.rto_deadline, now_lead_r + (us_t'(c_r.cfg.rto_us) >> 1));
     end
@@ -233,14 +235,13 @@ module tsh_retx_decide
     .i_due(p_due),
     .i_blocked(p_blocked),
     .i_paused(xoff_r[c_r.cfg.prio]),
+    .i_aside_held(p_aside_held),
     .i_resend_lo(p_resend_lo),
     .i_mark_lo(p_mark_lo),
     .i_range_room(i_range_room),
-    .i_defer_ok(p_defer_ok),
     .i_next_m1(p_next_m1),
     .i_now_rto(p_now_rto),
     .i_deadline_rto(next_deadline),
-    .i_deadline_grid(p_deadline_rto),
     .i_young_deadline(p_young_deadline),
     .o_retx(ex_retx),
     .o_deadline(ex_deadline),
@@ -454,6 +455,20 @@ module tsh_retx_decide
         if (!c.retx.on_wheel) begin
           new_retx.on_wheel = 1'b1;
           res_link = 1'b1;
+        end
+      end
+
+      // A paused resend dropped for a full set-aside table, its PSN in
+      // i_ctrl.epsn. The mark goes back to it so that SACK recovery and the
+      // next expiry send it again, and a dropped probe is no longer pending.
+      DO_ROLL: begin
+        if (i_roll_probe) begin
+          new_retx.probe_pending = 1'b0;
+        end else if (!p_epsn_rel[PSN_W-1]) begin
+          mark_rel = clamp_rel(p_epsn_rel);
+          if (mark_rel < {1'b0, c.retx.mark_offset}) begin
+            new_retx.mark_offset = mark_rel[8:0];
+          end
         end
       end
 

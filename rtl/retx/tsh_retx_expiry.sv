@@ -14,14 +14,13 @@ module tsh_retx_expiry
   input  logic                  i_due,
   input  logic                  i_blocked,
   input  logic                  i_paused,
+  input  logic                  i_aside_held,
   input  logic [PSN_W-1:0]      i_resend_lo,
   input  logic [PSN_W-1:0]      i_mark_lo,
   input  logic                  i_range_room,
-  input  logic                  i_defer_ok,
   input  logic [PSN_W-1:0]      i_next_m1,
   input  logic [DEADLINE_W-1:0] i_now_rto,
   input  logic [DEADLINE_W-1:0] i_deadline_rto,
-  input  logic [DEADLINE_W-1:0] i_deadline_grid,
   input  logic [DEADLINE_W-1:0] i_young_deadline,
 
   output ctx_retx_t             o_retx,
@@ -135,6 +134,12 @@ module tsh_retx_expiry
       // in the scheduler like any other.
       o_link      = 1'b1;
       o_link_list = LINK_PAUSED;
+    end else if (i_aside_held && (c.retx.retry_count != c.cfg.retry_limit)) begin
+      // A resend of the QP that the scheduler set aside under a pause is
+      // still waiting to go. It stands in for this expiry, so nothing is
+      // sent twice and no retry is counted for a resend still held back.
+      o_link     = 1'b1;
+      o_deadline = i_deadline_rto;
     end else begin
       o_expiry   = 1'b1;
       o_link     = 1'b1;
@@ -228,24 +233,16 @@ module tsh_retx_expiry
     end
 
     // A full range queue: the visit waits on the wait list, unchanged, for
-    // up to half an RTO past its deadline. Later it counts its retry without
-    // the resend, so a dying path keeps the pace of its expiries. The queue
-    // drains but only fills while an operation runs, so room seen here is
-    // still there at the push.
+    // as long as the queue stays full, so a retry is only counted with its
+    // resend. The queue drains but only fills while an operation runs, so
+    // room seen here is still there at the push.
     if (o_range && !o_retry_exceeded && !i_range_room) begin
-      if (i_defer_ok) begin
-        o_retx      = c.retx;
-        o_deadline  = c.retx.rto_deadline;
-        o_expiry    = 1'b0;
-        o_range     = 1'b0;
-        o_hi_add    = 1'b0;
-        o_link_list = LINK_WAIT;
-      end else begin
-        o_range    = 1'b0;
-        o_deadline = i_deadline_grid;
-        o_retx.mark_offset   = c.retx.mark_offset;
-        o_retx.probe_pending = c.retx.probe_pending;
-      end
+      o_retx      = c.retx;
+      o_deadline  = c.retx.rto_deadline;
+      o_expiry    = 1'b0;
+      o_range     = 1'b0;
+      o_hi_add    = 1'b0;
+      o_link_list = LINK_WAIT;
     end
   end
 

@@ -39,6 +39,12 @@ module tsh_sched
   input  logic              i_piece_valid,
   output logic              o_piece_ready,
   input  retx_piece_t       i_piece,
+  output logic              o_aside_valid,
+  input  logic              i_aside_ready,
+  output loss_range_t       o_aside,
+  output logic              o_aside_drop,
+  input  logic [QP_W-1:0]   i_aside_query_qp,
+  output logic              o_aside_query_hit,
 
   output logic              o_fetch_valid,
   input  logic              i_fetch_ready,
@@ -211,6 +217,7 @@ module tsh_sched
   logic [QP_W-1:0] retx_next_qp;
   retx_ready_t retx_head;
   logic [PSN_W-1:0] retx_psn;
+  logic aside_go;
 
   // Urgent and ordinary pieces wait in skid buffers of their own, so the
   // piece port ends at flops and an urgent piece still passes an ordinary one
@@ -307,7 +314,7 @@ module tsh_sched
         start_splice = 1'b1;
       end else if (fetched_valid && !fetched.retx) begin
         start_fetched = 1'b1;
-      end else if (work_enable && retx_valid && !job_valid_r && !retx_paused_r) begin
+      end else if (work_enable && retx_valid && !job_valid_r && (!retx_paused_r || aside_go)) begin
         start_retx = 1'b1;
       end else if (work_enable && piece_valid && piece.probe && !fetched_retx_fire
                    && rready_push_ready) begin
@@ -564,6 +571,7 @@ module tsh_sched
   tsh_sched_retx u_retx (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
+    .i_xoff(xoff_r),
     .i_pending_push(state_r == S_DECIDE && dec.pending_push),
     .i_pending_data(piece_r),
     .o_pending_ready(pending_push_ready),
@@ -581,7 +589,19 @@ module tsh_sched
     .o_psn(retx_psn),
     .i_pop(state_r == S_DECIDE && op_r == OP_RETX && dec.retx_pop),
     .i_advance(state_r == S_DECIDE && dec.retx_advance),
-    .i_advance_psn(job.start + PSN_W'(job.npkts))
+    .i_advance_psn(job.start + PSN_W'(job.npkts)),
+    .i_piece_waiting(piece_valid),
+    .o_aside_go(aside_go),
+    .i_aside(state_r == S_DECIDE && dec.retx_aside),
+    .i_aside_prio(cap.prio),
+    .i_flush(start_flush),
+    .i_flush_qp(flush_qp),
+    .o_release_valid(o_aside_valid),
+    .i_release_ready(i_aside_ready),
+    .o_release(o_aside),
+    .o_release_drop(o_aside_drop),
+    .i_query_qp(i_aside_query_qp),
+    .o_query_hit(o_aside_query_hit)
   );
 
   tsh_sched_job u_job (
@@ -631,6 +651,7 @@ module tsh_sched
     .i_retx_head(retx_head),
     .i_fetch_free(!fetch_valid_r),
     .i_ahead_room(ahead_room_r),
+    .i_aside_go(aside_go),
     .o_dec(dec)
   );
 
@@ -652,6 +673,7 @@ module tsh_sched
     .i_retx_head(retx_head),
     .i_fetch_free(1'b1),
     .i_ahead_room(1'b1),
+    .i_aside_go(1'b1),
     .o_dec(wr_dec)
   );
 

@@ -22,6 +22,7 @@ module tsh_sched_decide
   input  retx_ready_t         i_retx_head,
   input  logic                i_fetch_free,
   input  logic                i_ahead_room,
+  input  logic                i_aside_go,
   output decision_t           o_dec
 );
 
@@ -90,6 +91,7 @@ module tsh_sched_decide
   logic dec_fetch;
   fetch_req_t dec_fetch_data;
   logic dec_retx_pop;
+  logic dec_retx_aside;
   logic dec_retx_advance;
   logic dec_pending_push;
   logic dec_give_back;
@@ -118,6 +120,7 @@ module tsh_sched_decide
     dec_fetch_data.urgent = 1'b0;
     dec_fetch_data.ahead = 1'b0;
     dec_retx_pop = 1'b0;
+    dec_retx_aside = 1'b0;
     dec_retx_advance = 1'b0;
     dec_pending_push = 1'b0;
     dec_give_back = 1'b0;
@@ -286,6 +289,9 @@ module tsh_sched_decide
           end else if (!dec_paused) begin
             dec_job = 1'b1;
             dec_retx_pop = 1'b1;
+          end else if (i_aside_go) begin
+            dec_retx_pop = 1'b1;
+            dec_retx_aside = 1'b1;
           end
         end else if (!c_rts || i_job.retx_done || (i_retx_head.piece.path_idx != i_cap.path_idx)) begin
           dec_retx_pop = 1'b1;
@@ -304,6 +310,12 @@ module tsh_sched_decide
           end else begin
             dec_retx_advance = 1'b1;
           end
+        end else if (i_aside_go) begin
+          // Paused with another resend behind it: set aside without its
+          // slot, so a paused priority holds up no other
+          dec_retx_pop = 1'b1;
+          dec_slot_free = 1'b1;
+          dec_retx_aside = 1'b1;
         end
       end
 
@@ -473,6 +485,7 @@ module tsh_sched_decide
     o_dec.fetch = dec_fetch;
     o_dec.fetch_data = dec_fetch_data;
     o_dec.retx_pop = dec_retx_pop;
+    o_dec.retx_aside = dec_retx_aside;
     o_dec.retx_advance = dec_retx_advance;
     o_dec.pending_push = dec_pending_push;
     o_dec.paused = dec_paused;

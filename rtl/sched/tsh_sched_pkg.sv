@@ -162,6 +162,7 @@ package tsh_sched_pkg;
     logic fetch;
     fetch_req_t fetch_data;
     logic retx_pop;
+    logic retx_aside;
     logic retx_advance;
     logic pending_push;
     logic paused;

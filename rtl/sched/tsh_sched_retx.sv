@@ -1,16 +1,22 @@
 // Resend queues of the scheduler. A piece waits in a pending FIFO for its WQE
 // read, then in a ready FIFO for its jobs; urgent pieces (the first quantum of
 // a migration resend) have FIFOs of their own and are served first. The head
-// piece keeps its progress here while it is sent in several jobs.
+// piece keeps its progress here while it is sent in several jobs. A head piece
+// whose priority is paused stays at the head only while no other resend waits
+// behind it. Otherwise it is set aside in a small table without its WQE slot
+// and goes back to the retransmit manager as a range once XOFF falls, or, with
+// the table full, it is dropped and the manager moves its mark back to it.
 module tsh_sched_retx
   import tsh_pkg::*;
   import tsh_sched_pkg::*;
 #(
   parameter int RETX_DEPTH = WQE_SLOTS_RETX,
-  parameter int URGENT_DEPTH = 4
+  parameter int URGENT_DEPTH = 4,
+  parameter int ASIDE_DEPTH = 16
 ) (
   input  logic             i_clk,
   input  logic             i_rst_n,
+  input  logic [NUM_PRIO-1:0] i_xoff,
 
   input  logic             i_pending_push,
   input  retx_entry_t      i_pending_data,
@@ -32,8 +38,32 @@ module tsh_sched_retx
   output logic [PSN_W-1:0] o_psn,
   input  logic             i_pop,
   input  logic             i_advance,
-  input  logic [PSN_W-1:0] i_advance_psn
+  input  logic [PSN_W-1:0] i_advance_psn,
+
+  input  logic             i_piece_waiting,
+  output logic             o_aside_go,
+  input  logic             i_aside,
+  input  logic [2:0]       i_aside_prio,
+  input  logic             i_flush,
+  input  logic [QP_W-1:0]  i_flush_qp,
+  output logic             o_release_valid,
+  input  logic             i_release_ready,
+  output loss_range_t      o_release,
+  output logic             o_release_drop,
+  input  logic [QP_W-1:0]  i_query_qp,
+  output logic             o_query_hit
 );
+
+  localparam int ASIDE_W = $clog2(ASIDE_DEPTH);
+  localparam int ASIDE_PKTS_W = 3;
+
+  typedef struct packed {
+    logic [QP_W-1:0] qp;
+    logic probe;
+    logic [PATH_W-1:0] path_idx;
+    logic [PSN_W-1:0] psn;
+    logic [ASIDE_PKTS_W-1:0] npkts;
+  } aside_t;
 
   // Pending pieces
   logic pending_valid;
@@ -187,6 +217,160 @@ module tsh_sched_retx
       retx_cur_psn_r <= i_advance_psn;
     end
   end
+
+  // Set-aside table
+  logic [ASIDE_DEPTH-1:0] aside_valid_r;
+  aside_t aside_r [ASIDE_DEPTH];
+  logic [2:0] aside_prio_r [ASIDE_DEPTH];
+  logic [ASIDE_DEPTH-1:0] aside_free;
+  logic [ASIDE_DEPTH-1:0] aside_out;
+  logic [ASIDE_DEPTH-1:0] aside_gone;
+  logic [ASIDE_W-1:0] aside_free_idx;
+  logic [ASIDE_W-1:0] aside_out_idx;
+  logic aside_load;
+  logic aside_room;
+  logic aside_drop;
+  logic contention;
+  aside_t aside_new;
+  aside_t aside_pick;
+  loss_range_t release_nxt;
+  loss_range_t drop_nxt;
+  logic release_valid_r;
+  logic release_drop_r;
+  loss_range_t release_r;
+  logic [PSN_W-1:0] head_end;
+
+  assign head_end = o_head.piece.psn_end;
+
+  // Another resend waits behind the head
+  assign contention = (int'(rready_count) + int'(urgent_count) > 1) || pending_valid || urgent_pending_valid
+                   || i_piece_waiting;
+
+  always_comb begin
+    aside_new.qp = o_head.piece.qp;
+    aside_new.probe = o_head.piece.probe;
+    aside_new.path_idx = o_head.piece.path_idx;
+    aside_new.psn = o_psn;
+    aside_new.npkts = ASIDE_PKTS_W'(head_end - o_psn);
+  end
+
+  // A flush clears its QP's entries, and an entry of a paused priority stays
+  always_comb begin
+    aside_free_idx = '0;
+    aside_out_idx = '0;
+    for (int i = 0; i < ASIDE_DEPTH; i++) begin
+      aside_free[i] = !aside_valid_r[i];
+      aside_gone[i] = i_flush && (aside_r[i].qp == i_flush_qp);
+      aside_out[i] = aside_valid_r[i] && !i_xoff[aside_prio_r[i]] && !aside_gone[i];
+    end
+    for (int i = ASIDE_DEPTH - 1; i >= 0; i--) begin
+      if (aside_free[i]) begin
+        aside_free_idx = ASIDE_W'(i);
+      end
+      if (aside_out[i]) begin
+        aside_out_idx = ASIDE_W'(i);
+      end
+    end
+  end
+
+  // A paused head leaves only when another resend waits, and then into the
+  // table or, with the table full, out as a drop through the output register
+  assign aside_room = (aside_free != '0);
+  assign o_aside_go = contention && (aside_room || !release_valid_r);
+  assign aside_drop = i_aside && !aside_room;
+  assign aside_load = (aside_out != '0) && !aside_drop && (!release_valid_r || i_release_ready);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      aside_valid_r <= '0;
+      release_valid_r <= 1'b0;
+    end else begin
+      aside_valid_r <= aside_valid_r & ~aside_gone;
+      if (aside_load) begin
+        aside_valid_r[aside_out_idx] <= 1'b0;
+      end
+      if (i_aside && aside_room) begin
+        aside_valid_r[aside_free_idx] <= 1'b1;
+      end
+      if (aside_drop || aside_load) begin
+        release_valid_r <= 1'b1;
+      end else if (i_release_ready || (i_flush && (release_r.qp == i_flush_qp))) begin
+        release_valid_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_aside && aside_room) begin
+      aside_r[aside_free_idx] <= aside_new;
+      aside_prio_r[aside_free_idx] <= i_aside_prio;
+    end
+    if (aside_drop) begin
+      release_r <= drop_nxt;
+      release_drop_r <= 1'b1;
+    end else if (aside_load) begin
+      release_r <= release_nxt;
+      release_drop_r <= 1'b0;
+    end
+  end
+
+  // Back to the retransmit manager as an ordinary range on the piece's path
+  assign aside_pick = aside_r[aside_out_idx];
+
+  always_comb begin
+    drop_nxt = '0;
+    drop_nxt.qp = aside_new.qp;
+    drop_nxt.probe = aside_new.probe;
+    drop_nxt.path_known = 1'b1;
+    drop_nxt.path_idx = aside_new.path_idx;
+    drop_nxt.psn_lo = aside_new.psn;
+    drop_nxt.psn_hi = aside_new.psn;
+  end
+
+  always_comb begin
+    release_nxt = '0;
+    release_nxt.qp = aside_pick.qp;
+    release_nxt.probe = aside_pick.probe;
+    release_nxt.path_known = 1'b1;
+    release_nxt.path_idx = aside_pick.path_idx;
+    release_nxt.psn_lo = aside_pick.psn;
+    release_nxt.psn_hi = aside_pick.probe ? aside_pick.psn
+                       : aside_pick.psn + PSN_W'(aside_pick.npkts) - PSN_W'(1);
+  end
+
+  assign o_release_valid = release_valid_r;
+  assign o_release = release_r;
+  assign o_release_drop = release_drop_r;
+
+  // Set-aside resends of one QP, for the retransmit manager's expiry
+  logic query_hit_r;
+  logic [ASIDE_DEPTH-1:0] query_match;
+
+  always_comb begin
+    for (int i = 0; i < ASIDE_DEPTH; i++) begin
+      query_match[i] = aside_valid_r[i] && (aside_r[i].qp == i_query_qp);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      query_hit_r <= 1'b0;
+    end else begin
+      query_hit_r <= (query_match != '0)
+                  || (release_valid_r && !release_drop_r && (release_r.qp == i_query_qp));
+    end
+  end
+
+  assign o_query_hit = query_hit_r;
+
+  a_aside_go : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_aside |-> o_aside_go && i_pop && o_valid);
+
+  a_aside_size : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_aside && !o_head.piece.probe) |-> psn_lt(o_psn, head_end) && ((head_end - o_psn) <= PSN_W'(4)));
+
+  a_release_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_release_valid && !i_release_ready && !i_flush) |=> (o_release_valid && $stable(o_release)));
 
   a_fetched_retx_matched : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_fetched_valid && i_fetched.retx) |-> (i_fetched.urgent ? urgent_pending_valid : pending_valid));

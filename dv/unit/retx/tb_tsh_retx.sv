@@ -33,6 +33,19 @@ module tb_tsh_retx;
   logic              loss_valid;
   logic              loss_ready;
   local_loss_t       loss;
+  logic              aside_valid;
+  logic              aside_ready;
+  loss_range_t       aside;
+  logic              aside_drop;
+  logic [QP_W-1:0]   aside_query_qp;
+  logic              aside_query_hit;
+  logic              aside_hit_on;
+  logic [QP_W-1:0]   aside_hit_qp;
+
+  // The scheduler's answer: one QP has a set-aside resend while aside_hit_on
+  always_ff @(posedge clk) begin
+    aside_query_hit <= aside_hit_on && (aside_query_qp == aside_hit_qp);
+  end
   logic              ctx_req_valid;
   logic              ctx_req_ready;
   ctx_req_t          ctx_req;
@@ -76,6 +89,12 @@ module tb_tsh_retx;
     .i_loss_valid(loss_valid),
     .o_loss_ready(loss_ready),
     .i_loss(loss),
+    .i_aside_valid(aside_valid),
+    .o_aside_ready(aside_ready),
+    .i_aside(aside),
+    .i_aside_drop(aside_drop),
+    .o_aside_query_qp(aside_query_qp),
+    .i_aside_query_hit(aside_query_hit),
     .o_ctx_req_valid(ctx_req_valid),
     .i_ctx_req_ready(ctx_req_ready),
     .o_ctx_req(ctx_req),
@@ -342,6 +361,29 @@ module tb_tsh_retx;
     loss_valid = 1'b0;
   endtask
 
+  // A resend that the scheduler set aside under a pause and hands back
+  task automatic send_aside(input logic [QP_W-1:0] qp, input logic [PSN_W-1:0] lo, input logic [PSN_W-1:0] hi,
+                            input logic probe, input logic [PATH_W-1:0] path_idx, input logic drop = 1'b0);
+    @(negedge clk);
+    aside_drop = drop;
+    aside = '0;
+    aside.qp = qp;
+    aside.probe = probe;
+    aside.path_known = 1'b1;
+    aside.path_idx = path_idx;
+    aside.psn_lo = lo;
+    aside.psn_hi = hi;
+    aside_valid = 1'b1;
+    #1;
+    while (!aside_ready) begin
+      @(negedge clk);
+      #1;
+    end
+    @(posedge clk);
+    #1;
+    aside_valid = 1'b0;
+  endtask
+
   task automatic settle(input int cycles);
     repeat (cycles) @(posedge clk);
   endtask
@@ -367,6 +409,11 @@ module tb_tsh_retx;
     ctrl_valid = 1'b0;
     arm_valid = 1'b0;
     loss_valid = 1'b0;
+    aside_valid = 1'b0;
+    aside = '0;
+    aside_drop = 1'b0;
+    aside_hit_on = 1'b0;
+    aside_hit_qp = '0;
     ctrl = '0;
     arm_qp = '0;
     loss = '0;
@@ -798,8 +845,8 @@ module tb_tsh_retx;
     end
 
     // A full range queue: three QPs due in one bucket wait without a retry
-    // and resend once there is room; a wait past half an RTO counts the
-    // retry without the resend.
+    // and resend once there is room; a wait past half an RTO still counts
+    // nothing until the resend goes.
     begin
       int d0;
       int expiries_before;
@@ -855,7 +902,8 @@ module tb_tsh_retx;
       end
       settle(PROMPT_CYCLES);
 
-      // Past half an RTO the retry is counted and the resend left out
+      // Past half an RTO nothing is counted either. The resend goes once
+      // there is room, and the late expiry moves the deadline to now plus RTO.
       range_hold = 1'b1;
       set_qp(10'd43, 1'b0, 24'd400, 24'd402);
       send_arm(10'd43);
@@ -863,17 +911,84 @@ module tb_tsh_retx;
         send_loss(10'd16, 24'(i * 16), 8'd1);
       end
       d0 = int'(u_ctx.mem[10'd43].retx.rto_deadline);
+      expiries_before = expiries;
       settle((RTO_US + RTO_US / 2 + 4) * US_CYCLES);
       c = u_ctx.mem[10'd43];
-      check(c.retx.retry_count == 3'd1 && int'(c.retx.rto_deadline) == ((d0 + RTO_US) & 16'h3FFF),
-            $sformatf("capped wait: retry %0d, deadline %0d after %0d", c.retx.retry_count, c.retx.rto_deadline, d0));
+      check(c.retx.retry_count == 3'd0 && int'(c.retx.rto_deadline) == d0 && expiries == expiries_before,
+            $sformatf("long wait: retry %0d, deadline %0d after %0d, %0d expiries", c.retx.retry_count,
+                      c.retx.rto_deadline, d0, expiries - expiries_before));
       range_hold = 1'b0;
       for (int i = 0; i < 8; i++) begin
         expect_range("queued local loss", 10'd16, 1'b0, 1'b0, 24'(i * 16), 24'(i * 16), 4 * US_CYCLES, t_exp);
       end
-      settle(4 * US_CYCLES);
-      check(ranges.size() == 0, "the capped wait still sent its resend");
+      expect_range("resend after a long wait", 10'd43, 1'b0, 1'b0, 24'd400, 24'd401, 4 * US_CYCLES, t_exp);
+      settle(PROMPT_CYCLES);
+      c = u_ctx.mem[10'd43];
+      check(c.retx.retry_count == 3'd1 && expiries == expiries_before + 1,
+            $sformatf("the resend after a long wait counted retry %0d, %0d expiries", c.retx.retry_count,
+                      expiries - expiries_before));
+      check(((int'(c.retx.rto_deadline) - t_exp) & 16'h3FFF) >= RTO_US - 1
+            && ((int'(c.retx.rto_deadline) - t_exp) & 16'h3FFF) <= RTO_US + 1,
+            $sformatf("late expiry at %0d us moved the deadline to %0d", t_exp, c.retx.rto_deadline));
       send_ctrl(10'd43, OP_ACK, SYN_NONE, 24'd402, 24'd402, 16'd100, 1'b0, '0);
+      settle(PROMPT_CYCLES);
+      frees.delete();
+      wakes.delete();
+      paths.delete();
+    end
+
+    // A resend that the scheduler set aside goes into the range queue as it
+    // came, on its own path
+    send_aside(10'd16, 24'd900, 24'd903, 1'b0, 2'd1);
+    expect_range("set-aside resend", 10'd16, 1'b0, 1'b0, 24'd900, 24'd903, PROMPT_CYCLES, t_exp);
+    expect_tag("set-aside resend", 1'b0, 1'b1, 2'd1);
+    send_aside(10'd16, 24'd950, 24'd950, 1'b1, 2'd0);
+    expect_range("set-aside probe", 10'd16, 1'b1, 1'b0, 24'd950, 24'd950, PROMPT_CYCLES, t_exp);
+
+    // One the scheduler dropped for a full table moves the mark back to its
+    // PSN and queues nothing; a dropped probe is no longer pending
+    set_qp(10'd46, 1'b0, 24'd700, 24'd720);
+    c = u_ctx.mem[10'd46];
+    c.retx.mark_offset = 9'd12;
+    c.retx.probe_pending = 1'b1;
+    u_ctx.mem[10'd46] = c;
+    send_aside(10'd46, 24'd705, 24'd705, 1'b0, 2'd0, 1'b1);
+    settle(PROMPT_CYCLES);
+    check(u_ctx.mem[10'd46].retx.mark_offset == 9'd5, $sformatf("dropped resend left the mark at %0d",
+                                                              u_ctx.mem[10'd46].retx.mark_offset));
+    send_aside(10'd46, 24'd715, 24'd715, 1'b0, 2'd0, 1'b1);
+    send_aside(10'd46, 24'd690, 24'd690, 1'b0, 2'd0, 1'b1);
+    settle(PROMPT_CYCLES);
+    check(u_ctx.mem[10'd46].retx.mark_offset == 9'd5 && u_ctx.mem[10'd46].retx.probe_pending,
+          "a dropped resend above the mark or below acked_psn moved it");
+    send_aside(10'd46, 24'd720, 24'd720, 1'b1, 2'd0, 1'b1);
+    settle(PROMPT_CYCLES);
+    check(!u_ctx.mem[10'd46].retx.probe_pending && ranges.size() == 0,
+          "a dropped probe left probe_pending set, or a drop queued a range");
+    u_ctx.mem[10'd46] = '0;
+
+    // An expiry whose QP still has a set-aside resend to go sends nothing and
+    // counts no retry, and its deadline moves on by RTO
+    begin
+      int d_held;
+      int expiries_held;
+      set_qp(10'd47, 1'b0, 24'd800, 24'd802);
+      send_arm(10'd47);
+      settle(PROMPT_CYCLES);
+      d_held = int'(u_ctx.mem[10'd47].retx.rto_deadline);
+      aside_hit_qp = 10'd47;
+      aside_hit_on = 1'b1;
+      expiries_held = expiries;
+      settle((RTO_US + 2) * US_CYCLES);
+      c = u_ctx.mem[10'd47];
+      check(ranges.size() == 0 && c.retx.retry_count == 3'd0 && expiries == expiries_held
+            && int'(c.retx.rto_deadline) == ((d_held + RTO_US) & 16'h3FFF),
+            $sformatf("expiry with a set-aside resend: %0d ranges, retry %0d, deadline %0d after %0d",
+                      ranges.size(), c.retx.retry_count, c.retx.rto_deadline, d_held));
+      aside_hit_on = 1'b0;
+      expect_range("expiry after the set-aside resend went", 10'd47, 1'b0, 1'b0, 24'd800, 24'd801,
+                   (RTO_US + 4) * US_CYCLES, t_exp);
+      send_ctrl(10'd47, OP_ACK, SYN_NONE, 24'd802, 24'd802, 16'd100, 1'b0, '0);
       settle(PROMPT_CYCLES);
       frees.delete();
       wakes.delete();

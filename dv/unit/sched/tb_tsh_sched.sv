@@ -77,6 +77,18 @@ module tb_tsh_sched;
   logic job_ready;
   tx_job_t job;
   cnt_vec_t cnt;
+  logic aside_valid;
+  loss_range_t aside;
+  logic aside_drop;
+  logic [QP_W-1:0] aside_query_qp;
+  logic aside_query_hit;
+  loss_range_t aside_log[$];
+
+  always @(posedge i_clk) begin
+    if (i_rst_n && aside_valid) begin
+      aside_log.push_back(aside);
+    end
+  end
 
   tsh_sched u_dut (
     .i_clk(i_clk),
@@ -105,6 +117,12 @@ module tb_tsh_sched;
     .i_piece_valid(piece_valid),
     .o_piece_ready(piece_ready),
     .i_piece(piece),
+    .o_aside_valid(aside_valid),
+    .i_aside_ready(1'b1),
+    .o_aside(aside),
+    .o_aside_drop(aside_drop),
+    .i_aside_query_qp(aside_query_qp),
+    .o_aside_query_hit(aside_query_hit),
     .o_fetch_valid(fetch_valid),
     .i_fetch_ready(fetch_ready),
     .o_fetch(fetch),
@@ -1151,6 +1169,7 @@ module tb_tsh_sched;
     wake_qp = '0;
     ack_wake_qp = '0;
     piece = '0;
+    aside_query_qp = '0;
     fetched = '0;
     for (int i = 0; i < NUM_QP; i++) begin
       ctx_mem[i] = '0;
@@ -1286,6 +1305,49 @@ module tb_tsh_sched;
     check(retx_exp.size() == 0, $sformatf("%0d retransmit pieces not served", retx_exp.size()));
     check(probe_exp.size() == 0, "probe served");
 
+    // A piece of a paused priority is set aside and gives its WQE slot back,
+    // and a piece of another priority queued behind it is still sent. At XON
+    // the set-aside piece comes back as a range on its own path.
+    begin
+      retx_piece_t held;
+      retx_piece_t other;
+      int free_retx;
+      @(negedge i_clk);
+      xoff[ctx_mem[qp_of(0)].cfg.prio] = 1'b1;
+      held = make_piece(0);
+      held.npkts = 16'd2;
+      other = make_piece(1);
+      for (int k = 0; k < 2; k++) begin
+        wait_unlocked(int'(qp_of(k)));
+        ctx_mem[qp_of(k)].retx.acked_psn = (k == 0) ? held.wr_psn : other.wr_psn;
+        acked[k] = (k == 0) ? held.wr_psn : other.wr_psn;
+      end
+      push_retx_exp(1, other);
+      aside_log.delete();
+      piece_q.push_back(held);
+      piece_q.push_back(other);
+      aside_query_qp = held.qp;
+      repeat (4000) @(posedge i_clk);
+      check(aside_query_hit, "no set-aside resend found for the paused QP");
+      free_retx = 0;
+      for (int s = NEW_SLOTS; s < WQE_SLOTS; s++) free_retx += int'(!slot_used[s]);
+      check(retx_exp.size() == 0, "a piece queued behind a paused one was not sent");
+      check(aside_log.size() == 0, "a set-aside piece came back during the pause");
+      check(free_retx == WQE_SLOTS_RETX, $sformatf("%0d retransmit slots free during the pause", free_retx));
+      @(negedge i_clk);
+      xoff = '0;
+      repeat (200) @(posedge i_clk);
+      check(!aside_query_hit, "the set-aside resend is still found after it went back");
+      check(aside_log.size() == 1, $sformatf("%0d set-aside pieces came back at XON", aside_log.size()));
+      if (aside_log.size() == 1) begin
+        check(aside_log[0].qp == held.qp && aside_log[0].psn_lo == held.psn
+              && aside_log[0].psn_hi == held.psn + PSN_W'(1) && aside_log[0].path_known
+              && aside_log[0].path_idx == held.path_idx && !aside_log[0].probe && !aside_log[0].urgent,
+              $sformatf("set-aside piece came back as QP %0d [%0d, %0d] path %0d", aside_log[0].qp,
+                        aside_log[0].psn_lo, aside_log[0].psn_hi, aside_log[0].path_idx));
+      end
+    end
+
     // Pieces wholly below the acknowledged PSN give no job and return their slot
     for (int q = 0; q < 2; q++) begin
       retx_piece_t p;
@@ -1386,7 +1448,9 @@ module tb_tsh_sched;
     for (int i = 0; i < append_seen.size() && i < append_exp.size(); i++) begin
       check(append_seen[i] == append_exp[i], "append matches the WR start");
     end
-    check(retx_fetches == TEST_QPS + 4 + $size(urgent_order), "one retransmit fetch per piece");
+    // The two pieces of the pause case are fetched once each, the set-aside one
+    // before it reaches the head
+    check(retx_fetches == TEST_QPS + 4 + 2 + $size(urgent_order), "one retransmit fetch per piece");
     for (int q = 0; q < TEST_QPS; q++) begin
       check(ctx_mem[qp_of(q)].sched.list == 2'd0, "QP idle at the end");
       check(ctx_mem[qp_of(q)].sched.sq_ci == SQ_IDX_W'(posted[q]), "consumer index at the end");
