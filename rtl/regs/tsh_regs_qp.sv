@@ -432,10 +432,11 @@ module tsh_regs_qp
                 error_flag_r <= 1'b1;
               end
               MOVE_RESET: begin
-                // The scheduler lists and the retransmit wheel drop an ERROR
-                // QP when they next reach it, so RESET waits for that too.
-                if (!ctx_r.cmpl.flush_done || (ctx_r.sched.list != 2'd0) || ctx_r.sched.slot_valid
-                    || ctx_r.retx.on_wheel) begin
+                // The scheduler lists drop an ERROR QP when they next reach
+                // it, so RESET waits for that too. The RTO wheel is not waited
+                // for, because its linked bits keep an old link from being
+                // threaded twice.
+                if (!ctx_r.cmpl.flush_done || (ctx_r.sched.list != 2'd0) || ctx_r.sched.slot_valid) begin
                   result_r <= MOD_FLUSH_PENDING;
                 end else begin
                   ctx_r <= '0;

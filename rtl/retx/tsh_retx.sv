@@ -147,8 +147,12 @@ module tsh_retx
   logic              take_walk_paused;
   logic              take_walk_wait;
   logic              take_roll;
+  logic              take_orphan;
   logic              walk_start_ok;
   logic              roll_probe_r;
+  logic              orphan_valid;
+  logic [QP_W-1:0]   orphan_qp;
+  logic              orphan_op_r;
   logic              idle_free;
   logic              req_fire;
   logic              wr_valid;
@@ -216,9 +220,14 @@ module tsh_retx
   assign take_walk_paused = walk_start_ok && paused_ready;
   assign take_walk_wait   = walk_start_ok && !paused_ready && wait_valid && range_room;
   assign take_walk_bucket = walk_start_ok && !paused_ready && !(wait_valid && range_room) && bucket_due;
+
+  // A QP opened again while its old link is threaded is visited on its own
+  // once a microsecond, after the due bucket
+  assign take_orphan      = walk_start_ok && !paused_ready && !(wait_valid && range_room) && !bucket_due
+                            && orphan_valid;
   assign idle_free        = (state_r == ST_IDLE) && run_r && !wheel_clearing && !take_ctrl && !take_arm
                             && !take_roll && !take_walk_next && !take_walk_bucket && !take_walk_paused
-                            && !take_walk_wait;
+                            && !take_walk_wait && !take_orphan;
 
   // Run flag
   always_ff @(posedge i_clk) begin
@@ -342,6 +351,9 @@ module tsh_retx
     end else if (take_walk_next) begin
       op_r    <= DO_VISIT;
       op_qp_r <= walk_cur;
+    end else if (take_orphan) begin
+      op_r    <= DO_VISIT;
+      op_qp_r <= orphan_qp;
     end
   end
 
@@ -356,7 +368,7 @@ module tsh_retx
       ST_IDLE: begin
         if (take_ctrl) begin
           state_nxt = ST_REQ;
-        end else if (take_arm || take_roll) begin
+        end else if (take_arm || take_roll || take_orphan) begin
           state_nxt = ST_REQ;
         end else if (take_walk_next) begin
           state_nxt = ST_NEXT;
@@ -411,7 +423,17 @@ module tsh_retx
   assign o_ctx_wr        = wr_r;
 
   // RTO wheel
-  assign visit_done = wr_fire && (op_r == DO_VISIT);
+  assign visit_done = wr_fire && (op_r == DO_VISIT) && !orphan_op_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      orphan_op_r <= 1'b0;
+    end else if (take_orphan) begin
+      orphan_op_r <= 1'b1;
+    end else if (take_ctrl || take_arm || take_roll || take_walk_next) begin
+      orphan_op_r <= 1'b0;
+    end
+  end
   assign range_wait = visit_done && link_r && (link_list_r == LINK_WAIT);
 
   tsh_retx_wheel #(
@@ -440,7 +462,10 @@ module tsh_retx
     .i_link_qp(op_qp_r),
     .i_link_list(link_list_r),
     .i_link_prio(link_prio_r),
-    .i_link_bucket(link_bucket_r)
+    .i_link_bucket(link_bucket_r),
+    .o_orphan_valid(orphan_valid),
+    .o_orphan_qp(orphan_qp),
+    .i_take_orphan(take_orphan)
   );
 
   // Decision
@@ -715,7 +740,8 @@ module tsh_retx
     aside_valid |-> !aside.urgent && aside.path_known);
 
   a_one_start : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $onehot0({take_ctrl, take_arm, take_roll, take_walk_next, take_walk_bucket, take_walk_paused, take_walk_wait}));
+    $onehot0({take_ctrl, take_arm, take_roll, take_walk_next, take_walk_bucket, take_walk_paused, take_walk_wait,
+              take_orphan}));
 
   a_migrate_range : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (wr_fire && migrate_r) |-> push_range_r && push_path_r && !held_valid_r);

@@ -4,12 +4,17 @@
 // visits that found the range queue full are FIFOs in the same link RAM, with
 // head and tail registers. The manager takes a due bucket or a paused list
 // whole and the wait list one QP at a time, then reads one link per visit,
-// while linking runs here beside its next operation.
+// while linking runs here beside its next operation. A linked bit per QP
+// drops a second link of a QP whose old link is still threaded, which
+// happens when a QP is reset and opened again before its link is reached.
+// Such a QP is kept in a small orphan table and offered for a visit once a
+// microsecond until the walk reaches its old link.
 module tsh_retx_wheel
   import tsh_pkg::*;
 #(
   parameter int BUCKETS = 256,
-  parameter int BUCKET_W = 8
+  parameter int BUCKET_W = 8,
+  parameter int ORPHANS = 4
 ) (
   input  logic                  i_clk,
   input  logic                  i_rst_n,
@@ -35,7 +40,11 @@ module tsh_retx_wheel
   input  logic [QP_W-1:0]       i_link_qp,
   input  retx_link_e            i_link_list,
   input  logic [2:0]            i_link_prio,
-  input  logic [BUCKET_W-1:0]   i_link_bucket
+  input  logic [BUCKET_W-1:0]   i_link_bucket,
+
+  output logic                  o_orphan_valid,
+  output logic [QP_W-1:0]       o_orphan_qp,
+  input  logic                  i_take_orphan
 );
 
   localparam int HEAD_W = QP_W + 1;
@@ -87,6 +96,8 @@ module tsh_retx_wheel
   logic [QP_W-1:0]     link_to_tail;
   logic                take_link;
   logic                take_link_bucket;
+  logic                link_threaded;
+  logic [NUM_QP-1:0]   linked_r;
 
   // Lists
   logic [NUM_PRIO-1:0]            paused_valid_r;
@@ -140,7 +151,8 @@ module tsh_retx_wheel
   assign o_clearing       = (state_r == W_CLEAR);
   assign o_idle           = (state_r == W_IDLE);
   assign o_link_ready     = (state_r == W_IDLE);
-  assign take_link        = i_link_valid && (state_r == W_IDLE);
+  assign link_threaded    = linked_r[i_link_qp];
+  assign take_link        = i_link_valid && (state_r == W_IDLE) && !link_threaded;
   assign take_link_bucket = take_link && (i_link_list == LINK_BUCKET);
   assign link_to_valid    = link_wait_r ? wait_valid_r : paused_valid_r[link_prio_r];
   assign link_to_tail     = link_wait_r ? wait_tail_r : paused_tail_r[link_prio_r];
@@ -366,9 +378,65 @@ module tsh_retx_wheel
     end
   end
 
-  // Assertions
-  logic [NUM_QP-1:0] linked_r;
+  // Orphans: QPs opened again whose link was dropped. Each is due for a visit
+  // at every wheel step and leaves when the walk reads its old link.
+  logic [ORPHANS-1:0]  orphan_valid_r;
+  logic [ORPHANS-1:0]  orphan_due_r;
+  logic [QP_W-1:0]     orphan_qp_r [ORPHANS];
+  logic [ORPHANS-1:0]  orphan_match;
+  logic [ORPHANS-1:0]  orphan_walked;
+  logic                orphan_add;
+  logic [$clog2(ORPHANS)-1:0] orphan_free_idx;
+  logic [$clog2(ORPHANS)-1:0] orphan_pick;
 
+  always_comb begin
+    orphan_free_idx = '0;
+    orphan_pick     = '0;
+    for (int i = 0; i < ORPHANS; i++) begin
+      orphan_match[i]  = orphan_valid_r[i] && (orphan_qp_r[i] == i_link_qp);
+      orphan_walked[i] = orphan_valid_r[i] && (orphan_qp_r[i] == cur_r) && (state_r == W_NEXT_DATA);
+    end
+    for (int i = ORPHANS - 1; i >= 0; i--) begin
+      if (!orphan_valid_r[i]) begin
+        orphan_free_idx = $clog2(ORPHANS)'(i);
+      end
+      if (orphan_valid_r[i] && orphan_due_r[i]) begin
+        orphan_pick = $clog2(ORPHANS)'(i);
+      end
+    end
+  end
+
+  assign orphan_add     = i_link_valid && (state_r == W_IDLE) && link_threaded && (orphan_match == '0)
+                          && !(&orphan_valid_r);
+  assign o_orphan_valid = ((orphan_valid_r & orphan_due_r) != '0);
+  assign o_orphan_qp    = orphan_qp_r[orphan_pick];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      orphan_valid_r <= '0;
+      orphan_due_r   <= '0;
+    end else begin
+      orphan_valid_r <= orphan_valid_r & ~orphan_walked;
+      if (i_walk_bucket) begin
+        orphan_due_r <= orphan_valid_r;
+      end
+      if (i_take_orphan) begin
+        orphan_due_r[orphan_pick] <= 1'b0;
+      end
+      if (orphan_add) begin
+        orphan_valid_r[orphan_free_idx] <= 1'b1;
+        orphan_due_r[orphan_free_idx]   <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (orphan_add) begin
+      orphan_qp_r[orphan_free_idx] <= i_link_qp;
+    end
+  end
+
+  // Linked bits, set when a link is made and cleared when the walk reads it
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       linked_r <= '0;
@@ -382,8 +450,12 @@ module tsh_retx_wheel
     end
   end
 
+  // Assertions
   a_linked_once : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ((state_r == W_LINK_HEAD) || (state_r == W_LIST_END)) |-> !linked_r[link_qp_r]);
+
+  a_walked_linked : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == W_NEXT_DATA) |-> linked_r[cur_r]);
 
   a_walk_when_idle : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_walk_bucket || i_walk_paused || i_walk_wait || i_walk_next) |-> (state_r == W_IDLE) && !i_link_valid);
@@ -402,5 +474,8 @@ module tsh_retx_wheel
 
   a_next_needs_current : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_walk_next |-> has_cur_r);
+
+  a_orphan_when_idle : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_take_orphan |-> o_orphan_valid && (state_r == W_IDLE) && !has_cur_r && !i_link_valid);
 
 endmodule

@@ -995,6 +995,27 @@ module tb_tsh_retx;
       paths.delete();
     end
 
+    // A QP reset and opened again while its old link is still in a bucket
+    // 200 us out: the new arm's link is dropped, which would trip
+    // a_linked_once in the wheel, and the QP is visited as an orphan once a
+    // microsecond, so its expiry comes at the new RTO.
+    set_qp(10'd45, 1'b0, 24'd600, 24'd602);
+    c = u_ctx.mem[10'd45];
+    c.cfg.rto_us = 12'd200;
+    u_ctx.mem[10'd45] = c;
+    send_arm(10'd45);
+    settle(2 * US_CYCLES);
+    set_qp(10'd45, 1'b0, 24'd600, 24'd602);
+    send_arm(10'd45);
+    settle(PROMPT_CYCLES);
+    check(u_ctx.mem[10'd45].retx.on_wheel, "QP opened again is on the wheel");
+    expect_range("expiry of a QP opened again", 10'd45, 1'b0, 1'b0, 24'd600, 24'd601, (RTO_US + 4) * US_CYCLES, t_exp);
+    send_ctrl(10'd45, OP_ACK, SYN_NONE, 24'd602, 24'd602, 16'd100, 1'b0, '0);
+    settle(PROMPT_CYCLES);
+    frees.delete();
+    wakes.delete();
+    paths.delete();
+
     // Old PSNs all received but not yet acknowledged, a young job behind
     // them: a probe and a retry, not a young verdict
     set_qp(10'd44, 1'b0, 24'd500, 24'd510);
