@@ -560,10 +560,10 @@ retransmit manager detaches a bucket when its time comes and visits each QP on i
 the lock. A QP is linked at its deadline less RTO_LEAD (3 us by default), so the resend
 has time for a WQE fetch and the payload re-read. A QP whose deadline is further out is
 linked again, and each expiry moves the deadline by exactly rto_us, so expiries do not
-drift. The one exception is a visit that comes so late (after a pause, below) that the
-next deadline would be less than half an RTO ahead. That expiry moves the deadline to
-now plus rto_us instead, so the late resend has time to be answered before the next
-expiry counts it as unanswered.
+drift. The one exception is a visit that comes more than a quarter of an RTO after its
+deadline (after a pause or a wait for the range queue, below). That expiry moves the
+deadline to now plus three quarters of rto_us instead, so the late resend has time to be
+answered before the next expiry counts it as unanswered.
 
 Operations and their cost
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -776,10 +776,17 @@ the resend. A local queue could thus move a QP to another path or to ERROR. Paus
 resends are now set aside (see Expiries under pause), so the queue drains at the rate
 the scheduler issues resends, and the give-up is gone.
 
-A long wait still costs the failover bound. The deadline moves by exactly rto_us from
-the old one, so a wait of less than half an RTO changes none of the later visits. A
-longer wait moves the deadline to now plus rto_us, which delays the migrating visit by
-the excess.
+A wait that ends less than a quarter of an RTO after the deadline changes none of the
+later visits. A longer one moves the deadline to now plus three quarters of rto_us,
+which delays the later visits, the migrating one included, by the excess. The resend
+queued late then has at least 3/4 RTO less MIGRATE_LEAD for its answer, 33 us at RTO
+60 us. When only a wait past half an RTO moved the deadline, a wait just short of it
+left RTO/2 less MIGRATE_LEAD, 18 us at RTO 60 us, and a QP whose resend stood behind 63
+others in 5 us WQE reads was moved while its path answered (``edge_queue_full_retry``).
+Moving the deadline to now plus a whole RTO after any late visit cured that too, but
+it also moved the deadlines of QPs on a dying path whose visits came a few
+microseconds late in a busy bucket, and put ``ref_failover_64`` at 159.4 us against
+154.0 us with three quarters.
 
 Expiries under pause
 ~~~~~~~~~~~~~~~~~~~~

@@ -1241,8 +1241,8 @@ outstanding, that deadline is kept if it lies at least RTO/2 + RTO_LEAD ahead, s
 its timer finds the send at least half an RTO old, and otherwise the deadline becomes
 the send time plus RTO. A resend of the oldest outstanding PSN restarts the
 deadline, and so does a credit probe. Each expiry moves the deadline by exactly RTO,
-except an expiry that comes so late (after a pause) that the next deadline would be
-less than RTO/2 ahead, which moves it to the expiry's time plus RTO. The timer fires
+but never to less than 3/4 RTO after the expiry itself, which only an expiry taken late
+(after a pause or a wait for the queue of resends) can reach. The timer fires
 RTO_LEAD before the deadline so the resent packet can reach the wire by the deadline. The expiry
 that would pass the retry limit fires 4 x RTO_LEAD before its deadline (12 us by
 default) instead, because the first packet on the next path needs a WQE fetch and a
@@ -1291,9 +1291,10 @@ An expiry whose resend or probe finds the engine's queue of resends full waits, 
 nothing counted and the deadline unchanged, and is taken as soon as there is room. A
 retry is counted only when the expiry's resend or probe is queued, so a full queue,
 however long it stays full, never counts a retry and never moves a QP to another path
-or to ERROR. An expiry taken so late that the next deadline would be less than RTO/2
-ahead moves the deadline to its own time plus RTO, as after a pause, and the QP's later
-expiries and any move to another path come that much later.
+or to ERROR. An expiry taken more than RTO/4 after its deadline moves the next deadline
+to its own time plus 3/4 RTO, as after a pause, so that its resend has time to be
+answered, and the QP's later expiries and any move to another path come that much
+later.
 
 For example, with RTO 40 us and a tail of 64 packets lost in a burst, the first expiry
 resends all 64, because none of them is known to be received. If nothing answers, the

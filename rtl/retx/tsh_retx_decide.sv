@@ -122,7 +122,7 @@ module tsh_retx_decide
   us_t             p_now_rto;
   us_t             p_now_rnr;
   us_t             p_deadline_rto;
-  us_t             p_half_rto_ahead;
+  us_t             p_late_rto;
   logic [PSN_W-1:0] p_mark_lo;
   logic            p_arm_soon;
   us_t             now_lead_r;
@@ -179,19 +179,20 @@ module tsh_retx_decide
       p_young_deadline <= us_t'(job_time_ticks >> 3) + us_t'(c_r.cfg.rto_us);
       p_ahead        <= c_r.retx.rto_deadline - now_us;
       p_now_rto      <= now_us + us_t'(c_r.cfg.rto_us);
+      p_late_rto     <= now_us + us_t'(c_r.cfg.rto_us) - (us_t'(c_r.cfg.rto_us) >> 2);
       p_now_rnr      <= now_us + rnr_us;
       p_deadline_rto <= c_r.retx.rto_deadline + us_t'(c_r.cfg.rto_us);
-      p_half_rto_ahead <= now_us + (us_t'(c_r.cfg.rto_us) >> 1);
       p_mark_lo      <= c_r.retx.acked_psn + PSN_W'(c_r.retx.mark_offset);
       p_arm_soon     <= !serial_ge(c_r.retx.rto_deadline, now_lead_r + (us_t'(c_r.cfg.rto_us) >> 1));
     end
   end
 
-  // A late expiry keeps the next deadline only while it is half an RTO ahead,
-  // so the late resend can be answered before the next expiry
+  // An expiry taken late, after a pause or a wait for the range queue, keeps
+  // the next deadline at least three quarters of an RTO ahead, so its resend
+  // can be answered before the next expiry counts it as unanswered
   us_t             next_deadline;
 
-  assign next_deadline = serial_ge(p_deadline_rto, p_half_rto_ahead) ? p_deadline_rto : p_now_rto;
+  assign next_deadline = serial_ge(p_deadline_rto, p_late_rto) ? p_deadline_rto : p_late_rto;
 
   // D2
   ctx_retx_t       new_retx;

@@ -833,7 +833,7 @@ module tb_tsh_retx;
       settle(PROMPT_CYCLES);
       c = u_ctx.mem[10'd19];
       check(c.retx.retry_count == 3'd1 && expiries == expiries_before + 2, "expiry after the pause counts a retry");
-      check(((int'(c.retx.rto_deadline) - (t_xon + RTO_US)) & 16'h3FFF) <= 2,
+      check(((int'(c.retx.rto_deadline) - (t_xon + RTO_US * 3 / 4)) & 16'h3FFF) <= 2,
             $sformatf("deadline %0d us after an expiry at XON %0d us", c.retx.rto_deadline, t_xon));
       xoff = '0;
       send_ctrl(10'd19, OP_ACK, SYN_NONE, 24'd810, 24'd810, 16'd100, 1'b0, '0);
@@ -927,8 +927,8 @@ module tb_tsh_retx;
       check(c.retx.retry_count == 3'd1 && expiries == expiries_before + 1,
             $sformatf("the resend after a long wait counted retry %0d, %0d expiries", c.retx.retry_count,
                       expiries - expiries_before));
-      check(((int'(c.retx.rto_deadline) - t_exp) & 16'h3FFF) >= RTO_US - 1
-            && ((int'(c.retx.rto_deadline) - t_exp) & 16'h3FFF) <= RTO_US + 1,
+      check(((int'(c.retx.rto_deadline) - t_exp) & 16'h3FFF) >= RTO_US * 3 / 4 - 1
+            && ((int'(c.retx.rto_deadline) - t_exp) & 16'h3FFF) <= RTO_US * 3 / 4 + 1,
             $sformatf("late expiry at %0d us moved the deadline to %0d", t_exp, c.retx.rto_deadline));
       send_ctrl(10'd43, OP_ACK, SYN_NONE, 24'd402, 24'd402, 16'd100, 1'b0, '0);
       settle(PROMPT_CYCLES);
