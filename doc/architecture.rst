@@ -785,8 +785,8 @@ left RTO/2 less MIGRATE_LEAD, 18 us at RTO 60 us, and a QP whose resend stood be
 others in 5 us WQE reads was moved while its path answered (``edge_queue_full_retry``).
 Moving the deadline to now plus a whole RTO after any late visit cured that too, but
 it also moved the deadlines of QPs on a dying path whose visits came a few
-microseconds late in a busy bucket, and put ``ref_failover_64`` at 159.4 us against
-154.0 us with three quarters.
+microseconds late in a busy bucket, and put ``ref_failover_64`` (``make test``) at
+159.4 us against 154.0 us with three quarters.
 
 Expiries under pause
 ~~~~~~~~~~~~~~~~~~~~
@@ -824,7 +824,7 @@ The retransmit manager asks the scheduler whether the QP of each operation has a
 in the table or in its output register (``o_aside_query_qp``, answered from a register
 a cycle later, long before D1 samples it), and it checks its own hold as well. A visit
 that would expire while the answer is yes sends nothing, counts no retry and moves the
-deadline by rto_us, because the set-aside piece will go at XON. Without this, the
+deadline as any expiry does, because the set-aside piece will go at XON. Without this, the
 paused-list visits at XON would resend what the table releases a few cycles later. A QP
 whose paused frames were all discarded as local losses would then send its whole job
 twice after XON, once from the table and once from its first expiry, which finds every
