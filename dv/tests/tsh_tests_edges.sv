@@ -7,6 +7,7 @@ package tsh_tests_edges_pkg;
   import tsh_tests_cases_pkg::*;
   import tsh_tests_recovery_pkg::*;
 
+  localparam int CNT_RESEND_COVERED = 24;
   localparam int CNT_RESEND_READ_COVERED = 25;
   localparam bit [19:0] REG_CTX_READ4 = 20'h01090;
 
@@ -425,10 +426,10 @@ package tsh_tests_edges_pkg;
         int index = filter.lost_index(qp, 1);
         tb_frame found[$];
         real after_xon_us = -1.0;
+        realtime first_after = tsh_ref_tests::first_on_path(0, TB_DIR_TX, qp, -1, t_xon);
         if (index >= 0) begin
           copies_of(qp, filter.lost_psn[index], found);
         end
-        realtime first_after = tsh_ref_tests::first_on_path(0, TB_DIR_TX, qp, -1, t_xon);
         if (found.size() >= 2) begin
           after_xon_us = to_us(found[1].t_start - t_xon);
         end
@@ -464,20 +465,22 @@ package tsh_tests_edges_pkg;
 
     // 64 QPs of one priority and retry limit 1 each send one packet after a pause, so their
     // deadlines crowd together, and every first copy is lost. From then on every read of
-    // engine A takes 5 us, so the 8 resend slots drain the range queue slowly and most
-    // expiries wait far longer than half an RTO for room. A retry counted without its
-    // resend would take a QP to its second retry and to path 1 although its path answers.
-    // The RTO of 60 us leaves a resend taken from a full queue, which needs up to two
-    // rounds of the slots (20 us) and a round trip, well inside the 48 us before the
-    // migrating expiry.
+    // engine A takes 30 us. The resend slots pass about six resends per read latency, so
+    // the last resends are queued about 250 us after their deadlines, while a resend that
+    // has just been queued reaches the wire and is answered about 100 us later (the queue
+    // ahead of it, its two reads and a round trip). At RTO 300 us an expiry queued just
+    // short of RTO/2 after its deadline keeps that deadline, and its answer comes before
+    // the migrating expiry 12 us ahead of the next one. A retry counted at RTO/2 without
+    // its resend, as well, takes the QPs queued last to a second retry before their answer,
+    // and so to path 1 although their path answers.
     static task test_queue_full_retry();
       localparam int QPS = 64;
       localparam int FIRST_QP = 700;
       localparam int BYTES = 512;
-      localparam int SLOW_READ_NS = 5000;
+      localparam int SLOW_READ_NS = 30_000;
       localparam int MIN_IN_BUCKET = 16;
       localparam int MIN_LONG_WAITS = 8;
-      localparam real QP_RTO_US = 60.0;
+      localparam real QP_RTO_US = 300.0;
       tsh_recovery_resend resends[$];
       realtime sends[$];
       real deadline;
@@ -637,7 +640,9 @@ package tsh_tests_edges_pkg;
     // read is issued, the held ACK, which covers the packet, is put back. Its send
     // completion is written, the buffer is unmapped at once, and the read in flight is
     // answered with SLVERR after ACKs of the other QPs have come in. The QP must stay in
-    // RTS, count the dropped packet in counter 25, and complete its next WRs.
+    // RTS, drop the packet and complete its next WRs. The packet is counted in counter 25,
+    // or in counter 24 when the transmit builder found it covered first, which depends on
+    // when the builder cuts the resend into frames.
     static task test_covered_resend_error();
       localparam int QP = 620;
       localparam int FIRST_OTHER = 621;
@@ -650,6 +655,8 @@ package tsh_tests_edges_pkg;
       tb_frame covering;
       tb_frame found[$];
       int others_between = 0;
+      int dropped_covered;
+      int dropped_read_error;
       real deadline;
 
       tb_env::mem[0].latency_mean_ns = READ_NS;
@@ -728,7 +735,12 @@ package tsh_tests_edges_pkg;
       // The outcome
       tb_env::check(found.size() == 1, $sformatf("the covered packet went to the wire %0d times, expected once",
                                                   found.size()));
-      expect_counter(0, CNT_RESEND_READ_COVERED, 1, "covered resends whose read failed");
+      tsh_recovery_tests::counter(0, CNT_RESEND_COVERED, dropped_covered);
+      tsh_recovery_tests::counter(0, CNT_RESEND_READ_COVERED, dropped_read_error);
+      $display("covered_resend_error: counter 24 reads %0d and counter 25 %0d", dropped_covered, dropped_read_error);
+      tb_env::check(dropped_covered + dropped_read_error == 1,
+                    $sformatf("counters 24 and 25 read %0d and %0d, expected the one covered resend in one of them",
+                              dropped_covered, dropped_read_error));
       expect_counter(0, CNT_QP_ERROR, 0, "QPs moved to ERROR");
       tb_env::check(model().count_status(0, QP, ST_OK) == 3,
                     $sformatf("QP %0d completed %0d of its 3 WRs ok", QP, model().count_status(0, QP, ST_OK)));
