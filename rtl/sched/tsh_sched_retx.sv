@@ -284,6 +284,7 @@ module tsh_sched_retx
     if (!i_rst_n) begin
       aside_valid_r <= '0;
       release_valid_r <= 1'b0;
+      release_drop_r <= 1'b0;
     end else begin
       aside_valid_r <= aside_valid_r & ~aside_gone;
       if (aside_load) begin
@@ -294,6 +295,7 @@ module tsh_sched_retx
       end
       if (aside_drop || aside_load) begin
         release_valid_r <= 1'b1;
+        release_drop_r <= aside_drop;
       end else if (i_release_ready || (i_flush && (release_r.qp == i_flush_qp))) begin
         release_valid_r <= 1'b0;
       end
@@ -307,10 +309,8 @@ module tsh_sched_retx
     end
     if (aside_drop) begin
       release_r <= drop_nxt;
-      release_drop_r <= 1'b1;
     end else if (aside_load) begin
       release_r <= release_nxt;
-      release_drop_r <= 1'b0;
     end
   end
 
