@@ -653,10 +653,10 @@ retransmit manager detaches a bucket when its time comes and visits each QP on i
 the lock. A QP is linked at its deadline less RTO_LEAD (3 us by default), so the resend
 has time for a WQE fetch and the payload re-read. A QP whose deadline is further out is
 linked again, and each expiry moves the deadline by exactly rto_us, so expiries do not
-drift. The one exception is a visit that comes so late (after a pause, below) that the
-next deadline would be less than half an RTO ahead. That expiry moves the deadline to
-now plus rto_us instead, so the late resend has time to be answered before the next
-expiry counts it as unanswered.
+drift. The one exception is a visit that comes more than a quarter of an RTO after its
+deadline (after a pause or a wait for the range queue, below). That expiry moves the
+deadline to now plus three quarters of rto_us instead, so the late resend has time to be
+answered before the next expiry counts it as unanswered.
 
 Operations and their cost
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -860,13 +860,26 @@ registers. Whenever the queue has room and no operation is due ahead of it, the 
 the head of the list is visited again, so a waiting QP is visited once per entry that
 frees up and not once per bucket.
 
-The queue is full only while the in-flight tracker and the scheduler are busy with
-earlier resends, and they can be held up for long (a paused resend holds a retransmit
-slot at the scheduler's head). The wait is therefore bounded. A visit that would still
-wait more than half an RTO after its deadline counts its retry and moves its deadline by
-rto_us without the resend, as the design did before. A QP on a dead path then keeps the
-pace of its expiries whatever the queue does, and its third expiry runs before its
-migrating visit is due. On a live path the next expiry resends the packet at ePSN.
+A visit waits on the list for as long as the queue stays full, and its retry is counted
+only in the write that pushes its range. The queue is full only while the in-flight
+tracker and the scheduler are busy with earlier resends. They used to be held up for as
+long as a pause lasted, because a paused resend kept its retransmit slot at the head of
+the scheduler, and a visit then gave up after half an RTO and counted its retry without
+the resend. A local queue could thus move a QP to another path or to ERROR. Paused
+resends are now set aside (see Expiries under pause), so the queue drains at the rate
+the scheduler issues resends, and the give-up is gone.
+
+A wait that ends less than a quarter of an RTO after the deadline changes none of the
+later visits. A longer one moves the deadline to now plus three quarters of rto_us,
+which delays the later visits, the migrating one included, by the excess. The resend
+queued late then has at least 3/4 RTO less MIGRATE_LEAD for its answer, 33 us at RTO
+60 us. When only a wait past half an RTO moved the deadline, a wait just short of it
+left RTO/2 less MIGRATE_LEAD, 18 us at RTO 60 us, and a QP whose resend stood behind 63
+others in 5 us WQE reads was moved while its path answered (``edge_queue_full_retry``).
+Moving the deadline to now plus a whole RTO after any late visit cured that too, but
+it also moved the deadlines of QPs on a dying path whose visits came a few
+microseconds late in a busy bucket, and put ``ref_failover_64`` (``make test``) at
+159.4 us against 154.0 us with three quarters.
 
 Expiries under pause
 ~~~~~~~~~~~~~~~~~~~~
@@ -878,17 +891,64 @@ FIFOs like the wait list. When XOFF of a priority falls, its whole list is taken
 as if it were a bucket that had just come due, ahead of the wait list and the next
 bucket, and every QP on it takes the expiry it missed, oldest first.
 
-A paused list of N QPs takes about 10N cycles to visit after XON. Each resend then needs
-a WQE read and waits behind the resends queued before it and the new data already in
-the transmit builder. For up to 8 QPs of a priority the first packet of every resend
-leaves within 10 us of XON at full load (1 us of visits and fetches, 8 x 0.17 us of
-resends ahead and 6.7 us of new data, as in the budget below). Beyond 8, each further
-QP adds its own resend and, for every 7 QPs, one more WQE read (1.1 us). A QP that goes
-to ERROR while it waits on a paused list leaves the list at XON, and its move to RESET
-waits for that.
+The migrating expiry is not parked. It moves the QP to its next path at once, and its
+one-packet resend is set aside like any other paused resend.
 
-The migrating expiry is not parked. Its resend waits in the scheduler like any paused
-piece and leaves once the pause ends.
+Resends already on their way when XOFF rises, and those that ACKs, NAKs, local losses
+and migrations bring during the pause, are handled in the scheduler. A resend op whose
+QP's priority is paused leaves the piece at the head of the retransmit or urgent queue
+(``retx_paused_r``) as long as nothing else waits: no second piece in the ready queues,
+nothing pending a WQE read and no piece at the input. The piece keeps its WQE there,
+so a short XON is enough to send it. As soon as another resend waits
+(``o_aside_go`` of ``tsh_sched_retx``), the op takes the paused piece off the head,
+frees its retransmit WQE slot and sets it aside, from the PSN it had reached. The op
+writes nothing in the context, and the next op can be another resend.
+
+``tsh_sched_retx`` holds up to 16 set-aside pieces (ASIDE_DEPTH) in a table of {QP,
+priority, path index, PSN, packet count, probe}, 44 bits an entry. With the table full,
+the piece is dropped instead and sent to the retransmit manager as a drop, which runs
+DO_ROLL under the lock. That op moves the mark back to the dropped PSN, or clears
+probe_pending for a dropped probe. The next ACK's SACK walk starts at the mark and the
+first expiry after an advancing ACK starts there too, so the dropped PSN is resent
+like a fresh loss. A drop can resend PSNs between the new and the old mark a second
+time, which only happens past 16 set-aside pieces.
+
+The retransmit manager asks the scheduler whether the QP of each operation has a piece
+in the table or in its output register (``o_aside_query_qp``, answered from a register
+a cycle later, long before D1 samples it), and it checks its own hold as well. A visit
+that would expire while the answer is yes sends nothing, counts no retry and moves the
+deadline as any expiry does, because the set-aside piece will go at XON. Without this, the
+paused-list visits at XON would resend what the table releases a few cycles later. A QP
+whose paused frames were all discarded as local losses would then send its whole job
+twice after XON, once from the table and once from its first expiry, which finds every
+PSN old.
+
+An entry whose priority's registered XOFF bit is low is offered to the retransmit
+manager, lowest index first, as a range with its path index known. The manager takes it
+through a one-entry hold into the range queue, after SACK ranges and local losses, and
+it goes through the in-flight tracker and the WQE fetch again like any resend. A piece
+whose QP has moved on is dropped at the scheduler's path check, and one that the
+acknowledged PSN has passed is trimmed to nothing. A flush op clears every entry of its
+QP. A set-aside piece costs one WQE read before it is set aside and another when it is
+taken up, which the pause leaves time for.
+
+A paused list of N QPs takes about 10N cycles to visit after XON, and the set-aside
+entries enter the range queue one every few cycles. Each resend then needs a WQE read
+and waits behind the resends queued before it and the new data already in the transmit
+builder. With up to 8 resends waiting and 12 packets in them, the first packet of each
+leaves within 10 us of XON at full load (1 us of visits and fetches, 2 us of resends
+ahead and 6.7 us of new data, as in the budget below).
+
+A QP that goes to ERROR keeps whatever link it has on the RTO wheel, in a bucket, on the
+wait list or on a paused list, and ERROR to RESET does not wait for it (see Errors and
+flush).
+
+Short XON intervals are the weak spot. A set-aside piece that is queued again at XON
+needs a WQE read before its job can be issued, and if XOFF returns within that read it
+is set aside again. The paused-list visits at XON see the piece still in the table and
+count nothing. A visit that falls due while the piece is between the table and the
+wire cannot see it, counts its retry and resends. Without contention the piece stays
+at the head with its WQE and is sent in the first interval, as the design did before.
 
 Why a dead path gets at most one packet per RTO
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1069,18 +1129,34 @@ In-flight tracker      Pops every started WR, one per lock. The first completes 
                        the error status and the rest with FLUSHED.
 Responder              Frees the QP's bitmap and held immediates
 Scheduler              Takes the QP off its list or the wheel at once, frees its
-                       WQE slots and clears its deficit. Retransmit pieces of a QP
-                       not in RTS are dropped when reached.
+                       WQE slots, clears its deficit and its set-aside resends.
+                       Retransmit pieces of a QP not in RTS are dropped when
+                       reached.
 Completion             Writes one QP-error CQE on the receive CQ, and sets flush_done
                        once that CQE is out and the in-flight list is empty
-Retransmit manager     Clears on_wheel at the QP's next visit
+Retransmit manager     Not a consumer. The QP's link on the RTO wheel stays and is
+                       dropped when reached
 Transmit builder       Drops the QP's jobs and packets and releases its staged frames,
                        and takes the flush once the jobs queued before it are cut
 =====================  ==============================================================
 
 ERROR to RESET is refused with MOD_FLUSH_PENDING until flush_done is set and the QP is
-off every list, off the wheel and holds no slot. The register port then zeroes the
+off the scheduler's lists and holds no WQE slot. The register port then zeroes the
 context and releases CQE reservations that were never used.
+
+The RTO wheel is not waited for, because its lists are singly linked and a QP cannot be
+taken out of the middle of one. A QP in a bucket would hold up its reset for up to an
+RTO, and one on a paused list until XON. Instead the wheel keeps a linked bit per QP,
+set when the QP is linked and cleared when the walk reads its link, and drops a link
+request for a QP whose bit is set. A QP that is reset and opened again while its old
+link is threaded is therefore never linked twice. Its first arm sets on_wheel as usual,
+and its dropped link puts it in a 4-entry orphan table in ``tsh_retx_wheel``. Each
+orphan is offered for a visit of its own at every wheel step, after the due bucket, so
+its expiries come on time whatever its old link waits for. The walk that reads the old
+link takes the QP out of the table, and that visit links it at its own deadline. A
+visit that finds on_wheel clear drops the link. A fifth QP opened again at the same
+time waits for its old link, which is at most 255 us ahead, or waits for XON of the old
+priority.
 
 *Example.* A packet of QP 17 carries an rkey whose tag does not match MR 0x31. The
 partner's responder NAKs it (remote access), emits EV_QP_ERROR and sends an error

@@ -1241,8 +1241,8 @@ outstanding, that deadline is kept if it lies at least RTO/2 + RTO_LEAD ahead, s
 its timer finds the send at least half an RTO old, and otherwise the deadline becomes
 the send time plus RTO. A resend of the oldest outstanding PSN restarts the
 deadline, and so does a credit probe. Each expiry moves the deadline by exactly RTO,
-except an expiry that comes so late (after a pause) that the next deadline would be
-less than RTO/2 ahead, which moves it to the expiry's time plus RTO. The timer fires
+but never to less than 3/4 RTO after the expiry itself, which only an expiry taken late
+(after a pause or a wait for the queue of resends) can reach. The timer fires
 RTO_LEAD before the deadline so the resent packet can reach the wire by the deadline. The expiry
 that would pass the retry limit fires 4 x RTO_LEAD before its deadline (12 us by
 default) instead, because the first packet on the next path needs a WQE fetch and a
@@ -1264,10 +1264,8 @@ sequence NAK the sender resends from the NAK's ePSN.
 
 An expiry of a QP whose priority is paused waits for the pause to end, with nothing
 counted and the deadline unchanged, except the expiry that passes the retry limit,
-which migrates as below and whose resend then waits for the pause to end. After XON
-every such expiry of that priority is taken at once, those of earlier deadlines
-first. With up to 8 of them, the first packet of each resend reaches the wire within
-10 us of XON. Otherwise the first of these rules that applies is taken:
+which migrates as below and whose resend is then set aside (see Recovery under pause).
+Otherwise the first of these rules that applies is taken:
 
 #. Outstanding PSNs that are not known to be received and were sent at least half an
    RTO earlier are resent, starting at the partner's ePSN and ending at the lowest PSN
@@ -1290,9 +1288,13 @@ first. With up to 8 of them, the first packet of each resend reaches the wire wi
 #. Otherwise the QP leaves the timer.
 
 An expiry whose resend or probe finds the engine's queue of resends full waits, with
-nothing counted and the deadline unchanged, and is taken as soon as there is room. An
-expiry that would still wait RTO/2 after its deadline counts its retry and moves its
-deadline by RTO without sending, and the next expiry resends.
+nothing counted and the deadline unchanged, and is taken as soon as there is room. A
+retry is counted only when the expiry's resend or probe is queued, so a full queue,
+however long it stays full, never counts a retry and never moves a QP to another path
+or to ERROR. An expiry taken more than RTO/4 after its deadline moves the next deadline
+to its own time plus 3/4 RTO, as after a pause, so that its resend has time to be
+answered, and the QP's later expiries and any move to another path come that much
+later.
 
 For example, with RTO 40 us and a tail of 64 packets lost in a burst, the first expiry
 resends all 64, because none of them is known to be received. If nothing answers, the
@@ -1361,6 +1363,43 @@ to 19, which CTX_READ3 and CTX_READ4 hold.
    * - Ceiling saved by the path manager
      - CTX_READ3 [18]
 
+Recovery under pause
+~~~~~~~~~~~~~~~~~~~~
+
+XOFF is per priority, and a paused priority never holds up the resends of another. A
+resend or probe of a QP whose priority is paused waits at the head of the engine's
+queue of resends only while no other resend is queued behind it. As soon as one is,
+the paused resend is set aside. This holds for resends queued before the XOFF and for
+those that ACKs, NAKs, a migration or a packet discarded before the wire bring during
+the pause. A set-aside resend holds no WQE slot and no place in a queue, and it counts
+no retry.
+
+Up to 16 resends are set aside at once, over all priorities. A paused resend that
+finds all 16 in use is dropped instead. The QP's SACK recovery then starts again from
+the dropped PSN, so the QP's next ACK or expiry resends it, and a dropped probe no
+longer counts as unanswered.
+
+When XOFF of a priority falls, every expiry of that priority that waited is taken at
+once, those of earlier deadlines first, and every resend of that priority that was set
+aside is queued again, in any order. With up to 8 resends of that priority waiting
+(expiries and set-aside resends together) and no more than 12 packets in them, the
+first packet of each reaches the wire within 10 us of XON. A set-aside resend is
+dropped when its QP is flushed. One whose QP has moved to another path, or whose PSNs
+have all been acknowledged by the time it is queued again, is not sent.
+
+An expiry taken while a resend of its QP is set aside sends nothing and counts no
+retry, and its deadline moves on as after any expiry. The set-aside resend stands in
+for it, so the two do not send the same packets twice, and no retry is counted for a
+resend that has not left. The migrating expiry is the exception and goes on as above.
+A set-aside resend is queued again at XON and needs its WQE read again. If XOFF returns
+before that read lands, it is set aside once more. An expiry that falls due in the
+short time between its resend leaving the set-aside store and reaching the wire counts
+its retry and resends as usual.
+
+For example, priority 0 is paused while QP 3 of priority 0 has a SACK resend of PSN
+700 queued behind it and QP 9 of priority 1 loses PSN 40. QP 3's resend is set aside,
+QP 9's resend goes out within its RTO, and PSN 700 is queued again at XON.
+
 Errors
 ------
 
@@ -1402,8 +1441,16 @@ been written, because the partner had not acknowledged it when the QP entered ER
 is also flushed. Its data may still have reached the partner. A WR that an error
 request does not name (a NAK or the retry limit) takes the error status at the oldest
 uncompleted WR. Doorbells to the QP are ignored and counted. The flush returns
-every resource the QP holds, and ERROR to RESET is refused until it is done. An error
-on one QP changes no other QP's state or traffic.
+every resource the QP holds, and ERROR to RESET is refused until it is done. The flush
+does not wait for the QP's retransmit timer, for XON, or for an expiry that waits on a
+pause or on a full queue of resends. An error on one QP changes no other QP's state or
+traffic.
+
+A QP that is opened again while an old timer entry of it is still pending keeps a
+working timer. Until that entry is reached, the QP is visited once a microsecond, so its
+expiries come as they would for any other QP. This holds for up to 4 such QPs at a
+time. A fifth is visited only when its old entry is reached, which is at most 255 us
+after the failure, or at XON of its old priority when the entry waits on a pause.
 
 Where requests meet
 -------------------
@@ -1431,6 +1478,10 @@ Where requests meet
    * - A doorbell to a QP whose priority is paused
      - Taken and answered as at any other time. The QP's WQEs are read and its
        packets wait for XON.
+   * - qp_modify ERROR to RESET, then RESET to RTS, while the QP's priority is paused
+     - Each is accepted as soon as the flush is done, which the pause does not hold
+       up. WRs posted after the QP is opened again on the same priority are sent after
+       XON. Resends set aside before the reset are not sent.
    * - XOFF during a frame
      - The frame finishes. No new frame of that priority starts more than 4 cycles
        after XOFF is sampled.
@@ -1483,3 +1534,7 @@ Numbers
      - 10 us (RNR_DELAY)
    * - Pause reaction
      - 4 cycles
+   * - Set-aside resends
+     - 16, over all priorities
+   * - QPs opened again with an old timer entry pending
+     - 4 visited once a microsecond
