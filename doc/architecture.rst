@@ -163,8 +163,8 @@ inflight  30 to 38  head, tail, nonempty, cursor, cursor_valid,         in-fligh
                     cursor_idx, sq_done                                 tracker
 sched     39 to 53  next_psn, sq_ci, wr_psn, wr_active, slot_valid,     scheduler
           and 79    slot, imm_started, list, tokens, token_time,
-                    last_job_npkts, and in byte 79 deficit bits 17:16
-                    and deficit_valid
+                    last_job_npkts, and in byte 79 deficit bits 17:16,
+                    deficit_valid and credit_wait
 db        54 to 57  state, err_cqe_reserved, rq_posted, sq_pi           register port,
                                                                         path manager
                                                                         (byte 54)
@@ -252,7 +252,7 @@ deficit, the window, the end of the WR and, for a paced QP, the bucket allow. Wh
 job starts a WR the scheduler appends {QP, first PSN, imm} to the in-flight tracker,
 and when nothing was outstanding it asks the retransmit manager to arm the RTO. A QP
 short of window or credit leaves the lists until an ACK wakes it and gives its WQE
-slots back, and a paced QP whose bucket is left short of one full packet goes to the
+slots back (a QP short of credit also sets credit_wait, below), and a paced QP whose bucket is left short of one full packet goes to the
 wheel. A QP that still has work goes back to the tail of the ready list.
 
 The transmit builder reads each job's payload in bursts of up to 4 KB, cuts the
@@ -377,7 +377,8 @@ is still filling its pages are freed when its payload is complete, and if it is 
 it is released like a flushed frame, in both cases without a loss report. A frame in
 the output's prepare stage is handed back the same way. A packet is compared against
 the latest ACK when it is cut, which keeps the cost at 16 PSN compares and one more.
-The cost of a miss is one duplicate at the partner. The read of a covered resend is
+The cost of a miss is one duplicate at the partner, and a read error on a missed
+resend is settled by the path manager (see Read errors). The read of a covered resend is
 never cancelled, because its beats are already promised to the filler.
 
 Read errors
@@ -394,7 +395,23 @@ away.
 
 A bad packet sends no report when its QP is already failed, when a flush of its QP is
 waiting at the builder, or when it is a resend that is marked covered, because a
-covered packet is dropped whatever its payload. The path manager answers a read error
+covered packet is dropped whatever its payload.
+
+A bad resend is different, because its WR may already be complete and its buffer
+freed by firmware. The builder's covered mark compares only with the latest ACK, so a
+resend cut after an ACK of another QP is not marked, and the builder holds no per-QP
+ackPSN to do better. Such a packet therefore reports {QP, sq_idx, PSN, resend} to the
+path manager but neither kills its job nor enters the failed list, and each bad packet
+of the job reports on its own. The path manager compares the PSN with the QP's
+acked_psn under the same lock in which it would write ERROR. When acked_psn is past the
+PSN it drops the report and counts it (counter 25), and otherwise the QP goes to ERROR
+as for any read error. The retransmit manager writes acked_psn before it hands the
+ACK to the in-flight tracker, so a send completion is never written before the
+acked_psn that covers its WR, and a read that fails after the completion always finds
+its PSN covered. Until the flush of a resend that did fail the QP arrives, later
+packets of the QP can still go out, as they can between a qp_modify to ERROR and its
+flush. A report of a resend for a QP that is already in ERROR is dropped without a
+flush, because no failed-list entry waits for it. The path manager answers a read error
 on a QP that is already in ERROR with a flush for the builder alone, so every entry of
 the failed list is removed when its flush is taken. The filler takes a new packet only
 while it holds fewer packets than the failed list has free entries, and never while a
@@ -641,14 +658,23 @@ now set by the new-data side of the scheduler, not by recovery. In the same wind
 56 new-data WQE slots are held 58% of the time, while all 8 WQE read tags are busy only
 2% of it. A slot is held from its WQE read until its WR is issued, so WRs wait for
 the scheduler to pick them, about 6.7 WRs a microsecond at the test's average WR of
-3.15 KB. A QP that has used all its receive credits also counts as blocked on credit
-while its next WR is a plain write, so it sends credit probes that nothing needs.
+3.15 KB.
 
 The resend target is for data loss, with ACKs delivered. An ACK lost in the fabric has
 the effect of a dropped one: when it was the last of its WR, the expiry resends what it
 covered, up to the WR's unacknowledged packets. Sending every last ACK twice would
 leave that cost only where both copies are lost, at one more operation per WR at both
 ends, and is not built.
+
+A QP is blocked on credit only while credit_wait is set and imm_started has reached
+credit_limit. The scheduler sets credit_wait, in context byte 79, when a pick finds a
+write-with-immediate that has not started and has no credit, and clears it with the
+next new-data job. A plain write is never held for credit, so a QP that has used all
+its credits and goes on with plain writes is not blocked, and its visits send no
+credit probes. The flag can only be stale while credit has come back, and then the
+credit compare alone makes the QP not blocked. A pick that blocks on credit with
+nothing outstanding also arms the timer, so a QP whose last ACK came before that pick
+still gets its probes.
 
 An accepted ACK with nothing outstanding clears retry_count, so a QP blocked on credit
 counts only unanswered probes in a row. When such an ACK answers a probe, it also tells
@@ -711,7 +737,7 @@ An expiry then takes the first rule that fits:
 3. When every outstanding PSN is young, the deadline moves to rto_us after the last job
    (the job's age is taken off now plus rto_us) and young_hold is set. No retry is
    counted.
-4. A QP blocked on credit with nothing outstanding sends a probe, and its deadline moves
+4. A QP blocked on credit (see above) with nothing outstanding sends a probe, and its deadline moves
    to now plus rto_us. It counts a retry only while probe_pending shows that the
    previous probe has no answer yet. Every accepted ACK clears probe_pending.
 5. Anything else leaves the wheel.
@@ -738,7 +764,11 @@ young_hold set is therefore wrong, and the expiry resends those PSNs as old. An 
 ACK clears young_hold.
 
 In go-back-N mode an old ePSN resends everything from ePSN to next_psn, because the
-partner drops what follows a gap, and a sequence NAK resends from the PSN in the NAK. An
+partner drops what follows a gap, and a sequence NAK resends from the PSN in the NAK.
+An expiry with retry_count above 0 resends only the packet at ePSN, as in selective
+mode, and sets catch_up. The first accepted ACK then queues the go-back range from its
+ePSN to next_psn - 1, the same step that follows a migration, so a run lost twice is
+resent one round trip after the second expiry instead of at the third. An
 RNR NAK sets rnr_wait and re-arms the QP at RNR_DELAY without counting a retry.
 
 An arm from the scheduler (a send with nothing outstanding) keeps the deadline of the
@@ -812,18 +842,24 @@ resend (roughly 25 us of a 40 us RTO) and are gone before the second expiry.
 
 On a live path the cut only slows a rare case. When a whole resend is lost again, the
 second expiry sends the packet at ePSN, and its ACK brings the bitmap that lets SACK
-recovery resend the rest. In go-back-N mode the rest waits for the next expiry, because
-the advancing ACK clears the retry count.
+recovery resend the rest. In go-back-N mode that ACK finds catch_up set and resends the
+rest from its ePSN. On a dead path no ACK comes, so catch_up costs nothing there.
 
 Migration
 ~~~~~~~~~
 
-The expiry that would pass retry_limit is visited MIGRATE_LEAD (4 x RTO_LEAD, 12 us by
-default) ahead of its deadline instead of RTO_LEAD, because the first packet on the new
-path needs more lead than an ordinary resend (see the budget below). The retransmit
-manager sees that the next expiry migrates when retry_count equals retry_limit, and links
-the QP at the earlier bucket. Every other expiry keeps RTO_LEAD, and the deadline itself
-still moves by exactly rto_us. The migrating visit goes on when the QP's priority is
+The expiry that would pass retry_limit is visited MIGRATE_LEAD ahead of its deadline
+instead of RTO_LEAD, because the first packet on the new path needs more lead than an
+ordinary resend (see the budget below). MIGRATE_LEAD is 4 x RTO_LEAD (12 us by
+default), but never more than rto_us / 4, both in whole microseconds. A lead of 12 us
+at RTO 12 us would put the migrating visit before the deadline of the expiry ahead of
+it, and the last retry would never be answered. With the bound, the migrating visit
+comes at least three quarters of an RTO after the visit before it (RTO + RTO_LEAD -
+rto_us / 4). At RTO 40 us the lead is 10 us and at RTO 16 us it is 4 us. The
+retransmit manager sees that the next expiry migrates when retry_count equals
+retry_limit, and links the QP at the earlier bucket. Both the due test and the bucket
+take the same bounded lead, computed per QP from rto_us. Every other expiry keeps
+RTO_LEAD, and the deadline itself still moves by exactly rto_us. The migrating visit goes on when the QP's priority is
 paused, and its resend waits in the scheduler like any paused piece.
 
 At that visit the retransmit manager sends a retry-exceeded event and holds a one-packet
@@ -865,12 +901,14 @@ tracker:
   keeps the last free retransmit slot for an urgent fetch.
 * The migrating visit needs no room in the range queue. An ordinary visit waits for
   room on the wait list for at most half an RTO after its deadline (see A full range
-  queue), so the third expiry of a dying path runs at least 8 us before the migrating
-  visit is due at RTO 40 us.
+  queue), so the third expiry of a dying path runs at least a quarter of an RTO before
+  the migrating visit is due (10 us at RTO 40 us).
 
 Because the migrating visit comes MIGRATE_LEAD before the deadline, a path is given up
-12 us early, and an ACK that would have arrived in those 12 us no longer keeps the QP on
-it. Leaving only at the deadline leaves 1 us, the slack of the requirement, from the
+that much early (10 us at RTO 40 us), and an ACK that would have arrived in that time no
+longer keeps the QP on it. The specification takes this exit: an ACK taken before the
+migrating visit clears retry_count and the QP stays, and one taken after it is the
+first ACK on the new path, which resends the rest of the window through catch_up. Leaving only at the deadline leaves 1 us, the slack of the requirement, from the
 decision to the first packet on the new path. A payload read started after the deadline
 uses up that 1 us by itself at 1 us of memory latency, so the first packet must be read
 and staged before the deadline and held until the deadline decides. The exit at the
@@ -900,8 +938,8 @@ its job cap makes a 64 KB turn four scheduler picks. It needs the migration mode
 gain the prepare, release and cancel messages first, and the payload figures measured
 again with the job cap.
 
-Until one of these is built, the bound is kept and the QP leaves MIGRATE_LEAD early.
-``ref_answer_before_migration`` records the cost.
+None of them is built. ``ref_answer_before_migration`` checks both sides of the exit
+that is built.
 
 Budget for a migration resend
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -930,11 +968,11 @@ payload                                    25 GB/s, which already covers the pay
 Total, one migration in its bucket                                                     9.6 us
 =========================================  ==========================================  =======
 
-MIGRATE_LEAD plus the 1 us of slack in the requirement gives 13 us, which leaves 3.4 us,
-or about 26 more migrations in the same 1 us bucket. Under DRR at full load the QPs take
-their turns one after another, a quantum (2.7 us of line time) apart, so the sends and
+MIGRATE_LEAD at RTO 40 us (10 us) plus the 1 us of slack in the requirement gives
+11 us, which leaves 1.4 us, or about 10 more migrations in the same 1 us bucket. Under
+DRR at full load the QPs take their turns one after another, a quantum (2.7 us of line time) apart, so the sends and
 ACKs that set their deadlines, and hence their migrating visits, are spread by that much
-and meet at most two to a bucket. The bound does not hold when more than about 26 QPs
+and meet at most two to a bucket. The bound does not hold when more than about 10 QPs
 had their deadlines set within the same microsecond. The largest
 item is the new data already handed to the transmit builder, which the scheduler cannot
 overtake.
@@ -957,9 +995,9 @@ would cure this, and it is not built.
 *Example.* With rto_us 40, retry_limit 3 and two paths, path 0 dies right after the last
 ACK at time 0. Visits come at 37, 77 and 117 us (the lead is 3 us) for expiries 1 to 3.
 The first resends the old PSNs, the second and third one packet each. After the third,
-retry_count equals 3, so the fourth visit comes at 160 - 12 = 148 us. It migrates to
-path 1 and releases the urgent resend of acked_psn, which leaves within the 8.9 us of
-the budget, by 158 us. The ACK from path 1 then queues the rest of the window.
+retry_count equals 3, so the fourth visit comes at 160 - 10 = 150 us (the lead is
+min(12, 40 / 4) us). It migrates to path 1 and releases the urgent resend of acked_psn,
+which leaves within the 9.6 us of the budget, by 159.6 us. The ACK from path 1 then queues the rest of the window.
 
 Errors and flush
 ----------------

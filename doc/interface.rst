@@ -468,6 +468,9 @@ A tick is 125 ns, 60 cycles of the 480 MHz clock.
      - RNR NAKs sent
    * - 24
      - resent packets dropped before the wire because a cumulative ACK covered them
+   * - 25
+     - resent packets whose payload read failed, dropped because their QP's
+       acknowledged PSN covered them
 
 Context window and qp_modify
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1200,6 +1203,10 @@ except the next PSN.
      - deficit_valid
      - The deficit has been written since the context was opened. When clear the
        deficit is 0.
+   * - 635
+     - credit_wait
+     - The last pick found a write-with-immediate that had not started and had no
+       credit. Cleared by the next new-data job.
 
 Receiving
 ---------
@@ -1243,10 +1250,16 @@ the send time plus RTO. A resend of the oldest outstanding PSN restarts the
 deadline, and so does a credit probe. Each expiry moves the deadline by exactly RTO,
 except an expiry that comes so late (after a pause) that the next deadline would be
 less than RTO/2 ahead, which moves it to the expiry's time plus RTO. The timer fires
-RTO_LEAD before the deadline so the resent packet can reach the wire by the deadline. The expiry
-that would pass the retry limit fires 4 x RTO_LEAD before its deadline (12 us by
-default) instead, because the first packet on the next path needs a WQE fetch and a
-payload read that wait behind new data already handed to the transmit builder.
+RTO_LEAD before the deadline so the resent packet can reach the wire by the deadline.
+
+The expiry that would pass the retry limit (the migrating expiry) fires earlier,
+because the first packet on the next path needs a WQE fetch and a payload read that
+wait behind new data already handed to the transmit builder. Its lead is the smaller
+of 4 x RTO_LEAD and a quarter of the QP's RTO, each taken in whole microseconds
+rounded down. With the reset value of RTO_LEAD that is 12 us from RTO 48 us up,
+10 us at RTO 40 us and 4 us at RTO 16 us. The bound by the RTO keeps the migrating expiry at least
+three quarters of an RTO after the expiry before it, so the last retry has time to be
+answered at any RTO from 1 to 4,095 us.
 
 On an ACK the sender frees every WR the ackPSN covers and, in selective mode, resends
 once the PSNs that the bitmap shows missing below the highest received PSN.
@@ -1262,6 +1275,16 @@ dropped resends are not in it. A PSN is
 known to be received when it is below the partner's ePSN or set in its bitmap. On a
 sequence NAK the sender resends from the NAK's ePSN.
 
+The payload of a resend is read from host memory again, so its read can fail after
+firmware has taken the buffer back. A read error on a resent packet whose PSN is below
+the QP's acknowledged PSN when the error is handled never fails the QP. The packet is
+dropped and counted (counter 25), and the QP's other packets go on as before. Only the
+QP's own acknowledged PSN counts, whatever ACKs of other QPs arrive in between. This
+always holds when the send completion of the packet's WR was written before the read
+was answered, so firmware may free a WR's buffer as soon as its send completion is
+written. A read error on a resent packet that is not covered fails the QP as any other
+read error does.
+
 An expiry of a QP whose priority is paused waits for the pause to end, with nothing
 counted and the deadline unchanged, except the expiry that passes the retry limit,
 which migrates as below and whose resend then waits for the pause to end. After XON
@@ -1275,8 +1298,10 @@ first. With up to 8 of them, the first packet of each resend reaches the wire wi
    The first expiry after an advancing ACK leaves out the PSNs that SACK recovery has
    already resent since that ACK, and sends a probe when none is left. When the retry
    count is already above 0, so the previous expiry went unanswered, only the one
-   packet at the partner's ePSN is resent. This holds in go-back-N mode too. A retry is
-   counted. SACK recovery resends the rest.
+   packet at the partner's ePSN is resent, in go-back-N mode too. A retry is counted.
+   In selective mode SACK recovery resends the rest. In go-back-N mode the first ACK
+   accepted after such an expiry resends everything from the partner's ePSN up to the
+   newest PSN sent, as the first ACK after a move does (below).
 #. Every outstanding PSN sent at least half an RTO earlier is known to be received,
    and at least one such PSN is outstanding, or every outstanding PSN is known to be
    received. ackPSN is behind because an ACK was lost or the partner's writes were
@@ -1298,11 +1323,18 @@ For example, with RTO 40 us and a tail of 64 packets lost in a burst, the first 
 resends all 64, because none of them is known to be received. If nothing answers, the
 second expiry resends only the packet at the partner's ePSN. A QP whose last packet was
 lost while its next turn's 16 packets are still in flight resends only the lost packet,
-because the 16 are younger than half an RTO.
+because the 16 are younger than half an RTO. A go-back-N QP that loses a run of 16
+packets and then the whole resend of the first expiry resends the first of them at the
+second expiry and the other 15 when the ACK of that packet arrives, so it completes
+about two RTOs and two round trips after the first loss.
 
 When the retry count passes the QP's retry limit, the QP moves to its next path and
-its retry count restarts at 0. Every packet sent after the move carries the new path
-index. The first packet sent on the new path is a resend of the acknowledged PSN alone,
+its retry count restarts at 0. The move is made when the migrating expiry fires, not
+at its deadline. An ACK that advances the acknowledged PSN, or answers a probe, and is
+accepted before that expiry fires clears the retry count, so the QP stays on its path.
+An ACK that arrives after the expiry has fired is taken as the first ACK after the
+move (below), even when it comes over the old path before the deadline. Every packet
+sent after the move carries the new path index. The first packet sent on the new path is a resend of the acknowledged PSN alone,
 and it goes ahead of every other resend that is queued. The first ACK accepted after
 the move resends everything from the partner's ePSN up to the newest PSN sent, with the
 same PSNs, and nothing when that ePSN already equals the next PSN. If that ACK is lost,
@@ -1317,9 +1349,13 @@ of the death only from its own next send, so for such a QP the bound runs from t
 send. For a QP blocked on credit it runs from its first credit probe that is not
 answered, and the first packet on the next path is a credit probe.
 
-A sender blocked on credit with nothing outstanding keeps its timer and sends a
-credit probe at each expiry. The responder answers a probe with an ACK on the probe's
-own path.
+A QP is blocked on receive credit when its next WR is a write-with-immediate that has
+not started and the count of write-with-immediates started has reached the partner's
+credit limit. A plain write uses no receive slot, so it never waits for credit, and a
+QP whose next WR is a plain write is not blocked and sends no credit probe, whatever
+its credit. A sender blocked on credit with nothing outstanding keeps its timer and
+sends a credit probe at each expiry. The responder answers a probe with an ACK on the
+probe's own path.
 
 Rate control
 ~~~~~~~~~~~~
@@ -1388,6 +1424,9 @@ Errors
    * - Error response to a WQE or payload read, malformed WQE
      - The packet is not sent, the QP goes to ERROR and the WR completes with status
        1 or 2
+   * - Error response to the payload read of a resent packet whose PSN the QP's
+       acknowledged PSN covers
+     - The packet is not sent and is counted (counter 25). The QP keeps its state.
    * - NAK remote access or remote operation received
      - The WR completes with status 3 or 4, QP to ERROR
    * - Retry limit on the last path
