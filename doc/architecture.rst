@@ -405,7 +405,8 @@ path manager but neither kills its job nor enters the failed list, and each bad 
 of the job reports on its own. The path manager compares the PSN with the QP's
 acked_psn under the same lock in which it would write ERROR. When acked_psn is past the
 PSN it drops the report and counts it (counter 25), and otherwise the QP goes to ERROR
-as for any read error. The retransmit manager writes acked_psn before it hands the
+as for any read error. A bad packet that is marked covered sends no report and counts
+in counter 24 like any covered resend. The retransmit manager writes acked_psn before it hands the
 ACK to the in-flight tracker, so a send completion is never written before the
 acked_psn that covers its WR, and a read that fails after the completion always finds
 its PSN covered. Until the flush of a resend that did fail the QP arrives, later
@@ -768,7 +769,11 @@ partner drops what follows a gap, and a sequence NAK resends from the PSN in the
 An expiry with retry_count above 0 resends only the packet at ePSN, as in selective
 mode, and sets catch_up. The first accepted ACK then queues the go-back range from its
 ePSN to next_psn - 1, the same step that follows a migration, so a run lost twice is
-resent one round trip after the second expiry instead of at the third. An
+resent one round trip after the second expiry instead of at the third. Any accepted
+NAK clears catch_up too. A sequence NAK queues its own go-back range, so when new data
+sent after the expiry draws a NAK before the timer ACK arrives, the window is resent
+once and not twice. An ACK taken before such a NAK still resends, and the NAK then
+resends again, as any sequence NAK does. An
 RNR NAK sets rnr_wait and re-arms the QP at RNR_DELAY without counting a retry.
 
 An arm from the scheduler (a send with nothing outstanding) keeps the deadline of the
@@ -854,8 +859,15 @@ ordinary resend (see the budget below). MIGRATE_LEAD is 4 x RTO_LEAD (12 us by
 default), but never more than rto_us / 4, both in whole microseconds. A lead of 12 us
 at RTO 12 us would put the migrating visit before the deadline of the expiry ahead of
 it, and the last retry would never be answered. With the bound, the migrating visit
-comes at least three quarters of an RTO after the visit before it (RTO + RTO_LEAD -
-rto_us / 4). At RTO 40 us the lead is 10 us and at RTO 16 us it is 4 us. The
+comes at least three quarters of an RTO after the time the visit before it was due
+(RTO + RTO_LEAD - rto_us / 4). At RTO 40 us the lead is 10 us and at RTO 16 us it is
+4 us. A visit that waited on the wait list or a paused list can run up to RTO/2 after
+its deadline, and its resend then has only RTO/2 minus the lead before the migrating
+visit. Pushing the migrating deadline out in that case would stretch the failover
+bound, so we accept it. Below RTO 12 us the bounded lead is shorter than RTO_LEAD, and
+the migrating visit comes later than an ordinary one would (at the deadline from RTO
+1 to 3 us). No target is set at such RTOs, and the packet on the new path then leaves
+after the deadline. The
 retransmit manager sees that the next expiry migrates when retry_count equals
 retry_limit, and links the QP at the earlier bucket. Both the due test and the bucket
 take the same bounded lead, computed per QP from rto_us. Every other expiry keeps

@@ -1257,9 +1257,15 @@ because the first packet on the next path needs a WQE fetch and a payload read t
 wait behind new data already handed to the transmit builder. Its lead is the smaller
 of 4 x RTO_LEAD and a quarter of the QP's RTO, each taken in whole microseconds
 rounded down. With the reset value of RTO_LEAD that is 12 us from RTO 48 us up,
-10 us at RTO 40 us and 4 us at RTO 16 us. The bound by the RTO keeps the migrating expiry at least
-three quarters of an RTO after the expiry before it, so the last retry has time to be
-answered at any RTO from 1 to 4,095 us.
+10 us at RTO 40 us and 4 us at RTO 16 us. The bound by the RTO keeps the migrating
+expiry at least three quarters of an RTO after the time the expiry before it was due,
+so the last retry has time to be answered at any RTO from 1 to 4,095 us. Note that an
+expiry before it that waited for room in the queue of resends or for XON (below) is
+taken up to RTO/2 after its deadline, and its resend then has as little as RTO/2 minus
+the lead (10 us at RTO 40 us) before the migrating expiry. Below an RTO of
+4 x RTO_LEAD the lead is shorter than RTO_LEAD, so the migrating expiry fires later
+than the others (2 us before its deadline at RTO 8 us, and at its deadline from RTO
+1 to 3 us).
 
 On an ACK the sender frees every WR the ackPSN covers and, in selective mode, resends
 once the PSNs that the bitmap shows missing below the highest received PSN.
@@ -1283,7 +1289,9 @@ QP's own acknowledged PSN counts, whatever ACKs of other QPs arrive in between. 
 always holds when the send completion of the packet's WR was written before the read
 was answered, so firmware may free a WR's buffer as soon as its send completion is
 written. A read error on a resent packet that is not covered fails the QP as any other
-read error does.
+read error does. A resend that the transmit builder drops as covered (counter 24, as
+above) is counted there only, whether or not its read failed, so counter 25 counts only
+the read errors of resends that were not dropped that way.
 
 An expiry of a QP whose priority is paused waits for the pause to end, with nothing
 counted and the deadline unchanged, except the expiry that passes the retry limit,
@@ -1301,7 +1309,9 @@ first. With up to 8 of them, the first packet of each resend reaches the wire wi
    packet at the partner's ePSN is resent, in go-back-N mode too. A retry is counted.
    In selective mode SACK recovery resends the rest. In go-back-N mode the first ACK
    accepted after such an expiry resends everything from the partner's ePSN up to the
-   newest PSN sent, as the first ACK after a move does (below).
+   newest PSN sent, as the first ACK after a move does (below). A sequence NAK accepted
+   first stands for that ACK: it resends from its own ePSN as always, and the ACKs
+   after it resend nothing more.
 #. Every outstanding PSN sent at least half an RTO earlier is known to be received,
    and at least one such PSN is outstanding, or every outstanding PSN is known to be
    received. ackPSN is behind because an ACK was lost or the partner's writes were
@@ -1337,7 +1347,9 @@ move (below), even when it comes over the old path before the deadline. Every pa
 sent after the move carries the new path index. The first packet sent on the new path is a resend of the acknowledged PSN alone,
 and it goes ahead of every other resend that is queued. The first ACK accepted after
 the move resends everything from the partner's ePSN up to the newest PSN sent, with the
-same PSNs, and nothing when that ePSN already equals the next PSN. If that ACK is lost,
+same PSNs, and nothing when that ePSN already equals the next PSN. A sequence NAK
+accepted before any such ACK takes its place, so its own resend from its ePSN is the
+only one. If that ACK is lost,
 the next expiry resends as above. Resends of the QP that are still queued when it moves
 are dropped. When every path has failed without an ACK advancing or answering a probe,
 the QP goes to ERROR with status 5.
