@@ -658,12 +658,16 @@ package tsh_pkg;
   } local_loss_t;
 
   // Any unit to the path manager: move the QP to ERROR. The WQE fetch and
-  // the transmit builder name the failing WR by its send ring index.
+  // the transmit builder name the failing WR by its send ring index. A read
+  // error of a resend also carries its PSN, and fails the QP only when the
+  // QP's acknowledged PSN does not cover it.
   typedef struct packed {
     logic [QP_W-1:0] qp;
     status_e status;
     logic has_idx;
     logic [SQ_IDX_W-1:0] sq_idx;
+    logic resend;
+    logic [PSN_W-1:0] psn;
   } err_req_t;
 
   typedef enum int {
@@ -716,9 +720,10 @@ package tsh_pkg;
     CNT_MSI_SENT = 21,
     CNT_RX_CTRL_DROP = 22,
     CNT_RNR_NAK_SENT = 23,
-    CNT_TX_RETX_COVERED = 24
+    CNT_TX_RETX_COVERED = 24,
+    CNT_RETX_READ_ERR_COVERED = 25
   } counter_e;
-  localparam int NUM_CNT = 25;
+  localparam int NUM_CNT = 26;
   typedef logic [NUM_CNT-1:0] cnt_vec_t;
 
   // PSN serial arithmetic

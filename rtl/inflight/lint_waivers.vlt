@@ -10,3 +10,5 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/inflight/tsh_inflight.sv" -match "*'walk
 lint_off -rule UNUSEDSIGNAL -file "*rtl/inflight/tsh_inflight_data.sv" -match "*'i_ctx_rsp_data'*"
 // The datapath never looks at the probe flag, because the sequencer answers a probe without a step of its own.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/inflight/tsh_inflight_data.sv" -match "*'i_range'*"
+// A flush never carries the resend flag or PSN, which only error requests use.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/inflight/tsh_inflight_data.sv" -match "*'i_flush'*"

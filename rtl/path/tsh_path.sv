@@ -63,6 +63,7 @@ module tsh_path
   err_req_t          flush_data_r;
   logic              cnt_error_r;
   logic              cnt_migration_r;
+  logic              cnt_covered_r;
   logic              retry_event_r;
   logic              migrate_done_r;
   cnt_vec_t          cnt_r;
@@ -282,6 +283,7 @@ module tsh_path
   logic       res_flush_tx_only;
   err_req_t   res_flush_data;
   logic       res_migration;
+  logic       res_covered;
 
   always_comb begin
     ctx_t        c;
@@ -300,14 +302,19 @@ module tsh_path
     res_flush_data = '0;
     res_flush_data.qp = op_qp_r;
     res_migration  = 1'b0;
+    res_covered    = 1'b0;
     tried_next     = c.path.paths_tried + 3'd1;
     raised         = {1'b0, c.path.rate} + {1'b0, i_cfg.aimd_inc_step};
     cut            = c.path.rate >> i_cfg.aimd_dec_shift;
     floored        = (cut < i_cfg.rate_min) ? i_cfg.rate_min : cut;
 
     // An error request on a QP that is already failing still sends the
-    // transmit builder a flush, which releases its entry for the QP.
-    if (op_is_err_r) begin
+    // transmit builder a flush, which releases its entry for the QP. A bad
+    // resend holds no entry there, and one whose PSN the QP has seen
+    // acknowledged was read after its WR completed, so it is only counted.
+    if (op_is_err_r && op_err_r.resend && (!can_fail || psn_lt(op_err_r.psn, c.retx.acked_psn))) begin
+      res_covered = can_fail;
+    end else if (op_is_err_r) begin
       res_flush_tx_only = !can_fail;
       if (can_fail) begin
         new_ctx.db.state      = QPS_ERROR;
@@ -369,12 +376,14 @@ module tsh_path
       flush_tx_only_r <= 1'b0;
       cnt_error_r     <= 1'b0;
       cnt_migration_r <= 1'b0;
+      cnt_covered_r   <= 1'b0;
       retry_event_r   <= 1'b0;
     end else if ((state_r == ST_WAIT) && i_ctx_rsp_valid) begin
       flush_r         <= res_flush;
       flush_tx_only_r <= res_flush_tx_only;
       cnt_error_r     <= res_flush;
       cnt_migration_r <= res_migration;
+      cnt_covered_r   <= res_covered;
       retry_event_r   <= !op_is_err_r && op_event_r.retry_exceeded;
     end
   end
@@ -432,6 +441,7 @@ module tsh_path
       cnt_r <= '0;
       cnt_r[CNT_QP_ERROR]  <= wr_fire && cnt_error_r;
       cnt_r[CNT_MIGRATION] <= wr_fire && cnt_migration_r;
+      cnt_r[CNT_RETX_READ_ERR_COVERED] <= wr_fire && cnt_covered_r;
     end
   end
 

@@ -484,6 +484,8 @@ module tsh_regs_qp
       err_r.status <= ST_FIRMWARE;
       err_r.has_idx <= 1'b0;
       err_r.sq_idx <= '0;
+      err_r.resend <= 1'b0;
+      err_r.psn <= '0;
     end
   end
 

@@ -525,6 +525,8 @@ module tsh_resp
   assign err_push.status      = ST_REMOTE_ACCESS_ERR;
   assign err_push.has_idx     = 1'b0;
   assign err_push.sq_idx      = '0;
+  assign err_push.resend      = 1'b0;
+  assign err_push.psn         = '0;
 
   // Control
   always_comb begin

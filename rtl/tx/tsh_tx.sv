@@ -89,6 +89,8 @@ module tsh_tx
   logic [QP_W-1:0]         done_qp;
   logic [JOB_TAG_W-1:0]    done_job_tag;
   logic [SQ_IDX_W-1:0]     done_sq_idx;
+  logic                    done_retx;
+  logic [PSN_W-1:0]        done_psn;
   pkt_desc_t               prep_desc;
   page_list_t              prep_pages;
   logic [31:0]             prep_crc;
@@ -132,6 +134,7 @@ module tsh_tx
   logic                    done_killed;
   logic                    done_drop;
   logic                    done_report;
+  logic                    done_fail;
 
   // Output
   logic                    data_take;
@@ -192,13 +195,18 @@ module tsh_tx
   assign done_drop   = done_valid && (done.err || done_killed || done_failed || done_covered);
   assign done_report = done_valid && done.err && !done_killed && !done_failed && !done_flushed
                        && !done_covered;
+
+  // A resend's WR may be complete and its buffer gone, so the path manager
+  // settles a bad resend against the QP's acknowledged PSN. It neither kills
+  // its job nor fails the QP here, and each bad packet reports on its own.
+  assign done_fail   = done_report && !done_retx;
   assign sent_data   = sent_valid && !sent_ack;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       kill_valid_r <= 1'b0;
       kill_tag_r   <= '0;
-    end else if (done_report) begin
+    end else if (done_fail) begin
       kill_valid_r <= 1'b1;
       kill_tag_r   <= done_job_tag;
     end else if (done_valid && !done_killed) begin
@@ -272,9 +280,9 @@ module tsh_tx
     end
   end
 
+  // A covered resend counts here whether or not its read failed
   assign covered_release = release_covered
-                           || (done_valid && done_covered && !done.err && !done_killed && !done_failed
-                               && !done_flushed);
+                           || (done_valid && done_covered && !done_killed && !done_failed && !done_flushed);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -286,7 +294,7 @@ module tsh_tx
         if (flush_take && failed_valid_r[f] && (failed_qp_r[f] == i_flush.qp)) begin
           failed_valid_r[f] <= 1'b0;
         end
-        if (done_report && !placed && !failed_valid_r[f]) begin
+        if (done_fail && !placed && !failed_valid_r[f]) begin
           failed_valid_r[f] <= 1'b1;
           placed = 1'b1;
         end
@@ -298,7 +306,7 @@ module tsh_tx
     logic placed;
     placed = 1'b0;
     for (int f = 0; f < FAILED_QPS; f++) begin
-      if (done_report && !placed && !failed_valid_r[f]) begin
+      if (done_fail && !placed && !failed_valid_r[f]) begin
         failed_qp_r[f] <= done_qp;
         placed = 1'b1;
       end
@@ -335,6 +343,8 @@ module tsh_tx
     .o_done_qp        (done_qp),
     .o_done_job_tag   (done_job_tag),
     .o_done_sq_idx    (done_sq_idx),
+    .o_done_retx      (done_retx),
+    .o_done_psn       (done_psn),
     .o_done_covered   (done_covered),
     .i_data_take      (data_take),
     .i_data_cancel    (data_cancel),
@@ -553,6 +563,8 @@ module tsh_tx
   assign err_push_data.status = ST_LOCAL_READ_ERR;
   assign err_push_data.has_idx = 1'b1;
   assign err_push_data.sq_idx = done_sq_idx;
+  assign err_push_data.resend = done_retx;
+  assign err_push_data.psn = done_psn;
 
   tsh_fifo #(
     .WIDTH($bits(err_req_t)),
@@ -649,7 +661,7 @@ module tsh_tx
     err_push |-> err_push_ready);
 
   a_failed_room : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    done_report |-> (failed_valid_r != '1));
+    done_fail |-> (failed_valid_r != '1));
 
   a_failed_one_entry : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     done_report |-> !done_failed);

@@ -28,6 +28,8 @@ module tsh_tx_slots
   output logic [QP_W-1:0]       o_done_qp,
   output logic [JOB_TAG_W-1:0]  o_done_job_tag,
   output logic [SQ_IDX_W-1:0]   o_done_sq_idx,
+  output logic                  o_done_retx,
+  output logic [PSN_W-1:0]      o_done_psn,
   output logic                  o_done_covered,
   input  logic                  i_data_take,
   input  logic                  i_data_cancel,
@@ -416,6 +418,8 @@ module tsh_tx_slots
   assign o_done_qp         = desc[done.slot].qp;
   assign o_done_job_tag    = desc[done.slot].job_tag;
   assign o_done_sq_idx     = desc[done.slot].sq_idx;
+  assign o_done_retx       = desc[done.slot].retx;
+  assign o_done_psn        = desc[done.slot].psn;
   assign o_done_covered    = covered_r[done.slot];
   assign o_data_avail      = data_avail;
   assign o_data_slot       = data_slot;

@@ -340,6 +340,8 @@ module tsh_wqe
   assign err_push_data.status = parse.status;
   assign err_push_data.has_idx = 1'b1;
   assign err_push_data.sq_idx = parse.req.sq_idx;
+  assign err_push_data.resend = 1'b0;
+  assign err_push_data.psn = '0;
 
   tsh_fifo #(
     .WIDTH($bits(fetch_done_t)),

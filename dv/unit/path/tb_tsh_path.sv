@@ -109,6 +109,7 @@ module tb_tsh_path;
   // Flush consumers, each with its own random ready
   err_req_t flushes [NUM_FLUSH_DST][$];
   int       qp_errors;
+  int       covered_errors;
   int       migrations;
   int       retry_answers;
   logic     hold_consumers;
@@ -128,6 +129,7 @@ module tb_tsh_path;
         flush_ready[d] <= !hold_consumers && ((urand() % (d + 2)) == 0);
       end
       qp_errors += int'(cnt[CNT_QP_ERROR]);
+      covered_errors += int'(cnt[CNT_RETX_READ_ERR_COVERED]);
       migrations += int'(cnt[CNT_MIGRATION]);
       if (migrate_done) begin
         retry_answers++;
@@ -172,6 +174,15 @@ module tb_tsh_path;
     @(posedge clk);
     #1;
     err_valid[src] = 1'b0;
+  endtask
+
+  task automatic raise_resend_err(input logic [QP_W-1:0] qp, input logic [PSN_W-1:0] psn);
+    @(negedge clk);
+    err[ERR_SRC_TX].resend = 1'b1;
+    err[ERR_SRC_TX].psn = psn;
+    raise_err(ERR_SRC_TX, qp, ST_LOCAL_READ_ERR);
+    err[ERR_SRC_TX].resend = 1'b0;
+    err[ERR_SRC_TX].psn = '0;
   endtask
 
   task automatic send_event(input logic [QP_W-1:0] qp, input logic ecn, input logic progress, input logic exceeded);
@@ -326,6 +337,29 @@ module tb_tsh_path;
     expect_flushes("two sources", exp);
     check(qp_errors == 3, $sformatf("%0d QP errors counted", qp_errors));
 
+    // A bad resend below the QP's acknowledged PSN (here across the wrap) is
+    // only counted. One at the acknowledged PSN fails the QP, and one on a QP
+    // already in ERROR is dropped without a flush.
+    set_qp(10'd24, QPS_RTS, 2'd1, 16'h4000);
+    u_ctx.mem[10'd24].retx.acked_psn = 24'd2;
+    raise_resend_err(10'd24, 24'hFFFFFF);
+    settle();
+    check(u_ctx.mem[10'd24].db.state == QPS_RTS && covered_errors == 1 && qp_errors == 3,
+          "a covered bad resend changed the QP or was not counted");
+    exp = {};
+    expect_flushes("covered bad resend", exp);
+    raise_resend_err(10'd24, 24'd2);
+    settle();
+    check(u_ctx.mem[10'd24].db.state == QPS_ERROR && covered_errors == 1 && qp_errors == 4,
+          "a bad resend that is not covered did not fail the QP");
+    exp = '{'{qp: 10'd24, status: ST_LOCAL_READ_ERR, default: '0}};
+    expect_flushes("bad resend not covered", exp);
+    raise_resend_err(10'd24, 24'd1);
+    settle();
+    check(covered_errors == 1 && qp_errors == 4, "a bad resend on a QP in ERROR was counted");
+    exp = {};
+    expect_flushes("bad resend on a QP in ERROR", exp);
+
     // Migration over three paths, progress resets the count, ERROR after the last
     send_event(10'd30, 1'b0, 1'b0, 1'b1);
     settle();
@@ -356,7 +390,7 @@ module tb_tsh_path;
     check(u_ctx.mem[10'd31].db.state == QPS_ERROR && migrations == 3, "single path QP to ERROR");
     exp = '{'{qp: 10'd31, status: ST_RETRY_EXCEEDED, default: '0}};
     expect_flushes("single path", exp);
-    check(qp_errors == 5, $sformatf("%0d QP errors counted", qp_errors));
+    check(qp_errors == 6, $sformatf("%0d QP errors counted", qp_errors));
 
     // Events for a QP out of RTS are ignored
     c = u_ctx.mem[10'd31];

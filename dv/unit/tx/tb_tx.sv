@@ -223,6 +223,7 @@ module tb_tx;
   frame_t ack_exp [NUM_PRIO][$];
   frame_t skipped [$];
   logic [QP_W-1:0] err_exp [$];
+  logic [PSN_W-1:0] resend_err_exp [$];
   tx_job_t job_q [$];
   int job_id_q [$];
   int job_seq;
@@ -498,6 +499,9 @@ module tb_tx;
     bad_pkt = -1;
     if (length > 0 && $urandom_range(0, 99) < bad_pct) begin
       bad_pkt = $urandom_range(0, total - 1);
+      // A bad resend is settled by the path manager, and a directed case
+      // covers it
+      proto.retx = 1'b0;
     end
     if ($urandom_range(0, 3) == 0) begin
       local_addr = {16'h0, 20'($urandom), 12'h000} - 48'($urandom_range(1, 200));
@@ -965,13 +969,22 @@ module tb_tx;
         end
         if (!found) fail($sformatf("local loss of qp %0d psn %0d that was never expected", loss.qp, loss.psn));
       end
+      // A bad resend is answered as the path manager answers a covered one,
+      // with no flush
       if (err_valid && err_ready) begin
-        flush_q.push_back(err.qp);
         read_errors_seen++;
         if (err.status != ST_LOCAL_READ_ERR) fail("read error with the wrong status");
-        if (err_exp.size() == 0) fail($sformatf("unexpected read error for qp %0d", err.qp));
-        else if (err_exp[0] != err.qp) fail($sformatf("read error for qp %0d, expected qp %0d", err.qp, err_exp[0]));
-        if (err_exp.size() > 0) void'(err_exp.pop_front());
+        if (err.resend) begin
+          if (resend_err_exp.size() == 0) fail($sformatf("unexpected resend read error for psn %0d", err.psn));
+          else if (resend_err_exp[0] != err.psn)
+            fail($sformatf("resend read error for psn %0d, expected psn %0d", err.psn, resend_err_exp[0]));
+          if (resend_err_exp.size() > 0) void'(resend_err_exp.pop_front());
+        end else begin
+          flush_q.push_back(err.qp);
+          if (err_exp.size() == 0) fail($sformatf("unexpected read error for qp %0d", err.qp));
+          else if (err_exp[0] != err.qp) fail($sformatf("read error for qp %0d, expected qp %0d", err.qp, err_exp[0]));
+          if (err_exp.size() > 0) void'(err_exp.pop_front());
+        end
       end
       loss_ready <= ($urandom_range(0, 99) < loss_ready_pct);
       err_ready  <= ($urandom_range(0, 3) != 0);
@@ -1442,9 +1455,11 @@ module tb_tx;
       if (watch_rx != 2) fail($sformatf("QP sent %0d of 2 frames after its flush", watch_rx));
     end
 
-    // A covered resend whose payload has a bad beat is dropped without a report
+    // A covered resend whose payload has a bad beat is dropped without a
+    // report and counted with the other covered resends
     begin
       int errors_before;
+      int covered_before;
       tx_job_t jr;
       jr = base_job();
       jr.prio = 3'd6;
@@ -1461,6 +1476,7 @@ module tb_tx;
       jr.remote_addr = {$urandom, $urandom};
       poison[jr.local_addr + 48'(1024 + 64)] = 1'b1;
       errors_before = read_errors_seen;
+      covered_before = cnt_covered;
       covered_sent = 0;
       queue_job(jr, -1);
       while (job_q.size() != 0) @(posedge i_clk);
@@ -1468,7 +1484,56 @@ module tb_tx;
       drain("covered bad resend", 50000);
       if (read_errors_seen != errors_before) fail("read error reported for a covered resend");
       if (covered_sent != 0) fail($sformatf("%0d frames of a covered resend were sent", covered_sent));
+      if (cnt_covered - covered_before != 4)
+        fail($sformatf("covered resend counter rose by %0d for 4 covered packets, one of them bad",
+                       cnt_covered - covered_before));
       covered_exp.delete();
+    end
+
+    // A resend whose payload read fails reports its PSN and kills nothing:
+    // the packets after it and the QP's next job are still sent
+    begin
+      int errors_before;
+      tx_job_t jr;
+      frame_t f;
+      jr = base_job();
+      jr.prio = 3'd5;
+      jr.mtu = MTU_1024;
+      jr.probe = 1'b0;
+      jr.retx = 1'b1;
+      jr.wr_first = 1'b1;
+      jr.npkts = 8'd4;
+      jr.msg_length = 32'(4 * 1024);
+      jr.bytes_left = jr.msg_length;
+      jr.psn = next_psn;
+      next_psn = psn_add(next_psn, PSN_W'(4));
+      jr.local_addr = POISON_BASE + 48'h0790_0000;
+      jr.remote_addr = {$urandom, $urandom};
+      poison[jr.local_addr + 48'(1024 + 64)] = 1'b1;
+      errors_before = read_errors_seen;
+      for (int k = 0; k < 4; k++) begin
+        if (k != 1) begin
+          f = data_frame(jr, k);
+          f.job_id = job_seq;
+          data_exp[jr.prio].push_back(f);
+        end
+      end
+      resend_err_exp.push_back(psn_add(jr.psn, PSN_W'(1)));
+      job_q.push_back(jr);
+      job_id_q.push_back(job_seq);
+      job_seq++;
+      watch_qp = jr.qp;
+      watch_rx = 0;
+      jr.retx = 1'b0;
+      jr.psn = next_psn;
+      next_psn = psn_add(next_psn, PSN_W'(4));
+      jr.local_addr = {8'h0, 28'($urandom), 12'h000};
+      queue_job(jr, -1);
+      drain("bad resend", 50000);
+      if (read_errors_seen != errors_before + 1)
+        fail($sformatf("%0d read errors for one bad resend packet", read_errors_seen - errors_before));
+      if (resend_err_exp.size() != 0) fail("the bad resend packet was not reported");
+      if (watch_rx != 7) fail($sformatf("QP sent %0d of 7 frames around a bad resend", watch_rx));
     end
 
     // Random traffic with every kind of backpressure and pauses
