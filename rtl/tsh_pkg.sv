@@ -204,9 +204,11 @@ package tsh_pkg;
   } ctx_sched_t;
 
   // Scheduler bits in the last context byte, written with the scheduler group.
-  // The deficit's low bits sit in the scheduler's own RAM.
+  // The deficit's low bits sit in the scheduler's own RAM. credit_wait marks a
+  // pick that found a write-with-immediate without credit.
   typedef struct packed {
-    logic [4:0] rsvd;
+    logic [3:0] rsvd;
+    logic credit_wait;
     logic deficit_valid;
     logic [DEFICIT_HI_W-1:0] deficit_hi;
   } ctx_sched_ext_t;

@@ -123,6 +123,7 @@ module tsh_retx_decide
   logic            p_defer_ok;
   logic [PSN_W-1:0] p_mark_lo;
   logic            p_arm_soon;
+  us_t             p_migrate_lead;
   us_t             now_lead_r;
   us_t             now_migrate_r;
 
@@ -167,12 +168,21 @@ module tsh_retx_decide
       p_job_young    <= (c_r.cfg.rto_us[11:10] == 2'b00) && (c_r.sched.last_job_npkts != '0)
                         && ({2'b00, job_age_ticks} < {c_r.cfg.rto_us, 2'b00});
       p_credit_up    <= serial12_lt(c_r.retx.credit_limit, i_ctrl.credit_limit[RQ_CNT_W-1:0]);
-      p_blocked      <= !serial12_lt(c_r.sched.imm_started, c_r.retx.credit_limit);
-      p_blocked_new  <= !serial12_lt(c_r.sched.imm_started, i_ctrl.credit_limit[RQ_CNT_W-1:0]);
-      // The visit that would migrate comes earlier, to cover the new path's fetch
+      // Only a write-with-immediate waits for credit, which the scheduler
+      // marks with credit_wait when it finds one at the head
+      p_blocked      <= c_r.sched_ext.credit_wait
+                        && !serial12_lt(c_r.sched.imm_started, c_r.retx.credit_limit);
+      p_blocked_new  <= c_r.sched_ext.credit_wait
+                        && !serial12_lt(c_r.sched.imm_started, i_ctrl.credit_limit[RQ_CNT_W-1:0]);
+      // The visit that would migrate comes earlier, to cover the new path's
+      // fetch, but never more than a quarter of the RTO early, so the retry
+      // before it still has three quarters of an RTO to be answered
       p_due          <= (c_r.retx.retry_count == c_r.cfg.retry_limit)
-                        ? serial_ge(now_migrate_r, c_r.retx.rto_deadline)
+                        ? (serial_ge(now_migrate_r, c_r.retx.rto_deadline)
+                           && serial_ge(now_us + us_t'(c_r.cfg.rto_us[11:2]), c_r.retx.rto_deadline))
                         : serial_ge(now_lead_r, c_r.retx.rto_deadline);
+      p_migrate_lead <= (us_t'(c_r.cfg.rto_us[11:2]) < migrate_lead_us) ? us_t'(c_r.cfg.rto_us[11:2])
+                                                                       : migrate_lead_us;
       p_young_deadline <= us_t'(job_time_ticks >> 3) + us_t'(c_r.cfg.rto_us);
       p_ahead        <= c_r.retx.rto_deadline - now_us;
       p_now_rto      <= now_us + us_t'(c_r.cfg.rto_us);
@@ -470,6 +480,12 @@ module tsh_retx_decide
         res_hi_offset = ex_hi_offset;
         res_range_data = ex_range_data;
         res_path_data.retry_exceeded = ex_retry_exceeded;
+
+        // Go-back-N after an unanswered expiry: the packet at ePSN goes now,
+        // and the ACK that answers it resends the rest as after a migration
+        if (c.cfg.gbn && ex_range && ex_hi_add && (c.retx.retry_count != '0)) begin
+          new_retx.catch_up = 1'b1;
+        end
       end
 
       default: ;
@@ -521,7 +537,7 @@ module tsh_retx_decide
   path_event_t     d_path_data;
   err_req_t        d_err_data;
   us_t             d_deadline;
-  logic            d_migrate_lead;
+  us_t             d_lead;
   retx_link_e      d_link_list;
   logic [2:0]      d_link_prio;
   logic [8:0]      d_sack_start;
@@ -562,7 +578,7 @@ module tsh_retx_decide
       d_path_data    <= res_path_data;
       d_err_data     <= res_err_data;
       d_deadline     <= res_deadline;
-      d_migrate_lead <= res_migrate_lead;
+      d_lead         <= res_migrate_lead ? p_migrate_lead : lead_us;
       d_link_list    <= res_link_list;
       d_link_prio    <= c_r.cfg.prio;
       d_sack_start   <= res_sack_start;
@@ -576,7 +592,7 @@ module tsh_retx_decide
   loss_range_t range_data;
 
   always_comb begin
-    target = d_deadline - (d_migrate_lead ? migrate_lead_us : lead_us);
+    target = d_deadline - d_lead;
     if (!serial_ge(target, i_visit_us)) begin
       target = i_visit_us;
     end

@@ -99,6 +99,7 @@ module tsh_sched_decide
   chain_cmd_t dec_chain;
   logic dec_pausable;
   logic dec_slot_on_issue;
+  logic dec_credit_wait;
 
   always_comb begin
     dec_mask = '0;
@@ -106,6 +107,7 @@ module tsh_sched_decide
     dec_push = PUSH_NONE;
     dec_push_head = 1'b0;
     dec_job = 1'b0;
+    dec_credit_wait = i_cap.ext.credit_wait;
     dec_append = 1'b0;
     dec_arm = 1'b0;
     dec_slot_free = 1'b0;
@@ -327,6 +329,7 @@ module tsh_sched_decide
             dec_sched.list = LIST_NONE;
             dec_give_back = 1'b1;
             dec_arm = i_job.window_ok && i_cap.idle;
+            dec_credit_wait = (i_job.wqe.opcode == WR_WRITE_IMM) && !i_cap.credit_ok;
           end else if (i_cap.paced && i_job.tokens_short) begin
             // A parked QP gives its WQE slot back like a blocked one. A slot
             // held on the wheel could be the last one that a waiting fetch
@@ -352,6 +355,7 @@ module tsh_sched_decide
           end else begin
             dec_job = 1'b1;
             dec_arm = i_cap.idle;
+            dec_credit_wait = 1'b0;
             dec_sched.next_psn = c_sched.next_psn + PSN_W'(i_job.npkts);
             dec_sched.token_time = i_cap.now;
             dec_sched.last_job_npkts = recent_npkts;
@@ -464,6 +468,7 @@ module tsh_sched_decide
       o_dec.ext.deficit_valid = 1'b1;
       o_dec.ext.deficit_hi = biased[DEFICIT_W-1:DEFICIT_W-DEFICIT_HI_W];
     end
+    o_dec.ext.credit_wait = dec_credit_wait;
     o_dec.push = dec_push;
     o_dec.push_head = dec_push_head;
     o_dec.job = dec_job;

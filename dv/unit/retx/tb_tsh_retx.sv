@@ -10,7 +10,8 @@ module tb_tsh_retx;
   localparam int RTO_US = 40;
   localparam int LEAD_TICKS = 24;
   localparam int LEAD_US = LEAD_TICKS / 8;
-  localparam int MIGRATE_LEAD_US = 4 * LEAD_US;
+  // The migrating expiry's lead, never more than a quarter of the RTO
+  localparam int MIGRATE_LEAD_US = (4 * LEAD_US < RTO_US / 4) ? 4 * LEAD_US : RTO_US / 4;
   localparam int PROMPT_CYCLES = 60;
 
   logic clk;
@@ -497,7 +498,9 @@ module tb_tsh_retx;
     settle((RTO_US * 3 / 4) * US_CYCLES);
     set_last_job(10'd20, 8);
     expect_range("old PSNs only", 10'd20, 1'b0, 1'b0, 24'd5004, 24'd5011, (RTO_US / 2 + 4) * US_CYCLES, t_exp);
-    check(t_exp >= t_ack + RTO_US - LEAD_US && t_exp <= t_ack + RTO_US - LEAD_US + 2,
+    // A microsecond is 16 cycles here, so the arm and the ACK behind it are
+    // applied up to two microseconds after the ACK is taken
+    check(t_exp >= t_ack + RTO_US - LEAD_US && t_exp <= t_ack + RTO_US - LEAD_US + 3,
           $sformatf("expiry at %0d us, ACK at %0d us", t_exp, t_ack));
     settle(PROMPT_CYCLES);
     c = u_ctx.mem[10'd20];
@@ -545,6 +548,52 @@ module tb_tsh_retx;
     settle(PROMPT_CYCLES);
     check(u_ctx.mem[10'd22].retx.mark_offset == 9'd64, "mark after the lost tail");
     send_ctrl(10'd22, OP_ACK, SYN_NONE, 24'd7064, 24'd7064, 16'd100, 1'b0, '0);
+
+    // Go-back-N: after an unanswered expiry only the packet at ePSN goes, and
+    // the ACK that answers it resends the rest of the window
+    set_qp(10'd33, 1'b1, 24'd7200, 24'd7216);
+    send_arm(10'd33);
+    expect_range("go-back-N first expiry", 10'd33, 1'b0, 1'b1, 24'd7200, 24'd7215, (RTO_US + 4) * US_CYCLES, t_exp);
+    expect_range("go-back-N second expiry", 10'd33, 1'b0, 1'b1, 24'd7200, 24'd7200, (RTO_US + 4) * US_CYCLES, t_exp);
+    settle(PROMPT_CYCLES);
+    send_ctrl(10'd33, OP_ACK, SYN_NONE, 24'd7201, 24'd7201, 16'd100, 1'b0, '0);
+    expect_range("go-back-N rest after the answer", 10'd33, 1'b0, 1'b1, 24'd7201, 24'd7215, PROMPT_CYCLES, t_exp);
+    settle(PROMPT_CYCLES);
+    check(!u_ctx.mem[10'd33].retx.catch_up && u_ctx.mem[10'd33].retx.retry_count == 3'd0,
+          "go-back-N catch-up left set");
+    send_ctrl(10'd33, OP_ACK, SYN_NONE, 24'd7216, 24'd7216, 16'd100, 1'b0, '0);
+    settle(PROMPT_CYCLES);
+    check(ranges.size() == 0, "range after the go-back-N window was acknowledged");
+
+    // RTO 16 us: the migrating expiry comes a quarter of the RTO early, so
+    // the retry before it still waits three quarters of an RTO
+    begin
+      int t_prev16;
+      set_qp(10'd34, 1'b0, 24'd7300, 24'd7304);
+      u_ctx.mem[10'd34].cfg.rto_us = 12'd16;
+      send_arm(10'd34);
+      settle(PROMPT_CYCLES);
+      d_ack = int'(u_ctx.mem[10'd34].retx.rto_deadline);
+      t_prev16 = now_us();
+      for (int k = 1; k <= 4; k++) begin
+        expect_range($sformatf("RTO 16 expiry %0d", k), 10'd34, 1'b0, (k == 4), 24'd7300,
+                     (k == 1) ? 24'd7303 : 24'd7300, 20 * US_CYCLES, t_exp);
+        check(t_exp >= d_ack + (k - 1) * 16 - ((k == 4) ? 4 : LEAD_US)
+              && t_exp <= d_ack + (k - 1) * 16 - ((k == 4) ? 4 : LEAD_US) + 2
+              && (k == 1 || t_exp - t_prev16 >= 12),
+              $sformatf("RTO 16 expiry %0d at %0d us, previous at %0d us, deadline %0d us", k, t_exp, t_prev16, d_ack));
+        t_prev16 = t_exp;
+        settle(PROMPT_CYCLES);
+      end
+      done_cycles.delete();
+      paths.delete();
+      send_ctrl(10'd34, OP_ACK, SYN_NONE, 24'd7304, 24'd7304, 16'd100, 1'b0, '0);
+      settle(PROMPT_CYCLES);
+      ranges.delete();
+      frees.delete();
+      wakes.delete();
+      paths.delete();
+    end
 
     // The expiry ends at the lowest PSN the bitmap shows received
     set_qp(10'd23, 1'b0, 24'd7100, 24'd7130);
@@ -680,6 +729,7 @@ module tb_tsh_retx;
     c.db.sq_pi = 16'd3;
     c.sched.sq_ci = 16'd2;
     c.sched.imm_started = 12'd100;
+    c.sched_ext.credit_wait = 1'b1;
     u_ctx.mem[10'd15] = c;
     t_ack = now_us();
     send_ctrl(10'd15, OP_ACK, SYN_NONE, 24'd400, 24'd400, 16'd100, 1'b0, '0);
@@ -712,6 +762,19 @@ module tb_tsh_retx;
     settle((RTO_US + 4) * US_CYCLES);
     check(ranges.size() == 0 && !u_ctx.mem[10'd15].retx.on_wheel, "unblocked QP left the wheel");
     paths.delete();
+
+    // No credit left, but the next WR is a plain write: not blocked, no probe
+    c = u_ctx.mem[10'd15];
+    c.sched.imm_started = 12'd101;
+    c.sched.sq_ci = 16'd2;
+    c.sched_ext.credit_wait = 1'b0;
+    u_ctx.mem[10'd15] = c;
+    send_ctrl(10'd15, OP_ACK, SYN_NONE, 24'd400, 24'd400, 16'd101, 1'b0, '0);
+    settle((RTO_US + 4) * US_CYCLES);
+    check(ranges.size() == 0 && !u_ctx.mem[10'd15].retx.on_wheel,
+          "a QP whose next WR is a plain write was kept for credit probes");
+    paths.delete();
+    wakes.delete();
 
     // Local loss goes straight to a range
     @(negedge clk);
