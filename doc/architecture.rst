@@ -861,9 +861,9 @@ at RTO 12 us would put the migrating visit before the deadline of the expiry ahe
 it, and the last retry would never be answered. With the bound, the migrating visit
 comes at least three quarters of an RTO after the time the visit before it was due
 (RTO + RTO_LEAD - rto_us / 4). At RTO 40 us the lead is 10 us and at RTO 16 us it is
-4 us. A visit that waited on the wait list or a paused list can run up to RTO/2 after
-its deadline, and its resend then has only RTO/2 minus the lead before the migrating
-visit. Pushing the migrating deadline out in that case would stretch the failover
+4 us. A visit that waited on the wait list or a paused list runs late, and since a
+late visit keeps the next deadline only while it lies half an RTO ahead, its resend
+then has at least RTO/2 minus the lead before the migrating visit. Pushing the migrating deadline out in that case would stretch the failover
 bound, so we accept it. Below RTO 12 us the bounded lead is shorter than RTO_LEAD, and
 the migrating visit comes later than an ordinary one would (at the deadline from RTO
 1 to 3 us). No target is set at such RTOs, and the packet on the new path then leaves

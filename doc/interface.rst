@@ -1261,8 +1261,9 @@ rounded down. With the reset value of RTO_LEAD that is 12 us from RTO 48 us up,
 expiry at least three quarters of an RTO after the time the expiry before it was due,
 so the last retry has time to be answered at any RTO from 1 to 4,095 us. Note that an
 expiry before it that waited for room in the queue of resends or for XON (below) is
-taken up to RTO/2 after its deadline, and its resend then has as little as RTO/2 minus
-the lead (10 us at RTO 40 us) before the migrating expiry. Below an RTO of
+taken late, and its resend then has less time. Because a late expiry keeps its next
+deadline only while that lies at least RTO/2 ahead, the resend still has at least RTO/2
+minus the lead (10 us at RTO 40 us) before the migrating expiry. Below an RTO of
 4 x RTO_LEAD the lead is shorter than RTO_LEAD, so the migrating expiry fires later
 than the others (2 us before its deadline at RTO 8 us, and at its deadline from RTO
 1 to 3 us).
