@@ -810,6 +810,15 @@ rto_us without the resend, as the design did before. A QP on a dead path then ke
 pace of its expiries whatever the queue does, and its third expiry runs before its
 migrating visit is due. On a live path the next expiry resends the packet at ePSN.
 
+The wait list is visited only when an entry frees up or a bucket passes, so the visit
+that ends a wait can come a microsecond or two after the half RTO. Such a visit gives
+up in the same way even when it now finds room, because the manager remembers that the
+walk came from the wait list (``visit_wait_r``). Had it resent, the late-expiry rule
+would have moved the next deadline to now plus rto_us. In ``ref_failover_64`` that
+happened to QP 656, whose second expiry waited 24 us behind the catch-up ranges of QPs
+that had already moved, and its migration came 22 us late (173.6 us from the start of
+its bound).
+
 Expiries under pause
 ~~~~~~~~~~~~~~~~~~~~
 

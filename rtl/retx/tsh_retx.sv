@@ -213,6 +213,18 @@ module tsh_retx
       wait_poke_r <= 1'b1;
     end
   end
+  // Origin of the walk, so a visit from the wait list ends its wait on time
+  logic walk_wait_r;
+  logic visit_wait_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      walk_wait_r <= 1'b0;
+    end else if (take_walk_wait || take_walk_bucket || take_walk_paused) begin
+      walk_wait_r <= take_walk_wait;
+    end
+  end
+
   assign idle_free        = (state_r == ST_IDLE) && run_r && !wheel_clearing && !take_ctrl && !take_arm
                             && !take_walk_next && !take_walk_bucket && !take_walk_paused && !take_walk_wait;
 
@@ -311,6 +323,7 @@ module tsh_retx
     end else if (take_walk_next) begin
       op_r    <= DO_VISIT;
       op_qp_r <= walk_cur;
+      visit_wait_r <= walk_wait_r;
     end
   end
 
@@ -428,6 +441,7 @@ module tsh_retx
     .i_high(ctrl_high_r),
     .i_low(ctrl_low_r),
     .i_range_room(range_room),
+    .i_from_wait(visit_wait_r),
     .i_visit_us(visit_us),
     .i_rsp_take((state_r == ST_WAIT) && i_ctx_rsp_valid),
     .i_rsp_data(i_ctx_rsp_data),

@@ -22,6 +22,7 @@ module tsh_retx_decide
   input  logic [7:0]            i_high,
   input  logic [7:0]            i_low,
   input  logic                  i_range_room,
+  input  logic                  i_from_wait,
   input  logic [DEADLINE_W-1:0] i_visit_us,
 
   input  logic                  i_rsp_take,
@@ -481,9 +482,21 @@ module tsh_retx_decide
         res_range_data = ex_range_data;
         res_path_data.retry_exceeded = ex_retry_exceeded;
 
+        // A visit from the wait list after half an RTO past its deadline
+        // gives up as the wait would have at that time, even when it now
+        // finds room. Resending here instead would move the next deadline to
+        // now plus RTO, which on a dying path delays the migration.
+        if (i_from_wait && !p_defer_ok && ex_range && !ex_retry_exceeded) begin
+          res_range  = 1'b0;
+          res_hi_add = 1'b0;
+          deadline   = p_deadline_rto;
+          new_retx.mark_offset   = c.retx.mark_offset;
+          new_retx.probe_pending = c.retx.probe_pending;
+        end
+
         // Go-back-N after an unanswered expiry: the packet at ePSN goes now,
         // and the ACK that answers it resends the rest as after a migration
-        if (c.cfg.gbn && ex_range && ex_hi_add && (c.retx.retry_count != '0)) begin
+        if (c.cfg.gbn && res_range && res_hi_add && (c.retx.retry_count != '0)) begin
           new_retx.catch_up = 1'b1;
         end
       end
