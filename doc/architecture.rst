@@ -1000,9 +1000,10 @@ overtake.
 
 ``make test`` measures the result in ``ref_failover`` (8 QPs) and ``ref_failover_64``
 (64 QPs at full load), from the time the specification's rules last set each QP's
-deadline to its first packet on the new path. The worst QP takes 153.5 us and 154.1 us,
-so the migrating visit at 148 us is followed by its first packet within 6.1 us. With the
-migrating visit at the ordinary RTO_LEAD instead, the same tests gave 163.7 us and
+deadline to its first packet on the new path. The worst QP takes 157.0 us and 156.6 us,
+so the migrating visit at 150 us is followed by its first packet within 7.0 us. With a
+lead of 12 us, before the bound by the RTO, the figures were 153.5 us and 154.1 us. With
+the migrating visit at the ordinary RTO_LEAD instead, the same tests gave 163.7 us and
 172.7 us, and 3 of the 8 QPs and most of the 64 missed 161 us.
 
 The bound is measured from the later of the QP's last advancing ACK and its first send
