@@ -199,8 +199,8 @@ port's inputs to a ready. The reset term keeps the readies low in every cycle of
 reset, including the first, as the reset rules above require of the context store. An
 offer that is taken either enters the pipeline at once, when S0 picks it in the same
 cycle, or waits in its hold. S0 picks among the held entries and the offers taken in
-that cycle, by the rules below, as it would among offers that waited at the ports. A request that S0 can take at once therefore answers 3 cycles after its offer was
-taken, as without the holds. A hold empties in the cycle its entry enters the pipeline,
+that cycle, by the rules below. A request that S0 can take at once therefore answers 3
+cycles after its offer was taken, as without the holds. A hold empties in the cycle its entry enters the pipeline,
 and its port's ready rises in the next cycle.
 
 A request is either a plain read or a locked read-modify-write. A locked read sets the
@@ -214,8 +214,8 @@ before the lock check and its write-back taken before it is applied. The rules a
 * No request enters the pipeline in a cycle in which any write-back is held or taken.
   A write-back and a request taken in the same cycle therefore apply in that order,
   and a port's next request waits behind its own write-back, whatever QP it names.
-* A request for a QP that any port holds locked waits in its hold while the other
-  ports go on. The lock entry is cleared when the write-back leaves its hold, not when
+* A request for a QP that any port holds locked waits in its hold, together with every
+  younger request for that QP, while requests for other QPs go on. The lock entry is cleared when the write-back leaves its hold, not when
   it is taken, so a request for that QP taken in the same cycle as the write-back, or
   while the write-back waits, reads the written data.
 * Requests for one QP leave their holds in the order they were taken, and two taken in
@@ -246,8 +246,12 @@ Locks cannot deadlock because every port holds at most one lock, returns it with
 cycles of the response, and never waits on another unit while holding it. Each unit
 reserves room in its output FIFOs before it locks, computes, writes back, and only then
 pushes its outputs. So every lock is released within a bounded time whatever the other
-units do, and a waiting request waits at most for the locks of the older requests for
-its QP, one write-back each. The one read under a lock that crosses units is the
+units do, and a waiting request waits at most for the lock held when it was taken and
+the locks of the requests for its QP taken before it or in the same cycle, one
+write-back each (at most 8). On top of these it waits for write-backs of any port and
+for its round-robin turn. The unit test checks that no request of a QP is answered
+ahead of one taken in an earlier cycle, but no assertion bounds the time a request
+spends in its hold. The one read under a lock that crosses units is the
 acknowledgment unit's read of the responder's bitmap RAM, and the responder's bitmap
 port is ready whether its own request waits in the hold or at the port, so a client
 whose request is held serves the lock holder as before. With 8 ports at most 8 lines are
