@@ -8,6 +8,7 @@ from pathlib import Path
 
 HOLD_SHARE_LIMIT = 10.0
 SDC = Path(__file__).resolve().parent / "constraints.sdc"
+CONFIG = Path(__file__).resolve().parent / "config.mk"
 
 
 class Missing(Exception):
@@ -126,6 +127,60 @@ def unrouted_nets(def_path):
     raise Missing("NETS section of 6_final.def")
 
 
+def port_paths(pnr_dir, unit, scenes):
+    """Slack of every pair of an input and an output joined without a register,
+    at each corner for setup and hold, from the flow's final report hook."""
+    path = pnr_dir / unit / "reports/asap7" / unit / "base/6_port_paths.rpt"
+    try:
+        lines = path.read_text().splitlines()
+    except OSError:
+        raise Missing(path.name)
+    if not lines:
+        raise Missing(f"header of {path.name}")
+    match = re.fullmatch(r"port paths (\d+) scenes (.+)", lines[0])
+    if not match:
+        raise Missing(f"header of {path.name}")
+    if match.group(2).split() != scenes:
+        raise Missing(f"corners {' '.join(scenes)} in {path.name}")
+    if lines[-1] != "end of port paths":
+        raise Missing(f"end of {path.name}")
+
+    checks = [(scene, delay) for delay in ("max", "min") for scene in scenes]
+    pairs = {}
+    for line in lines[1:-1]:
+        match = re.fullmatch(r"path (\S+) (\S+) (\S+) (max|min) (?:(untimed)|slack (-?[0-9.]+) "
+                             r"arrival (-?[0-9.]+) required (-?[0-9.]+))", line)
+        if not match:
+            raise Missing(f"line '{line}' of {path.name} unparsed")
+        start, end, scene, delay, untimed, slack, _, required = match.groups()
+        figures = pairs.setdefault((start, end), {})
+        if (scene, delay) not in checks or (scene, delay) in figures:
+            raise Missing(f"line '{line}' of {path.name} out of place")
+        figures[(scene, delay)] = None if untimed else (float(slack), float(required))
+    if len(pairs) != int(lines[0].split()[2]):
+        raise Missing(f"paths of {path.name}")
+
+    rows, faults = [], []
+    for (start, end), figures in pairs.items():
+        if len(figures) != len(checks):
+            raise Missing(f"corners of {start} to {end} in {path.name}")
+        row = [unit, start, end]
+        for scene, delay in checks:
+            figure = figures[(scene, delay)]
+            kind = "setup" if delay == "max" else "hold"
+            if figure is None:
+                row.append("untimed")
+                faults.append(f"{start} to {end} untimed for {kind} at {scene}")
+                continue
+            row.append(f"{figure[0]:.1f}")
+            if figure[0] < 0:
+                faults.append(f"{kind} {figure[0]:.1f} ps at {scene}, {start} to {end}")
+        required = figures[checks[0]]
+        row.append("-" if required is None else f"{required[1]:.1f}")
+        rows.append(row)
+    return rows, faults
+
+
 def unit_row(pnr_dir, unit, stated_latency, tolerance):
     base = pnr_dir / unit
     logs = base / "logs/asap7" / unit / "base"
@@ -181,6 +236,12 @@ def unit_row(pnr_dir, unit, stated_latency, tolerance):
     return row, faults
 
 
+def print_table(rows):
+    widths = [max(len(row[i]) for row in rows if i < len(row)) for i in range(len(rows[0]))]
+    for row in rows:
+        print("  ".join(cell.ljust(width) for cell, width in zip(row, widths)).rstrip())
+
+
 def main():
     if len(sys.argv) < 3:
         sys.exit("usage: layout_report.py PNR_DIR UNIT...")
@@ -193,11 +254,16 @@ def main():
         figures[name] = float(match.group(1))
     stated_latency = figures["clock_latency"]
     tolerance = figures["setup_uncertainty"]
+    match = re.search(r"^export CORNERS\s*=\s*(.+)$", CONFIG.read_text(), re.M)
+    if not match:
+        sys.exit("layout: no CORNERS in the layout configuration")
+    scenes = match.group(1).split()
 
     header = ["unit", "cells", "setup ps", "hold ps", "violations", "unrouted", "drc",
               "equivalence", "hold cells", "branch ps", "latency ps", "minutes"]
     rows = [header]
     failures = []
+    port_rows = []
     for unit in sys.argv[2:]:
         try:
             row, faults = unit_row(pnr_dir, unit, stated_latency, tolerance)
@@ -206,12 +272,26 @@ def main():
         rows.append(row)
         failures += [f"{unit}: {fault}" for fault in faults]
 
-    widths = [max(len(row[i]) for row in rows) for i in range(len(header))]
-    for row in rows:
-        print("  ".join(cell.ljust(width) for cell, width in zip(row, widths)).rstrip())
+        try:
+            found, faults = port_paths(pnr_dir, unit, scenes)
+            port_rows += found or [[unit, "none"]]
+        except Missing as missing:
+            port_rows.append([unit, "missing"])
+            faults = [f"missing {missing}"]
+        failures += [f"{unit}: {fault}" for fault in faults]
+
+    print_table(rows)
     print(f"latency with the chip branch against the stated {stated_latency:.0f} ps within "
           f"{tolerance:.0f} ps, hold cells against a limit of {HOLD_SHARE_LIMIT:.0f} % of the cells "
           f"before repair")
+
+    checks = [(scene, delay) for delay in ("max", "min") for scene in scenes]
+    port_header = ["unit", "input", "output"]
+    port_header += [f"{'setup' if delay == 'max' else 'hold'} {scene}" for scene, delay in checks]
+    port_header.append(f"setup required {checks[0][0]}")
+    print()
+    print("Paths from an input to an output without a register, slack in ps")
+    print_table([port_header] + port_rows)
 
     if failures:
         print()
