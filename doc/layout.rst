@@ -156,7 +156,9 @@ registered on one side of the boundary. We take a census of these paths from the
 with a walk through the gates after Yosys ``proc``, ``flatten``, ``memory`` and
 ``techmap``, stopping at every register, with the RAM macros as registered black boxes.
 A structural walk before logic optimization can only over-report, and on ``tsh_path``
-the timer found the paths that the walk had listed. No make target runs the walk. On
+the timer found the paths that the walk had listed. No make target runs the walk, but
+every layout run lists the paths it finds in the routed unit, each with its slack (see
+Checks). On
 the current RTL it finds no path in 12 of the 15 units. It lists 18 outputs of
 ``tsh_mem_mux``, 3 of ``tsh_ctx`` and 2 of ``tsh_resp``, which are the rows of the
 second table below.
@@ -368,6 +370,8 @@ Setting                     Value and reason
 ``POST_CTS_TCL``            ``syn/clock_branch.tcl``, which gives ``i_clk`` the
                             chip's branch as source latency once the unit's tree
                             is built
+``POST_FINAL_REPORT_TCL``   ``syn/port_paths.tcl``, which times every path from an
+                            input straight to an output at both corners
 ``HOLD_SLACK_MARGIN``       10 ps
 ``GDS_ALLOW_EMPTY``         ``fake.*``, because the platform's RAM macros have no
                             layout
@@ -389,6 +393,9 @@ and the final DEF) and fails on any of the following:
 
 * a missing or unreadable figure, including a unit whose flow stopped early,
 * negative setup or hold slack, or a setup or hold violation, at either corner,
+* a path from an input straight to an output with negative setup or hold slack at
+  either corner, one that the timer does not time, or a missing or unreadable
+  report of these paths,
 * a signal net with two or more pins and no wire in the final DEF,
 * a violation left by the detailed router,
 * an equivalence check that does not end with the two designs proved equal,
@@ -409,6 +416,17 @@ the unit time their inputs against the stated figure. Hold cells are the buffers
 the repair after the clock tree and after global routing inserted. The last column
 gives the minutes from the start of the unit's synthesis to the end of its equivalence
 check. ``make pnr-unit`` prints the table for its unit.
+
+A second table gives every path that runs from an input port to an output port with
+no register on the way. After the flow's final report, ``syn/port_paths.tcl`` (the
+flow's ``POST_FINAL_REPORT_TCL``) walks back from the outputs to the inputs that reach
+them, pairs each such input with every output that it reaches, and times each pair on
+its own at both corners for setup and hold, with the same parasitics as the final
+report. The pairs go to ``6_port_paths.rpt`` in the unit's reports. Each row of the
+table is one pair, with its four slacks and the required time of its setup check at
+the slow corner, which shows how many cycles the SDC gives it. A one-cycle path is
+required at 1,024.9 ps and a reset path of two cycles one period later, at 3,107.9 ps.
+A unit without such a path gets the single word "none".
 
 The equivalence check compares the routed netlist with the RTL of the unit, with the RAM
 macros compared at their pins. It first pairs the registers one to one, which is the
