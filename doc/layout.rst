@@ -309,6 +309,7 @@ Left open:
      - Inputs
      - Outputs
      - Reason
+     - Slack
    * - ``tsh_resp``
      - ``i_desc``, ``i_desc_valid``
      - ``o_mr_rd_idx``, ``o_mr_rd_valid``
@@ -320,6 +321,8 @@ Left open:
        the responder's unit test, because a descriptor is then taken before the
        responder is free. Closing the path needs a deeper cover bound or a shorter
        region check.
+     - Setup -119.1 ps at WC in ``make pnr`` (see Results). Both corners to be
+       filled by the release layout run.
    * - ``tsh_ctx``
      - ``i_req``, ``i_req_valid``, ``i_wr_valid``
      - ``o_req_ready``, ``o_wr_ready``
@@ -332,17 +335,23 @@ Left open:
        (``make test``, seed 2) needed 1.050 us for its 16 error responses, against
        0.834 us without them and its limit of 1 us. Closing the path needs a
        protocol in which a client offers its access a cycle before it needs it.
+     - Setup -513.4 ps at WC in ``make pnr`` (see Results). Both corners to be
+       filled by the release layout run.
    * - ``tsh_mem_mux``
      - ``i_rst_n``
      - every ready and valid toward the clients and the AXI port (18 outputs)
      - The interface keeps every valid and ready at the engine's ports low during
        reset, and a registered one is still high in the first cycle of a reset. These
        paths stay combinational and are timed over two cycles (see Constraints).
+     - Worst of the 18 outputs: setup 1,700.6 ps at WC and 1,876.8 ps at BC, hold
+       580.2 ps at WC and 519.4 ps at BC (``make pnr-unit PNR_UNIT=tsh_mem_mux``).
+       Every output is listed under Results.
    * - ``tsh_ctx``
      - ``i_rst_n``
      - ``o_req_ready``, ``o_wr_ready``, ``o_rsp_valid``
      - Same rule and the same two-cycle timing. The context store's testbench checks
        that no ready or response is high in any cycle of a reset.
+     - To be filled by the release layout run.
 
 Settings
 --------
@@ -496,6 +505,40 @@ unit's ``equiv/free.txt`` lists every register and every x left free with its re
 ``make synth`` of the whole design on this RTL gives 382,208 cells, 159.89 KB of
 on-chip RAM (159.27 KB in macros) and +8 ps of setup slack by its layout estimate after
 repair (-3,168 ps with ideal clocks and fan-out wires before repair).
+
+Paths from input to output
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The table of paths from input to output was added after the run above, so its figures
+come from ``make pnr-unit`` on single units of the same RTL. Their other figures
+matched the table above. ``tsh_time`` has none (``make pnr-unit PNR_UNIT=tsh_time``).
+In ``tsh_mem_mux`` the layout finds the 18 outputs of the census, every one
+reached from ``i_rst_n`` alone, and every setup check is required at 3,107.9 ps, two
+cycles after the input is launched (``make pnr-unit PNR_UNIT=tsh_mem_mux``). The slack
+of each, in picoseconds, is:
+
+====================  ========  ========  =======  =======
+Output                Setup WC  Setup BC  Hold WC  Hold BC
+====================  ========  ========  =======  =======
+``o_cqe_aw_ready``    1,867.0   1,959.8   580.7    519.4
+``o_cqe_b_valid``     1,706.8   1,878.0   706.1    583.1
+``o_cqe_w_ready``     1,805.1   1,928.5   631.9    546.3
+``o_mem_arvalid``     1,750.4   1,897.5   686.4    575.0
+``o_mem_awvalid``     1,792.3   1,925.3   654.0    553.7
+``o_mem_bready``      1,700.6   1,876.8   745.8    599.0
+``o_mem_rready``      1,823.1   1,937.5   629.8    543.1
+``o_mem_wvalid``      1,777.8   1,912.4   659.4    562.1
+``o_msi_aw_ready``    1,867.0   1,959.9   580.6    519.4
+``o_msi_b_valid``     1,705.9   1,877.6   704.5    582.2
+``o_msi_w_ready``     1,808.1   1,929.5   632.2    546.5
+``o_pay_ar_ready``    1,847.5   1,947.2   599.5    530.6
+``o_pay_r_valid``     1,804.9   1,923.0   664.1    551.7
+``o_place_aw_ready``  1,867.3   1,959.8   580.2    519.4
+``o_place_b_valid``   1,706.9   1,878.1   705.4    582.8
+``o_place_w_ready``   1,808.5   1,929.7   631.5    546.2
+``o_wqe_ar_ready``    1,846.8   1,946.8   600.0    530.9
+``o_wqe_r_valid``     1,806.0   1,923.4   663.5    551.6
+====================  ========  ========  =======  =======
 
 Earlier runs
 ~~~~~~~~~~~~
