@@ -160,24 +160,38 @@ def port_paths(pnr_dir, unit, scenes):
     if len(pairs) != int(lines[0].split()[2]):
         raise Missing(f"paths of {path.name}")
 
-    rows, faults = [], []
+    rows = []
+    untimed = {check: [] for check in checks}
+    failing = {check: [] for check in checks}
     for (start, end), figures in pairs.items():
         if len(figures) != len(checks):
             raise Missing(f"corners of {start} to {end} in {path.name}")
         row = [unit, start, end]
-        for scene, delay in checks:
-            figure = figures[(scene, delay)]
-            kind = "setup" if delay == "max" else "hold"
+        for check in checks:
+            figure = figures[check]
             if figure is None:
                 row.append("untimed")
-                faults.append(f"{start} to {end} untimed for {kind} at {scene}")
+                untimed[check].append((start, end))
                 continue
             row.append(f"{figure[0]:.1f}")
             if figure[0] < 0:
-                faults.append(f"{kind} {figure[0]:.1f} ps at {scene}, {start} to {end}")
+                failing[check].append((figure[0], start, end))
         required = figures[checks[0]]
         row.append("-" if required is None else f"{required[1]:.1f}")
         rows.append(row)
+
+    # One line per corner and check, with the worst path
+    faults = []
+    for scene, delay in checks:
+        kind = "setup" if delay == "max" else "hold"
+        if untimed[(scene, delay)]:
+            start, end = untimed[(scene, delay)][0]
+            faults.append(f"{len(untimed[(scene, delay)])} paths from input to output untimed for "
+                          f"{kind} at {scene}, first {start} to {end}")
+        if failing[(scene, delay)]:
+            slack, start, end = min(failing[(scene, delay)])
+            faults.append(f"{len(failing[(scene, delay)])} paths from input to output with negative "
+                          f"{kind} slack at {scene}, worst {slack:.1f} ps, {start} to {end}")
     return rows, faults
 
 
