@@ -335,8 +335,9 @@ Left open:
        (``make test``, seed 2) needed 1.050 us for its 16 error responses, against
        0.834 us without them and its limit of 1 us. Closing the path needs a
        protocol in which a client offers its access a cycle before it needs it.
-     - Setup -513.4 ps at WC in ``make pnr`` (see Results). Both corners to be
-       filled by the release layout run.
+     - Setup -513.4 ps at WC and -275.8 ps at BC on this RTL
+       (``make pnr-unit PNR_UNIT=tsh_ctx``, see Results). To be filled by the
+       release layout run.
    * - ``tsh_mem_mux``
      - ``i_rst_n``
      - every ready and valid toward the clients and the AXI port (18 outputs)
@@ -539,6 +540,16 @@ Output                Setup WC  Setup BC  Hold WC  Hold BC
 ``o_wqe_ar_ready``    1,846.8   1,946.8   600.0    530.9
 ``o_wqe_r_valid``     1,806.0   1,923.4   663.5    551.6
 ====================  ========  ========  =======  =======
+
+In ``tsh_ctx`` it finds 856 pairs (``make pnr-unit PNR_UNIT=tsh_ctx``). The 24 from
+``i_rst_n`` reach every bit of ``o_req_ready``, ``o_wr_ready`` and ``o_rsp_valid``, are
+required at 3,107.9 ps as well, and keep at least 1,522.2 ps of setup slack at WC and
+1,778.6 ps at BC, and 565.7 ps and 512.0 ps of hold slack. The other 832 run from
+``i_req``, ``i_req_valid`` and ``i_wr_valid`` into ``o_req_ready`` and ``o_wr_ready``,
+and every one of them fails setup at both corners, by up to 513.4 ps at WC and
+275.8 ps at BC (``i_req[36]`` to ``o_req_ready[4]``). These are figures of this RTL,
+whose request and write readies are still open. The census table takes the figures of
+the release layout run.
 
 Earlier runs
 ~~~~~~~~~~~~
