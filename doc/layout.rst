@@ -435,8 +435,10 @@ its own at both corners for setup and hold, with the same parasitics as the fina
 report. The pairs go to ``6_port_paths.rpt`` in the unit's reports. Each row of the
 table is one pair, with its four slacks and the required time of its setup check at
 the slow corner, which shows how many cycles the SDC gives it. A one-cycle path is
-required at 1,024.9 ps and a reset path of two cycles one period later, at 3,107.9 ps.
-A unit without such a path gets the single word "none".
+required at 1,024.9 ps and a reset path of two cycles one period later, at 3,107.9 ps
+(``make pnr-unit`` of ``tsh_ctx`` and ``tsh_mem_mux``, see Results). A unit without
+such a path gets the single word "none". A failing unit gets one line per corner and
+check below the table, with the number of failing paths and the worst of them.
 
 The equivalence check compares the routed netlist with the RTL of the unit, with the RAM
 macros compared at their pins. It first pairs the registers one to one, which is the
