@@ -321,8 +321,9 @@ Left open:
        the responder's unit test, because a descriptor is then taken before the
        responder is free. Closing the path needs a deeper cover bound or a shorter
        region check.
-     - Setup -119.1 ps at WC in ``make pnr`` (see Results). Both corners to be
-       filled by the release layout run.
+     - Setup -119.1 ps at WC and -82.1 ps at BC on this RTL
+       (``make pnr-unit PNR_UNIT=tsh_resp``, see Results). To be filled by the
+       release layout run.
    * - ``tsh_ctx``
      - ``i_req``, ``i_req_valid``, ``i_wr_valid``
      - ``o_req_ready``, ``o_wr_ready``
@@ -552,6 +553,12 @@ and every one of them fails setup at both corners, by up to 513.4 ps at WC and
 275.8 ps at BC (``i_req[36]`` to ``o_req_ready[4]``). These are figures of this RTL,
 whose request and write readies are still open. The census table takes the figures of
 the release layout run.
+
+In ``tsh_resp`` the layout finds the 9 pairs of the census and no other
+(``make pnr-unit PNR_UNIT=tsh_resp``). ``i_desc_valid`` to ``o_mr_rd_valid`` fails
+setup by 119.1 ps at WC and 82.1 ps at BC. Each bit of ``o_mr_rd_idx`` is a bare wire
+from its bit of ``i_desc`` and fails by 50.0 ps at both corners, the setup uncertainty.
+Hold holds by at least 437.9 ps. These too are figures of this RTL.
 
 Earlier runs
 ~~~~~~~~~~~~
