@@ -558,7 +558,7 @@ In ``tsh_resp`` the layout finds the 9 pairs of the census and no other
 (``make pnr-unit PNR_UNIT=tsh_resp``). ``i_desc_valid`` to ``o_mr_rd_valid`` fails
 setup by 119.1 ps at WC and 82.1 ps at BC. Each bit of ``o_mr_rd_idx`` is a bare wire
 from its bit of ``i_desc`` and fails by 50.0 ps at both corners, the setup uncertainty.
-Hold holds by at least 437.9 ps. These too are figures of this RTL.
+Every pair meets hold by at least 437.9 ps. These too are figures of this RTL.
 
 Earlier runs
 ~~~~~~~~~~~~
