@@ -517,9 +517,9 @@ The table of paths from input to output was added after the run above, so its fi
 come from ``make pnr-unit`` on single units of the same RTL. Their other figures
 matched the table above. ``tsh_time`` has none (``make pnr-unit PNR_UNIT=tsh_time``).
 In ``tsh_mem_mux`` the layout finds the 18 outputs of the census, every one
-reached from ``i_rst_n`` alone, and every setup check is required at 3,107.9 ps, two
-cycles after the input is launched (``make pnr-unit PNR_UNIT=tsh_mem_mux``). The slack
-of each, in picoseconds, is:
+reached from ``i_rst_n`` alone, and every setup check is required at 3,107.9 ps, one
+period later than on a path of one cycle (``make pnr-unit PNR_UNIT=tsh_mem_mux``). The
+slack of each, in picoseconds, is:
 
 ====================  ========  ========  =======  =======
 Output                Setup WC  Setup BC  Hold WC  Hold BC
