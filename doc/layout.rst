@@ -515,7 +515,8 @@ Paths from input to output
 
 The table of paths from input to output was added after the run above, so its figures
 come from ``make pnr-unit`` on single units of the same RTL. Their other figures
-matched the table above. ``tsh_time`` has none (``make pnr-unit PNR_UNIT=tsh_time``).
+matched the table above. ``tsh_time`` and ``tsh_path`` have none
+(``make pnr-unit PNR_UNIT=tsh_time`` and ``PNR_UNIT=tsh_path``), as the census found.
 In ``tsh_mem_mux`` the layout finds the 18 outputs of the census, every one
 reached from ``i_rst_n`` alone, and every setup check is required at 3,107.9 ps, one
 period later than on a path of one cycle (``make pnr-unit PNR_UNIT=tsh_mem_mux``). The
