@@ -439,7 +439,9 @@ the slow corner, which shows how many cycles the SDC gives it. A one-cycle path 
 required at 1,024.9 ps and a reset path of two cycles one period later, at 3,107.9 ps
 (``make pnr-unit`` of ``tsh_ctx`` and ``tsh_mem_mux``, see Results). A unit without
 such a path gets the single word "none". A failing unit gets one line per corner and
-check below the table, with the number of failing paths and the worst of them.
+check below the table, with the number of failing paths and the worst of them. The
+hold figures at BC are lenient in the same way as every input's (see Constraints),
+because their inputs count from the stated latency.
 
 The equivalence check compares the routed netlist with the RTL of the unit, with the RAM
 macros compared at their pins. It first pairs the registers one to one, which is the
