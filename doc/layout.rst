@@ -428,8 +428,8 @@ the repair after the clock tree and after global routing inserted. The last colu
 gives the minutes from the start of the unit's synthesis to the end of its equivalence
 check. ``make pnr-unit`` prints the table for its unit.
 
-A second table gives every path that runs from an input port to an output port with
-no register on the way. After the flow's final report, ``syn/port_paths.tcl`` (the
+A second table gives every input port and output port that a path joins with no
+register on the way, with the slack of the worst such path between them. After the flow's final report, ``syn/port_paths.tcl`` (the
 flow's ``POST_FINAL_REPORT_TCL``) walks back from the outputs to the inputs that reach
 them, pairs each such input with every output that it reaches, and times each pair on
 its own at both corners for setup and hold, with the same parasitics as the final
