@@ -517,8 +517,8 @@ Paths from input to output
 
 The table of paths from input to output was added after the run above, so its figures
 come from ``make pnr-unit`` on single units of the same RTL. Their other figures
-matched the table above. ``tsh_time`` and ``tsh_path`` have none
-(``make pnr-unit PNR_UNIT=tsh_time`` and ``PNR_UNIT=tsh_path``), as the census found.
+matched the table above. ``tsh_time``, ``tsh_path`` and ``tsh_tx`` have none
+(``make pnr-unit`` with ``PNR_UNIT`` set to each), as the census found.
 In ``tsh_mem_mux`` the layout finds the 18 outputs of the census, every one
 reached from ``i_rst_n`` alone, and every setup check is required at 3,107.9 ps, one
 period later than on a path of one cycle (``make pnr-unit PNR_UNIT=tsh_mem_mux``). The
