@@ -516,10 +516,12 @@ Paths from input to output
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The table of paths from input to output was added after the run above, so its figures
-come from ``make pnr-unit`` on single units of the same RTL. Their other figures
-matched the table above. ``tsh_time``, ``tsh_path`` and ``tsh_tx`` have none
-(``make pnr-unit`` with ``PNR_UNIT`` set to each), as the census found.
-In ``tsh_mem_mux`` the layout finds the 18 outputs of the census, every one
+come from ``make pnr-unit`` on each of the 15 units in turn, on two cores, on the same
+RTL. Every other figure of these runs matched the table above. The layout finds no
+such path in the 12 units where the census found none, and in the other three it
+joins the ports of the census and no others.
+
+In ``tsh_mem_mux`` it finds the 18 outputs of the census, every one
 reached from ``i_rst_n`` alone, and every setup check is required at 3,107.9 ps, one
 period later than on a path of one cycle (``make pnr-unit PNR_UNIT=tsh_mem_mux``). The
 slack of each, in picoseconds, is:
@@ -557,8 +559,7 @@ and every one of them fails setup at both corners, by up to 513.4 ps at WC and
 whose request and write readies are still open. The census table takes the figures of
 the release layout run.
 
-In ``tsh_resp`` the layout finds the 9 pairs of the census and no other
-(``make pnr-unit PNR_UNIT=tsh_resp``). ``i_desc_valid`` to ``o_mr_rd_valid`` fails
+In ``tsh_resp`` it finds 9 pairs (``make pnr-unit PNR_UNIT=tsh_resp``). ``i_desc_valid`` to ``o_mr_rd_valid`` fails
 setup by 119.1 ps at WC and 82.1 ps at BC. Each bit of ``o_mr_rd_idx`` is a bare wire
 from its bit of ``i_desc`` and fails by 50.0 ps at both corners, the setup uncertainty.
 Every pair meets hold by at least 437.9 ps. These too are figures of this RTL.
