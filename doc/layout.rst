@@ -166,8 +166,9 @@ registered on one side of the boundary. We take a census of these paths from the
 with a walk through the gates after Yosys ``proc``, ``flatten``, ``memory`` and
 ``techmap``, stopping at every register, with the RAM macros as registered black boxes.
 A structural walk before logic optimization can only over-report, and on ``tsh_path``
-the timer found the paths that the walk had listed. No make target runs the walk. Its
-last whole run found no path in 12 of the 15 units. It listed 18 outputs of
+the timer found the paths that the walk had listed. No make target runs the walk, but
+every layout run lists the paths it finds in the routed unit, each with its slack (see
+Checks). Its last whole run found no path in 12 of the 15 units. It listed 18 outputs of
 ``tsh_mem_mux``, 3 of ``tsh_ctx`` and 2 of ``tsh_resp``. The two of ``tsh_resp`` (the
 region read) have been registered since. The walk of ``tsh_ctx`` was repeated after its
 holds were added. It now reaches the three outputs from ``i_rst_n`` alone, and on the
@@ -336,17 +337,22 @@ Left open:
      - Inputs
      - Outputs
      - Reason
+     - Slack
    * - ``tsh_mem_mux``
      - ``i_rst_n``
      - every ready and valid toward the clients and the AXI port (18 outputs)
      - The interface keeps every valid and ready at the engine's ports low during
        reset, and a registered one is still high in the first cycle of a reset. These
        paths stay combinational and are timed over two cycles (see Constraints).
+     - Worst of the 18 outputs: setup 1,700.6 ps at WC and 1,876.8 ps at BC, hold
+       580.2 ps at WC and 519.4 ps at BC (``make pnr-unit PNR_UNIT=tsh_mem_mux``).
+       Every output is listed under Results.
    * - ``tsh_ctx``
      - ``i_rst_n``
      - ``o_req_ready``, ``o_wr_ready``, ``o_rsp_valid``
      - Same rule and the same two-cycle timing. The context store's testbench checks
        that no ready or response is high in any cycle of a reset.
+     - To be filled by the release layout run.
 
 Settings
 --------
@@ -374,6 +380,8 @@ Setting                     Value and reason
 ``POST_CTS_TCL``            ``syn/clock_branch.tcl``, which gives ``i_clk`` the
                             chip's branch as source latency once the unit's tree
                             is built
+``POST_FINAL_REPORT_TCL``   ``syn/port_paths.tcl``, which times every path from an
+                            input straight to an output at both corners
 ``HOLD_SLACK_MARGIN``       10 ps
 ``GDS_ALLOW_EMPTY``         ``fake.*``, because the platform's RAM macros have no
                             layout
@@ -395,6 +403,9 @@ and the final DEF) and fails on any of the following:
 
 * a missing or unreadable figure, including a unit whose flow stopped early,
 * negative setup or hold slack, or a setup or hold violation, at either corner,
+* a path from an input straight to an output with negative setup or hold slack at
+  either corner, one that the timer does not time, or a missing or unreadable
+  report of these paths,
 * a signal net with two or more pins and no wire in the final DEF,
 * a violation left by the detailed router,
 * an equivalence check that does not end with the two designs proved equal,
@@ -415,6 +426,21 @@ the unit time their inputs against the stated figure. Hold cells are the buffers
 the repair after the clock tree and after global routing inserted. The last column
 gives the minutes from the start of the unit's synthesis to the end of its equivalence
 check. ``make pnr-unit`` prints the table for its unit.
+
+A second table gives every input port and output port that a path joins with no
+register on the way, with the slack of the worst such path between them. After the flow's final report, ``syn/port_paths.tcl`` (the
+flow's ``POST_FINAL_REPORT_TCL``) walks back from the outputs to the inputs that reach
+them, pairs each such input with every output that it reaches, and times each pair on
+its own at both corners for setup and hold, with the same parasitics as the final
+report. The pairs go to ``6_port_paths.rpt`` in the unit's reports. Each row of the
+table is one pair, with its four slacks and the required time of its setup check at
+the slow corner, which shows how many cycles the SDC gives it. A one-cycle path is
+required at 1,024.9 ps and a reset path of two cycles one period later, at 3,107.9 ps
+(``make pnr-unit`` of ``tsh_ctx`` and ``tsh_mem_mux``, see Results). A unit without
+such a path gets the single word "none". A failing unit gets one line per corner and
+check below the table, with the number of failing paths and the worst of them. The
+hold figures at BC are lenient in the same way as every input's (see Constraints),
+because their inputs count from the stated latency.
 
 The equivalence check compares the routed netlist with the RTL of the unit, with the RAM
 macros compared at their pins. It first pairs the registers one to one, which is the
@@ -493,6 +519,58 @@ unit's ``equiv/free.txt`` lists every register and every x left free with its re
 ``make synth`` of the whole design on this RTL gives 382,208 cells, 159.89 KB of
 on-chip RAM (159.27 KB in macros) and +8 ps of setup slack by its layout estimate after
 repair (-3,168 ps with ideal clocks and fan-out wires before repair).
+
+Paths from input to output
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The table of paths from input to output was added after the run above, so its figures
+come from ``make pnr-unit`` on each of the 15 units in turn, on two cores, on the same
+RTL. Every other figure of these runs matched the table above. The layout finds no
+such path in the 12 units where the census found none, and in the other three it
+joins the ports of the census and no others.
+
+In ``tsh_mem_mux`` it finds the 18 outputs of the census, every one
+reached from ``i_rst_n`` alone, and every setup check is required at 3,107.9 ps, one
+period later than on a path of one cycle (``make pnr-unit PNR_UNIT=tsh_mem_mux``). The
+slack of each, in picoseconds, is:
+
+====================  ========  ========  =======  =======
+Output                Setup WC  Setup BC  Hold WC  Hold BC
+====================  ========  ========  =======  =======
+``o_cqe_aw_ready``    1,867.0   1,959.8   580.7    519.4
+``o_cqe_b_valid``     1,706.8   1,878.0   706.1    583.1
+``o_cqe_w_ready``     1,805.1   1,928.5   631.9    546.3
+``o_mem_arvalid``     1,750.4   1,897.5   686.4    575.0
+``o_mem_awvalid``     1,792.3   1,925.3   654.0    553.7
+``o_mem_bready``      1,700.6   1,876.8   745.8    599.0
+``o_mem_rready``      1,823.1   1,937.5   629.8    543.1
+``o_mem_wvalid``      1,777.8   1,912.4   659.4    562.1
+``o_msi_aw_ready``    1,867.0   1,959.9   580.6    519.4
+``o_msi_b_valid``     1,705.9   1,877.6   704.5    582.2
+``o_msi_w_ready``     1,808.1   1,929.5   632.2    546.5
+``o_pay_ar_ready``    1,847.5   1,947.2   599.5    530.6
+``o_pay_r_valid``     1,804.9   1,923.0   664.1    551.7
+``o_place_aw_ready``  1,867.3   1,959.8   580.2    519.4
+``o_place_b_valid``   1,706.9   1,878.1   705.4    582.8
+``o_place_w_ready``   1,808.5   1,929.7   631.5    546.2
+``o_wqe_ar_ready``    1,846.8   1,946.8   600.0    530.9
+``o_wqe_r_valid``     1,806.0   1,923.4   663.5    551.6
+====================  ========  ========  =======  =======
+
+In ``tsh_ctx`` it finds 856 pairs (``make pnr-unit PNR_UNIT=tsh_ctx``). The 24 from
+``i_rst_n`` reach every bit of ``o_req_ready``, ``o_wr_ready`` and ``o_rsp_valid``, are
+required at 3,107.9 ps as well, and keep at least 1,522.2 ps of setup slack at WC and
+1,778.6 ps at BC, and 565.7 ps and 512.0 ps of hold slack. The other 832 run from
+``i_req``, ``i_req_valid`` and ``i_wr_valid`` into ``o_req_ready`` and ``o_wr_ready``,
+and every one of them fails setup at both corners, by up to 513.4 ps at WC and
+275.8 ps at BC (``i_req[36]`` to ``o_req_ready[4]``). These are figures of this RTL,
+whose request and write readies are still open. The census table takes the figures of
+the release layout run.
+
+In ``tsh_resp`` it finds 9 pairs (``make pnr-unit PNR_UNIT=tsh_resp``). ``i_desc_valid`` to ``o_mr_rd_valid`` fails
+setup by 119.1 ps at WC and 82.1 ps at BC. Each bit of ``o_mr_rd_idx`` is a bare wire
+from its bit of ``i_desc`` and fails by 50.0 ps at both corners, the setup uncertainty.
+Every pair meets hold by at least 437.9 ps. These too are figures of this RTL.
 
 Earlier runs
 ~~~~~~~~~~~~
