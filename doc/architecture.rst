@@ -235,9 +235,9 @@ scheduler. A doorbell to a QP not in RTS is ignored and counted, and one that th
 CQ cannot cover is refused with SLVERR.
 
 The scheduler keeps each QP in at most one list threaded through a 1,024-entry link
-RAM: the fetch queue, the ready list, one bucket of the pacing wheel or the wake queue.
-The list code in the context says where the QP is, so a stale link is skipped when
-reached. One sequencer serves wheel slots, fetch results, retransmit pieces, picks,
+RAM: the fetch queue, the ready list, the paced queue, one bucket of the pacing wheel or
+the wake queue. The list code in the context says where the QP is, so a stale link is
+skipped when reached. One sequencer serves wheel slots, fetch results, retransmit pieces, picks,
 flushes and wakes, each as its own context access. A QP with work and no WQE slot is
 fetched by ``tsh_wqe`` into one of the 56 new-data slots. While the QP is on the ready
 list its next two WQEs are read ahead into slots of their own, so its turn can go on
@@ -253,7 +253,9 @@ job starts a WR the scheduler appends {QP, first PSN, imm} to the in-flight trac
 and when nothing was outstanding it asks the retransmit manager to arm the RTO. A QP
 short of window or credit leaves the lists until an ACK wakes it and gives its WQE
 slots back, and a paced QP whose bucket is left short of one full packet goes to the
-wheel. A QP that still has work goes back to the tail of the ready list.
+wheel. A QP that still has work goes back to the tail of the ready list. A paced QP
+whose WQE has just been read goes to the paced queue instead, which picks serve ahead
+of the ready list (see Pacing).
 
 The transmit builder reads each job's payload in bursts of up to 4 KB, cuts the
 packets from the data as it arrives into staging and sends ACK and NAK frames ahead of
@@ -1222,6 +1224,45 @@ write, ahead of any other op. While both the wake queue and the fetch queue hold
 WQE reads alternate between them. Serving the wake queue only when the fetch queue was
 empty let four unpaced QPs that kept ending WRs hold 256 paced QPs back for good.
 
+Paced queue
+~~~~~~~~~~~
+
+A paced QP whose WQE has been read does not wait for a round of the ready list. It goes
+to the paced queue, a FIFO in the link RAM with its head and tail in flops, and a pick
+takes the head of the paced queue whenever that queue holds a QP, ahead of the ready
+list. The push that goes there is any push of a paced QP that does not follow its own
+pick: a WQE landing (the fetched result of a QP on the fetch queue, or a read-ahead that
+lands on a done head), and a wake or a fetch op that finds the QP still holding its
+slot. Paced means a rate below 0xFFFF in the context that the op reads. Every push that
+follows a pick (paused, deficit short, job sent with the turn going on or not) goes to
+the ready list as before, so a paced QP cut short by its deficit waits for its next
+round like any other. A pick from the paced queue is an ordinary turn. It adds the
+quantum unless the QP's turn is open, and the job is sized by the deficit, the window,
+the WR and the bucket.
+
+Serving paced QPs first cannot starve the others, because their rates already bound
+them. Over any stretch a paced QP sends at most its rate times the stretch plus the
+bucket cap, whatever its place in the lists, so the unpaced QPs lose at most the sum of
+the paced rates, which firmware sets. The picks that the paced queue adds are bounded
+too, because every entry follows a WQE read or a wake of that QP. A paced QP whose
+priority is paused when it is picked goes to the tail of the ready list, as any paused
+pick does, so a pause never keeps the paced queue busy. A QP that AIMD raises back to
+0xFFFF while it waits in the paced queue gets that one turn ahead of the round.
+
+The paced queue and the ready list share the ready list's code 2. A QP is threaded in
+one list at a time (its linked bit holds back its wakes until a stale link is
+reached), so the code only has to tell a live link from a stale one, and a pick of
+either head checks it the same way. Picks from the paced queue can come between the
+jobs of an open turn. The turn's flag and deficit are kept, so the turn goes on when its
+QP is reached again at the head of the ready list.
+
+*Example.* QP 600 at rate 0x00C0 and MTU 1,024 comes off the wheel with 673 tokens. Its
+fetch takes the next alternate WQE read, and the WQE lands about 1.2 us later. The
+landing pushes QP 600 onto the paced queue, and the next pick takes it, ahead of the 4
+unpaced QPs and any other QP on the ready list. The pick adds the quantum of 4,096,
+sends four packets for 672 tokens and parks the QP again. Before, the landing put it at
+the tail of the ready list, behind about 35 other woken paced QPs and the unpaced ones.
+
 A wake costs three context accesses (the fetch, its result and the pick that sends and
 parks again) for every 4 KB. With 256 QPs at rate 0x00C0 and MTU 1,024 (150 Gb/s
 together) that is about 14 million accesses a second, a third of what the sequencer
@@ -1274,7 +1315,8 @@ as wake ops. A two-level search (32 words of 32 bits and a 32-bit summary of non
 words) finds the next set bit at or after a rotating pointer, one cycle ahead of the
 op, so every pending QP is served within 1,024 wake ops. Ops are started in this order:
 wheel splice, fetch result, resend, probe, resend piece, pick on its turn, flush, wake,
-fetch, pick.
+fetch, pick. A pick takes the head of the paced queue when it holds a QP and the head of
+the ready list otherwise.
 
 Flush
 ~~~~~

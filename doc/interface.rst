@@ -1012,7 +1012,7 @@ last of a WR is charged the MTU, and the last one its own payload. A job holds a
 the quantum's worth of full packets and never crosses the end of a WR, and the turn
 goes on in further jobs, from one WR into the next, while the deficit covers a full
 packet. A turn whose next WQE is still being read resumes when the read lands, ahead of
-every other QP. A turn stops at the deficit, the window, the token bucket of a paced QP,
+every other QP of the ready list. A turn stops at the deficit, the window, the token bucket of a paced QP,
 a pause or the last packet of a write-with-immediate. What is left carries to the QP's next turn, up to the quantum plus the
 MTU minus 1. A QP that leaves the ready list because its last posted WR is done loses
 its deficit.
@@ -1123,7 +1123,11 @@ the rate from that bit down (128 to 255), and R is the reciprocal table R(m) =
 ceil(65,536 / m). A rate of 0 parks the QP 255 slots ahead. Slot boundaries come every
 4 ticks from reset. When its slot comes, the QP joins a wake queue. WQE reads alternate
 between the wake queue and the fetch queue while both hold QPs, and the QP's bucket is
-computed afresh at its next turn. A wait past the span parks it at the far end, where it is computed again. A
+computed afresh at its next turn. That turn does not wait for the ready list: a paced QP
+whose WQE has been read is served ahead of every QP on the ready list, in the order in
+which the reads land, and its turn adds the quantum like any other. A paced QP that is
+cut short by its deficit, or whose priority is paused, goes to the tail of the ready
+list and waits for its round. A wait past the span parks it at the far end, where it is computed again. A
 QP that finds its bucket still short, because the slot rounds down, is parked once
 more.
 
@@ -1142,9 +1146,11 @@ QP that keeps waiting on the wheel never outruns it. A QP blocked on the window 
 longer than 512 us starts with a refill from the stamp's wrapped distance, which can be
 smaller than the cap.
 
-A paced QP keeps its rate while each turn comes round within the time that its bucket
-cap covers. When the ready list holds many unpaced QPs with large quanta, so that one
-round takes longer than that, the paced QP sends less than its rate.
+Because its rate bounds what a paced QP sends, serving it ahead of the round takes no
+more than the paced rates from the QPs that are not paced. A paced QP keeps its rate
+while the wait from its wheel slot to its turn (a WQE read and the paced QPs served
+before it) stays within the time that its bucket cap covers above the wake target,
+56 us at rate 0x00C0.
 
 Scheduler context
 ~~~~~~~~~~~~~~~~~
