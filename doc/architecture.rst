@@ -254,8 +254,8 @@ and when nothing was outstanding it asks the retransmit manager to arm the RTO. 
 short of window or credit leaves the lists until an ACK wakes it and gives its WQE
 slots back, and a paced QP whose bucket is left short of one full packet goes to the
 wheel. A QP that still has work goes back to the tail of the ready list. A paced QP
-whose WQE has just been read goes to the paced queue instead, which picks serve ahead
-of the ready list (see Pacing).
+whose WQE has just been read with nothing outstanding goes to the paced queue instead,
+whose picks take turns with the ready list's (see Paced queue).
 
 The transmit builder reads each job's payload in bursts of up to 4 KB, cuts the
 packets from the data as it arrives into staging and sends ACK and NAK frames ahead of
@@ -1228,26 +1228,38 @@ Paced queue
 ~~~~~~~~~~~
 
 A paced QP whose WQE has been read does not wait for a round of the ready list. It goes
-to the paced queue, a FIFO in the link RAM with its head and tail in flops, and a pick
-takes the head of the paced queue whenever that queue holds a QP, ahead of the ready
-list. The push that goes there is any push of a paced QP that does not follow its own
-pick: a WQE landing (the fetched result of a QP on the fetch queue, or a read-ahead that
-lands on a done head), and a wake or a fetch op that finds the QP still holding its
-slot. Paced means a rate below 0xFFFF in the context that the op reads. Every push that
-follows a pick (paused, deficit short, job sent with the turn going on or not) goes to
-the ready list as before, so a paced QP cut short by its deficit waits for its next
-round like any other. A pick from the paced queue is an ordinary turn. It adds the
-quantum unless the QP's turn is open, and the job is sized by the deficit, the window,
-the WR and the bucket.
+to the paced queue, a FIFO in the link RAM with its head and tail in flops, and picks
+alternate between the paced queue and the ready list while both hold QPs, so a woken
+paced QP waits behind at most one ready-list pick for each paced QP ahead of it. The
+push that goes there is any push of a paced QP with every PSN acknowledged (next_psn
+equal to acked_psn) that does not follow its own pick: a WQE landing (the fetched
+result of a QP on the fetch queue, or a read-ahead that lands on a done head), and a
+wake or a fetch op that finds the QP still holding its slot. Paced means a rate below
+0xFFFF in the context that the op reads. Every push that follows a pick (paused,
+deficit short, job sent with the turn going on or not) goes to the ready list as
+before, so a paced QP cut short by its deficit waits for its next round like any other.
+A pick from the paced queue is an ordinary turn. It adds the quantum unless the QP's
+turn is open, and the job is sized by the deficit, the window, the WR and the bucket.
 
-Serving paced QPs first cannot starve the others, because their rates already bound
-them. Over any stretch a paced QP sends at most its rate times the stretch plus the
-bucket cap, whatever its place in the lists, so the unpaced QPs lose at most the sum of
-the paced rates, which firmware sets. The picks that the paced queue adds are bounded
-too, because every entry follows a WQE read or a wake of that QP. A paced QP whose
-priority is paused when it is picked goes to the tail of the ready list, as any paused
-pick does, so a pause never keeps the paced queue busy. A QP that AIMD raises back to
-0xFFFF while it waits in the paced queue gets that one turn ahead of the round.
+The acknowledgment condition keeps the round that a turn ending on a
+write-with-immediate leaves for the partner's completion (see Reading ahead). A paced
+QP with PSNs outstanding, for example one at a high rate that ended a turn on an
+immediate and whose next WQE lands within a microsecond, goes to the tail of the ready
+list as before. A slow paced QP, the case that needs the paced queue, has its last job
+acknowledged long before its wheel slot comes (56 us for 4 KB at rate 0x00C0 against an
+ACK within about 2 us).
+
+The ready list keeps at least every other pick while it holds QPs, whatever the paced
+rates add up to, because firmware can set rates whose sum exceeds the line and AIMD can
+make several 0xFFFF QPs paced at half the line at once. Each paced pick sends at most
+the bucket cap (17.5 KB at rate 0xFFFE) and each ready-list pick at most the quantum, and
+a round of a ready list of n QPs takes at most 2n picks. While
+the paced rates sum to less than the line, the paced QPs take no more than their rates
+(over any stretch a paced QP sends at most its rate times the stretch plus the bucket
+cap), and the QPs on the ready list share the rest. A paced QP whose priority is paused
+when it is picked goes to the tail of the ready list, as any paused pick does, so a
+pause never keeps the paced queue busy. A QP that AIMD raises back to 0xFFFF while it
+waits in the paced queue gets that one turn ahead of the round.
 
 The paced queue and the ready list share the ready list's code 2. A QP is threaded in
 one list at a time (its linked bit holds back its wakes until a stale link is
@@ -1258,8 +1270,9 @@ QP is reached again at the head of the ready list.
 
 *Example.* QP 600 at rate 0x00C0 and MTU 1,024 comes off the wheel with 673 tokens. Its
 fetch takes the next alternate WQE read, and the WQE lands about 1.2 us later. The
-landing pushes QP 600 onto the paced queue, and the next pick takes it, ahead of the 4
-unpaced QPs and any other QP on the ready list. The pick adds the quantum of 4,096,
+landing finds its last job acknowledged and pushes QP 600 onto the paced queue. With no
+other paced QP queued, the next pick or the one after it takes QP 600, ahead of the
+rest of the ready list. The pick adds the quantum of 4,096,
 sends four packets for 672 tokens and parks the QP again. Before, the landing put it at
 the tail of the ready list, behind about 35 other woken paced QPs and the unpaced ones.
 
@@ -1315,8 +1328,8 @@ as wake ops. A two-level search (32 words of 32 bits and a 32-bit summary of non
 words) finds the next set bit at or after a rotating pointer, one cycle ahead of the
 op, so every pending QP is served within 1,024 wake ops. Ops are started in this order:
 wheel splice, fetch result, resend, probe, resend piece, pick on its turn, flush, wake,
-fetch, pick. A pick takes the head of the paced queue when it holds a QP and the head of
-the ready list otherwise.
+fetch, pick. A pick takes the head of the paced queue or of the ready list, in turn
+while both hold QPs.
 
 Flush
 ~~~~~

@@ -1123,11 +1123,12 @@ the rate from that bit down (128 to 255), and R is the reciprocal table R(m) =
 ceil(65,536 / m). A rate of 0 parks the QP 255 slots ahead. Slot boundaries come every
 4 ticks from reset. When its slot comes, the QP joins a wake queue. WQE reads alternate
 between the wake queue and the fetch queue while both hold QPs, and the QP's bucket is
-computed afresh at its next turn. That turn does not wait for the ready list: a paced QP
-whose WQE has been read is served ahead of every QP on the ready list, in the order in
-which the reads land, and its turn adds the quantum like any other. A paced QP that is
-cut short by its deficit, or whose priority is paused, goes to the tail of the ready
-list and waits for its round. A wait past the span parks it at the far end, where it is computed again. A
+computed afresh at its next turn. That turn does not wait for a round of the ready
+list. A paced QP whose WQE has been read while every PSN it sent is acknowledged joins
+a paced queue, in the order in which the reads land, and picks alternate between the
+paced queue and the ready list while both hold QPs. The turn adds the quantum like any
+other. A paced QP with PSNs outstanding, one cut short by its deficit, and one whose
+priority is paused go to the tail of the ready list and wait for their round. A wait past the span parks it at the far end, where it is computed again. A
 QP that finds its bucket still short, because the slot rounds down, is parked once
 more.
 
@@ -1146,11 +1147,12 @@ QP that keeps waiting on the wheel never outruns it. A QP blocked on the window 
 longer than 512 us starts with a refill from the stamp's wrapped distance, which can be
 smaller than the cap.
 
-Because its rate bounds what a paced QP sends, serving it ahead of the round takes no
-more than the paced rates from the QPs that are not paced. A paced QP keeps its rate
-while the wait from its wheel slot to its turn (a WQE read and the paced QPs served
-before it) stays within the time that its bucket cap covers above the wake target,
-56 us at rate 0x00C0.
+Because its rate bounds what a paced QP sends, the paced queue takes no more than the
+paced rates from the QPs that are not paced, and the ready list keeps every other pick
+whatever the rates add up to. A paced QP keeps its rate while the wait from its wheel
+slot to its turn (a WQE read and two picks for each paced QP queued before it) stays
+within the time that its bucket cap covers above the wake target, 56 us at rate
+0x00C0.
 
 Scheduler context
 ~~~~~~~~~~~~~~~~~
