@@ -8,6 +8,7 @@ dv/tb/tb_axi_mem.sv
 dv/tb/tb_mac_tx.sv
 dv/tb/tb_mac_rx.sv
 dv/tb/tb_node.sv
+dv/tb/tb_idle_causes.sv
 +incdir+dv/ref
 dv/ref/tsh_ref_pkg.sv
 dv/tests/tsh_tests_ref.sv
