@@ -1228,9 +1228,11 @@ Paced queue
 ~~~~~~~~~~~
 
 A paced QP whose WQE has been read does not wait for a round of the ready list. It goes
-to the paced queue, a FIFO in the link RAM with its head and tail in flops, and picks
-alternate between the paced queue and the ready list while both hold QPs, so a woken
-paced QP waits behind at most one ready-list pick for each paced QP ahead of it. The
+to the paced queue, a FIFO in the link RAM with its head and tail in flops. A pick takes
+the head of the paced queue ahead of the ready list, except that after 8 picks in a row
+from the paced queue while the ready list held QPs, the next pick goes to the ready
+list. A woken paced QP therefore waits for the pick in progress, the paced QPs ahead of
+it and one ready-list pick for every 8 of them. The
 push that goes there is any push of a paced QP with every PSN acknowledged (next_psn
 equal to acked_psn) that does not follow its own pick: a WQE landing (the fetched
 result of a QP on the fetch queue, or a read-ahead that lands on a done head), and a
@@ -1249,11 +1251,16 @@ list as before. A slow paced QP, the case that needs the paced queue, has its la
 acknowledged long before its wheel slot comes (56 us for 4 KB at rate 0x00C0 against an
 ACK within about 2 us).
 
-The ready list keeps at least every other pick while it holds QPs, whatever the paced
-rates add up to, because firmware can set rates whose sum exceeds the line and AIMD can
-make several 0xFFFF QPs paced at half the line at once. Each paced pick sends at most
-the bucket cap (17.5 KB at rate 0xFFFE) and each ready-list pick at most the quantum, and
-a round of a ready list of n QPs takes at most 2n picks. While
+The ready list keeps at least one pick in 9 while it holds QPs, whatever the paced rates
+add up to, because firmware can set rates whose sum exceeds the line and AIMD can make
+several 0xFFFF QPs paced at half the line at once. Each paced pick sends at most the
+bucket cap (17.5 KB at rate 0xFFFE) and each ready-list pick up to the quantum, so the
+QPs on the ready list keep at least quantum / (quantum + 8 x 17.5 KB) of the line, and a
+round of a ready list of n QPs takes at most 9n picks. For the six QPs at 0x8000 of the
+review case (12.9 KB a pick) and a quantum of 65,536 that is 39%. A run of 8 keeps the
+paced QPs ahead in the cases that need it. With 256 QPs at 0x00C0 beside four unpaced
+QPs, the paced frames fill about 80% of the line in picks of 4 to 5 KB against the
+unpaced QPs' 4 KB, and strict alternation cost them their rate. While
 the paced rates sum to less than the line, the paced QPs take no more than their rates
 (over any stretch a paced QP sends at most its rate times the stretch plus the bucket
 cap), and the QPs on the ready list share the rest. A paced QP whose priority is paused
@@ -1271,8 +1278,8 @@ QP is reached again at the head of the ready list.
 *Example.* QP 600 at rate 0x00C0 and MTU 1,024 comes off the wheel with 673 tokens. Its
 fetch takes the next alternate WQE read, and the WQE lands about 1.2 us later. The
 landing finds its last job acknowledged and pushes QP 600 onto the paced queue. With no
-other paced QP queued, the next pick or the one after it takes QP 600, ahead of the
-rest of the ready list. The pick adds the quantum of 4,096,
+other paced QP queued, the next pick takes QP 600, ahead of the ready list. The pick
+adds the quantum of 4,096,
 sends four packets for 672 tokens and parks the QP again. Before, the landing put it at
 the tail of the ready list, behind about 35 other woken paced QPs and the unpaced ones.
 
@@ -1328,8 +1335,8 @@ as wake ops. A two-level search (32 words of 32 bits and a 32-bit summary of non
 words) finds the next set bit at or after a rotating pointer, one cycle ahead of the
 op, so every pending QP is served within 1,024 wake ops. Ops are started in this order:
 wheel splice, fetch result, resend, probe, resend piece, pick on its turn, flush, wake,
-fetch, pick. A pick takes the head of the paced queue or of the ready list, in turn
-while both hold QPs.
+fetch, pick. A pick takes the head of the paced queue, or of the ready list when the
+paced queue is empty or has had 8 picks in a row.
 
 Flush
 ~~~~~

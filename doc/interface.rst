@@ -1125,9 +1125,9 @@ ceil(65,536 / m). A rate of 0 parks the QP 255 slots ahead. Slot boundaries come
 between the wake queue and the fetch queue while both hold QPs, and the QP's bucket is
 computed afresh at its next turn. That turn does not wait for a round of the ready
 list. A paced QP whose WQE has been read while every PSN it sent is acknowledged joins
-a paced queue, in the order in which the reads land, and picks alternate between the
-paced queue and the ready list while both hold QPs. The turn adds the quantum like any
-other. A paced QP with PSNs outstanding, one cut short by its deficit, and one whose
+a paced queue, in the order in which the reads land, and is picked ahead of the ready
+list. After 8 picks in a row from the paced queue while QPs wait on the ready list, the
+next pick goes to the ready list. The turn adds the quantum like any other. A paced QP with PSNs outstanding, one cut short by its deficit, and one whose
 priority is paused go to the tail of the ready list and wait for their round. A wait past the span parks it at the far end, where it is computed again. A
 QP that finds its bucket still short, because the slot rounds down, is parked once
 more.
@@ -1148,9 +1148,9 @@ longer than 512 us starts with a refill from the stamp's wrapped distance, which
 smaller than the cap.
 
 Because its rate bounds what a paced QP sends, the paced queue takes no more than the
-paced rates from the QPs that are not paced, and the ready list keeps every other pick
+paced rates from the QPs that are not paced, and the ready list keeps one pick in 9
 whatever the rates add up to. A paced QP keeps its rate while the wait from its wheel
-slot to its turn (a WQE read and two picks for each paced QP queued before it) stays
+slot to its turn (a WQE read and the picks of the paced QPs queued before it) stays
 within the time that its bucket cap covers above the wake target, 56 us at rate
 0x00C0.
 
