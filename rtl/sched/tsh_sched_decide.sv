@@ -48,6 +48,14 @@ module tsh_sched_decide
   assign list_now = c_sched.list;
   assign dec_paused = i_xoff[i_cap.prio];
 
+  // A paced QP that did not just run its own pick goes to the paced queue,
+  // but only with every PSN acknowledged. The round of the ready list that a
+  // QP waits otherwise gives the partner time to complete a write-with-
+  // immediate before the QP's next packets arrive.
+  push_e ready_push;
+
+  assign ready_push = (i_cap.paced && i_cap.idle) ? PUSH_PACED : PUSH_READY;
+
   // Chain and deficit after a job
   logic in_flight;
   logic last_in_flight;
@@ -170,7 +178,7 @@ module tsh_sched_decide
           end
           if (c_sched.slot_valid) begin
             dec_sched.list = LIST_READY;
-            dec_push = PUSH_READY;
+            dec_push = ready_push;
             dec_chain.release_clear = 1'b1;
           end else begin
             dec_sched.list = LIST_FETCH;
@@ -199,8 +207,8 @@ module tsh_sched_decide
               dec_mask = CTX_MASK_SCHED;
               dec_sched.slot = fetched_r.slot;
               dec_sched.list = LIST_READY;
-              dec_push = PUSH_READY;
-              dec_push_head = i_chain.turn_open;
+              dec_push = ready_push;
+              dec_push_head = i_chain.turn_open && (ready_push == PUSH_READY);
             end else begin
               dec_chain.link = 1'b1;
             end
@@ -223,7 +231,7 @@ module tsh_sched_decide
           dec_sched.slot_valid = 1'b1;
           dec_sched.slot = fetched_r.slot;
           dec_sched.list = LIST_READY;
-          dec_push = PUSH_READY;
+          dec_push = ready_push;
           dec_chain.init = 1'b1;
         end else begin
           dec_slot_free = (fetched_r.status == ST_OK);
@@ -245,7 +253,7 @@ module tsh_sched_decide
             dec_deficit_clear = 1'b1;
           end else if (c_sched.slot_valid) begin
             dec_sched.list = LIST_READY;
-            dec_push = PUSH_READY;
+            dec_push = ready_push;
             dec_chain.release_clear = 1'b1;
           end else if (c_has_work) begin
             dec_sched.list = LIST_FETCH;

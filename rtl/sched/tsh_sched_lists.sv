@@ -1,5 +1,6 @@
 // Lists of the scheduler in one link RAM: the fetch queue, the ready list, the
-// wake queue and, through the pacing wheel, its buckets. A pop reads the
+// paced queue, the wake queue and, through the pacing wheel, its buckets. A
+// pick takes the paced queue's head ahead of the ready list's. A pop reads the
 // successor at the start of an op and moves the head a cycle later, a push
 // links at the tail (or at the head of the ready list) at the end of one, and
 // a due wheel bucket is spliced whole onto the wake queue in one link write.
@@ -28,6 +29,9 @@ module tsh_sched_lists
   output logic               o_wheel_due
 );
 
+  localparam int PACED_RUN = 8;
+  localparam int PACED_RUN_W = $clog2(PACED_RUN + 1);
+
   typedef struct packed {
     logic [QP_W-1:0] head;
     logic [QP_W-1:0] tail;
@@ -37,8 +41,13 @@ module tsh_sched_lists
   list_t fetch_list_r;
   list_t wake_list_r;
   list_t ready_list_r;
+  list_t paced_list_r;
+  logic [PACED_RUN_W-1:0] paced_run_r;
+  logic pick_paced;
+  logic [QP_W-1:0] pick_head;
   logic pop_apply_r;
   logic pop_ready_r;
+  logic pop_paced_r;
   logic pop_wake_r;
   logic wake_turn_r;
   logic fetch_from_wake;
@@ -66,8 +75,15 @@ module tsh_sched_lists
   assign fetch_from_wake = wake_list_r.nonempty && (!fetch_list_r.nonempty || wake_turn_r);
   assign fetch_head = fetch_from_wake ? wake_list_r.head : fetch_list_r.head;
 
-  assign o_ready_nonempty = ready_list_r.nonempty;
-  assign o_ready_head = ready_list_r.head;
+  // The paced queue goes first, but after PACED_RUN paced picks in a row the
+  // ready list gets one. The paced rates alone would not keep the ready list
+  // from starving once they add up to the line rate.
+  assign pick_paced = paced_list_r.nonempty
+                   && (!ready_list_r.nonempty || (paced_run_r != PACED_RUN_W'(PACED_RUN)));
+  assign pick_head = pick_paced ? paced_list_r.head : ready_list_r.head;
+
+  assign o_ready_nonempty = ready_list_r.nonempty || paced_list_r.nonempty;
+  assign o_ready_head = pick_head;
   assign o_fetch_nonempty = fetch_list_r.nonempty || wake_list_r.nonempty;
   assign o_fetch_head = fetch_head;
 
@@ -78,7 +94,7 @@ module tsh_sched_lists
     link_wdata = '0;
     if (i_pick) begin
       link_en = 1'b1;
-      link_addr = ready_list_r.head;
+      link_addr = pick_head;
     end else if (i_fetch) begin
       link_en = 1'b1;
       link_addr = fetch_head;
@@ -103,6 +119,10 @@ module tsh_sched_lists
         PUSH_WHEEL: begin
           link_en = wheel_park_nonempty;
           link_addr = wheel_park_tail;
+        end
+        PUSH_PACED: begin
+          link_en = paced_list_r.nonempty;
+          link_addr = paced_list_r.tail;
         end
         default: begin
         end
@@ -171,22 +191,33 @@ module tsh_sched_lists
       fetch_list_r <= '0;
       wake_list_r <= '0;
       ready_list_r <= '0;
+      paced_list_r <= '0;
       pop_apply_r <= 1'b0;
       pop_ready_r <= 1'b0;
+      pop_paced_r <= 1'b0;
       pop_wake_r <= 1'b0;
       wake_turn_r <= 1'b0;
+      paced_run_r <= '0;
     end else begin
       pop_apply_r <= i_pick || i_fetch;
-      pop_ready_r <= i_pick;
+      pop_ready_r <= i_pick && !pick_paced;
+      pop_paced_r <= i_pick && pick_paced;
       pop_wake_r <= i_fetch && fetch_from_wake;
       if (i_fetch && fetch_list_r.nonempty && wake_list_r.nonempty) begin
         wake_turn_r <= !fetch_from_wake;
+      end
+      if (i_pick && !pick_paced) begin
+        paced_run_r <= '0;
+      end else if (i_pick && ready_list_r.nonempty) begin
+        paced_run_r <= paced_run_r + PACED_RUN_W'(1);
       end
       if (pop_apply_r) begin
         if (pop_wake_r) begin
           wake_list_r <= list_popped(wake_list_r, link_rdata);
         end else if (pop_ready_r) begin
           ready_list_r <= list_popped(ready_list_r, link_rdata);
+        end else if (pop_paced_r) begin
+          paced_list_r <= list_popped(paced_list_r, link_rdata);
         end else begin
           fetch_list_r <= list_popped(fetch_list_r, link_rdata);
         end
@@ -202,6 +233,7 @@ module tsh_sched_lists
         case (i_push_list)
           PUSH_FETCH: fetch_list_r <= list_pushed(fetch_list_r, i_push_qp, 1'b0);
           PUSH_READY: ready_list_r <= list_pushed(ready_list_r, i_push_qp, i_push_head);
+          PUSH_PACED: paced_list_r <= list_pushed(paced_list_r, i_push_qp, 1'b0);
           default: begin
           end
         endcase
@@ -213,6 +245,12 @@ module tsh_sched_lists
     !(i_push && (i_pick || i_fetch || i_splice || pop_apply_r)));
 
   a_pop_nonempty : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_pick |-> ready_list_r.nonempty) and (i_fetch |-> o_fetch_nonempty));
+    (i_pick |-> o_ready_nonempty) and (i_fetch |-> o_fetch_nonempty));
+
+  a_paced_run : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    paced_run_r <= PACED_RUN_W'(PACED_RUN));
+
+  a_paced_head_pushed : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_push && i_push_list == PUSH_PACED) |-> !i_push_head);
 
 endmodule

@@ -51,11 +51,12 @@ package tsh_sched_pkg;
     logic [SLOT_W-1:0] slot;
   } retx_ready_t;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     PUSH_NONE,
     PUSH_FETCH,
     PUSH_READY,
-    PUSH_WHEEL
+    PUSH_WHEEL,
+    PUSH_PACED
   } push_e;
 
   // Read-ahead chain of one head slot

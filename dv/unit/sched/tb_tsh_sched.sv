@@ -22,6 +22,11 @@ module tb_tsh_sched;
   localparam int RATE_QP = 860;
   localparam int AHEAD_QP = 870;
   localparam int BURST_QP = 880;
+  localparam int QUEUE_PACED_QP = 890;
+  localparam int QUEUE_UNPACED_QP = 910;
+  localparam int QUEUE_PACED_QPS = 12;
+  localparam int QUEUE_UNPACED_QPS = 8;
+  localparam int PACED_RUN = 8;
   localparam int AHEAD_RESERVE = 16;
   localparam int AHEAD_MAX_TB = 3;
   localparam real CLOCK_NS = 1000.0 / 480.0;
@@ -565,6 +570,19 @@ module tb_tsh_sched;
   int directed_job_cycle [NUM_QP][$];
   logic [PSN_W-1:0] directed_next [NUM_QP];
 
+  // Jobs and landings in order, and directed QPs whose every job is acknowledged at once
+  bit directed_acked [NUM_QP];
+  int job_log_qp[$];
+  int landing_log_qp[$];
+  int landing_log_jobs[$];
+
+  always @(posedge i_clk) begin
+    if (i_rst_n && fetched_valid && fetched_ready && !fetched.retx) begin
+      landing_log_qp.push_back(int'(fetched.qp));
+      landing_log_jobs.push_back(job_log_qp.size());
+    end
+  end
+
   function automatic int free_slot(input bit retx);
     for (int s = (retx ? NEW_SLOTS : 0); s < (retx ? WQE_SLOTS : NEW_SLOTS); s++) begin
       if (!slot_used[s]) return s;
@@ -764,6 +782,10 @@ module tb_tsh_sched;
           total = packets_of(int'(w.length), int'(seen_ctx[qp].cfg.mtu));
           directed_jobs[qp].push_back(job.retx ? -int'(job.npkts) : int'(job.npkts));
           directed_job_cycle[qp].push_back(cycle);
+          job_log_qp.push_back(qp);
+          if (directed_acked[qp]) begin
+            ctx_mem[qp].retx.acked_psn = job.psn + PSN_W'(job.npkts);
+          end
           if (job.retx) begin
             model_resend(qp, int'(job.npkts), int'(job.psn - directed_retx_wr_psn[qp]) + int'(job.npkts)
                          == directed_retx_total[qp], int'(w.length));
@@ -1762,6 +1784,111 @@ module tb_tsh_sched;
       check(held_slots == 0, $sformatf("%0d slots held after the flush", held_slots));
       check(directed_jobs[AHEAD_QP].size() == 1, "no job for the flushed QP");
       directed_jobs[AHEAD_QP].delete();
+    end
+
+    // Twelve paced QPs at half the line each and eight unpaced QPs, every job
+    // acknowledged at once. A paced QP whose WQE lands is picked ahead of the
+    // ready list, but the ready list gets a pick after every 8 paced picks in
+    // a row while it holds QPs. A pick that parks a paced QP woken a slot
+    // early sends no job, so a landing may see one unpaced job more than the
+    // paced jobs before it allow.
+    begin
+      int paced_run;
+      int longest_run;
+      int late;
+      int worst;
+      int first_log;
+      int first_landing;
+      bit backlogged;
+      first_log = job_log_qp.size();
+      first_landing = landing_log_qp.size();
+      for (int i = 0; i < QUEUE_UNPACED_QPS; i++) begin
+        start_directed(QUEUE_UNPACED_QP + i, 2, 16'hFFFF, 1);
+        directed_acked[QUEUE_UNPACED_QP + i] = 1'b1;
+        post_directed(QUEUE_UNPACED_QP + i, 160 * 4096);
+      end
+      repeat (400) @(posedge i_clk);
+      // Their first WQEs land together, so the paced queue holds more than a run
+      @(negedge i_clk);
+      result_hold = 1'b1;
+      for (int i = 0; i < QUEUE_PACED_QPS; i++) begin
+        start_directed(QUEUE_PACED_QP + i, 2, 16'h7FFF, 1);
+        directed_acked[QUEUE_PACED_QP + i] = 1'b1;
+        post_directed(QUEUE_PACED_QP + i, 24 * 4096);
+      end
+      repeat (600) @(posedge i_clk);
+      @(negedge i_clk);
+      result_hold = 1'b0;
+      for (int i = 0; i < QUEUE_PACED_QPS; i++) wait_directed_idle(QUEUE_PACED_QP + i, 400000);
+      backlogged = 1'b1;
+      for (int i = 0; i < QUEUE_UNPACED_QPS; i++) begin
+        if (ctx_mem[QUEUE_UNPACED_QP + i].sched.sq_ci == ctx_mem[QUEUE_UNPACED_QP + i].db.sq_pi) begin
+          backlogged = 1'b0;
+        end
+      end
+      check(backlogged, "unpaced QPs still backlogged when the paced QPs are done");
+
+      paced_run = 0;
+      longest_run = 0;
+      for (int j = first_log; j < job_log_qp.size(); j++) begin
+        if (job_log_qp[j] >= QUEUE_PACED_QP && job_log_qp[j] < QUEUE_PACED_QP + QUEUE_PACED_QPS) begin
+          paced_run++;
+          if (paced_run > longest_run) longest_run = paced_run;
+        end else begin
+          paced_run = 0;
+        end
+      end
+      check(longest_run <= PACED_RUN, $sformatf("longest run of paced jobs %0d, expected at most %0d",
+                                                longest_run, PACED_RUN));
+
+      late = 0;
+      worst = 0;
+      for (int k = first_landing; k < landing_log_qp.size(); k++) begin
+        int q;
+        int unpaced_jobs;
+        int paced_jobs;
+        int next_landing;
+        bit found;
+        q = landing_log_qp[k];
+        if (q < QUEUE_PACED_QP || q >= QUEUE_PACED_QP + QUEUE_PACED_QPS) continue;
+        // A landing whose pick parks the QP again is followed by another
+        // landing before the QP's next job
+        next_landing = job_log_qp.size();
+        for (int m = k + 1; m < landing_log_qp.size() && next_landing == job_log_qp.size(); m++) begin
+          if (landing_log_qp[m] == q) next_landing = landing_log_jobs[m];
+        end
+        unpaced_jobs = 0;
+        paced_jobs = 0;
+        found = 1'b0;
+        for (int j = landing_log_jobs[k]; j < next_landing; j++) begin
+          if (job_log_qp[j] == q) begin
+            found = 1'b1;
+            break;
+          end
+          if (job_log_qp[j] >= QUEUE_UNPACED_QP && job_log_qp[j] < QUEUE_UNPACED_QP + QUEUE_UNPACED_QPS) begin
+            unpaced_jobs++;
+          end else begin
+            paced_jobs++;
+          end
+        end
+        if (found && unpaced_jobs > worst) worst = unpaced_jobs;
+        if (found && unpaced_jobs > 2 + paced_jobs / PACED_RUN) late++;
+      end
+      check(late == 0, $sformatf("%0d landings of paced QPs waited for more than their turn", late));
+      $display("paced queue: %0d jobs, longest run of paced jobs %0d, at most %0d unpaced jobs between a paced QP's landing and its job",
+               job_log_qp.size() - first_log, longest_run, worst);
+
+      for (int i = 0; i < QUEUE_UNPACED_QPS; i++) wait_directed_idle(QUEUE_UNPACED_QP + i, 400000);
+      for (int i = 0; i < QUEUE_UNPACED_QPS; i++) begin
+        directed[QUEUE_UNPACED_QP + i] = 1'b0;
+        directed_acked[QUEUE_UNPACED_QP + i] = 1'b0;
+        directed_jobs[QUEUE_UNPACED_QP + i].delete();
+      end
+      for (int i = 0; i < QUEUE_PACED_QPS; i++) begin
+        directed[QUEUE_PACED_QP + i] = 1'b0;
+        directed_acked[QUEUE_PACED_QP + i] = 1'b0;
+        directed_jobs[QUEUE_PACED_QP + i].delete();
+      end
     end
 
     // Paced rate over 120 packets at both pacing bases, against the rate that
