@@ -72,10 +72,11 @@ WQE fetch (``tsh_wqe``)        64 WQE slots (56 new data, 8 retransmit), 8
                                outstanding 64-byte reads, WQE checks
 In-flight tracker              2,048-entry WR table kept as per-QP lists, frees on
 (``tsh_inflight``, ``_data``)  cumulative ACK, splits loss ranges at WR boundaries
-Scheduler (``tsh_sched``,      Fetch queue, ready list and wheel buckets in one link
-``_job``, ``_retx``,           RAM, retransmit pieces first, deficit round robin
-``_wake``, ``_ahead``,         with WQE read-ahead, token buckets on a timer wheel,
-``_wheel``, ``_recip``)        pending wakes, pause gating
+Scheduler (``tsh_sched``,      Fetch queue, ready list, paced queue and wheel buckets
+``_job``, ``_retx``,           in one link RAM, retransmit pieces first, deficit round
+``_wake``, ``_ahead``,         robin with WQE read-ahead, token buckets on a timer
+``_wheel``, ``_recip``,        wheel, pending wakes, pause gating, input buffers,
+``_in``, ``_out``, ``_wb``)    output registers and the context write-back
 Transmit builder (``tsh_tx``,  Payload reads, job queue, segmentation, frame slots,
 ``_read``, ``_seg``,           paged staging, CRC-32, header build, ACK queues,
 ``_slots``, ``_fill``,         frame output

@@ -10,7 +10,7 @@ bind tsh_rdma tb_idle_causes u_idle_causes (
   .i_ready_nonempty(u_sched.ready_nonempty),
   .i_fetch_nonempty(u_sched.fetch_nonempty),
   .i_job_valid(job_valid),
-  .i_new_fetch_waits(u_sched.fetch_valid_r && !(fetch_valid && fetch_ready)),
+  .i_new_fetch_waits(u_sched.new_fetch_busy && !(fetch_valid && fetch_ready)),
   .i_ctx_state(u_ctx.state_r),
   .i_wqe_reads(u_wqe.pend_count),
   .i_wqe_new_free(u_wqe.free_r[WQE_SLOTS-WQE_SLOTS_RETX-1:0]),
@@ -123,12 +123,14 @@ module tb_idle_causes
                      && ((int'(i_payload_reads) == PAYLOAD_READS) || (17'(i_read_take) > i_commit_room));
   assign staging_full = i_wait_page || i_slot_wait;
 
-  // First cause that holds, in the order of the table
+  // First cause that holds, in the order of the table. A wait on the cache is
+  // first counted as a hit and moved to the miss row when the cache handles a
+  // miss (its own or another port's) before the wait ends.
   always_comb begin
     if (wants_job && seq_busy) begin
       cause = C_SEQUENCER;
     end else if (wants_job && seq_cache) begin
-      cause = miss ? C_CACHE_MISS : C_CACHE_HIT;
+      cause = C_CACHE_HIT;
     end else if (wants_job && wqe_tag) begin
       cause = C_WQE_TAG;
     end else if (wants_job && wqe_slot) begin
@@ -148,6 +150,11 @@ module tb_idle_causes
     end
   end
 
+  // Hit cycles of the wait in progress and whether a miss was seen in it
+  longint wait_mac;
+  longint wait_starved;
+  bit wait_miss;
+
   always @(posedge i_clk) begin
     cycle++;
     if (enabled && i_rst_n && cycle >= from_cycle && (to_cycle < 0 || cycle < to_cycle)) begin
@@ -158,11 +165,31 @@ module tb_idle_causes
       if (mac_idle && has_work) begin
         idle_work++;
         mac_count[cause]++;
+        if (cause == C_CACHE_HIT) begin
+          wait_mac++;
+        end
       end
       if (wants_job && has_work) begin
         starved++;
         starved_count[cause]++;
+        if (cause == C_CACHE_HIT) begin
+          wait_starved++;
+        end
       end
+    end
+    if (seq_cache && miss) begin
+      wait_miss = 1'b1;
+    end
+    if (!seq_cache) begin
+      if (wait_miss) begin
+        mac_count[C_CACHE_HIT] -= wait_mac;
+        mac_count[C_CACHE_MISS] += wait_mac;
+        starved_count[C_CACHE_HIT] -= wait_starved;
+        starved_count[C_CACHE_MISS] += wait_starved;
+      end
+      wait_mac = 0;
+      wait_starved = 0;
+      wait_miss = 1'b0;
     end
   end
 

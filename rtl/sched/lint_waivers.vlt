@@ -17,12 +17,13 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/sched/tsh_sched_retx.sv" -match "*'i_pro
 // The resend queues read the slot, kind and status of a fetch result.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sched/tsh_sched_retx.sv" -match "*'i_fetched'*"
 // A flush only wakes the QP so it can return its slot; its status is not needed here.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/sched/tsh_sched.sv" -match "*'i_flush'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sched/tsh_sched_in.sv" -match "*'i_flush'*"
 // The decision reads only the captured fields, sizing results, piece fields and fetch result fields that its ops need.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sched/tsh_sched_decide.sv" -match "*'i_cap'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sched/tsh_sched_decide.sv" -match "*'i_job'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sched/tsh_sched_decide.sv" -match "*'i_piece'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sched/tsh_sched_decide.sv" -match "*'fetched_r'*"
-// The decision copy of the last stage is read for its write-back and flags alone, and the full decision's flags are not read.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/sched/tsh_sched.sv" -match "*'wr_dec'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/sched/tsh_sched.sv" -match "*'dec'[1:0]*"
+// The write-back reads the mask, the fields and the two flags of the early decision alone.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sched/tsh_sched_wb.sv" -match "*'i_wr_dec'*"
+// The output registers read the job, fetch, append and arm orders of the decision alone.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sched/tsh_sched_out.sv" -match "*'i_dec'*"

@@ -7,4 +7,7 @@ rtl/sched/tsh_sched_wake.sv
 rtl/sched/tsh_sched_lists.sv
 rtl/sched/tsh_sched_ahead.sv
 rtl/sched/tsh_sched_decide.sv
+rtl/sched/tsh_sched_in.sv
+rtl/sched/tsh_sched_out.sv
+rtl/sched/tsh_sched_wb.sv
 rtl/sched/tsh_sched.sv

@@ -71,10 +71,8 @@ module tsh_sched
   output cnt_vec_t          o_cnt
 );
 
-  localparam int OUT_DEPTH = 2;
   localparam int JOB_STAGES = 5;
   localparam int CTRL_STAGES = 2;
-  localparam int LOCK_CYCLES = 8;
   localparam int PARK_STAGES = 3;
   localparam int DEFICIT_LO_W = DEFICIT_W - DEFICIT_HI_W;
 
@@ -128,33 +126,19 @@ module tsh_sched
   logic wake_valid;
   logic [QP_W-1:0] wake_qp;
 
-  // Retransmit piece input
-  logic piece_in_ready;
-  logic urgent_skid_ready;
-  logic ordinary_skid_ready;
-  logic urgent_piece_valid;
-  retx_piece_t urgent_piece;
-  logic ordinary_piece_valid;
-  retx_piece_t ordinary_piece;
+  // Inputs
   logic piece_valid;
   retx_piece_t piece;
   logic piece_take;
-
-  // Fetch result input
-  logic fetched_held_r;
-  fetch_done_t fetched_held_data_r;
   logic fetched_valid;
   fetch_done_t fetched;
   logic fetched_take;
+  logic flush_valid;
+  logic [QP_W-1:0] flush_qp;
 
   // Slot read
   logic slot_rd_valid_r;
   logic [SLOT_W-1:0] slot_rd_slot_r;
-
-  // Flush input
-  logic flush_in_ready;
-  logic flush_valid;
-  logic [QP_W-1:0] flush_qp;
 
   // Captured request
   retx_entry_t piece_r;
@@ -171,37 +155,14 @@ module tsh_sched
   push_e push_r;
   logic push_head_r;
 
-  // Context write-back
-  logic wr_valid_r;
-  ctx_mask_t wr_mask_r;
-  ctx_sched_t wr_sched_r;
-  ctx_sched_ext_t wr_ext_r;
-  logic wr_hold_r;
-  logic wr_slot_on_issue_r;
-  logic wr_slot_lost;
-  ctx_mask_t wr_mask;
-  ctx_sched_t wr_sched;
-  ctx_sched_ext_t wr_ext;
-
-
   // Outputs
-  logic job_valid_r;
-  tx_job_t job_r;
-  logic fetch_valid_r;
-  fetch_req_t fetch_r;
-  logic urgent_fetch_valid_r;
-  fetch_req_t urgent_fetch_r;
-  logic retx_fetch_valid_r;
-  fetch_req_t retx_fetch_r;
-  logic fetch_take;
-  logic fetch_withdraw_r;
-  logic [1:0] offer_class;
-  logic [1:0] decided_class;
-  logic append_push_ready;
-  logic arm_push_ready;
+  logic job_busy;
+  logic new_fetch_busy;
+  logic retx_fetch_busy;
+  logic urgent_fetch_busy;
+  logic append_room;
+  logic arm_room;
   append_req_t append_data;
-  logic [$clog2(OUT_DEPTH+1)-1:0] append_count;
-  logic [$clog2(OUT_DEPTH+1)-1:0] arm_count;
 
   // Resend queues
   logic pending_push_ready;
@@ -212,85 +173,37 @@ module tsh_sched
   retx_ready_t retx_head;
   logic [PSN_W-1:0] retx_psn;
 
-  // Urgent and ordinary pieces wait in skid buffers of their own, so the
-  // piece port ends at flops and an urgent piece still passes an ordinary one
-  // that waits for its fetch register.
-  assign piece_in_ready = urgent_skid_ready && ordinary_skid_ready;
-  assign o_piece_ready = run_r && piece_in_ready;
-
-  tsh_skid #(
-    .WIDTH($bits(retx_piece_t))
-  ) u_urgent_piece (
+  tsh_sched_in u_in (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
-    .i_valid(i_piece_valid && i_piece.urgent && o_piece_ready),
-    .o_ready(urgent_skid_ready),
-    .i_data(i_piece),
-    .o_valid(urgent_piece_valid),
-    .i_ready(piece_take),
-    .o_data(urgent_piece)
+    .i_run(run_r),
+    .i_piece_valid(i_piece_valid),
+    .o_piece_ready(o_piece_ready),
+    .i_piece(i_piece),
+    .o_piece_valid(piece_valid),
+    .o_piece(piece),
+    .i_piece_take(piece_take),
+    .i_flush_valid(i_flush_valid),
+    .o_flush_ready(o_flush_ready),
+    .i_flush(i_flush),
+    .o_flush_valid(flush_valid),
+    .o_flush_qp(flush_qp),
+    .i_flush_take(start_flush),
+    .i_fetched_valid(i_fetched_valid),
+    .o_fetched_ready(o_fetched_ready),
+    .i_fetched(i_fetched),
+    .o_fetched_valid(fetched_valid),
+    .o_fetched(fetched),
+    .i_fetched_take(fetched_take)
   );
 
-  tsh_skid #(
-    .WIDTH($bits(retx_piece_t))
-  ) u_ordinary_piece (
-    .i_clk(i_clk),
-    .i_rst_n(i_rst_n),
-    .i_valid(i_piece_valid && !i_piece.urgent && o_piece_ready),
-    .o_ready(ordinary_skid_ready),
-    .i_data(i_piece),
-    .o_valid(ordinary_piece_valid),
-    .i_ready(piece_take && !urgent_piece_valid),
-    .o_data(ordinary_piece)
-  );
-
-  assign piece_valid = urgent_piece_valid || ordinary_piece_valid;
-  assign piece = urgent_piece_valid ? urgent_piece : ordinary_piece;
   assign piece_take = start_piece || start_probe;
-
-  // Flushes come through a skid buffer too
-  assign o_flush_ready = run_r && flush_in_ready;
-
-  tsh_skid #(
-    .WIDTH(QP_W)
-  ) u_flush (
-    .i_clk(i_clk),
-    .i_rst_n(i_rst_n),
-    .i_valid(i_flush_valid && o_flush_ready),
-    .o_ready(flush_in_ready),
-    .i_data(i_flush.qp),
-    .o_valid(flush_valid),
-    .i_ready(start_flush),
-    .o_data(flush_qp)
-  );
-
-  // A fetch result that the sequencer cannot start on at once waits in a skid
-  // register, so the port ready comes from a flop. A result that can start
-  // goes straight in, which keeps the landing of a migration resend on time.
-  assign o_fetched_ready = run_r && !fetched_held_r;
-  assign fetched_valid = fetched_held_r || (i_fetched_valid && o_fetched_ready);
-  assign fetched = fetched_held_r ? fetched_held_data_r : i_fetched;
   assign fetched_take = start_fetched || fetched_retx_fire;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      fetched_held_r <= 1'b0;
-    end else begin
-      fetched_held_r <= fetched_valid && !fetched_take;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!fetched_held_r) begin
-      fetched_held_data_r <= i_fetched;
-    end
-  end
 
   // Op selection
   assign work_enable = run_r && i_cfg.enable && !i_cfg.quiesce;
-  assign can_pick = work_enable && ready_nonempty && !job_valid_r
-                 && append_push_ready && arm_push_ready;
-  assign can_fetch = work_enable && fetch_nonempty && !fetch_valid_r;
+  assign can_pick = work_enable && ready_nonempty && !job_busy && append_room && arm_room;
+  assign can_fetch = work_enable && fetch_nonempty && !new_fetch_busy;
 
   always_comb begin
     start_splice = 1'b0;
@@ -307,14 +220,14 @@ module tsh_sched
         start_splice = 1'b1;
       end else if (fetched_valid && !fetched.retx) begin
         start_fetched = 1'b1;
-      end else if (work_enable && retx_valid && !job_valid_r && !retx_paused_r) begin
+      end else if (work_enable && retx_valid && !job_busy && !retx_paused_r) begin
         start_retx = 1'b1;
       end else if (work_enable && piece_valid && piece.probe && !fetched_retx_fire
                    && rready_push_ready) begin
         start_probe = 1'b1;
       end else if (work_enable && piece_valid && !piece.probe
-                   && (piece.urgent ? (!urgent_fetch_valid_r && urgent_pending_push_ready)
-                                      : (!retx_fetch_valid_r && pending_push_ready))) begin
+                   && (piece.urgent ? (!urgent_fetch_busy && urgent_pending_push_ready)
+                                      : (!retx_fetch_busy && pending_push_ready))) begin
         start_piece = 1'b1;
       end else if (pick_turn_r && can_pick) begin
         start_pick = 1'b1;
@@ -629,7 +542,7 @@ module tsh_sched
     .i_fetched(fetched),
     .i_piece(piece_r),
     .i_retx_head(retx_head),
-    .i_fetch_free(!fetch_valid_r),
+    .i_fetch_free(!new_fetch_busy),
     .i_ahead_room(ahead_room_r),
     .o_dec(dec)
   );
@@ -665,188 +578,59 @@ module tsh_sched
     end
   end
 
-  // Context write-back
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      wr_valid_r <= 1'b0;
-      wr_hold_r <= 1'b0;
-      wr_slot_on_issue_r <= 1'b0;
-    end else begin
-      if (last_stage) begin
-        wr_valid_r <= lock_r;
-      end else if (i_ctx_wr_ready) begin
-        wr_valid_r <= 1'b0;
-      end
-      wr_hold_r <= last_stage && wr_dec.pausable && i_xoff[cap.prio];
-      wr_slot_on_issue_r <= last_stage && wr_dec.slot_on_issue;
-    end
-  end
+  tsh_sched_wb u_wb (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_last_stage(last_stage),
+    .i_decide(state_r == S_DECIDE),
+    .i_lock(lock_r),
+    .i_retx_op(op_r == OP_RETX),
+    .i_qp(qp_r),
+    .i_paused(i_xoff[cap.prio]),
+    .i_wr_dec(wr_dec),
+    .i_fetch_busy(new_fetch_busy),
+    .i_ahead_room(ahead_room_r),
+    .i_cap_sched(cap.sched),
+    .i_cap_ext(cap.ext),
+    .i_ctx_rsp_valid(i_ctx_rsp_valid),
+    .o_ctx_wr_valid(o_ctx_wr_valid),
+    .i_ctx_wr_ready(i_ctx_wr_ready),
+    .o_ctx_wr(o_ctx_wr)
+  );
 
-  always_ff @(posedge i_clk) begin
-    if (last_stage) begin
-      wr_mask_r <= wr_dec.mask;
-      wr_sched_r <= wr_dec.sched;
-      wr_ext_r <= wr_dec.ext;
-    end else if (state_r == S_DECIDE) begin
-      wr_mask_r <= wr_mask;
-      wr_sched_r <= wr_sched;
-      wr_ext_r <= wr_ext;
-    end
-  end
-
-  // The pause and the fetch register are those that the job and the fetch of
-  // the decision cycle see, so the hold is sampled from i_xoff as xoff_r is.
-  // A paused pick writes back what it read, and a paused resend writes
-  // nothing. The flags last only for the decision cycle, which folds the
-  // result into the registers.
-  assign wr_slot_lost = wr_slot_on_issue_r && (fetch_valid_r || !ahead_room_r);
-
-  always_comb begin
-    wr_mask = wr_mask_r;
-    wr_sched = wr_sched_r;
-    wr_ext = wr_ext_r;
-    if (wr_slot_lost) begin
-      wr_sched.slot_valid = 1'b0;
-    end
-    if (wr_hold_r) begin
-      wr_mask = (op_r == OP_RETX) ? '0 : wr_mask_r;
-      wr_sched = cap.sched;
-      wr_ext = cap.ext;
-    end
-  end
-
-  assign o_ctx_wr_valid = wr_valid_r;
-
-  always_comb begin
-    o_ctx_wr.qp = qp_r;
-    o_ctx_wr.data = '0;
-    o_ctx_wr.mask = wr_mask;
-    o_ctx_wr.data.sched = wr_sched;
-    o_ctx_wr.data.sched_ext = wr_ext;
-  end
-
-  // Job and fetches
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      job_valid_r <= 1'b0;
-      fetch_valid_r <= 1'b0;
-      fetch_withdraw_r <= 1'b0;
-      urgent_fetch_valid_r <= 1'b0;
-      retx_fetch_valid_r <= 1'b0;
-    end else begin
-      if (state_r == S_DECIDE && dec.job) begin
-        job_valid_r <= 1'b1;
-      end else if (i_job_ready) begin
-        job_valid_r <= 1'b0;
-      end
-      if (state_r == S_DECIDE && dec.fetch && !dec.fetch_data.retx) begin
-        fetch_valid_r <= 1'b1;
-      end else if (fetch_take && !urgent_fetch_valid_r && !retx_fetch_valid_r) begin
-        fetch_valid_r <= 1'b0;
-      end
-      if (state_r == S_DECIDE && dec.fetch && dec.fetch_data.retx && !dec.fetch_data.urgent) begin
-        retx_fetch_valid_r <= 1'b1;
-      end else if (fetch_take && !urgent_fetch_valid_r) begin
-        retx_fetch_valid_r <= 1'b0;
-      end
-      if (state_r == S_DECIDE && dec.fetch && dec.fetch_data.urgent) begin
-        urgent_fetch_valid_r <= 1'b1;
-      end else if (fetch_take) begin
-        urgent_fetch_valid_r <= 1'b0;
-      end
-      fetch_withdraw_r <= o_fetch_valid && !i_fetch_ready && (state_r == S_DECIDE) && dec.fetch
-                          && (decided_class > offer_class);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (state_r == S_DECIDE) begin
-      if (dec.job) begin
-        job_r <= dec.job_data;
-      end
-      if (dec.fetch && dec.fetch_data.urgent) begin
-        urgent_fetch_r <= dec.fetch_data;
-      end else if (dec.fetch && dec.fetch_data.retx) begin
-        retx_fetch_r <= dec.fetch_data;
-      end else if (dec.fetch) begin
-        fetch_r <= dec.fetch_data;
-      end
-    end
-  end
-
-  assign o_job_valid = job_valid_r;
-  assign o_job = job_r;
-  // Urgent, resend and new-data fetches have registers of their own and are
-  // offered in that order, so the offer may change to a higher class before
-  // it is taken. A resend fetch must never wait behind a new-data fetch: that
-  // one can wait for a slot that only a pick frees, while picks can wait on
-  // the arm queue and so on the retransmit manager, which waits for the
-  // scheduler to take its pieces. The WQE fetch decides its ready a cycle
-  // ahead from the offer it sees waiting, so the offer is withdrawn for one
-  // cycle when it changes to a higher class.
-  assign offer_class = urgent_fetch_valid_r ? 2'd2 : (retx_fetch_valid_r ? 2'd1 : 2'd0);
-  assign decided_class = dec.fetch_data.urgent ? 2'd2 : (dec.fetch_data.retx ? 2'd1 : 2'd0);
-  assign o_fetch_valid = (fetch_valid_r || retx_fetch_valid_r || urgent_fetch_valid_r)
-                      && !fetch_withdraw_r;
-  assign fetch_take = o_fetch_valid && i_fetch_ready;
-  assign o_fetch = urgent_fetch_valid_r ? urgent_fetch_r : (retx_fetch_valid_r ? retx_fetch_r : fetch_r);
-
-  // Append and arm queues, space reserved when the pick starts
+  // Job, fetches, and the append and arm queues
   assign append_data.qp = qp_r;
   assign append_data.psn = cap.sched.next_psn;
   assign append_data.imm = (job.wqe.opcode == WR_WRITE_IMM);
 
-  tsh_fifo #(
-    .WIDTH($bits(append_req_t)),
-    .DEPTH(OUT_DEPTH)
-  ) u_append (
+  tsh_sched_out u_out (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
-    .i_push_valid(state_r == S_DECIDE && dec.append),
-    .o_push_ready(append_push_ready),
-    .i_push_data(append_data),
-    .o_pop_valid(o_append_valid),
-    .i_pop_ready(i_append_ready),
-    .o_pop_data(o_append),
-    .o_count(append_count)
-  );
-
-  tsh_fifo #(
-    .WIDTH(QP_W),
-    .DEPTH(OUT_DEPTH)
-  ) u_arm (
-    .i_clk(i_clk),
-    .i_rst_n(i_rst_n),
-    .i_push_valid(state_r == S_DECIDE && dec.arm),
-    .o_push_ready(arm_push_ready),
-    .i_push_data(qp_r),
-    .o_pop_valid(o_arm_valid),
-    .i_pop_ready(i_arm_ready),
-    .o_pop_data(o_arm_qp),
-    .o_count(arm_count)
+    .i_decide(state_r == S_DECIDE),
+    .i_dec(dec),
+    .i_qp(qp_r),
+    .i_append(append_data),
+    .o_job_busy(job_busy),
+    .o_fetch_busy(new_fetch_busy),
+    .o_retx_fetch_busy(retx_fetch_busy),
+    .o_urgent_fetch_busy(urgent_fetch_busy),
+    .o_append_room(append_room),
+    .o_arm_room(arm_room),
+    .o_fetch_valid(o_fetch_valid),
+    .i_fetch_ready(i_fetch_ready),
+    .o_fetch(o_fetch),
+    .o_append_valid(o_append_valid),
+    .i_append_ready(i_append_ready),
+    .o_append(o_append),
+    .o_arm_valid(o_arm_valid),
+    .i_arm_ready(i_arm_ready),
+    .o_arm_qp(o_arm_qp),
+    .o_job_valid(o_job_valid),
+    .i_job_ready(i_job_ready),
+    .o_job(o_job)
   );
 
   assign o_cnt = '0;
-
-  // Lock age
-  logic [3:0] lock_age_r;
-  logic lock_held_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      lock_held_r <= 1'b0;
-      lock_age_r <= '0;
-    end else begin
-      if (i_ctx_rsp_valid && lock_r) begin
-        lock_held_r <= 1'b1;
-        lock_age_r <= '0;
-      end else if (o_ctx_wr_valid) begin
-        lock_held_r <= 1'b0;
-      end else if (lock_held_r) begin
-        lock_age_r <= lock_age_r + 4'd1;
-      end
-    end
-  end
 
   a_window : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (state_r == S_DECIDE && dec.job && op_r == OP_PICK)
@@ -865,12 +649,6 @@ module tsh_sched
   a_no_job_out_of_rts : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (state_r == S_DECIDE && dec.job && !dec.job_data.probe) |-> cap.rts);
 
-  a_lock_returned : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    lock_held_r |-> (lock_age_r < 4'(LOCK_CYCLES)));
-
-  a_ctx_wr_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_ctx_wr_valid && !i_ctx_wr_ready) |=> (o_ctx_wr_valid && $stable(o_ctx_wr)));
-
   a_ctx_wr_offered : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_ctx_wr_valid == ((state_r == S_CTX_WR) || (state_r == S_DECIDE && lock_r)));
 
@@ -879,38 +657,11 @@ module tsh_sched
     |-> ((o_ctx_wr.mask == dec.mask) && (o_ctx_wr.data.sched == dec.sched)
          && (o_ctx_wr.data.sched_ext == dec.ext)));
 
-  a_job_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_job_valid && !i_job_ready) |=> (o_job_valid && $stable(o_job)));
-
-  a_fetch_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_fetch_valid && !i_fetch_ready) |=> ((o_fetch_valid && $stable(o_fetch)) || fetch_withdraw_r));
-
-  a_fetch_withdrawn : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    fetch_withdraw_r |=> (o_fetch_valid && o_fetch.retx));
-
-  a_retx_fetch_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (retx_fetch_valid_r && !i_fetch_ready) |=> (retx_fetch_valid_r && $stable(retx_fetch_r)));
-
-  a_urgent_fetch_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (urgent_fetch_valid_r && !i_fetch_ready) |=> (urgent_fetch_valid_r && $stable(urgent_fetch_r)));
-
-  a_fetched_take_valid : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    fetched_take |-> fetched_valid);
-
-  a_fetched_held_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (fetched_held_r && !fetched_take) |=> (fetched_held_r && $stable(fetched_held_data_r)));
-
   a_slot_rd_in_stage : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_slot_rd_valid |-> (state_r == S_STAGE) && (stage_r == 3'd1));
-
-  a_piece_take_valid : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    piece_take |-> piece_valid);
 
   a_one_start : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     $onehot0({start_splice, start_fetched, start_retx, start_piece, start_probe, start_wake,
               start_flush, start_fetch, start_pick}));
-
-  a_out_credits : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (int'(append_count) <= OUT_DEPTH) && (int'(arm_count) <= OUT_DEPTH));
 
 endmodule
