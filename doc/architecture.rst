@@ -1401,6 +1401,162 @@ request, so the word is ready two cycles before the earliest response, and the w
 used only when the flag is set. The array is therefore never swept: the context sweep
 after reset and every open clear the flag, and a stale word is never used.
 
+Where the line goes
+~~~~~~~~~~~~~~~~~~~
+
+At MTU 4,096 a frame with 4 KB of payload takes 4,202 bytes of wire (82 bytes of
+headers and CRC, 24 of preamble, FCS and gap), which is 168 ns or 80.7 cycles. The
+190 Gb/s of the requirements is 5.8 million such frames a second, one every 83 cycles.
+With write-with-immediates of 4 KB every frame is a WR of its own, and since a turn ends
+at an immediate it is a turn of its own too. The table gives what one such frame costs
+each resource of the send path with 64 QPs, and the share of the resource that
+190 Gb/s takes.
+
+==============  =========================================  ==============================
+Resource        Use per 4 KB frame                         Share at 190 Gb/s
+==============  =========================================  ==============================
+Sequencer       a pick (about 12 cycles: request, 3-cycle  21 of 83 cycles, 25%
+                hit, five stages, decision, push) and the
+                landing of the WQE read ahead for it
+                (about 9 cycles)
+Context cache   two locked accesses of the scheduler       2 of 83 cycles of the shared
+                                                           pipeline, a miss 5 more
+WQE reads       one, of 8 outstanding at about 1.2 us      5.8 of 6.7 million a second,
+                                                           87%
+Payload reads   one 4 KB read, 16 tags, 56 KB cap          23.8 KB in flight at 1 us:
+                                                           6 tags (38%), 42% of the cap
+Staging         4 of 16 pages, first R beat to last        about 150 cycles a frame, so
+                transmit beat                              two frames' pages at a time
+==============  =========================================  ==============================
+
+With 1,024 QPs that each hold one WR at a time nothing is read ahead, and every frame
+costs a fetch op, a landing and a pick, three locked accesses of which the first finds
+its context evicted.
+
+The testbench monitor ``tb_idle_causes`` (bound into each engine and enabled by
+``+IDLE_CAUSES``) checks this budget. It counts the cycles in which the transmit MAC
+port is idle while a QP has work, and it splits them by the first cause in the table
+below that holds in the cycle. The port is idle when ``i_tx_tready`` is high,
+``o_tx_tvalid`` is low and no priority is paused. A QP has work when one is on the
+ready list, the paced queue, the fetch queue or the wake queue, when the sequencer is
+in an op, a WQE read is outstanding, a job is offered, the read issuer is busy, a
+payload read is outstanding or a frame slot is in use. The first four causes need the
+read issuer to be waiting for a job (idle, with no job offered).
+
+=============================  ==========================================================
+Cause, in order                Definition
+=============================  ==========================================================
+Sequencer busy                 The sequencer is in an op and not waiting on the cache
+Context access waiting         The sequencer waits for its request to be taken, for the
+                               response or for its write-back to be taken. The wait is
+                               counted as a miss when the cache handles a miss, of any
+                               port, before the wait ends, and as a hit otherwise
+No WQE fetch tag               A new-data fetch waits in the scheduler's fetch register
+                               and all 8 WQE reads are outstanding
+No new-data WQE slot           The same, with none of the 56 new-data slots free
+Payload reads or commit cap    The read issuer holds a read that it cannot issue, because
+                               16 reads are outstanding or the read's bytes exceed the
+                               room under the 56 KB cap
+Staging full                   The filler waits for a page or the segmenter for a slot
+Other                          None of these: a payload read outstanding (payload in
+                               flight), the issuer waiting with a WQE read outstanding,
+                               or the rest
+=============================  ==========================================================
+
+A cause is that of the cycle itself, so a job that the scheduler issues late shows up
+about a microsecond later as payload in flight. The monitor also counts the cycles in
+which the read issuer waits for a job while a QP has work, split the same way. The
+builder runs ahead of the line, so those cycles cost nothing by themselves, but they
+show where the scheduler spends its time. The counts below are for engine A over the
+whole run (the window of the test for ``sched_pace_256``), on the RTL with the paced
+queue.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run (``make test``)
+     - Payload
+     - Idle with work, of all cycles
+     - Sequencer
+     - Cache hit
+     - Cache miss
+     - WQE tag
+     - WQE slot
+     - Payload reads
+     - Staging
+     - Other
+   * - ``sched_perf_imm_4k``
+     - 194.1 Gb/s
+     - 2,293 of 184,649
+     - 809
+     - 534
+     - 280
+     - 380
+     - 0
+     - 0
+     - 0
+     - 290
+   * - ``sched_perf_imm_64k``
+     - 194.1 Gb/s
+     - 1,996 of 349,469
+     - 560
+     - 396
+     - 215
+     - 187
+     - 0
+     - 521
+     - 0
+     - 117
+   * - ``perf_64qp_1us``
+     - 194.1 Gb/s
+     - 1,703 of 106,695
+     - 477
+     - 462
+     - 39
+     - 175
+     - 0
+     - 468
+     - 0
+     - 82
+   * - ``sched_perf_imm_4k_1024qp``
+     - 163.0 Gb/s
+     - 62,283 of 546,425
+     - 12,104
+     - 9,241
+     - 4,147
+     - 34,158
+     - 0
+     - 152
+     - 0
+     - 2,481
+   * - ``sched_pace_256``
+     - 148.7 Gb/s paced
+     - 19,736 of 829,152
+     - 5,559
+     - 1,345
+     - 1,442
+     - 32
+     - 63
+     - 3,186
+     - 60
+     - 8,049
+
+With 64 QPs the line is idle with work in 0.6 to 1.6% of the cycles, the start of the
+run included, and no cause stands out. The line carries 195.0 Gb/s of
+payload at MTU 4,096, and all three runs reach 194.1 Gb/s.
+
+With 1,024 QPs the WQE reads are the limit. More than half of the idle cycles come
+while a fetch waits with all 8 reads outstanding, and the test finds 8 outstanding in
+71% of its window. A read holds its tag about 1.35 us (6.7 outstanding on average at
+5.0 million reads a second), and every frame needs one, since no WQE is read ahead.
+The 8 outstanding fetches are the requirements' own figure. The sequencer and the
+cache account for 41% of the idle cycles together, less than the WQE tags, so the
+sequencer still runs one op at a time.
+
+In ``sched_pace_256`` the paced frames of 1 KB make the line work hardest. The idle
+cycles are 2.4% of the window, most of them with payload in flight or the sequencer
+busy.
+
 RAM budget
 ----------
 
