@@ -1352,7 +1352,7 @@ link is still threaded has its first wake held until the link is reached.
 
 The hold must stay short, because firmware may reuse the QP as soon as ERROR to RESET
 is accepted. On the ready list it lasts at most one round of the list, and on the
-fetch or wake queue until the QP reaches the head. A link in a wheel bucket could wait
+paced, fetch or wake queue until the QP reaches the head. A link in a wheel bucket could wait
 for its slot, up to 127.5 us, so a flush of a QP whose list code is the wheel starts a
 sweep of the wheel (``tsh_sched_wheel``). The sweep steps through the 256 buckets one a
 cycle and offers each nonempty one to the sequencer, which splices it onto the wake

@@ -1004,18 +1004,18 @@ completions of a QP are written in ring order.
 Deficit round robin
 ~~~~~~~~~~~~~~~~~~~
 
-QPs with work wait in one ready list and are served in deficit round robin. Each QP
-has a deficit in payload bytes. A turn comes when the QP reaches the head of the list
-and can send. The turn adds the quantum, DRR_QUANTUM (at least 4,096 bytes), and jobs
-then take whole packets while their payload fits the deficit. Every packet but the
-last of a WR is charged the MTU, and the last one its own payload. A job holds at most
-the quantum's worth of full packets and never crosses the end of a WR, and the turn
-goes on in further jobs, from one WR into the next, while the deficit covers a full
-packet. A turn whose next WQE is still being read resumes when the read lands, ahead of
-every other QP of the ready list. A turn stops at the deficit, the window, the token bucket of a paced QP,
-a pause or the last packet of a write-with-immediate. What is left carries to the QP's next turn, up to the quantum plus the
-MTU minus 1. A QP that leaves the ready list because its last posted WR is done loses
-its deficit.
+QPs with work wait in one ready list and are served in deficit round robin. Each QP has
+a deficit in payload bytes. A turn comes when the QP reaches the head of the list and
+can send. The turn adds the quantum, DRR_QUANTUM (at least 4,096 bytes), and jobs then
+take whole packets while their payload fits the deficit. Every packet but the last of a
+WR is charged the MTU, and the last one its own payload. A job holds at most the
+quantum's worth of full packets and never crosses the end of a WR, and the turn goes on
+in further jobs, from one WR into the next, while the deficit covers a full packet. A
+turn whose next WQE is still being read resumes when the read lands, ahead of every
+other QP of the ready list. A turn stops at the deficit, the window, the token bucket of
+a paced QP, a pause or the last packet of a write-with-immediate. What is left carries
+to the QP's next turn, up to the quantum plus the MTU minus 1. A QP that leaves the
+ready list because its last posted WR is done loses its deficit.
 
 For example, with MTU 4,096 and the default quantum of 65,536 bytes, a QP with a
 deficit of 300 bytes sends 16 packets from a long WR and keeps 300 bytes. If its WR had
@@ -1120,17 +1120,20 @@ tokens (673 less the bucket) is
 at the 200 Gb/s base, with 2^(e + 3) at the 100 Gb/s base. Here now is the slot that
 came last, e is the position of the rate's highest set bit (0 to 15), m is the 8 bits of
 the rate from that bit down (128 to 255), and R is the reciprocal table R(m) =
-ceil(65,536 / m). A rate of 0 parks the QP 255 slots ahead. Slot boundaries come every
-4 ticks from reset. When its slot comes, the QP joins a wake queue. WQE reads alternate
+ceil(65,536 / m). A rate of 0 parks the QP 255 slots ahead. Slot boundaries come every 4
+ticks from reset. When its slot comes, the QP joins a wake queue. WQE reads alternate
 between the wake queue and the fetch queue while both hold QPs, and the QP's bucket is
-computed afresh at its next turn. That turn does not wait for a round of the ready
-list. A paced QP whose WQE has been read while every PSN it sent is acknowledged joins
-a paced queue, in the order in which the reads land, and is picked ahead of the ready
-list. After 8 picks in a row from the paced queue while QPs wait on the ready list, the
-next pick goes to the ready list. The turn adds the quantum like any other. A paced QP with PSNs outstanding, one cut short by its deficit, and one whose
-priority is paused go to the tail of the ready list and wait for their round. A wait past the span parks it at the far end, where it is computed again. A
-QP that finds its bucket still short, because the slot rounds down, is parked once
-more.
+computed afresh at its next turn. A wait past the span parks it at the far end, where it
+is computed again. A QP that finds its bucket still short, because the slot rounds down,
+is parked once more.
+
+The turn after a wake does not wait for a round of the ready list. A paced QP whose WQE
+has been read while every PSN it sent is acknowledged joins a paced queue, in the order
+in which the reads land, and is picked ahead of the ready list. After 8 picks in a row
+from the paced queue while QPs wait on the ready list, the next pick goes to the ready
+list. The turn adds the quantum like any other. A paced QP with PSNs outstanding, one
+cut short by its deficit, and one whose priority is paused go to the tail of the ready
+list and wait for their round.
 
 For example, a QP with rate 0x0400 (1/64 of the base, 3.125 Gb/s at 200 Gb/s) and MTU
 4,096 that has just sent a full packet with an empty bucket is short by S = 673 tokens.
