@@ -26,6 +26,7 @@ module tb_tsh_sched;
   localparam int QUEUE_UNPACED_QP = 910;
   localparam int QUEUE_PACED_QPS = 12;
   localparam int QUEUE_UNPACED_QPS = 8;
+  localparam int QUEUE_HELD_QP = 930;
   localparam int PACED_RUN = 8;
   localparam int AHEAD_RESERVE = 16;
   localparam int AHEAD_MAX_TB = 3;
@@ -1819,7 +1820,14 @@ module tb_tsh_sched;
       repeat (600) @(posedge i_clk);
       @(negedge i_clk);
       result_hold = 1'b0;
+
+      // A paced QP whose packets are never acknowledged lands on the ready
+      // list after its first job, so the partner has a round to complete an
+      // immediate
+      start_directed(QUEUE_HELD_QP, 2, 16'h7FFF, 1);
+      post_directed(QUEUE_HELD_QP, 12 * 4096);
       for (int i = 0; i < QUEUE_PACED_QPS; i++) wait_directed_idle(QUEUE_PACED_QP + i, 400000);
+      wait_directed_idle(QUEUE_HELD_QP, 400000);
       backlogged = 1'b1;
       for (int i = 0; i < QUEUE_UNPACED_QPS; i++) begin
         if (ctx_mem[QUEUE_UNPACED_QP + i].sched.sq_ci == ctx_mem[QUEUE_UNPACED_QP + i].db.sq_pi) begin
@@ -1875,6 +1883,41 @@ module tb_tsh_sched;
         if (found && unpaced_jobs > 2 + paced_jobs / PACED_RUN) late++;
       end
       check(late == 0, $sformatf("%0d landings of paced QPs waited for more than their turn", late));
+
+      // Every landing of the held QP after its first job waits behind the
+      // unpaced QPs on the ready list
+      begin
+        int held_jobs;
+        int early;
+        int landings;
+        held_jobs = 0;
+        early = 0;
+        landings = 0;
+        for (int k = first_landing; k < landing_log_qp.size(); k++) begin
+          int unpaced_jobs;
+          bit found;
+          if (landing_log_qp[k] != QUEUE_HELD_QP) continue;
+          held_jobs = 0;
+          for (int j = first_log; j < landing_log_jobs[k]; j++) begin
+            if (job_log_qp[j] == QUEUE_HELD_QP) held_jobs++;
+          end
+          if (held_jobs == 0) continue;
+          landings++;
+          unpaced_jobs = 0;
+          found = 1'b0;
+          for (int j = landing_log_jobs[k]; j < job_log_qp.size() && !found; j++) begin
+            if (job_log_qp[j] == QUEUE_HELD_QP) begin
+              found = 1'b1;
+            end else if (job_log_qp[j] >= QUEUE_UNPACED_QP && job_log_qp[j] < QUEUE_UNPACED_QP + QUEUE_UNPACED_QPS) begin
+              unpaced_jobs++;
+            end
+          end
+          if (found && unpaced_jobs < QUEUE_UNPACED_QPS - 2) early++;
+        end
+        check(landings >= 3, $sformatf("%0d landings of the held paced QP after its first job", landings));
+        check(early == 0, $sformatf("%0d landings of a paced QP with PSNs outstanding went ahead of the ready list",
+                                    early));
+      end
       $display("paced queue: %0d jobs, longest run of paced jobs %0d, at most %0d unpaced jobs between a paced QP's landing and its job",
                job_log_qp.size() - first_log, longest_run, worst);
 
@@ -1889,6 +1932,8 @@ module tb_tsh_sched;
         directed_acked[QUEUE_PACED_QP + i] = 1'b0;
         directed_jobs[QUEUE_PACED_QP + i].delete();
       end
+      directed[QUEUE_HELD_QP] = 1'b0;
+      directed_jobs[QUEUE_HELD_QP].delete();
     end
 
     // Paced rate over 120 packets at both pacing bases, against the rate that
