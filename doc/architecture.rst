@@ -1233,22 +1233,22 @@ to the paced queue, a FIFO in the link RAM with its head and tail in flops. A pi
 the head of the paced queue ahead of the ready list, except that after 8 picks in a row
 from the paced queue while the ready list held QPs, the next pick goes to the ready
 list. A woken paced QP therefore waits for the pick in progress, the paced QPs ahead of
-it and one ready-list pick for every 8 of them. The
-push that goes there is any push of a paced QP with every PSN acknowledged (next_psn
-equal to acked_psn) that does not follow its own pick: a WQE landing (the fetched
-result of a QP on the fetch queue, or a read-ahead that lands on a done head), and a
-wake or a fetch op that finds the QP still holding its slot. Paced means a rate below
-0xFFFF in the context that the op reads. Every push that follows a pick (paused,
-deficit short, job sent with the turn going on or not) goes to the ready list as
-before, so a paced QP cut short by its deficit waits for its next round like any other.
-A pick from the paced queue is an ordinary turn. It adds the quantum unless the QP's
-turn is open, and the job is sized by the deficit, the window, the WR and the bucket.
+it and one ready-list pick for every 8 of them. The push that goes there is any push of
+a paced QP with every PSN acknowledged (next_psn equal to acked_psn) that does not
+follow its own pick: a WQE landing (the fetched result of a QP on the fetch queue, or a
+read-ahead that lands on a done head), and a wake or a fetch op that finds the QP still
+holding its slot. Paced means a rate below 0xFFFF in the context that the op reads.
+Every push that follows a pick (paused, deficit short, job sent with the turn going on
+or not) goes to the ready list as before, so a paced QP cut short by its deficit waits
+for its next round like any other. A pick from the paced queue is an ordinary turn. It
+adds the quantum unless the QP's turn is open, and the job is sized by the deficit, the
+window, the WR and the bucket.
 
 The acknowledgment condition keeps the round that a turn ending on a
-write-with-immediate leaves for the partner's completion (see Reading ahead). A paced
-QP with PSNs outstanding, for example one at a high rate that ended a turn on an
-immediate and whose next WQE lands within a microsecond, goes to the tail of the ready
-list as before. A slow paced QP, the case that needs the paced queue, has its last job
+write-with-immediate leaves for the partner's completion (see Reading ahead). A paced QP
+with PSNs outstanding, for example one at a high rate that ended a turn on an immediate
+and whose next WQE lands within a microsecond, goes to the tail of the ready list as
+before. A slow paced QP, the case that needs the paced queue, has its last job
 acknowledged long before its wheel slot comes (56 us for 4 KB at rate 0x00C0 against an
 ACK within about 2 us).
 
@@ -1257,32 +1257,33 @@ add up to, because firmware can set rates whose sum exceeds the line and AIMD ca
 several 0xFFFF QPs paced at half the line at once. Each paced pick sends at most the
 bucket cap (17.5 KB at rate 0xFFFE) and each ready-list pick up to the quantum, so the
 QPs on the ready list keep at least quantum / (quantum + 8 x 17.5 KB) of the line, and a
-round of a ready list of n QPs takes at most 9n picks. For the six QPs at 0x8000 of the
-review case (12.9 KB a pick) and a quantum of 65,536 that is 39%. A run of 8 keeps the
-paced QPs ahead in the cases that need it. With 256 QPs at 0x00C0 beside four unpaced
-QPs, the paced frames fill about 80% of the line in picks of 4 to 5 KB against the
-unpaced QPs' 4 KB, and strict alternation cost them their rate. While
-the paced rates sum to less than the line, the paced QPs take no more than their rates
-(over any stretch a paced QP sends at most its rate times the stretch plus the bucket
-cap), and the QPs on the ready list share the rest. A paced QP whose priority is paused
-when it is picked goes to the tail of the ready list, as any paused pick does, so a
-pause never keeps the paced queue busy. A QP that AIMD raises back to 0xFFFF while it
-waits in the paced queue gets that one turn ahead of the round.
+round of a ready list of n QPs takes at most 9n picks. For six QPs at 0x8000 and MTU
+4,096 (12.9 KB a pick) and a quantum of 65,536 that is 39%. A run of 8 keeps the paced
+QPs ahead in the cases that need it. With 256 QPs at 0x00C0 beside four unpaced QPs, the
+paced frames fill about 80% of the line in picks of 4 to 5 KB against the unpaced QPs'
+4 KB. When we let picks alternate strictly, 36 of the 256 paced QPs of
+``sched_pace_256`` missed their rate by more than 3%. While the paced rates sum to less
+than the line, the paced QPs take no more than their rates (over any stretch a paced QP
+sends at most its rate times the stretch plus the bucket cap), and the QPs on the ready
+list share the rest. A paced QP whose priority is paused when it is picked goes to the
+tail of the ready list, as any paused pick does, so a pause never keeps the paced queue
+busy. A QP that AIMD raises back to 0xFFFF while it waits in the paced queue gets that
+one turn ahead of the round.
 
 The paced queue and the ready list share the ready list's code 2. A QP is threaded in
-one list at a time (its linked bit holds back its wakes until a stale link is
-reached), so the code only has to tell a live link from a stale one, and a pick of
-either head checks it the same way. Picks from the paced queue can come between the
-jobs of an open turn. The turn's flag and deficit are kept, so the turn goes on when its
-QP is reached again at the head of the ready list.
+one list at a time (its linked bit holds back its wakes until a stale link is reached),
+so the code only has to tell a live link from a stale one, and a pick of either head
+checks it the same way. Picks from the paced queue can come between the jobs of an open
+turn. The turn's flag and deficit are kept, so the turn goes on when its QP is reached
+again at the head of the ready list.
 
 *Example.* QP 600 at rate 0x00C0 and MTU 1,024 comes off the wheel with 673 tokens. Its
 fetch takes the next alternate WQE read, and the WQE lands about 1.2 us later. The
 landing finds its last job acknowledged and pushes QP 600 onto the paced queue. With no
 other paced QP queued, the next pick takes QP 600, ahead of the ready list. The pick
-adds the quantum of 4,096,
-sends four packets for 672 tokens and parks the QP again. Before, the landing put it at
-the tail of the ready list, behind about 35 other woken paced QPs and the unpaced ones.
+adds the quantum of 4,096, sends four packets for 672 tokens and parks the QP again.
+Before, the landing put it at the tail of the ready list, behind about 35 other woken
+paced QPs and the unpaced ones.
 
 A wake costs three context accesses (the fetch, its result and the pick that sends and
 parks again) for every 4 KB. With 256 QPs at rate 0x00C0 and MTU 1,024 (150 Gb/s
