@@ -13,7 +13,7 @@ bind tsh_rdma tb_idle_causes u_idle_causes (
   .i_new_fetch_waits(u_sched.new_fetch_busy && !(fetch_valid && fetch_ready)),
   .i_ctx_state(u_ctx.state_r),
   .i_wqe_reads(u_wqe.pend_count),
-  .i_wqe_new_free(u_wqe.free_r[WQE_SLOTS-WQE_SLOTS_RETX-1:0]),
+  .i_wqe_new_free(u_wqe.free_r[tsh_pkg::WQE_SLOTS-tsh_pkg::WQE_SLOTS_RETX-1:0]),
   .i_read_state(u_tx.u_read.state_r),
   .i_payload_reads(u_tx.u_read.reads_r),
   .i_commit_room(u_tx.u_read.room_r),
@@ -209,6 +209,14 @@ module tb_idle_causes
     endcase
   endfunction
 
+  function automatic string padded(string text);
+    string result = text;
+    while (result.len() < 30) begin
+      result = {result, " "};
+    end
+    return result;
+  endfunction
+
   function automatic string percent(longint part, longint whole);
     return (whole == 0) ? "-" : $sformatf("%0.1f%%", 100.0 * real'(part) / real'(whole));
   endfunction
@@ -217,10 +225,10 @@ module tb_idle_causes
     if (enabled) begin
       $display("IDLE_CAUSES %m: %0d cycles counted, MAC port idle %0d, idle with work %0d, builder waiting for a job with work %0d",
                counted, idle, idle_work, starved);
-      $display("IDLE_CAUSES %-30s %12s %8s %12s %8s", "cause", "MAC idle", "share",
+      $display("IDLE_CAUSES %s %12s %8s %12s %8s", padded("cause"), "MAC idle", "share",
                "job wait", "share");
       for (int c = 0; c < int'(C_COUNT); c++) begin
-        $display("IDLE_CAUSES %-30s %12d %8s %12d %8s", cause_name(cause_e'(c)), mac_count[c],
+        $display("IDLE_CAUSES %s %12d %8s %12d %8s", padded(cause_name(cause_e'(c))), mac_count[c],
                  percent(mac_count[c], idle_work), starved_count[c], percent(starved_count[c], starved));
       end
     end
