@@ -1197,8 +1197,16 @@ parked, flushed, or out of RTS) frees its whole chain through a free queue that 
 marked for release, slot_valid stays set, and the last landing frees every slot and
 clears slot_valid. A landing that finds the QP out of RTS frees the chain in any case.
 A wake of a QP in RTS whose chain is marked for release cancels the release. A QP on
-the ready list holds at most four new-data slots, and a paused pick issues no
-read-ahead.
+the ready list holds at most four new-data slots.
+
+A paused pick issues one read-ahead when none is issued yet, under the same conditions
+as a pick that sends. The QP then has its next WQE in hand when XON comes, and a turn
+whose first job ends a WR goes straight on into the next one. Before, the next WQE was
+read only at that job and landed about 0.1 us later at the head of the ready list, so
+when many QPs were released at once, the second WRs of the first QPs went out between
+the first WRs of the later ones. A paused pick issues no second read-ahead, because
+its slots are held for as long as the pause lasts, and the QPs of priorities that
+still send read ahead into the same 40 slots.
 
 The read-ahead keeps a QP at its fair share while three WQE reads cover it:
 3 x WR bytes / 1.2 us must exceed the share. With WRs of 1 to 8 KB (4.5 KB on average)
@@ -1215,6 +1223,27 @@ ready list and its next pick sends 3 more packets without a new quantum, leaving
 The third WQE is still in flight, so the QP waits off the lists. When the read lands it
 returns to the head and sends one packet of the third WR (1,024 bytes), leaving 676,
 which is less than a full packet, so it goes to the tail of the ready list.
+
+Picks of one QP in a row
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A QP whose turn goes on is put back at the head of the ready list, so the next pick
+usually takes it again. The job's append to the in-flight tracker and, when nothing was
+outstanding, its RTO arm each take a locked access of the same context, and a pick
+queued behind them waited about 13 cycles for the two locks. So after a pick that puts
+its QP back at the head, the append and arm queues offer no new entry until the
+sequencer's next context request is taken, or until the sequencer has no op to start.
+An entry already offered stays offered. The tracker and the retransmit manager get the
+entries about 12 cycles later, long before an ACK can refer to them.
+
+*Example.* 16 QPs of priority 0 each post a 256-byte write and a 256-byte
+write-with-immediate while the priority is paused (``case_slverr_16qp_pairs``). During
+the pause every QP's first WQE lands and one of its paused picks reads the second. At
+XON each pick sends a write and puts the QP back at the head with the immediate's WQE
+in hand, and the next pick sends the immediate, which ends the turn. The 32 picks take
+12 cycles each, so the writes leave over 0.75 us and reach the partner over 0.79 us
+at seed 2 (``make test``). With neither rule they reached it over 1.08 us, and with the
+read-ahead alone over 1.21 us, because each second pick waited for the two locks.
 
 Job pipeline
 ~~~~~~~~~~~~
