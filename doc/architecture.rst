@@ -1030,7 +1030,10 @@ completion unit and the transmit builder have each taken it.
 Unit                   Flush action
 =====================  ==============================================================
 In-flight tracker      Pops every started WR, one per lock. The first completes with
-                       the error status and the rest with FLUSHED.
+                       the error status and the rest with FLUSHED. It then completes
+                       the WRs that never started, up to sq_pi, with FLUSHED. An
+                       append or free that finds the QP in ERROR is dropped, and its
+                       WR is completed by the flush.
 Responder              Frees the QP's bitmap and held immediates
 Scheduler              Takes the QP off its list or the wheel at once, frees its
                        WQE slots and clears its deficit. Retransmit pieces of a QP
@@ -1199,14 +1202,18 @@ clears slot_valid. A landing that finds the QP out of RTS frees the chain in any
 A wake of a QP in RTS whose chain is marked for release cancels the release. A QP on
 the ready list holds at most four new-data slots.
 
-A paused pick issues one read-ahead when none is issued yet, under the same conditions
-as a pick that sends. The QP then has its next WQE in hand when XON comes, and a turn
-whose first job ends a WR goes straight on into the next one. Before, the next WQE was
-read only at that job and landed about 0.1 us later at the head of the ready list, so
-when many QPs were released at once, the second WRs of the first QPs went out between
-the first WRs of the later ones. A paused pick issues no second read-ahead, because
-its slots are held for as long as the pause lasts, and the QPs of priorities that
-still send read ahead into the same 40 slots.
+A paused pick issues one read-ahead when none is issued yet and no job has been sent
+for 256 cycles (0.53 us), under the same conditions as a pick that sends. The QP then
+has its next WQE in hand when XON comes, and a turn whose first job ends a WR goes
+straight on into the next one. Before, the next WQE was read only at that job and
+landed about 0.1 us later at the head of the ready list, so when many QPs were released
+at once, the second WRs of the first QPs went out between the first WRs of the later
+ones. The slot is held for as long as the pause lasts, and QPs of priorities that
+still send read ahead into the same 40 slots. With 20 paused QPs each holding one,
+four QPs of another priority with 1 KB writes would be left about one read-ahead among
+them. So a paused pick reads ahead only while the line sends nothing, and never more
+than one WQE. A priority that starts sending after the paused QPs have read ahead
+still finds one slot held by each of them until XON.
 
 The read-ahead keeps a QP at its fair share while three WQE reads cover it:
 3 x WR bytes / 1.2 us must exceed the share. With WRs of 1 to 8 KB (4.5 KB on average)

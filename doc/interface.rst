@@ -1037,8 +1037,9 @@ The engine reads up to three WQEs of an unpaced QP ahead of the one it sends, wh
 least 16 of the 56 new-data WQE slots are free. So a QP keeps its share when three WRs
 per WQE read time (about 1.2 us at 1 us memory latency) cover it, for example 90 Gb/s
 with WRs of 1 to 8 KB, and up to about 10 QPs with short WRs can be backlogged at once.
-While its priority is paused, an unpaced QP has one WQE read ahead, so at XON its turn
-goes on from one WR into the next without waiting for a read.
+While its priority is paused and the engine sends nothing else, an unpaced QP has one
+WQE read ahead, so at XON its turn goes on from one WR into the next without waiting
+for a read.
 
 A QP that cannot send when it is reached keeps what the table says. Send CQEs are
 reserved when the doorbell is taken, so no QP waits for CQ space in the scheduler.
