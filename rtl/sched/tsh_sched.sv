@@ -74,6 +74,7 @@ module tsh_sched
   localparam int JOB_STAGES = 5;
   localparam int CTRL_STAGES = 2;
   localparam int PARK_STAGES = 3;
+  localparam int QUIET_W = 8;
   localparam int DEFICIT_LO_W = DEFICIT_W - DEFICIT_HI_W;
 
   typedef enum logic [2:0] {
@@ -108,6 +109,8 @@ module tsh_sched
   logic run_r;
   logic [NUM_PRIO-1:0] xoff_r;
   logic ahead_room_r;
+  logic repick_r;
+  logic [QUIET_W-1:0] quiet_r;
 
   // Op starts
   logic start_splice;
@@ -544,6 +547,7 @@ module tsh_sched
     .i_retx_head(retx_head),
     .i_fetch_free(!new_fetch_busy),
     .i_ahead_room(ahead_room_r),
+    .i_line_quiet(&quiet_r),
     .o_dec(dec)
   );
 
@@ -565,6 +569,7 @@ module tsh_sched
     .i_retx_head(retx_head),
     .i_fetch_free(1'b1),
     .i_ahead_room(1'b1),
+    .i_line_quiet(1'b1),
     .o_dec(wr_dec)
   );
 
@@ -598,6 +603,35 @@ module tsh_sched
     .o_ctx_wr(o_ctx_wr)
   );
 
+  // Cycles since the last job, up to 255 (0.53 us)
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      quiet_r <= '0;
+    end else if (state_r == S_DECIDE && dec.job) begin
+      quiet_r <= '0;
+    end else if (!(&quiet_r)) begin
+      quiet_r <= quiet_r + QUIET_W'(1);
+    end
+  end
+
+  // A QP that starts sending from idle and whose turn goes on at the head is
+  // picked again before the append and the arm of its job leave. The in-flight
+  // tracker and the retransmit manager each lock the QP's context for them,
+  // and the pick would wait about 13 cycles behind the two locks. A QP with
+  // packets outstanding has no arm, so its pick waits for the append alone and
+  // nothing is held. The hold ends when the sequencer's next context request
+  // is taken or it has nothing to start.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      repick_r <= 1'b0;
+    end else if (state_r == S_DECIDE && op_r == OP_PICK && dec.push == PUSH_READY && dec.push_head
+                 && dec.arm) begin
+      repick_r <= 1'b1;
+    end else if ((o_ctx_req_valid && i_ctx_req_ready) || (state_r == S_IDLE && state_nxt == S_IDLE)) begin
+      repick_r <= 1'b0;
+    end
+  end
+
   // Job, fetches, and the append and arm queues
   assign append_data.qp = qp_r;
   assign append_data.psn = cap.sched.next_psn;
@@ -610,6 +644,7 @@ module tsh_sched
     .i_dec(dec),
     .i_qp(qp_r),
     .i_append(append_data),
+    .i_hold(repick_r),
     .o_job_busy(job_busy),
     .o_fetch_busy(new_fetch_busy),
     .o_retx_fetch_busy(retx_fetch_busy),

@@ -22,6 +22,7 @@ module tsh_sched_decide
   input  retx_ready_t         i_retx_head,
   input  logic                i_fetch_free,
   input  logic                i_ahead_room,
+  input  logic                i_line_quiet,
   output decision_t           o_dec
 );
 
@@ -325,8 +326,17 @@ module tsh_sched_decide
             dec_give_back = c_sched.slot_valid;
             dec_deficit_clear = 1'b1;
           end else if (dec_paused) begin
+            // A paused QP reads one WQE ahead, so that at XON its turn goes on
+            // into the next WR without a read. It does so only while no job has
+            // been sent for a while, because the slot stays held for as long as
+            // the pause lasts and a priority that is sending reads ahead into
+            // the same share.
             dec_sched.list = LIST_READY;
             dec_push = PUSH_READY;
+            dec_fetch = can_issue && i_line_quiet && (i_chain.issued == '0);
+            dec_fetch_data.sq_idx = c_sched.sq_ci + SQ_IDX_W'(1);
+            dec_fetch_data.ahead = 1'b1;
+            dec_chain.issue = can_issue && i_line_quiet && (i_chain.issued == '0);
           end else if (!i_job.window_ok || (i_job.wqe.opcode == WR_WRITE_IMM && !i_cap.credit_ok)) begin
             // A blocked QP gives its WQE slots back, so blocked QPs cannot hold
             // every slot. sq_ci, wr_active, wr_psn and next_psn keep its place

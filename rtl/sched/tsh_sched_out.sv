@@ -11,6 +11,7 @@ module tsh_sched_out
   input  decision_t       i_dec,
   input  logic [QP_W-1:0] i_qp,
   input  append_req_t     i_append,
+  input  logic            i_hold,
 
   output logic            o_job_busy,
   output logic            o_fetch_busy,
@@ -52,6 +53,12 @@ module tsh_sched_out
   logic [1:0] decided_class;
   logic [$clog2(OUT_DEPTH+1)-1:0] append_count;
   logic [$clog2(OUT_DEPTH+1)-1:0] arm_count;
+  logic append_valid;
+  logic append_offered_r;
+  logic append_hold;
+  logic arm_valid;
+  logic arm_offered_r;
+  logic arm_hold;
 
   // Job and fetches
   always_ff @(posedge i_clk) begin
@@ -134,8 +141,8 @@ module tsh_sched_out
     .i_push_valid(i_decide && i_dec.append),
     .o_push_ready(o_append_room),
     .i_push_data(i_append),
-    .o_pop_valid(o_append_valid),
-    .i_pop_ready(i_append_ready),
+    .o_pop_valid(append_valid),
+    .i_pop_ready(i_append_ready && !append_hold),
     .o_pop_data(o_append),
     .o_count(append_count)
   );
@@ -149,11 +156,28 @@ module tsh_sched_out
     .i_push_valid(i_decide && i_dec.arm),
     .o_push_ready(o_arm_room),
     .i_push_data(i_qp),
-    .o_pop_valid(o_arm_valid),
-    .i_pop_ready(i_arm_ready),
+    .o_pop_valid(arm_valid),
+    .i_pop_ready(i_arm_ready && !arm_hold),
     .o_pop_data(o_arm_qp),
     .o_count(arm_count)
   );
+
+  // An entry is held back only before it is first offered, so an offer is
+  // never withdrawn.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      append_offered_r <= 1'b0;
+      arm_offered_r <= 1'b0;
+    end else begin
+      append_offered_r <= o_append_valid && !i_append_ready;
+      arm_offered_r <= o_arm_valid && !i_arm_ready;
+    end
+  end
+
+  assign append_hold = i_hold && !append_offered_r;
+  assign arm_hold = i_hold && !arm_offered_r;
+  assign o_append_valid = append_valid && !append_hold;
+  assign o_arm_valid = arm_valid && !arm_hold;
 
   a_job_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_job_valid && !i_job_ready) |=> (o_job_valid && $stable(o_job)));
@@ -169,6 +193,12 @@ module tsh_sched_out
 
   a_urgent_fetch_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (urgent_fetch_valid_r && !i_fetch_ready) |=> (urgent_fetch_valid_r && $stable(urgent_fetch_r)));
+
+  a_append_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_append_valid && !i_append_ready) |=> (o_append_valid && $stable(o_append)));
+
+  a_arm_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_arm_valid && !i_arm_ready) |=> (o_arm_valid && $stable(o_arm_qp)));
 
   a_out_credits : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (int'(append_count) <= OUT_DEPTH) && (int'(arm_count) <= OUT_DEPTH));
