@@ -27,6 +27,7 @@ module tb_tsh_sched;
   localparam int QUEUE_PACED_QPS = 12;
   localparam int QUEUE_UNPACED_QPS = 8;
   localparam int QUEUE_HELD_QP = 930;
+  localparam int PAUSE_AHEAD_QP = 940;
   localparam int PACED_RUN = 8;
   localparam int AHEAD_RESERVE = 16;
   localparam int AHEAD_MAX_TB = 3;
@@ -728,6 +729,7 @@ module tb_tsh_sched;
   logic [PSN_W-1:0] probe_exp[$];
   int retx_order[$];
   bit job_hold;
+  bit job_eager;
   int urgent_order[4] = '{2, 3, 4, 5};
 
   // Job checker
@@ -884,7 +886,7 @@ module tb_tsh_sched;
           end
         end
       end
-      job_ready <= !job_hold && ($urandom_range(0, 9) < 8);
+      job_ready <= !job_hold && (job_eager || ($urandom_range(0, 9) < 8));
       xoff_prev <= xoff;
     end
   end
@@ -1163,6 +1165,7 @@ module tb_tsh_sched;
     arm_ready = 1'b0;
     job_ready = 1'b0;
     job_hold = 1'b0;
+    job_eager = 1'b0;
     fetch_hold = 1'b0;
     wake_refusals = 0;
     result_hold = 1'b0;
@@ -1785,6 +1788,62 @@ module tb_tsh_sched;
       check(held_slots == 0, $sformatf("%0d slots held after the flush", held_slots));
       check(directed_jobs[AHEAD_QP].size() == 1, "no job for the flushed QP");
       directed_jobs[AHEAD_QP].delete();
+    end
+
+    // A paused QP reads one WQE ahead and no more. At XON its first WR ends
+    // and the turn goes on into the second without a read, and the append of
+    // the first job is offered only once the second pick has its context.
+    begin
+      int req_cycles[$];
+      int offer_cycles[$];
+      int pause_fetches;
+      bit offered;
+      start_directed(PAUSE_AHEAD_QP, 0, 16'hFFFF, 7);
+      @(negedge i_clk);
+      xoff[7] = 1'b1;
+      post_directed(PAUSE_AHEAD_QP, 512);
+      post_directed(PAUSE_AHEAD_QP, 512);
+      post_directed(PAUSE_AHEAD_QP, 512);
+      repeat (3000) @(posedge i_clk);
+      pause_fetches = fetch_cycles[PAUSE_AHEAD_QP].size();
+      check(pause_fetches == 2 && m_ahead_wr[PAUSE_AHEAD_QP].exists(1) && !m_ahead_wr[PAUSE_AHEAD_QP].exists(2),
+            $sformatf("paused QP read %0d WQEs, its head and one ahead expected", pause_fetches));
+      check(directed_jobs[PAUSE_AHEAD_QP].size() == 0, "no job while the priority is paused");
+      // The builder takes every job at once, so the second pick starts as soon
+      // as the first one's push is done
+      job_eager = 1'b1;
+      offered = 1'b0;
+      fork
+        begin : watch_repick
+          forever begin
+            @(posedge i_clk);
+            if (ctx_req_valid && ctx_req_ready && int'(ctx_req.qp) == PAUSE_AHEAD_QP) req_cycles.push_back(cycle);
+            if (append_valid && int'(append.qp) == PAUSE_AHEAD_QP && !offered) offer_cycles.push_back(cycle);
+            offered = append_valid && !append_ready && int'(append.qp) == PAUSE_AHEAD_QP;
+          end
+        end
+      join_none
+      @(negedge i_clk);
+      xoff[7] = 1'b0;
+      wait_directed_idle(PAUSE_AHEAD_QP, 40000);
+      disable watch_repick;
+      job_eager = 1'b0;
+      check(directed_job_cycle[PAUSE_AHEAD_QP].size() == 3 && fetch_cycles[PAUSE_AHEAD_QP].size() == pause_fetches + 1
+            && fetch_cycles[PAUSE_AHEAD_QP][pause_fetches] >= directed_job_cycle[PAUSE_AHEAD_QP][0],
+            "the second WR sent from the WQE read during the pause");
+      // The first job's pick took its context during the pause, so the next
+      // request taken after that job is the second pick's
+      if (directed_job_cycle[PAUSE_AHEAD_QP].size() > 0) begin
+        int repick_req;
+        repick_req = -1;
+        foreach (req_cycles[i]) begin
+          if (repick_req < 0 && req_cycles[i] >= directed_job_cycle[PAUSE_AHEAD_QP][0]) repick_req = req_cycles[i];
+        end
+        check(repick_req >= 0 && offer_cycles.size() >= 1 && offer_cycles[0] > repick_req,
+              $sformatf("first append offered at cycle %0d, second pick's context taken at cycle %0d",
+                        (offer_cycles.size() > 0) ? offer_cycles[0] : -1, repick_req));
+      end
+      expect_jobs(PAUSE_AHEAD_QP, '{1, 1, 1}, "paused QP with three short WRs");
     end
 
     // Twelve paced QPs at half the line each and eight unpaced QPs, every job
