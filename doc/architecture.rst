@@ -1238,14 +1238,18 @@ A QP whose turn goes on is put back at the head of the ready list, so the next p
 usually takes it again. The job's append to the in-flight tracker and, when nothing was
 outstanding, its RTO arm each take a locked access of the same context, and a pick
 queued behind them waited about 13 cycles for the two locks. So after a pick that arms
-the RTO and puts its QP back at the head, the append and arm queues offer no new entry
-until the sequencer's next context request is taken, or until the sequencer has no op
-to start. An entry already offered stays offered. The tracker and the retransmit
-manager get the entries about 12 cycles later, long before an ACK can refer to them.
-A QP with packets outstanding has no arm, and its next pick waits for the append
-alone, about 6 cycles. We hold nothing for it, so the timing of a busy QP stays as it
-was. Holding its append too moved the ECN cuts of ``sched_aimd`` by 0.3 us and put the
-first stretch after a cut 3.8% over its rate, against 1.5% and a tolerance of 3%.
+the RTO, ends a WR and puts its QP back at the head with the next WQE already read, the
+append and arm queues offer no new entry until the sequencer's next context request is
+taken, or until the sequencer has no op to start. An entry already offered stays
+offered. The tracker and the retransmit manager get the entries about 12 cycles later,
+long before an ACK can refer to them.
+
+Other repicks keep their timing. A QP with packets outstanding has no arm, and its next
+pick waits for the append alone, about 6 cycles. Holding its append too moved the ECN
+cuts of ``sched_aimd`` by 0.3 us and put the first stretch after a cut 3.8% over its
+rate, against 1.5% and a tolerance of 3%. A paced QP reads no WQE ahead, and holding
+the entries after its repicks put 14 of the 256 paced QPs of ``sched_pace_256`` 3.4%
+under their rate, against none before.
 
 *Example.* 16 QPs of priority 0 each post a 256-byte write and a 256-byte
 write-with-immediate while the priority is paused (``case_slverr_16qp_pairs``). During
