@@ -614,18 +614,18 @@ module tsh_sched
     end
   end
 
-  // A QP that starts sending from idle and whose turn goes on at the head is
-  // picked again before the append and the arm of its job leave. The in-flight
-  // tracker and the retransmit manager each lock the QP's context for them,
-  // and the pick would wait about 13 cycles behind the two locks. A QP with
-  // packets outstanding has no arm, so its pick waits for the append alone and
-  // nothing is held. The hold ends when the sequencer's next context request
-  // is taken or it has nothing to start.
+  // A QP that starts sending from idle and whose turn goes on into a WQE
+  // already read is picked again before the append and the arm of its job
+  // leave. The in-flight tracker and the retransmit manager each lock the QP's
+  // context for them, and the pick would wait about 13 cycles behind the two
+  // locks. Other repicks are left as they were, because the hold moves the
+  // timing of busy and paced QPs. The hold ends when the sequencer's next
+  // context request is taken or it has nothing to start.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       repick_r <= 1'b0;
     end else if (state_r == S_DECIDE && op_r == OP_PICK && dec.push == PUSH_READY && dec.push_head
-                 && dec.arm) begin
+                 && dec.arm && dec.chain.promote) begin
       repick_r <= 1'b1;
     end else if ((o_ctx_req_valid && i_ctx_req_ready) || (state_r == S_IDLE && state_nxt == S_IDLE)) begin
       repick_r <= 1'b0;
