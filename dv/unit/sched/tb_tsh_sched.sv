@@ -1798,6 +1798,7 @@ module tb_tsh_sched;
       int offer_cycles[$];
       int pause_fetches;
       bit offered;
+      bit watching;
       start_directed(PAUSE_AHEAD_QP, 0, 16'hFFFF, 7);
       @(negedge i_clk);
       xoff[7] = 1'b1;
@@ -1813,9 +1814,10 @@ module tb_tsh_sched;
       // as the first one's push is done
       job_eager = 1'b1;
       offered = 1'b0;
+      watching = 1'b1;
       fork
-        begin : watch_repick
-          forever begin
+        begin
+          while (watching) begin
             @(posedge i_clk);
             if (ctx_req_valid && ctx_req_ready && int'(ctx_req.qp) == PAUSE_AHEAD_QP) req_cycles.push_back(cycle);
             if (append_valid && int'(append.qp) == PAUSE_AHEAD_QP && !offered) offer_cycles.push_back(cycle);
@@ -1826,13 +1828,13 @@ module tb_tsh_sched;
       @(negedge i_clk);
       xoff[7] = 1'b0;
       wait_directed_idle(PAUSE_AHEAD_QP, 40000);
-      disable watch_repick;
+      watching = 1'b0;
       job_eager = 1'b0;
       check(directed_job_cycle[PAUSE_AHEAD_QP].size() == 3 && fetch_cycles[PAUSE_AHEAD_QP].size() == pause_fetches + 1
             && fetch_cycles[PAUSE_AHEAD_QP][pause_fetches] >= directed_job_cycle[PAUSE_AHEAD_QP][0],
             "the second WR sent from the WQE read during the pause");
-      // The first job's pick took its context during the pause, so the next
-      // request taken after that job is the second pick's
+      // The first job's pick can take its context before XON, so the second
+      // pick's request is the first one taken at or after the first job
       if (directed_job_cycle[PAUSE_AHEAD_QP].size() > 0) begin
         int repick_req;
         repick_req = -1;
