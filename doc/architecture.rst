@@ -72,10 +72,11 @@ WQE fetch (``tsh_wqe``)        64 WQE slots (56 new data, 8 retransmit), 8
                                outstanding 64-byte reads, WQE checks
 In-flight tracker              2,048-entry WR table kept as per-QP lists, frees on
 (``tsh_inflight``, ``_data``)  cumulative ACK, splits loss ranges at WR boundaries
-Scheduler (``tsh_sched``,      Fetch queue, ready list and wheel buckets in one link
-``_job``, ``_retx``,           RAM, retransmit pieces first, deficit round robin
-``_wake``, ``_ahead``,         with WQE read-ahead, token buckets on a timer wheel,
-``_wheel``, ``_recip``)        pending wakes, pause gating
+Scheduler (``tsh_sched``,      Fetch queue, ready list, paced queue and wheel buckets
+``_job``, ``_retx``,           in one link RAM, retransmit pieces first, deficit round
+``_wake``, ``_ahead``,         robin with WQE read-ahead, token buckets on a timer
+``_wheel``, ``_recip``,        wheel, pending wakes, pause gating, input buffers,
+``_in``, ``_out``, ``_wb``)    output registers and the context write-back
 Transmit builder (``tsh_tx``,  Payload reads, job queue, segmentation, frame slots,
 ``_read``, ``_seg``,           paged staging, CRC-32, header build, ACK queues,
 ``_slots``, ``_fill``,         frame output
@@ -278,9 +279,9 @@ scheduler. A doorbell to a QP not in RTS is ignored and counted, and one that th
 CQ cannot cover is refused with SLVERR.
 
 The scheduler keeps each QP in at most one list threaded through a 1,024-entry link
-RAM: the fetch queue, the ready list, one bucket of the pacing wheel or the wake queue.
-The list code in the context says where the QP is, so a stale link is skipped when
-reached. One sequencer serves wheel slots, fetch results, retransmit pieces, picks,
+RAM: the fetch queue, the ready list, the paced queue, one bucket of the pacing wheel or
+the wake queue. The list code in the context says where the QP is, so a stale link is
+skipped when reached. One sequencer serves wheel slots, fetch results, retransmit pieces, picks,
 flushes and wakes, each as its own context access. A QP with work and no WQE slot is
 fetched by ``tsh_wqe`` into one of the 56 new-data slots. While the QP is on the ready
 list its next two WQEs are read ahead into slots of their own, so its turn can go on
@@ -295,8 +296,11 @@ deficit, the window, the end of the WR and, for a paced QP, the bucket allow. Wh
 job starts a WR the scheduler appends {QP, first PSN, imm} to the in-flight tracker,
 and when nothing was outstanding it asks the retransmit manager to arm the RTO. A QP
 short of window or credit leaves the lists until an ACK wakes it and gives its WQE
-slots back (a QP short of credit also sets credit_wait, below), and a paced QP whose bucket is left short of one full packet goes to the
-wheel. A QP that still has work goes back to the tail of the ready list.
+slots back (a QP short of credit also sets credit_wait, below), and a paced QP whose
+bucket is left short of one full packet goes to the wheel. A QP that still has work goes
+back to the tail of the ready list. A paced QP whose WQE has just been read with nothing
+outstanding goes to the paced queue instead, whose picks take turns with the ready
+list's (see Paced queue).
 
 The transmit builder reads each job's payload in bursts of up to 4 KB, cuts the
 packets from the data as it arrives into staging and sends ACK and NAK frames ahead of
@@ -1183,7 +1187,10 @@ completion unit and the transmit builder have each taken it.
 Unit                   Flush action
 =====================  ==============================================================
 In-flight tracker      Pops every started WR, one per lock. The first completes with
-                       the error status and the rest with FLUSHED.
+                       the error status and the rest with FLUSHED. It then completes
+                       the WRs that never started, up to sq_pi, with FLUSHED. An
+                       append or free that finds the QP in ERROR is dropped, and its
+                       WR is completed by the flush.
 Responder              Frees the QP's bitmap and held immediates
 Scheduler              Takes the QP off its list or the wheel at once, frees its
                        WQE slots, clears its deficit and its set-aside resends.
@@ -1366,8 +1373,20 @@ parked, flushed, or out of RTS) frees its whole chain through a free queue that 
 marked for release, slot_valid stays set, and the last landing frees every slot and
 clears slot_valid. A landing that finds the QP out of RTS frees the chain in any case.
 A wake of a QP in RTS whose chain is marked for release cancels the release. A QP on
-the ready list holds at most four new-data slots, and a paused pick issues no
-read-ahead.
+the ready list holds at most four new-data slots.
+
+A paused pick issues one read-ahead when none is issued yet and no job has been sent
+for 256 cycles (0.53 us), under the same conditions as a pick that sends. The QP then
+has its next WQE in hand when XON comes, and a turn whose first job ends a WR goes
+straight on into the next one. Before, the next WQE was read only at that job and
+landed about 0.1 us later at the head of the ready list, so when many QPs were released
+at once, the second WRs of the first QPs went out between the first WRs of the later
+ones. The slot is held for as long as the pause lasts, and QPs of priorities that
+still send read ahead into the same 40 slots. With 20 paused QPs each holding one,
+four QPs of another priority with 1 KB writes would be left about one read-ahead among
+them. So a paused pick reads ahead only while the line sends nothing, and never more
+than one WQE. A priority that starts sending after the paused QPs have read ahead
+still finds one slot held by each of them until XON.
 
 The read-ahead keeps a QP at its fair share while three WQE reads cover it:
 3 x WR bytes / 1.2 us must exceed the share. With WRs of 1 to 8 KB (4.5 KB on average)
@@ -1384,6 +1403,35 @@ ready list and its next pick sends 3 more packets without a new quantum, leaving
 The third WQE is still in flight, so the QP waits off the lists. When the read lands it
 returns to the head and sends one packet of the third WR (1,024 bytes), leaving 676,
 which is less than a full packet, so it goes to the tail of the ready list.
+
+Picks of one QP in a row
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A QP whose turn goes on is put back at the head of the ready list, so the next pick
+usually takes it again. The job's append to the in-flight tracker and, when nothing was
+outstanding, its RTO arm each take a locked access of the same context, and a pick
+queued behind them waited about 13 cycles for the two locks. So after a pick that arms
+the RTO, ends a WR and puts its QP back at the head with the next WQE already read, the
+append and arm queues offer no new entry until the sequencer's next context request is
+taken, or until the sequencer has no op to start. An entry already offered stays
+offered. The tracker and the retransmit manager get the entries about 12 cycles later,
+long before an ACK can refer to them.
+
+Other repicks keep their timing. A QP with packets outstanding has no arm, and its next
+pick waits for the append alone, about 6 cycles. Holding its append too moved the ECN
+cuts of ``sched_aimd`` by 0.3 us and put the first stretch after a cut 3.8% over its
+rate, against 1.5% and a tolerance of 3%. A paced QP reads no WQE ahead, and holding
+the entries after its repicks put 14 of the 256 paced QPs of ``sched_pace_256`` 3.4%
+under their rate, against none before.
+
+*Example.* 16 QPs of priority 0 each post a 256-byte write and a 256-byte
+write-with-immediate while the priority is paused (``case_slverr_16qp_pairs``). During
+the pause every QP's first WQE lands and one of its paused picks reads the second. At
+XON each pick sends a write and puts the QP back at the head with the immediate's WQE
+in hand, and the next pick sends the immediate, which ends the turn. The 32 picks take
+12 cycles each, so the writes leave over 0.75 us and reach the partner over 0.79 us
+at seed 2 (``make test``). With neither rule they reached it over 1.08 us, and with the
+read-ahead alone over 1.21 us, because each second pick waited for the two locks.
 
 Job pipeline
 ~~~~~~~~~~~~
@@ -1450,6 +1498,66 @@ write, ahead of any other op. While both the wake queue and the fetch queue hold
 WQE reads alternate between them. Serving the wake queue only when the fetch queue was
 empty let four unpaced QPs that kept ending WRs hold 256 paced QPs back for good.
 
+Paced queue
+~~~~~~~~~~~
+
+A paced QP whose WQE has been read does not wait for a round of the ready list. It goes
+to the paced queue, a FIFO in the link RAM with its head and tail in flops. A pick takes
+the head of the paced queue ahead of the ready list, except that after 8 picks in a row
+from the paced queue while the ready list held QPs, the next pick goes to the ready
+list. A woken paced QP therefore waits for the pick in progress, the paced QPs ahead of
+it and one ready-list pick for every 8 of them. The push that goes there is any push of
+a paced QP with every PSN acknowledged (next_psn equal to acked_psn) that does not
+follow its own pick: a WQE landing (the fetched result of a QP on the fetch queue, or a
+read-ahead that lands on a done head), and a wake or a fetch op that finds the QP still
+holding its slot. Paced means a rate below 0xFFFF in the context that the op reads.
+Every push that follows a pick (paused, deficit short, job sent with the turn going on
+or not) goes to the ready list as before, so a paced QP cut short by its deficit waits
+for its next round like any other. A pick from the paced queue is an ordinary turn. It
+adds the quantum unless the QP's turn is open, and the job is sized by the deficit, the
+window, the WR and the bucket.
+
+The acknowledgment condition keeps the round that a turn ending on a
+write-with-immediate leaves for the partner's completion (see Reading ahead). A paced QP
+with PSNs outstanding, for example one at a high rate that ended a turn on an immediate
+and whose next WQE lands within a microsecond, goes to the tail of the ready list as
+before. A slow paced QP, the case that needs the paced queue, has its last job
+acknowledged long before its wheel slot comes (56 us for 4 KB at rate 0x00C0 against an
+ACK within about 2 us).
+
+The ready list keeps at least one pick in 9 while it holds QPs, whatever the paced rates
+add up to, because firmware can set rates whose sum exceeds the line and AIMD can make
+several 0xFFFF QPs paced at half the line at once. Each paced pick sends at most the
+bucket cap (17.5 KB at rate 0xFFFE) and each ready-list pick up to the quantum, so the
+QPs on the ready list keep at least quantum / (quantum + 8 x 17.5 KB) of the line, and a
+round of a ready list of n QPs takes at most 9n picks. For six QPs at 0x8000 and MTU
+4,096 (12.9 KB a pick) and a quantum of 65,536 that is 39%. A run of 8 keeps the paced
+QPs ahead in the cases that need it. With 256 QPs at 0x00C0 beside four unpaced QPs, the
+paced frames fill about 80% of the line in picks of 4 to 5 KB against the unpaced QPs'
+4 KB. When we let picks alternate strictly, 36 of the 256 paced QPs of
+``sched_pace_256`` missed their rate by more than 3%. While the paced rates sum to less
+than the line, the paced QPs take no more than their rates (over any stretch a paced QP
+sends at most its rate times the stretch plus the bucket cap), and the QPs on the ready
+list share the rest. A paced QP whose priority is paused when it is picked goes to the
+tail of the ready list, as any paused pick does, so a pause never keeps the paced queue
+busy. A QP that AIMD raises back to 0xFFFF while it waits in the paced queue gets that
+one turn ahead of the round.
+
+The paced queue and the ready list share the ready list's code 2. A QP is threaded in
+one list at a time (its linked bit holds back its wakes until a stale link is reached),
+so the code only has to tell a live link from a stale one, and a pick of either head
+checks it the same way. Picks from the paced queue can come between the jobs of an open
+turn. The turn's flag and deficit are kept, so the turn goes on when its QP is reached
+again at the head of the ready list.
+
+*Example.* QP 600 at rate 0x00C0 and MTU 1,024 comes off the wheel with 673 tokens. Its
+fetch takes the next alternate WQE read, and the WQE lands about 1.2 us later. The
+landing finds its last job acknowledged and pushes QP 600 onto the paced queue. With no
+other paced QP queued, the next pick takes QP 600, ahead of the ready list. The pick
+adds the quantum of 4,096, sends four packets for 672 tokens and parks the QP again.
+Before, the landing put it at the tail of the ready list, behind about 35 other woken
+paced QPs and the unpaced ones.
+
 A wake costs three context accesses (the fetch, its result and the pick that sends and
 parks again) for every 4 KB. With 256 QPs at rate 0x00C0 and MTU 1,024 (150 Gb/s
 together) that is about 14 million accesses a second, a third of what the sequencer
@@ -1502,7 +1610,8 @@ as wake ops. A two-level search (32 words of 32 bits and a 32-bit summary of non
 words) finds the next set bit at or after a rotating pointer, one cycle ahead of the
 op, so every pending QP is served within 1,024 wake ops. Ops are started in this order:
 wheel splice, fetch result, resend, probe, resend piece, pick on its turn, flush, wake,
-fetch, pick.
+fetch, pick. A pick takes the head of the paced queue, or of the ready list when the
+paced queue is empty or has had 8 picks in a row.
 
 Flush
 ~~~~~
@@ -1517,7 +1626,7 @@ link is still threaded has its first wake held until the link is reached.
 
 The hold must stay short, because firmware may reuse the QP as soon as ERROR to RESET
 is accepted. On the ready list it lasts at most one round of the list, and on the
-fetch or wake queue until the QP reaches the head. A link in a wheel bucket could wait
+paced, fetch or wake queue until the QP reaches the head. A link in a wheel bucket could wait
 for its slot, up to 127.5 us, so a flush of a QP whose list code is the wheel starts a
 sweep of the wheel (``tsh_sched_wheel``). The sweep steps through the 256 buckets one a
 cycle and offers each nonempty one to the sequencer, which splices it onto the wake
@@ -1565,6 +1674,162 @@ write-back. Every access reads the array at the QP in the cycle that the cache t
 request, so the word is ready two cycles before the earliest response, and the word is
 used only when the flag is set. The array is therefore never swept: the context sweep
 after reset and every open clear the flag, and a stale word is never used.
+
+Where the line goes
+~~~~~~~~~~~~~~~~~~~
+
+At MTU 4,096 a frame with 4 KB of payload takes 4,202 bytes of wire (82 bytes of
+headers and CRC, 24 of preamble, FCS and gap), which is 168 ns or 80.7 cycles. The
+190 Gb/s of the requirements is 5.8 million such frames a second, one every 83 cycles.
+With write-with-immediates of 4 KB every frame is a WR of its own, and since a turn ends
+at an immediate it is a turn of its own too. The table gives what one such frame costs
+each resource of the send path with 64 QPs, and the share of the resource that
+190 Gb/s takes.
+
+==============  =========================================  ==============================
+Resource        Use per 4 KB frame                         Share at 190 Gb/s
+==============  =========================================  ==============================
+Sequencer       a pick (about 12 cycles: request, 3-cycle  21 of 83 cycles, 25%
+                hit, five stages, decision, push) and the
+                landing of the WQE read ahead for it
+                (about 9 cycles)
+Context cache   two locked accesses of the scheduler       2 of 83 cycles of the shared
+                                                           pipeline, a miss 5 more
+WQE reads       one, of 8 outstanding at about 1.2 us      5.8 of 6.7 million a second,
+                                                           87%
+Payload reads   one 4 KB read, 16 tags, 56 KB cap          23.8 KB in flight at 1 us:
+                                                           6 tags (38%), 42% of the cap
+Staging         4 of 16 pages, first R beat to last        about 150 cycles a frame, so
+                transmit beat                              two frames' pages at a time
+==============  =========================================  ==============================
+
+With 1,024 QPs that each hold one WR at a time nothing is read ahead, and every frame
+costs a fetch op, a landing and a pick, three locked accesses of which the first finds
+its context evicted.
+
+The testbench monitor ``tb_idle_causes`` (bound into each engine and enabled by
+``+IDLE_CAUSES``) checks this budget. It counts the cycles in which the transmit MAC
+port is idle while a QP has work, and it splits them by the first cause in the table
+below that holds in the cycle. The port is idle when ``i_tx_tready`` is high,
+``o_tx_tvalid`` is low and no priority is paused. A QP has work when one is on the
+ready list, the paced queue, the fetch queue or the wake queue, when the sequencer is
+in an op, a WQE read is outstanding, a job is offered, the read issuer is busy, a
+payload read is outstanding or a frame slot is in use. The first four causes need the
+read issuer to be waiting for a job (idle, with no job offered).
+
+=============================  ==========================================================
+Cause, in order                Definition
+=============================  ==========================================================
+Sequencer busy                 The sequencer is in an op and not waiting on the cache
+Context access waiting         The sequencer waits for its request to be taken, for the
+                               response or for its write-back to be taken. The wait is
+                               counted as a miss when the cache handles a miss, of any
+                               port, before the wait ends, and as a hit otherwise
+No WQE fetch tag               A new-data fetch waits in the scheduler's fetch register
+                               and all 8 WQE reads are outstanding
+No new-data WQE slot           The same, with none of the 56 new-data slots free
+Payload reads or commit cap    The read issuer holds a read that it cannot issue, because
+                               16 reads are outstanding or the read's bytes exceed the
+                               room under the 56 KB cap
+Staging full                   The filler waits for a page or the segmenter for a slot
+Other                          None of these: a payload read outstanding (payload in
+                               flight), the issuer waiting with a WQE read outstanding,
+                               or the rest
+=============================  ==========================================================
+
+A cause is that of the cycle itself, so a job that the scheduler issues late shows up
+about a microsecond later as payload in flight. The monitor also counts the cycles in
+which the read issuer waits for a job while a QP has work, split the same way. The
+builder runs ahead of the line, so those cycles cost nothing by themselves, but they
+show where the scheduler spends its time. The counts below are for engine A over the
+whole run (the window of the test for ``sched_pace_256``), on the RTL with the paced
+queue.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run (``make test``)
+     - Payload
+     - Idle with work, of all cycles
+     - Sequencer
+     - Cache hit
+     - Cache miss
+     - WQE tag
+     - WQE slot
+     - Payload reads
+     - Staging
+     - Other
+   * - ``sched_perf_imm_4k``
+     - 194.1 Gb/s
+     - 2,293 of 184,649
+     - 809
+     - 534
+     - 280
+     - 380
+     - 0
+     - 0
+     - 0
+     - 290
+   * - ``sched_perf_imm_64k``
+     - 194.1 Gb/s
+     - 1,996 of 349,469
+     - 560
+     - 396
+     - 215
+     - 187
+     - 0
+     - 521
+     - 0
+     - 117
+   * - ``perf_64qp_1us``
+     - 194.1 Gb/s
+     - 1,703 of 106,695
+     - 477
+     - 462
+     - 39
+     - 175
+     - 0
+     - 468
+     - 0
+     - 82
+   * - ``sched_perf_imm_4k_1024qp``
+     - 163.0 Gb/s
+     - 62,283 of 546,425
+     - 12,104
+     - 9,241
+     - 4,147
+     - 34,158
+     - 0
+     - 152
+     - 0
+     - 2,481
+   * - ``sched_pace_256``
+     - 148.7 Gb/s paced
+     - 19,736 of 829,152
+     - 5,559
+     - 1,345
+     - 1,442
+     - 32
+     - 63
+     - 3,186
+     - 60
+     - 8,049
+
+With 64 QPs the line is idle with work in 0.6 to 1.6% of the cycles, the start of the
+run included, and no cause stands out. The line carries 195.0 Gb/s of
+payload at MTU 4,096, and all three runs reach 194.1 Gb/s.
+
+With 1,024 QPs the WQE reads are the limit. More than half of the idle cycles come
+while a fetch waits with all 8 reads outstanding, and the test finds 8 outstanding in
+71% of its window. A read holds its tag about 1.35 us (6.7 outstanding on average at
+5.0 million reads a second), and every frame needs one, since no WQE is read ahead.
+The 8 outstanding fetches are the requirements' own figure. The sequencer and the
+cache account for 41% of the idle cycles together, less than the WQE tags, so the
+sequencer still runs one op at a time.
+
+In ``sched_pace_256`` the paced frames of 1 KB make the line work hardest. The idle
+cycles are 2.4% of the window, most of them with payload in flight or the sequencer
+busy.
 
 RAM budget
 ----------

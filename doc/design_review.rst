@@ -515,6 +515,154 @@ or run that covers it. "No test yet" means exactly that.
      - The start point is stated in ``doc/interface.rst`` and beside the README's
        figure.
      - ``ref_failover``, ``ref_failover_64``
+   * - 63
+     - The context cache's new port holds give a ready from flops alone, but the reset rule of
+       the context store asks for its readies to be low in every cycle of a reset,
+       including the first, when the hold flops still show empty.
+     - low
+     - The ready is high only while the hold is empty, the sweep is over and ``i_rst_n`` is
+       high, so it depends on flops and the reset alone.
+     - ``ctx`` unit test, which fails on any ready or response in a cycle of a reset
+   * - 64
+     - With the holds (and in the arbiter before them), a port whose QP is locked at its round-
+       robin turn can be passed over again and again by another port that locks the same
+       QP after each of its write-backs. The protocol model of the cache found the run.
+     - medium
+     - Requests for one QP leave their holds in the order they were taken (age bits among the 8
+       request holds). This rule was added after the review of the holds and read by a
+       second reviewer (cases 65 to 67).
+     - ``make model`` (the cache model fails its serve bound without the rule), ``ctx`` unit
+       test (no request of a QP answered ahead of one taken earlier)
+   * - 65
+     - Requests for one QP taken in the same cycle are ordered by the round robin, so a request
+       can wait for the lock of a request that is not older than it, and the wait bound
+       stated for the cache counted only older requests.
+     - medium
+     - The bound now counts the requests taken before it or in the same cycle, at most 8 write-
+       backs. The wait stays finite, so the design is unchanged.
+     - ``make model``, ``ctx`` unit test
+   * - 66
+     - No number bounds the time a request can spend in its hold, and nothing asserts one, so a
+       regression that brought the starvation of case 64 back would show only as a slow
+       test.
+     - low
+     - Not fixed. The architecture says that no assertion bounds the wait in the hold.
+     - No test
+   * - 67
+     - Two sentences of the cache section contradicted the age rule (a pick "as among offers
+       that waited at the ports", and a request for a locked QP that waits "while the
+       other ports go on").
+     - low
+     - Both sentences rewritten.
+     - No test
+   * - 68
+     - Paced rates that add up to the line or more keep the paced queue non-empty at every
+       pick, so the ready list is never served and unpaced QPs stop.
+     - high
+     - After 8 picks in a row from the paced queue while the ready list holds QPs, the next
+       pick goes to the ready list. Strict alternation was tried first and left 36 paced
+       QPs of ``sched_pace_256`` off their rate.
+     - ``sched`` unit test (run of at most 8, a copy without the limit fails),
+       ``sched_pace_256`` (every paced QP within 3%)
+   * - 69
+     - A paced QP that ends a turn on a write-with-immediate can be served again from the paced
+       queue before the partner has completed the immediate, and a slow B response then
+       leads to a needless resend.
+     - medium
+     - Only a paced QP with every PSN acknowledged joins the paced queue. Any other goes to the
+       tail of the ready list.
+     - ``sched`` unit test (a copy without the condition fails)
+   * - 70
+     - A packet that fills a gap releases up to 4 held receive CQEs at once, and receive CQEs
+       drain only at the CQE writer's 8 writes in flight, so a few such fills fill the
+       event slots, stall placement for microseconds and make the receive buffer drop.
+     - medium
+     - The two-events-a-burst sizing is stated for in-order traffic only, with both exceptions
+       and the figures. No slot depth helps while CQE writes are the limit, so the
+       design is unchanged.
+     - No test measures the stall
+   * - 71
+     - EV_PLACED was used in the sizing of the event slots but defined nowhere.
+     - low
+     - The responder's events of every packet kind are listed, and only receive CQEs and QP
+       errors carry a payload.
+     - ``fv_cmpl``, ``make formal``
+   * - 72
+     - Each bitmap holds only 4 immediates, so a write-with-immediate beyond the 4th above a
+       gap is dropped and resent. With few QPs of small write-with-immediates one fabric
+       loss costs about 32 resends, against 1.05 per loss.
+     - high
+     - Not fixed. A larger store needs a RAM budget line that 159.89 KB of 160 does not leave.
+       Listed among the known issues.
+     - No test
+   * - 73
+     - With the half-RTO give-up gone, a 17th paused resend that finds the set-aside table full
+       holds the head, and a dead path of another priority never fails over while the
+       pause lasts.
+     - high
+     - A paused resend never holds the head while another resend waits. With the table full it
+       is dropped, and the retransmit manager moves the QP's mark back to its PSN (a
+       locked roll), so its next ACK or expiry resends it. An expiry taken more than a
+       quarter of an RTO late moves the next deadline to at least three quarters of an
+       RTO after itself.
+     - ``edge_pause_isolation``, ``edge_queue_full_retry``, ``retx`` and ``sched`` unit tests
+       (the table-full drop only there)
+   * - 74
+     - XON windows shorter than a WQE read: each expiry taken at XON counts a retry while its
+       set-aside resend never reaches the wire, so a QP on a working path migrates and
+       ends in ERROR.
+     - high
+     - Fixed in part. An expiry taken while a resend of its QP is set aside sends nothing and
+       counts nothing. An expiry that falls due while the resend is between the table
+       and the wire still counts, and this is listed among the known issues.
+     - ``retx`` and ``sched`` unit tests. No test runs a storm of short XONs
+   * - 75
+     - A QP reset and opened again, on another priority or with a shorter RTO, while its old
+       link on the RTO wheel is still threaded has no timer until that link is reached,
+       without bound on a paused priority.
+     - high
+     - A QP whose link request finds its old link threaded goes into a 4-entry table and is
+       visited once a microsecond until the walk reaches the old link. Beyond 4 at once
+       the old bound (up to 255 us, or XON of the old priority) stands and is listed.
+     - ``retx`` unit test, ``edge_flush_under_xoff``. No top-level test reopens a QP on another
+       priority
+   * - 76
+     - An expiry at XON and a set-aside resend of the same QP both send the packet at the
+       partner's ePSN.
+     - low
+     - Fixed by the rule of case 74. The set-aside resend stands for the expiry.
+     - ``retx`` unit test
+   * - 77
+     - An expiry before the migrating one that was taken late leaves its resend less than three
+       quarters of an RTO before the migrating expiry, against the text.
+     - medium
+     - The gap is stated from the time the expiry before was due. A late expiry moves its next
+       deadline to at least 3/4 RTO after itself, so the resend still has at least 3/4
+       RTO less the lead (20 us at RTO 40 us).
+     - ``edge_migrating_lead``, ``retx`` unit test. The late case has no top-level test
+   * - 78
+     - In go-back-N mode the catch-up after an unanswered expiry and a sequence NAK for the
+       same gap both resend the window.
+     - medium
+     - An accepted NAK clears the catch-up, whose range it stands for. An ACK taken before the
+       NAK still resends and the NAK resends again, as any sequence NAK does, and the
+       text says so.
+     - ``retx`` unit test (catch-up on an ACK). No test of the race
+   * - 79
+     - Below an RTO of 12 us the migrating expiry's lead, bounded by RTO/4, is shorter than
+       RTO_LEAD, so it fires later than an ordinary expiry (at its deadline from RTO 1
+       to 3 us).
+     - low
+     - Not changed, because the lead must never exceed a quarter of the RTO. Stated, with no
+       target at such RTOs.
+     - No test
+   * - 80
+     - A resend marked covered by the transmit builder whose read then fails could be counted
+       in counter 24, counter 25, both or neither.
+     - low
+     - Counter 24 takes it, and counter 25 counts only read errors of unmarked resends that the
+       path manager finds covered.
+     - ``tx`` and ``path`` unit tests, ``edge_covered_resend_error``
 
 Every covering test above passes except the mixed WR size test of case 30
 (``sched_drr_mixed``), and case 39 has none. Cases 21, 36, 45 and 56 to 60

@@ -23,6 +23,7 @@ module tsh_sched_decide
   input  logic                i_fetch_free,
   input  logic                i_ahead_room,
   input  logic                i_aside_go,
+  input  logic                i_line_quiet,
   output decision_t           o_dec
 );
 
@@ -48,6 +49,14 @@ module tsh_sched_decide
   assign c_sched = i_cap.sched;
   assign list_now = c_sched.list;
   assign dec_paused = i_xoff[i_cap.prio];
+
+  // A paced QP that did not just run its own pick goes to the paced queue,
+  // but only with every PSN acknowledged. The round of the ready list that a
+  // QP waits otherwise gives the partner time to complete a write-with-
+  // immediate before the QP's next packets arrive.
+  push_e ready_push;
+
+  assign ready_push = (i_cap.paced && i_cap.idle) ? PUSH_PACED : PUSH_READY;
 
   // Chain and deficit after a job
   logic in_flight;
@@ -175,7 +184,7 @@ module tsh_sched_decide
           end
           if (c_sched.slot_valid) begin
             dec_sched.list = LIST_READY;
-            dec_push = PUSH_READY;
+            dec_push = ready_push;
             dec_chain.release_clear = 1'b1;
           end else begin
             dec_sched.list = LIST_FETCH;
@@ -204,8 +213,8 @@ module tsh_sched_decide
               dec_mask = CTX_MASK_SCHED;
               dec_sched.slot = fetched_r.slot;
               dec_sched.list = LIST_READY;
-              dec_push = PUSH_READY;
-              dec_push_head = i_chain.turn_open;
+              dec_push = ready_push;
+              dec_push_head = i_chain.turn_open && (ready_push == PUSH_READY);
             end else begin
               dec_chain.link = 1'b1;
             end
@@ -228,7 +237,7 @@ module tsh_sched_decide
           dec_sched.slot_valid = 1'b1;
           dec_sched.slot = fetched_r.slot;
           dec_sched.list = LIST_READY;
-          dec_push = PUSH_READY;
+          dec_push = ready_push;
           dec_chain.init = 1'b1;
         end else begin
           dec_slot_free = (fetched_r.status == ST_OK);
@@ -250,7 +259,7 @@ module tsh_sched_decide
             dec_deficit_clear = 1'b1;
           end else if (c_sched.slot_valid) begin
             dec_sched.list = LIST_READY;
-            dec_push = PUSH_READY;
+            dec_push = ready_push;
             dec_chain.release_clear = 1'b1;
           end else if (c_has_work) begin
             dec_sched.list = LIST_FETCH;
@@ -331,8 +340,17 @@ module tsh_sched_decide
             dec_give_back = c_sched.slot_valid;
             dec_deficit_clear = 1'b1;
           end else if (dec_paused) begin
+            // A paused QP reads one WQE ahead, so that at XON its turn goes on
+            // into the next WR without a read. It does so only while no job has
+            // been sent for a while, because the slot stays held for as long as
+            // the pause lasts and a priority that is sending reads ahead into
+            // the same share.
             dec_sched.list = LIST_READY;
             dec_push = PUSH_READY;
+            dec_fetch = can_issue && i_line_quiet && (i_chain.issued == '0);
+            dec_fetch_data.sq_idx = c_sched.sq_ci + SQ_IDX_W'(1);
+            dec_fetch_data.ahead = 1'b1;
+            dec_chain.issue = can_issue && i_line_quiet && (i_chain.issued == '0);
           end else if (!i_job.window_ok || (i_job.wqe.opcode == WR_WRITE_IMM && !i_cap.credit_ok)) begin
             // A blocked QP gives its WQE slots back, so blocked QPs cannot hold
             // every slot. sq_ci, wr_active, wr_psn and next_psn keep its place

@@ -22,6 +22,13 @@ module tb_tsh_sched;
   localparam int RATE_QP = 860;
   localparam int AHEAD_QP = 870;
   localparam int BURST_QP = 880;
+  localparam int QUEUE_PACED_QP = 890;
+  localparam int QUEUE_UNPACED_QP = 910;
+  localparam int QUEUE_PACED_QPS = 12;
+  localparam int QUEUE_UNPACED_QPS = 8;
+  localparam int QUEUE_HELD_QP = 930;
+  localparam int PAUSE_AHEAD_QP = 940;
+  localparam int PACED_RUN = 8;
   localparam int AHEAD_RESERVE = 16;
   localparam int AHEAD_MAX_TB = 3;
   localparam real CLOCK_NS = 1000.0 / 480.0;
@@ -583,6 +590,19 @@ module tb_tsh_sched;
   int directed_job_cycle [NUM_QP][$];
   logic [PSN_W-1:0] directed_next [NUM_QP];
 
+  // Jobs and landings in order, and directed QPs whose every job is acknowledged at once
+  bit directed_acked [NUM_QP];
+  int job_log_qp[$];
+  int landing_log_qp[$];
+  int landing_log_jobs[$];
+
+  always @(posedge i_clk) begin
+    if (i_rst_n && fetched_valid && fetched_ready && !fetched.retx) begin
+      landing_log_qp.push_back(int'(fetched.qp));
+      landing_log_jobs.push_back(job_log_qp.size());
+    end
+  end
+
   function automatic int free_slot(input bit retx);
     for (int s = (retx ? NEW_SLOTS : 0); s < (retx ? WQE_SLOTS : NEW_SLOTS); s++) begin
       if (!slot_used[s]) return s;
@@ -727,6 +747,7 @@ module tb_tsh_sched;
   logic [PSN_W-1:0] probe_exp[$];
   int retx_order[$];
   bit job_hold;
+  bit job_eager;
   int urgent_order[4] = '{2, 3, 4, 5};
 
   // Job checker
@@ -782,6 +803,10 @@ module tb_tsh_sched;
           total = packets_of(int'(w.length), int'(seen_ctx[qp].cfg.mtu));
           directed_jobs[qp].push_back(job.retx ? -int'(job.npkts) : int'(job.npkts));
           directed_job_cycle[qp].push_back(cycle);
+          job_log_qp.push_back(qp);
+          if (directed_acked[qp]) begin
+            ctx_mem[qp].retx.acked_psn = job.psn + PSN_W'(job.npkts);
+          end
           if (job.retx) begin
             model_resend(qp, int'(job.npkts), int'(job.psn - directed_retx_wr_psn[qp]) + int'(job.npkts)
                          == directed_retx_total[qp], int'(w.length));
@@ -879,7 +904,7 @@ module tb_tsh_sched;
           end
         end
       end
-      job_ready <= !job_hold && ($urandom_range(0, 9) < 8);
+      job_ready <= !job_hold && (job_eager || ($urandom_range(0, 9) < 8));
       xoff_prev <= xoff;
     end
   end
@@ -1158,6 +1183,7 @@ module tb_tsh_sched;
     arm_ready = 1'b0;
     job_ready = 1'b0;
     job_hold = 1'b0;
+    job_eager = 1'b0;
     fetch_hold = 1'b0;
     wake_refusals = 0;
     result_hold = 1'b0;
@@ -1826,6 +1852,213 @@ module tb_tsh_sched;
       check(held_slots == 0, $sformatf("%0d slots held after the flush", held_slots));
       check(directed_jobs[AHEAD_QP].size() == 1, "no job for the flushed QP");
       directed_jobs[AHEAD_QP].delete();
+    end
+
+    // A paused QP reads one WQE ahead and no more. At XON its first WR ends
+    // and the turn goes on into the second without a read, and the append of
+    // the first job is offered only once the second pick has its context.
+    begin
+      int req_cycles[$];
+      int offer_cycles[$];
+      int pause_fetches;
+      bit offered;
+      bit watching;
+      start_directed(PAUSE_AHEAD_QP, 0, 16'hFFFF, 7);
+      @(negedge i_clk);
+      xoff[7] = 1'b1;
+      post_directed(PAUSE_AHEAD_QP, 512);
+      post_directed(PAUSE_AHEAD_QP, 512);
+      post_directed(PAUSE_AHEAD_QP, 512);
+      repeat (3000) @(posedge i_clk);
+      pause_fetches = fetch_cycles[PAUSE_AHEAD_QP].size();
+      check(pause_fetches == 2 && m_ahead_wr[PAUSE_AHEAD_QP].exists(1) && !m_ahead_wr[PAUSE_AHEAD_QP].exists(2),
+            $sformatf("paused QP read %0d WQEs, its head and one ahead expected", pause_fetches));
+      check(directed_jobs[PAUSE_AHEAD_QP].size() == 0, "no job while the priority is paused");
+      // The builder takes every job at once, so the second pick starts as soon
+      // as the first one's push is done
+      job_eager = 1'b1;
+      offered = 1'b0;
+      watching = 1'b1;
+      fork
+        begin
+          while (watching) begin
+            @(posedge i_clk);
+            if (ctx_req_valid && ctx_req_ready && int'(ctx_req.qp) == PAUSE_AHEAD_QP) req_cycles.push_back(cycle);
+            if (append_valid && int'(append.qp) == PAUSE_AHEAD_QP && !offered) offer_cycles.push_back(cycle);
+            offered = append_valid && !append_ready && int'(append.qp) == PAUSE_AHEAD_QP;
+          end
+        end
+      join_none
+      @(negedge i_clk);
+      xoff[7] = 1'b0;
+      wait_directed_idle(PAUSE_AHEAD_QP, 40000);
+      watching = 1'b0;
+      job_eager = 1'b0;
+      check(directed_job_cycle[PAUSE_AHEAD_QP].size() == 3 && fetch_cycles[PAUSE_AHEAD_QP].size() == pause_fetches + 1
+            && fetch_cycles[PAUSE_AHEAD_QP][pause_fetches] >= directed_job_cycle[PAUSE_AHEAD_QP][0],
+            "the second WR sent from the WQE read during the pause");
+      // The first job's pick can take its context before XON, so the second
+      // pick's request is the first one taken at or after the first job
+      if (directed_job_cycle[PAUSE_AHEAD_QP].size() > 0) begin
+        int repick_req;
+        repick_req = -1;
+        foreach (req_cycles[i]) begin
+          if (repick_req < 0 && req_cycles[i] >= directed_job_cycle[PAUSE_AHEAD_QP][0]) repick_req = req_cycles[i];
+        end
+        check(repick_req >= 0 && offer_cycles.size() >= 1 && offer_cycles[0] > repick_req,
+              $sformatf("first append offered at cycle %0d, second pick's context taken at cycle %0d",
+                        (offer_cycles.size() > 0) ? offer_cycles[0] : -1, repick_req));
+      end
+      expect_jobs(PAUSE_AHEAD_QP, '{1, 1, 1}, "paused QP with three short WRs");
+    end
+
+    // Twelve paced QPs at half the line each and eight unpaced QPs, every job
+    // acknowledged at once. A paced QP whose WQE lands is picked ahead of the
+    // ready list, but the ready list gets a pick after every 8 paced picks in
+    // a row while it holds QPs. A pick that parks a paced QP woken a slot
+    // early sends no job, so a landing may see one unpaced job more than the
+    // paced jobs before it allow.
+    begin
+      int paced_run;
+      int longest_run;
+      int late;
+      int worst;
+      int first_log;
+      int first_landing;
+      bit backlogged;
+      first_log = job_log_qp.size();
+      first_landing = landing_log_qp.size();
+      for (int i = 0; i < QUEUE_UNPACED_QPS; i++) begin
+        start_directed(QUEUE_UNPACED_QP + i, 2, 16'hFFFF, 1);
+        directed_acked[QUEUE_UNPACED_QP + i] = 1'b1;
+        post_directed(QUEUE_UNPACED_QP + i, 160 * 4096);
+      end
+      repeat (400) @(posedge i_clk);
+      // Their first WQEs land together, so the paced queue holds more than a run
+      @(negedge i_clk);
+      result_hold = 1'b1;
+      for (int i = 0; i < QUEUE_PACED_QPS; i++) begin
+        start_directed(QUEUE_PACED_QP + i, 2, 16'h7FFF, 1);
+        directed_acked[QUEUE_PACED_QP + i] = 1'b1;
+        post_directed(QUEUE_PACED_QP + i, 24 * 4096);
+      end
+      repeat (600) @(posedge i_clk);
+      @(negedge i_clk);
+      result_hold = 1'b0;
+
+      // A paced QP whose packets are never acknowledged lands on the ready
+      // list after its first job, so the partner has a round to complete an
+      // immediate
+      start_directed(QUEUE_HELD_QP, 2, 16'h7FFF, 1);
+      post_directed(QUEUE_HELD_QP, 12 * 4096);
+      for (int i = 0; i < QUEUE_PACED_QPS; i++) wait_directed_idle(QUEUE_PACED_QP + i, 400000);
+      wait_directed_idle(QUEUE_HELD_QP, 400000);
+      backlogged = 1'b1;
+      for (int i = 0; i < QUEUE_UNPACED_QPS; i++) begin
+        if (ctx_mem[QUEUE_UNPACED_QP + i].sched.sq_ci == ctx_mem[QUEUE_UNPACED_QP + i].db.sq_pi) begin
+          backlogged = 1'b0;
+        end
+      end
+      check(backlogged, "unpaced QPs still backlogged when the paced QPs are done");
+
+      paced_run = 0;
+      longest_run = 0;
+      for (int j = first_log; j < job_log_qp.size(); j++) begin
+        if (job_log_qp[j] >= QUEUE_PACED_QP && job_log_qp[j] < QUEUE_PACED_QP + QUEUE_PACED_QPS) begin
+          paced_run++;
+          if (paced_run > longest_run) longest_run = paced_run;
+        end else begin
+          paced_run = 0;
+        end
+      end
+      check(longest_run <= PACED_RUN, $sformatf("longest run of paced jobs %0d, expected at most %0d",
+                                                longest_run, PACED_RUN));
+
+      late = 0;
+      worst = 0;
+      for (int k = first_landing; k < landing_log_qp.size(); k++) begin
+        int q;
+        int unpaced_jobs;
+        int paced_jobs;
+        int next_landing;
+        bit found;
+        q = landing_log_qp[k];
+        if (q < QUEUE_PACED_QP || q >= QUEUE_PACED_QP + QUEUE_PACED_QPS) continue;
+        // A landing whose pick parks the QP again is followed by another
+        // landing before the QP's next job
+        next_landing = job_log_qp.size();
+        for (int m = k + 1; m < landing_log_qp.size() && next_landing == job_log_qp.size(); m++) begin
+          if (landing_log_qp[m] == q) next_landing = landing_log_jobs[m];
+        end
+        unpaced_jobs = 0;
+        paced_jobs = 0;
+        found = 1'b0;
+        for (int j = landing_log_jobs[k]; j < next_landing; j++) begin
+          if (job_log_qp[j] == q) begin
+            found = 1'b1;
+            break;
+          end
+          if (job_log_qp[j] >= QUEUE_UNPACED_QP && job_log_qp[j] < QUEUE_UNPACED_QP + QUEUE_UNPACED_QPS) begin
+            unpaced_jobs++;
+          end else begin
+            paced_jobs++;
+          end
+        end
+        if (found && unpaced_jobs > worst) worst = unpaced_jobs;
+        if (found && unpaced_jobs > 2 + paced_jobs / PACED_RUN) late++;
+      end
+      check(late == 0, $sformatf("%0d landings of paced QPs waited for more than their turn", late));
+
+      // Every landing of the held QP after its first job waits behind the
+      // unpaced QPs on the ready list
+      begin
+        int held_jobs;
+        int early;
+        int landings;
+        held_jobs = 0;
+        early = 0;
+        landings = 0;
+        for (int k = first_landing; k < landing_log_qp.size(); k++) begin
+          int unpaced_jobs;
+          bit found;
+          if (landing_log_qp[k] != QUEUE_HELD_QP) continue;
+          held_jobs = 0;
+          for (int j = first_log; j < landing_log_jobs[k]; j++) begin
+            if (job_log_qp[j] == QUEUE_HELD_QP) held_jobs++;
+          end
+          if (held_jobs == 0) continue;
+          landings++;
+          unpaced_jobs = 0;
+          found = 1'b0;
+          for (int j = landing_log_jobs[k]; j < job_log_qp.size() && !found; j++) begin
+            if (job_log_qp[j] == QUEUE_HELD_QP) begin
+              found = 1'b1;
+            end else if (job_log_qp[j] >= QUEUE_UNPACED_QP && job_log_qp[j] < QUEUE_UNPACED_QP + QUEUE_UNPACED_QPS) begin
+              unpaced_jobs++;
+            end
+          end
+          if (found && unpaced_jobs < QUEUE_UNPACED_QPS - 2) early++;
+        end
+        check(landings >= 3, $sformatf("%0d landings of the held paced QP after its first job", landings));
+        check(early == 0, $sformatf("%0d landings of a paced QP with PSNs outstanding went ahead of the ready list",
+                                    early));
+      end
+      $display("paced queue: %0d jobs, longest run of paced jobs %0d, at most %0d unpaced jobs between a paced QP's landing and its job",
+               job_log_qp.size() - first_log, longest_run, worst);
+
+      for (int i = 0; i < QUEUE_UNPACED_QPS; i++) wait_directed_idle(QUEUE_UNPACED_QP + i, 400000);
+      for (int i = 0; i < QUEUE_UNPACED_QPS; i++) begin
+        directed[QUEUE_UNPACED_QP + i] = 1'b0;
+        directed_acked[QUEUE_UNPACED_QP + i] = 1'b0;
+        directed_jobs[QUEUE_UNPACED_QP + i].delete();
+      end
+      for (int i = 0; i < QUEUE_PACED_QPS; i++) begin
+        directed[QUEUE_PACED_QP + i] = 1'b0;
+        directed_acked[QUEUE_PACED_QP + i] = 1'b0;
+        directed_jobs[QUEUE_PACED_QP + i].delete();
+      end
+      directed[QUEUE_HELD_QP] = 1'b0;
+      directed_jobs[QUEUE_HELD_QP].delete();
     end
 
     // Paced rate over 120 packets at both pacing bases, against the rate that
