@@ -10,6 +10,11 @@ and wakes (26 to 34), the transmit builder's 4 KB reads (35 to 39) and the QP_RA
 ceiling (40). Cases 41 to 55 come from a review of the rules that fixed the resend ratio
 at 1,024 QPs, the full range queue, expiries under pause and migration at the deadline,
 and cases 56 to 62 from a review of two later designs for migration at the deadline.
+Cases 63 to 67 come from reviews of the context cache's port holds and their age order,
+68, 69, 81 and 82 from reviews of the scheduler's paced queue, its read-ahead under
+pause and its held append, 70 to 72 from a review of the event slots, and 73 to 80
+from a review of the recovery rules for pauses, full queues, flushes under XOFF,
+go-back-N, read errors on resends and the migrating expiry's lead.
 Each row gives the failing case, its severity, the fix now in the design, and the test
 or run that covers it. "No test yet" means exactly that.
 
@@ -318,11 +323,12 @@ or run that covers it. "No test yet" means exactly that.
        CQE is written, firmware unmaps the buffer, and the late read returns SLVERR. The
        read error fails a healthy QP.
      - medium
-     - A covered packet is dropped without a report whatever its payload. Not fixed when
-       the covering ACK is older than the latest ACK that the builder saw, because only
-       the retransmit manager holds each QP's acked_psn. Routing resend read errors
-       through it would change that unit and its interface, so this stays a known issue.
-     - ``tx`` unit test (covered resend with a bad beat)
+     - A covered packet is dropped without a report whatever its payload. Every other
+       read error on a resend now goes to the path manager with its PSN, and one that
+       the QP's own acked_psn covers is dropped and counted (counter 25), so the QP stays
+       in RTS. A resend cut after another QP's ACK can still reach the wire as a
+       duplicate, which stays a known issue.
+     - ``tx`` and ``path`` unit tests, ``edge_covered_resend_error``
    * - 37
      - The migration budget still counts 40 KB of committed payload ahead of the urgent
        resend.
@@ -372,11 +378,10 @@ or run that covers it. "No test yet" means exactly that.
        for the whole pause, and deferred visits of an unpaused QP on a dead path push its
        migration 170 us late.
      - high
-     - A visit waits on the wait list for at most half an RTO after its deadline, then
-       counts its retry without the resend, so the failover time does not depend on the
-       queue. The scheduler still keeps a paused resend in its slot, which is a known issue
-       of the scheduler.
-     - ``retx`` unit test (full queue, wait and cap)
+     - A paused resend is set aside and holds no slot (case 73), so the range queue
+       drains, and a visit waits for room without counting its retry. The earlier fix,
+       a retry counted without its resend after half an RTO, is gone.
+     - ``retx`` unit test, ``edge_pause_isolation``, ``edge_queue_full_retry``
    * - 44
      - Only four migrations can be prepared at once, so the fifth of eight QPs with the
        same deadline misses the bound.
@@ -663,8 +668,33 @@ or run that covers it. "No test yet" means exactly that.
      - Counter 24 takes it, and counter 25 counts only read errors of unmarked resends that the
        path manager finds covered.
      - ``tx`` and ``path`` unit tests, ``edge_covered_resend_error``
+   * - 81
+     - The append and RTO arm of a pick that goes on into a WQE already read are held until the
+       repick's context request is taken. If another unit locks the QP in between and
+       writes ERROR, the in-flight tracker can take the flush before that append, and
+       the started WR would be neither completed nor flushed, with its table entry
+       leaked.
+     - high
+     - No fault in the RTL, a gap in the text. The tracker drops an append or free whose QP is
+       in ERROR, and its flush completes every WR from sq_done up to sq_pi, started or
+       not, so the WR is flushed and no entry leaks. The rule is now in the flush table.
+       The hold was also narrowed to a pick that arms the RTO and goes on into a WQE
+       already read.
+     - ``sched`` unit test (the append offered only after the repick's context). No test forces
+       a flush into the hold, and no run reaches the tracker's drop
+   * - 82
+     - Paused QPs that each read one WQE ahead can fill the read-ahead share of the WQE slots,
+       leaving a priority that still sends with about a third of its rate during the
+       pause.
+     - medium
+     - Fixed in part. A paused pick reads ahead only while no job has been sent for 256 cycles,
+       and never more than one WQE. A priority that starts sending after the paused QPs
+       have read ahead still finds one slot held by each of them until XON, and this is
+       listed among the known issues.
+     - ``sched`` unit test (a paused QP reads exactly one WQE ahead). No test runs the two-
+       priority case
 
 Every covering test above passes except the mixed WR size test of case 30
-(``sched_drr_mixed``), and case 39 has none. Cases 21, 36, 45 and 56 to 60
-are not fixed, or fixed only in part, and stand among the README's known issues. Cases 24
-and 25 are fixed by cases 48 and 55.
+(``sched_drr_mixed``), and cases 39, 66 and 72 have none. Cases 21, 45, 56 to 60 and
+72 are not fixed, cases 36, 74, 75 and 82 are fixed only in part, and all of them stand
+among the README's known issues. Cases 24 and 25 are fixed by cases 48 and 55.
