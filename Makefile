@@ -72,7 +72,7 @@ test:
 # Long loss measurement, outside CI
 loss_long:
 	BUILD_DIR=$(BUILD_DIR)/long SIM_RUN=$(SIM_RUN) TEST_LIST=dv/tests_long.list TEST_TIMEOUT=10800 \
-	  JOBS=1 bash dv/run_tests.sh
+	  JOBS=2 bash dv/run_tests.sh
 
 # The 1,024-QP loss measurement of the long list alone
 loss_1024:
