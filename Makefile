@@ -141,7 +141,8 @@ pnr-layout:
 	@date +%s > $(PNR_UNIT_DIR)/equiv_done.txt
 
 # Netlist simulation of the whole synthesized design, outside CI: one
-# two-engine test with both engines as the netlist, and a reset from unknown state
+# two-engine test with both engines as the netlist, and a reset from unknown state.
+# The idle-cause monitor reads RTL hierarchy, so it stays out of the netlist build.
 GLS_DIR   := $(abspath $(BUILD_DIR))/gls
 GLS_CELLS  = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v))
 GLS_TIMEOUT ?= 10800
@@ -150,7 +151,7 @@ gls: synth
 	@[[ -n "$(GLS_CELLS)" ]] || { echo "gls: the PDK's cell models were not found (is FLOW_HOME set?)"; exit 1; }
 	mkdir -p $(GLS_DIR)
 	{ echo $(GLS_SIM_OPTIONS); echo -f $(MACROS_F); printf '%s\n' $(GLS_CELLS) $(SYNTH_DIR)/$(TOP).v; \
-	  grep -v -e '^-f $(MACROS_F)$$' -e '^-f $(DESIGN_F)$$' dv/tb/tb_top.f; } > $(GLS_DIR)/tb_top.f
+	  grep -v -e '^-f $(MACROS_F)$$' -e '^-f $(DESIGN_F)$$' -e '^dv/tb/tb_idle_causes.sv$$' dv/tb/tb_top.f; } > $(GLS_DIR)/tb_top.f
 	{ echo $(GLS_SIM_OPTIONS); echo -f $(MACROS_F); printf '%s\n' $(GLS_CELLS) $(SYNTH_DIR)/$(TOP).v; \
 	  echo dv/gls/tb_reset_x.sv; } > $(GLS_DIR)/tb_reset_x.f
 	{ echo "e2e_one_qp tb_top $(GLS_DIR)/tb_top.f 1 +TEST=e2e_one_qp,+WATCHDOG=400000 pass"; \
