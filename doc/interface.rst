@@ -728,10 +728,7 @@ adds the count to the QP's posted total, and makes the engine send an ACK carryi
 new total (a credit ACK). It is refused with SLVERR when the CQ cannot cover it or
 when the slots posted and not yet used would exceed 4,095. A post of 0 slots does
 nothing. Refused and ignored posts count with the doorbells (counters 18 and 19).
-
-Doorbells and commands are executed in the order the register port accepts them, so
-two doorbells to one QP act in order, and a doorbell and a qp_modify on one QP never
-overlap.
+The order of doorbells and commands is given under Where requests meet.
 
 Memory structures
 -----------------
@@ -1017,8 +1014,7 @@ in further jobs, from one WR into the next, while the deficit covers a full pack
 turn whose next WQE is still being read resumes when the read lands, ahead of every
 other QP of the ready list. A turn stops at the deficit, the window, the token bucket of
 a paced QP, a pause or the last packet of a write-with-immediate. What is left carries
-to the QP's next turn, up to the quantum plus the MTU minus 1. A QP that leaves the
-ready list because its last posted WR is done loses its deficit.
+to the QP's next turn, up to the quantum plus the MTU minus 1.
 
 For example, with MTU 4,096 and the default quantum of 65,536 bytes, a QP with a
 deficit of 300 bytes sends 16 packets from a long WR and keeps 300 bytes. If its WR had
@@ -1044,8 +1040,7 @@ While its priority is paused and the engine sends nothing else, an unpaced QP ha
 WQE read ahead, so at XON its turn goes on from one WR into the next without waiting
 for a read.
 
-A QP that cannot send when it is reached keeps what the table says. Send CQEs are
-reserved when the doorbell is taken, so no QP waits for CQ space in the scheduler.
+A QP that cannot send when it is reached keeps what the table says.
 
 .. list-table::
    :header-rows: 1
@@ -1095,10 +1090,9 @@ Pacing
 
 A QP whose rate field is below 0xFFFF is paced. It sends payload at rate / 65,536 of
 the pacing base (100 or 200 Gb/s, CTRL bit 2), less the 0.14% that the token arithmetic
-below loses. A QP whose rate is 0xFFFF is not paced. A parked QP holds neither a place
-in the ready list nor a WQE slot, so paced QPs never block QPs that are not paced. Its
-WQE is read again when it leaves the wheel, and those reads take turns with the WQE reads
-of QPs that are not waking.
+below loses. A parked QP holds neither a place in the ready list nor a WQE slot, so
+paced QPs never block QPs that are not paced. Its WQE is read again when it leaves the
+wheel.
 
 Each paced QP has a token bucket. A token is 128/21 payload bytes (about 6.095), so a
 packet costs ceil(payload x 21 / 128) tokens and a full 1,024-byte packet costs 168. The
@@ -1145,7 +1139,7 @@ For example, a QP with rate 0x0400 (1/64 of the base, 3.125 Gb/s at 200 Gb/s) an
 4,096 that has just sent a full packet with an empty bucket is short by S = 673 tokens.
 Here e = 10, m = 128 and R(m) = 512, so it is parked floor(673 x 512 / 2^14) + 1 = 22
 slots ahead and leaves the wheel 84 to 88 ticks after its last job, when its bucket has
-gained 672 to 704 tokens. Its WQE is read again before its next turn.
+gained 672 to 704 tokens.
 
 A paced QP that a doorbell or an ACK wakes with nothing outstanding starts from a
 bucket of one full packet (168 x MTU / 1,024 + 1 tokens) stamped at the wake, so it
@@ -1249,9 +1243,9 @@ ackPSN advances as writes complete in order. The responder sends an ACK after ev
 probe and for the first ECN-marked packet since the last ACK, and otherwise within
 ACK_TIMER (2 us) of the last packet. While the last ackPSN sent is behind ePSN the
 timer keeps running, so a QP whose writes complete after its last packet is
-acknowledged within about 2 us of the last write response. A receive post sends a
-credit ACK. An ACK or NAK caused by a packet goes on that packet's path. Timer and
-credit ACKs go on the path of the latest CRC-good packet of the QP.
+acknowledged within about 2 us of the last write response. An ACK or NAK caused by a
+packet goes on that packet's path. Timer and credit ACKs (see Doorbells) go on the path
+of the latest CRC-good packet of the QP.
 
 Loss recovery and failover
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1298,10 +1292,9 @@ sequence NAK the sender resends from the NAK's ePSN.
 
 The payload of a resend is read from host memory again, so its read can fail after
 firmware has taken the buffer back. A read error on a resent packet whose PSN is below
-the QP's acknowledged PSN when the error is handled never fails the QP. The packet is
-dropped and counted (counter 25), and the QP's other packets go on as before. Only the
-QP's own acknowledged PSN counts, whatever ACKs of other QPs arrive in between. This
-always holds when the send completion of the packet's WR was written before the read
+the QP's acknowledged PSN when the error is handled never fails the QP (see Errors),
+and the QP's other packets go on as before. Only the QP's own acknowledged PSN counts,
+whatever ACKs of other QPs arrive in between. This always holds when the send completion of the packet's WR was written before the read
 was answered, so firmware may free a WR's buffer as soon as its send completion is
 written. A read error on a resent packet that is not covered fails the QP as any other
 read error does. A resend that the transmit builder drops as covered (counter 24, as
@@ -1341,10 +1334,9 @@ An expiry whose resend or probe finds the engine's queue of resends full waits, 
 nothing counted and the deadline unchanged, and is taken as soon as there is room. A
 retry is counted only when the expiry's resend or probe is queued, so a full queue,
 however long it stays full, never counts a retry and never moves a QP to another path
-or to ERROR. An expiry taken more than RTO/4 after its deadline moves the next deadline
-to its own time plus 3/4 RTO, as after a pause, so that its resend has time to be
-answered, and the QP's later expiries and any move to another path come that much
-later.
+or to ERROR. A late expiry moves its next deadline by the 3/4 RTO rule above, so that
+its resend has time to be answered, and the QP's later expiries and any move to another
+path come that much later.
 
 For example, with RTO 40 us and a tail of 64 packets lost in a burst, the first expiry
 resends all 64, because none of them is known to be received. If nothing answers, the
@@ -1529,7 +1521,8 @@ Where requests meet
    * - Two doorbells to one QP
      - Executed in the order the register port accepts them
    * - A doorbell and a qp_modify on one QP
-     - Serialized. A doorbell after a move to ERROR is ignored.
+     - Serialized, in the order the register port accepts them. A doorbell after a
+       move to ERROR is ignored.
    * - qp_modify to ERROR with traffic in flight
      - Packets already on the wire may still arrive at the partner. The flush begins
        with the QP's move to ERROR. A frame whose start was already decided then may
@@ -1539,8 +1532,6 @@ Where requests meet
    * - A CQ consumer write and a CQE write to the same CQ
      - Independent. The consumer write returns space, the CQE write uses space already
        reserved.
-   * - An MR rewrite under traffic
-     - Packets checked after the register write's response see the new entry
    * - A doorbell to a QP whose priority is paused
      - Taken and answered as at any other time. The QP's WQEs are read and its
        packets wait for XON.
@@ -1548,9 +1539,6 @@ Where requests meet
      - Each is accepted as soon as the flush is done, which the pause does not hold
        up. WRs posted after the QP is opened again on the same priority are sent after
        XON. Resends set aside before the reset are not sent.
-   * - XOFF during a frame
-     - The frame finishes. No new frame of that priority starts more than 4 cycles
-       after XOFF is sampled.
    * - An ACK and a retransmit timer expiry on one QP
      - Serialized by the context lock. The later one sees the earlier one's result.
    * - Error responses to placement writes of many QPs at once
