@@ -716,51 +716,18 @@ The receive parser holds ACKs in an 8-entry control FIFO and drops the newest wh
 full, because the MAC cannot be held. A dropped ACK is not harmful on its own, since a
 later one carries the same cumulative PSN. A dropped last ACK of a WR is harmful,
 because nothing else follows it and the expiry then resends PSNs that the partner holds.
+With all 1,024 QPs and WRs of up to 6,144 bytes, as in ``ref_scale_1024``, almost every WR is
+acknowledged on its own by the partner's 2 us ACK timer, and ACKs arrive in bursts of
+up to eight back to back behind each data frame that the partner sends.
 
-This is what cost ``ref_scale_1024`` 9.5 resent frames per lost one. With all 1,024
-QPs and WRs of up to 6,144 bytes, almost every WR is acknowledged on its own by the
-partner's 2 us ACK timer, and ACKs arrive in bursts of up to eight back to back behind
-each data frame that the partner sends. The retransmit manager took about 14 cycles an
-operation (two stages of bitmap search before the request and four cycles of linking
-after the write-back were in the sequence) and four operations per WR (the ACK moved
-the deadline, so the first visit only linked the QP again). It was busy about three
-quarters of the time while traffic ran, and the control FIFO overflowed in every burst
-that met a visit or an arm. Of 483 resent data frames, 439 carried PSNs that the partner
-had acknowledged a median of 36 us before, in an ACK that the sender dropped. Each such
-resend also drew a duplicate ACK from the partner for every packet, which added to the
-load. The expiries were not spurious in themselves and the partner's ACKs were on time
-(3.2 us after the data at the median).
-
-With the intake, the link engine and the early leave, the control FIFOs of both
-engines of ``ref_scale_1024`` drop no ACK. Between 270 and 560 us engine A's manager
-runs 7,265 operations in 139,155 cycles and is busy 64% of the time, about 12 cycles an
-operation with the walk steps and the cache's grant.
-
-Engine A now resends 73 data frames for 47 lost. The 41 losses of QPs in selective
-mode cost exactly 41 resends. The other 32 went to 6 losses of go-back-N QPs (every
-16th QP of the test), whose partner drops what follows a gap, so those packets are
-resent as well. The resend target therefore holds in selective mode, and a go-back-N
-QP pays for every packet in flight behind a loss.
-
-Once the inputs of the recovery units were held in registers and the scheduler's
-fetch results went through a skid register, the same test resent 44 frames for 41
-lost in selective mode (1.073). All three extra frames came from one spurious expiry.
-QP 941 of engine A had everything acknowledged at 524.7 us, which set its deadline to
-564 us. Its next burst of five packets was armed at 556.2 us, 8 us before that
-deadline, and the arm kept it. The scheduler issued the burst as two jobs of 3 and 2
-packets and did not count them as one turn, so last_job_npkts held 2. The visit at
-561.2 us therefore took the first three packets as old and resent them, 2.7 us after
-they had reached the partner and 0.8 us before its ACK came back. Of the 46 arms in
-the run that kept a deadline, 20 kept one less than RTO/2 + RTO_LEAD ahead, and this
-was the only one whose ACK lost the race. Such an arm now restarts the deadline (see
-Expiries), so the test no longer depends on how the scheduler counts a turn.
-
-The payload rate of ``ref_scale_1024`` (167.6 Gb/s from A to B, 154.7 Gb/s before) is
-now set by the new-data side of the scheduler, not by recovery. In the same window all
-56 new-data WQE slots are held 58% of the time, while all 8 WQE read tags are busy only
-2% of it. A slot is held from its WQE read until its WR is issued, so WRs wait for
-the scheduler to pick them, about 6.7 WRs a microsecond at the test's average WR of
-3.15 KB.
+With the intake, the link engine and the early leave, the control FIFOs of both engines of ``ref_scale_1024`` (``make test``) drop
+no ACK. Between 270 and 560 us engine A's manager runs 7,265 operations in 139,155
+cycles and is busy 64% of the time, about 12 cycles an operation with the walk steps and
+the cache's grant. Engine A resends 73 data frames for 47 lost. The 41 losses of QPs in
+selective mode cost exactly 41 resends. The other 32 go to 6 losses of go-back-N QPs
+(every 16th QP of the test), whose partner drops what follows a gap, so those packets
+are resent as well. The resend target therefore holds in selective mode, and a
+go-back-N QP pays for every packet in flight behind a loss.
 
 The resend target is for data loss, with ACKs delivered. An ACK lost in the fabric has
 the effect of a dropped one: when it was the last of its WR, the expiry resends what it
