@@ -814,10 +814,9 @@ An expiry then takes the first rule that fits:
 Rule 3 applies only when every outstanding PSN belongs to the last job. That job was
 then sent after the last advancing ACK with nothing outstanding, which is where the
 failover bound starts, so moving the deadline to an RTO after it costs the bound nothing.
-Before, rule 3 also took a QP whose old PSNs had all arrived but were not yet
-acknowledged (the partner's writes were slow), and a second job sent after the first
-then held the whole migration back by the gap between the two jobs. Rule 2 now counts a
-retry there.
+A QP whose old PSNs have all arrived but are not yet acknowledged (the partner's writes
+are slow) takes rule 2 and counts a retry, so that a second job sent after the first
+cannot hold the migration back by the gap between the two jobs.
 
 Rule 4 restarts the deadline at the visit for the same reason. The probe after an
 answered probe counts no retry (design review case 19), so a credit-blocked QP needs
@@ -871,25 +870,18 @@ the head of the list is visited again, so a waiting QP is visited once per entry
 frees up and not once per bucket.
 
 A visit waits on the list for as long as the queue stays full, and its retry is counted
-only in the write that pushes its range. The queue is full only while the in-flight
-tracker and the scheduler are busy with earlier resends. They used to be held up for as
-long as a pause lasted, because a paused resend kept its retransmit slot at the head of
-the scheduler, and a visit then gave up after half an RTO and counted its retry without
-the resend. A local queue could thus move a QP to another path or to ERROR. Paused
-resends are now set aside (see Expiries under pause), so the queue drains at the rate
-the scheduler issues resends, and the give-up is gone.
+only in the write that pushes its range, so a local queue never moves a QP to another
+path or to ERROR. The queue is full only while the in-flight tracker and the scheduler
+are busy with earlier resends. Paused resends are set aside (see Expiries under pause),
+so the queue drains at the rate the scheduler issues resends.
 
 A wait that ends less than a quarter of an RTO after the deadline changes none of the
 later visits. A longer one moves the deadline to now plus three quarters of rto_us,
 which delays the later visits, the migrating one included, by the excess. The resend
 queued late then has at least 3/4 RTO less MIGRATE_LEAD for its answer, 33 us at RTO
-60 us. When only a wait past half an RTO moved the deadline, a wait just short of it
-left RTO/2 less MIGRATE_LEAD, 18 us at RTO 60 us, and a QP whose resend stood behind 63
-others in 5 us WQE reads was moved while its path answered (``edge_queue_full_retry``).
-Moving the deadline to now plus a whole RTO after any late visit cured that too, but
-it also moved the deadlines of QPs on a dying path whose visits came a few
-microseconds late in a busy bucket, and put ``ref_failover_64`` (``make test``) at
-159.4 us against 154.0 us with three quarters.
+60 us. A whole RTO would give it more, but it would also move the deadlines of QPs on a
+dying path whose visits come a few microseconds late in a busy bucket, and so stretch
+the failover bound.
 
 
 Expiries under pause
@@ -959,7 +951,7 @@ needs a WQE read before its job can be issued, and if XOFF returns within that r
 is set aside again. The paused-list visits at XON see the piece still in the table and
 count nothing. A visit that falls due while the piece is between the table and the
 wire cannot see it, counts its retry and resends. Without contention the piece stays
-at the head with its WQE and is sent in the first interval, as the design did before.
+at the head with its WQE and is sent in the first interval.
 
 Why a dead path gets at most one packet per RTO
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1042,9 +1034,7 @@ tracker:
 * The scheduler takes an urgent piece while an ordinary fetch waits, and the WQE fetch
   keeps the last free retransmit slot for an urgent fetch.
 * The migrating visit needs no room in the range queue. An ordinary visit waits for
-  room on the wait list without counting its retry (see A full range queue), and a late
-  one moves the next deadline to at least three quarters of an RTO after itself, so the
-  migrating visit never comes less than 3/4 RTO minus the lead after the visit before it.
+  room on the wait list without counting its retry (see A full range queue).
 
 Because the migrating visit comes MIGRATE_LEAD before the deadline, a path is given up
 that much early (10 us at RTO 40 us), and an ACK that would have arrived in that time no
@@ -1122,10 +1112,7 @@ overtake.
 ``make test`` measures the result in ``ref_failover`` (8 QPs) and ``ref_failover_64``
 (64 QPs at full load), from the time the specification's rules last set each QP's
 deadline to its first packet on the new path. The worst QP takes 157.0 us and 156.6 us,
-so the migrating visit at 150 us is followed by its first packet within 7.0 us. With a
-lead of 12 us, before the bound by the RTO, the figures were 153.5 us and 154.1 us. With
-the migrating visit at the ordinary RTO_LEAD instead, the same tests gave 163.7 us and
-172.7 us, and 3 of the 8 QPs and most of the 64 missed 161 us.
+so the migrating visit at 150 us is followed by its first packet within 7.0 us.
 
 The bound is measured from the later of the QP's last advancing ACK and its first send
 after that ACK with nothing outstanding, and for a QP blocked on credit from its first
