@@ -1040,11 +1040,13 @@ Because the migrating visit comes MIGRATE_LEAD before the deadline, a path is gi
 that much early (10 us at RTO 40 us), and an ACK that would have arrived in that time no
 longer keeps the QP on it. The specification takes this exit: an ACK taken before the
 migrating visit clears retry_count and the QP stays, and one taken after it is the
-first ACK on the new path, which resends the rest of the window through catch_up. Leaving only at the deadline leaves 1 us, the slack of the requirement, from the
+first ACK on the new path, which resends the rest of the window through catch_up.
+
+Leaving only at the deadline leaves 1 us, the slack of the requirement, from the
 decision to the first packet on the new path. A payload read started after the deadline
 uses up that 1 us by itself at 1 us of memory latency, so the first packet must be read
 and staged before the deadline and held until the deadline decides. The exit at the
-deadline is not built. Three ways to get there were worked out.
+deadline is not built. There are three ways to build it.
 
 The first holds the prepared frame from the migrating visit at MIGRATE_LEAD. With 64 KB
 jobs ahead of it the frame waits in staging for up to about 9 us, and in
@@ -1057,10 +1059,9 @@ payload read uses ARID 1, and it would still have to start about 1.5 us before t
 deadline into 4 KB of staging. A staging area of its own for held frames does not fit,
 because the RAM is at 159.89 KB of the 160 KB allowed (``make synth``).
 
-The third came out of the review of the first two (design review cases 56 to 62). A
-prepare visit 6 us before the deadline sends a held one-packet resend, built with the
-next path's route, and new-data jobs are cut to 16 KB so that the frame waits in the
-shared staging for about 3 us at most. At the deadline the retransmit manager sends the
+In the third (design review cases 56 to 62), a prepare visit 6 us before the deadline
+sends a held one-packet resend, built with the next path's route, and new-data jobs are
+cut to 16 KB so that the frame waits in the shared staging for about 3 us at most. At the deadline the retransmit manager sends the
 builder a release after the path write, or a cancel when an advancing ACK came first,
 and the builder frees a cancelled frame like a covered one. It costs no RAM and about
 250 flops. It allows only two migrating deadlines in the same microsecond, where the
@@ -1070,8 +1071,7 @@ its job cap makes a 64 KB turn four scheduler picks. It needs the migration mode
 gain the prepare, release and cancel messages first, and the payload figures measured
 again with the job cap.
 
-None of them is built. ``ref_answer_before_migration`` checks both sides of the exit
-that is built.
+``ref_answer_before_migration`` checks both sides of the exit that is built.
 
 Budget for a migration resend
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
