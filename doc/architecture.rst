@@ -1332,10 +1332,9 @@ the ready list holds at most four new-data slots.
 A paused pick issues one read-ahead when none is issued yet and no job has been sent
 for 256 cycles (0.53 us), under the same conditions as a pick that sends. The QP then
 has its next WQE in hand when XON comes, and a turn whose first job ends a WR goes
-straight on into the next one. Before, the next WQE was read only at that job and
-landed about 0.1 us later at the head of the ready list, so when many QPs were released
-at once, the second WRs of the first QPs went out between the first WRs of the later
-ones. The slot is held for as long as the pause lasts, and QPs of priorities that
+straight on into the next one. Without it, when many QPs are released at once, the
+second WRs of the first QPs go out between the first WRs of the later ones. The slot is
+held for as long as the pause lasts, and QPs of priorities that
 still send read ahead into the same 40 slots. With 20 paused QPs each holding one,
 four QPs of another priority with 1 KB writes would be left about one read-ahead among
 them. So a paused pick reads ahead only while the line sends nothing, and never more
@@ -1364,19 +1363,18 @@ Picks of one QP in a row
 A QP whose turn goes on is put back at the head of the ready list, so the next pick
 usually takes it again. The job's append to the in-flight tracker and, when nothing was
 outstanding, its RTO arm each take a locked access of the same context, and a pick
-queued behind them waited about 13 cycles for the two locks. So after a pick that arms
-the RTO, ends a WR and puts its QP back at the head with the next WQE already read, the
-append and arm queues offer no new entry until the sequencer's next context request is
-taken, or until the sequencer has no op to start. An entry already offered stays
+queued behind them would wait about 13 cycles for the two locks. So after a pick that
+arms the RTO, ends a WR and puts its QP back at the head with the next WQE already read,
+the append and arm queues offer no new entry until the sequencer's next context request
+is taken, or until the sequencer has no op to start. An entry already offered stays
 offered. The tracker and the retransmit manager get the entries about 12 cycles later,
 long before an ACK can refer to them.
 
 Other repicks keep their timing. A QP with packets outstanding has no arm, and its next
-pick waits for the append alone, about 6 cycles. Holding its append too moved the ECN
-cuts of ``sched_aimd`` by 0.3 us and put the first stretch after a cut 3.8% over its
-rate, against 1.5% and a tolerance of 3%. A paced QP reads no WQE ahead, and holding
-the entries after its repicks put 14 of the 256 paced QPs of ``sched_pace_256`` 3.4%
-under their rate, against none before.
+pick waits for the append alone, about 6 cycles. Holding its append as well would delay
+its ECN cuts and push the first stretch after a cut past its 3% rate tolerance
+(``sched_aimd``), and holding the entries after the repicks of paced QPs would put some
+of them more than 3% under their rate (``sched_pace_256``).
 
 *Example.* 16 QPs of priority 0 each post a 256-byte write and a 256-byte
 write-with-immediate while the priority is paused (``case_slverr_16qp_pairs``). During
@@ -1384,8 +1382,7 @@ the pause every QP's first WQE lands and one of its paused picks reads the secon
 XON each pick sends a write and puts the QP back at the head with the immediate's WQE
 in hand, and the next pick sends the immediate, which ends the turn. The 32 picks take
 12 cycles each, so the writes leave over 0.75 us and reach the partner over 0.79 us
-at seed 2 (``make test``). With neither rule they reached it over 1.08 us, and with the
-read-ahead alone over 1.21 us, because each second pick waited for the two locks.
+at seed 2 (``make test``).
 
 Job pipeline
 ~~~~~~~~~~~~
@@ -1449,8 +1446,9 @@ short bucket. It stays parked until the bucket holds the wake target of 673 toke
 in flops and whose links share the scheduler's link RAM. Each slot boundary makes the
 next bucket due, and the sequencer splices it whole onto a wake queue in one link
 write, ahead of any other op. While both the wake queue and the fetch queue hold QPs,
-WQE reads alternate between them. Serving the wake queue only when the fetch queue was
-empty let four unpaced QPs that kept ending WRs hold 256 paced QPs back for good.
+WQE reads alternate between them, because serving the wake queue only when the fetch
+queue is empty lets four unpaced QPs that keep ending WRs hold 256 paced QPs back for
+good.
 
 Paced queue
 ~~~~~~~~~~~
@@ -1466,7 +1464,7 @@ follow its own pick: a WQE landing (the fetched result of a QP on the fetch queu
 read-ahead that lands on a done head), and a wake or a fetch op that finds the QP still
 holding its slot. Paced means a rate below 0xFFFF in the context that the op reads.
 Every push that follows a pick (paused, deficit short, job sent with the turn going on
-or not) goes to the ready list as before, so a paced QP cut short by its deficit waits
+or not) goes to the ready list, so a paced QP cut short by its deficit waits
 for its next round like any other. A pick from the paced queue is an ordinary turn. It
 adds the quantum unless the QP's turn is open, and the job is sized by the deficit, the
 window, the WR and the bucket.
@@ -1474,8 +1472,8 @@ window, the WR and the bucket.
 The acknowledgment condition keeps the round that a turn ending on a
 write-with-immediate leaves for the partner's completion (see Reading ahead). A paced QP
 with PSNs outstanding, for example one at a high rate that ended a turn on an immediate
-and whose next WQE lands within a microsecond, goes to the tail of the ready list as
-before. A slow paced QP, the case that needs the paced queue, has its last job
+and whose next WQE lands within a microsecond, goes to the tail of the ready list. A
+slow paced QP, the case that needs the paced queue, has its last job
 acknowledged long before its wheel slot comes (56 us for 4 KB at rate 0x00C0 against an
 ACK within about 2 us).
 
@@ -1488,8 +1486,7 @@ round of a ready list of n QPs takes at most 9n picks. For six QPs at 0x8000 and
 4,096 (12.9 KB a pick) and a quantum of 65,536 that is 39%. A run of 8 keeps the paced
 QPs ahead in the cases that need it. With 256 QPs at 0x00C0 beside four unpaced QPs, the
 paced frames fill about 80% of the line in picks of 4 to 5 KB against the unpaced QPs'
-4 KB. When we let picks alternate strictly, 36 of the 256 paced QPs of
-``sched_pace_256`` missed their rate by more than 3%. While the paced rates sum to less
+4 KB. While the paced rates sum to less
 than the line, the paced QPs take no more than their rates (over any stretch a paced QP
 sends at most its rate times the stretch plus the bucket cap), and the QPs on the ready
 list share the rest. A paced QP whose priority is paused when it is picked goes to the
@@ -1509,36 +1506,29 @@ fetch takes the next alternate WQE read, and the WQE lands about 1.2 us later. T
 landing finds its last job acknowledged and pushes QP 600 onto the paced queue. With no
 other paced QP queued, the next pick takes QP 600, ahead of the ready list. The pick
 adds the quantum of 4,096, sends four packets for 672 tokens and parks the QP again.
-Before, the landing put it at the tail of the ready list, behind about 35 other woken
-paced QPs and the unpaced ones.
 
 A wake costs three context accesses (the fetch, its result and the pick that sends and
 parks again) for every 4 KB. With 256 QPs at rate 0x00C0 and MTU 1,024 (150 Gb/s
 together) that is about 14 million accesses a second, a third of what the sequencer
-serves, where one park per packet and four accesses a wake had needed more than the
-clock allows. The wakes also need 4.6 million WQE reads a second of the 6.7 million that
-8 read tags give at 1.2 us, since paced QPs read no WQE ahead. A parked QP gives its WQE
-slots back, like a QP blocked on window, so
-its WQE is read again when it wakes. We tried letting QPs parked for a slot or two keep
-theirs, but a slot held on the wheel can be the one that a waiting new-data fetch
-needs, while that fetch holds up the wake queue that would return it, and with 256
-paced QPs that loop closed. The bucket cap of 8 KB plus three quarters of a slot of
-refill is about the same at every MTU and leaves 4 KB above the wake target, so the
-wait for a turn after a wake costs no tokens unless it is longer than 4 KB of the QP's
-rate (56 us at 0x00C0).
+serves. The wakes also need 4.6 million WQE reads a second of the 6.7 million that 8
+read tags give at 1.2 us, since paced QPs read no WQE ahead. A parked QP gives its WQE
+slots back, like a QP blocked on window, so its WQE is read again when it wakes. A QP
+parked for only a slot or two must not keep its slots either, because a slot held on the
+wheel can be the one that a waiting new-data fetch needs, while that fetch holds up the
+wake queue that would return it. The bucket cap of 8 KB plus three quarters of a slot of
+refill is about the same at every MTU and leaves 4 KB above the wake target, so the wait
+for a turn after a wake costs no tokens unless it is longer than 4 KB of the QP's rate
+(56 us at 0x00C0).
 
 The cap also bounds what a QP sends above its rate after it has been held up, because
-over any stretch it sends at most its rate times the stretch plus the cap. We had two
-slots of refill in the cap at first, which at rate 0x7FFF is 20 KB. With the transmit
-builder at line rate, a QP cut from 0xFFFF to 0x7FFF waited about 2 us for a wake and
-its WQE read while the frames issued before the cut drained, came back with a full
-bucket and sent 9% over its new rate across the next 14 us. With three quarters of a
-slot the cap is 12.9 KB at that rate and the same QP runs 1.5% over. The cap cannot go
-much lower, because fast QPs with MTU 4,096 wake for one packet at a time and wait for
-a WQE read at each wake. A QP at rate 0x8000 and MTU 4,096 runs 0.4% under its rate
-with this cap and 2.9% under with half a slot, while a whole slot lets the cut QP run
-4.7% over. A rate change takes effect at the QP's next job, since every job reads the
-rate afresh.
+over any stretch it sends at most its rate times the stretch plus the cap. With the
+transmit builder at line rate, a QP cut from 0xFFFF to 0x7FFF waits about 2 us for a
+wake and its WQE read while the frames issued before the cut drain, and comes back with
+a full bucket. With three quarters of a slot the cap is 12.9 KB at that rate and the QP
+runs 1.5% over its new rate. The cap cannot go much lower, because fast QPs with MTU
+4,096 wake for one packet at a time and wait for a WQE read at each wake. A QP at rate
+0x8000 and MTU 4,096 runs 0.4% under its rate with this cap. A rate change takes effect
+at the QP's next job, since every job reads the rate afresh.
 
 A QP that a doorbell or an ACK wakes with nothing outstanding starts from one full packet,
 because its stamp may be older than the 12-bit time reaches. A QP that comes off the
@@ -1606,11 +1596,8 @@ without echo adds AIMD_INC_STEP at most once per AIMD_INC_INTERVAL.
 
 The rate that firmware writes in QP_RATE is the QP's ceiling as well as its starting
 rate. An increase stops at the ceiling, and a cut that RATE_MIN would hold above the
-ceiling stops at the ceiling too, so the rate never exceeds what firmware wrote. For
-example, a QP opened at 0x4000 with the reset values is cut to 0x2000 by an echo, climbs
-back by 0x0400 per interval and stays at 0x4000 once congestion ends. A QP opened at
-0xFFFF behaves as before: an echo makes it paced, and it is unpaced again once it is
-back at 0xFFFF. A QP opened below RATE_MIN is never cut.
+ceiling stops at the ceiling too, so the rate never exceeds what firmware wrote and a
+QP opened below RATE_MIN is never cut.
 
 The ceiling is kept outside the context, because no group has 16 bits to spare. The
 path group has 3 spare bits and the configuration group none, and the only field of the
