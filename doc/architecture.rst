@@ -201,8 +201,8 @@ reset, including the first, as the reset rules above require of the context stor
 offer that is taken either enters the pipeline at once, when S0 picks it in the same
 cycle, or waits in its hold. S0 picks among the held entries and the offers taken in
 that cycle, by the rules below. A request that S0 can take at once therefore answers 3
-cycles after its offer was taken, as without the holds. A hold empties in the cycle its entry enters the pipeline,
-and its port's ready rises in the next cycle.
+cycles after its offer was taken. A hold empties in the cycle its entry enters the
+pipeline, and its port's ready rises in the next cycle.
 
 A request is either a plain read or a locked read-modify-write. A locked read sets the
 port's lock entry for that QP when it enters the pipeline, and the same port must send
@@ -222,10 +222,7 @@ before the lock check and its write-back taken before it is applied. The rules a
 * Requests for one QP leave their holds in the order they were taken, and two taken in
   the same cycle go by the round robin. Without this a port whose QP is locked at its
   turn could be passed over again and again by later requests for the QP, each taken
-  while the lock was still held and granted as soon as it was released. The protocol
-  model of the cache found such a run, in which one port locked a QP again after each
-  of its write-backs while another port waited for the same QP. The same arbiter
-  without holds allowed it too.
+  while the lock was still held and granted as soon as it was released.
 * A line written in S3 in the same cycle that the next access to it reads the line RAM
   is taken from a forward register, because the 1R1W RAM returns the old data then.
 * The victim is an empty line, else the pseudo-LRU choice among lines that are neither
@@ -572,7 +569,8 @@ and moves the first owed QP it finds into a report register, from which the NAK 
 error request leave together. Events never wait for a report. That matters because the
 path manager's flush for one failed QP waits for the responder, whose output waits on
 placement and on our event queue, so a unit that stopped its events until the path
-manager took its next error request could deadlock, and did with 16 QPs failing at once.
+manager took its next error request could deadlock, for example with 16 QPs failing at
+once.
 
 The FIFO holds the failing B numbers above the stamp of the last event that left.
 Placement stops issuing bursts once its own 8 events and our 56 are queued, every
@@ -622,12 +620,12 @@ the CQE writes catch up, and while placement waits the receive buffer fills and 
 drops whole packets, which the sender's SACK recovers. For example, 8 selective QPs
 that each lose one 4 KB write-with-immediate and hold the next 4 release 40 receive
 CQEs when the 8 resends arrive, and these take about 5 us to write. The slots are not
-sized for this, because no depth would help while the CQE writes are the limit. With
-24 slots the same case stalls sooner, and no test measures the stall.
+sized for this, because no depth would help while the CQE writes are the limit. No
+test measures the stall.
 
 The arrays are kept in flops, each under the 4,096 bits that the RAM wrapper keeps in
-flops, so the RAM budget does not change. The two queues and the failing-B FIFO take
-7,328 flops, against 3,008 for the single 16-entry queue and the 64-entry FIFO before.
+flops, so they add nothing to the RAM budget. The two queues and the failing-B FIFO
+take 7,328 flops.
 
 *Example.* Suppose placement had issued 40 bursts before QP 17's packets. The three
 packets are one burst each (4,096 bytes on a 4 KB boundary, then 4,096, then 1,808), so
