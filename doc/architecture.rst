@@ -1681,8 +1681,7 @@ about a microsecond later as payload in flight. The monitor also counts the cycl
 which the read issuer waits for a job while a QP has work, split the same way. The
 builder runs ahead of the line, so those cycles cost nothing by themselves, but they
 show where the scheduler spends its time. The counts below are for engine A over the
-whole run (the window of the test for ``sched_pace_256``), on the RTL with the paced
-queue.
+whole run (the window of the test for ``sched_pace_256``).
 
 .. list-table::
    :header-rows: 1
@@ -1852,20 +1851,17 @@ estimate. Synthesis trades any spare time for area, so paths that are not the la
 come out close to the clock as well, and the estimate alone cannot show a 10% margin.
 The figures below are from ``make synth``.
 
-=====================================  ==================  ==================  ==================
-Figure (``make synth``)                Before the repairs  After the repairs   RTL as it ships
-=====================================  ==================  ==================  ==================
-Layout estimate after repair           +62 ps              +8 ps               +26 ps
-Ideal clocks, before repair            -3,054 ps           -3,174 ps           -3,962 ps
-Cells                                  309,003             342,395             382,069
-On-chip RAM                            155.89 KB           155.89 KB           159.89 KB
-=====================================  ==================  ==================  ==================
+=====================================  ==================
+Figure (``make synth``)                Value
+=====================================  ==================
+Layout estimate after repair           +26 ps
+Ideal clocks, before repair            -3,962 ps
+Cells                                  382,069
+On-chip RAM                            159.89 KB
+=====================================  ==================
 
-The run after the repairs also holds the previous scheduler and the three-stage
-retransmit decision. The last column is the RTL as it ships, with the scheduler's
-read-ahead and exact deficits, the transmit builder's 4 KB reads, the split
-retransmit manager, the rate ceilings and the registered unit boundaries (159.27 KB in
-macros and 0.62 KB in flop arrays). Its latest paths are:
+The on-chip RAM is 159.27 KB in macros and 0.62 KB in flop arrays. The latest paths
+are:
 
 ==========================================  ======================================  ========
 Start                                       End                                     Slack
@@ -1878,12 +1874,8 @@ Start                                       End                                 
 ``i_xoff``                                  ``u_retx.u_ranges.mem_r``               139
 ==========================================  ======================================  ========
 
-Slacks are in picoseconds. The flush request into the page free list, the cache's
-write grant into the completion unit's owed bits, ``i_xoff`` through the scheduler's
-write-back and the in-flight tracker's urgent piece into the scheduler are no longer
-among the latest paths, since the owed bits are set from a register, XOFF is
-registered at the scheduler and the piece input sits behind skid buffers. The paths
-above are under 208 ps (a tenth of the period). No make target measures the margin of
+Slacks are in picoseconds. The paths above are under 208 ps (a tenth of the
+period). No make target measures the margin of
 the paths that the log does not list.
 
 Unknown values from the RAM models
@@ -1976,8 +1968,7 @@ Retransmit manager  ``range_data.psn_hi``                       ``acked_psn`` of
 The table holds every warning that ``make elab`` printed on this RTL and on the changes
 merged into it, 18 on the final tree. The lint names only the first operators it meets
 on a path, and which paths it names moves with code that has nothing to do with them,
-so a row stays while its path is still real. Paths that only older prints named, such
-as the receive doorbell sum of the register port, are left out. A warning whose operand
+so a row stays while its path is still real. A warning whose operand
 comes from ``tsh_ram_sp`` is covered by the wrapper's select as long as the consumer
 takes the data under a valid. A warning from any other source would be a real unknown
 and must be fixed.
