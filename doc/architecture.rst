@@ -449,8 +449,8 @@ path manager but neither kills its job nor enters the failed list, and each bad 
 of the job reports on its own. The path manager compares the PSN with the QP's
 acked_psn under the same lock in which it would write ERROR. When acked_psn is past the
 PSN it drops the report and counts it (counter 25), and otherwise the QP goes to ERROR
-as for any read error. A bad packet that is marked covered sends no report and counts
-in counter 24 like any covered resend. The retransmit manager writes acked_psn before it hands the
+as for any read error. A bad packet that is marked covered counts in counter 24 like
+any covered resend. The retransmit manager writes acked_psn before it hands the
 ACK to the in-flight tracker, so a send completion is never written before the
 acked_psn that covers its WR, and a read that fails after the completion always finds
 its PSN covered. Until the flush of a resend that did fail the QP arrives, later
@@ -874,13 +874,11 @@ are busy with earlier resends. Paused resends are set aside (see Expiries under 
 so the queue drains at the rate the scheduler issues resends.
 
 A wait that ends less than a quarter of an RTO after the deadline changes none of the
-later visits. A longer one moves the deadline to now plus three quarters of rto_us,
-which delays the later visits, the migrating one included, by the excess. The resend
-queued late then has at least 3/4 RTO less MIGRATE_LEAD for its answer, 33 us at RTO
-60 us. A whole RTO would give it more, but it would also move the deadlines of QPs on a
-dying path whose visits come a few microseconds late in a busy bucket, and so stretch
-the failover bound.
-
+later visits. A longer one moves the deadline to now plus three quarters of rto_us, as
+any late visit does, which delays the later visits, the migrating one included, by the
+excess. Migration gives the time this leaves the late resend. A whole RTO would give it
+more, but it would also move the deadlines of QPs on a dying path whose visits come a
+few microseconds late in a busy bucket, and so stretch the failover bound.
 
 Expiries under pause
 ~~~~~~~~~~~~~~~~~~~~
@@ -1257,8 +1255,7 @@ A job then takes whole packets while their payload fits the deficit: a full pack
 charged the MTU and the last packet of a WR its own bytes. What is left carries to the
 next turn, up to the quantum plus the MTU minus 1, which is the most a turn can leave
 when it stops for something other than the deficit (window, bucket, pause or a WQE not
-yet read). A QP that leaves the ready list because its last posted WR is done loses
-its deficit. Retransmit pieces go ahead of picks and are charged to the same deficit,
+yet read). Retransmit pieces go ahead of picks and are charged to the same deficit,
 which may go down to -65,536 bytes. A paused retransmit piece stays at the head while
 new data gets the next turn.
 
