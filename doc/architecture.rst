@@ -252,7 +252,7 @@ ahead of one taken in an earlier cycle, but no assertion bounds the time a reque
 spends in its hold. The one read under a lock that crosses units is the
 acknowledgment unit's read of the responder's bitmap RAM, and the responder's bitmap
 port is ready whether its own request waits in the hold or at the port, so a client
-whose request is held serves the lock holder as before. With 8 ports at most 8 lines are
+whose request is held still serves the lock holder. With 8 ports at most 8 lines are
 locked, so a miss always finds a victim among the 32. ``tsh_ctx`` asserts one lock per
 port, one port per locked QP, the 8-cycle return, own-group masks and unique tags.
 
@@ -1116,7 +1116,7 @@ probe that gets no answer. A QP that has nothing outstanding when the
 path dies starts its RTO only with its next send into the dead path, so measured from
 the death it resumes later by the time it waits for that turn (up to a DRR round, 174 us
 with 64 QPs at full load). Sharing a failed path among the QPs that use the same route
-would cure this, and it is not built.
+would cure this (see Not built yet).
 
 *Example.* With rto_us 40, retry_limit 3 and two paths, path 0 dies right after the last
 ACK at time 0. Visits come at 37, 77 and 117 us (the lead is 3 us) for expiries 1 to 3.
@@ -1390,9 +1390,9 @@ stages, needed only when the QP is pushed to the wheel after the write-back.
 
 The write-back leaves ``tsh_sched`` from registers, so that none of the decision logic
 runs into the cache's port in the same cycle. A second copy of the decision
-(``u_decide_wr``) computes only the written fields a cycle early, from the fifth
-stage's results before they are registered, and the offer goes out in the same cycle
-as before. Only two inputs can change in that last cycle. A pause of the QP's priority
+(``u_decide_wr``) computes only the written fields a cycle early, from the fifth stage's
+results before they are registered, and the offer still goes out 6 cycles after the
+response. Only two inputs can change in that last cycle. A pause of the QP's priority
 makes a pick write back what it read and a resend write nothing, and a fetch register
 that is busy or a read-ahead that has no room clears the slot's valid bit. The early
 copy flags both cases, and ``a_ctx_wr_decided`` checks in every simulation that the
@@ -1963,7 +1963,7 @@ Retransmit manager  ``range_data.psn_hi``                       ``acked_psn`` of
 ==================  ==========================================  =======================  ==========================================
 
 The table holds every warning that ``make elab`` printed on this RTL and on the changes
-merged into it, 18 on the final tree. The lint names only the first operators it meets
+merged into it, 18 on the current tree. The lint names only the first operators it meets
 on a path, and which paths it names moves with code that has nothing to do with them,
 so a row stays while its path is still real. A warning whose operand
 comes from ``tsh_ram_sp`` is covered by the wrapper's select as long as the consumer
