@@ -714,18 +714,19 @@ The receive parser holds ACKs in an 8-entry control FIFO and drops the newest wh
 full, because the MAC cannot be held. A dropped ACK is not harmful on its own, since a
 later one carries the same cumulative PSN. A dropped last ACK of a WR is harmful,
 because nothing else follows it and the expiry then resends PSNs that the partner holds.
-With all 1,024 QPs and WRs of up to 6,144 bytes, as in ``ref_scale_1024``, almost every WR is
-acknowledged on its own by the partner's 2 us ACK timer, and ACKs arrive in bursts of
-up to eight back to back behind each data frame that the partner sends.
+With all 1,024 QPs and WRs of up to 6,144 bytes, as in ``ref_scale_1024``, almost every
+WR is acknowledged on its own by the partner's 2 us ACK timer, and ACKs arrive in bursts
+of up to eight back to back behind each data frame that the partner sends.
 
-With the intake, the link engine and the early leave, the control FIFOs of both engines of ``ref_scale_1024`` (``make test``) drop
-no ACK. Between 270 and 560 us engine A's manager runs 7,265 operations in 139,155
-cycles and is busy 64% of the time, about 12 cycles an operation with the walk steps and
-the cache's grant. Engine A resends 73 data frames for 47 lost. The 41 losses of QPs in
-selective mode cost exactly 41 resends. The other 32 go to 6 losses of go-back-N QPs
-(every 16th QP of the test), whose partner drops what follows a gap, so those packets
-are resent as well. The resend target therefore holds in selective mode, and a
-go-back-N QP pays for every packet in flight behind a loss.
+With the intake, the link engine and the early leave, the control FIFOs of both engines
+of ``ref_scale_1024`` (``make test``) drop no ACK. Between 270 and 560 us engine A's
+manager runs 7,265 operations in 139,155 cycles and is busy 64% of the time, about 12
+cycles an operation with the walk steps and the cache's grant. Engine A resends 73 data
+frames for 47 lost. The 41 losses of QPs in selective mode cost exactly 41 resends. The
+other 32 go to 6 losses of go-back-N QPs (every 16th QP of the test), whose partner
+drops what follows a gap, so those packets are resent as well. The resend target
+therefore holds in selective mode, and a go-back-N QP pays for every packet in flight
+behind a loss.
 
 The resend target is for data loss, with ACKs delivered. An ACK lost in the fabric has
 the effect of a dropped one: when it was the last of its WR, the expiry resends what it
@@ -1057,15 +1058,15 @@ because the RAM is at 159.89 KB of the 160 KB allowed (``make synth``).
 
 In the third (design review cases 56 to 62), a prepare visit 6 us before the deadline
 sends a held one-packet resend, built with the next path's route, and new-data jobs are
-cut to 16 KB so that the frame waits in the shared staging for about 3 us at most. At the deadline the retransmit manager sends the
-builder a release after the path write, or a cancel when an advancing ACK came first,
-and the builder frees a cancelled frame like a covered one. It costs no RAM and about
-250 flops. It allows only two migrating deadlines in the same microsecond, where the
-built design allows about 20, because each first packet takes 0.17 us of the 1 us of
-line time. It leaves 0.3 us of margin before the deadline at 1 us of memory latency, and
-its job cap makes a 64 KB turn four scheduler picks. It needs the migration model to
-gain the prepare, release and cancel messages first, and the payload figures measured
-again with the job cap.
+cut to 16 KB so that the frame waits in the shared staging for about 3 us at most. At
+the deadline the retransmit manager sends the builder a release after the path write, or
+a cancel when an advancing ACK came first, and the builder frees a cancelled frame like
+a covered one. It costs no RAM and about 250 flops. It allows only two migrating
+deadlines in the same microsecond, where the built design allows about 20, because each
+first packet takes 0.17 us of the 1 us of line time. It leaves 0.3 us of margin before
+the deadline at 1 us of memory latency, and its job cap makes a 64 KB turn four
+scheduler picks. It needs the migration model to gain the prepare, release and cancel
+messages first, and the payload figures measured again with the job cap.
 
 ``ref_answer_before_migration`` checks both sides of the exit that is built.
 

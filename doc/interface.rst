@@ -1292,14 +1292,15 @@ sequence NAK the sender resends from the NAK's ePSN.
 
 The payload of a resend is read from host memory again, so its read can fail after
 firmware has taken the buffer back. A read error on a resent packet whose PSN is below
-the QP's acknowledged PSN when the error is handled never fails the QP (see Errors),
-and the QP's other packets go on as before. Only the QP's own acknowledged PSN counts,
-whatever ACKs of other QPs arrive in between. This always holds when the send completion of the packet's WR was written before the read
-was answered, so firmware may free a WR's buffer as soon as its send completion is
-written. A read error on a resent packet that is not covered fails the QP as any other
-read error does. A resend that the transmit builder drops as covered (counter 24, as
-above) is counted there only, whether or not its read failed, so counter 25 counts only
-the read errors of resends that were not dropped that way.
+the QP's acknowledged PSN when the error is handled never fails the QP (see Errors), and
+the QP's other packets go on as before. Only the QP's own acknowledged PSN counts,
+whatever ACKs of other QPs arrive in between. This always holds when the send completion
+of the packet's WR was written before the read was answered, so firmware may free a WR's
+buffer as soon as its send completion is written. A read error on a resent packet that
+is not covered fails the QP as any other read error does. A resend that the transmit
+builder drops as covered (counter 24, as above) is counted there only, whether or not
+its read failed, so counter 25 counts only the read errors of resends that were not
+dropped that way.
 
 An expiry of a QP whose priority is paused waits for the pause to end, with nothing
 counted and the deadline unchanged, except the expiry that passes the retry limit,
