@@ -1376,8 +1376,8 @@ not started and the count of write-with-immediates started has reached the partn
 credit limit. A plain write uses no receive slot, so it never waits for credit, and a
 QP whose next WR is a plain write is not blocked and sends no credit probe, whatever
 its credit. A sender blocked on credit with nothing outstanding keeps its timer and
-sends a credit probe at each expiry. The responder answers a probe with an ACK on the
-probe's own path.
+sends a credit probe at each expiry. The responder's answer is given under
+Acknowledgment.
 
 Rate control
 ~~~~~~~~~~~~
@@ -1499,7 +1499,7 @@ CQE on the receive CQ. A WR ahead of the failing one whose send completion has n
 been written, because the partner had not acknowledged it when the QP entered ERROR,
 is also flushed. Its data may still have reached the partner. A WR that an error
 request does not name (a NAK or the retry limit) takes the error status at the oldest
-uncompleted WR. Doorbells to the QP are ignored and counted. The flush returns
+uncompleted WR. The flush returns
 every resource the QP holds, and ERROR to RESET is refused until it is done. The flush
 does not wait for the QP's retransmit timer, for XON, or for an expiry that waits on a
 pause or on a full queue of resends. An error on one QP changes no other QP's state or
