@@ -986,12 +986,12 @@ resend then has at least 3/4 RTO minus the lead before the migrating visit (20 u
 bound, so we accept it. Below RTO 12 us the bounded lead is shorter than RTO_LEAD, and
 the migrating visit comes later than an ordinary one would (at the deadline from RTO
 1 to 3 us). No target is set at such RTOs, and the packet on the new path then leaves
-after the deadline. The
-retransmit manager sees that the next expiry migrates when retry_count equals
+after the deadline.
+
+The retransmit manager sees that the next expiry migrates when retry_count equals
 retry_limit, and links the QP at the earlier bucket. Both the due test and the bucket
 take the same bounded lead, computed per QP from rto_us. Every other expiry keeps
-RTO_LEAD, and the deadline itself still moves by exactly rto_us. The migrating visit goes on when the QP's priority is
-paused, and its resend is set aside like any paused resend (see Expiries under pause).
+RTO_LEAD, and the deadline itself still moves by exactly rto_us.
 
 At that visit the retransmit manager sends a retry-exceeded event and holds a one-packet
 resend of acked_psn, marked urgent (or, for a QP blocked on credit, a probe). The same
