@@ -201,8 +201,8 @@ reset, including the first, as the reset rules above require of the context stor
 offer that is taken either enters the pipeline at once, when S0 picks it in the same
 cycle, or waits in its hold. S0 picks among the held entries and the offers taken in
 that cycle, by the rules below. A request that S0 can take at once therefore answers 3
-cycles after its offer was taken, as without the holds. A hold empties in the cycle its entry enters the pipeline,
-and its port's ready rises in the next cycle.
+cycles after its offer was taken. A hold empties in the cycle its entry enters the
+pipeline, and its port's ready rises in the next cycle.
 
 A request is either a plain read or a locked read-modify-write. A locked read sets the
 port's lock entry for that QP when it enters the pipeline, and the same port must send
@@ -222,10 +222,7 @@ before the lock check and its write-back taken before it is applied. The rules a
 * Requests for one QP leave their holds in the order they were taken, and two taken in
   the same cycle go by the round robin. Without this a port whose QP is locked at its
   turn could be passed over again and again by later requests for the QP, each taken
-  while the lock was still held and granted as soon as it was released. The protocol
-  model of the cache found such a run, in which one port locked a QP again after each
-  of its write-backs while another port waited for the same QP. The same arbiter
-  without holds allowed it too.
+  while the lock was still held and granted as soon as it was released.
 * A line written in S3 in the same cycle that the next access to it reads the line RAM
   is taken from a forward register, because the 1R1W RAM returns the old data then.
 * The victim is an empty line, else the pseudo-LRU choice among lines that are neither
@@ -255,7 +252,7 @@ ahead of one taken in an earlier cycle, but no assertion bounds the time a reque
 spends in its hold. The one read under a lock that crosses units is the
 acknowledgment unit's read of the responder's bitmap RAM, and the responder's bitmap
 port is ready whether its own request waits in the hold or at the port, so a client
-whose request is held serves the lock holder as before. With 8 ports at most 8 lines are
+whose request is held still serves the lock holder. With 8 ports at most 8 lines are
 locked, so a miss always finds a victim among the 32. ``tsh_ctx`` asserts one lock per
 port, one port per locked QP, the 8-cycle return, own-group masks and unique tags.
 
@@ -452,8 +449,8 @@ path manager but neither kills its job nor enters the failed list, and each bad 
 of the job reports on its own. The path manager compares the PSN with the QP's
 acked_psn under the same lock in which it would write ERROR. When acked_psn is past the
 PSN it drops the report and counts it (counter 25), and otherwise the QP goes to ERROR
-as for any read error. A bad packet that is marked covered sends no report and counts
-in counter 24 like any covered resend. The retransmit manager writes acked_psn before it hands the
+as for any read error. A bad packet that is marked covered counts in counter 24 like
+any covered resend. The retransmit manager writes acked_psn before it hands the
 ACK to the in-flight tracker, so a send completion is never written before the
 acked_psn that covers its WR, and a read that fails after the completion always finds
 its PSN covered. Until the flush of a resend that did fail the QP arrives, later
@@ -572,7 +569,8 @@ and moves the first owed QP it finds into a report register, from which the NAK 
 error request leave together. Events never wait for a report. That matters because the
 path manager's flush for one failed QP waits for the responder, whose output waits on
 placement and on our event queue, so a unit that stopped its events until the path
-manager took its next error request could deadlock, and did with 16 QPs failing at once.
+manager took its next error request could deadlock, for example with 16 QPs failing at
+once.
 
 The FIFO holds the failing B numbers above the stamp of the last event that left.
 Placement stops issuing bursts once its own 8 events and our 56 are queued, every
@@ -622,12 +620,12 @@ the CQE writes catch up, and while placement waits the receive buffer fills and 
 drops whole packets, which the sender's SACK recovers. For example, 8 selective QPs
 that each lose one 4 KB write-with-immediate and hold the next 4 release 40 receive
 CQEs when the 8 resends arrive, and these take about 5 us to write. The slots are not
-sized for this, because no depth would help while the CQE writes are the limit. With
-24 slots the same case stalls sooner, and no test measures the stall.
+sized for this, because no depth would help while the CQE writes are the limit. No
+test measures the stall.
 
 The arrays are kept in flops, each under the 4,096 bits that the RAM wrapper keeps in
-flops, so the RAM budget does not change. The two queues and the failing-B FIFO take
-7,328 flops, against 3,008 for the single 16-entry queue and the 64-entry FIFO before.
+flops, so they add nothing to the RAM budget. The two queues and the failing-B FIFO
+take 7,328 flops.
 
 *Example.* Suppose placement had issued 40 bursts before QP 17's packets. The three
 packets are one burst each (4,096 bytes on a 4 KB boundary, then 4,096, then 1,808), so
@@ -716,51 +714,19 @@ The receive parser holds ACKs in an 8-entry control FIFO and drops the newest wh
 full, because the MAC cannot be held. A dropped ACK is not harmful on its own, since a
 later one carries the same cumulative PSN. A dropped last ACK of a WR is harmful,
 because nothing else follows it and the expiry then resends PSNs that the partner holds.
+With all 1,024 QPs and WRs of up to 6,144 bytes, as in ``ref_scale_1024``, almost every
+WR is acknowledged on its own by the partner's 2 us ACK timer, and ACKs arrive in bursts
+of up to eight back to back behind each data frame that the partner sends.
 
-This is what cost ``ref_scale_1024`` 9.5 resent frames per lost one. With all 1,024
-QPs and WRs of up to 6,144 bytes, almost every WR is acknowledged on its own by the
-partner's 2 us ACK timer, and ACKs arrive in bursts of up to eight back to back behind
-each data frame that the partner sends. The retransmit manager took about 14 cycles an
-operation (two stages of bitmap search before the request and four cycles of linking
-after the write-back were in the sequence) and four operations per WR (the ACK moved
-the deadline, so the first visit only linked the QP again). It was busy about three
-quarters of the time while traffic ran, and the control FIFO overflowed in every burst
-that met a visit or an arm. Of 483 resent data frames, 439 carried PSNs that the partner
-had acknowledged a median of 36 us before, in an ACK that the sender dropped. Each such
-resend also drew a duplicate ACK from the partner for every packet, which added to the
-load. The expiries were not spurious in themselves and the partner's ACKs were on time
-(3.2 us after the data at the median).
-
-With the intake, the link engine and the early leave, the control FIFOs of both
-engines of ``ref_scale_1024`` drop no ACK. Between 270 and 560 us engine A's manager
-runs 7,265 operations in 139,155 cycles and is busy 64% of the time, about 12 cycles an
-operation with the walk steps and the cache's grant.
-
-Engine A now resends 73 data frames for 47 lost. The 41 losses of QPs in selective
-mode cost exactly 41 resends. The other 32 went to 6 losses of go-back-N QPs (every
-16th QP of the test), whose partner drops what follows a gap, so those packets are
-resent as well. The resend target therefore holds in selective mode, and a go-back-N
-QP pays for every packet in flight behind a loss.
-
-Once the inputs of the recovery units were held in registers and the scheduler's
-fetch results went through a skid register, the same test resent 44 frames for 41
-lost in selective mode (1.073). All three extra frames came from one spurious expiry.
-QP 941 of engine A had everything acknowledged at 524.7 us, which set its deadline to
-564 us. Its next burst of five packets was armed at 556.2 us, 8 us before that
-deadline, and the arm kept it. The scheduler issued the burst as two jobs of 3 and 2
-packets and did not count them as one turn, so last_job_npkts held 2. The visit at
-561.2 us therefore took the first three packets as old and resent them, 2.7 us after
-they had reached the partner and 0.8 us before its ACK came back. Of the 46 arms in
-the run that kept a deadline, 20 kept one less than RTO/2 + RTO_LEAD ahead, and this
-was the only one whose ACK lost the race. Such an arm now restarts the deadline (see
-Expiries), so the test no longer depends on how the scheduler counts a turn.
-
-The payload rate of ``ref_scale_1024`` (167.6 Gb/s from A to B, 154.7 Gb/s before) is
-now set by the new-data side of the scheduler, not by recovery. In the same window all
-56 new-data WQE slots are held 58% of the time, while all 8 WQE read tags are busy only
-2% of it. A slot is held from its WQE read until its WR is issued, so WRs wait for
-the scheduler to pick them, about 6.7 WRs a microsecond at the test's average WR of
-3.15 KB.
+With the intake, the link engine and the early leave, the control FIFOs of both engines
+of ``ref_scale_1024`` (``make test``) drop no ACK. Between 270 and 560 us engine A's
+manager runs 7,265 operations in 139,155 cycles and is busy 64% of the time, about 12
+cycles an operation with the walk steps and the cache's grant. Engine A resends 73 data
+frames for 47 lost. The 41 losses of QPs in selective mode cost exactly 41 resends. The
+other 32 go to 6 losses of go-back-N QPs (every 16th QP of the test), whose partner
+drops what follows a gap, so those packets are resent as well. The resend target
+therefore holds in selective mode, and a go-back-N QP pays for every packet in flight
+behind a loss.
 
 The resend target is for data loss, with ACKs delivered. An ACK lost in the fabric has
 the effect of a dropped one: when it was the last of its WR, the expiry resends what it
@@ -847,10 +813,9 @@ An expiry then takes the first rule that fits:
 Rule 3 applies only when every outstanding PSN belongs to the last job. That job was
 then sent after the last advancing ACK with nothing outstanding, which is where the
 failover bound starts, so moving the deadline to an RTO after it costs the bound nothing.
-Before, rule 3 also took a QP whose old PSNs had all arrived but were not yet
-acknowledged (the partner's writes were slow), and a second job sent after the first
-then held the whole migration back by the gap between the two jobs. Rule 2 now counts a
-retry there.
+A QP whose old PSNs have all arrived but are not yet acknowledged (the partner's writes
+are slow) takes rule 2 and counts a retry, so that a second job sent after the first
+cannot hold the migration back by the gap between the two jobs.
 
 Rule 4 restarts the deadline at the visit for the same reason. The probe after an
 answered probe counts no retry (design review case 19), so a credit-blocked QP needs
@@ -904,26 +869,17 @@ the head of the list is visited again, so a waiting QP is visited once per entry
 frees up and not once per bucket.
 
 A visit waits on the list for as long as the queue stays full, and its retry is counted
-only in the write that pushes its range. The queue is full only while the in-flight
-tracker and the scheduler are busy with earlier resends. They used to be held up for as
-long as a pause lasted, because a paused resend kept its retransmit slot at the head of
-the scheduler, and a visit then gave up after half an RTO and counted its retry without
-the resend. A local queue could thus move a QP to another path or to ERROR. Paused
-resends are now set aside (see Expiries under pause), so the queue drains at the rate
-the scheduler issues resends, and the give-up is gone.
+only in the write that pushes its range, so a local queue never moves a QP to another
+path or to ERROR. The queue is full only while the in-flight tracker and the scheduler
+are busy with earlier resends. Paused resends are set aside (see Expiries under pause),
+so the queue drains at the rate the scheduler issues resends.
 
 A wait that ends less than a quarter of an RTO after the deadline changes none of the
-later visits. A longer one moves the deadline to now plus three quarters of rto_us,
-which delays the later visits, the migrating one included, by the excess. The resend
-queued late then has at least 3/4 RTO less MIGRATE_LEAD for its answer, 33 us at RTO
-60 us. When only a wait past half an RTO moved the deadline, a wait just short of it
-left RTO/2 less MIGRATE_LEAD, 18 us at RTO 60 us, and a QP whose resend stood behind 63
-others in 5 us WQE reads was moved while its path answered (``edge_queue_full_retry``).
-Moving the deadline to now plus a whole RTO after any late visit cured that too, but
-it also moved the deadlines of QPs on a dying path whose visits came a few
-microseconds late in a busy bucket, and put ``ref_failover_64`` (``make test``) at
-159.4 us against 154.0 us with three quarters.
-
+later visits. A longer one moves the deadline to now plus three quarters of rto_us, as
+any late visit does, which delays the later visits, the migrating one included, by the
+excess. Migration gives the time this leaves the late resend. A whole RTO would give it
+more, but it would also move the deadlines of QPs on a dying path whose visits come a
+few microseconds late in a busy bucket, and so stretch the failover bound.
 
 Expiries under pause
 ~~~~~~~~~~~~~~~~~~~~
@@ -992,7 +948,7 @@ needs a WQE read before its job can be issued, and if XOFF returns within that r
 is set aside again. The paused-list visits at XON see the piece still in the table and
 count nothing. A visit that falls due while the piece is between the table and the
 wire cannot see it, counts its retry and resends. Without contention the piece stays
-at the head with its WQE and is sent in the first interval, as the design did before.
+at the head with its WQE and is sent in the first interval.
 
 Why a dead path gets at most one packet per RTO
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1030,12 +986,12 @@ resend then has at least 3/4 RTO minus the lead before the migrating visit (20 u
 bound, so we accept it. Below RTO 12 us the bounded lead is shorter than RTO_LEAD, and
 the migrating visit comes later than an ordinary one would (at the deadline from RTO
 1 to 3 us). No target is set at such RTOs, and the packet on the new path then leaves
-after the deadline. The
-retransmit manager sees that the next expiry migrates when retry_count equals
+after the deadline.
+
+The retransmit manager sees that the next expiry migrates when retry_count equals
 retry_limit, and links the QP at the earlier bucket. Both the due test and the bucket
 take the same bounded lead, computed per QP from rto_us. Every other expiry keeps
-RTO_LEAD, and the deadline itself still moves by exactly rto_us. The migrating visit goes on when the QP's priority is
-paused, and its resend is set aside like any paused resend (see Expiries under pause).
+RTO_LEAD, and the deadline itself still moves by exactly rto_us.
 
 At that visit the retransmit manager sends a retry-exceeded event and holds a one-packet
 resend of acked_psn, marked urgent (or, for a QP blocked on credit, a probe). The same
@@ -1075,19 +1031,19 @@ tracker:
 * The scheduler takes an urgent piece while an ordinary fetch waits, and the WQE fetch
   keeps the last free retransmit slot for an urgent fetch.
 * The migrating visit needs no room in the range queue. An ordinary visit waits for
-  room on the wait list without counting its retry (see A full range queue), and a late
-  one moves the next deadline to at least three quarters of an RTO after itself, so the
-  migrating visit never comes less than 3/4 RTO minus the lead after the visit before it.
+  room on the wait list without counting its retry (see A full range queue).
 
 Because the migrating visit comes MIGRATE_LEAD before the deadline, a path is given up
 that much early (10 us at RTO 40 us), and an ACK that would have arrived in that time no
 longer keeps the QP on it. The specification takes this exit: an ACK taken before the
 migrating visit clears retry_count and the QP stays, and one taken after it is the
-first ACK on the new path, which resends the rest of the window through catch_up. Leaving only at the deadline leaves 1 us, the slack of the requirement, from the
+first ACK on the new path, which resends the rest of the window through catch_up.
+
+Leaving only at the deadline leaves 1 us, the slack of the requirement, from the
 decision to the first packet on the new path. A payload read started after the deadline
 uses up that 1 us by itself at 1 us of memory latency, so the first packet must be read
 and staged before the deadline and held until the deadline decides. The exit at the
-deadline is not built. Three ways to get there were worked out.
+deadline is not built. There are three ways to build it.
 
 The first holds the prepared frame from the migrating visit at MIGRATE_LEAD. With 64 KB
 jobs ahead of it the frame waits in staging for up to about 9 us, and in
@@ -1100,21 +1056,19 @@ payload read uses ARID 1, and it would still have to start about 1.5 us before t
 deadline into 4 KB of staging. A staging area of its own for held frames does not fit,
 because the RAM is at 159.89 KB of the 160 KB allowed (``make synth``).
 
-The third came out of the review of the first two (design review cases 56 to 62). A
-prepare visit 6 us before the deadline sends a held one-packet resend, built with the
-next path's route, and new-data jobs are cut to 16 KB so that the frame waits in the
-shared staging for about 3 us at most. At the deadline the retransmit manager sends the
-builder a release after the path write, or a cancel when an advancing ACK came first,
-and the builder frees a cancelled frame like a covered one. It costs no RAM and about
-250 flops. It allows only two migrating deadlines in the same microsecond, where the
-built design allows about 20, because each first packet takes 0.17 us of the 1 us of
-line time. It leaves 0.3 us of margin before the deadline at 1 us of memory latency, and
-its job cap makes a 64 KB turn four scheduler picks. It needs the migration model to
-gain the prepare, release and cancel messages first, and the payload figures measured
-again with the job cap.
+In the third (design review cases 56 to 62), a prepare visit 6 us before the deadline
+sends a held one-packet resend, built with the next path's route, and new-data jobs are
+cut to 16 KB so that the frame waits in the shared staging for about 3 us at most. At
+the deadline the retransmit manager sends the builder a release after the path write, or
+a cancel when an advancing ACK came first, and the builder frees a cancelled frame like
+a covered one. It costs no RAM and about 250 flops. It allows only two migrating
+deadlines in the same microsecond, where the built design allows about 20, because each
+first packet takes 0.17 us of the 1 us of line time. It leaves 0.3 us of margin before
+the deadline at 1 us of memory latency, and its job cap makes a 64 KB turn four
+scheduler picks. It needs the migration model to gain the prepare, release and cancel
+messages first, and the payload figures measured again with the job cap.
 
-None of them is built. ``ref_answer_before_migration`` checks both sides of the exit
-that is built.
+``ref_answer_before_migration`` checks both sides of the exit that is built.
 
 Budget for a migration resend
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1155,10 +1109,7 @@ overtake.
 ``make test`` measures the result in ``ref_failover`` (8 QPs) and ``ref_failover_64``
 (64 QPs at full load), from the time the specification's rules last set each QP's
 deadline to its first packet on the new path. The worst QP takes 157.0 us and 156.6 us,
-so the migrating visit at 150 us is followed by its first packet within 7.0 us. With a
-lead of 12 us, before the bound by the RTO, the figures were 153.5 us and 154.1 us. With
-the migrating visit at the ordinary RTO_LEAD instead, the same tests gave 163.7 us and
-172.7 us, and 3 of the 8 QPs and most of the 64 missed 161 us.
+so the migrating visit at 150 us is followed by its first packet within 7.0 us.
 
 The bound is measured from the later of the QP's last advancing ACK and its first send
 after that ACK with nothing outstanding, and for a QP blocked on credit from its first
@@ -1166,7 +1117,7 @@ probe that gets no answer. A QP that has nothing outstanding when the
 path dies starts its RTO only with its next send into the dead path, so measured from
 the death it resumes later by the time it waits for that turn (up to a DRR round, 174 us
 with 64 QPs at full load). Sharing a failed path among the QPs that use the same route
-would cure this, and it is not built.
+would cure this (see Not built yet).
 
 *Example.* With rto_us 40, retry_limit 3 and two paths, path 0 dies right after the last
 ACK at time 0. Visits come at 37, 77 and 117 us (the lead is 3 us) for expiries 1 to 3.
@@ -1305,8 +1256,7 @@ A job then takes whole packets while their payload fits the deficit: a full pack
 charged the MTU and the last packet of a WR its own bytes. What is left carries to the
 next turn, up to the quantum plus the MTU minus 1, which is the most a turn can leave
 when it stops for something other than the deficit (window, bucket, pause or a WQE not
-yet read). A QP that leaves the ready list because its last posted WR is done loses
-its deficit. Retransmit pieces go ahead of picks and are charged to the same deficit,
+yet read). Retransmit pieces go ahead of picks and are charged to the same deficit,
 which may go down to -65,536 bytes. A paused retransmit piece stays at the head while
 new data gets the next turn.
 
@@ -1378,10 +1328,9 @@ the ready list holds at most four new-data slots.
 A paused pick issues one read-ahead when none is issued yet and no job has been sent
 for 256 cycles (0.53 us), under the same conditions as a pick that sends. The QP then
 has its next WQE in hand when XON comes, and a turn whose first job ends a WR goes
-straight on into the next one. Before, the next WQE was read only at that job and
-landed about 0.1 us later at the head of the ready list, so when many QPs were released
-at once, the second WRs of the first QPs went out between the first WRs of the later
-ones. The slot is held for as long as the pause lasts, and QPs of priorities that
+straight on into the next one. Without it, when many QPs are released at once, the
+second WRs of the first QPs go out between the first WRs of the later ones. The slot is
+held for as long as the pause lasts, and QPs of priorities that
 still send read ahead into the same 40 slots. With 20 paused QPs each holding one,
 four QPs of another priority with 1 KB writes would be left about one read-ahead among
 them. So a paused pick reads ahead only while the line sends nothing, and never more
@@ -1410,19 +1359,18 @@ Picks of one QP in a row
 A QP whose turn goes on is put back at the head of the ready list, so the next pick
 usually takes it again. The job's append to the in-flight tracker and, when nothing was
 outstanding, its RTO arm each take a locked access of the same context, and a pick
-queued behind them waited about 13 cycles for the two locks. So after a pick that arms
-the RTO, ends a WR and puts its QP back at the head with the next WQE already read, the
-append and arm queues offer no new entry until the sequencer's next context request is
-taken, or until the sequencer has no op to start. An entry already offered stays
+queued behind them would wait about 13 cycles for the two locks. So after a pick that
+arms the RTO, ends a WR and puts its QP back at the head with the next WQE already read,
+the append and arm queues offer no new entry until the sequencer's next context request
+is taken, or until the sequencer has no op to start. An entry already offered stays
 offered. The tracker and the retransmit manager get the entries about 12 cycles later,
 long before an ACK can refer to them.
 
 Other repicks keep their timing. A QP with packets outstanding has no arm, and its next
-pick waits for the append alone, about 6 cycles. Holding its append too moved the ECN
-cuts of ``sched_aimd`` by 0.3 us and put the first stretch after a cut 3.8% over its
-rate, against 1.5% and a tolerance of 3%. A paced QP reads no WQE ahead, and holding
-the entries after its repicks put 14 of the 256 paced QPs of ``sched_pace_256`` 3.4%
-under their rate, against none before.
+pick waits for the append alone, about 6 cycles. Holding its append as well would delay
+its ECN cuts and push the first stretch after a cut past its 3% rate tolerance
+(``sched_aimd``), and holding the entries after the repicks of paced QPs would put some
+of them more than 3% under their rate (``sched_pace_256``).
 
 *Example.* 16 QPs of priority 0 each post a 256-byte write and a 256-byte
 write-with-immediate while the priority is paused (``case_slverr_16qp_pairs``). During
@@ -1430,8 +1378,7 @@ the pause every QP's first WQE lands and one of its paused picks reads the secon
 XON each pick sends a write and puts the QP back at the head with the immediate's WQE
 in hand, and the next pick sends the immediate, which ends the turn. The 32 picks take
 12 cycles each, so the writes leave over 0.75 us and reach the partner over 0.79 us
-at seed 2 (``make test``). With neither rule they reached it over 1.08 us, and with the
-read-ahead alone over 1.21 us, because each second pick waited for the two locks.
+at seed 2 (``make test``).
 
 Job pipeline
 ~~~~~~~~~~~~
@@ -1444,9 +1391,9 @@ stages, needed only when the QP is pushed to the wheel after the write-back.
 
 The write-back leaves ``tsh_sched`` from registers, so that none of the decision logic
 runs into the cache's port in the same cycle. A second copy of the decision
-(``u_decide_wr``) computes only the written fields a cycle early, from the fifth
-stage's results before they are registered, and the offer goes out in the same cycle
-as before. Only two inputs can change in that last cycle. A pause of the QP's priority
+(``u_decide_wr``) computes only the written fields a cycle early, from the fifth stage's
+results before they are registered, and the offer still goes out 6 cycles after the
+response. Only two inputs can change in that last cycle. A pause of the QP's priority
 makes a pick write back what it read and a resend write nothing, and a fetch register
 that is busy or a read-ahead that has no room clears the slot's valid bit. The early
 copy flags both cases, and ``a_ctx_wr_decided`` checks in every simulation that the
@@ -1495,8 +1442,9 @@ short bucket. It stays parked until the bucket holds the wake target of 673 toke
 in flops and whose links share the scheduler's link RAM. Each slot boundary makes the
 next bucket due, and the sequencer splices it whole onto a wake queue in one link
 write, ahead of any other op. While both the wake queue and the fetch queue hold QPs,
-WQE reads alternate between them. Serving the wake queue only when the fetch queue was
-empty let four unpaced QPs that kept ending WRs hold 256 paced QPs back for good.
+WQE reads alternate between them, because serving the wake queue only when the fetch
+queue is empty lets four unpaced QPs that keep ending WRs hold 256 paced QPs back for
+good.
 
 Paced queue
 ~~~~~~~~~~~
@@ -1512,7 +1460,7 @@ follow its own pick: a WQE landing (the fetched result of a QP on the fetch queu
 read-ahead that lands on a done head), and a wake or a fetch op that finds the QP still
 holding its slot. Paced means a rate below 0xFFFF in the context that the op reads.
 Every push that follows a pick (paused, deficit short, job sent with the turn going on
-or not) goes to the ready list as before, so a paced QP cut short by its deficit waits
+or not) goes to the ready list, so a paced QP cut short by its deficit waits
 for its next round like any other. A pick from the paced queue is an ordinary turn. It
 adds the quantum unless the QP's turn is open, and the job is sized by the deficit, the
 window, the WR and the bucket.
@@ -1520,8 +1468,8 @@ window, the WR and the bucket.
 The acknowledgment condition keeps the round that a turn ending on a
 write-with-immediate leaves for the partner's completion (see Reading ahead). A paced QP
 with PSNs outstanding, for example one at a high rate that ended a turn on an immediate
-and whose next WQE lands within a microsecond, goes to the tail of the ready list as
-before. A slow paced QP, the case that needs the paced queue, has its last job
+and whose next WQE lands within a microsecond, goes to the tail of the ready list. A
+slow paced QP, the case that needs the paced queue, has its last job
 acknowledged long before its wheel slot comes (56 us for 4 KB at rate 0x00C0 against an
 ACK within about 2 us).
 
@@ -1534,8 +1482,7 @@ round of a ready list of n QPs takes at most 9n picks. For six QPs at 0x8000 and
 4,096 (12.9 KB a pick) and a quantum of 65,536 that is 39%. A run of 8 keeps the paced
 QPs ahead in the cases that need it. With 256 QPs at 0x00C0 beside four unpaced QPs, the
 paced frames fill about 80% of the line in picks of 4 to 5 KB against the unpaced QPs'
-4 KB. When we let picks alternate strictly, 36 of the 256 paced QPs of
-``sched_pace_256`` missed their rate by more than 3%. While the paced rates sum to less
+4 KB. While the paced rates sum to less
 than the line, the paced QPs take no more than their rates (over any stretch a paced QP
 sends at most its rate times the stretch plus the bucket cap), and the QPs on the ready
 list share the rest. A paced QP whose priority is paused when it is picked goes to the
@@ -1555,36 +1502,29 @@ fetch takes the next alternate WQE read, and the WQE lands about 1.2 us later. T
 landing finds its last job acknowledged and pushes QP 600 onto the paced queue. With no
 other paced QP queued, the next pick takes QP 600, ahead of the ready list. The pick
 adds the quantum of 4,096, sends four packets for 672 tokens and parks the QP again.
-Before, the landing put it at the tail of the ready list, behind about 35 other woken
-paced QPs and the unpaced ones.
 
 A wake costs three context accesses (the fetch, its result and the pick that sends and
 parks again) for every 4 KB. With 256 QPs at rate 0x00C0 and MTU 1,024 (150 Gb/s
 together) that is about 14 million accesses a second, a third of what the sequencer
-serves, where one park per packet and four accesses a wake had needed more than the
-clock allows. The wakes also need 4.6 million WQE reads a second of the 6.7 million that
-8 read tags give at 1.2 us, since paced QPs read no WQE ahead. A parked QP gives its WQE
-slots back, like a QP blocked on window, so
-its WQE is read again when it wakes. We tried letting QPs parked for a slot or two keep
-theirs, but a slot held on the wheel can be the one that a waiting new-data fetch
-needs, while that fetch holds up the wake queue that would return it, and with 256
-paced QPs that loop closed. The bucket cap of 8 KB plus three quarters of a slot of
-refill is about the same at every MTU and leaves 4 KB above the wake target, so the
-wait for a turn after a wake costs no tokens unless it is longer than 4 KB of the QP's
-rate (56 us at 0x00C0).
+serves. The wakes also need 4.6 million WQE reads a second of the 6.7 million that 8
+read tags give at 1.2 us, since paced QPs read no WQE ahead. A parked QP gives its WQE
+slots back, like a QP blocked on window, so its WQE is read again when it wakes. A QP
+parked for only a slot or two must not keep its slots either, because a slot held on the
+wheel can be the one that a waiting new-data fetch needs, while that fetch holds up the
+wake queue that would return it. The bucket cap of 8 KB plus three quarters of a slot of
+refill is about the same at every MTU and leaves 4 KB above the wake target, so the wait
+for a turn after a wake costs no tokens unless it is longer than 4 KB of the QP's rate
+(56 us at 0x00C0).
 
 The cap also bounds what a QP sends above its rate after it has been held up, because
-over any stretch it sends at most its rate times the stretch plus the cap. We had two
-slots of refill in the cap at first, which at rate 0x7FFF is 20 KB. With the transmit
-builder at line rate, a QP cut from 0xFFFF to 0x7FFF waited about 2 us for a wake and
-its WQE read while the frames issued before the cut drained, came back with a full
-bucket and sent 9% over its new rate across the next 14 us. With three quarters of a
-slot the cap is 12.9 KB at that rate and the same QP runs 1.5% over. The cap cannot go
-much lower, because fast QPs with MTU 4,096 wake for one packet at a time and wait for
-a WQE read at each wake. A QP at rate 0x8000 and MTU 4,096 runs 0.4% under its rate
-with this cap and 2.9% under with half a slot, while a whole slot lets the cut QP run
-4.7% over. A rate change takes effect at the QP's next job, since every job reads the
-rate afresh.
+over any stretch it sends at most its rate times the stretch plus the cap. With the
+transmit builder at line rate, a QP cut from 0xFFFF to 0x7FFF waits about 2 us for a
+wake and its WQE read while the frames issued before the cut drain, and comes back with
+a full bucket. With three quarters of a slot the cap is 12.9 KB at that rate and the QP
+runs 1.5% over its new rate. The cap cannot go much lower, because fast QPs with MTU
+4,096 wake for one packet at a time and wait for a WQE read at each wake. A QP at rate
+0x8000 and MTU 4,096 runs 0.4% under its rate with this cap. A rate change takes effect
+at the QP's next job, since every job reads the rate afresh.
 
 A QP that a doorbell or an ACK wakes with nothing outstanding starts from one full packet,
 because its stamp may be older than the 12-bit time reaches. A QP that comes off the
@@ -1652,11 +1592,8 @@ without echo adds AIMD_INC_STEP at most once per AIMD_INC_INTERVAL.
 
 The rate that firmware writes in QP_RATE is the QP's ceiling as well as its starting
 rate. An increase stops at the ceiling, and a cut that RATE_MIN would hold above the
-ceiling stops at the ceiling too, so the rate never exceeds what firmware wrote. For
-example, a QP opened at 0x4000 with the reset values is cut to 0x2000 by an echo, climbs
-back by 0x0400 per interval and stays at 0x4000 once congestion ends. A QP opened at
-0xFFFF behaves as before: an echo makes it paced, and it is unpaced again once it is
-back at 0xFFFF. A QP opened below RATE_MIN is never cut.
+ceiling stops at the ceiling too, so the rate never exceeds what firmware wrote and a
+QP opened below RATE_MIN is never cut.
 
 The ceiling is kept outside the context, because no group has 16 bits to spare. The
 path group has 3 spare bits and the configuration group none, and the only field of the
@@ -1742,8 +1679,7 @@ about a microsecond later as payload in flight. The monitor also counts the cycl
 which the read issuer waits for a job while a QP has work, split the same way. The
 builder runs ahead of the line, so those cycles cost nothing by themselves, but they
 show where the scheduler spends its time. The counts below are for engine A over the
-whole run (the window of the test for ``sched_pace_256``), on the RTL with the paced
-queue.
+whole run (the window of the test for ``sched_pace_256``).
 
 .. list-table::
    :header-rows: 1
@@ -1913,20 +1849,17 @@ estimate. Synthesis trades any spare time for area, so paths that are not the la
 come out close to the clock as well, and the estimate alone cannot show a 10% margin.
 The figures below are from ``make synth``.
 
-=====================================  ==================  ==================  ==================
-Figure (``make synth``)                Before the repairs  After the repairs   RTL as it ships
-=====================================  ==================  ==================  ==================
-Layout estimate after repair           +62 ps              +8 ps               +26 ps
-Ideal clocks, before repair            -3,054 ps           -3,174 ps           -3,962 ps
-Cells                                  309,003             342,395             382,069
-On-chip RAM                            155.89 KB           155.89 KB           159.89 KB
-=====================================  ==================  ==================  ==================
+=====================================  ==================
+Figure (``make synth``)                Value
+=====================================  ==================
+Layout estimate after repair           +26 ps
+Ideal clocks, before repair            -3,962 ps
+Cells                                  382,069
+On-chip RAM                            159.89 KB
+=====================================  ==================
 
-The run after the repairs also holds the previous scheduler and the three-stage
-retransmit decision. The last column is the RTL as it ships, with the scheduler's
-read-ahead and exact deficits, the transmit builder's 4 KB reads, the split
-retransmit manager, the rate ceilings and the registered unit boundaries (159.27 KB in
-macros and 0.62 KB in flop arrays). Its latest paths are:
+The on-chip RAM is 159.27 KB in macros and 0.62 KB in flop arrays. The latest paths
+are:
 
 ==========================================  ======================================  ========
 Start                                       End                                     Slack
@@ -1939,12 +1872,8 @@ Start                                       End                                 
 ``i_xoff``                                  ``u_retx.u_ranges.mem_r``               139
 ==========================================  ======================================  ========
 
-Slacks are in picoseconds. The flush request into the page free list, the cache's
-write grant into the completion unit's owed bits, ``i_xoff`` through the scheduler's
-write-back and the in-flight tracker's urgent piece into the scheduler are no longer
-among the latest paths, since the owed bits are set from a register, XOFF is
-registered at the scheduler and the piece input sits behind skid buffers. The paths
-above are under 208 ps (a tenth of the period). No make target measures the margin of
+Slacks are in picoseconds. The paths above are under 208 ps (a tenth of the
+period). No make target measures the margin of
 the paths that the log does not list.
 
 Unknown values from the RAM models
@@ -2035,10 +1964,9 @@ Retransmit manager  ``range_data.psn_hi``                       ``acked_psn`` of
 ==================  ==========================================  =======================  ==========================================
 
 The table holds every warning that ``make elab`` printed on this RTL and on the changes
-merged into it, 18 on the final tree. The lint names only the first operators it meets
+merged into it, 18 on the current tree. The lint names only the first operators it meets
 on a path, and which paths it names moves with code that has nothing to do with them,
-so a row stays while its path is still real. Paths that only older prints named, such
-as the receive doorbell sum of the register port, are left out. A warning whose operand
+so a row stays while its path is still real. A warning whose operand
 comes from ``tsh_ram_sp`` is covered by the wrapper's select as long as the consumer
 takes the data under a valid. A warning from any other source would be a real unknown
 and must be fixed.
