@@ -573,8 +573,7 @@ are BAD_STATE, ERROR to ERROR is allowed and raises the error again), then the
 configuration when leaving RESET, then the CQ reservation. The path count, the
 destination QP and the retry limit are not checked. ERROR to RESET is refused with
 FLUSH_PENDING until the QP's flush is done and the QP has also left the scheduler's
-queues and the retransmit timer, which it does within one pass of the timer (at most
-256 us). The scheduler's queues, the pacing wheel included, let go of the QP within
+queues. It does not wait for the retransmit timer (see Errors). The scheduler's queues, the pacing wheel included, let go of the QP within
 1 us of its move to ERROR, or when its last outstanding WQE read returns if that is
 later. A QP that is reset and opened again can be used at once. Its first doorbell is
 served like that of any idle QP, within 20 us even when the QP was parked on the
