@@ -24,27 +24,26 @@ Units
 
 Each unit is one module of ``rtl/`` with everything below it. The counts are cells
 after synthesis of the unit alone, before layout adds buffers, and come from
-``make pnr`` on the current RTL, except those of ``tsh_cmpl``, ``tsh_resp`` and
-``tsh_ctx``, which come from one ``make pnr-unit`` run of each (see Results).
+``make pnr`` on the current RTL.
 
 ================  ===========================================  ========
 Layout unit       Modules                                      Cells
 ================  ===========================================  ========
 ``tsh_time``      time base                                    160
-``tsh_path``      path manager                                 3,769
+``tsh_path``      path manager                                 4,481
 ``tsh_mem_mux``   memory port sharing                          9,784
-``tsh_wqe``       WQE fetch                                    4,831
-``tsh_ack``       acknowledgment                               6,082
-``tsh_inflight``  in-flight tracker                            7,252
-``tsh_sched``     scheduler                                    59,764
-``tsh_cmpl``      completion                                   33,931
-``tsh_retx``      retransmit manager                           22,684
+``tsh_wqe``       WQE fetch                                    4,852
+``tsh_ack``       acknowledgment                               6,083
+``tsh_inflight``  in-flight tracker                            7,311
+``tsh_sched``     scheduler                                    61,270
+``tsh_cmpl``      completion                                   33,981
+``tsh_retx``      retransmit manager                           28,191
 ``tsh_ctx``       context store and cache                      25,688
-``tsh_place``     placement                                    23,549
-``tsh_tx``        transmit builder                             115,565
-``tsh_resp``      responder                                    29,655
-``tsh_regs``      register and doorbell port                   35,628
-``tsh_rx``        receive parser                               41,923
+``tsh_place``     placement                                    23,550
+``tsh_tx``        transmit builder                             116,207
+``tsh_resp``      responder                                    29,686
+``tsh_regs``      register and doorbell port                   35,968
+``tsh_rx``        receive parser                               42,566
 ================  ===========================================  ========
 
 The transmit builder is laid out whole, with its six submodules (read issue,
@@ -344,15 +343,16 @@ Left open:
      - The interface keeps every valid and ready at the engine's ports low during
        reset, and a registered one is still high in the first cycle of a reset. These
        paths stay combinational and are timed over two cycles (see Constraints).
-     - Worst of the 18 outputs: setup 1,700.6 ps at WC and 1,876.8 ps at BC, hold
-       580.2 ps at WC and 519.4 ps at BC (``make pnr-unit PNR_UNIT=tsh_mem_mux``).
-       Every output is listed under Results.
+     - Worst of the 18 outputs: setup 1,701.5 ps at WC and 1,877.0 ps at BC, hold
+       572.8 ps at WC and 512.4 ps at BC (``make pnr``). Every output is listed
+       under Results.
    * - ``tsh_ctx``
      - ``i_rst_n``
      - ``o_req_ready``, ``o_wr_ready``, ``o_rsp_valid``
      - Same rule and the same two-cycle timing. The context store's testbench checks
        that no ready or response is high in any cycle of a reset.
-     - To be filled by the release layout run.
+     - Worst of the 24: setup 1,528.4 ps at WC and 1,785.2 ps at BC, hold
+       637.9 ps at WC and 508.8 ps at BC (``make pnr``)
 
 Settings
 --------
@@ -459,8 +459,8 @@ flip-flop of their name, and the default of a case reaches ``aw_addr_r``.
 Results
 -------
 
-One ``make pnr`` run on the current RTL laid out all 15 units, three at a time on two
-cores each, in 20 minutes. Cells are counted after layout, without fillers and taps,
+One ``make pnr`` run on the RTL as it ships laid out all 15 units, three at a time on
+two cores each, in 19 minutes. Cells are counted after layout, without fillers and taps,
 so they include the buffers that layout adds. Setup and hold are the worst slack over
 both corners, in picoseconds, with the corner where it occurs. Hold cells are the
 buffers that hold repair added, as a share of the cells before repair. Latency is the
@@ -469,46 +469,31 @@ clock at the two registers of the worst skew pair at the slow corner, with the b
 ================  =======  ===========  ==========  ==========  =============  ======  =========
 Unit              Cells    Setup        Hold        Violations  Hold cells     Branch  Latency
 ================  =======  ===========  ==========  ==========  =============  ======  =========
-``tsh_time``      210      255.1 WC     19.5 BC     0/0         0 (0.0 %)      104     438-456
-``tsh_path``      5,673    265.9 WC     14.6 BC     0/0         109 (2.0 %)    83      412-435
-``tsh_mem_mux``   13,973   159.8 WC     14.1 BC     0/0         6 (0.0 %)      0       416-434
-``tsh_wqe``       6,460    265.0 WC     13.0 BC     0/0         471 (7.9 %)    126     435-457
-``tsh_ack``       8,562    271.8 WC     13.9 BC     0/0         137 (1.6 %)    7       421-438
-``tsh_inflight``  8,544    206.0 WC     13.2 BC     0/0         340 (4.1 %)    7       433-455
-``tsh_sched``     66,967   258.1 WC     9.5 BC      0/0         690 (1.0 %)    17      404-431
-``tsh_cmpl``      38,989   297.1 WC     13.6 BC     0/0         29 (0.1 %)     12      410-436
-``tsh_retx``      25,546   186.8 WC     12.7 BC     0/0         315 (1.2 %)    11      418-439
+``tsh_time``      210      255.1 WC     19.5 BC     0/0         0 (0.0 %)      114     448-466
+``tsh_path``      6,623    310.5 WC     7.9 BC      0/0         119 (1.8 %)    95      414-449
+``tsh_mem_mux``   14,037   155.8 WC     14.0 BC     0/0         70 (0.5 %)     6       422-441
+``tsh_wqe``       6,523    242.9 WC     11.9 BC     0/0         483 (8.0 %)    70      439-463
+``tsh_ack``       8,507    281.0 WC     13.9 BC     0/0         127 (1.5 %)    15      437-456
+``tsh_inflight``  8,606    190.4 WC     12.5 BC     0/0         356 (4.3 %)    92      437-460
+``tsh_sched``     68,396   231.1 WC     9.9 BC      0/0         978 (1.5 %)    15      420-446
+``tsh_cmpl``      38,891   297.2 WC     14.6 BC     0/0         28 (0.1 %)     28      420-442
+``tsh_retx``      30,870   187.7 WC     11.7 BC     0/0         332 (1.1 %)    44      427-452
 ``tsh_ctx``       34,960   196.2 WC     9.2 BC      0/0         2,313 (7.1 %)  71      404-437
-``tsh_place``     26,883   196.9 WC     15.1 BC     0/0         208 (0.8 %)    8       418-438
-``tsh_tx``        135,053  123.8 WC     5.7 BC      0/0         1,937 (1.5 %)  51      406-443
-``tsh_resp``      35,306   91.4 WC      13.1 BC     0/0         1,454 (4.3 %)  101     415-444
-``tsh_regs``      44,818   228.1 WC     14.0 BC     0/0         221 (0.5 %)    45      418-444
-``tsh_rx``        50,298   75.0 WC      11.1 BC     0/0         1,075 (2.2 %)  50      418-447
+``tsh_place``     26,841   207.2 WC     16.1 BC     0/0         258 (1.0 %)    15      426-446
+``tsh_tx``        138,356  150.3 WC     9.0 BC      0/0         4,502 (3.4 %)  86      419-453
+``tsh_resp``      35,217   104.2 WC     12.1 BC     0/0         1,362 (4.0 %)  52      416-452
+``tsh_regs``      45,021   241.6 WC     13.2 BC     0/0         379 (0.8 %)    16      431-456
+``tsh_rx``        51,787   76.7 WC      8.9 BC      0/0         2,260 (4.6 %)  18      415-444
 ================  =======  ===========  ==========  ==========  =============  ======  =========
 
-The ``tsh_resp`` and ``tsh_cmpl`` rows are from one ``make pnr-unit PNR_UNIT=tsh_resp
-PNR_CORES=2`` run on the RTL with the region read registered (3.0 minutes) and one
-``make pnr-unit PNR_UNIT=tsh_cmpl PNR_CORES=2`` run with the 56 event slots of the
-completion unit (8.3 minutes, 5,599 um2 at 50 % utilization). In the ``make pnr`` run
-before them, ``tsh_resp`` missed setup by up to 119.1 ps on ``o_mr_rd_valid`` and the 8
-bits of ``o_mr_rd_idx``, which then followed ``i_desc_valid`` and ``i_desc`` in the same
-cycle, and ``tsh_cmpl`` had 25,806 cells with its 16 event slots. The other rows are
-from the ``make pnr`` run.
-
-Every unit has every net routed and no violation left by the detailed router, and its
-routed netlist was proved equal to its RTL. The ``tsh_ctx`` row comes from one
-``make pnr-unit PNR_UNIT=tsh_ctx PNR_CORES=2`` run (9 minutes) on the RTL with the holds
-at its ports and the 10 ps aim of the branch. In the whole run ``tsh_ctx`` missed setup
-by up to 513.4 ps on 16 endpoints, all of them ``o_req_ready`` and ``o_wr_ready`` (worst
-``i_req[36]`` to ``o_req_ready[4]``), and its worst skew pair saw the clock at 399 ps,
-1 ps outside the tolerance. With the holds it passes every check of the report. Its hold
-repair added 2,313 buffers against 1,511 before, mostly on the paths from the
-write-back inputs straight into the holds, and its tree came out 39 ps shallower than
-the estimate, so its earliest register sees the clock 4 ps inside the tolerance.
-
-The report of the whole run failed on ``tsh_ctx`` and ``tsh_resp`` (``make pnr``), and
-a whole run on this RTL has not been made. Hold is tightest at the fast corner, where repair stops a few picoseconds above zero by design, and no unit's hold
-repair comes near the 10 % limit.
+Every unit has every net routed and no violation left by the detailed router, its
+routed netlist was proved equal to its RTL, and it passes every check of the report
+(``make pnr``). The tightest setup slack is 76.7 ps in ``tsh_rx`` and the
+tightest hold slack 7.9 ps in ``tsh_path``. Hold is tightest at the fast
+corner, where repair stops a few picoseconds above zero by design. The largest share of
+hold cells is 8.0 % in ``tsh_wqe``, against the limit of 10 %, and in ``tsh_ctx``
+(7.1 %) most of them sit on the write-back inputs, which go straight into the port
+holds.
 
 Only ``tsh_time`` was proved with every register paired. In the other 14 units
 synthesis merged, tied off or dropped some register bits (constant fields, duplicated
@@ -516,61 +501,46 @@ flags, unused struct members), so some registers of the RTL have no flip-flop of
 same name, and the check goes straight to a proof with every register free. Each
 unit's ``equiv/free.txt`` lists every register and every x left free with its reason.
 
-``make synth`` of the whole design on this RTL gives 382,208 cells, 159.89 KB of
-on-chip RAM (159.27 KB in macros) and +8 ps of setup slack by its layout estimate after
-repair (-3,168 ps with ideal clocks and fan-out wires before repair).
+``make synth`` of the whole design on this RTL gives 404,505 cells, 159.89 KB of
+on-chip RAM (159.27 KB in macros) and +1 ps of setup slack by its layout estimate after
+repair (-3,194 ps with ideal clocks and fan-out wires before repair).
 
 Paths from input to output
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The table of paths from input to output was added after the run above, so its figures
-come from ``make pnr-unit`` on each of the 15 units in turn, on two cores, on the same
-RTL. Every other figure of these runs matched the table above. The layout finds no
-such path in the 12 units where the census found none, and in the other three it
-joins the ports of the census and no others.
-
-In ``tsh_mem_mux`` it finds the 18 outputs of the census, every one
+The same run lists every path from an input to an output without a register. It finds
+none in 13 units. In ``tsh_mem_mux`` it finds the 18 outputs of the census, every one
 reached from ``i_rst_n`` alone, and every setup check is required at 3,107.9 ps, one
-period later than on a path of one cycle (``make pnr-unit PNR_UNIT=tsh_mem_mux``). The
-slack of each, in picoseconds, is:
+period later than on a path of one cycle. The slack of each, in picoseconds, is:
 
 ====================  ========  ========  =======  =======
 Output                Setup WC  Setup BC  Hold WC  Hold BC
 ====================  ========  ========  =======  =======
-``o_cqe_aw_ready``    1,867.0   1,959.8   580.7    519.4
-``o_cqe_b_valid``     1,706.8   1,878.0   706.1    583.1
-``o_cqe_w_ready``     1,805.1   1,928.5   631.9    546.3
-``o_mem_arvalid``     1,750.4   1,897.5   686.4    575.0
-``o_mem_awvalid``     1,792.3   1,925.3   654.0    553.7
-``o_mem_bready``      1,700.6   1,876.8   745.8    599.0
-``o_mem_rready``      1,823.1   1,937.5   629.8    543.1
-``o_mem_wvalid``      1,777.8   1,912.4   659.4    562.1
-``o_msi_aw_ready``    1,867.0   1,959.9   580.6    519.4
-``o_msi_b_valid``     1,705.9   1,877.6   704.5    582.2
-``o_msi_w_ready``     1,808.1   1,929.5   632.2    546.5
-``o_pay_ar_ready``    1,847.5   1,947.2   599.5    530.6
-``o_pay_r_valid``     1,804.9   1,923.0   664.1    551.7
-``o_place_aw_ready``  1,867.3   1,959.8   580.2    519.4
-``o_place_b_valid``   1,706.9   1,878.1   705.4    582.8
-``o_place_w_ready``   1,808.5   1,929.7   631.5    546.2
-``o_wqe_ar_ready``    1,846.8   1,946.8   600.0    530.9
-``o_wqe_r_valid``     1,806.0   1,923.4   663.5    551.6
+``o_cqe_aw_ready``    1,868.1   1,960.3   573.3    512.5
+``o_cqe_b_valid``     1,707.2   1,877.9   699.3    576.7
+``o_cqe_w_ready``     1,816.8   1,931.1   621.6    537.8
+``o_mem_arvalid``     1,750.9   1,897.4   679.5    568.6
+``o_mem_awvalid``     1,791.1   1,925.1   648.0    547.3
+``o_mem_bready``      1,701.5   1,877.0   738.3    592.3
+``o_mem_rready``      1,822.8   1,937.4   624.1    536.7
+``o_mem_wvalid``      1,778.4   1,912.4   652.4    555.7
+``o_msi_aw_ready``    1,868.1   1,960.4   573.4    512.5
+``o_msi_b_valid``     1,706.4   1,877.5   697.6    575.8
+``o_msi_w_ready``     1,821.1   1,931.8   621.8    537.9
+``o_pay_ar_ready``    1,848.0   1,947.0   592.8    524.2
+``o_pay_r_valid``     1,804.7   1,922.9   658.3    545.3
+``o_place_aw_ready``  1,868.5   1,960.4   572.8    512.4
+``o_place_b_valid``   1,707.2   1,878.0   698.7    576.5
+``o_place_w_ready``   1,822.1   1,931.8   621.2    537.6
+``o_wqe_ar_ready``    1,848.1   1,947.0   592.4    524.2
+``o_wqe_r_valid``     1,805.7   1,923.3   657.7    545.3
 ====================  ========  ========  =======  =======
 
-In ``tsh_ctx`` it finds 856 pairs (``make pnr-unit PNR_UNIT=tsh_ctx``). The 24 from
-``i_rst_n`` reach every bit of ``o_req_ready``, ``o_wr_ready`` and ``o_rsp_valid``, are
-required at 3,107.9 ps as well, and keep at least 1,522.2 ps of setup slack at WC and
-1,778.6 ps at BC, and 565.7 ps and 512.0 ps of hold slack. The other 832 run from
-``i_req``, ``i_req_valid`` and ``i_wr_valid`` into ``o_req_ready`` and ``o_wr_ready``,
-and every one of them fails setup at both corners, by up to 513.4 ps at WC and
-275.8 ps at BC (``i_req[36]`` to ``o_req_ready[4]``). These are figures of this RTL,
-whose request and write readies are still open. The census table takes the figures of
-the release layout run.
-
-In ``tsh_resp`` it finds 9 pairs (``make pnr-unit PNR_UNIT=tsh_resp``). ``i_desc_valid`` to ``o_mr_rd_valid`` fails
-setup by 119.1 ps at WC and 82.1 ps at BC. Each bit of ``o_mr_rd_idx`` is a bare wire
-from its bit of ``i_desc`` and fails by 50.0 ps at both corners, the setup uncertainty.
-Every pair meets hold by at least 437.9 ps. These too are figures of this RTL.
+In ``tsh_ctx`` it finds 24 pairs, all from ``i_rst_n``, which reach every bit of
+``o_req_ready``, ``o_wr_ready`` and ``o_rsp_valid``. They are required at 3,107.9 ps as
+well and keep at least 1,528.4 ps of setup slack at WC and 1,785.2 ps at BC, and
+637.9 ps and 508.8 ps of hold slack. The data inputs of the cache no longer reach
+any output.
 
 Earlier runs
 ~~~~~~~~~~~~
@@ -587,7 +557,8 @@ Netlist simulation
 
 ``make gls`` synthesizes the whole design and runs two tests on the netlist with the
 PDK's cell models and RAM models of ``rtl/macros``, without delays. The first is
-``e2e_one_qp`` of the two-engine testbench with both engines replaced by the netlist.
+``e2e_one_qp`` of the two-engine testbench with both engines replaced by the netlist,
+without the idle-cause monitor, which binds to the RTL's hierarchy.
 The second, ``dv/gls/tb_reset_x.sv``, starts the netlist with every register unknown,
 holds reset for 16 cycles with every input idle, and then checks for 2,200 cycles,
 past the 2,048-cycle sweep of the in-flight table, that every valid and ready at the
