@@ -642,14 +642,17 @@ module tsh_sched
   // context for them, and the pick would wait about 13 cycles behind the two
   // locks. Other repicks are left as they were, because the hold moves the
   // timing of busy and paced QPs. The hold ends when the sequencer's next
-  // context request is taken or it has nothing to start.
+  // context request is taken or it has nothing to start. A wheel splice also
+  // leaves the sequencer idle for its cycle, and the repick follows it, so a
+  // splice does not end the hold.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       repick_r <= 1'b0;
     end else if (state_r == S_DECIDE && op_r == OP_PICK && dec.push == PUSH_READY && dec.push_head
                  && dec.arm && dec.chain.promote) begin
       repick_r <= 1'b1;
-    end else if ((o_ctx_req_valid && i_ctx_req_ready) || (state_r == S_IDLE && state_nxt == S_IDLE)) begin
+    end else if ((o_ctx_req_valid && i_ctx_req_ready)
+                 || (state_r == S_IDLE && state_nxt == S_IDLE && !start_splice)) begin
       repick_r <= 1'b0;
     end
   end

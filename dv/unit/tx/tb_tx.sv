@@ -1243,6 +1243,7 @@ module tb_tx;
     j = base_job();
     j.mtu = MTU_1024;
     j.probe = 1'b0;
+    j.retx = 1'b0;
     j.wr_first = 1'b1;
     j.npkts = 8'd8;
     j.msg_length = 32'(8 * 1024);
