@@ -1362,8 +1362,9 @@ outstanding, its RTO arm each take a locked access of the same context, and a pi
 queued behind them would wait about 13 cycles for the two locks. So after a pick that
 arms the RTO, ends a WR and puts its QP back at the head with the next WQE already read,
 the append and arm queues offer no new entry until the sequencer's next context request
-is taken, or until the sequencer has no op to start. An entry already offered stays
-offered. The tracker and the retransmit manager get the entries about 12 cycles later,
+is taken, or until the sequencer has no op to start. A splice of the pacing wheel in
+the cycle after the pick does not end the hold, because the repick follows it. An entry
+already offered stays offered. The tracker and the retransmit manager get the entries about 12 cycles later,
 long before an ACK can refer to them.
 
 Other repicks keep their timing. A QP with packets outstanding has no arm, and its next
