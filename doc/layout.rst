@@ -501,9 +501,9 @@ flags, unused struct members), so some registers of the RTL have no flip-flop of
 same name, and the check goes straight to a proof with every register free. Each
 unit's ``equiv/free.txt`` lists every register and every x left free with its reason.
 
-``make synth`` of the whole design on this RTL gives 404,505 cells, 159.89 KB of
-on-chip RAM (159.27 KB in macros) and +1 ps of setup slack by its layout estimate after
-repair (-3,194 ps with ideal clocks and fan-out wires before repair).
+``make synth`` of the whole design on this RTL gives 404,751 cells, 159.89 KB of
+on-chip RAM (159.27 KB in macros) and +9 ps of setup slack by its layout estimate after
+repair (-3,165 ps with ideal clocks and fan-out wires before repair).
 
 Paths from input to output
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
