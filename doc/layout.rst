@@ -35,7 +35,7 @@ Layout unit       Modules                                      Cells
 ``tsh_wqe``       WQE fetch                                    4,852
 ``tsh_ack``       acknowledgment                               6,083
 ``tsh_inflight``  in-flight tracker                            7,311
-``tsh_sched``     scheduler                                    61,270
+``tsh_sched``     scheduler                                    61,562
 ``tsh_cmpl``      completion                                   33,981
 ``tsh_retx``      retransmit manager                           28,191
 ``tsh_ctx``       context store and cache                      25,688
@@ -475,7 +475,7 @@ Unit              Cells    Setup        Hold        Violations  Hold cells     B
 ``tsh_wqe``       6,523    242.9 WC     11.9 BC     0/0         483 (8.0 %)    70      439-463
 ``tsh_ack``       8,507    281.0 WC     13.9 BC     0/0         127 (1.5 %)    15      437-456
 ``tsh_inflight``  8,606    190.4 WC     12.5 BC     0/0         356 (4.3 %)    92      437-460
-``tsh_sched``     68,396   231.1 WC     9.9 BC      0/0         978 (1.5 %)    15      420-446
+``tsh_sched``     68,410   226.6 WC     11.7 BC     0/0         795 (1.2 %)    125     423-458
 ``tsh_cmpl``      38,891   297.2 WC     14.6 BC     0/0         28 (0.1 %)     28      420-442
 ``tsh_retx``      30,870   187.7 WC     11.7 BC     0/0         332 (1.1 %)    44      427-452
 ``tsh_ctx``       34,960   196.2 WC     9.2 BC      0/0         2,313 (7.1 %)  71      404-437
