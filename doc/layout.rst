@@ -460,7 +460,7 @@ Results
 -------
 
 One ``make pnr`` run on the RTL as it ships laid out all 15 units, three at a time on
-two cores each, in 19 minutes. Cells are counted after layout, without fillers and taps,
+two cores each, in 12 minutes. Cells are counted after layout, without fillers and taps,
 so they include the buffers that layout adds. Setup and hold are the worst slack over
 both corners, in picoseconds, with the corner where it occurs. Hold cells are the
 buffers that hold repair added, as a share of the cells before repair. Latency is the
