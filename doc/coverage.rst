@@ -248,24 +248,12 @@ Results
 -------
 
 The figures below are from one run of ``make coverage`` within ``.ci/run`` on a clean
-checkout of the RTL as it ships, on an 8-core machine with the layout run beside it,
-and a second run of ``make coverage`` after two fixes to the testbench. The first run
-reached 24 of the 26 cover points, and ``tx`` failed at seed 3 in its coverage build.
-
-* The expiry point was lost because the retransmit manager now registers its expiry
-  strobe, a cycle after the operation's context write, when the cover module had
-  already cleared its mark. The cover module now keeps the mark for that cycle, and
-  ``case_evict_sweep`` reaches the point again (7 times at seed 1).
-* ``tx`` at seed 3 counted a local loss one cycle before a reset whose report was still
-  in the builder's two-entry loss queue, which the reset empties. The test now allows
-  up to two such reports to be forgotten at a reset.
-
-The second run reached 25 of the 26 points. The ACK point,
-``c_ack_meets_eviction_buffer``, needs an ACK to land in the three cycles that the
-eviction buffer holds a victim, and no ACK of ``case_evict_sets`` or
-``case_evict_sweep`` does so on this RTL. It is listed as known unreached in
-``dv/coverage/exclusions.txt``. The three exclusions of code removed 97 lines and 50
-branches.
+checkout of the RTL as it ships, on an 8-core machine with the layout run beside it.
+Every test of the coverage set passed, and all 26 cover points of the test plan were
+reached. The ACK point, ``c_ack_meets_eviction_buffer``, is reached by
+``cover_ack_eviction`` alone, which holds the ACKs of 16 QPs back at the fabric and
+releases them in rounds over a miss stream, so some land while the eviction buffer
+holds their QP's line. The three exclusions of code removed 97 lines and 50 branches.
 
 .. list-table::
    :header-rows: 1
@@ -275,43 +263,43 @@ branches.
      - Branches hit
    * - ack
      - 198 of 208 (95.2%)
-     - 53 of 54 (98.1%)
+     - 52 of 54 (96.3%)
    * - cmpl
-     - 264 of 268 (98.5%)
-     - 75 of 76 (98.7%)
+     - 272 of 276 (98.6%)
+     - 70 of 72 (97.2%)
    * - common
      - 158 of 159 (99.4%)
      - 59 of 60 (98.3%)
    * - ctx
-     - 239 of 241 (99.2%)
-     - 102 of 104 (98.1%)
+     - 272 of 274 (99.3%)
+     - 120 of 122 (98.4%)
    * - inflight
      - 425 of 428 (99.3%)
-     - 186 of 188 (98.9%)
+     - 185 of 188 (98.4%)
    * - mem
      - 110 of 110 (100.0%)
      - 46 of 46 (100.0%)
    * - path
-     - 189 of 190 (99.5%)
-     - 74 of 74 (100.0%)
+     - 195 of 196 (99.5%)
+     - 73 of 74 (98.6%)
    * - place
      - 159 of 161 (98.8%)
-     - 72 of 72 (100.0%)
+     - 71 of 72 (98.6%)
    * - regs
-     - 761 of 762 (99.9%)
+     - 762 of 763 (99.9%)
      - 233 of 238 (97.9%)
    * - resp
-     - 402 of 404 (99.5%)
-     - 130 of 132 (98.5%)
+     - 408 of 410 (99.5%)
+     - 132 of 136 (97.1%)
    * - retx
-     - 880 of 889 (99.0%)
-     - 243 of 248 (98.0%)
+     - 938 of 947 (99.0%)
+     - 270 of 276 (97.8%)
    * - rx
      - 349 of 349 (100.0%)
      - 109 of 110 (99.1%)
    * - sched
-     - 1,046 of 1,172 (89.2%)
-     - 327 of 330 (99.1%)
+     - 1,167 of 1,296 (90.0%)
+     - 357 of 362 (98.6%)
    * - tx
      - 846 of 850 (99.5%)
      - 284 of 286 (99.3%)
@@ -319,8 +307,8 @@ branches.
      - 84 of 84 (100.0%)
      - 28 of 28 (100.0%)
    * - total
-     - 6,110 of 6,275 (97.4%)
-     - 2,021 of 2,046 (98.8%)
+     - 6,343 of 6,511 (97.4%)
+     - 2,089 of 2,124 (98.4%)
 
 The low line figure of ``sched`` comes mostly from ``tsh_sched_recip``, a case table of
 constants of which the tests use a few entries.
