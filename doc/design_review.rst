@@ -534,8 +534,8 @@ or run that covers it. "No test yet" means exactly that.
        QP after each of its write-backs. The protocol model of the cache found the run.
      - medium
      - Requests for one QP leave their holds in the order they were taken (age bits among the 8
-       request holds). This rule was added after the review of the holds and read by a
-       second reviewer (cases 65 to 67).
+       request holds). This rule was added after the review of the holds and
+       reviewed on its own (cases 65 to 67).
      - ``make model`` (the cache model fails its serve bound without the rule), ``ctx`` unit
        test (no request of a QP answered ahead of one taken earlier)
    * - 65
