@@ -504,12 +504,13 @@ In order                           Accepted. ePSN moves past the packet and ever
                                    bit above it, and the bitmap is shifted or freed.
 Within 256 above ePSN, selective   A bitmap is taken from the pool of 64 if the QP has
                                    none, and the bit is set. A last packet of a
-                                   write-with-immediate also takes one of the bitmap's
-                                   4 held immediates.
+                                   write-with-immediate also takes an entry of the
+                                   held-immediate pool (Held immediates).
 Duplicate, or its bit already set  Dropped and reported, which sends an ACK at once
 Out of order in go-back-N, or      Dropped, one sequence NAK per gap (nak_gap)
 beyond the window
-No bitmap or held immediate free   Dropped and counted
+No bitmap free, or a held          Dropped and counted, each cause apart
+immediate with the pool empty
 MR check fails                     Remote access NAK, QP error
 Last packet of a write-with-       Dropped, RNR NAK
 immediate, rq_consumed equal to
@@ -517,12 +518,13 @@ rq_posted
 =================================  ====================================================
 
 Every packet that passes the state check sets the QP's ack_path to its own path index,
-duplicates included. The responder writes the context back and only then emits, from
-FIFOs reserved up front, one placement item for the packet, the events it releases and
-one report to the acknowledgment unit. Events go out in PSN order: the packet's own
-receive completion, then held completions that the new ePSN passes, then one EV_PROGRESS
-with the new ePSN. A packet accepted out of order moves no ePSN and sends one
-EV_PLACED instead, which carries only its QP and PSN and lets the completion unit charge
+duplicates included. The responder writes the context back and only then emits one
+placement item for the packet, the events it releases and one report to the
+acknowledgment unit. Room in the FIFOs is reserved up front for all of them except the
+held completions, which wait for room one at a time (Held immediates). Events go out in
+PSN order: the packet's own receive completion, then held completions that the new
+ePSN passes, then one EV_PROGRESS with the new ePSN. A packet accepted out of order
+moves no ePSN and sends one EV_PLACED instead, which carries only its QP and PSN and lets the completion unit charge
 an SLVERR on its write to the QP. A dropped packet sends no event. A flush sends one
 EV_QP_ERROR with the flush status. Only EV_RECV_CQE and EV_QP_ERROR carry an immediate,
 a length or a status.
@@ -539,6 +541,69 @@ buffer is always freed from its oldest beat. At most 32 bursts are outstanding.
 (0x000201, then 0x000202). The third finds rq_consumed below rq_posted, increments
 rq_consumed, and emits its write item, EV_RECV_CQE {PSN 0x000202, imm 0x5A01, length
 10,000} and EV_PROGRESS (0x000203).
+
+Held immediates
+~~~~~~~~~~~~~~~
+
+A write-with-immediate whose last packet is accepted out of order cannot complete until
+ePSN passes it, so the responder keeps its immediate and message length in a pool of
+256 entries that all bitmaps share, with no limit per bitmap. Each entry has a tag in
+registers, {valid, bitmap index, PSN low byte}, and a word {imm, length} in one 256 x
+64 RAM at the same index. A QP never has more than 255 PSNs above its ePSN, so one QP
+alone always finds an entry. A packet is dropped for want of an entry only when all
+256 are held, and that drop is counted apart from the drops for want of a bitmap.
+
+The free entries are the tags with valid clear. A pick over 16 groups of 16 tags, two
+registered stages, offers the lowest free entry, and an out-of-order
+write-with-immediate takes it in the write state, where its tag is set and its word
+written. The decide stage of the next packet comes at least 4 cycles after the last
+allocation or release, so the pick it sees is never stale.
+
+We don't link the entries. A list per bitmap in PSN order would need a walk to insert
+a resend that lands below the list's tail, which happens whenever a second gap's resend
+arrives while an earlier gap is still open. The release finds its entries by their
+tags instead. When an in-order packet advances ePSN by *A*, the update stage marks
+every valid entry of the QP's bitmap whose PSN offset from the old ePSN is below *A*,
+which gives a 256-bit release set. After the write-back the responder emits the
+packet's write item and its own receive completion, and then streams the release set
+in PSN order. A minimum search over the offsets in two stages (16 groups of 16, then
+the group select) picks the entry with the smallest offset, takes it out of the set,
+frees its tag and reads its word. In the next cycle EV_RECV_CQE {PSN, imm, length}
+goes into the item FIFO while the search for the following entry runs. One held
+completion therefore leaves every 2 cycles while the item FIFO has room, and
+EV_PROGRESS follows the last one.
+
+A release sends at most 255 receive completions, the entries of one bitmap, at no more
+than one every 2 cycles. The held packets' bursts completed long before, so these
+events are due as soon as the resend's own burst is back. The release runs after the
+context write-back and holds no lock, but the responder takes no descriptor until it
+ends. At 255 completions that is about 520 cycles (1.1 us), while the 32 KB receive
+buffer takes 1.3 us of line rate, provided placement and the completion unit take the
+events as fast.
+
+A flush of a QP that holds a bitmap clears every tag of that bitmap in one cycle. A
+bitmap is freed only when ePSN passes its last set bit, and every held entry sits on a
+set bit, so an in-order packet that frees a bitmap has released all its entries first.
+
+*Example.* QP 17 has ePSN 0x000300. PSN 0x000300 is lost, and the 100 one-packet
+write-with-immediates 0x000301 to 0x000364 take 100 entries. The resend of 0x000300
+advances ePSN to 0x000365 and frees the bitmap. The responder emits the resend's write
+item and its EV_RECV_CQE, the 100 held completions in PSN order and EV_PROGRESS
+(0x000365), the last about 210 cycles (0.44 us) after the write-back if placement
+keeps up. The completion unit and the CQE writes then set the time to the last CQE in
+memory, and Event slots gives its bound.
+
+The pool size follows from the held time of a gap. A gap stays open for about a fabric
+round trip plus the resend's payload read, 11.5 us at a 10 us round trip. At 180 Gb/s
+of 4 KB write-with-immediates (5.5 million packets a second) about 63 entries are held
+over one loss, and gaps of several QPs at once hold about as many in total, because
+the QPs share the line. Two cases need more. A QP whose resend is lost as well keeps
+sending until its 256-PSN window is full and waits for its RTO with up to 255 entries
+held, and 1 KB write-with-immediates at 22 million a second hold about 250 over one
+gap. Each dropped immediate costs one resend beyond the loss, against the 0.05 per
+loss that the resend ratio leaves. 256 entries of 64 bits fill one 256 x 64 macro, the
+2 KB that the old store used. A wider entry or 512 entries would take 3 or 4 KB, more
+than the budget leaves (RAM budget).
 
 Completion ordering
 -------------------
@@ -1222,9 +1287,12 @@ Placement writes    32 bursts   placement     B response           1 us write la
                                                                    about 24 bursts
 Event slots         8 + 56      placement     completion unit      32 bursts x 2 events in one
                                               releases the event   write latency (Event slots)
-Bitmaps, held       64, 4 each  responder     ePSN passes the      QPs with a gap open at once
-immediates                                    last set bit, or
+Bitmaps             64          responder     ePSN passes the      QPs with a gap open at once
+                                              last set bit, or
                                               flush
+Held immediates     256         responder     the release picks    one QP's window of one-packet
+                                              the entry, or flush  write-with-immediates
+                                                                   (Held immediates)
 Receive slots       posted      sender        the next ACK         one fabric round trip
 (end to end)        total       (credit       carries the raised
                                 limit)        total
@@ -1790,7 +1858,7 @@ MR table            256 x 128               1 x (256 x 128)                 4.00
 Cache lines (1R1W)  32 x 640                14 x (32 x 46), 644 bits wide   2.52
 WQE slots           64 x 216                1 x (64 x 256)                  2.00
 Bitmaps             64 x 256                1 x (64 x 256)                  2.00
-Held immediates     64 x 4 x {imm, length}  1 x (64 x 256)                  2.00
+Held immediates     256 x {imm, length}     1 x (256 x 64)                  2.00
 Scheduler links     1,024 x 10              2 rows of 2 x (512 x 8)         2.00
 Scheduler deficits  1,024 x 16              2 rows of 2 x (512 x 8)         2.00
 RTO wheel links     1,024 x 10              2 rows of 2 x (512 x 8)         2.00
@@ -1803,7 +1871,7 @@ The requirement is 160 KB or less, which leaves 0.73 KB, so any new array above 
 bits needs a line here first. The figures are counted from the wrapper's tiling at the
 macros' physical size (1 KB = 1,024 bytes) and stand as a budget until ``make synth``
 measures them. Small arrays sit in flops and are not counted here: the held-immediate
-tags (64 x 36), the RTO bucket heads (256 x 11), the pacing wheel's bucket heads and
+pool's tags (256 x 15), the RTO bucket heads (256 x 11), the pacing wheel's bucket heads and
 tails (256 x 21), the scheduler's pending-wake and linked vectors (2 x 1,024) and
 read-ahead chain (64 x 19), the transmit job queue (14 x 285), the cache tags, the frame
 slot
@@ -1819,7 +1887,8 @@ The clock period is 2.08 ns. The RTL follows these rules so that every stage fit
   precomputed high half by the carry.
 * The 32-way tag compare has a stage of its own (S1 of the cache).
 * Searches over 256 bits take two stages: 16 groups of 16 bits, then the group select
-  (SACK ranges, responder bitmaps).
+  (SACK ranges, responder bitmaps, the held-immediate pool's free pick and release
+  search).
 * CRC-32 over a 512-bit beat takes three stages.
 * Multiplies are 16 bits or narrower and alone in their stage. There is no divide. The
   pacing wheel's wait uses a 128-entry reciprocal table instead.

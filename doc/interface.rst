@@ -435,7 +435,7 @@ A tick is 125 ns, 60 cycles of the 480 MHz clock.
    * - 7
      - duplicate data packets
    * - 8
-     - out-of-order packets dropped because no bitmap or held-immediate entry was free
+     - out-of-order packets dropped because no bitmap was free
    * - 9
      - ECN-marked frames received
    * - 10
@@ -471,6 +471,9 @@ A tick is 125 ns, 60 cycles of the 480 MHz clock.
    * - 25
      - resent packets whose payload read failed, dropped because their QP's
        acknowledged PSN covered them
+   * - 26
+     - out-of-order write-with-immediates dropped because the held-immediate pool was
+       empty
 
 Context window and qp_modify
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1229,6 +1232,14 @@ A write-with-immediate uses one posted receive slot when its last packet is acce
 With no slot posted the packet is dropped with an RNR NAK, and the sender resends it
 after RNR_DELAY without counting a retry.
 
+A last packet of a write-with-immediate accepted out of order holds its completion in
+a pool of 256 held immediates that every QP shares, with no limit per QP, until ePSN
+passes it. A QP never holds more than 255, so only several QPs holding the pool
+together can empty it. With the pool empty, such a packet is dropped and counted
+(counter 26), and the sender resends it. An out-of-order packet that finds no free
+bitmap is dropped and counted in counter 8. When ePSN passes held completions, they
+are written in PSN order, after the completion of the packet that filled the gap.
+
 A receive completion is written exactly once per write-with-immediate, in PSN order
 per QP, and only after every earlier PSN of the QP has been placed and every one of
 those writes has had its write response. A receive CQE is therefore never visible
@@ -1469,8 +1480,8 @@ Errors
      - Dropped, ACK sent
    * - PSN beyond the window, or out of order in go-back-N mode
      - Dropped, sequence NAK carrying ePSN, once per gap
-   * - No bitmap or held-immediate entry free
-     - Dropped and counted, recovered by the sender
+   * - No bitmap free, or the held-immediate pool empty for a write-with-immediate
+     - Dropped and counted (counter 8 or 26), recovered by the sender
    * - Bad key, out of bounds or no write permission
      - NAK (remote access), responder QP to ERROR
    * - Write-with-immediate with no posted slot
@@ -1569,7 +1580,9 @@ Numbers
    * - In-flight WRs
      - 2,048 over all QPs
    * - Out-of-order bitmaps
-     - 64 of 256 PSNs, 4 held immediates each
+     - 64 of 256 PSNs
+   * - Held immediates
+     - 256, shared by all QPs
    * - Memory regions
      - 256
    * - CQs
