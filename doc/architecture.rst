@@ -615,10 +615,86 @@ has reached its stamp in 16-bit serial order. EV_PROGRESS sets the QP's ackPSN a
 the acknowledgment unit. EV_RECV_CQE becomes a receive CQE. A completion is therefore
 written exactly once, in PSN order, and only after its own data and every earlier
 burst are in memory. Send completions arrive from the in-flight tracker and take the
-same locked path, and ``tsh_cmpl_cqe`` writes each 32-byte entry as one 64-byte beat with
-32 strobes. CQEs were reserved before their work started, so a CQE write never waits for
-ring space. Once the CQE's B response is back, the register port sends an MSI if the CQ
-is armed.
+same locked path. The CQEs go to ``tsh_cmpl_cqe``, which writes consecutive CQEs of one
+CQ as one burst. CQEs were reserved before their work started, so a CQE write never
+waits for ring space. Once a burst's B response is back, the register port sends an
+MSI if the CQ is armed.
+
+Runs under one lock
+~~~~~~~~~~~~~~~~~~~
+
+A locked operation takes about 7 cycles on a cache hit (the request, three cycles to the
+response, the write-back and the next take). A stream of 1 KB write-with-immediates at
+MTU 1,024 and 180 Gb/s brings 22 million packets a second, each with an EV_RECV_CQE and
+an EV_PROGRESS, and the same stream the other way brings 22 million send completions.
+One operation a lock would need 66 million locks a second, 7.3 cycles each, with no
+room left for a cache miss or a write-back of another unit.
+
+So the sequencer keeps the lock for a run of operations of one QP. It takes the first
+in the response cycle, and in each of the next five cycles it takes the next one if
+that is from the same source (event queue or send completions), for the same QP, and
+the CQE queue has room. An event also must be due, an EV_PROGRESS or an EV_RECV_CQE,
+and not charged with a failing B. A run therefore holds at most 6 operations, and the
+write-back is presented 6 cycles after the response at the latest, inside the 8 that
+the context store allows. Each CQE enters the CQE queue as its operation is taken, the
+write-back carries the last ackPSN of the run, and one ackPSN update leaves for the
+run. Flushes, SLVERR charges and QP errors still run alone.
+
+With runs, a write-with-immediate packet costs one lock of about 7 cycles and eight
+send completions of one ACK cost two locks, about 18 cycles, so the full stream above keeps
+the sequencer busy for about 45% of the cycles on hits. Held completions released by a
+gap fill are served in runs of 6 in about 11 cycles (0.55 a cycle), a little faster than
+the responder releases them (one every 2 cycles, Held immediates).
+
+CQE writer
+~~~~~~~~~~
+
+``tsh_cmpl_cqe`` keeps the producer index of every CQ. It takes at most one CQE a cycle,
+gives it the next index of its CQ and the phase of that pass, and appends it to a
+16-entry gather queue. Consecutive CQEs of one CQ form a group, which is written as one
+INCR burst of 64-byte beats, two CQEs a beat. A burst that starts on an odd entry
+strobes only the upper 32 bytes of its first beat, and one that ends on an even entry
+only the lower 32 bytes of its last beat. A CQE starts a new group when any of these
+holds:
+
+* its CQ differs from that of the newest group,
+* the newest group has already been issued,
+* it is entry 0 of its ring, so that no burst runs past the ring's end,
+* its address is on a 4 KB boundary, or
+* the newest group already reaches 8 beats (16 CQEs, or 15 from an odd entry).
+
+The oldest group is issued as soon as the address register is free and fewer than 80
+bursts are outstanding, with as many CQEs as it holds then. Gathering therefore never
+waits for a CQE. A lone CQE that finds the writer free has its address on the memory
+port 3 cycles after the writer takes it, as a single write did, and groups grow only while
+the writer is held by the outstanding limit or by the memory port.
+
+*Example.* CQ 3 has 16 entries and its next index is 13. Six CQEs of CQ 3 arrive while
+80 bursts are outstanding. Entries 13 to 15 form one group of two beats, the first
+strobed on bytes 32 to 63 only. Entry 0 of the next pass starts a second group, and
+entries 0 to 2 (phase 0) leave as two beats, the last strobed on bytes 0 to 31 only.
+
+Send and receive CQEs at 22 million a second each make 44 million a second. A burst
+turns around in the 1.5 us write latency plus about 12 cycles through the memory port
+and the B report, 1.53 us, so by Little's law 67 CQEs are in flight. Bursts help only
+while CQEs of one CQ queue up, and with a send CQ and a receive CQ served in turn every
+burst can hold one CQE, so the writer allows 80 bursts outstanding (52 million lone CQEs
+a second). Every write of the engine uses one AWID, so B responses come back in issue
+order, and an 80-entry FIFO of {CQ, CQE count} matches each to its burst. The memory
+port's B owner FIFO holds 32 placement, 80 CQE and 4 MSI writes, 116 of its 128
+entries, and its W channel takes the lone CQEs' 44 million beats a second beside the
+placement's 374 million (17 beats for an unaligned 1 KB packet), under the 480 million
+it carries.
+
+Each B response gives the register port one report {CQ, CQE count, error}. With an
+OKAY response on an armed CQ the port clears the arm bit and sends the MSI, so an MSI
+always follows the B response of the burst holding the CQE that triggered it, and B
+responses in issue order mean that every earlier CQE of the CQ is in memory too. An
+error response sets ERR_STICKY bit 0 and sends no MSI, as ``doc/interface.rst``
+(Completion queue entry) states. The count feeds the CQEs-written counter one a cycle.
+
+Placement SLVERR
+~~~~~~~~~~~~~~~~
 
 A placement SLVERR is charged to the first event stamped at or beyond the failing B.
 Its number waits in a 132-entry FIFO until that event reaches the head. The unit then
@@ -657,11 +733,11 @@ events = 64, and then placement's 32 writes are the limit.
 The 64 slots are the 8 of placement's event FIFO and 56 in the completion unit. Only
 EV_RECV_CQE and EV_QP_ERROR carry an immediate, a length or a status, so the completion
 unit keeps its events in two FIFOs: an order queue of 56 x 52 bits {stamp, kind, QP,
-PSN} that every event enters, and a payload queue of 32 x 72 bits {imm, length,
+PSN} that every event enters, and a payload queue of 56 x 72 bits {imm, length,
 status} that only those two kinds enter and leave. Both keep event order, so the head of
 the payload queue always belongs to the first such event in the order queue. An event
-is taken only when both queues have room. A stream of one-packet write-with-immediates needs one payload entry per burst,
-and the 32 entries here plus placement's 8 full entries cover the 32 bursts.
+is taken only when both queues have room. The payload queue has the order queue's 56
+entries, so that a gap fill can fill every slot with receive completions (Gap fills).
 
 *Example.* Sixteen QPs at MTU 4,096 each post a 2 KB write and a 256-byte
 write-with-immediate together, so the 32 packets arrive back to back. Each write sends
@@ -674,23 +750,9 @@ and 16 slots stay free.
 A packet with no payload sends its events without a burst. Those events are due as
 soon as the bursts before them are back, so they wait only for the lock.
 
-Two cases fall outside the rule. A packet that fills a gap also releases the held
-completions that the new ePSN passes, up to 4, so it brings up to 6 events (5 of them
-with payload) for its one burst. The held packets' bursts have long finished, so right
-after such gap fills the slots can run out with far fewer than 32 bursts outstanding.
-A receive CQE also leaves only as fast as ``tsh_cmpl_cqe`` writes CQEs, with at most 8
-CQE writes outstanding, which is about 8 CQEs a microsecond at 1 us of write latency.
-A run of receive CQEs longer than the payload queue therefore holds placement until
-the CQE writes catch up, and while placement waits the receive buffer fills and then
-drops whole packets, which the sender's SACK recovers. For example, 8 selective QPs
-that each lose one 4 KB write-with-immediate and hold the next 4 release 40 receive
-CQEs when the 8 resends arrive, and these take about 5 us to write. The slots are not
-sized for this, because no depth would help while the CQE writes are the limit. No
-test measures the stall.
-
 The arrays are kept in flops, each under the 4,096 bits that the RAM wrapper keeps in
-flops, so they add nothing to the RAM budget. The two queues and the failing-B FIFO
-take 7,328 flops.
+flops, so they add nothing to the RAM budget. The order queue (56 x 52), the payload
+queue (56 x 72) and the failing-B FIFO (132 x 16) take 9,056 flops.
 
 *Example.* Suppose placement had issued 40 bursts before QP 17's packets. The three
 packets are one burst each (4,096 bytes on a 4 KB boundary, then 4,096, then 1,808), so
@@ -698,6 +760,45 @@ the first EV_PROGRESS is stamped 41, the second 42, and EV_RECV_CQE and the last
 EV_PROGRESS are stamped 43. If B responses 41 and 42 are back but 43 is not, ackPSN
 stands at 0x000202 and no CQE is written. When B 43 returns, the receive CQE {QP 17,
 WRITE_IMM received, imm 0x5A01, ok} is written and ackPSN becomes 0x000203.
+
+Gap fills
+^^^^^^^^^
+
+A gap fill is the case that sizes the slots again. The filling packet releases the held
+completions that the new ePSN passes, up to 255 (Held immediates), as EV_RECV_CQE events
+with a payload, one every 2 cycles behind its own events. They are stamped behind the
+filling packet's burst, so each of them holds its slot for that burst's write latency
+*L* and then for its turn in a run. By the turnaround rule, a release of *H* held
+completions runs at its own rate only if the slots cover what it brings within one
+turnaround, min(*H*, *L* / 2) with *L* in cycles, beside the in-order 64. At 1.5 us (720 cycles)
+that is all 255, 319 slots in all, and two queues of that depth would take about 40,000
+flops, against the least-area rule and well past any RAM the budget leaves.
+
+So the slots stay at 64, and the payload queue grows to 56 entries, so that every slot
+can hold a receive completion. A release that fits the free slots never waits. A larger
+one waits, once the slots are full, until the filling packet's burst is back, and then
+goes on at its own rate, because runs serve 0.55 events a cycle. While it waits the
+responder takes no descriptor and the receive buffer fills. With *S* free slots the
+responder is therefore busy for max(2 *H*, *L* + 2 (*H* - *S*)) cycles after the filling
+packet's burst, and the 32 KB receive buffer holds 1.3 us of line rate.
+
+*Example.* QP 17 loses PSN 0x000300 and holds the 100 completions of 0x000301 to
+0x000364 (Held immediates), and nothing else is queued when the resend arrives. Its
+burst is on the memory port about 0.1 us after its last beat arrives. The resend's own
+EV_RECV_CQE and 55 held completions fill the 56 free slots of the completion unit in
+112 cycles, and the other 45 and the EV_PROGRESS wait in the responder. When the burst's B returns,
+one write latency later, the runs take the queued events at 0.55 a cycle while the
+responder releases the rest at 0.5, so the last receive CQE is formed about 190 cycles
+(0.4 us) after the B, and its beat is on the memory port within a few cycles. The
+responder is busy for *L* + 90 cycles, 1.19 us at 1 us of write latency, which the
+receive buffer covers even at full line rate, and 1.69 us at 1.5 us, which it covers
+only below about 150 Gb/s of arrivals.
+
+The target for the time from the resend's last beat at the receive port to the beat of
+the last receive CQE on the memory port is *L* plus 0.75 us (1.75 us at 1 us of write
+latency, 2.25 us at 1.5 us), which leaves about 0.25 us over the figures above for cache
+misses and other units' write-backs. The fill must release all 100 completions in PSN
+order with no drop at the receive buffer.
 
 Acknowledgment
 --------------
@@ -1285,8 +1386,12 @@ Control FIFO        8 frames    receive       retransmit manager   one locked op
 Placement writes    32 bursts   placement     B response           1 us write latency at line
                                                                    rate in 1 KB packets,
                                                                    about 24 bursts
+CQE bursts          80          CQE writer    B response           44 million CQEs a second in
+                                                                   1.53 us, one CQE a burst
+                                                                   (CQE writer)
 Event slots         8 + 56      placement     completion unit      32 bursts x 2 events in one
-                                              releases the event   write latency (Event slots)
+                                              releases the event   write latency, gap fills up
+                                                                   to 56 (Event slots)
 Bitmaps             64          responder     ePSN passes the      QPs with a gap open at once
                                               last set bit, or
                                               flush
@@ -1301,8 +1406,8 @@ CQ ring             2^log_size  register      firmware writes the  set by firmwa
 ACK frame queues    8 x 2       ACK unit      ACK frame leaves     one frame on the wire
 ACK timer queue     256         ACK unit      expiry, or an ACK    QPs with unacknowledged
                                               at once when full    packets within 2 us
-Memory write        64          memory port   B response           32 placement, 8 CQE and
-owners                                                             4 MSI writes in flight
+Memory write        128         memory port   B response           32 placement, 80 CQE bursts
+owners                                                             and 4 MSI writes in flight
 ==================  ==========  ============  ===================  ============================
 
 Receive is the one place that drops rather than holds credit. Pausing the partner would

@@ -660,13 +660,16 @@ A CI write that advances the consumer index by k returns k entries. A CI write t
 moves backwards or beyond PI is ignored. Rewriting a CQ's base or size resets neither
 its consumer index nor its reservation count, so a CQ must be set up while it is idle.
 
-When a CQE's write response has returned and its CQ is armed, the engine clears the
-arm bit and writes the CQ number as a 32-bit MSI to the CQ's MSI address. The MSI is
-one 64-byte beat at the aligned address, with the four strobes of the MSI word. MSIs
-are sent one at a time, lowest CQ first. An MSI is
-therefore sent for the first CQE written after each arm. Firmware must arm the CQ
-again after handling it, and should then read the ring once more, because a CQE
-written between the MSI and the arm raises no further interrupt.
+When the write response of a CQE burst (see Completion queue entry) returns OKAY and
+its CQ is armed, the engine clears the arm bit and writes the CQ number as a 32-bit
+MSI to the CQ's MSI address. The MSI is one 64-byte beat at the aligned address, with
+the four strobes of the MSI word, and its address is issued only after that write
+response. MSIs are sent one at a time, lowest CQ first. An MSI is therefore sent for the
+first burst written after each arm, and when it arrives every CQE of its CQ up to the
+last entry of that burst is in memory. Firmware must arm the CQ again after handling
+it, and should then read the ring once more, because a CQE written between the MSI and
+the arm raises no further interrupt. A write response and an ARM write in the same
+cycle are taken in that order: the response sees the arm bit as it was.
 
 MR table
 ~~~~~~~~
@@ -801,8 +804,37 @@ Entry j of a CQ is at ``base + 32 * (j mod size)``. Fields are little-endian.
 
 The phase bit is 1 in the entries written on the first pass through the ring, 0 on
 the second pass, and so on. Firmware starts with an expected phase of 1 and flips it
-each time its consumer index wraps. The engine writes a CQE as one 64-byte beat with
-32 byte strobes.
+each time its consumer index wraps.
+
+The engine writes consecutive CQEs of one CQ as one INCR burst of 64-byte beats, two
+entries a beat, of up to 8 beats. A burst never runs past the ring's end or across a 4
+KB boundary, and holds entries of one CQ only. An entry that is alone in its beat, at
+the start or the end of a burst, is written with the 32 strobes of its half. The engine
+never waits for more CQEs to fill a burst: a CQE is written as soon as the memory port
+takes an address, and CQEs are gathered only while earlier writes hold the port. Up to
+80 CQE bursts are outstanding.
+
+The entries of one burst, and those of different outstanding bursts, may become visible
+in memory in any order, because the memory may write beats and bursts in any order.
+Firmware must therefore check the phase bit of every entry it reads, and must not take
+an entry with the expected phase as a sign that earlier entries are written. The engine
+relies on the memory making each 64-byte beat visible at once, so an entry whose phase
+bit reads as expected is complete. Once the write response of a burst has returned,
+every entry of that burst and of every earlier burst is in memory.
+
+An error response to a CQE burst sets ERR_STICKY bit 0, and from then on the burst is
+treated as written:
+
+* Any mix of its entries may have reached memory, and none of them is written again.
+* PI has already moved past them, and their ring entries are returned by CI writes as
+  usual.
+* They count as CQEs written (counter 20).
+* The burst sends no MSI, and the arm bit stays set, so the next burst of the CQ that
+  returns OKAY sends it.
+* No QP changes state because of it. The QPs whose completions were in the burst keep
+  running, and their later CQEs are written as usual.
+
+A single CQE is simply a burst of one entry.
 
 .. list-table:: Completion status
    :header-rows: 1
@@ -1500,8 +1532,8 @@ Errors
      - The WR completes with status 3 or 4, QP to ERROR
    * - Retry limit on the last path
      - QP to ERROR, the WR completes with status 5
-   * - Error response to a CQE or MSI write
-     - Sticky bit in ERR_STICKY
+   * - Error response to a CQE burst or an MSI write
+     - Sticky bit in ERR_STICKY, no QP changes state (Completion queue entry)
 
 When a QP enters ERROR, the engine writes the failing WR's completion with its status
 and a flushed completion (status 6) for every later WR in ring order, and one QP error
@@ -1579,6 +1611,8 @@ Numbers
      - 64, of which 8 are kept for resends
    * - In-flight WRs
      - 2,048 over all QPs
+   * - CQE bursts
+     - 80 outstanding, up to 8 beats (16 entries) each
    * - Out-of-order bitmaps
      - 64 of 256 PSNs
    * - Held immediates
