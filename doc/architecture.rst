@@ -551,7 +551,10 @@ ePSN passes it, so the responder keeps its immediate and message length in a poo
 registers, {valid, bitmap index, PSN low byte}, and a word {imm, length} in one 256 x
 64 RAM at the same index. A QP never has more than 255 PSNs above its ePSN, so one QP
 alone always finds an entry. A packet is dropped for want of an entry only when all
-256 are held, and that drop is counted apart from the drops for want of a bitmap.
+256 are held, and that drop is counted apart from the drops for want of a bitmap. The
+checks come in the order of the table above: a region failure, then a missing receive
+slot (RNR NAK), then no free bitmap, then an empty pool. A packet dropped for the pool
+sets no bit and uses no receive slot.
 
 The free entries are the tags with valid clear. A pick over 16 groups of 16 tags, two
 registered stages, offers the lowest free entry, and an out-of-order
@@ -565,45 +568,60 @@ arrives while an earlier gap is still open. The release finds its entries by the
 tags instead. When an in-order packet advances ePSN by *A*, the update stage marks
 every valid entry of the QP's bitmap whose PSN offset from the old ePSN is below *A*,
 which gives a 256-bit release set. After the write-back the responder emits the
-packet's write item and its own receive completion, and then streams the release set
-in PSN order. A minimum search over the offsets in two stages (16 groups of 16, then
-the group select) picks the entry with the smallest offset, takes it out of the set,
-frees its tag and reads its word. In the next cycle EV_RECV_CQE {PSN, imm, length}
-goes into the item FIFO while the search for the following entry runs. One held
-completion therefore leaves every 2 cycles while the item FIFO has room, and
-EV_PROGRESS follows the last one.
+packet's write item and its own receive completion, and then walks the PSNs from the
+old ePSN + 1 upwards, one a cycle, in three registered stages:
 
-A release sends at most 255 receive completions, the entries of one bitmap, at no more
-than one every 2 cycles. The held packets' bursts completed long before, so these
-events are due as soon as the resend's own burst is back. The release runs after the
-context write-back and holds no lock, but the responder takes no descriptor until it
-ends. At 255 completions that is about 520 cycles (1.1 us), while the 32 KB receive
-buffer takes 1.3 us of line rate, provided placement and the completion unit take the
-events as fast.
+#. Every tag in the release set compares its PSN low byte with the walk's PSN, an 8-bit
+   equality. At most one entry matches, because a PSN takes at most one entry, and it
+   leaves the set.
+#. Each group of 16 encodes its match.
+#. The group select gives the entry, which is freed, and its word is read.
 
-A flush of a QP that holds a bitmap clears every tag of that bitmap in one cycle. A
-bitmap is freed only when ePSN passes its last set bit, and every held entry sits on a
-set bit, so an in-order packet that frees a bitmap has released all its entries first.
+In the next cycle EV_RECV_CQE {PSN, imm, length} goes into the item FIFO. The walk
+stops when the release set is empty, so it covers the PSNs up to the last held one and
+no further, and the whole pipeline stalls while the item FIFO is full. A release of *H*
+completions whose last one sits *K* PSNs above the old ePSN therefore takes about *K*
++ 4 cycles when placement keeps up, *H* + 4 when every PSN in between holds one.
+EV_PROGRESS follows the last completion.
+
+A release sends at most 255 receive completions, the entries of one bitmap, at most one
+a cycle. The held packets' bursts completed long before, so these events are due as
+soon as the resend's own burst is back. The release runs after the context write-back
+and holds no lock, but it is part of its packet's job: the responder takes no
+descriptor and no flush until it ends. A flush of the QP that arrives meanwhile
+therefore waits behind it, about 260 cycles for 255 completions when placement takes
+them and longer while they wait for event slots (Gap fills), and its EV_QP_ERROR always
+follows the last held completion and the EV_PROGRESS.
+
+A flush of a QP that holds a bitmap clears every tag of that bitmap, one cycle after the
+write-back. A bitmap is freed only when ePSN passes its last set bit, and every held
+entry sits on a set bit, so an in-order packet that frees a bitmap has released all its
+entries first.
 
 *Example.* QP 17 has ePSN 0x000300. PSN 0x000300 is lost, and the 100 one-packet
 write-with-immediates 0x000301 to 0x000364 take 100 entries. The resend of 0x000300
 advances ePSN to 0x000365 and frees the bitmap. The responder emits the resend's write
 item and its EV_RECV_CQE, the 100 held completions in PSN order and EV_PROGRESS
-(0x000365), the last about 210 cycles (0.44 us) after the write-back if placement
-keeps up. The completion unit and the CQE writes then set the time to the last CQE in
-memory, and Event slots gives its bound.
+(0x000365), the last about 106 cycles (0.22 us) after the write-back if placement keeps
+up. The completion unit and the CQE writes then set the time to the last CQE in memory,
+and Event slots gives its bound.
 
-The pool size follows from the held time of a gap. A gap stays open for about a fabric
-round trip plus the resend's payload read, 11.5 us at a 10 us round trip. At 180 Gb/s
-of 4 KB write-with-immediates (5.5 million packets a second) about 63 entries are held
-over one loss, and gaps of several QPs at once hold about as many in total, because
-the QPs share the line. Two cases need more. A QP whose resend is lost as well keeps
-sending until its 256-PSN window is full and waits for its RTO with up to 255 entries
-held, and 1 KB write-with-immediates at 22 million a second hold about 250 over one
-gap. Each dropped immediate costs one resend beyond the loss, against the 0.05 per
-loss that the resend ratio leaves. 256 entries of 64 bits fill one 256 x 64 macro, the
-2 KB that the old store used. A wider entry or 512 entries would take 3 or 4 KB, more
-than the budget leaves (RAM budget).
+The pool size follows from the held time of a gap, about a fabric round trip plus the
+SACK resend's WQE read (about 1.2 us) and its payload read behind the committed reads
+(about 2.5 us), 13 us at a 10 us round trip. At 180 Gb/s of 4 KB write-with-immediates
+(5.5 million packets a second) about 72 entries are held over one loss, and gaps of
+several QPs at once hold about as many in total, because the QPs share the line. When a
+resend is lost too, its QP holds entries until its RTO (40 us): 255 at most for one QP
+alone, which the pool covers, and with the line split between QPs at most 5.5 million x
+50 us / *n* for the stuck one beside about 72 for the others (210 for *n* = 2), so 4 KB
+write-with-immediates at 1% loss should not empty the pool. Each dropped immediate costs
+one resend beyond the loss, against the 0.05 per loss that the resend ratio leaves. 1 KB
+write-with-immediates at 22 million a second are beyond the pool. They hold about 286
+entries over one gap, and with two or more QPs one lost resend empties the pool for most
+of an RTO, at a cost of 150 to 250 resends. That case is listed among the README's known
+issues. 256 entries of 64 bits fill one 256 x 64 macro, the 2 KB that the old store
+used, and a wider entry or 512 entries would take 3 or 4 KB, more than the budget leaves
+(RAM budget).
 
 Completion ordering
 -------------------
@@ -1395,9 +1413,9 @@ Event slots         8 + 56      placement     completion unit      32 bursts x 2
 Bitmaps             64          responder     ePSN passes the      QPs with a gap open at once
                                               last set bit, or
                                               flush
-Held immediates     256         responder     the release picks    one QP's window of one-packet
-                                              the entry, or flush  write-with-immediates
-                                                                   (Held immediates)
+Held immediates     256         responder     the release walk     one QP's window of one-packet
+                                              reaches the entry,   write-with-immediates
+                                              or flush             (Held immediates)
 Receive slots       posted      sender        the next ACK         one fabric round trip
 (end to end)        total       (credit       carries the raised
                                 limit)        total
@@ -1972,11 +1990,16 @@ Rate ceilings       1,024 x 16              2 rows of 2 x (512 x 8)         2.00
 Total                                       68 macros                       159.27
 ==================  ======================  ==============================  ======
 
-The requirement is 160 KB or less, which leaves 0.73 KB, so any new array above 4,096
-bits needs a line here first. The figures are counted from the wrapper's tiling at the
-macros' physical size (1 KB = 1,024 bytes) and stand as a budget until ``make synth``
-measures them. Small arrays sit in flops and are not counted here: the held-immediate
-pool's tags (256 x 15), the RTO bucket heads (256 x 11), the pacing wheel's bucket heads and
+The requirement is 160 KB or less as ``make synth`` reports it, and that figure also
+counts every array that the wrapper keeps in flops (0.62 KB at the last run, of which the
+held-immediate tags of the old store, 64 x 36, were 0.28 KB). The macros leave 0.73 KB,
+but only 0.11 KB over those flop arrays, so any new array in the wrapper, and any new
+array above 4,096 bits, needs a line here first. The figures are counted from the
+wrapper's tiling at the macros' physical size (1 KB = 1,024 bytes) and stand as a budget
+until ``make synth`` measures them. Registers that are compared in parallel are not a
+RAM and never pass the wrapper: the held-immediate pool's tags (256 x 15) and its release
+set and match vector (2 x 256). Small arrays sit in flops and are not counted here: the
+RTO bucket heads (256 x 11), the pacing wheel's bucket heads and
 tails (256 x 21), the scheduler's pending-wake and linked vectors (2 x 1,024) and
 read-ahead chain (64 x 19), the transmit job queue (14 x 285), the cache tags, the frame
 slot
@@ -1992,8 +2015,8 @@ The clock period is 2.08 ns. The RTL follows these rules so that every stage fit
   precomputed high half by the carry.
 * The 32-way tag compare has a stage of its own (S1 of the cache).
 * Searches over 256 bits take two stages: 16 groups of 16 bits, then the group select
-  (SACK ranges, responder bitmaps, the held-immediate pool's free pick and release
-  search).
+  (SACK ranges, responder bitmaps, the held-immediate pool's free pick and the
+  encode of its release match).
 * CRC-32 over a 512-bit beat takes three stages.
 * Multiplies are 16 bits or narrower and alone in their stage. There is no divide. The
   pacing wheel's wait uses a 128-entry reciprocal table instead.

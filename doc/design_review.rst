@@ -14,7 +14,8 @@ Cases 63 to 67 come from reviews of the context cache's port holds and their age
 68, 69, 81 and 82 from reviews of the scheduler's paced queue, its read-ahead under
 pause and its held append, 70 to 72 from a review of the event slots, and 73 to 80
 from a review of the recovery rules for pauses, full queues, flushes under XOFF,
-go-back-N, read errors on resends and the migrating expiry's lead.
+go-back-N, read errors on resends and the migrating expiry's lead. Rows R1 to R4 come from
+a review of the pooled held-immediate store.
 Each row gives the failing case, its severity, the fix now in the design, and the test
 or run that covers it. "No test yet" means exactly that.
 
@@ -597,9 +598,12 @@ or run that covers it. "No test yet" means exactly that.
        gap is dropped and resent. With few QPs of small write-with-immediates one fabric
        loss costs about 32 resends, against 1.05 per loss.
      - high
-     - Not fixed. A larger store needs a RAM budget line that 159.89 KB of 160 does not leave.
-       Listed among the known issues.
-     - No test
+     - Held immediates are pooled: 256 entries that every bitmap shares with no limit per
+       bitmap, in the 2 KB macro of the old store, released in PSN order by a walk over
+       their tags. An immediate is dropped only when the pool is empty, counted in counter
+       26. 1 KB write-with-immediates at 1% loss can still empty it (R1).
+     - ``ref_loss_imm_4k``, ``case_gap_fill_100``, ``case_imm_pool_exhaust``, ``resp`` unit
+       test, ``fv_resp`` and ``fv_resp_held`` (``make formal``)
    * - 73
      - With the half-RTO give-up gone, a 17th paused resend that finds the set-aside table full
        holds the head, and a dead path of another priority never fails over while the
@@ -694,7 +698,43 @@ or run that covers it. "No test yet" means exactly that.
      - ``sched`` unit test (a paused QP reads exactly one WQE ahead). No test runs the two-
        priority case
 
+   * - R1
+     - 1 KB one-packet write-with-immediates at 22 million a second hold about 286 entries over
+       one 13 us gap. With two QPs at 1% loss, a lost resend keeps one QP's entries until
+       its RTO while the other keeps opening gaps, so the pool stays empty for most of the
+       RTO and 150 to 250 immediates are dropped and resent, near 3 resends per loss.
+     - high
+     - Not fixed. The hold time is worked out with the WQE read and the committed payload reads
+       (13 us), and 4 KB write-with-immediates stay within the pool even with a lost resend.
+       A larger pool needs RAM that the budget does not leave, and a faster resend of a
+       lost resend is a change to selective recovery. Listed among the known issues.
+     - ``ref_loss_imm_4k`` for 4 KB. No test runs 1 KB write-with-immediates under loss
+   * - R2
+     - A flush taken while a gap fill streams its held completions could put receive CQEs after
+       the QP error CQE, or free entries still in the release set a second time.
+     - medium
+     - The release is part of its packet's job, and the responder takes no flush until it
+       ends, so EV_QP_ERROR follows the last held completion and EV_PROGRESS. The wait is
+       stated (about 260 cycles for 255 completions, more while event slots are full).
+     - ``resp`` unit test (a flush offered during a release), ``fv_resp_held``
+   * - R3
+     - The order of the drop causes of an out-of-order write-with-immediate (RNR, no bitmap,
+       empty pool) was not given, and they differ in the NAK, the counter and the receive
+       slot.
+     - low
+     - The order is stated: region, receive slot, bitmap, pool. A pool drop uses no slot and
+       sets no bit.
+     - ``resp`` unit test (a write-with-immediate with no slot posted while the pool is empty)
+   * - R4
+     - The release's minimum search over 256 8-bit offsets needs four compare levels in each of
+       its two stages, against one compare a stage.
+     - low
+     - The search is gone. The release walks the PSNs one a cycle, and each stage holds one
+       8-bit equality, a 16-bit encode or the group select. It is also faster, one
+       completion a cycle.
+     - ``resp`` unit test (100 released in about 106 cycles), ``make synth`` timing
+
 Every covering test above passes except the mixed WR size test of case 30
-(``sched_drr_mixed``), and cases 39, 66 and 72 have none. Cases 21, 45, 56 to 60 and
-72 are not fixed, cases 36, 74, 75 and 82 are fixed only in part, and all of them stand
+(``sched_drr_mixed``), and cases 39 and 66 have none. Cases 21, 45 and 56 to 60 are not
+fixed, cases 36, 72, 74, 75 and 82 are fixed only in part, and all of them stand
 among the README's known issues. Cases 24 and 25 are fixed by cases 48 and 55.

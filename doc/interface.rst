@@ -1269,8 +1269,12 @@ a pool of 256 held immediates that every QP shares, with no limit per QP, until 
 passes it. A QP never holds more than 255, so only several QPs holding the pool
 together can empty it. With the pool empty, such a packet is dropped and counted
 (counter 26), and the sender resends it. An out-of-order packet that finds no free
-bitmap is dropped and counted in counter 8. When ePSN passes held completions, they
-are written in PSN order, after the completion of the packet that filled the gap.
+bitmap is dropped and counted in counter 8. The checks are made in this order: the
+region (remote access NAK), a posted slot for a last packet of a write-with-immediate
+(RNR NAK), a free bitmap (counter 8), then the pool (counter 26). A packet dropped for
+the pool uses no receive slot and is not recorded in the bitmap, so its resend is taken
+as new. When ePSN passes held completions, they are written in PSN order, after the
+completion of the packet that filled the gap.
 
 A receive completion is written exactly once per write-with-immediate, in PSN order
 per QP, and only after every earlier PSN of the QP has been placed and every one of
@@ -1566,6 +1570,9 @@ Where requests meet
    * - A doorbell and a qp_modify on one QP
      - Serialized, in the order the register port accepts them. A doorbell after a
        move to ERROR is ignored.
+   * - A QP goes to ERROR while a gap fill releases its held receive completions
+     - Every completion that the fill released is written before the QP error CQE, and
+       the flush waits for the release to end.
    * - qp_modify to ERROR with traffic in flight
      - Packets already on the wire may still arrive at the partner. The flush begins
        with the QP's move to ERROR. A frame whose start was already decided then may
