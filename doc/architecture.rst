@@ -658,11 +658,14 @@ the context store allows. Each CQE enters the CQE queue as its operation is take
 write-back carries the last ackPSN of the run, and one ackPSN update leaves for the
 run. Flushes, SLVERR charges and QP errors still run alone.
 
-With runs, a write-with-immediate packet costs one lock of about 7 cycles and eight
-send completions of one ACK cost two locks, about 18 cycles, so the full stream above keeps
-the sequencer busy for about 45% of the cycles on hits. Held completions released by a
-gap fill are served in runs of 6 in about 11 cycles (0.55 a cycle), a little faster than
-the responder releases them (one every 2 cycles, Held immediates).
+A run that finds nothing more to take spends one cycle finding out, so a
+write-with-immediate packet costs one lock of about 8 cycles. Send completions seldom
+form runs, because the in-flight tracker pops one WR per lock of its own, about 7 cycles
+apart, so each costs a lock of about 8 cycles too. The full stream above then keeps the
+sequencer busy for about 73% of the cycles on cache hits. A miss adds about 5 cycles to
+a lock, so at 1,024 QPs, where most accesses miss, the sequencer carries only about 18
+million packets and 18 million send completions a second. Held completions released by
+a gap fill are served in runs of 6 in about 11 cycles (0.55 a cycle).
 
 CQE writer
 ~~~~~~~~~~
@@ -682,10 +685,13 @@ holds:
 * the newest group already reaches 8 beats (16 CQEs, or 15 from an odd entry).
 
 The oldest group is issued as soon as the address register is free and fewer than 80
-bursts are outstanding, with as many CQEs as it holds then. Gathering therefore never
-waits for a CQE. A lone CQE that finds the writer free has its address on the memory
-port 3 cycles after the writer takes it, as a single write did, and groups grow only while
-the writer is held by the outstanding limit or by the memory port.
+bursts are outstanding, unless the CQE in the stage behind it is about to join it. A
+group therefore grows while CQEs of its CQ arrive back to back, as the runs of the
+sequencer deliver them, and while the writer is held by the outstanding limit or by the
+memory port. It never waits for a CQE that has not yet arrived. A lone CQE that finds
+the writer free has its address on the memory port 3 cycles after the writer takes it,
+as a single write did. The 101 receive CQEs of the gap fill example below arrive in runs
+of up to 6 and leave in about 17 bursts, far below the limit.
 
 *Example.* CQ 3 has 16 entries and its next index is 13. Six CQEs of CQ 3 arrive while
 80 bursts are outstanding. Entries 13 to 15 form one group of two beats, the first
@@ -704,6 +710,11 @@ entries, and its W channel takes the lone CQEs' 44 million beats a second beside
 placement's 374 million (17 beats for an unaligned 1 KB packet), under the 480 million
 it carries.
 
+The gather queue is 16 registers of 137 bits, the fields of a CQE that can be nonzero,
+because a beat reads two entries at once. The group FIFO (16 x 52 bits) and the burst
+FIFO (80 x 9 bits) are ``tsh_fifo`` flops. None of them sits in a RAM wrapper, so ``make
+synth`` does not count them as RAM, but they cost about 3,800 flops.
+
 Each B response gives the register port one report {CQ, CQE count, error}. With an
 OKAY response on an armed CQ the port clears the arm bit and sends the MSI, so an MSI
 always follows the B response of the burst holding the CQE that triggered it, and B
@@ -715,7 +726,7 @@ Placement SLVERR
 ~~~~~~~~~~~~~~~~
 
 A placement SLVERR is charged to the first event stamped at or beyond the failing B.
-Its number waits in a 132-entry FIFO until that event reaches the head. The unit then
+Its number waits in a 148-entry FIFO until that event reaches the head. The unit then
 locks the QP's context and sets place_failed in the completion group, and only if the
 bit was clear does it owe the QP a remote operation NAK and an error request. Every later
 event of the QP takes the lock like any other, finds place_failed and is discarded
@@ -732,9 +743,9 @@ manager took its next error request could deadlock, for example with 16 QPs fail
 once.
 
 The FIFO holds the failing B numbers above the stamp of the last event that left.
-Placement stops issuing bursts once its own 8 events and our 56 are queued, every
+Placement stops issuing bursts once its own 8 events and our 64 are queued, every
 packet has at most two bursts, and every packet that writes also sends an event, so at
-most 2 x 64 + 2 = 130 can wait there.
+most 2 x 72 + 2 = 146 can wait there, and the FIFO has 148 entries.
 
 Event slots
 ~~~~~~~~~~~
@@ -746,16 +757,21 @@ taken in order sends one EV_PROGRESS and at most its own receive CQE, and every 
 that writes has at least one burst, so in-order traffic brings at most two events a
 burst. By the turnaround rule of "NoC credit flow control", section 3 (Turnaround time:
 where the lower bound on buffer depth comes from), the slots must cover 32 bursts x 2
-events = 64, and then placement's 32 writes are the limit.
+events = 64 at 1 us. At 1.5 us of write latency 1 KB write-with-immediates at 22 million
+a second bring 2 x 22 M x 1.53 us = 67 events, so we keep 72 slots.
 
-The 64 slots are the 8 of placement's event FIFO and 56 in the completion unit. Only
+The 72 slots are the 8 of placement's event FIFO and 64 in the completion unit.
+Placement's 32 bursts then set the limit at 1.5 us: one unaligned 1 KB packet in four
+crosses a 4 KB boundary and takes two bursts, so the 32 carry about 16.7 million such
+packets a second (20.9 million aligned), short of the 22 million. Only
 EV_RECV_CQE and EV_QP_ERROR carry an immediate, a length or a status, so the completion
-unit keeps its events in two FIFOs: an order queue of 56 x 52 bits {stamp, kind, QP,
+unit keeps its events in two FIFOs: an order queue of 64 x 52 bits {stamp, kind, QP,
 PSN} that every event enters, and a payload queue of 56 x 72 bits {imm, length,
 status} that only those two kinds enter and leave. Both keep event order, so the head of
 the payload queue always belongs to the first such event in the order queue. An event
-is taken only when both queues have room. The payload queue has the order queue's 56
-entries, so that a gap fill can fill every slot with receive completions (Gap fills).
+is taken only when both queues have room. The payload queue takes 56 entries, the most
+that stays under 4,096 bits, so that a gap fill can fill nearly every slot with receive
+completions (Gap fills).
 
 *Example.* Sixteen QPs at MTU 4,096 each post a 2 KB write and a 256-byte
 write-with-immediate together, so the 32 packets arrive back to back. Each write sends
@@ -768,9 +784,9 @@ and 16 slots stay free.
 A packet with no payload sends its events without a burst. Those events are due as
 soon as the bursts before them are back, so they wait only for the lock.
 
-The arrays are kept in flops, each under the 4,096 bits that the RAM wrapper keeps in
-flops, so they add nothing to the RAM budget. The order queue (56 x 52), the payload
-queue (56 x 72) and the failing-B FIFO (132 x 16) take 9,056 flops.
+The three queues are ``tsh_fifo`` flops, each under 4,096 bits, and sit in no RAM
+wrapper, so ``make synth`` does not count them as RAM. The order queue (64 x 52), the
+payload queue (56 x 72) and the failing-B FIFO (148 x 16) take 9,728 flops.
 
 *Example.* Suppose placement had issued 40 bursts before QP 17's packets. The three
 packets are one burst each (4,096 bytes on a 4 KB boundary, then 4,096, then 1,808), so
@@ -784,39 +800,49 @@ Gap fills
 
 A gap fill is the case that sizes the slots again. The filling packet releases the held
 completions that the new ePSN passes, up to 255 (Held immediates), as EV_RECV_CQE events
-with a payload, one every 2 cycles behind its own events. They are stamped behind the
+with a payload, up to one a cycle behind its own events. They are stamped behind the
 filling packet's burst, so each of them holds its slot for that burst's write latency
 *L* and then for its turn in a run. By the turnaround rule, a release of *H* held
 completions runs at its own rate only if the slots cover what it brings within one
-turnaround, min(*H*, *L* / 2) with *L* in cycles, beside the in-order 64. At 1.5 us (720 cycles)
-that is all 255, 319 slots in all, and two queues of that depth would take about 40,000
-flops, against the least-area rule and well past any RAM the budget leaves.
+turnaround, min(*H*, *L*) with *L* in cycles, beside the in-order 72. At 1.5 us (720
+cycles) that is all 255, 327 slots in all, and two queues of that depth would take
+about 40,000 flops, against the least-area rule.
 
-So the slots stay at 64, and the payload queue grows to 56 entries, so that every slot
-can hold a receive completion. A release that fits the free slots never waits. A larger
-one waits, once the slots are full, until the filling packet's burst is back, and then
-goes on at its own rate, because runs serve 0.55 events a cycle. While it waits the
-responder takes no descriptor and the receive buffer fills. With *S* free slots the
-responder is therefore busy for max(2 *H*, *L* + 2 (*H* - *S*)) cycles after the filling
-packet's burst, and the 32 KB receive buffer holds 1.3 us of line rate.
+So the slots stay at 72 and the payload queue at 56. A release that fits the free slots
+never waits. A larger one waits, once the slots are full, until the filling packet's
+burst is back, and then goes on at the rate of the runs, 0.55 events a cycle. While it
+waits the responder takes no descriptor and the receive buffer fills. With *S* free
+payload entries the responder is therefore busy for about *L* + (*H* - *S*) / 0.55
+cycles after the filling packet's burst, and the 32 KB receive buffer holds 1.3 us of
+line rate.
 
 *Example.* QP 17 loses PSN 0x000300 and holds the 100 completions of 0x000301 to
 0x000364 (Held immediates), and nothing else is queued when the resend arrives. Its
 burst is on the memory port about 0.1 us after its last beat arrives. The resend's own
-EV_RECV_CQE and 55 held completions fill the 56 free slots of the completion unit in
-112 cycles, and the other 45 and the EV_PROGRESS wait in the responder. When the burst's B returns,
-one write latency later, the runs take the queued events at 0.55 a cycle while the
-responder releases the rest at 0.5, so the last receive CQE is formed about 190 cycles
-(0.4 us) after the B, and its beat is on the memory port within a few cycles. The
-responder is busy for *L* + 90 cycles, 1.19 us at 1 us of write latency, which the
-receive buffer covers even at full line rate, and 1.69 us at 1.5 us, which it covers
-only below about 150 Gb/s of arrivals.
+EV_RECV_CQE and 55 held completions fill the 56 free payload entries within about 60
+cycles, and the other 45 and the EV_PROGRESS wait in the responder. When the burst's B
+returns, one write latency later, the runs take the events at 0.55 a cycle, so the last
+receive CQE is formed about 190 cycles (0.4 us) after the B. The writer gathers the
+runs into about 17 bursts, and the last beat is on the memory port a few cycles later.
+The responder is busy for *L* + 85 cycles, 1.18 us at 1 us of write latency, which the
+receive buffer covers even at full line rate, and 1.68 us at 1.5 us, which it covers
+only below about 155 Gb/s of arrivals.
 
 The target for the time from the resend's last beat at the receive port to the beat of
 the last receive CQE on the memory port is *L* plus 0.75 us (1.75 us at 1 us of write
 latency, 2.25 us at 1.5 us), which leaves about 0.25 us over the figures above for cache
 misses and other units' write-backs. The fill must release all 100 completions in PSN
 order with no drop at the receive buffer.
+
+Larger fills are not covered. 1 KB write-with-immediates at 22 million a second hold
+about 250 completions over one gap, and a fill of 250 keeps the responder busy for about
+*L* + 350 cycles, 1.7 us at 1 us and 2.2 us at 1.5 us. At full line rate the receive
+buffer then drops about 10 and 22 packets, each resent, far past the 0.05 extra resends
+per loss that the resend ratio leaves. The way out is to leave held completions in the
+pool until they are due: the filling packet's EV_PROGRESS would carry the release, and
+the completion unit would read and free the pool entries itself once that event is
+due, so a release of any size takes one slot. That needs a second reader on the pool
+RAM and is not built. It stands among the known issues.
 
 Acknowledgment
 --------------
@@ -1407,9 +1433,10 @@ Placement writes    32 bursts   placement     B response           1 us write la
 CQE bursts          80          CQE writer    B response           44 million CQEs a second in
                                                                    1.53 us, one CQE a burst
                                                                    (CQE writer)
-Event slots         8 + 56      placement     completion unit      32 bursts x 2 events in one
-                                              releases the event   write latency, gap fills up
-                                                                   to 56 (Event slots)
+Event slots         8 + 64      placement     completion unit      2 events a packet at 22
+                                              releases the event   million packets a second in
+                                                                   1.53 us, gap fills up to 56
+                                                                   (Event slots)
 Bitmaps             64          responder     ePSN passes the      QPs with a gap open at once
                                               last set bit, or
                                               flush

@@ -15,7 +15,8 @@ Cases 63 to 67 come from reviews of the context cache's port holds and their age
 pause and its held append, 70 to 72 from a review of the event slots, and 73 to 80
 from a review of the recovery rules for pauses, full queues, flushes under XOFF,
 go-back-N, read errors on resends and the migrating expiry's lead. Rows R1 to R4 come from
-a review of the pooled held-immediate store.
+a review of the pooled held-immediate store, and rows Q1 to Q7 from a review of the CQE
+bursts, the runs under one lock and the event slots sized for gap fills.
 Each row gives the failing case, its severity, the fix now in the design, and the test
 or run that covers it. "No test yet" means exactly that.
 
@@ -583,10 +584,13 @@ or run that covers it. "No test yet" means exactly that.
        drain only at the CQE writer's 8 writes in flight, so a few such fills fill the
        event slots, stall placement for microseconds and make the receive buffer drop.
      - medium
-     - The two-events-a-burst sizing is stated for in-order traffic only, with both exceptions
-       and the figures. No slot depth helps while CQE writes are the limit, so the
-       design is unchanged.
-     - No test measures the stall
+     - The CQE writer gathers consecutive CQEs of one CQ into bursts of up to 8 beats with 80
+       outstanding, and the completion unit serves a run of up to 6 events of one QP under
+       one lock. The slots are sized again for gap fills, with the target time of a 100-
+       completion fill. Fills beyond the 56 free payload entries still hold the responder
+       for a write latency (Q1).
+     - ``case_gap_fill_100``, ``case_cqe_burst_wrap``, ``cmpl`` unit test (bursts, rate at
+       1.5 us)
    * - 71
      - EV_PLACED was used in the sizing of the event slots but defined nowhere.
      - low
@@ -734,7 +738,64 @@ or run that covers it. "No test yet" means exactly that.
        completion a cycle.
      - ``resp`` unit test (100 released in about 106 cycles), ``make synth`` timing
 
+   * - Q1
+     - A gap fill of about 250 held completions, usual for 1 KB write-with-immediates at 22
+       million a second, keeps the responder waiting for slots for the filling packet's write
+       latency and more, 1.7 us at 1 us and 2.2 us at 1.5 us, so the receive buffer drops 10
+       to 22 packets a fill at full line rate, far past the resend ratio.
+     - high
+     - Not fixed. Held completions would have to stay in the pool until due, with the
+       completion unit reading and freeing them, which needs a second reader on the pool RAM.
+       The limit and the figures are stated (Gap fills) and listed among the known issues.
+     - ``case_gap_fill_100`` covers 100. No test runs a fill of 250
+   * - Q2
+     - In a gap fill every receive CQE found the writer free and left as a lone burst, so
+       101 CQEs hit the 80-burst limit and the last one waited a second write latency.
+     - medium
+     - A group is not issued while the CQE behind it is about to join it, so the runs of the
+       sequencer form bursts of up to 6 and a 101-CQE fill takes about 17 bursts.
+     - ``cmpl`` unit test (bursts of 1 to 17 entries), ``case_gap_fill_100``
+   * - Q3
+     - The new queues were thought to push the ``make synth`` RAM figure over 160 KB, whose
+       margin is 0.11 KB and not 0.73 KB.
+     - high
+     - No change to the design. ``make synth`` counts only the flop arrays of the RAM
+       wrappers, and every new array is a ``tsh_fifo`` or registers. Where each array lives
+       and its bits are now stated.
+     - ``make synth`` (run at integration)
+   * - Q4
+     - At 1.5 us of write latency 1 KB write-with-immediates at 22 million a second need 67
+       event slots and 42 placement bursts, against 64 and 32.
+     - medium
+     - The slots grow to 72 (64 in the completion unit) and the failing-B FIFO to 148.
+       Placement's 32 bursts stay, and the receive bound at 1.5 us (16.7 million unaligned
+       packets a second) is stated and listed among the known issues.
+     - ``cmpl`` unit test (rate at 1.5 us). No test runs the receive path at 1.5 us
+   * - Q5
+     - After an error response to a CQE burst firmware waits forever on an entry that is
+       never written, and the rules for an MSI, for earlier bursts and for the flush of a QP
+       whose error CQE was lost were wrong or missing.
+     - medium
+     - The interface states the recovery (quiesce, then every entry below PI with the old
+       phase was lost), limits the MSI and visibility rules to bursts that returned OKAY,
+       states that the flush does not wait for the error CQE's response, and the ARM row
+       speaks of bursts.
+     - ``cmpl`` unit test (an error response on a burst of 8). No test runs the recovery
+   * - Q6
+     - Send completions come from the in-flight tracker one per lock, about 7 cycles apart,
+       so they form no runs and the sequencer load was understated.
+     - low
+     - The load is restated, 73% of the cycles on hits, and the limit at 1,024 QPs, where
+       most accesses miss (about 18 million completions a second each way).
+     - ``cmpl`` unit test (send completions 7 cycles apart)
+   * - Q7
+     - Ports still gave 32 outstanding writes, so a memory sized from it would stall CQE
+       bursts.
+     - low
+     - Ports gives 116 writes on AWID 0 (32 placement, 80 CQE, 4 MSI).
+     - None needed
+
 Every covering test above passes except the mixed WR size test of case 30
-(``sched_drr_mixed``), and cases 39 and 66 have none. Cases 21, 45 and 56 to 60 are not
-fixed, cases 36, 72, 74, 75 and 82 are fixed only in part, and all of them stand
-among the README's known issues. Cases 24 and 25 are fixed by cases 48 and 55.
+(``sched_drr_mixed``), and cases 39 and 66 have none. Cases 21, 45, 56 to 60 and Q1 are
+not fixed, cases 36, 70, 72, 74, 75, 82, Q4 and Q5 are fixed only in part, and all of them
+stand among the README's known issues. Cases 24 and 25 are fixed by cases 48 and 55.

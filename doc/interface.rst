@@ -195,7 +195,8 @@ Every beat is 64 bytes and every burst address is 64-byte aligned. Reads use ARI
 for WQE fetches (one beat each) and ARID 1 for payload. Every write uses AWID 0, so B
 responses return in issue order. A burst never crosses a 4 KB boundary and is at most
 64 beats. Write data beats follow the order of their AW. The engine keeps at most 8
-WQE reads, 16 payload reads and 32 placement write bursts outstanding. RRESP or BRESP
+WQE reads and 16 payload reads outstanding, and at most 116 writes on AWID 0: 32
+placement bursts, 80 CQE bursts and 4 MSI writes. RRESP or BRESP
 other than OKAY is an error (see Errors).
 
 .. list-table:: Firmware register slave (AXI4-Lite)
@@ -638,7 +639,7 @@ writes the consumer index (CI) after it has read entries.
      - [15:0] producer index (read only)
    * - +0x14
      - ARM
-     - Write 1 to arm one MSI for the next CQE written, 0 to disarm
+     - Write 1 to arm one MSI for the next CQE burst written, 0 to disarm
    * - +0x18
      - MSI_ADDR_LO
      - MSI write address bits 31:0 (4-byte aligned)
@@ -665,8 +666,9 @@ its CQ is armed, the engine clears the arm bit and writes the CQ number as a 32-
 MSI to the CQ's MSI address. The MSI is one 64-byte beat at the aligned address, with
 the four strobes of the MSI word, and its address is issued only after that write
 response. MSIs are sent one at a time, lowest CQ first. An MSI is therefore sent for the
-first burst written after each arm, and when it arrives every CQE of its CQ up to the
-last entry of that burst is in memory. Firmware must arm the CQ again after handling
+first burst written after each arm. When it arrives, every CQE of its CQ up to the last
+entry of that burst is in memory, unless an earlier burst had an error response (see
+Completion queue entry). Firmware must arm the CQ again after handling
 it, and should then read the ring once more, because a CQE written between the MSI and
 the arm raises no further interrupt. A write response and an ARM write in the same
 cycle are taken in that order: the response sees the arm bit as it was.
@@ -809,18 +811,19 @@ each time its consumer index wraps.
 The engine writes consecutive CQEs of one CQ as one INCR burst of 64-byte beats, two
 entries a beat, of up to 8 beats. A burst never runs past the ring's end or across a 4
 KB boundary, and holds entries of one CQ only. An entry that is alone in its beat, at
-the start or the end of a burst, is written with the 32 strobes of its half. The engine
-never waits for more CQEs to fill a burst: a CQE is written as soon as the memory port
-takes an address, and CQEs are gathered only while earlier writes hold the port. Up to
-80 CQE bursts are outstanding.
+the start or the end of a burst, is written with the 32 strobes of its half. A burst
+grows while CQEs of its CQ are formed back to back and while earlier writes hold the
+memory port. Otherwise it leaves as soon as the port takes its address, so a CQE is
+never held back to wait for a later one. Up to 80 CQE bursts are outstanding.
 
 The entries of one burst, and those of different outstanding bursts, may become visible
 in memory in any order, because the memory may write beats and bursts in any order.
 Firmware must therefore check the phase bit of every entry it reads, and must not take
 an entry with the expected phase as a sign that earlier entries are written. The engine
 relies on the memory making each 64-byte beat visible at once, so an entry whose phase
-bit reads as expected is complete. Once the write response of a burst has returned,
-every entry of that burst and of every earlier burst is in memory.
+bit reads as expected is complete. Once the OKAY response of a burst has returned,
+every entry of that burst is in memory, and so is every entry of an earlier burst that
+returned OKAY.
 
 An error response to a CQE burst sets ERR_STICKY bit 0, and from then on the burst is
 treated as written:
@@ -832,9 +835,15 @@ treated as written:
 * The burst sends no MSI, and the arm bit stays set, so the next burst of the CQ that
   returns OKAY sends it.
 * No QP changes state because of it. The QPs whose completions were in the burst keep
-  running, and their later CQEs are written as usual.
+  running, and their later CQEs are written as usual. A QP-error CQE in the burst still
+  counts for the flush, so ERROR to RESET can be accepted for a QP whose error CQE was
+  lost.
 
-A single CQE is simply a burst of one entry.
+A single CQE is simply a burst of one entry. Firmware cannot see which entries were lost,
+and an entry with the old phase may be one that is still on its way. After ERR_STICKY
+bit 0 is set, firmware should set ``CTRL.quiesce`` and wait for ``STATUS.idle``. Every
+entry below a CQ's PI has then had its write response, so an entry below PI whose phase
+bit is still the old one was lost, and firmware steps over it.
 
 .. list-table:: Completion status
    :header-rows: 1
