@@ -68,7 +68,8 @@ enum tsh_counter {
   TSH_CNT_RNR_NAK_SENT = 23,
   TSH_CNT_TX_RETX_COVERED = 24,
   TSH_CNT_RETX_READ_ERR_COVERED = 25,
-  TSH_NUM_COUNTERS = 26
+  TSH_CNT_RX_DROP_NO_IMM = 26,
+  TSH_NUM_COUNTERS = 27
 };
 
 /* Context window and qp_modify */

@@ -27,7 +27,8 @@ package tsh_pkg;
   localparam int BITMAP_W = 256;
   localparam int NUM_BITMAPS = 64;
   localparam int BITMAP_IDX_W = 6;
-  localparam int HELD_IMM_PER_BITMAP = 4;
+  localparam int HELD_ENTRIES = 256;
+  localparam int HELD_ENTRY_W = $clog2(HELD_ENTRIES);
   localparam int PAYLOAD_READS = 16;
   localparam int PLACE_WRITES = 32;
   localparam int RXBUF_BYTES = 32768;
@@ -725,9 +726,10 @@ package tsh_pkg;
     CNT_RX_CTRL_DROP = 22,
     CNT_RNR_NAK_SENT = 23,
     CNT_TX_RETX_COVERED = 24,
-    CNT_RETX_READ_ERR_COVERED = 25
+    CNT_RETX_READ_ERR_COVERED = 25,
+    CNT_RX_DROP_NO_IMM = 26
   } counter_e;
-  localparam int NUM_CNT = 26;
+  localparam int NUM_CNT = 27;
   typedef logic [NUM_CNT-1:0] cnt_vec_t;
 
   // PSN serial arithmetic

@@ -243,7 +243,8 @@ module fv_resp
 `ifdef COVER_READY
     assume (i_ctx_req_ready && i_ctx_wr_ready && i_item_ready && i_report_ready && i_err_ready);
     assume (i_ctx_rsp_now == rsp_due);
-    assume (!i_offer_flush && !i_bm_rd_valid && (i_desc_opcode == OP_WRITE_ONLY) && (i_desc_length == 13'd64));
+    assume (!i_offer_flush && !i_bm_rd_valid && (i_desc_opcode inside {OP_WRITE_ONLY, OP_WRITE_ONLY_IMM})
+            && (i_desc_length == 13'd64));
 `endif
     if (!rsp_due) begin
       assume (!i_ctx_rsp_now);
@@ -360,6 +361,20 @@ module fv_resp
     end
   end
 
+  // Every held immediate belongs to a bitmap that a QP's context holds
+  logic held_owned_ok;
+
+  always_comb begin
+    held_owned_ok = 1'b1;
+    for (int e = 0; e < HELD_ENTRIES; e++) begin
+      if (u_dut.u_held.valid_r[e]
+          && !(resp_of[0].bitmap_valid && (resp_of[0].bitmap_idx == u_dut.u_held.bitmap_r[e]))
+          && !(resp_of[1].bitmap_valid && (resp_of[1].bitmap_idx == u_dut.u_held.bitmap_r[e]))) begin
+        held_owned_ok = 1'b0;
+      end
+    end
+  end
+
   // Properties, each with a cover of the case that can break it
   always_ff @(posedge i_clk) begin
     if (rst_n) begin
@@ -394,6 +409,14 @@ module fv_resp
       end
       pool_in_use_c : cover (u_dut.in_use_r == 7'd2);
       bitmap_held_c : cover (u_dut.pool_free && !u_dut.flush_free);
+
+      // Held immediates: owned by a held bitmap between jobs, and free plus used is the pool
+      if (u_dut.state_r inside {4'd0, 4'd1, 4'd2, 4'd3, 4'd4, 4'd5}) begin
+        held_owned : assert (held_owned_ok);
+      end
+      held_owned_c : cover ((u_dut.state_r == 4'd0) && (u_dut.u_held.valid_r != '0));
+      held_count : assert (($countones(~u_dut.u_held.valid_r) + 32'(u_dut.u_held.o_used)) == HELD_ENTRIES);
+      held_count_c : cover (u_dut.u_held.o_used == 3'd2);
     end
   end
 

@@ -16,11 +16,16 @@ module fv_resp_sva
   input logic [BITMAP_IDX_W:0]  in_use_r,
   input logic                   push_fire,
   input place_item_t            item_push,
-  input ctx_wr_t                o_ctx_wr
+  input ctx_wr_t                o_ctx_wr,
+  input logic [HELD_ENTRIES-1:0] held_valid,
+  input logic [BITMAP_IDX_W-1:0] held_bitmap [HELD_ENTRIES],
+  input logic [HELD_ENTRY_W:0] held_used
 );
 
   localparam logic [3:0] ST_WRITE = 4'd6;
+  localparam logic [3:0] ST_EMIT = 4'd7;
   localparam logic [3:0] ST_FLUSH_WRITE = 4'd8;
+  localparam logic [3:0] ST_FLUSH_EMIT = 4'd9;
 
   typedef logic [PSN_W-1:0] psn_t;
 
@@ -28,6 +33,8 @@ module fv_resp_sva
   logic             ahead [NUM_QP][psn_t];
   logic             placed [NUM_QP][psn_t];
   logic             holds [NUM_QP];
+  logic [BITMAP_IDX_W-1:0] hold_idx [NUM_QP];
+  int unsigned      owners [NUM_BITMAPS];
   int unsigned      holders;
   logic             placing;
   logic             job;
@@ -76,6 +83,9 @@ module fv_resp_sva
         placed[q].delete();
         holds[q] = 1'b0;
       end
+      for (int b = 0; b < NUM_BITMAPS; b++) begin
+        owners[b] = 0;
+      end
     end else begin
       if (placing) begin
         placed[qp][desc_r.psn] = 1'b1;
@@ -85,7 +95,14 @@ module fv_resp_sva
       end
       if (ctx_wr_fire && (o_ctx_wr.mask[CTX_RESP_LO])) begin
         holders = holders + 32'(o_ctx_wr.data.resp.bitmap_valid) - 32'(holds[o_ctx_wr.qp]);
-        holds[o_ctx_wr.qp] = o_ctx_wr.data.resp.bitmap_valid;
+        if (holds[o_ctx_wr.qp]) begin
+          owners[hold_idx[o_ctx_wr.qp]]--;
+        end
+        if (o_ctx_wr.data.resp.bitmap_valid) begin
+          owners[o_ctx_wr.data.resp.bitmap_idx]++;
+        end
+        holds[o_ctx_wr.qp]    = o_ctx_wr.data.resp.bitmap_valid;
+        hold_idx[o_ctx_wr.qp] = o_ctx_wr.data.resp.bitmap_idx;
       end
     end
   end
@@ -133,10 +150,34 @@ module fv_resp_sva
   a_fv_pool_in_use : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(state_r inside {ST_WRITE, ST_FLUSH_WRITE}) |-> (32'(in_use_r) == holders));
 
+  // Held immediates: owned by a held bitmap between jobs, and free plus used is the pool
+  logic held_owned_ok;
+
+  always_comb begin
+    held_owned_ok = 1'b1;
+    for (int e = 0; e < HELD_ENTRIES; e++) begin
+      if (held_valid[e] && (owners[held_bitmap[e]] == 0)) begin
+        held_owned_ok = 1'b0;
+      end
+    end
+  end
+
+  a_fv_held_owned : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(state_r inside {ST_WRITE, ST_EMIT, ST_FLUSH_WRITE, ST_FLUSH_EMIT}) |-> held_owned_ok);
+
+  a_fv_held_count : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ($countones(~held_valid) + 32'(held_used)) == HELD_ENTRIES);
+
   // Each PSN is placed at most once
   a_fv_placed_once : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     placing |-> !placed[qp].exists(desc_r.psn));
 
 endmodule
 
-bind tsh_resp fv_resp_sva u_fv_resp_sva (.*, .state_r({state_r}));
+bind tsh_resp fv_resp_sva u_fv_resp_sva (
+  .*,
+  .state_r    ({state_r}),
+  .held_valid (u_held.valid_r),
+  .held_bitmap(u_held.bitmap_r),
+  .held_used  (u_held.o_used)
+);

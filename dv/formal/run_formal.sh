@@ -4,7 +4,7 @@ set -uo pipefail
 cd "$(dirname "${BASH_SOURCE[0]}")/../.."
 
 BUILD_DIR=${BUILD_DIR:-build}
-JOBS=${FORMAL_JOBS:-"cmpl ack resp"}
+JOBS=${FORMAL_JOBS:-"cmpl ack resp resp_held"}
 PARALLEL=${FORMAL_PARALLEL:-2}
 TIMEOUT=${FORMAL_TIMEOUT:-1800}
 out=$(mkdir -p "$BUILD_DIR/formal" && cd "$BUILD_DIR/formal" && pwd)
@@ -14,8 +14,10 @@ out=$(mkdir -p "$BUILD_DIR/formal" && cd "$BUILD_DIR/formal" && pwd)
 # QPs. The ACK timer macro keeps 8 of its 256 rows, which fv_ack checks are never
 # passed within the depth. The completion unit's event, payload and failing-B queues
 # keep 8 entries, as its harness offers at most 5 events and 8 writes.
+# The held-immediate pool keeps four entries, in two groups of two.
 SIZES=("rtl/tsh_pkg.sv|localparam int NUM_QP = 1024;|localparam int NUM_QP = 64;"
        "rtl/tsh_pkg.sv|localparam int NUM_BITMAPS = 64;|localparam int NUM_BITMAPS = 2;"
+       "rtl/tsh_pkg.sv|localparam int HELD_ENTRIES = 256;|localparam int HELD_ENTRIES = 4;"
        "rtl/macros/fakeram7_256x32.sv|logic [31:0] mem [256];|logic [31:0] mem [8];"
        "rtl/macros/fakeram7_256x32.sv|mem[addr_in] <= wd_in;|mem[addr_in[2:0]] <= wd_in;"
        "rtl/macros/fakeram7_256x32.sv|rd_out <= mem[addr_in];|rd_out <= mem[addr_in[2:0]];"

@@ -13,6 +13,7 @@ package tsh_tests_cover_pkg;
   localparam int CNT_DB_IGNORE = 18;
   localparam int CNT_CTRL_DROP = 22;
   localparam int CNT_RNR_NAK = 23;
+  localparam int CNT_NO_IMM = 26;
   localparam int BITMAP_POOL = 64;
   localparam bit [7:0] SYNDROME_RNR = 8'd4;
 
@@ -184,16 +185,19 @@ package tsh_tests_cover_pkg;
                     "the resent write-with-immediate gave no receive completion");
       expect_delta(1, CNT_RNR_NAK, start_count[CNT_RNR_NAK], 1, "RNR NAKs after the resend");
 
-      // Five out-of-order write-with-immediates fill the bitmap's four held immediates
+      // Five out-of-order write-with-immediates above one gap are all held, as the
+      // held-immediate pool has no limit per bitmap
       tsh_case_tests::connect_one(1, HELD_QP, QPS_RTS);
       tsh_ref_tests::post_recv(1, HELD_QP, 8);
       epsn = tsh_ref_tests::default_psn(0, HELD_QP);
       counter(1, CNT_NO_BITMAP, start_count[CNT_NO_BITMAP]);
+      counter(1, CNT_NO_IMM, start_count[CNT_NO_IMM]);
       for (int i = 1; i <= 5; i++) begin
         inject(data_frame(HELD_QP, OP_WRITE_ONLY_IMM, epsn + 24'(i), 64, 32'(i)));
       end
       tsh_ref_tests::wait_us(5.0);
-      expect_delta(1, CNT_NO_BITMAP, start_count[CNT_NO_BITMAP], 1, "held immediate entries full");
+      expect_delta(1, CNT_NO_BITMAP, start_count[CNT_NO_BITMAP], 0, "five held immediates, no bitmap drop");
+      expect_delta(1, CNT_NO_IMM, start_count[CNT_NO_IMM], 0, "five held immediates, no pool drop");
 
       // One out-of-order packet on each of 64 more QPs, one past the pool
       for (int i = 0; i < BITMAP_POOL; i++) begin

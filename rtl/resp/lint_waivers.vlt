@@ -10,3 +10,5 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/resp/tsh_resp.sv" -match "*'flush_r'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/resp/tsh_resp_decide.sv" -match "*'i_ctx'*"
 // The decision needs the PSN, opcode, address, key, length and immediate of a descriptor, not its placement fields.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/resp/tsh_resp_decide.sv" -match "*'i_desc'*"
+// The count of held immediates in use is read only by the testbench and the proofs.
+lint_off -rule PINCONNECTEMPTY -file "*rtl/resp/tsh_resp.sv" -match "*'o_used'*"

@@ -1,9 +1,10 @@
 // Responder. One descriptor at a time: we lock the QP's context and read its
 // memory region in parallel, then check state, PSN, region and receive slot
 // in four short stages, write the context back and only then emit the
-// placement items and the acknowledgment report from FIFOs reserved up
-// front. Out-of-order packets of selective QPs set bits in a pooled bitmap
-// (bit i = PSN ePSN+i); the in-order packet advances ePSN past every set bit.
+// placement items and the acknowledgment report. Out-of-order packets of
+// selective QPs set bits in a pooled bitmap (bit i = PSN ePSN+i) and park
+// their immediates in the held pool; the in-order packet advances ePSN past
+// every set bit and streams the held completions it passes.
 module tsh_resp
   import tsh_pkg::*;
   import tsh_resp_pkg::*;
@@ -46,7 +47,7 @@ module tsh_resp
 
   localparam int ITEM_DEPTH = 16;
   localparam int ITEM_CNT_W = $clog2(ITEM_DEPTH + 1);
-  localparam int ITEMS_PER_PACKET = 3 + HELD;
+  localparam int ITEMS_PER_PACKET = 3;
   localparam int REPORT_DEPTH = 4;
   localparam int REPORT_CNT_W = $clog2(REPORT_DEPTH + 1);
   localparam int ERR_DEPTH = 2;
@@ -206,106 +207,52 @@ module tsh_resp
     end
   end
 
-  // Bitmap, tag and held-word stores
-  logic                    my_rd;
-  logic                    my_rd_due;
+  // Bitmap store
   logic                    my_rd_late_r;
-  logic [BITMAP_IDX_W-1:0] my_rd_idx;
   logic                    bm_we;
-  logic                    meta_we;
-  logic                    held_we;
   logic [BITMAP_IDX_W-1:0] wr_idx_r;
   logic [BITMAP_W-1:0]     bm_wdata_r;
-  held_meta_t              meta_wdata_r;
-  held_row_t               held_wdata_r;
   logic                    wr_bm_r;
-  logic                    wr_meta_r;
-  logic                    wr_held_r;
   logic                    write_first_r;
-  logic                    bm_rd_fire;
-  logic                    bm_en;
-  logic [BITMAP_IDX_W-1:0] bm_addr;
   logic [BITMAP_W-1:0]     bm_rdata;
-  held_meta_t              meta_rdata;
-  held_row_t               held_rdata;
 
-  assign my_rd_due = rsp_fire && !job_flush_r;
-  assign my_rd     = (my_rd_due && !bm_rd_fire) || my_rd_late_r;
-  assign my_rd_idx = my_rd_late_r ? ctx_r.resp.bitmap_idx : i_ctx_rsp_data.resp.bitmap_idx;
-  assign bm_we     = (state_r == ST_WRITE) && write_first_r && wr_bm_r;
-  assign meta_we   = (state_r == ST_WRITE) && write_first_r && wr_meta_r;
-  assign held_we   = (state_r == ST_WRITE) && write_first_r && wr_held_r;
+  assign bm_we        = (state_r == ST_WRITE) && write_first_r && wr_bm_r;
+  assign o_bm_rd_data = bm_rdata;
 
-  // The acknowledgment unit reads whenever we do not; data shows the next cycle.
-  // Its ready comes from flops, so when its read meets the one of a context
-  // response, our read moves a cycle later and the check stage waits for it.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      my_rd_late_r <= 1'b0;
-    end else begin
-      my_rd_late_r <= my_rd_due && bm_rd_fire;
-    end
-  end
-
-  assign o_bm_rd_ready = ready_r && !my_rd_late_r && !bm_we;
-  assign bm_rd_fire    = i_bm_rd_valid && o_bm_rd_ready;
-  assign bm_en         = i_rst_n && (my_rd || bm_we || bm_rd_fire);
-  assign bm_addr       = bm_we ? wr_idx_r : (my_rd ? my_rd_idx : i_bm_rd_idx);
-  assign o_bm_rd_data  = bm_rdata;
-
-  tsh_ram_sp #(
-    .WIDTH(BITMAP_W),
-    .DEPTH(NUM_BITMAPS)
-  ) u_bitmaps (
-    .i_clk  (i_clk),
-    .i_en   (bm_en),
-    .i_we   (bm_we),
-    .i_addr (bm_addr),
-    .i_wdata(bm_wdata_r),
-    .o_rdata(bm_rdata)
-  );
-
-  tsh_ram_sp #(
-    .WIDTH($bits(held_meta_t)),
-    .DEPTH(NUM_BITMAPS)
-  ) u_held_tags (
-    .i_clk  (i_clk),
-    .i_en   (i_rst_n && (my_rd || meta_we)),
-    .i_we   (meta_we),
-    .i_addr (meta_we ? wr_idx_r : my_rd_idx),
-    .i_wdata(meta_wdata_r),
-    .o_rdata(meta_rdata)
-  );
-
-  tsh_ram_sp #(
-    .WIDTH($bits(held_row_t)),
-    .DEPTH(NUM_BITMAPS)
-  ) u_held_words (
-    .i_clk  (i_clk),
-    .i_en   (i_rst_n && (my_rd || held_we)),
-    .i_we   (held_we),
-    .i_addr (held_we ? wr_idx_r : my_rd_idx),
-    .i_wdata(held_wdata_r),
-    .o_rdata(held_rdata)
+  tsh_resp_bitmaps u_bitmaps (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_open       (ready_r),
+    .i_rd_due     (rsp_fire && !job_flush_r),
+    .i_rd_idx_now (i_ctx_rsp_data.resp.bitmap_idx),
+    .i_rd_idx_late(ctx_r.resp.bitmap_idx),
+    .o_rd_late    (my_rd_late_r),
+    .i_we         (bm_we),
+    .i_wr_idx     (wr_idx_r),
+    .i_wdata      (bm_wdata_r),
+    .o_rdata      (bm_rdata),
+    .i_bm_rd_valid(i_bm_rd_valid),
+    .o_bm_rd_ready(o_bm_rd_ready),
+    .i_bm_rd_idx  (i_bm_rd_idx)
   );
 
   // Decision pipeline
-  logic                       mr_done_r;
-  held_row_t                  s1_held_r;
-  logic [HELD-1:0][7:0]       s1_off_r;
-  logic                       s1_imm_last_r;
-  action_e                    s2_act_r;
-  logic [HELD-1:0]            s2_release_r;
-  ctx_resp_t                  new_resp_r;
-  logic                       wr_mask_r;
-  logic                       emit_drop_r;
-  logic                       emit_report_r;
-  logic                       emit_err_r;
-  report_kind_e               report_kind_r;
-  logic [HELD-1:0][PSN_W-1:0] release_psn_r;
-  logic                       free_after_r;
-  logic                       alloc_after_r;
-  cnt_vec_t                   cnt_r;
+  logic         mr_done_r;
+  logic         s1_imm_last_r;
+  action_e      s2_act_r;
+  advance_t     s2_advance_r;
+  ctx_resp_t    new_resp_r;
+  logic         wr_mask_r;
+  logic         emit_drop_r;
+  logic         emit_report_r;
+  logic         emit_err_r;
+  report_kind_e report_kind_r;
+  logic         free_after_r;
+  logic         alloc_after_r;
+  logic         hold_imm_r;
+  cnt_vec_t     cnt_r;
+  logic         held_pick_valid;
+  entry_t       held_pick_idx;
 
   tsh_resp_decide u_decide (
     .i_clk        (i_clk),
@@ -314,49 +261,81 @@ module tsh_resp
     .i_desc       (desc_r),
     .i_mr_rd_data (i_mr_rd_data),
     .i_ctx        (ctx_r),
-    .i_bm_rdata   (bm_rdata),
-    .i_meta_rdata (meta_rdata),
-    .i_held_rdata (held_rdata),
-    .i_pick_valid (pick_valid_r),
-    .i_pick_idx   (pick_idx_r),
-    .i_check      ((state_r == ST_CHECK) && !my_rd_late_r),
-    .i_decide     (state_r == ST_DECIDE),
-    .i_update     (state_r == ST_UPDATE),
-    .o_mr_done    (mr_done_r),
-    .o_held       (s1_held_r),
-    .o_off        (s1_off_r),
-    .o_imm_last   (s1_imm_last_r),
-    .o_act        (s2_act_r),
-    .o_release    (s2_release_r),
-    .o_new_resp   (new_resp_r),
+    .i_bm_rdata       (bm_rdata),
+    .i_pick_valid     (pick_valid_r),
+    .i_pick_idx       (pick_idx_r),
+    .i_held_pick_valid(held_pick_valid),
+    .i_check          ((state_r == ST_CHECK) && !my_rd_late_r),
+    .i_decide         (state_r == ST_DECIDE),
+    .i_update         (state_r == ST_UPDATE),
+    .o_mr_done        (mr_done_r),
+    .o_imm_last       (s1_imm_last_r),
+    .o_act            (s2_act_r),
+    .o_advance        (s2_advance_r),
+    .o_new_resp       (new_resp_r),
     .o_wr_mask    (wr_mask_r),
     .o_drop       (emit_drop_r),
     .o_report     (emit_report_r),
     .o_report_kind(report_kind_r),
     .o_err        (emit_err_r),
-    .o_release_psn(release_psn_r),
     .o_free_after (free_after_r),
     .o_alloc_after(alloc_after_r),
+    .o_hold_imm   (hold_imm_r),
     .o_cnt        (cnt_r),
     .o_wr_bm      (wr_bm_r),
-    .o_wr_meta    (wr_meta_r),
-    .o_wr_held    (wr_held_r),
     .o_wr_idx     (wr_idx_r),
-    .o_bm_wdata   (bm_wdata_r),
-    .o_meta_wdata (meta_wdata_r),
-    .o_held_wdata (held_wdata_r)
+    .o_bm_wdata   (bm_wdata_r)
+  );
+
+  // Held-immediate pool. A release is loaded as the decision ends and walks
+  // only in the emit state, behind the packet's own items.
+  logic       held_valid;
+  logic       held_ready;
+  psn_t       held_psn;
+  held_word_t held_word;
+  logic       held_busy;
+  held_word_t hold_word;
+  logic       flush_free;
+  logic       release_load;
+
+  assign release_load = (state_r == ST_UPDATE) && (s2_act_r == ACT_IN_ORDER) && ctx_r.resp.bitmap_valid;
+
+  assign hold_word.imm        = desc_r.imm;
+  assign hold_word.msg_length = desc_r.msg_length;
+
+  tsh_resp_held u_held (
+    .i_clk            (i_clk),
+    .i_rst_n          (i_rst_n),
+    .o_pick_valid     (held_pick_valid),
+    .o_pick_idx       (held_pick_idx),
+    .i_alloc          ((state_r == ST_WRITE) && write_first_r && hold_imm_r),
+    .i_alloc_idx      (held_pick_idx),
+    .i_alloc_bitmap   (wr_idx_r),
+    .i_alloc_psn      (desc_r.psn[7:0]),
+    .i_alloc_word     (hold_word),
+    .i_release_load   (release_load),
+    .i_release_bitmap (ctx_r.resp.bitmap_idx),
+    .i_release_epsn   (ctx_r.resp.epsn),
+    .i_release_advance(s2_advance_r),
+    .i_release_run    (state_r == ST_EMIT),
+    .o_release_valid  (held_valid),
+    .i_release_ready  (held_ready),
+    .o_release_psn    (held_psn),
+    .o_release_word   (held_word),
+    .o_release_busy   (held_busy),
+    .i_flush          (flush_free),
+    .i_flush_bitmap   (ctx_r.resp.bitmap_idx),
+    .o_used           ()
   );
 
   // Emission flags
-  logic                       emit_main_r;
-  logic                       emit_own_r;
-  logic [HELD-1:0]            emit_release_r;
-  logic                       emit_progress_r;
-  logic                       emit_placed_r;
+  logic emit_main_r;
+  logic emit_own_r;
+  logic emit_progress_r;
+  logic emit_placed_r;
 
   // Stage 4: write back, then emit
   logic ctx_wr_fire;
-  logic flush_free;
 
   assign ctx_wr_fire = o_ctx_wr_valid && i_ctx_wr_ready;
 
@@ -390,32 +369,12 @@ module tsh_resp
   assign pool_free_idx  = ctx_r.resp.bitmap_idx;
 
   // Emission order: packet item, own completion, held completions by PSN, progress
-  logic                  emit_first_r;
-  logic [HELD-1:0]       release_pick;
-  logic                  any_release;
-  resp_event_t           event_data;
-  logic [HELD_IDX_W-1:0] release_idx;
+  logic        emit_first_r;
+  logic        releasing;
+  resp_event_t event_data;
 
-  always_comb begin
-    release_pick = '0;
-    for (int e = 0; e < HELD; e++) begin
-      logic lowest;
-      lowest = emit_release_r[e];
-      for (int o = 0; o < HELD; o++) begin
-        if ((o != e) && emit_release_r[o] && (s1_off_r[o] < s1_off_r[e])) begin
-          lowest = 1'b0;
-        end
-      end
-      release_pick[e] = lowest;
-    end
-    any_release = |emit_release_r;
-    release_idx = '0;
-    for (int e = HELD - 1; e >= 0; e--) begin
-      if (release_pick[e]) begin
-        release_idx = HELD_IDX_W'(e);
-      end
-    end
-  end
+  assign releasing  = !emit_main_r && !emit_own_r && held_busy;
+  assign held_ready = (state_r == ST_EMIT) && releasing && item_push_ready;
 
   always_comb begin
     event_data            = '0;
@@ -437,12 +396,12 @@ module tsh_resp
         event_data.imm        = desc_r.imm;
         event_data.msg_length = desc_r.msg_length;
         item_push_valid       = 1'b1;
-      end else if (any_release) begin
+      end else if (releasing) begin
         event_data.kind       = EV_RECV_CQE;
-        event_data.psn        = release_psn_r[release_idx];
-        event_data.imm        = s1_held_r[release_idx].imm;
-        event_data.msg_length = s1_held_r[release_idx].msg_length;
-        item_push_valid       = 1'b1;
+        event_data.psn        = held_psn;
+        event_data.imm        = held_word.imm;
+        event_data.msg_length = held_word.msg_length;
+        item_push_valid       = held_valid;
       end else if (emit_progress_r) begin
         event_data.kind = EV_PROGRESS;
         event_data.psn  = new_resp_r.epsn;
@@ -475,19 +434,17 @@ module tsh_resp
   end
 
   // Pending emissions after this cycle's push
-  logic            main_left;
-  logic            own_left;
-  logic [HELD-1:0] release_left;
-  logic            progress_left;
-  logic            placed_left;
-  logic            push_fire;
+  logic main_left;
+  logic own_left;
+  logic progress_left;
+  logic placed_left;
+  logic push_fire;
 
   assign push_fire = (state_r == ST_EMIT) && item_push_valid && item_push_ready;
 
   always_comb begin
     main_left     = emit_main_r;
     own_left      = emit_own_r;
-    release_left  = emit_release_r;
     progress_left = emit_progress_r;
     placed_left   = emit_placed_r;
     if (push_fire) begin
@@ -495,11 +452,9 @@ module tsh_resp
         main_left = 1'b0;
       end else if (emit_own_r) begin
         own_left = 1'b0;
-      end else if (any_release) begin
-        release_left = emit_release_r & ~release_pick;
-      end else if (emit_progress_r) begin
+      end else if (emit_progress_r && !releasing) begin
         progress_left = 1'b0;
-      end else begin
+      end else if (!releasing) begin
         placed_left = 1'b0;
       end
     end
@@ -511,13 +466,11 @@ module tsh_resp
                          && ((s2_act_r == ACT_IN_ORDER) || (s2_act_r == ACT_OUT_OF_ORDER)
                              || (desc_r.length != '0));
       emit_own_r      <= (s2_act_r == ACT_IN_ORDER) && s1_imm_last_r;
-      emit_release_r  <= (s2_act_r == ACT_IN_ORDER) ? s2_release_r : '0;
       emit_progress_r <= (s2_act_r == ACT_IN_ORDER);
       emit_placed_r   <= (s2_act_r == ACT_OUT_OF_ORDER);
     end else if (state_r == ST_EMIT) begin
       emit_main_r     <= main_left;
       emit_own_r      <= own_left;
-      emit_release_r  <= release_left;
       emit_progress_r <= progress_left;
       emit_placed_r   <= placed_left;
     end
@@ -577,7 +530,7 @@ module tsh_resp
         end
       end
       ST_EMIT: begin
-        if (!main_left && !own_left && (release_left == '0) && !progress_left && !placed_left) begin
+        if (!main_left && !own_left && !held_busy && !progress_left && !placed_left) begin
           state_nxt = ST_IDLE;
         end
       end
@@ -695,7 +648,8 @@ module tsh_resp
     pool_free |-> !free_mask_r[pool_free_idx]);
 
   a_item_room : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    item_push_valid |-> item_push_ready);
+    (item_push_valid && (emit_main_r || emit_own_r || (state_r == ST_FLUSH_EMIT)))
+      |-> item_push_ready);
 
   a_report_room : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     report_push_valid |-> report_push_ready);
@@ -705,9 +659,6 @@ module tsh_resp
 
   a_req_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_ctx_req_valid && !i_ctx_req_ready) |=> (o_ctx_req_valid && $stable(o_ctx_req)));
-
-  a_bitmap_port_alone : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $onehot0({my_rd, bm_we, bm_rd_fire}));
 
   a_flush_held : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     flush_offered_r |-> i_flush_valid);

@@ -2,7 +2,7 @@
 // after the region read, while the locked context and the bitmap row arrive.
 // Stage 1 measures the PSN against ePSN and scans the bitmap in 16-bit
 // groups, stage 2 picks the action, and stage 3 builds the new responder
-// group, the store writes and what the job emits.
+// group, the bitmap write, the held-immediate entry and what the job emits.
 module tsh_resp_decide
   import tsh_pkg::*;
   import tsh_resp_pkg::*;
@@ -14,20 +14,17 @@ module tsh_resp_decide
   input  mr_t                        i_mr_rd_data,
   input  ctx_t                       i_ctx,
   input  logic [BITMAP_W-1:0]        i_bm_rdata,
-  input  held_meta_t                 i_meta_rdata,
-  input  held_row_t                  i_held_rdata,
   input  logic                       i_pick_valid,
   input  logic [BITMAP_IDX_W-1:0]    i_pick_idx,
+  input  logic                       i_held_pick_valid,
   input  logic                       i_check,
   input  logic                       i_decide,
   input  logic                       i_update,
 
   output logic                       o_mr_done,
-  output held_row_t                  o_held,
-  output logic [HELD-1:0][7:0]       o_off,
   output logic                       o_imm_last,
   output action_e                    o_act,
-  output logic [HELD-1:0]            o_release,
+  output advance_t                   o_advance,
 
   output ctx_resp_t                  o_new_resp,
   output logic                       o_wr_mask,
@@ -35,18 +32,14 @@ module tsh_resp_decide
   output logic                       o_report,
   output report_kind_e               o_report_kind,
   output logic                       o_err,
-  output logic [HELD-1:0][PSN_W-1:0] o_release_psn,
   output logic                       o_free_after,
   output logic                       o_alloc_after,
+  output logic                       o_hold_imm,
   output cnt_vec_t                   o_cnt,
 
   output logic                       o_wr_bm,
-  output logic                       o_wr_meta,
-  output logic                       o_wr_held,
   output logic [BITMAP_IDX_W-1:0]    o_wr_idx,
-  output logic [BITMAP_W-1:0]        o_bm_wdata,
-  output held_meta_t                 o_meta_wdata,
-  output held_row_t                  o_held_wdata
+  output logic [BITMAP_W-1:0]        o_bm_wdata
 );
 
   // Memory region check. The read leaves a cycle after the descriptor is
@@ -96,8 +89,6 @@ module tsh_resp_decide
 
   // Stage 1: PSN distance, slot, group scans of the bitmap
   logic [BITMAP_W-1:0]                    s1_bm_r;
-  held_meta_t                             s1_meta_r;
-  held_row_t                              s1_held_r;
   psn_t                                   s1_dist_r;
   logic [BIT_IDX_W-1:0]                   s1_dist_m1_r;
   logic                                   s1_state_ok_r;
@@ -108,20 +99,15 @@ module tsh_resp_decide
   logic [GROUPS-1:0][$clog2(GROUP_BITS)-1:0] s1_zero_r;
   logic [GROUPS-1:0]                      s1_any_r;
   logic [GROUPS-1:0][$clog2(GROUP_BITS)-1:0] s1_top_r;
-  logic [HELD-1:0][7:0]                   s1_off_r;
 
   always_ff @(posedge i_clk) begin
     logic [BITMAP_W-1:0] bm;
     logic [BITMAP_W-1:0] bm_in;
-    held_meta_t          meta;
     if (i_check) begin
       bm    = i_ctx.resp.bitmap_valid ? i_bm_rdata : '0;
-      meta  = i_ctx.resp.bitmap_valid ? i_meta_rdata : '0;
       bm_in = bm | BITMAP_W'(1);
 
       s1_bm_r       <= bm;
-      s1_meta_r     <= meta;
-      s1_held_r     <= i_held_rdata;
       s1_dist_r     <= i_desc.psn - i_ctx.resp.epsn;
       s1_dist_m1_r  <= i_desc.psn[BIT_IDX_W-1:0] + ~i_ctx.resp.epsn[BIT_IDX_W-1:0];
       s1_state_ok_r <= (i_ctx.db.state == QPS_RTR) || (i_ctx.db.state == QPS_RTS);
@@ -144,9 +130,6 @@ module tsh_resp_decide
           end
         end
       end
-      for (int e = 0; e < HELD; e++) begin
-        s1_off_r[e] <= meta[e].psn_low - i_ctx.resp.epsn[7:0];
-      end
     end
   end
 
@@ -156,8 +139,6 @@ module tsh_resp_decide
   logic [BIT_IDX_W-1:0]   s2_top_r;
   logic                   s2_any_r;
   logic                   s2_new_gap_r;
-  logic [HELD_IDX_W-1:0]  s2_entry_r;
-  logic [HELD-1:0]        s2_release_r;
 
   always_ff @(posedge i_clk) begin
     advance_t              advance;
@@ -167,8 +148,6 @@ module tsh_resp_decide
     logic                  duplicate;
     logic                  window;
     logic                  bit_set;
-    logic                  held_full;
-    logic [HELD_IDX_W-1:0] entry;
     logic                  bm_valid;
     if (i_decide && mr_done_r) begin
       advance = advance_t'(BITMAP_W);
@@ -183,14 +162,6 @@ module tsh_resp_decide
         if (s1_any_r[g]) begin
           top = {GROUP_IDX_W'(g), s1_top_r[g]};
           any = 1'b1;
-        end
-      end
-      held_full = 1'b1;
-      entry     = '0;
-      for (int e = HELD - 1; e >= 0; e--) begin
-        if (!s1_meta_r[e].valid) begin
-          held_full = 1'b0;
-          entry     = HELD_IDX_W'(e);
         end
       end
       bm_valid  = i_ctx.resp.bitmap_valid;
@@ -212,8 +183,10 @@ module tsh_resp_decide
           s2_act_r <= ACT_RNR;
         end else if (in_order) begin
           s2_act_r <= ACT_IN_ORDER;
-        end else if ((!bm_valid && !i_pick_valid) || (s1_imm_last_r && held_full)) begin
+        end else if (!bm_valid && !i_pick_valid) begin
           s2_act_r <= ACT_NO_BITMAP;
+        end else if (s1_imm_last_r && !i_held_pick_valid) begin
+          s2_act_r <= ACT_NO_IMM;
         end else begin
           s2_act_r <= ACT_OUT_OF_ORDER;
         end
@@ -227,10 +200,6 @@ module tsh_resp_decide
       s2_top_r     <= top;
       s2_any_r     <= any;
       s2_new_gap_r <= !bm_valid || (s1_dist_m1_r[BIT_IDX_W-1:0] > top);
-      s2_entry_r   <= entry;
-      for (int e = 0; e < HELD; e++) begin
-        s2_release_r[e] <= s1_meta_r[e].valid && (advance_t'(s1_off_r[e]) < advance);
-      end
     end
   end
 
@@ -241,17 +210,13 @@ module tsh_resp_decide
   logic                   emit_report_r;
   logic                   emit_err_r;
   report_kind_e           report_kind_r;
-  logic [HELD-1:0][PSN_W-1:0] release_psn_r;
   logic                   free_after_r;
   logic                   alloc_after_r;
+  logic                   hold_imm_r;
   cnt_vec_t               cnt_r;
   logic                   wr_bm_r;
-  logic                   wr_meta_r;
-  logic                   wr_held_r;
   logic [BITMAP_IDX_W-1:0] wr_idx_r;
   logic [BITMAP_W-1:0]    bm_wdata_r;
-  held_meta_t             meta_wdata_r;
-  held_row_t              held_wdata_r;
 
   always_ff @(posedge i_clk) begin
     ctx_resp_t            resp;
@@ -269,13 +234,10 @@ module tsh_resp_decide
       end
 
       wr_bm_r       <= 1'b0;
-      wr_meta_r     <= 1'b0;
-      wr_held_r     <= 1'b0;
       free_after_r  <= 1'b0;
       alloc_after_r <= 1'b0;
+      hold_imm_r    <= 1'b0;
       wr_idx_r      <= i_ctx.resp.bitmap_idx;
-      meta_wdata_r  <= s1_meta_r;
-      held_wdata_r  <= s1_held_r;
 
       case (s2_act_r)
         ACT_IN_ORDER: begin
@@ -289,14 +251,10 @@ module tsh_resp_decide
               resp.bitmap_valid = 1'b0;
               free_after_r <= 1'b1;
             end else begin
-              wr_bm_r   <= 1'b1;
-              wr_meta_r <= 1'b1;
+              wr_bm_r <= 1'b1;
             end
           end
           bm_wdata_r <= s1_bm_r >> s2_advance_r;
-          for (int e = 0; e < HELD; e++) begin
-            meta_wdata_r[e].valid <= s1_meta_r[e].valid && !s2_release_r[e];
-          end
         end
         ACT_OUT_OF_ORDER: begin
           wr_bm_r    <= 1'b1;
@@ -306,16 +264,10 @@ module tsh_resp_decide
             resp.bitmap_idx   = i_pick_idx;
             wr_idx_r          <= i_pick_idx;
             alloc_after_r     <= 1'b1;
-            wr_meta_r         <= 1'b1;
           end
           if (s1_imm_last_r) begin
             resp.rq_consumed = i_ctx.resp.rq_consumed + RQ_CNT_W'(1);
-            wr_meta_r                          <= 1'b1;
-            wr_held_r                          <= 1'b1;
-            meta_wdata_r[s2_entry_r].valid     <= 1'b1;
-            meta_wdata_r[s2_entry_r].psn_low   <= i_desc.psn[7:0];
-            held_wdata_r[s2_entry_r].imm       <= i_desc.imm;
-            held_wdata_r[s2_entry_r].msg_length <= i_desc.msg_length;
+            hold_imm_r <= 1'b1;
           end
         end
         ACT_NAK_SEQUENCE: begin
@@ -331,9 +283,6 @@ module tsh_resp_decide
       emit_drop_r     <= !accept;
       emit_report_r   <= (s2_act_r != ACT_STATE_DROP);
       emit_err_r      <= (s2_act_r == ACT_MR_FAIL);
-      for (int e = 0; e < HELD; e++) begin
-        release_psn_r[e] <= i_ctx.resp.epsn + psn_t'(s1_off_r[e]);
-      end
 
       case (s2_act_r)
         ACT_IN_ORDER:      report_kind_r <= RPT_ACCEPT;
@@ -350,40 +299,34 @@ module tsh_resp_decide
       cnt_r[CNT_RX_DROP_QP_STATE]  <= (s2_act_r == ACT_STATE_DROP);
       cnt_r[CNT_RX_DUPLICATE]      <= (s2_act_r == ACT_DUPLICATE);
       cnt_r[CNT_RX_DROP_NO_BITMAP] <= (s2_act_r == ACT_NO_BITMAP);
+      cnt_r[CNT_RX_DROP_NO_IMM]    <= (s2_act_r == ACT_NO_IMM);
     end
   end
 
   // Outputs
   assign o_mr_done     = mr_done_r;
-  assign o_held        = s1_held_r;
-  assign o_off         = s1_off_r;
   assign o_imm_last    = s1_imm_last_r;
   assign o_act         = s2_act_r;
-  assign o_release     = s2_release_r;
+  assign o_advance     = s2_advance_r;
   assign o_new_resp    = new_resp_r;
   assign o_wr_mask     = wr_mask_r;
   assign o_drop        = emit_drop_r;
   assign o_report      = emit_report_r;
   assign o_report_kind = report_kind_r;
   assign o_err         = emit_err_r;
-  assign o_release_psn = release_psn_r;
   assign o_free_after  = free_after_r;
   assign o_alloc_after = alloc_after_r;
+  assign o_hold_imm    = hold_imm_r;
   assign o_cnt         = cnt_r;
   assign o_wr_bm       = wr_bm_r;
-  assign o_wr_meta     = wr_meta_r;
-  assign o_wr_held     = wr_held_r;
   assign o_wr_idx      = wr_idx_r;
   assign o_bm_wdata    = bm_wdata_r;
-  assign o_meta_wdata  = meta_wdata_r;
-  assign o_held_wdata  = held_wdata_r;
 
   // Assertions
   a_held_entry_free : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_update && (s2_act_r == ACT_OUT_OF_ORDER) && s1_imm_last_r)
-      |-> !s1_meta_r[s2_entry_r].valid);
+    (i_update && (s2_act_r == ACT_OUT_OF_ORDER) && s1_imm_last_r) |-> i_held_pick_valid);
 
-  a_held_within_bitmap : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_decide |-> ((s1_meta_r == '0) || i_ctx.resp.bitmap_valid));
+  a_pool_drop_empty : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_update && (s2_act_r == ACT_NO_IMM)) |-> !i_held_pick_valid);
 
 endmodule

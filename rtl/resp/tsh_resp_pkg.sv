@@ -1,33 +1,28 @@
-// Responder types shared by the job sequencer and the decision pipeline
+// Responder types shared by the job sequencer, the decision pipeline and the held-immediate pool
 package tsh_resp_pkg;
 
   import tsh_pkg::*;
 
-  localparam int HELD = HELD_IMM_PER_BITMAP;
-  localparam int HELD_IDX_W = $clog2(HELD);
   localparam int GROUP_BITS = 16;
   localparam int GROUPS = BITMAP_W / GROUP_BITS;
   localparam int GROUP_IDX_W = $clog2(GROUPS);
   localparam int BIT_IDX_W = $clog2(BITMAP_W);
 
+  // Held-immediate pool searches: groups of 16 tags, or of 2 in a small pool
+  localparam int HELD_GROUP = (HELD_ENTRIES >= 32) ? 16 : 2;
+  localparam int HELD_GROUPS = HELD_ENTRIES / HELD_GROUP;
+  localparam int HELD_GROUP_W = $clog2(HELD_GROUP);
+  localparam int HELD_GROUPS_W = $clog2(HELD_GROUPS);
+
   typedef logic [PSN_W-1:0] psn_t;
   typedef logic [BIT_IDX_W:0] advance_t;
+  typedef logic [HELD_ENTRY_W-1:0] entry_t;
 
-  // Held immediates: per bitmap, four {valid, PSN low byte} tags and four
-  // {imm, msg_length} words in one 256-bit RAM row.
-  typedef struct packed {
-    logic       valid;
-    logic [7:0] psn_low;
-  } held_tag_t;
-
-  typedef held_tag_t [HELD-1:0] held_meta_t;
-
+  // Word of a held immediate, kept in the pool RAM at its entry's index
   typedef struct packed {
     logic [31:0]      imm;
     logic [LEN_W-1:0] msg_length;
   } held_word_t;
-
-  typedef held_word_t [HELD-1:0] held_row_t;
 
   typedef enum logic [3:0] {
     ACT_STATE_DROP,
@@ -39,7 +34,8 @@ package tsh_resp_pkg;
     ACT_RNR,
     ACT_NO_BITMAP,
     ACT_NAK_SEQUENCE,
-    ACT_SEQUENCE_DROP
+    ACT_SEQUENCE_DROP,
+    ACT_NO_IMM
   } action_e;
 
 endpackage

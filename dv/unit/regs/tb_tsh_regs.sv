@@ -923,7 +923,7 @@ module tb_tsh_regs;
   task automatic test_port_registers();
     logic [31:0] value [NUM_PORT_REGS];
     logic [19:0] unmapped [] = '{20'h0001C, 20'h0003C, 20'h00068, 20'h0007C, 20'h00084,
-                                 20'h00168, 20'h00FFC, 20'h02018, 20'h0201C, 20'h02200,
+                                 20'h0016C, 20'h00FFC, 20'h02018, 20'h0201C, 20'h02200,
                                  20'h03000, 20'h04200, 20'h09000, 20'h10000, 20'h42000,
                                  20'h80000, 20'hFFFFC, 20'h01030, 20'h010D0, 20'h0104C};
 

@@ -1,10 +1,8 @@
 // Responder test: a behavioural context store and MR table around the
 // responder, and a reference model written from the PSN, region, slot and
-// selective-recovery rules. Directed cases (in order, duplicate, out of
-// order with held immediates, go-back-N NAK once per gap, region failures,
-// RNR, PSN wrap, pool and held-entry exhaustion, flush) run first, then a
-// random mix. Items, reports, errors, counters, written contexts and the
-// bitmap read port are all compared with the model.
+// selective-recovery rules. Directed cases come first, then a random mix.
+// Items, reports, errors, counters, written contexts, the bitmap read port
+// and the held-immediate pool's count are compared with the model.
 module tb_tsh_resp;
   import tsh_pkg::*;
 
@@ -179,6 +177,7 @@ module tb_tsh_resp;
   logic [31:0] m_held_imm [longint];
   logic [31:0] m_held_len [longint];
   int          m_held_count [NUM_QP];
+  int          m_held_total;
   int          m_pool_used;
 
   typedef struct {
@@ -297,6 +296,7 @@ module tb_tsh_resp;
               m_held_imm.delete(key(qp, epsn));
               m_held_len.delete(key(qp, epsn));
               m_held_count[qp]--;
+              m_held_total--;
             end
             epsn = psn_wrap(longint'(epsn) + 1);
           end
@@ -307,11 +307,14 @@ module tb_tsh_resp;
           r.epsn    = PSN_W'(epsn);
           r.nak_gap = 0;
           expect_items.push_back(event_item(qp, EV_PROGRESS, epsn, 0, 0, ST_OK));
-        end else if ((m_rcv_count[qp] == 0 && m_pool_used == NUM_BITMAPS)
-                     || (imm_last && m_held_count[qp] == HELD_IMM_PER_BITMAP)) begin
+        end else if (m_rcv_count[qp] == 0 && m_pool_used == NUM_BITMAPS) begin
           kind      = RPT_DROP;
           drop_item = 1;
           cnt_expect[CNT_RX_DROP_NO_BITMAP]++;
+        end else if (imm_last && m_held_total == HELD_ENTRIES) begin
+          kind      = RPT_DROP;
+          drop_item = 1;
+          cnt_expect[CNT_RX_DROP_NO_IMM]++;
         end else begin
           int top;
           accept = 1;
@@ -333,6 +336,7 @@ module tb_tsh_resp;
             m_held_imm[key(qp, d.psn)] = d.imm;
             m_held_len[key(qp, d.psn)] = d.msg_length;
             m_held_count[qp]++;
+            m_held_total++;
           end
           it          = '0;
           it.addr     = d.remote_addr[ADDR_W-1:0];
@@ -548,10 +552,11 @@ module tb_tsh_resp;
     end
   endtask
 
-  task automatic do_flush(int qp, status_e status);
+  // Without wait_idle the flush is offered at once, for example while a release streams
+  task automatic do_flush(int qp, status_e status, bit wait_idle = 1'b1);
     expect_write_t w;
     @(posedge i_clk);
-    while (u_dut.state_r != 0) begin
+    while (wait_idle && u_dut.state_r != 0) begin
       @(posedge i_clk);
     end
     expect_items.push_back(event_item(qp, EV_QP_ERROR, int'(ctx_mem[qp].resp.epsn), 0, 0, status));
@@ -574,6 +579,7 @@ module tb_tsh_resp;
         m_held_len.delete(k);
       end
     end
+    m_held_total    -= m_held_count[qp];
     m_rcv_count[qp]  = 0;
     m_held_count[qp] = 0;
     @(negedge i_clk);
@@ -596,7 +602,45 @@ module tb_tsh_resp;
       @(posedge i_clk);
     end
     repeat (4) @(posedge i_clk);
+    check_pool();
   endtask
+
+  // Pool counts against the model once the responder is idle
+  int pool_checks;
+
+  function automatic void check_pool();
+    pool_checks++;
+    if (u_dut.u_held.o_used != m_held_total) begin
+      $error("%0d held immediates in use, model %0d", u_dut.u_held.o_used, m_held_total);
+      errors++;
+    end
+    if (u_dut.in_use_r != m_pool_used) begin
+      $error("%0d bitmaps in use, model %0d", u_dut.in_use_r, m_pool_used);
+      errors++;
+    end
+  endfunction
+
+  // One write-with-immediate above the gap for each PSN in order, from first to first + count - 1
+  task automatic send_imms(int qp, int first, int count);
+    for (int p = 0; p < count; p++) begin
+      send(qp, OP_WRITE_ONLY_IMM, psn_wrap(longint'(first) + p), 1024);
+    end
+  endtask
+
+  // Cycles from the gap-filling packet's take to its EV_PROGRESS
+  longint fill_start;
+  longint fill_end;
+  int     fill_qp;
+
+  always @(posedge i_clk) begin
+    if (desc_valid && desc_ready && int'(desc.qp) == fill_qp && fill_start < 0) begin
+      fill_start = cycle;
+    end
+    if (item_valid && item_ready && item.is_event && item.event_data.kind == EV_PROGRESS
+        && int'(item.event_data.qp) == fill_qp && fill_start >= 0) begin
+      fill_end = cycle;
+    end
+  end
 
   function automatic void setup_qp(int qp, qp_state_e state, bit gbn, int epsn, int posted);
     ctx_mem[qp]                  = '0;
@@ -612,7 +656,10 @@ module tb_tsh_resp;
     errors        = 0;
     cycle         = 0;
     m_pool_used   = 0;
+    m_held_total  = 0;
     bitmap_checks = 0;
+    pool_checks   = 0;
+    fill_qp       = -1;
     items_seen    = 0;
     reports_seen  = 0;
     packets_sent  = 0;
@@ -755,13 +802,99 @@ module tb_tsh_resp;
     send(8, OP_WRITE_MIDDLE, 42, 0);
     drive();
 
-    // Held entries exhausted within one gap
+    // More held immediates in one gap than the old store held, in mixed order
     setup_qp(9, QPS_RTS, 1'b0, 1000, 100);
     for (int p = 1; p <= 6; p++) begin
       send(9, OP_WRITE_ONLY_IMM, 1000 + 2 * p);
     end
-    send(9, OP_WRITE_MIDDLE, 1000);
+    send(9, OP_WRITE_ONLY_IMM, 1011);
+    send(9, OP_WRITE_ONLY_IMM, 1003);
+    send(9, OP_WRITE_LAST_IMM, 1009);
+    send(9, OP_WRITE_MIDDLE, 1001);
+    send(9, OP_WRITE_ONLY_IMM, 1007);
     drive();
+    wait_quiet();
+    send(9, OP_WRITE_MIDDLE, 1000);
+    send(9, OP_WRITE_MIDDLE, 1005);
+    drive();
+    wait_quiet();
+    send(9, OP_WRITE_ONLY_IMM, 1010);
+    drive();
+    wait_quiet();
+
+    // Gap fill: one loss, 100 write-with-immediates above it, then the resend
+    setup_qp(11, QPS_RTS, 1'b0, PSN_MOD - 40, 400);
+    send_imms(11, PSN_MOD - 39, 100);
+    drive();
+    wait_quiet();
+    fill_qp    = 11;
+    fill_start = -1;
+    send(11, OP_WRITE_ONLY_IMM, PSN_MOD - 40, 1024);
+    drive();
+    wait_quiet();
+    $display("resp: gap fill released 100 held completions, %0d cycles from the take to EV_PROGRESS",
+             fill_end - fill_start);
+    fill_qp = -1;
+
+    // Pool exhausted across QPs: of 3 x 100 held, those past the pool are dropped
+    // and counted, then every gap is filled and the dropped ones are resent in order
+    for (int q = 20; q < 23; q++) begin
+      setup_qp(q, QPS_RTS, 1'b0, 5000 * q, 400);
+    end
+    for (int q = 20; q < 23; q++) begin
+      send_imms(q, 5000 * q + 1, 100);
+    end
+    drive();
+    wait_quiet();
+
+    // With the pool empty: no slot posted gives an RNR NAK, a slot gives the pool drop
+    setup_qp(23, QPS_RTS, 1'b0, 7000, 0);
+    setup_qp(24, QPS_RTS, 1'b0, 8000, 10);
+    send(23, OP_WRITE_ONLY_IMM, 7002);
+    send(24, OP_WRITE_ONLY_IMM, 8002);
+    drive();
+    wait_quiet();
+    for (int q = 20; q < 23; q++) begin
+      send(q, OP_WRITE_MIDDLE, 5000 * q);
+    end
+    drive();
+    wait_quiet();
+    for (int q = 20; q < 23; q++) begin
+      send_imms(q, int'(ctx_mem[q].resp.epsn), 5000 * q + 101 - int'(ctx_mem[q].resp.epsn));
+    end
+    drive();
+    wait_quiet();
+
+    // A flush offered while a gap fill streams 40 held completions waits for the
+    // stream, then clears the 19 entries above the second gap
+    setup_qp(14, QPS_RTS, 1'b0, 600, 400);
+    send_imms(14, 601, 40);
+    send_imms(14, 642, 19);
+    drive();
+    wait_quiet();
+    send(14, OP_WRITE_ONLY_IMM, 600);
+    drive();
+    while (!(u_dut.state_r == 7 && u_dut.held_busy)) begin
+      @(posedge i_clk);
+    end
+    ctx_mem[14].db.state = QPS_ERROR;
+    do_flush(14, ST_FLUSHED, 1'b0);
+    wait_quiet();
+
+    // Flush of a QP with many held entries, while another QP keeps its own
+    setup_qp(12, QPS_RTS, 1'b0, 300, 400);
+    setup_qp(13, QPS_RTS, 1'b0, 900, 400);
+    send_imms(12, 301, 60);
+    send_imms(13, 902, 30);
+    drive();
+    wait_quiet();
+    ctx_mem[12].db.state = QPS_ERROR;
+    do_flush(12, ST_FLUSHED);
+    wait_quiet();
+    send(13, OP_WRITE_ONLY_IMM, 901);
+    send(13, OP_WRITE_ONLY_IMM, 900);
+    drive();
+    wait_quiet();
 
     // Pool exhausted: 70 QPs each open a gap
     wait_quiet();
@@ -835,13 +968,11 @@ module tb_tsh_resp;
         errors++;
       end
     end
-    if (u_dut.in_use_r != m_pool_used) begin
-      $error("%0d bitmaps in use, model %0d", u_dut.in_use_r, m_pool_used);
-      errors++;
-    end
-    $display("resp: %0d packets, %0d items, %0d reports, %0d bitmap reads checked",
-             packets_sent, items_seen, reports_seen, bitmap_checks);
-    if (errors == 0 && bitmap_checks > 50 && cnt_expect[CNT_RX_DROP_NO_BITMAP] > 0) begin
+    check_pool();
+    $display("resp: %0d packets, %0d items, %0d reports, %0d bitmap reads, %0d pool counts checked",
+             packets_sent, items_seen, reports_seen, bitmap_checks, pool_checks);
+    if (errors == 0 && bitmap_checks > 50 && pool_checks > 20 && cnt_expect[CNT_RX_DROP_NO_BITMAP] > 0
+        && cnt_expect[CNT_RX_DROP_NO_IMM] > 40) begin
       $display("TEST PASSED");
     end else begin
       $error("TEST FAILED: %0d errors", errors);
