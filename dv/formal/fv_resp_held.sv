@@ -176,7 +176,7 @@ module fv_resp_held
                                && (release_word.msg_length == 32'(active_bitmap_r)));
       end
       release_order_c : cover (fire && (last_offset_r != '0));
-      release_once_c : cover (fire && active_bitmap_r && (count == HELD_ENTRIES));
+      release_once_c : cover (fire && (held[!active_bitmap_r] != '0));
       release_in_range_c : cover (done && ((held[active_bitmap_r] >> active_advance_r) != '0));
       release_data_c : cover (fire && active_bitmap_r && !i_run);
 
