@@ -593,8 +593,8 @@ therefore waits behind it, about 260 cycles for 255 completions when placement t
 them and longer while they wait for event slots (Gap fills), and its EV_QP_ERROR always
 follows the last held completion and the EV_PROGRESS.
 
-A flush of a QP that holds a bitmap clears every tag of that bitmap, one cycle after the
-write-back. A bitmap is freed only when ePSN passes its last set bit, and every held
+A flush of a QP that holds a bitmap clears every tag of that bitmap in the cycle its
+write-back is first presented. A bitmap is freed only when ePSN passes its last set bit, and every held
 entry sits on a set bit, so an in-order packet that frees a bitmap has released all its
 entries first.
 
@@ -2159,12 +2159,20 @@ Scheduler           ``dec_pausable`` in ``tsh_sched_decide``    Captured context
 (decision)          (probe, RTS and path of the retransmit      the retransmit head      only when the QP's priority is paused,
                     head)                                       piece                    and the write-back it forms is offered
                                                                                          only for the QP captured in ``S_RSP``
-Package             ``psn_lt`` (the compare in the function,    PSNs of the context,     Each caller compares under its own
-                    named once for all its calls)               of a resend piece or of  valid. The scheduler's
+Package             ``psn_lt`` and ``psn_diff`` (the operator   PSNs of the context,     Each caller compares under its own
+                    in each function, named once for all its    of a resend piece or of  valid. The scheduler's
+                    calls)
                                                                 an entry of the          ``c_retx_behind`` is the capture
                                                                 in-flight table          above, and the in-flight walk compares
                                                                                          the entry in ``S_RNG_CURSOR``, the cycle
                                                                                          after ``S_RSP`` reads it
+Responder           Flush compare of the held-immediate tags    Context response         The compare counts only under ``i_flush``,
+(held immediates)   (``flush_hit`` and its count in             (``ctx_r``)              which the responder raises in
+                    ``tsh_resp_held``)                                                   ``ST_FLUSH_WRITE``, the cycle after
+                                                                                         ``ctx_r`` loads with the response valid
+Transmit builder    ``ends_wr`` in ``tsh_tx_read`` (bytes left  Scheduler job (context   ``job_r`` loads only on ``job_fire``, and
+                    in the WR against the job's span)           and WQE slot RAM)        the byte count is used only in ``R_LEN``,
+                                                                                         the cycle after, for the job just taken
 In-flight tracker   Walk index step (``walk_idx_r``) in         Context response         Loaded in ``S_RSP`` with the response
                     ``tsh_inflight_data``                       (``cursor_idx`` or       valid, or in ``S_RNG_CURSOR`` from the
                                                                 ``sq_done``)             captured ``inf_r``, and stepped only in

@@ -736,7 +736,9 @@ or run that covers it. "No test yet" means exactly that.
      - The search is gone. The release walks the PSNs one a cycle, and each stage holds one
        8-bit equality, a 16-bit encode or the group select. It is also faster, one
        completion a cycle.
-     - ``resp`` unit test (100 released in about 106 cycles), ``make synth`` timing
+     - ``resp`` unit test (100 released, 148 to 153 cycles from the filling packet's take to
+       its EV_PROGRESS with placement ready three cycles in four). ``make synth`` has not
+       timed it yet
 
    * - Q1
      - A gap fill of about 250 held completions, usual for 1 KB write-with-immediates at 22

@@ -2,9 +2,9 @@ Formal proofs
 =============
 
 Three units carry state that simulation exercises poorly: the completion sequencer
-(``tsh_cmpl``), ACK coalescing (``tsh_ack``) and the responder bitmap (``tsh_resp``).
-Each gets a SymbiYosys job in ``dv/formal`` that checks the unit's own RTL inside a small
-harness. The harness drives the unit's inputs from free signals, holds every offered
+(``tsh_cmpl``), ACK coalescing (``tsh_ack``) and the responder bitmap (``tsh_resp``),
+whose held-immediate pool (``tsh_resp_held``) gets a job of its own. Each job in
+``dv/formal`` checks the unit's own RTL inside a small harness. The harness drives the unit's inputs from free signals, holds every offered
 transfer until it is taken, and stands in for the context cache with a store of two QPs
 and one lock. The store keeps only the unit's own context group (and the fields that
 the harness itself changes). The rest of each context stays at its start value.
@@ -28,12 +28,12 @@ read them, and lines are kept so messages point at the source), sets the formal 
 below and runs two tasks of each job, two at a time:
 
 * ``bmc``: a bounded proof of every assertion with ``abc bmc3``;
-* ``cover``: every cover with ``smtbmc``, to the same depth, with yices for ``cmpl``
-  and ``ack`` and bitwuzla for ``resp``, which it solves about twice as fast. The
-  assertions are also checked on the traces it finds. This task reads the harness with
-  ``COVER_READY`` defined, which holds every ready signal of the harness high, and in
-  the ``resp`` harness also sends only write-only packets of 64 bytes, with no flushes
-  and no bitmap reads by the ACK unit. The traces are then found much sooner, and a
+* ``cover``: every cover with ``smtbmc``, to the same depth, with yices for ``cmpl``,
+  ``ack`` and ``resp_held`` and bitwuzla for ``resp``, which it solves about twice as
+  fast. The assertions are also checked on the traces it finds. This task reads the
+  harness with ``COVER_READY`` defined, which holds every ready signal of the harness
+  high, and in the ``resp`` harness also sends only write-only packets of 64 bytes,
+  with or without an immediate, with no flushes and no bitmap reads by the ACK unit. The traces are then found much sooner, and a
   cover that is reached with these restrictions is also reached without them.
 
 It prints one line per assertion and cover. The target fails when an assertion fails,
@@ -54,6 +54,8 @@ Constant                    Product   Proofs  Reason
                                               groups of 32, and every harness uses QPs 0 and 1
 ``NUM_BITMAPS``             64        2       the bitmap pool has one bitmap for each QP of the
                                               harness, and its RAMs become flops
+``HELD_ENTRIES``            256       4       the held-immediate pool keeps two groups of two
+                                              entries, and its RAM becomes flops
 ACK timer macro rows        256       8       the 256 x 32 macro model of the ACK timer queue
                                               keeps 8 rows
 ``EVENT_DEPTH``,            56, 32,   8 each  the event, payload and failing-B queues of
@@ -107,6 +109,19 @@ by its longest failing sequence:
   after the descriptor is taken, but the region check is a stage shorter and still
   ends as the decide stage starts, so a packet takes the same 9 steps and the depth
   stays at 20.
+
+* ``resp_held`` (depth 17): the free pick settles two cycles after an allocation, so
+  allocations come every third cycle from step 3, and the pool of four is full at step
+  13 and seen empty of free entries at step 16 (``pick_exact``). A release walks one PSN
+  a cycle behind a load, so of two held entries the second leaves at step 15. The
+  harness issues an operation only once the pool has settled, two cycles after an
+  allocation, a flush or the end of a release, and ``pick_exact`` and ``pool_count`` are
+  checked only then, because the responder uses the pick at least 4 cycles after them.
+
+The ``resp`` harness also checks the held-immediate pool inside the responder. With a
+pool of four and two packets within the depth, the pool never runs dry there, so the
+drop for an empty pool is reached only by ``pick_exact`` in ``resp_held`` and by the
+unit test.
 
 PSNs start in the last 256 before the 24-bit wrap, so every run can cross it, and the
 reports of the ``ack`` harness stay within 32 PSNs of their QP's start.
@@ -198,6 +213,31 @@ Property                   Meaning
 ``pool_in_use``            bitmaps in use equal the QPs whose context holds one
 ``bitmap_held``            a QP holds a bitmap exactly while PSNs beyond ePSN are received,
                            so the bitmap returns when ePSN passes its last set bit
+``held_owned``             between jobs, every held immediate belongs to a bitmap that a
+                           QP's context holds, so a flush or a release leaves none behind
+``held_count``             free entries plus the count of entries in use equal the pool
+=========================  ==============================================================
+
+Held-immediate pool
+-------------------
+
+The harness plays the responder: it allocates the offered entry for a PSN above one of
+two bitmap bases, releases a bitmap with an advance that stops at a PSN it does not
+hold (as ePSN stops at a gap), and flushes a bitmap, one operation at a time and only
+when no release runs. A held word carries its own PSN and bitmap, so every released
+word can be checked. The reference keeps the held offsets of each bitmap.
+
+=========================  ==============================================================
+Property                   Meaning
+=========================  ==============================================================
+``release_order``          when a completion leaves, no held entry below it is waiting
+``release_once``           a completion leaves only for an entry that is held, so none
+                           leaves twice
+``release_in_range``       only entries below the advance leave
+``release_data``           the word that leaves is the one written for that PSN
+``release_all``            when the release ends, no entry below the advance is left
+``pick_exact``             the pick offers an entry exactly while one is free
+``pool_count``             the count of entries in use matches the reference
 =========================  ==============================================================
 
 Results
@@ -208,13 +248,19 @@ property is proved for all time. The figures are from one ``make formal`` run, t
 at a time on the shared 8-core machine, which took 11 minutes. The same run under a
 heavier load took about twice as long.
 
-========  =====  ===========================  ==============================  ========  =========
-Job       Depth  Proofs (``abc bmc3``)        Covers (``smtbmc``)             Proof, s  Covers, s
-========  =====  ===========================  ==============================  ========  =========
-cmpl      16     all 10 hold                  all 10 reached, steps 6 to 14   63        31
-ack       17     all 7 hold                   all 7 reached, steps 5 to 13    69        64
-resp      20     all 7 hold                   all 7 reached, steps 9 to 19    112       539
-========  =====  ===========================  ==============================  ========  =========
+=========  =====  ===========================  ==============================  ========  =========
+Job        Depth  Proofs (``abc bmc3``)        Covers (``smtbmc``)             Proof, s  Covers, s
+=========  =====  ===========================  ==============================  ========  =========
+cmpl       16     all 10 hold                  all 10 reached, steps 6 to 14   63        31
+ack        17     all 7 hold                   all 7 reached, steps 5 to 13    69        64
+resp       20     all 9 hold                   all 9 reached, steps 9 to 19    190       1,497
+resp_held  17     all 7 hold                   all 7 reached, steps 8 to 16    78        31
+=========  =====  ===========================  ==============================  ========  =========
+
+The ``resp`` and ``resp_held`` rows are from runs of these two jobs alone, after the
+held-immediate pool was added, two tasks at a time while other proofs shared the
+machine, which is why the ``resp`` covers took almost three times as long as before. The
+``cmpl`` and ``ack`` rows are from the earlier full run.
 
 One more step costs about two and a half times as much, so the depths are the shortest
 that reach every failing sequence above.
@@ -233,7 +279,8 @@ than ``make formal``, because every row is a run of its own, so it is left out o
 run when a harness or its depth changes.
 
 The last ``make formal-bugs`` run, on the RTL as it ships, caught every row, at these
-steps:
+steps. Rows F17 to F23 and F25 to F33 were run again, one at a time, after the
+held-immediate pool was added, and the steps shown for them are from that run:
 
 ====  ===========================  ===============================================================  ====
 Id    Property                     Deliberate bug                                                   Step
@@ -262,6 +309,15 @@ F21   ``pool_credit``              a freed bitmap is not taken off the in-use co
 F22   ``pool_in_use``              an emptied bitmap is freed but stays in the context              19
 F23   ``bitmap_held``              a bitmap is freed one PSN late                                   19
 F24   ``timer_rows``               the timer queue's write pointer steps by 8                       12
+F25   ``held_owned``               a flush leaves the held immediates of its bitmap                 17
+F26   ``held_count``               an allocation is not counted                                     10
+F27   ``release_order``            the release walk starts one PSN late and passes an entry over    14
+F28   ``release_once``             a completion stays valid after it is taken, so it leaves twice   12
+F29   ``release_in_range``         the release set takes two PSNs beyond the advance                12
+F30   ``release_data``             a held word is written to the neighbouring entry                 11
+F31   ``release_all``              entries outside the first group never match the walk             15
+F32   ``pick_exact``               the pick looks at the first group only                           10
+F33   ``pool_count``               a flush leaves the count of entries in use unchanged             10
 ====  ===========================  ===============================================================  ====
 
 The run took 17 minutes with one row at a time on the shared 8-core machine.
@@ -270,7 +326,8 @@ Simulation
 ----------
 
 Every property is also written as concurrent SVA in a checker module that is bound into
-the unit (``fv_cmpl_sva``, ``fv_ack_sva``, ``fv_resp_sva``), one assertion named
+the unit (``fv_cmpl_sva``, ``fv_ack_sva``, ``fv_resp_sva``, and ``fv_resp_held_sva``
+bound into ``tsh_resp_held``), one assertion named
 ``a_fv_<property>`` for each. The checkers keep their own scoreboards instead of the
 formal tags, so they run under the unit's existing testbench, and the tests ``fv_cmpl``,
 ``fv_ack`` and ``fv_resp`` of ``make test`` run them. Two of them differ from the proofs,
@@ -278,7 +335,8 @@ because the unit testbenches hold ready signals low for any length of time:
 ``a_fv_cqe_in_time`` checks that the CQE is written eventually, and ``a_fv_nak_sent``
 checks that the NAK's write-back sends a frame. ``fv_ack_sva`` also checks that NAK
 frames never outnumber NAK inputs (``a_fv_nak_not_duplicated``), which has no proof.
-``timer_rows`` guards the formal macro and has no checker.
+``timer_rows`` guards the formal macro and has no checker. ``fv_resp_held_sva`` runs in
+``fv_resp`` under the responder's testbench, with the full pool of 256 entries.
 
 What is left out
 ----------------
@@ -295,9 +353,11 @@ unit's queues and counters by strengthening invariants.
 Each job sees at most two or three operations of each kind within its depth, so queues
 never fill: the event queue of ``tsh_cmpl`` holds at most five events, its failing-B
 FIFO at most eight, and the responder's placement FIFO one packet's items. With
-two QPs and two bitmaps the pool never runs dry, so ``ACT_NO_BITMAP`` is not reached. The
+two QPs and two bitmaps the pool never runs dry, so ``ACT_NO_BITMAP`` is not reached, and
+with two packets the responder holds at most two immediates, so its drop for an empty
+held-immediate pool (``ACT_NO_IMM``) is not reached either. The
 16-bit stamp wrap of ``tsh_cmpl`` is not reached, because its B counter starts from zero
 at reset. The frame contents that the ACK unit copies from the context (routes, bitmap,
-credits), the held immediates of the responder and the CQE ring addresses are not
-checked here, and the unit testbenches cover them. The store writes back only the unit's
+credits), the contents of the responder's receive completions and the CQE ring
+addresses are not checked here, and the unit testbenches cover them. The store writes back only the unit's
 own context group, so a write outside it would go unseen.
