@@ -12,7 +12,7 @@ localparam int REF_NO_LIMIT = 32'h7FFF_FFFF;
 localparam int REF_NUM_QP = 1024;
 localparam int REF_WINDOW = 256;
 localparam int REF_BITMAPS = 64;
-localparam int REF_HELD_IMM = 4;
+localparam int REF_HELD_POOL = 256;
 
 // One posted work request and what the model expects of it
 class tsh_ref_wr;
@@ -154,8 +154,9 @@ class tsh_ref_model extends tb_observer;
 
   int predictions;
 
-  // Bitmaps held by QPs that played packets reached out of order
+  // Bitmaps held by QPs that played packets reached out of order, and their held immediates
   int played_bitmaps;
+  int played_held;
 
   function string name(int engine);
     return engine == 0 ? "A" : "B";
@@ -594,14 +595,6 @@ class tsh_ref_model extends tb_observer;
     return q.recv_posted - used;
   endfunction
 
-  function int held_imm(tsh_ref_qp q);
-    int count = 0;
-    foreach (q.played_ahead[psn]) begin
-      count += q.played_ahead[psn].is_imm();
-    end
-    return count;
-  endfunction
-
   // ePSN passes a packet: a write-with-immediate then needs its receive completion
   function void played_in_order(tsh_ref_qp q, tsh_ref_wr wr);
     if (wr.is_imm()) begin
@@ -655,7 +648,7 @@ class tsh_ref_model extends tb_observer;
       return;
     end
     if (offset != 0 && (q.played_ahead.size() == 0 && played_bitmaps >= REF_BITMAPS ||
-                        imm && held_imm(q) >= REF_HELD_IMM)) begin
+                        imm && played_held >= REF_HELD_POOL)) begin
       return;
     end
 
@@ -697,6 +690,7 @@ class tsh_ref_model extends tb_observer;
       if (q.played_ahead.size() == 0) begin
         played_bitmaps++;
       end
+      played_held += imm;
       q.played_ahead[packet.psn()] = wr;
       return;
     end
@@ -704,6 +698,7 @@ class tsh_ref_model extends tb_observer;
     while (q.played_ahead.exists(q.played_epsn)) begin
       tsh_ref_wr next = q.played_ahead[q.played_epsn];
       q.played_ahead.delete(q.played_epsn);
+      played_held -= next.is_imm();
       played_in_order(q, next);
       if (q.played_ahead.size() == 0) begin
         played_bitmaps--;
