@@ -720,7 +720,7 @@ or run that covers it. "No test yet" means exactly that.
      - The release is part of its packet's job, and the responder takes no flush until it
        ends, so EV_QP_ERROR follows the last held completion and EV_PROGRESS. The wait is
        stated (about 260 cycles for 255 completions, more while event slots are full).
-     - ``resp`` unit test (a flush offered during a release), ``fv_resp_held``
+     - ``resp`` unit test (a flush offered during a release)
    * - R3
      - The order of the drop causes of an out-of-order write-with-immediate (RNR, no bitmap,
        empty pool) was not given, and they differ in the NAK, the counter and the receive
