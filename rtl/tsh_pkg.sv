@@ -77,6 +77,12 @@ package tsh_pkg;
   localparam int WQE_BYTES = 64;
   localparam int CQE_BYTES = 32;
 
+  // CQE writer: bursts of up to 8 beats (16 entries), 80 outstanding
+  localparam int CQE_BURST_BEATS = 8;
+  localparam int CQE_BURST_ENTRIES = 2 * CQE_BURST_BEATS;
+  localparam int CQE_BURSTS = 80;
+  localparam int CQE_COUNT_W = $clog2(CQE_BURST_ENTRIES + 1);
+
   // Transport opcodes
   typedef enum logic [7:0] {
     OP_WRITE_FIRST = 8'h00,
@@ -693,9 +699,10 @@ package tsh_pkg;
     logic retry_exceeded;
   } path_event_t;
 
-  // CQE written and its B response returned
+  // CQE burst written and its B response returned
   typedef struct packed {
     logic [CQ_W-1:0] cq;
+    logic [CQE_COUNT_W-1:0] count;
     logic error;
   } cqe_done_t;
 

@@ -5,7 +5,7 @@ cover
 [options]
 bmc: mode bmc
 cover: mode cover
-depth 16
+depth 17
 multiclock off
 
 [engines]

@@ -28,7 +28,7 @@ module fv_cmpl
   localparam int MAX_EVENTS = 5;
   localparam int MAX_WRITES = 8;
   localparam int TAG_W = 3;
-  localparam int CQE_LATENCY = 8;
+  localparam int CQE_LATENCY = 9;
 
   typedef logic [TAG_W-1:0] tag_t;
 
@@ -280,7 +280,7 @@ module fv_cmpl
     end
   end
 
-  // CQE B responses only for written entries
+  // CQE B responses only for bursts whose last beat is written
   logic [3:0] cqe_written;
   logic [3:0] cqe_answered;
 
@@ -289,7 +289,7 @@ module fv_cmpl
       cqe_written  <= '0;
       cqe_answered <= '0;
     end else begin
-      if (w_valid && i_w_ready) begin
+      if (w_valid && i_w_ready && w.last) begin
         cqe_written <= cqe_written + 4'd1;
       end
       if (i_cqe_b_valid) begin
@@ -393,26 +393,34 @@ module fv_cmpl
   logic             released;
   tag_t             released_tag;
 
-  assign take         = u_dut.take_event;
+  assign take         = u_dut.ev_taken;
   assign pop          = u_dut.ev_pop;
   assign head         = u_dut.ev_head;
   assign head_tag     = tag_t'(head.event_data.psn - psn_base);
-  assign released     = (2'(u_dut.state_r) == 2'd2) && ctx_rsp_valid && (2'(u_dut.op_r) == 2'd0)
-                        && (ctx_rsp_data.db.state != QPS_RESET) && !ctx_rsp_data.cmpl.place_failed;
-  assign released_tag = tag_t'(u_dut.op_event_r.psn - psn_base);
+  assign released     = u_dut.apply_event_valid && u_dut.apply_ok;
+  assign released_tag = tag_t'(u_dut.apply_event.psn - psn_base);
 
-  // Outputs seen by the harness
-  logic             cqe_fire;
-  logic [255:0]     cqe_entry;
-  tag_t             cqe_tag;
-  logic             cqe_recv_ok;
+  // Outputs seen by the harness. A beat holds up to two entries, the lower
+  // half first.
+  logic             w_fire;
+  logic [255:0]     lo_entry;
+  logic [255:0]     hi_entry;
+  logic             lo_fire;
+  logic             hi_fire;
+  tag_t             lo_tag;
+  tag_t             hi_tag;
   logic             ackpsn_fire;
   tag_t             ackpsn_tag;
 
-  assign cqe_fire    = w_valid && i_w_ready;
-  assign cqe_entry   = w.strb[0] ? w.data[255:0] : w.data[511:256];
-  assign cqe_tag     = cqe_entry[TAG_W-1:0];
-  assign cqe_recv_ok = (cqe_entry[103:96] == CQE_WRITE_IMM_RECV) && (cqe_entry[111:104] == ST_OK);
+  assign w_fire      = w_valid && i_w_ready;
+  assign lo_entry    = w.data[255:0];
+  assign hi_entry    = w.data[511:256];
+  assign lo_fire     = w_fire && w.strb[0] && (lo_entry[103:96] == CQE_WRITE_IMM_RECV)
+                       && (lo_entry[111:104] == ST_OK);
+  assign hi_fire     = w_fire && w.strb[CQE_BYTES] && (hi_entry[103:96] == CQE_WRITE_IMM_RECV)
+                       && (hi_entry[111:104] == ST_OK);
+  assign lo_tag      = lo_entry[TAG_W-1:0];
+  assign hi_tag      = hi_entry[TAG_W-1:0];
   assign ackpsn_fire = ackpsn_valid && i_ackpsn_ready;
   assign ackpsn_tag  = tag_t'(ackpsn.ack_psn - psn_base);
 
@@ -444,18 +452,23 @@ module fv_cmpl
         released_any  <= 1'b1;
         last_released <= head_tag;
       end
-      if (cqe_fire && cqe_recv_ok) begin
+      if (lo_fire || hi_fire) begin
         cqe_any  <= 1'b1;
-        last_cqe <= cqe_tag;
-        written[cqe_tag] <= 1'b1;
+        last_cqe <= hi_fire ? hi_tag : lo_tag;
+      end
+      if (lo_fire) begin
+        written[lo_tag] <= 1'b1;
+      end
+      if (hi_fire) begin
+        written[hi_tag] <= 1'b1;
       end
       if (ackpsn_fire) begin
         ackpsn_any  <= 1'b1;
         last_ackpsn <= ackpsn_tag;
       end
-      if (released && (released_tag == watch_tag) && (u_dut.op_event_r.kind == EV_RECV_CQE)) begin
+      if (released && (released_tag == watch_tag) && (u_dut.apply_event.kind == EV_RECV_CQE)) begin
         watch_open <= 1'b1;
-      end else if (cqe_fire && cqe_recv_ok && (cqe_tag == watch_tag)) begin
+      end else if ((lo_fire && (lo_tag == watch_tag)) || (hi_fire && (hi_tag == watch_tag))) begin
         watch_open <= 1'b0;
       end
       if (watch_open) begin
@@ -474,15 +487,18 @@ module fv_cmpl
       if (take && released_any) begin
         ordered_release : assert (head_tag > last_released);
       end
-      if (cqe_fire && cqe_recv_ok && cqe_any) begin
-        ordered_cqe : assert (cqe_tag > last_cqe);
+      if (lo_fire && cqe_any) begin
+        ordered_cqe : assert (lo_tag > last_cqe);
+      end
+      if (hi_fire && (cqe_any || lo_fire)) begin
+        ordered_cqe_hi : assert (hi_tag > (lo_fire ? lo_tag : last_cqe));
       end
       if (ackpsn_fire && ackpsn_any) begin
         ordered_ackpsn : assert (ackpsn_tag > last_ackpsn);
       end
       ordered_pop_c : cover (pop && (popped >= 4'd2));
       ordered_release_c : cover (take && released_any);
-      ordered_cqe_c : cover (cqe_fire && cqe_recv_ok && cqe_any);
+      ordered_cqe_c : cover ((lo_fire || hi_fire) && cqe_any);
       ordered_ackpsn_c : cover (ackpsn_fire && ackpsn_any);
 
       // Released only once its placement B count is reached
@@ -492,25 +508,32 @@ module fv_cmpl
       release_after_b_c : cover (take && (stamp_of[head_tag] >= 16'd2));
 
       // Every receive CQE written once, and within the latency bound
-      if (cqe_fire && cqe_recv_ok) begin
-        cqe_once : assert (!written[cqe_tag] && (cqe_tag < MAX_EVENTS));
-        cqe_released : assert (kind_of[cqe_tag] == EV_RECV_CQE);
+      if (lo_fire) begin
+        cqe_once : assert (!written[lo_tag] && (lo_tag < MAX_EVENTS));
+        cqe_released : assert (kind_of[lo_tag] == EV_RECV_CQE);
+      end
+      if (hi_fire) begin
+        cqe_once_hi : assert (!written[hi_tag] && (hi_tag < MAX_EVENTS) && !(lo_fire && (lo_tag == hi_tag)));
+        cqe_released_hi : assert (kind_of[hi_tag] == EV_RECV_CQE);
       end
       if (watch_open) begin
         cqe_in_time : assert (watch_age < 6'(CQE_LATENCY));
       end
-      cqe_once_c : cover (cqe_fire && cqe_recv_ok && (written != '0));
-      cqe_released_c : cover (cqe_fire && cqe_recv_ok && (kind_of[0] != EV_RECV_CQE));
-      cqe_in_time_c : cover (watch_open && cqe_fire && cqe_recv_ok && (cqe_tag == watch_tag));
+      cqe_once_c : cover ((lo_fire || hi_fire) && (written != '0));
+      cqe_released_c : cover ((lo_fire || hi_fire) && (kind_of[0] != EV_RECV_CQE));
+      cqe_in_time_c : cover (watch_open && ((lo_fire && (lo_tag == watch_tag)) || (hi_fire && (hi_tag == watch_tag))));
 
       // No success after a SLVERR charged to the QP
-      if (cqe_fire && cqe_recv_ok) begin
-        no_cqe_after_error : assert (!doomed(cqe_tag));
+      if (lo_fire) begin
+        no_cqe_after_error : assert (!doomed(lo_tag));
+      end
+      if (hi_fire) begin
+        no_cqe_after_error_hi : assert (!doomed(hi_tag));
       end
       if (ackpsn_fire) begin
         no_progress_after_error : assert (!doomed(ackpsn_tag));
       end
-      no_cqe_after_error_c : cover (cqe_fire && cqe_recv_ok && (b_failed != '0));
+      no_cqe_after_error_c : cover ((lo_fire || hi_fire) && (b_failed != '0));
       no_progress_after_error_c : cover (ackpsn_fire && (b_failed != '0));
     end
   end

@@ -10,7 +10,7 @@ module fv_cmpl_sva
   input logic           i_b_valid,
   input logic [1:0]     i_b_resp,
   input logic           ev_pop,
-  input logic           take_event,
+  input logic           ev_taken,
   input stamped_event_t ev_head,
   input logic           o_w_valid,
   input logic           i_w_ready,
@@ -21,15 +21,12 @@ module fv_cmpl_sva
   input logic           wr_fire,
   input logic [1:0]     op_r,
   input logic [QP_W-1:0] op_qp_r,
-  input logic [1:0]     state_r,
-  input resp_event_t    op_event_r,
-  input logic           i_ctx_rsp_valid,
-  input ctx_t           i_ctx_rsp_data
+  input logic           apply_event_valid,
+  input resp_event_t    apply_event,
+  input logic           apply_ok
 );
 
-  localparam logic [1:0] OP_EVENT = 2'd0;
   localparam logic [1:0] OP_FLUSH = 2'd2;
-  localparam logic [1:0] ST_WAIT = 2'd2;
 
   // a is at or after b in 16-bit serial order
   function automatic logic serial16_ge(input logic [15:0] a, input logic [15:0] b);
@@ -68,26 +65,38 @@ module fv_cmpl_sva
   logic           progress_known;
   logic           popped_any;
   logic [15:0]    last_pop_stamp;
+  logic           doomed_taken [$];
   logic           op_doomed;
-  logic           event_answer;
   logic           event_released;
 
+  // A beat holds up to two entries, the lower half first
   logic         written_any;
   logic [151:0] last_written;
-  logic [255:0] entry;
+  logic [255:0] entry_lo;
+  logic [255:0] entry_hi;
   logic         cqe_fire;
-  logic         cqe_recv;
-  logic         cqe_ok;
+  logic         lo_recv;
+  logic         hi_recv;
+  logic         lo_ok;
+  logic         hi_ok;
+  resp_event_t  hi_front;
+  logic         hi_known;
+  logic [151:0] hi_previous;
+  logic         progress_match;
 
-  assign entry    = o_w.strb[0] ? o_w.data[255:0] : o_w.data[511:256];
+  assign entry_lo = o_w.data[255:0];
+  assign entry_hi = o_w.data[511:256];
   assign cqe_fire = o_w_valid && i_w_ready;
-  assign cqe_recv = (entry[103:96] == CQE_WRITE_IMM_RECV);
-  assign cqe_ok   = (entry[111:104] == ST_OK);
+  assign lo_recv  = o_w.strb[0] && (entry_lo[103:96] == CQE_WRITE_IMM_RECV);
+  assign hi_recv  = o_w.strb[CQE_BYTES] && (entry_hi[103:96] == CQE_WRITE_IMM_RECV);
+  assign lo_ok    = (entry_lo[111:104] == ST_OK);
+  assign hi_ok    = (entry_hi[111:104] == ST_OK);
 
-  // An event is released when its locked read shows a live QP with no failure
-  assign event_answer   = (state_r == ST_WAIT) && i_ctx_rsp_valid && (op_r == OP_EVENT);
-  assign event_released = event_answer && (i_ctx_rsp_data.db.state != QPS_RESET)
-                          && !i_ctx_rsp_data.cmpl.place_failed;
+  // An event is released when its locked context shows a live QP with no failure
+  assign event_released = apply_event_valid && apply_ok;
+
+  // The event applied now was taken now (in a run) or is the oldest one taken
+  assign op_doomed = (doomed_taken.size() > 0) ? doomed_taken[0] : (ev_taken && head_doomed);
 
   always_comb begin
     expect_ok   = (arrived.size() > 0);
@@ -96,6 +105,14 @@ module fv_cmpl_sva
                   && (arrival[0] < failed_until[expect_head.event_data.qp]);
     cqe_known      = (released_cqe.size() > 0);
     cqe_front      = cqe_known ? released_cqe[0] : '0;
+    hi_known       = lo_recv ? (released_cqe.size() > 1) : cqe_known;
+    hi_front       = lo_recv ? ((released_cqe.size() > 1) ? released_cqe[1] : '0) : cqe_front;
+    hi_previous    = lo_recv ? entry_lo[151:0] : last_written;
+    progress_match = 1'b0;
+    for (int i = 0; i < released_progress.size(); i++) begin
+      if (released_progress[i].qp != o_ackpsn.qp) break;
+      if (released_progress[i].psn == o_ackpsn.ack_psn) progress_match = 1'b1;
+    end
     progress_known = (released_progress.size() > 0);
     progress_front = progress_known ? released_progress[0] : '0;
   end
@@ -107,10 +124,10 @@ module fv_cmpl_sva
       released_cqe.delete();
       released_progress.delete();
       failing.delete();
+      doomed_taken.delete();
       b_seen = '0;
       popped_any = 1'b0;
       written_any = 1'b0;
-      op_doomed = 1'b0;
       pushed = 0;
       popped = 0;
       for (int q = 0; q < NUM_QP; q++) begin
@@ -137,8 +154,8 @@ module fv_cmpl_sva
           failed[expect_head.event_data.qp]       = 1'b1;
           failed_until[expect_head.event_data.qp] = '1;
         end
-        if (take_event) begin
-          op_doomed = head_doomed;
+        if (ev_taken) begin
+          doomed_taken.push_back(head_doomed);
         end
         popped_any     = 1'b1;
         last_pop_stamp = expect_head.stamp;
@@ -146,24 +163,37 @@ module fv_cmpl_sva
         void'(arrival.pop_front());
         popped++;
       end
-      if (event_released && (op_event_r.kind == EV_RECV_CQE)) begin
-        released_cqe.push_back(op_event_r);
+      if (apply_event_valid && (doomed_taken.size() > 0)) begin
+        void'(doomed_taken.pop_front());
       end
-      if (event_released && (op_event_r.kind == EV_PROGRESS)) begin
-        released_progress.push_back(op_event_r);
+      if (event_released && (apply_event.kind == EV_RECV_CQE)) begin
+        released_cqe.push_back(apply_event);
+      end
+      if (event_released && (apply_event.kind == EV_PROGRESS)) begin
+        released_progress.push_back(apply_event);
       end
       if (wr_fire && (op_r == OP_FLUSH) && failed[op_qp_r]) begin
         failed_until[op_qp_r] = pushed;
       end
-      if (cqe_fire && cqe_recv && cqe_known) begin
+      if (cqe_fire && lo_recv && (released_cqe.size() > 0)) begin
         void'(released_cqe.pop_front());
       end
-      if (cqe_fire && cqe_recv) begin
-        written_any  = 1'b1;
-        last_written = entry[151:0];
+      if (cqe_fire && hi_recv && (released_cqe.size() > 0)) begin
+        void'(released_cqe.pop_front());
       end
-      if (o_ackpsn_valid && i_ackpsn_ready && progress_known) begin
-        void'(released_progress.pop_front());
+      if (cqe_fire && (lo_recv || hi_recv)) begin
+        written_any  = 1'b1;
+        last_written = hi_recv ? entry_hi[151:0] : entry_lo[151:0];
+      end
+      // A run sends one ackPSN update, for the last progress event it took
+      if (o_ackpsn_valid && i_ackpsn_ready) begin
+        while ((released_progress.size() > 1) && (released_progress[0].qp == o_ackpsn.qp)
+               && (released_progress[1].qp == o_ackpsn.qp) && (released_progress[0].psn != o_ackpsn.ack_psn)) begin
+          void'(released_progress.pop_front());
+        end
+        if (released_progress.size() > 0) begin
+          void'(released_progress.pop_front());
+        end
       end
     end
   end
@@ -173,39 +203,49 @@ module fv_cmpl_sva
     ev_pop |-> (expect_ok && (ev_head == expect_head)));
 
   a_fv_ordered_release : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    take_event |-> (expect_ok && (ev_head == expect_head)));
+    ev_taken |-> (expect_ok && (ev_head == expect_head)));
 
   // Released only once the placement B count has reached the stamp
   a_fv_release_after_b : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    take_event |-> serial16_ge(b_seen, ev_head.stamp));
+    ev_taken |-> serial16_ge(b_seen, ev_head.stamp));
 
-  // No success for a QP charged with a SLVERR: its locked read shows the failure
+  // No success for a QP charged with a SLVERR: its locked context shows the failure
   a_fv_no_cqe_after_error : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (event_answer && op_doomed && (op_event_r.kind == EV_RECV_CQE)) |-> !event_released);
+    (apply_event_valid && op_doomed && (apply_event.kind == EV_RECV_CQE)) |-> !event_released);
 
   a_fv_no_progress_after_error : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (event_answer && op_doomed && (op_event_r.kind == EV_PROGRESS)) |-> !event_released);
+    (apply_event_valid && op_doomed && (apply_event.kind == EV_PROGRESS)) |-> !event_released);
 
   // Receive CQEs come only from released receive completions, once each and in
   // release order. The testbench holds W ready low for any length of time, so
   // here the latency bound of the proof becomes a write that must follow.
-  a_fv_cqe_released : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (cqe_fire && cqe_recv) |-> (cqe_known && cqe_ok));
+  a_fv_cqe_released_lo : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (cqe_fire && lo_recv) |-> (cqe_known && lo_ok));
 
-  a_fv_cqe_once : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (cqe_fire && cqe_recv && written_any) |-> (entry[151:0] != last_written));
+  a_fv_cqe_released_hi : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (cqe_fire && hi_recv) |-> (hi_known && hi_ok));
 
-  a_fv_ordered_cqe : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (cqe_fire && cqe_recv && cqe_known) |-> ((entry[31:0] == cqe_front.imm) && (entry[151:128] == cqe_front.psn)));
+  a_fv_cqe_once_lo : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (cqe_fire && lo_recv && written_any) |-> (entry_lo[151:0] != last_written));
+
+  a_fv_cqe_once_hi : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (cqe_fire && hi_recv && (written_any || lo_recv)) |-> (entry_hi[151:0] != hi_previous));
+
+  a_fv_ordered_cqe_lo : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (cqe_fire && lo_recv && cqe_known) |-> ((entry_lo[31:0] == cqe_front.imm)
+                                             && (entry_lo[151:128] == cqe_front.psn)));
+
+  a_fv_ordered_cqe_hi : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (cqe_fire && hi_recv && hi_known) |-> ((entry_hi[31:0] == hi_front.imm)
+                                            && (entry_hi[151:128] == hi_front.psn)));
 
   a_fv_cqe_in_time : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (event_released && (op_event_r.kind == EV_RECV_CQE)) |-> s_eventually (cqe_fire && cqe_recv));
+    (event_released && (apply_event.kind == EV_RECV_CQE)) |-> s_eventually (cqe_fire && (lo_recv || hi_recv)));
 
-  // ackPSN updates leave in release order
+  // ackPSN updates leave in release order, one for each run
   a_fv_ordered_ackpsn : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_ackpsn_valid && i_ackpsn_ready) |-> (progress_known && (o_ackpsn.ack_psn == progress_front.psn)
-                                            && (o_ackpsn.qp == progress_front.qp)));
+    (o_ackpsn_valid && i_ackpsn_ready) |-> (progress_known && progress_match));
 
 endmodule
 
-bind tsh_cmpl fv_cmpl_sva u_fv_cmpl_sva (.*, .op_r({op_r}), .state_r({state_r}));
+bind tsh_cmpl fv_cmpl_sva u_fv_cmpl_sva (.*, .op_r({op_r}));

@@ -13,7 +13,8 @@ out=$(mkdir -p "$BUILD_DIR/formal" && cd "$BUILD_DIR/formal" && pwd)
 # of the completion unit at two groups, and two bitmaps serve the harness's two
 # QPs. The ACK timer macro keeps 8 of its 256 rows, which fv_ack checks are never
 # passed within the depth. The completion unit's event, payload and failing-B queues
-# keep 8 entries, as its harness offers at most 5 events and 8 writes.
+# keep 8 entries, as its harness offers at most 5 events and 8 writes, and its CQE
+# writer keeps 4 bursts outstanding and 4 entries in the gather queue.
 # The held-immediate pool keeps four entries, in two groups of two.
 SIZES=("rtl/tsh_pkg.sv|localparam int NUM_QP = 1024;|localparam int NUM_QP = 64;"
        "rtl/tsh_pkg.sv|localparam int NUM_BITMAPS = 64;|localparam int NUM_BITMAPS = 2;"
@@ -21,9 +22,11 @@ SIZES=("rtl/tsh_pkg.sv|localparam int NUM_QP = 1024;|localparam int NUM_QP = 64;
        "rtl/macros/fakeram7_256x32.sv|logic [31:0] mem [256];|logic [31:0] mem [8];"
        "rtl/macros/fakeram7_256x32.sv|mem[addr_in] <= wd_in;|mem[addr_in[2:0]] <= wd_in;"
        "rtl/macros/fakeram7_256x32.sv|rd_out <= mem[addr_in];|rd_out <= mem[addr_in[2:0]];"
-       "rtl/cmpl/tsh_cmpl_events.sv|localparam int EVENT_DEPTH = 56;|localparam int EVENT_DEPTH = 8;"
-       "rtl/cmpl/tsh_cmpl_events.sv|localparam int PAYLOAD_DEPTH = 32;|localparam int PAYLOAD_DEPTH = 8;"
-       "rtl/cmpl/tsh_cmpl_events.sv|localparam int FAIL_PENDING_DEPTH = 132;|localparam int FAIL_PENDING_DEPTH = 8;")
+       "rtl/cmpl/tsh_cmpl_events.sv|localparam int EVENT_DEPTH = 64;|localparam int EVENT_DEPTH = 8;"
+       "rtl/cmpl/tsh_cmpl_events.sv|localparam int PAYLOAD_DEPTH = 56;|localparam int PAYLOAD_DEPTH = 8;"
+       "rtl/cmpl/tsh_cmpl_events.sv|localparam int FAIL_PENDING_DEPTH = 148;|localparam int FAIL_PENDING_DEPTH = 8;"
+       "rtl/tsh_pkg.sv|localparam int CQE_BURSTS = 80;|localparam int CQE_BURSTS = 4;"
+       "rtl/cmpl/tsh_cmpl_cqe.sv|GATHER_DEPTH = 16|GATHER_DEPTH = 4")
 
 # Copy of the RTL in DIR with concurrent assertions blanked (the front end does not
 # read them), the package at formal sizes and, for a planted bug, FILE LINE OLD NEW applied

@@ -7,3 +7,9 @@ lint_off -rule PINCONNECTEMPTY -file "*rtl/cmpl/tsh_cmpl.sv"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/cmpl/tsh_cmpl_events.sv"
 // The failing WR's send ring index in a flush is used by the in-flight tracker, not here.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/cmpl/tsh_cmpl.sv" -match "*'i_flush'*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/cmpl/tsh_cmpl_cqe.sv"
+// The applied event and its verdict are read by the completion-ordering proof harness and its bound checker.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/cmpl/tsh_cmpl.sv" -match "*'apply_event*'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/cmpl/tsh_cmpl.sv" -match "*'apply_ok'*"
+// Bytes 14, 15 and 19 to 31 of a CQE are zero, and the writer sets the phase bit itself.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/cmpl/tsh_cmpl_cqe.sv" -match "*'i_req_entry'*"

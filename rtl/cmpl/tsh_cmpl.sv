@@ -1,7 +1,8 @@
 // Completion and ordering. Stamped events from placement wait in order until
 // the placement B count reaches their stamp, then update the QP's ackPSN or
 // become receive CQEs. Send completions and QP flushes are turned into CQEs
-// under the same context lock, one operation at a time. A placement SLVERR is
+// under the same context lock, and a run of up to 6 events or send completions
+// of one QP shares one lock. A placement SLVERR is
 // charged to the first event stamped at or beyond the failing B. We mark that
 // QP's context (place_failed) under the lock, so every later event of the QP
 // is discarded however many QPs fail at once, until firmware resets the QP.
@@ -66,17 +67,20 @@ module tsh_cmpl
   localparam int OWED_GROUPS = NUM_QP / OWED_GROUP_W;
   localparam int OWED_GROUP_IDX_W = $clog2(OWED_GROUPS);
   localparam int OWED_BIT_IDX_W = $clog2(OWED_GROUP_W);
-  localparam int CQE_QUEUE_DEPTH = 4;
+  localparam int CQE_QUEUE_DEPTH = 8;
   localparam int OUT_QUEUE_DEPTH = 2;
-  localparam int CQE_OUTSTANDING = 8;
   localparam int LOCK_LIMIT = 8;
+  localparam int RUN_LIMIT = 6;
   localparam int ENTRY_W = CQE_BYTES * 8;
   localparam int CQE_REQ_W = CQ_W + ENTRY_W;
+  localparam int CQE_COUNT_Q_W = $clog2(CQE_QUEUE_DEPTH + 1);
+  localparam int RUN_W = $clog2(RUN_LIMIT + 1);
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     ST_IDLE,
     ST_REQ,
     ST_WAIT,
+    ST_RUN,
     ST_WRITE
   } fsm_e;
 
@@ -107,6 +111,96 @@ module tsh_cmpl
     entry[111:104] = status;
     entry[151:128] = psn;
     return entry;
+  endfunction
+
+  typedef struct packed {
+    ctx_t              ctx;
+    logic              cqe;
+    logic [CQ_W-1:0]   cqe_cq;
+    logic [ENTRY_W-1:0] cqe_entry;
+    logic              ackpsn;
+    logic              fail;
+  } result_t;
+
+  // One operation on a locked context: the context as it stands after the
+  // earlier operations of the run, and what the operation releases
+  function automatic result_t apply_op(input ctx_t ctx, input op_e op, input resp_event_t ev,
+                                       input send_cmpl_t work, input status_e flush_cause,
+                                       input logic [QP_W-1:0] qp);
+    result_t r;
+    logic    err_cqe_due;
+    status_e err_status;
+    r           = '0;
+    r.ctx       = ctx;
+    r.cqe_cq    = ctx.cfg.recv_cq;
+    err_cqe_due = 1'b0;
+    err_status  = flush_cause;
+
+    case (op)
+      OP_EVENT: begin
+        // Events of a QP whose write failed are discarded, to avoid a
+        // completion after the failure
+        if (!ctx.cmpl.place_failed) begin
+          case (ev.kind)
+            EV_PROGRESS: begin
+              r.ctx.cmpl.ack_psn = ev.psn;
+              r.ackpsn = 1'b1;
+            end
+            EV_RECV_CQE: begin
+              r.cqe = 1'b1;
+              r.cqe_entry = cqe_entry(
+                ev.imm, ev.msg_length, 16'd0, ev.qp, CQE_WRITE_IMM_RECV, ST_OK, ev.psn
+              );
+            end
+            EV_QP_ERROR: begin
+              err_cqe_due = 1'b1;
+              err_status  = ev.status;
+            end
+            default: ;
+          endcase
+        end
+      end
+      OP_FAIL: begin
+        // One NAK and one error request are owed for the first failure only
+        if (!ctx.cmpl.place_failed) begin
+          r.ctx.cmpl.place_failed = 1'b1;
+          r.fail = 1'b1;
+        end
+      end
+      OP_SEND: begin
+        r.cqe = 1'b1;
+        r.cqe_cq = ctx.cfg.send_cq;
+        r.cqe_entry = cqe_entry(
+          32'd0,
+          32'd0,
+          work.sq_idx,
+          work.qp,
+          work.imm ? CQE_WRITE_IMM_SENT : CQE_WRITE_SENT,
+          work.status,
+          '0
+        );
+      end
+      OP_FLUSH: begin
+        err_cqe_due = 1'b1;
+      end
+      default: ;
+    endcase
+
+    // One QP-error CQE per QP, whichever of flush and responder comes first
+    if (err_cqe_due && ctx.db.err_cqe_reserved && !ctx.cmpl.err_cqe_used) begin
+      r.cqe = 1'b1;
+      r.cqe_cq = ctx.cfg.recv_cq;
+      r.cqe_entry = cqe_entry(32'd0, 32'd0, 16'd0, qp, CQE_QP_ERROR, err_status, '0);
+      r.ctx.cmpl.err_cqe_used = 1'b1;
+    end
+
+    // Flush is done once the error CQE is out and every posted WR, started
+    // or not, has its send completion
+    if ((ctx.db.state == QPS_ERROR) && (r.ctx.cmpl.err_cqe_used || !ctx.db.err_cqe_reserved)
+        && !ctx.inflight.nonempty && (ctx.inflight.sq_done == ctx.db.sq_pi)) begin
+      r.ctx.cmpl.flush_done = 1'b1;
+    end
+    return r;
   endfunction
 
   fsm_e                                           state_r;
@@ -161,7 +255,10 @@ module tsh_cmpl
   logic                                           ackpsn_q_valid;
   logic                                           nak_q_valid;
   logic                                           err_q_valid;
-  logic           [$clog2(CQE_OUTSTANDING+1)-1:0] cqe_outstanding;
+  logic           [  $clog2(CQE_BURSTS+1)-1:0]    cqe_outstanding;
+  logic           [            CQE_COUNT_Q_W-1:0] cqe_q_count;
+  logic                                           cqe_room;
+  logic                                           cqe_written;
 
   // Flush and send completion skid buffers
   logic                                           flush_in_ready;
@@ -183,16 +280,25 @@ module tsh_cmpl
   logic                                           wr_fire;
   logic                                           running_r;
 
-  // Results of the locked read
-  ctx_t                                           new_ctx;
-  logic                                           rsp_live;
-  logic                                           res_cqe;
-  logic           [                     CQ_W-1:0] res_cqe_cq;
-  logic           [                  ENTRY_W-1:0] res_cqe_entry;
-  logic                                           res_ackpsn;
-  logic                                           res_fail;
-  logic                                           err_cqe_due;
-  status_e                                        err_status;
+  // Runs and the operation applied in this cycle
+  logic                                           rsp_take;
+  logic                                           live_r;
+  logic           [                    RUN_W-1:0] run_count_r;
+  logic                                           run_allowed;
+  logic                                           run_event_ok;
+  logic                                           run_send_ok;
+  logic                                           run_take;
+  logic                                           run_take_event;
+  logic                                           run_take_send;
+  logic                                           ev_taken;
+  result_t                                        rsp_result;
+  result_t                                        run_result;
+  result_t                                        result;
+  logic                                           apply_valid;
+  logic                                           apply_live;
+  logic                                           apply_event_valid;
+  resp_event_t                                    apply_event;
+  logic                                           apply_ok;
 
   // The input readies rise one cycle after reset ends, so that no input is
   // taken in reset and none depends on i_rst_n within the cycle.
@@ -318,15 +424,17 @@ module tsh_cmpl
       .o_ready(send_in_ready),
       .i_data (i_send_cmpl),
       .o_valid(send_valid),
-      .i_ready(take_send),
+      .i_ready(take_send || run_take_send),
       .o_data (send)
   );
 
   assign o_flush_ready = running_r && flush_in_ready;
   assign o_send_cmpl_ready = running_r && send_in_ready;
 
-  // Operation select
-  assign space_ok = cqe_q_push_ready && ackpsn_push_ready;
+  // Operation select. The CQE queue must hold a CQE still to be pushed and
+  // the one this operation may bring.
+  assign cqe_room = (cqe_q_count + CQE_COUNT_Q_W'(push_cqe_r)) < CQE_COUNT_Q_W'(CQE_QUEUE_DEPTH);
+  assign space_ok = cqe_room && ackpsn_push_ready;
   assign take_flush = (state_r == ST_IDLE) && i_rst_n && space_ok && flush_valid;
   assign take_fail   = (state_r == ST_IDLE) && i_rst_n && space_ok && !flush_valid
                        && head_at_fail && !fail_already_popped;
@@ -335,7 +443,8 @@ module tsh_cmpl
                        && !head_placed;
   assign take_send   = (state_r == ST_IDLE) && i_rst_n && space_ok && !flush_valid
                        && !take_fail && !take_event && send_valid;
-  assign ev_pop = take_fail || take_event || release_placed;
+  assign ev_pop = take_fail || take_event || release_placed || run_take_event;
+  assign ev_taken = take_event || run_take_event;
 
   // A placed event needs no context, it only marks its write for SLVERR
   // attribution, so it leaves once due without taking the sequencer.
@@ -363,6 +472,20 @@ module tsh_cmpl
     end
   end
 
+  // Runs: after the response the lock is kept for the next event or send
+  // completion of the same QP, one a cycle. A pending flush ends the run so
+  // that it keeps its place ahead of later events.
+  assign rsp_take = (state_r == ST_WAIT) && i_ctx_rsp_valid;
+  assign run_allowed = ((op_r == OP_EVENT) && (op_event_r.kind inside {EV_PROGRESS, EV_RECV_CQE}))
+                       || (op_r == OP_SEND);
+  assign run_event_ok = (op_r == OP_EVENT) && ev_valid && head_due && !head_at_fail
+                        && !fail_already_popped && (ev_head.event_data.kind inside {EV_PROGRESS, EV_RECV_CQE})
+                        && (ev_head.event_data.qp == op_qp_r);
+  assign run_send_ok = (op_r == OP_SEND) && send_valid && (send.qp == op_qp_r);
+  assign run_take = (state_r == ST_RUN) && i_rst_n && cqe_room && !flush_valid && (run_event_ok || run_send_ok);
+  assign run_take_event = run_take && (op_r == OP_EVENT);
+  assign run_take_send = run_take && (op_r == OP_SEND);
+
   // Context lock sequence
   assign req_fire = o_ctx_req_valid && i_ctx_req_ready;
   assign wr_fire  = o_ctx_wr_valid && i_ctx_wr_ready;
@@ -382,6 +505,11 @@ module tsh_cmpl
       end
       ST_WAIT: begin
         if (i_ctx_rsp_valid) begin
+          state_nxt = run_allowed ? ST_RUN : ST_WRITE;
+        end
+      end
+      ST_RUN: begin
+        if (!run_take || (run_count_r == RUN_W'(RUN_LIMIT - 1))) begin
           state_nxt = ST_WRITE;
         end
       end
@@ -408,113 +536,51 @@ module tsh_cmpl
   assign o_ctx_wr_valid  = (state_r == ST_WRITE);
   assign o_ctx_wr        = wr_r;
 
-  // Operation on the locked context
-  always_comb begin
-    new_ctx       = i_ctx_rsp_data;
-    rsp_live      = (i_ctx_rsp_data.db.state != QPS_RESET);
-    res_cqe       = 1'b0;
-    res_cqe_cq    = i_ctx_rsp_data.cfg.recv_cq;
-    res_cqe_entry = '0;
-    res_ackpsn    = 1'b0;
-    res_fail      = 1'b0;
-    err_cqe_due   = 1'b0;
-    err_status    = op_flush_status_r;
+  // Operation on the locked context: the first from the response, the rest of
+  // the run from the context as the run has left it
+  assign rsp_result = apply_op(i_ctx_rsp_data, op_r, op_event_r, op_send_r, op_flush_status_r, op_qp_r);
+  assign run_result = apply_op(wr_r.data, op_r, ev_head.event_data, send, op_flush_status_r, op_qp_r);
+  assign result = rsp_take ? rsp_result : run_result;
+  assign apply_valid = rsp_take || run_take;
+  assign apply_live = rsp_take ? (i_ctx_rsp_data.db.state != QPS_RESET) : live_r;
 
-    case (op_r)
-      OP_EVENT: begin
-        // Events of a QP whose write failed are discarded, to avoid a
-        // completion after the failure
-        if (!i_ctx_rsp_data.cmpl.place_failed) begin
-          case (op_event_r.kind)
-            EV_PROGRESS: begin
-              new_ctx.cmpl.ack_psn = op_event_r.psn;
-              res_ackpsn = 1'b1;
-            end
-            EV_RECV_CQE: begin
-              res_cqe = 1'b1;
-              res_cqe_entry = cqe_entry(
-                op_event_r.imm,
-                op_event_r.msg_length,
-                16'd0,
-                op_event_r.qp,
-                CQE_WRITE_IMM_RECV,
-                ST_OK,
-                op_event_r.psn
-              );
-            end
-            EV_QP_ERROR: begin
-              err_cqe_due = 1'b1;
-              err_status  = op_event_r.status;
-            end
-            default: ;
-          endcase
-        end
-      end
-      OP_FAIL: begin
-        // One NAK and one error request are owed for the first failure only
-        if (!i_ctx_rsp_data.cmpl.place_failed) begin
-          new_ctx.cmpl.place_failed = 1'b1;
-          res_fail = 1'b1;
-        end
-      end
-      OP_SEND: begin
-        res_cqe = 1'b1;
-        res_cqe_cq = i_ctx_rsp_data.cfg.send_cq;
-        res_cqe_entry = cqe_entry(
-          32'd0,
-          32'd0,
-          op_send_r.sq_idx,
-          op_send_r.qp,
-          op_send_r.imm ? CQE_WRITE_IMM_SENT : CQE_WRITE_SENT,
-          op_send_r.status,
-          '0
-        );
-      end
-      OP_FLUSH: begin
-        err_cqe_due = 1'b1;
-      end
-      default: ;
-    endcase
-
-    // One QP-error CQE per QP, whichever of flush and responder comes first
-    if (err_cqe_due && i_ctx_rsp_data.db.err_cqe_reserved && !i_ctx_rsp_data.cmpl.err_cqe_used) begin
-      res_cqe = 1'b1;
-      res_cqe_cq = i_ctx_rsp_data.cfg.recv_cq;
-      res_cqe_entry = cqe_entry(32'd0, 32'd0, 16'd0, op_qp_r, CQE_QP_ERROR, err_status, '0);
-      new_ctx.cmpl.err_cqe_used = 1'b1;
-    end
-
-    // Flush is done once the error CQE is out and every posted WR, started
-    // or not, has its send completion
-    if ((i_ctx_rsp_data.db.state == QPS_ERROR)
-        && (new_ctx.cmpl.err_cqe_used || !i_ctx_rsp_data.db.err_cqe_reserved)
-        && !i_ctx_rsp_data.inflight.nonempty
-        && (i_ctx_rsp_data.inflight.sq_done == i_ctx_rsp_data.db.sq_pi)) begin
-      new_ctx.cmpl.flush_done = 1'b1;
-    end
-  end
+  assign apply_event_valid = (rsp_take || run_take) && (op_r == OP_EVENT);
+  assign apply_event = rsp_take ? op_event_r : ev_head.event_data;
+  assign apply_ok = apply_live && !(rsp_take ? i_ctx_rsp_data.cmpl.place_failed : wr_r.data.cmpl.place_failed);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       push_cqe_r    <= 1'b0;
       push_ackpsn_r <= 1'b0;
       push_fail_r   <= 1'b0;
-    end else if ((state_r == ST_WAIT) && i_ctx_rsp_valid) begin
-      push_cqe_r    <= rsp_live && res_cqe;
-      push_ackpsn_r <= rsp_live && res_ackpsn;
-      push_fail_r   <= rsp_live && res_fail;
+      run_count_r   <= '0;
+    end else begin
+      push_cqe_r <= apply_valid && apply_live && result.cqe;
+      if (rsp_take) begin
+        push_ackpsn_r <= apply_live && result.ackpsn;
+        push_fail_r   <= apply_live && result.fail;
+        run_count_r   <= RUN_W'(1);
+      end else if (run_take) begin
+        push_ackpsn_r <= push_ackpsn_r || (apply_live && result.ackpsn);
+        run_count_r   <= run_count_r + RUN_W'(1);
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if ((state_r == ST_WAIT) && i_ctx_rsp_valid) begin
-      wr_r.qp                    <= op_qp_r;
-      wr_r.mask                  <= rsp_live ? CTX_MASK_CMPL : '0;
-      wr_r.data                  <= new_ctx;
-      push_cqe_cq_r              <= res_cqe_cq;
-      push_cqe_entry_r           <= res_cqe_entry;
+    if (rsp_take) begin
+      wr_r.qp   <= op_qp_r;
+      wr_r.mask <= (i_ctx_rsp_data.db.state != QPS_RESET) ? CTX_MASK_CMPL : '0;
+      live_r    <= (i_ctx_rsp_data.db.state != QPS_RESET);
+    end
+    if (apply_valid) begin
+      wr_r.data        <= result.ctx;
+      push_cqe_cq_r    <= result.cqe_cq;
+      push_cqe_entry_r <= result.cqe_entry;
+    end
+    if (apply_valid && result.ackpsn) begin
       push_ackpsn_data_r.qp      <= op_qp_r;
-      push_ackpsn_data_r.ack_psn <= op_event_r.psn;
+      push_ackpsn_data_r.ack_psn <= apply_event.psn;
     end
   end
 
@@ -524,7 +590,7 @@ module tsh_cmpl
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       lock_age_r <= '0;
-    end else if ((state_r == ST_WAIT) && i_ctx_rsp_valid) begin
+    end else if (rsp_take) begin
       lock_age_r <= 4'd1;
     end else if (o_ctx_wr_valid) begin
       lock_age_r <= '0;
@@ -533,24 +599,24 @@ module tsh_cmpl
     end
   end
 
-  // CQE requests and writer
+  // CQE requests and writer. Each CQE is pushed the cycle after its operation.
   tsh_fifo #(
       .WIDTH(CQE_REQ_W),
       .DEPTH(CQE_QUEUE_DEPTH)
   ) u_cqe_queue (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
-      .i_push_valid(wr_fire && push_cqe_r),
+      .i_push_valid(push_cqe_r),
       .o_push_ready(cqe_q_push_ready),
       .i_push_data({push_cqe_cq_r, push_cqe_entry_r}),
       .o_pop_valid(cqe_q_valid),
       .i_pop_ready(cqe_q_ready),
       .o_pop_data(cqe_q_data),
-      .o_count()
+      .o_count(cqe_q_count)
   );
 
   tsh_cmpl_cqe #(
-      .MAX_OUTSTANDING(CQE_OUTSTANDING)
+      .MAX_BURSTS(CQE_BURSTS)
   ) u_cqe (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
@@ -570,6 +636,7 @@ module tsh_cmpl
       .i_b_resp(i_cqe_b_resp),
       .o_done_valid(o_cqe_done_valid),
       .o_done(o_cqe_done),
+      .o_written(cqe_written),
       .o_outstanding(cqe_outstanding)
   );
 
@@ -626,7 +693,7 @@ module tsh_cmpl
   // Counters
   always_comb begin
     o_cnt = '0;
-    o_cnt[CNT_CQE_WRITTEN] = o_cqe_done_valid;
+    o_cnt[CNT_CQE_WRITTEN] = cqe_written;
   end
 
   // Assertions
@@ -637,7 +704,7 @@ module tsh_cmpl
     if (!i_rst_n) begin
       released_any_r <= 1'b0;
       last_stamp_r   <= '0;
-    end else if (take_event) begin
+    end else if (ev_taken) begin
       released_any_r <= 1'b1;
       last_stamp_r   <= ev_head.stamp;
     end
@@ -645,12 +712,12 @@ module tsh_cmpl
 
   a_release_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (take_event && released_any_r) |-> serial16_ge(
+    (ev_taken && released_any_r) |-> serial16_ge(
       ev_head.stamp, last_stamp_r
   ));
 
   a_release_after_b :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) take_event |-> head_due);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ev_taken |-> head_due);
 
   a_owed_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -659,8 +726,18 @@ module tsh_cmpl
 
   a_cqe_outstanding :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cqe_outstanding <= ($clog2(
-      CQE_OUTSTANDING + 1
-  ))'(CQE_OUTSTANDING));
+      CQE_BURSTS + 1
+  ))'(CQE_BURSTS));
+
+  a_cqe_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) push_cqe_r |-> cqe_q_push_ready);
+
+  a_run_same_qp :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    run_take |-> ((op_r == OP_EVENT) ? (ev_head.event_data.qp == op_qp_r) : (send.qp == op_qp_r)));
+
+  a_run_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) run_count_r <= RUN_W'(RUN_LIMIT));
 
   a_lock_returned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) lock_age_r <= 4'(LOCK_LIMIT));

@@ -28,13 +28,13 @@ module tsh_cmpl_events
     input  logic           i_take_fail
 );
 
-  localparam int EVENT_DEPTH = 56;
-  localparam int PAYLOAD_DEPTH = 32;
+  localparam int EVENT_DEPTH = 64;
+  localparam int PAYLOAD_DEPTH = 56;
   // Every failing B above the stamp of the last event that left is held here.
-  // Placement stops issuing once its 8 events and our 56 are queued, and each
-  // packet has at most two bursts and at least one event, so at most 130 can
+  // Placement stops issuing once its 8 events and our 64 are queued, and each
+  // packet has at most two bursts and at least one event, so at most 146 can
   // be waiting.
-  localparam int FAIL_PENDING_DEPTH = 132;
+  localparam int FAIL_PENDING_DEPTH = 148;
 
   typedef struct packed {
     logic [15:0]      stamp;

@@ -11,9 +11,10 @@ module tsh_mem_mux
   import tsh_pkg::*;
 #(
     parameter int W_ORDER_DEPTH = 8,
-    // Room for every write in flight (32 placement, 8 CQE, 4 MSI), rounded up
-    // to a power of two so that the FIFO pointers never index past the end
-    parameter int B_ORDER_DEPTH = 64
+    // Room for every write in flight (32 placement, 80 CQE bursts, 4 MSI),
+    // rounded up to a power of two so that the FIFO pointers never index past
+    // the end
+    parameter int B_ORDER_DEPTH = 128
 ) (
     input logic i_clk,
     input logic i_rst_n,

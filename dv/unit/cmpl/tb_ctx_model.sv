@@ -35,6 +35,10 @@ module tb_ctx_model
   int              writes;
   logic            wr_open;
 
+  // Fixed hit timing for throughput runs: answer 3 cycles after the request is
+  // taken and take every write-back at once. Random timing when clear.
+  logic            fixed_timing = 1'b0;
+
   function automatic int unsigned next_random();
     rng = rng * 1103515245 + 12345;
     return rng >> 8;
@@ -61,12 +65,12 @@ module tb_ctx_model
       locked   <= 1'b0;
       lock_age <= 0;
     end else begin
-      wr_open <= ((next_random() & 3) != 0);
+      wr_open <= fixed_timing || ((next_random() & 3) != 0);
 
       if (i_req_valid && o_req_ready) begin
         busy        <= 1'b1;
         pending     <= i_req;
-        wait_cycles <= 2 + int'(next_random() % 8);
+        wait_cycles <= fixed_timing ? 1 : 2 + int'(next_random() % 8);
       end
 
       if (busy) begin

@@ -1,6 +1,6 @@
 // Completion unit test: release against B counts, SLVERR attribution (also
-// for 16 QPs failing at once), CQE bytes, ring index and phase, QP-error CQE
-// and flush-done.
+// for 16 QPs failing at once), CQE bytes, ring index and phase, QP-error CQE,
+// flush-done, CQE bursts and the CQE rate at 1.5 us of write latency.
 module tb_tsh_cmpl;
   import tsh_pkg::*;
 
@@ -17,6 +17,21 @@ module tb_tsh_cmpl;
   localparam logic [CQ_W-1:0] CQ_RECV = 4'd1;
   localparam logic [CQ_W-1:0] CQ_SEND = 4'd2;
   localparam logic [CQ_W-1:0] CQ_OTHER = 4'd3;
+  localparam logic [CQ_W-1:0] CQ_RATE_RECV = 4'd4;
+  localparam logic [CQ_W-1:0] CQ_RATE_SEND = 4'd5;
+  localparam logic [CQ_W-1:0] CQ_BIG = 4'd6;
+  localparam logic [CQ_W-1:0] CQ_TINY = 4'd7;
+  localparam logic [QP_W-1:0] QP_E = 10'd600;
+  localparam logic [QP_W-1:0] QP_T = 10'd601;
+  localparam logic [QP_W-1:0] QP_RATE = 10'd400;
+  localparam int RATE_QPS = 64;
+  localparam int RATE_PACKETS = 600;
+  localparam int RATE_INTERVAL = 19;
+  localparam int RATE_WARMUP = 2000;
+  localparam int WRITE_LATENCY = 720;
+  localparam real CLOCK_MHZ = 480.0;
+  localparam real TARGET_MPS = 22.0;
+  localparam int BURST_ENTRIES = 16;
 
   typedef logic [7:0] cqe_bytes_t [CQE_BYTES];
 
@@ -181,6 +196,7 @@ module tb_tsh_cmpl;
   err_req_t          exp_err [$];
   int                b_sent;
   int                activity;
+  int                ackpsn_merged;
 
   function automatic cqe_bytes_t make_cqe(input logic [31:0] imm, input logic [31:0] length,
                                           input logic [15:0] sq_idx, input logic [QP_W-1:0] qp,
@@ -321,16 +337,35 @@ module tb_tsh_cmpl;
     u_ctx.mem[qp] = c;
   endtask
 
-  // Memory side of CQE writes
+  // Memory side of CQE writes: bursts of up to 8 beats, each half beat with
+  // its 32 strobes set holding one entry. B responses return in burst order.
+  typedef struct {
+    logic [CQ_W-1:0] cq;
+    int              count;
+    logic            error;
+  } burst_t;
+
   mem_a_t  aw_q [$];
   mem_w_t  w_q [$];
   int      bresp_due [$];
   logic [1:0] bresp_val [$];
-  logic [CQ_W-1:0] written_cq [$];
-  logic    written_err [$];
+  burst_t  issued [$];
+  burst_t  answered [$];
+  int      bursts;
   int      cqe_writes;
   int      done_seen;
+  int      done_cqes;
+  int      done_errors;
+  int      last_error_count;
   int      cnt_seen;
+  int      slverr_burst;
+  int      b_latency;
+  logic    mem_fast;
+  logic    aw_hold;
+  int      sizes [$];
+  int      outstanding;
+  int      peak_outstanding;
+  int      cqes_on [NUM_CQ];
 
   function automatic int cq_of_addr(input logic [ADDR_W-1:0] addr);
     for (int c = 0; c < NUM_CQ; c++) begin
@@ -342,76 +377,118 @@ module tb_tsh_cmpl;
     return -1;
   endfunction
 
+  // One burst: strobes, bounds, and every entry against the next expected
+  // entry of its CQ
+  task automatic take_burst(input mem_a_t a);
+    mem_w_t d;
+    int beats;
+    int c;
+    int count;
+    logic [ADDR_W-1:0] entry_addr;
+    logic [ADDR_W-1:0] next_addr;
+    beats = int'(a.len) + 1;
+    c = cq_of_addr(a.addr);
+    count = 0;
+    check(beats <= 8, $sformatf("CQE burst of %0d beats", beats));
+    check(a.addr[5:0] == 6'd0, $sformatf("CQE burst address %h is not 64-byte aligned", a.addr));
+    check(int'(a.addr[11:0]) + 64 * beats <= 4096, $sformatf("CQE burst at %h of %0d beats crosses 4 KB", a.addr, beats));
+    if (c < 0) begin
+      fail($sformatf("CQE burst outside every CQ at %h", a.addr));
+    end else begin
+      check(a.addr + ADDR_W'(64 * beats) <= cq_base_addr[c] + ADDR_W'(CQE_BYTES << cq_log[c]),
+            $sformatf("CQE burst at %h of %0d beats runs past the end of CQ %0d", a.addr, beats, c));
+    end
+    for (int beat = 0; beat < beats; beat++) begin
+      d = w_q.pop_front();
+      check(d.last == (beat == beats - 1), $sformatf("WLAST %0d on beat %0d of %0d", d.last, beat, beats));
+      for (int half = 0; half < 2; half++) begin
+        logic [CQE_BYTES-1:0] strb;
+        strb = d.strb[CQE_BYTES*half+:CQE_BYTES];
+        check(strb == '0 || strb == '1, $sformatf("CQE strobes %h cover part of an entry", d.strb));
+        if (strb == '1) begin
+          entry_addr = a.addr + ADDR_W'(64 * beat + CQE_BYTES * half);
+          if (count > 0) begin
+            check(entry_addr == next_addr, $sformatf("CQE burst at %h skips the entry at %h", a.addr, next_addr));
+          end else begin
+            check(beat == 0, $sformatf("CQE burst at %h starts with an empty beat", a.addr));
+          end
+          next_addr = entry_addr + ADDR_W'(CQE_BYTES);
+          count++;
+          if (c >= 0 && exp_cqe[c].size() == 0) begin
+            fail($sformatf("unexpected CQE on CQ %0d at %h", c, entry_addr));
+          end else if (c >= 0) begin
+            cqe_exp_t e;
+            e = exp_cqe[c].pop_front();
+            check(entry_addr == e.addr, $sformatf("CQ %0d: CQE at %h, expected at %h", c, entry_addr, e.addr));
+            for (int i = 0; i < CQE_BYTES; i++) begin
+              check(d.data[8*(CQE_BYTES*half+i)+:8] == e.bytes[i],
+                    $sformatf("CQ %0d: CQE byte %0d is %h, expected %h", c, i,
+                              d.data[8*(CQE_BYTES*half+i)+:8], e.bytes[i]));
+            end
+          end
+        end else if (count > 0) begin
+          check(beat == beats - 1 && half == 1, $sformatf("CQE burst at %h has a gap inside", a.addr));
+        end
+      end
+    end
+    check(count > 0, $sformatf("CQE burst at %h holds no entry", a.addr));
+    bursts++;
+    cqe_writes += count;
+    sizes.push_back(count);
+    if (c >= 0) cqes_on[c] += count;
+    issued.push_back('{cq: 4'(c), count: count, error: bursts == slverr_burst});
+    bresp_due.push_back(cycle + (b_latency > 0 ? b_latency : 3 + int'(urand() % 20)));
+    bresp_val.push_back((bursts == slverr_burst) ? AXI_SLVERR : AXI_OKAY);
+  endtask
+
   always @(posedge clk) begin
     if (!rst_n) begin
       aw_ready <= 1'b0;
       w_ready <= 1'b0;
       cqe_b_valid <= 1'b0;
     end else begin
-      aw_ready <= (urand() % 3) != 0;
-      w_ready <= (urand() % 3) != 0;
-      if (aw_valid && aw_ready) aw_q.push_back(aw);
+      aw_ready <= !aw_hold && (mem_fast || (urand() % 3) != 0);
+      w_ready <= mem_fast || (urand() % 3) != 0;
+      if (aw_valid && aw_ready) begin
+        aw_q.push_back(aw);
+        outstanding++;
+        if (outstanding > peak_outstanding) peak_outstanding = outstanding;
+      end
       if (w_valid && w_ready) w_q.push_back(w);
 
-      // Pair address and data, check the beat and the bytes
-      if (aw_q.size() > 0 && w_q.size() > 0) begin
-        mem_a_t a;
-        mem_w_t d;
-        int c;
-        int lane;
-        logic [KEEP_W-1:0] strb_exp;
-        a = aw_q.pop_front();
-        d = w_q.pop_front();
-        cqe_writes++;
-        check(a.len == 8'd0 && d.last, "CQE write is not one beat");
-        check(a.addr[5:0] == 6'd0, $sformatf("CQE beat address %h is not 64-byte aligned", a.addr));
-        c = cq_of_addr(a.addr);
-        if (c < 0) begin
-          fail($sformatf("CQE written outside every CQ at %h", a.addr));
-        end else if (exp_cqe[c].size() == 0) begin
-          fail($sformatf("unexpected CQE on CQ %0d at %h", c, a.addr));
-        end else begin
-          cqe_exp_t e;
-          e = exp_cqe[c].pop_front();
-          lane = e.addr[5] ? CQE_BYTES : 0;
-          strb_exp = e.addr[5] ? {{CQE_BYTES{1'b1}}, {CQE_BYTES{1'b0}}} : {{CQE_BYTES{1'b0}}, {CQE_BYTES{1'b1}}};
-          check(d.strb == strb_exp, $sformatf("CQE strobes %h for entry address %h", d.strb, e.addr));
-          check(a.addr == {e.addr[ADDR_W-1:6], 6'd0},
-                $sformatf("CQ %0d: CQE beat address %h, expected the beat of %h", c, a.addr, e.addr));
-          for (int i = 0; i < CQE_BYTES; i++) begin
-            check(d.data[8*(lane+i)+:8] == e.bytes[i],
-                  $sformatf("CQ %0d: CQE byte %0d is %h, expected %h", c, i, d.data[8*(lane+i)+:8], e.bytes[i]));
-          end
-        end
-        written_cq.push_back(4'(c));
-        written_err.push_back(cqe_writes == CQE_ERROR_WRITE);
-        bresp_due.push_back(cycle + 3 + int'(urand() % 20));
-        bresp_val.push_back((cqe_writes == CQE_ERROR_WRITE) ? AXI_SLVERR : AXI_OKAY);
+      if (aw_q.size() > 0 && w_q.size() > int'(aw_q[0].len)) begin
+        take_burst(aw_q.pop_front());
       end
 
-      // B responses in order
+      // B responses in order, one burst each
       cqe_b_valid <= 1'b0;
       if (bresp_due.size() > 0 && bresp_due[0] <= cycle) begin
         void'(bresp_due.pop_front());
         cqe_b_valid <= 1'b1;
         cqe_b_resp <= bresp_val.pop_front();
+        answered.push_back(issued.pop_front());
+        outstanding--;
       end
     end
   end
 
-  // Completion reports
+  // Completion reports come after their B response, one a burst
   always @(posedge clk) begin
     if (rst_n && cqe_done_valid) begin
       done_seen++;
-      if (written_cq.size() == 0) begin
-        fail("CQE done with no write outstanding");
+      if (answered.size() == 0) begin
+        fail("CQE report with no burst answered");
       end else begin
-        logic [CQ_W-1:0] c;
-        logic e;
-        c = written_cq.pop_front();
-        e = written_err.pop_front();
-        check(cqe_done.cq == c && cqe_done.error == e,
-              $sformatf("CQE done {cq %0d, error %0d}, expected {%0d, %0d}", cqe_done.cq, cqe_done.error, c, e));
+        burst_t e;
+        e = answered.pop_front();
+        done_cqes += int'(cqe_done.count);
+        if (cqe_done.error) begin
+          done_errors++;
+          last_error_count = int'(cqe_done.count);
+        end
+        check(cqe_done.cq == e.cq && int'(cqe_done.count) == e.count && cqe_done.error == e.error,
+              $sformatf("CQE report {cq %0d, count %0d, error %0d}, expected {%0d, %0d, %0d}", cqe_done.cq,
+                        cqe_done.count, cqe_done.error, e.cq, e.count, e.error));
       end
     end
     if (rst_n && cnt[CNT_CQE_WRITTEN]) begin
@@ -426,7 +503,14 @@ module tb_tsh_cmpl;
       nak_ready <= 1'b0;
       err_ready <= 1'b0;
     end else begin
+      // A run of progress events of one QP under one lock sends only its last
+      // ackPSN, so an update may pass over earlier ones of the same QP
       if (ackpsn_valid && ackpsn_ready) begin
+        while (exp_ackpsn.size() > 1 && exp_ackpsn[0].qp == ackpsn.qp && exp_ackpsn[0].psn != ackpsn.ack_psn
+               && exp_ackpsn[1].qp == ackpsn.qp) begin
+          void'(exp_ackpsn.pop_front());
+          ackpsn_merged++;
+        end
         if (exp_ackpsn.size() == 0) begin
           fail($sformatf("unexpected ackPSN update qp %0d psn %0d", ackpsn.qp, ackpsn.ack_psn));
         end else begin
@@ -465,7 +549,7 @@ module tb_tsh_cmpl;
           exp_err.delete(at);
         end
       end
-      ackpsn_ready <= (urand() % 4) != 0;
+      ackpsn_ready <= mem_fast || (urand() % 4) != 0;
       nak_ready <= (urand() % 2) != 0;
       err_ready <= !err_hold && ((urand() % 2) != 0);
     end
@@ -498,6 +582,81 @@ module tb_tsh_cmpl;
     end
   end
 
+  // Burst sizes that the gather rules give when the entries of cqs reach the
+  // writer while its address register is held. A group closes at a change of
+  // CQ, at entry 0 of a ring, at a 4 KB boundary and at 8 beats.
+  function automatic void plan_bursts(input int cqs [$], ref int plan [$]);
+    int pi [NUM_CQ];
+    int count;
+    int start_odd;
+    int group_cq;
+    for (int c = 0; c < NUM_CQ; c++) begin
+      pi[c] = exp_pi[c];
+    end
+    plan.delete();
+    count = 0;
+    start_odd = 0;
+    group_cq = -1;
+    foreach (cqs[i]) begin
+      int c;
+      int index;
+      logic [ADDR_W-1:0] addr;
+      c = cqs[i];
+      index = pi[c] % (1 << cq_log[c]);
+      addr = cq_base_addr[c] + ADDR_W'(index * CQE_BYTES);
+      if (c != group_cq || index == 0 || addr[11:0] == 12'd0 || start_odd + count >= BURST_ENTRIES) begin
+        if (count > 0) plan.push_back(count);
+        count = 0;
+        start_odd = index % 2;
+        group_cq = c;
+      end
+      count++;
+      pi[c]++;
+    end
+    if (count > 0) plan.push_back(count);
+  endfunction
+
+  function automatic string list_text(input int values [$]);
+    string text;
+    text = "";
+    foreach (values[i]) text = {text, $sformatf(" %0d", values[i])};
+    return text;
+  endfunction
+
+  // Receive completions of qps, one each, gathered behind a held address. A
+  // first CQE of another CQ takes the address register, so that every CQE of
+  // the batch finds it held.
+  int serial;
+  task automatic held_batch(input logic [QP_W-1:0] batch [$], input string name);
+    logic [QP_W-1:0] qps [$];
+    int cqs [$];
+    int plan [$];
+    logic same;
+    qps = batch;
+    qps.push_front((batch[0] == QP_E) ? QP_T : QP_E);
+    cqs.delete();
+    foreach (qps[i]) cqs.push_back(int'(u_ctx.mem[qps[i]].cfg.recv_cq));
+    plan_bursts(cqs, plan);
+    sizes.delete();
+    aw_hold = 1'b1;
+    foreach (qps[i]) begin
+      serial++;
+      expect_cqe(4'(cqs[i]), 32'hC0DE_0000 + 32'(serial), 32'(64 * serial), 16'd0, qps[i], CQE_WRITE_IMM_RECV, ST_OK,
+                 24'(serial));
+      push_event(EV_RECV_CQE, qps[i], 24'(serial), 32'hC0DE_0000 + 32'(serial), 32'(64 * serial), ST_OK,
+                 16'(b_sent));
+    end
+    repeat (100 + 8 * qps.size()) @(posedge clk);
+    aw_hold = 1'b0;
+    wait_quiet();
+    same = (sizes.size() == plan.size());
+    foreach (plan[i]) begin
+      if (same && sizes[i] != plan[i]) same = 1'b0;
+    end
+    check(same, $sformatf("%s: bursts of%s entries, expected%s", name, list_text(sizes), list_text(plan)));
+    check_drained(name);
+  endtask
+
   task automatic expect_progress(input logic [QP_W-1:0] qp, input logic [PSN_W-1:0] psn, input logic [15:0] stamp);
     ackpsn_exp_t e;
     e.qp = qp;
@@ -514,7 +673,20 @@ module tb_tsh_cmpl;
     checks = 0;
     b_sent = 0;
     cqe_writes = 0;
+    bursts = 0;
     done_seen = 0;
+    done_cqes = 0;
+    done_errors = 0;
+    last_error_count = 0;
+    slverr_burst = CQE_ERROR_WRITE;
+    b_latency = 0;
+    mem_fast = 1'b0;
+    aw_hold = 1'b0;
+    outstanding = 0;
+    peak_outstanding = 0;
+    serial = 0;
+    ackpsn_merged = 0;
+    for (int c = 0; c < NUM_CQ; c++) cqes_on[c] = 0;
     cnt_seen = 0;
     nak_count = 0;
     err_hold = 1'b0;
@@ -541,7 +713,15 @@ module tb_tsh_cmpl;
     cq_log[CQ_SEND] = 3;
     cq_base_addr[CQ_OTHER] = 48'h7F_0000_0000;
     cq_log[CQ_OTHER] = 4;
-    for (int q = 1; q <= 3; q++) begin
+    cq_base_addr[CQ_RATE_RECV] = 48'h20_0000_0000;
+    cq_log[CQ_RATE_RECV] = 12;
+    cq_base_addr[CQ_RATE_SEND] = 48'h21_0000_0040;
+    cq_log[CQ_RATE_SEND] = 12;
+    cq_base_addr[CQ_BIG] = 48'h55_0000_00C0;
+    cq_log[CQ_BIG] = 8;
+    cq_base_addr[CQ_TINY] = 48'h66_0000_0FC0;
+    cq_log[CQ_TINY] = 1;
+    for (int q = 1; q <= 7; q++) begin
       cq_cfg[q].base = cq_base_addr[q][47:6];
       cq_cfg[q].log_size = 4'(cq_log[q]);
       cq_cfg[q].valid = 1'b1;
@@ -756,10 +936,134 @@ module tb_tsh_cmpl;
     wait_quiet();
     check(u_ctx.mem[10'd33] == c, "context of a QP in RESET changed");
 
+    // Phase 8: bursts of 1 to 17 entries on a 256-entry ring that has a 4 KB
+    // boundary at entries 122 and 250, then more until the ring wraps
+    set_qp(QP_E, QPS_RTS, CQ_BIG, CQ_SEND);
+    set_qp(QP_T, QPS_RTS, CQ_TINY, CQ_SEND);
+    for (int n = 1; n <= BURST_ENTRIES + 1; n++) begin
+      logic [QP_W-1:0] qps [$];
+      qps.delete();
+      for (int i = 0; i < n; i++) qps.push_back(QP_E);
+      held_batch(qps, $sformatf("burst of %0d", n));
+    end
+    for (int k = 0; k < 7; k++) begin
+      logic [QP_W-1:0] qps [$];
+      qps.delete();
+      for (int i = 0; i < BURST_ENTRIES + 1; i++) qps.push_back(QP_E);
+      held_batch(qps, "bursts across the 4 KB boundary and the ring end");
+    end
+    check(exp_pi[CQ_BIG] > (1 << cq_log[CQ_BIG]), "the large ring never wrapped");
+
+    // Phase 9: rings of 2 and 4 entries wrap inside what would be one burst
+    for (int k = 0; k < 3; k++) begin
+      logic [QP_W-1:0] qps [$];
+      qps.delete();
+      for (int i = 0; i < 6; i++) qps.push_back(QP_T);
+      held_batch(qps, "wrap in a 2-entry ring");
+      qps.delete();
+      for (int i = 0; i < 6 + k; i++) qps.push_back(QP_A);
+      held_batch(qps, "wrap in a 4-entry ring");
+    end
+
+    // Phase 10: CQEs of two CQs in turn never share a burst
+    begin
+      logic [QP_W-1:0] qps [$];
+      for (int i = 0; i < 12; i++) qps.push_back((i % 2) ? QP_T : QP_E);
+      held_batch(qps, "alternating CQs");
+    end
+
+    // Phase 11: an error response to a burst of 9 entries. It is reported
+    // once for the burst, counted, and the next bursts go on as usual.
+    begin
+      logic [QP_W-1:0] qps [$];
+      int errors_before;
+      errors_before = done_errors;
+      slverr_burst = bursts + 2;
+      // The first burst is the blocker of another CQ, the second holds all 9
+      for (int i = 0; i < 9; i++) qps.push_back(QP_E);
+      held_batch(qps, "error response on a burst");
+      check(done_errors == errors_before + 1, $sformatf("%0d error reports for one failed burst",
+                                                        done_errors - errors_before));
+      check(last_error_count == 9, $sformatf("the failed burst was reported with %0d entries", last_error_count));
+      held_batch(qps, "bursts after the error");
+    end
+
+    // Phase 12: throughput at 1.5 us of write latency. Every packet of a 1 KB
+    // write-with-immediate stream brings a receive CQE and a progress event, and
+    // every 8 packets one ACK brings 8 send completions of one QP, each stream
+    // offered at 25.3 million a second.
+    begin
+      int start;
+      int window_recv;
+      int window_send;
+      int window_start;
+      int window_end;
+      int bursts_before;
+      int writes_before;
+      real recv_rate;
+      real send_rate;
+      for (int q = 0; q < RATE_QPS; q++) begin
+        set_qp(QP_RATE + QP_W'(q), QPS_RTS, CQ_RATE_RECV, CQ_RATE_SEND);
+      end
+      mem_fast = 1'b1;
+      b_latency = WRITE_LATENCY;
+      u_ctx.fixed_timing = 1'b1;
+      peak_outstanding = 0;
+      bursts_before = bursts;
+      writes_before = cqe_writes;
+      start = cycle;
+      fork
+        for (int p = 0; p < RATE_PACKETS; p++) begin
+          logic [QP_W-1:0] qp;
+          qp = QP_RATE + QP_W'(p % RATE_QPS);
+          while (cycle < start + p * RATE_INTERVAL) @(posedge clk);
+          expect_cqe(CQ_RATE_RECV, 32'(p), 32'd1024, 16'd0, qp, CQE_WRITE_IMM_RECV, ST_OK, 24'(1000 + p));
+          expect_progress(qp, 24'(1001 + p), 16'(b_sent));
+          push_event(EV_RECV_CQE, qp, 24'(1000 + p), 32'(p), 32'd1024, ST_OK, 16'(b_sent));
+          push_event(EV_PROGRESS, qp, 24'(1001 + p), 32'd0, 32'd0, ST_OK, 16'(b_sent));
+        end
+        for (int a = 0; a < RATE_PACKETS / 8; a++) begin
+          logic [QP_W-1:0] qp;
+          qp = QP_RATE + QP_W'((5 * a) % RATE_QPS);
+          while (cycle < start + 8 * a * RATE_INTERVAL) @(posedge clk);
+          // The in-flight tracker pops one WR per lock, about 7 cycles apart
+          for (int i = 0; i < 8; i++) begin
+            expect_cqe(CQ_RATE_SEND, 32'd0, 32'd0, 16'(8 * a + i), qp, CQE_WRITE_IMM_SENT, ST_OK, 24'd0);
+            push_send(qp, 16'(8 * a + i), 1'b1, ST_OK);
+            repeat (5) @(posedge clk);
+          end
+        end
+        begin
+          while (cycle < start + RATE_WARMUP) @(posedge clk);
+          window_start = cycle;
+          window_recv = cqes_on[CQ_RATE_RECV];
+          window_send = cqes_on[CQ_RATE_SEND];
+          while (cycle < start + RATE_PACKETS * RATE_INTERVAL) @(posedge clk);
+          window_end = cycle;
+          window_recv = cqes_on[CQ_RATE_RECV] - window_recv;
+          window_send = cqes_on[CQ_RATE_SEND] - window_send;
+        end
+      join
+      wait_quiet();
+      check_drained("throughput");
+      recv_rate = CLOCK_MHZ * real'(window_recv) / real'(window_end - window_start);
+      send_rate = CLOCK_MHZ * real'(window_send) / real'(window_end - window_start);
+      $display("CQE rate at %0d cycles of write latency: receive %0.1f M/s, send %0.1f M/s, offered %0.1f M/s each",
+               WRITE_LATENCY, recv_rate, send_rate, CLOCK_MHZ / real'(RATE_INTERVAL));
+      $display("CQE bursts: %0d for %0d CQEs, peak %0d outstanding", bursts - bursts_before,
+               cqe_writes - writes_before, peak_outstanding);
+      check(recv_rate >= TARGET_MPS, $sformatf("receive CQEs at %0.1f M/s, below %0.1f", recv_rate, TARGET_MPS));
+      check(send_rate >= TARGET_MPS, $sformatf("send CQEs at %0.1f M/s, below %0.1f", send_rate, TARGET_MPS));
+      mem_fast = 1'b0;
+      b_latency = 0;
+      u_ctx.fixed_timing = 1'b0;
+    end
+
     // Totals
-    check(cqe_writes >= CQE_ERROR_WRITE, "the CQE write error was never injected");
-    check(done_seen == cqe_writes && cnt_seen == cqe_writes,
-          $sformatf("%0d writes, %0d done reports, %0d counter pulses", cqe_writes, done_seen, cnt_seen));
+    check(done_errors == 2, $sformatf("%0d CQE error reports, 2 injected", done_errors));
+    check(done_seen == bursts && done_cqes == cqe_writes && cnt_seen == cqe_writes,
+          $sformatf("%0d CQEs in %0d bursts, %0d reports of %0d CQEs, %0d counter pulses", cqe_writes, bursts,
+                    done_seen, done_cqes, cnt_seen));
     errors += ctx_errors;
     if (errors == 0 && checks > 100) begin
       $display("TEST PASSED (%0d checks)", checks);
