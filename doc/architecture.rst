@@ -628,7 +628,7 @@ Completion ordering
 
 Every memory write uses one AWID, so B responses come back in issue order and one
 16-bit counter of placement B responses tells how many bursts are done. The completion
-unit holds stamped events in a 56-entry queue and releases the head once the B count
+unit holds stamped events in a 64-entry queue and releases the head once the B count
 has reached its stamp in 16-bit serial order. EV_PROGRESS sets the QP's ackPSN and tells
 the acknowledgment unit. EV_RECV_CQE becomes a receive CQE. A completion is therefore
 written exactly once, in PSN order, and only after its own data and every earlier
@@ -654,9 +654,11 @@ that is from the same source (event queue or send completions), for the same QP,
 the CQE queue has room. An event also must be due, an EV_PROGRESS or an EV_RECV_CQE,
 and not charged with a failing B. A run therefore holds at most 6 operations, and the
 write-back is presented 6 cycles after the response at the latest, inside the 8 that
-the context store allows. Each CQE enters the CQE queue as its operation is taken, the
-write-back carries the last ackPSN of the run, and one ackPSN update leaves for the
-run. Flushes, SLVERR charges and QP errors still run alone.
+the context store allows. Each CQE enters the 8-entry CQE queue in the cycle after its
+operation, the write-back carries the last ackPSN of the run, and one ackPSN update
+leaves for the run. Flushes, SLVERR charges and QP errors still run alone, and a flush
+that is offered during a run ends it, so that the flush keeps its place ahead of later
+events.
 
 A run that finds nothing more to take spends one cycle finding out, so a
 write-with-immediate packet costs one lock of about 8 cycles. Send completions seldom

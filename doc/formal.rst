@@ -45,7 +45,7 @@ when a cover is not reached, and when a task ends in an error, a time-out
 Formal sizes
 ------------
 
-The copy of the RTL is changed in six places, all of them sizes:
+The copy of the RTL is changed in eight places, all of them sizes:
 
 ==========================  ========  ======  =====================================================
 Constant                    Product   Proofs  Reason
@@ -58,10 +58,12 @@ Constant                    Product   Proofs  Reason
                                               entries, and its RAM becomes flops
 ACK timer macro rows        256       8       the 256 x 32 macro model of the ACK timer queue
                                               keeps 8 rows
-``EVENT_DEPTH``,            56, 32,   8 each  the event, payload and failing-B queues of
-``PAYLOAD_DEPTH``,          132               ``tsh_cmpl_events`` hold at most the 5 events and 8
+``EVENT_DEPTH``,            64, 56,   8 each  the event, payload and failing-B queues of
+``PAYLOAD_DEPTH``,          148               ``tsh_cmpl_events`` hold at most the 5 events and 8
 ``FAIL_PENDING_DEPTH``                        failing B responses that the ``cmpl`` harness offers,
                                               so they never fill
+``CQE_BURSTS``              80        4       the CQE writer keeps 4 bursts outstanding
+``GATHER_DEPTH``            16        4       the CQE writer's gather queue keeps 4 entries
 ==========================  ========  ======  =====================================================
 
 The harness of ``tsh_ack`` asserts ``timer_rows``, that the queue's read and write
@@ -88,15 +90,17 @@ resp      2 QPs, descriptors at ePSN -4 to +8 and at the window edge (+248 to +2
           reads by the ACK unit at any time
 ========  ========================================================================
 
-Step 0 is the reset cycle and a job of depth N checks steps 0 to N-1. Each unit runs
-one locked operation at a time. ``tsh_cmpl`` and ``tsh_ack`` need 4 steps for an
+Step 0 is the reset cycle and a job of depth N checks steps 0 to N-1. Each unit holds
+one lock at a time. ``tsh_cmpl`` and ``tsh_ack`` need 4 steps for an
 operation with every ready high, and ``tsh_resp`` needs 9 for a packet with placement
 items (request, wait, check, decide, update, write, emit). The depth of each job is set
 by its longest failing sequence:
 
-* ``cmpl`` (depth 16): the first receive completion is released at step 6 at the
-  earliest and watched from step 7, so a CQE that never comes breaks the bound of 8
-  cycles at step 15;
+* ``cmpl`` (depth 17): the first receive completion is released at step 6 at the
+  earliest and watched from step 7. Its CQE goes through the CQE queue and the writer's
+  take, group and issue stages and is on the W channel 6 cycles later at the earliest,
+  and with the harness's stalls the longest wait within the depth is 8 cycles, so the
+  bound is 9 cycles and a CQE that never comes breaks it at step 16;
 * ``ack`` (depth 17): a NAK that is never sent breaks its bound of 12 cycles at step 16;
 * ``resp`` (depth 20): a second packet of the responder is written back at step 18 at
   the earliest, and the unit has left the write state, with the bitmap that the packet
@@ -136,9 +140,11 @@ and QP errors. The stamp is the number of
 placement writes issued before the event, and B responses never outnumber the writes.
 The reference for a SLVERR is the unit's rule: the failing B is charged to the first
 event, in arrival order, stamped at or beyond it, and that event and every later event
-of its QP must not complete. An event counts as released when its locked context read
-shows a live QP with ``place_failed`` clear, because the unit takes every event under
-the lock and discards a failed QP's events only there. Once a flush of a QP has been
+of its QP must not complete. An event counts as released when the context it is applied to, as read
+under the lock or as the run under that lock has left it, shows a live QP with
+``place_failed`` clear, because the unit takes every event under the lock and discards a
+failed QP's events only there. A beat can hold two receive CQEs, and the lower half is
+taken first. Once a flush of a QP has been
 offered, the harness sends no more events for that QP, because the responder drops
 packets of a QP in error.
 
@@ -147,13 +153,18 @@ Property                       Meaning
 =============================  ==============================================================
 ``ordered_pop``                events leave the queue in arrival order, released or discarded
 ``ordered_release``            events are released in arrival order
-``ordered_cqe``                receive CQEs are written in arrival order
-``ordered_ackpsn``             ackPSN updates leave in arrival order
+``ordered_cqe``                receive CQEs are written in arrival order, the lower half of a
+                               beat before the upper (``ordered_cqe_hi``)
+``ordered_ackpsn``             ackPSN updates leave in arrival order, at most one for each
+                               run under one lock
 ``release_after_b``            no event is released before the B count reaches its stamp
-``cqe_once``                   each receive CQE is written at most once
+``cqe_once``                   each receive CQE is written at most once, in either half of a
+                               beat (``cqe_once_hi``)
 ``cqe_released``               a receive CQE comes only from a receive-completion event
-``cqe_in_time``                a released receive completion is written within 8 cycles
+                               (``cqe_released_hi`` for the upper half)
+``cqe_in_time``                a released receive completion is written within 9 cycles
 ``no_cqe_after_error``         no successful receive CQE for an event charged with a SLVERR
+                               (``no_cqe_after_error_hi`` for the upper half)
 ``no_progress_after_error``    no ackPSN advance for such an event
 =============================  ==============================================================
 
@@ -251,7 +262,7 @@ heavier load took about twice as long.
 =========  =====  ===========================  ==============================  ========  =========
 Job        Depth  Proofs (``abc bmc3``)        Covers (``smtbmc``)             Proof, s  Covers, s
 =========  =====  ===========================  ==============================  ========  =========
-cmpl       16     all 10 hold                  all 10 reached, steps 6 to 14   63        31
+cmpl       17     all 14 hold                  all 10 reached, steps 6 to 15   306       169
 ack        17     all 7 hold                   all 7 reached, steps 5 to 13    69        64
 resp       20     all 9 hold                   all 9 reached, steps 9 to 19    190       1,497
 resp_held  17     all 7 hold                   all 7 reached, steps 8 to 16    78        31
@@ -260,7 +271,9 @@ resp_held  17     all 7 hold                   all 7 reached, steps 8 to 16    7
 The ``resp`` and ``resp_held`` rows are from runs of these two jobs alone, after the
 held-immediate pool was added, two tasks at a time while other proofs shared the
 machine, which is why the ``resp`` covers took almost three times as long as before. The
-``cmpl`` and ``ack`` rows are from the earlier full run.
+``ack`` row is from the earlier full run, and the ``cmpl`` row from a run of that job
+alone after CQE bursts and runs under one lock were added, with the ``resp`` proofs
+sharing the machine.
 
 One more step costs about two and a half times as much, so the depths are the shortest
 that reach every failing sequence above.
@@ -280,21 +293,24 @@ run when a harness or its depth changes.
 
 The last ``make formal-bugs`` run, on the RTL as it ships, caught every row, at these
 steps. Rows F17 to F23 and F25 to F33 were run again, one at a time, after the
-held-immediate pool was added, and the steps shown for them are from that run:
+held-immediate pool was added, and rows F01 to F10 after CQE bursts and runs under one
+lock were added, and the steps shown for them are from those runs. F09 now names
+``no_progress_after_error``, because the CQE of its failing case comes after the depth,
+so ``no_cqe_after_error`` has no planted bug of its own:
 
 ====  ===========================  ===============================================================  ====
 Id    Property                     Deliberate bug                                                   Step
 ====  ===========================  ===============================================================  ====
 F01   ``ordered_pop``              events of QP 1 are accepted but never queued                     6
-F02   ``ordered_release``          a released event is not popped, so it is taken again             8
-F03   ``ordered_cqe``              a CQE request is pushed on every cycle of a stalled write-back   12
-F04   ``ordered_ackpsn``           an ackPSN update is pushed on every cycle of a stalled write     9
+F02   ``ordered_release``          a released event is not popped, so it is taken again             7
+F03   ``ordered_cqe``              a CQE later in a run carries the run's first entry               15
+F04   ``ordered_ackpsn``           an ackPSN update is pushed on every cycle of a stalled write     10
 F05   ``release_after_b``          an event is due one B response early                             5
-F06   ``cqe_once``                 as F03                                                           12
-F07   ``cqe_released``             a send completion with immediate gets the receive opcode         10
-F08   ``cqe_in_time``              receive CQEs are never pushed                                    15
-F09   ``no_cqe_after_error``       a SLVERR does not mark the QP's context                          15
-F10   ``no_progress_after_error``  a SLVERR is charged to the event after the right one             9
+F06   ``cqe_once``                 the CQE writer reads one gather entry again for the next beat    15
+F07   ``cqe_released``             a send completion with immediate gets the receive opcode         12
+F08   ``cqe_in_time``              receive CQEs are never pushed                                    16
+F09   ``no_progress_after_error``  a SLVERR does not mark the QP's context                          14
+F10   ``no_progress_after_error``  a SLVERR is charged to the event after the right one             10
 F11   ``ack_within_count``         the count compares with ``>`` instead of ``>=``                  8
 F12   ``timer_once``               a QP is queued on the timer even when already queued             12
 F13   ``uncovered_has_timer``      the timer push is dropped when no frame is sent                  8
@@ -343,7 +359,7 @@ What is left out
 
 The proofs are bounded. They show that no violation exists within the depth from reset,
 not for every reachable state, and the covers show which cases fit in that depth. The
-latency bounds hold to the depth only (8 cycles for a receive CQE, 12 for a NAK), and
+latency bounds hold to the depth only (9 cycles for a receive CQE, 12 for a NAK), and
 a second placement of a PSN that was received within the run would leave the
 responder one step after the depth. No
 induction step closes, because the harness reference models (the event tags of ``cmpl``,
@@ -352,7 +368,9 @@ unit's queues and counters by strengthening invariants.
 
 Each job sees at most two or three operations of each kind within its depth, so queues
 never fill: the event queue of ``tsh_cmpl`` holds at most five events, its failing-B
-FIFO at most eight, and the responder's placement FIFO one packet's items. With
+FIFO at most eight, a run under one lock takes only a few of the 6 operations it may,
+no cover shows a beat with two receive CQEs (so the ``_hi`` properties may hold
+vacuously), no cover shows the CQE writer's 4 bursts or 4 gather entries full, and the responder's placement FIFO one packet's items. With
 two QPs and two bitmaps the pool never runs dry, so ``ACT_NO_BITMAP`` is not reached, and
 with two packets the responder holds at most two immediates, so its drop for an empty
 held-immediate pool (``ACT_NO_IMM``) is not reached either. The
