@@ -304,7 +304,8 @@ package tsh_pkg;
     logic flush_done;
     logic err_cqe_used;
     logic place_failed;
-    logic [4:0] rsvd;
+    logic resp_flushed;
+    logic [3:0] rsvd;
   } ctx_cmpl_t;
 
   // Acknowledgment

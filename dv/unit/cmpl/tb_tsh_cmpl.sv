@@ -907,6 +907,10 @@ module tb_tsh_cmpl;
     expect_cqe(CQ_OTHER, 32'd0, 32'd0, 16'd0, QP_B, CQE_QP_ERROR, ST_REMOTE_OP_ERR, 24'd0);
     push_flush(QP_B, ST_REMOTE_OP_ERR);
     wait_quiet();
+    check(!u_ctx.mem[QP_B].cmpl.flush_done, "flush done before the responder's flush event");
+    // The responder answers every flush with the QP's last event
+    push_event(EV_QP_ERROR, QP_B, 24'd0, 32'd0, 32'd0, ST_REMOTE_OP_ERR, 16'(b_sent));
+    wait_quiet();
     check(!u_ctx.mem[QP_B].cmpl.flush_done, "flush done with WRs still in flight");
     expect_cqe(CQ_SEND, 32'd0, 32'd0, 16'd7, QP_B, CQE_WRITE_IMM_SENT, ST_FLUSHED, 24'd0);
     push_send(QP_B, 16'd7, 1'b1, ST_FLUSHED);
