@@ -151,7 +151,8 @@ group, counted from the least significant byte.
 Group     Bytes     Fields                                              Writer
 ========  ========  ==================================================  ==============
 ack       0 to 3    ack_psn_sent, pkt_count, ecn_pending, timer_queued  acknowledgment
-cmpl      4 to 7    ack_psn, flush_done, err_cqe_used, place_failed     completion
+cmpl      4 to 7    ack_psn, flush_done, err_cqe_used, place_failed,    completion
+                    resp_flushed
 resp      8 to 13   epsn, bitmap_valid, bitmap_idx, rq_consumed,        responder
                     ack_path, nak_gap
 path      14 to 19  path_idx, paths_tried, rate, last_decrease,         path manager
@@ -1360,7 +1361,9 @@ Scheduler              Takes the QP off its list or the wheel at once, frees its
                        Retransmit pieces of a QP not in RTS are dropped when
                        reached.
 Completion             Writes one QP-error CQE on the receive CQ, and sets flush_done
-                       once that CQE is out and the in-flight list is empty
+                       once that CQE is formed, the responder's EV_QP_ERROR, the
+                       QP's last event, has passed (resp_flushed), and the in-flight
+                       list is empty
 Retransmit manager     Not a consumer. The QP's link on the RTO wheel stays and is
                        dropped when reached
 Transmit builder       Drops the QP's jobs and packets and releases its staged frames,

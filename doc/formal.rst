@@ -262,7 +262,7 @@ heavier load took about twice as long.
 =========  =====  ===========================  ==============================  ========  =========
 Job        Depth  Proofs (``abc bmc3``)        Covers (``smtbmc``)             Proof, s  Covers, s
 =========  =====  ===========================  ==============================  ========  =========
-cmpl       17     all 14 hold                  all 10 reached, steps 6 to 15   306       169
+cmpl       17     all 14 hold                  all 10 reached, steps 6 to 14   138       100
 ack        17     all 7 hold                   all 7 reached, steps 5 to 13    69        64
 resp       20     all 9 hold                   all 9 reached, steps 9 to 19    190       1,497
 resp_held  17     all 7 hold                   all 7 reached, steps 8 to 16    78        31
