@@ -48,7 +48,7 @@ module tb_axi_mem
   localparam int NUM_IDS = 1 << AXI_ID_W;
   localparam int MAX_WQE_READS = 8;
   localparam int MAX_PAYLOAD_READS = 16;
-  localparam int MAX_WRITES = 32;
+  localparam int MAX_PLACEMENT_WRITES = 32;
   localparam int MAX_BEATS = 64;
 
   tb_memory store;
@@ -117,6 +117,7 @@ module tb_axi_mem
       store.reads_outstanding[id] = 0;
     end
     store.writes_outstanding = 0;
+    store.placement_outstanding = 0;
     b_current = null;
     r_current = null;
     r_driven = null;
@@ -240,9 +241,15 @@ module tb_axi_mem
           store.slverr_writes++;
         end
         store.writes_outstanding++;
-        if (store.writes_outstanding > MAX_WRITES) begin
-          error($sformatf("%0d write bursts outstanding, at most %0d", store.writes_outstanding,
-                          MAX_WRITES));
+
+        // The limit of 32 is on placement bursts, so CQE and MSI writes come on top of it
+        write.completion = tb_hooks::completion_target(ENGINE, write);
+        if (!write.completion) begin
+          store.placement_outstanding++;
+          if (store.placement_outstanding > MAX_PLACEMENT_WRITES) begin
+            error($sformatf("%0d placement write bursts outstanding, at most %0d",
+                            store.placement_outstanding, MAX_PLACEMENT_WRITES));
+          end
         end
         if (store.keep_log) begin
           store.writes.push_back(write);
@@ -263,6 +270,9 @@ module tb_axi_mem
         b_current.b_time = now;
         b_current.done = 1;
         store.writes_outstanding--;
+        if (!b_current.completion) begin
+          store.placement_outstanding--;
+        end
         tb_hooks::mem_write_resp(ENGINE, b_current);
         b_current = null;
       end
