@@ -15,6 +15,7 @@ dv/tests/tsh_tests_ref.sv
 dv/tests/tsh_tests_cases.sv
 dv/tests/tsh_tests_cover.sv
 dv/tests/tsh_tests_sched.sv
+dv/tests/tsh_tests_pipe.sv
 dv/tests/tsh_tests_scale.sv
 dv/tests/tsh_tests_recovery.sv
 dv/tests/tsh_tests_edges.sv

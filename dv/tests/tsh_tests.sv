@@ -1173,6 +1173,7 @@ module tsh_tests
         tsh_tests_cases_pkg::tsh_case_tests::run(tb_env::test_name, known);
         tsh_tests_cover_pkg::tsh_cover_tests::run(tb_env::test_name, known);
         tsh_tests_sched_pkg::tsh_sched_tests::run(tb_env::test_name, known);
+        tsh_tests_pipe_pkg::tsh_pipe_tests::run(tb_env::test_name, known);
         tsh_tests_scale_pkg::tsh_scale_tests::run(tb_env::test_name, known);
         tsh_tests_recovery_pkg::tsh_recovery_tests::run(tb_env::test_name, known);
         tsh_tests_edges_pkg::tsh_edge_tests::run(tb_env::test_name, known);
