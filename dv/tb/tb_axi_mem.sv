@@ -292,7 +292,18 @@ module tb_axi_mem
         if (i_arid > 1) begin
           error($sformatf("ARID %0d, only 0 and 1 are used", i_arid));
         end
-        read.resp = store.slverr_for(i_araddr, read.beats, 1'b0) ? RESP_SLVERR : RESP_OKAY;
+        // A WQE read answers each beat for its own line, because every WQE of a burst is
+        // checked on its own; a payload burst fails whole
+        if (read.id == 0) begin
+          read.resp = RESP_OKAY;
+          for (int beat = 0; beat < read.beats; beat++) begin
+            read.beat_resp.push_back(store.slverr_for(i_araddr + 48'(beat * BEAT_BYTES), 1, 1'b0) ?
+                                     RESP_SLVERR : RESP_OKAY);
+            read.resp |= read.beat_resp[beat];
+          end
+        end else begin
+          read.resp = store.slverr_for(i_araddr, read.beats, 1'b0) ? RESP_SLVERR : RESP_OKAY;
+        end
         if (read.resp != RESP_OKAY) begin
           store.slverr_reads++;
         end
@@ -359,6 +370,9 @@ module tb_axi_mem
           r_current.answer_time = now;
           if (r_current.resp == RESP_OKAY && store.late_error_for(r_current.addr, r_current.beats, now)) begin
             r_current.resp = RESP_SLVERR;
+            foreach (r_current.beat_resp[beat]) begin
+              r_current.beat_resp[beat] = RESP_SLVERR;
+            end
             store.slverr_reads++;
           end
         end
@@ -369,7 +383,8 @@ module tb_axi_mem
           o_rvalid <= 1'b1;
           o_rid <= AXI_ID_W'(r_current.id);
           o_rdata <= store.read_line(r_current.addr + 48'(r_current.beats_sent * BEAT_BYTES));
-          o_rresp <= r_current.resp;
+          o_rresp <= r_current.beat_resp.size() > 0 ? r_current.beat_resp[r_current.beats_sent] :
+                     r_current.resp;
           o_rlast <= r_current.beats_sent == r_current.beats - 1;
           r_driven = r_current;
           r_driven_beat = r_current.beats_sent;

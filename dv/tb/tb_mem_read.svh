@@ -8,4 +8,5 @@ class tb_mem_read;
   realtime ready_time;
   realtime answer_time = -1;
   bit [1:0] resp;
+  bit [1:0] beat_resp[$];
 endclass
