@@ -5,6 +5,38 @@ package tsh_tests_pipe_pkg;
   import tsh_ref_pkg::*;
   import tsh_tests_ref_pkg::*;
 
+  // Every WQE read lies inside the send ring of a QP that firmware opened on that engine
+  class tsh_pipe_ring_check extends tb_observer;
+    int reads[2];
+    int beats[2];
+    int stray[2];
+
+    virtual function void mem_read(int engine, tb_mem_read read);
+      tb_fw firmware = tb_env::fw[engine];
+      bit [47:0] last;
+      bit in_ring = 0;
+      if (read.id != 0) begin
+        return;
+      end
+      reads[engine]++;
+      beats[engine] += read.beats;
+      last = read.addr + 48'(read.beats * BEAT_BYTES) - 1;
+      foreach (firmware.sq_base[qp]) begin
+        bit [47:0] base = firmware.sq_base[qp];
+        bit [47:0] ring_end = base + (48'(WQE_BYTES) << firmware.sq_log2[qp]) - 1;
+        if (read.addr >= base && last <= ring_end) begin
+          in_ring = 1;
+          break;
+        end
+      end
+      if (!in_ring) begin
+        stray[engine]++;
+        tb_env::error($sformatf("engine %s: WQE read of %0d beats at 0x%012h lies outside every send ring",
+                                tb_env::engine_name(engine), read.beats, read.addr));
+      end
+    endfunction
+  endclass
+
   class tsh_pipe_tests;
     localparam real CYCLES_PER_US = 480.0;
     localparam real US = 1.0e6;
@@ -20,6 +52,7 @@ package tsh_tests_pipe_pkg;
     static tb_sys sys;
     static tb_rng rng;
     static tb_wire_meter meter;
+    static tsh_pipe_ring_check ring_check;
 
     // Port samples of engine A's outstanding reads, one per cycle once traffic starts
     static bit sampling;
@@ -53,6 +86,9 @@ package tsh_tests_pipe_pkg;
         default: begin
         end
       endcase
+      tb_env::check(ring_check.reads[0] > 0, "engine A made no WQE read");
+      $display("SCHED WQE reads: %0d at engine A in %0d beats, %0d at engine B in %0d beats",
+               ring_check.reads[0], ring_check.beats[0], ring_check.reads[1], ring_check.beats[1]);
       tsh_ref_tests::sb.final_check();
     endtask
 
@@ -66,6 +102,8 @@ package tsh_tests_pipe_pkg;
       rng = new(tb_env::seed ^ 64'h919E_0001);
       meter = new(0);
       tb_hooks::add_observer(meter);
+      ring_check = new();
+      tb_hooks::add_observer(ring_check);
       tb_env::keep_frames = 0;
     endfunction
 
