@@ -725,8 +725,11 @@ completions.
 A receive post is taken in INIT, RTR and RTS. It reserves one receive CQE per slot,
 adds the count to the QP's posted total, and makes the engine send an ACK carrying the
 new total (a credit ACK). It is refused with SLVERR when the CQ cannot cover it or
-when the slots posted and not yet used would exceed 4,095. A post of 0 slots does
-nothing. Refused and ignored posts count with the doorbells (counters 18 and 19).
+when the slots posted and not yet used would exceed 2,047. The limit is half the range
+of the 12-bit credit limit, because the sender compares its count of write-with-immediates
+started with the credit limit modulo 4,096 in serial order, and a larger gap would read
+there as no credit. A post of 0 slots does nothing. Refused and ignored posts count with
+the doorbells (counters 18 and 19).
 The order of doorbells and commands is given under Where requests meet.
 
 Memory structures

@@ -158,7 +158,8 @@ package tsh_tests_edges_pkg;
         "edge_covered_resend_error",
         "edge_flush_under_xoff",
         "edge_plain_write_credit",
-        "edge_migrating_lead": begin
+        "edge_migrating_lead",
+        "edge_recv_post_limit": begin
         end
         default: begin
           known = 0;
@@ -177,6 +178,7 @@ package tsh_tests_edges_pkg;
         "edge_flush_under_xoff": test_flush_under_xoff();
         "edge_plain_write_credit": test_plain_write_credit();
         "edge_migrating_lead": test_migrating_lead();
+        "edge_recv_post_limit": test_recv_post_limit();
         default: begin
         end
       endcase
@@ -290,6 +292,15 @@ package tsh_tests_edges_pkg;
     static function real to_us(realtime value);
       return value / 1.0e6;
     endfunction
+
+    // A receive post on engine B that must be refused. It goes around the observers, because
+    // a refused post changes nothing that the model keeps.
+    static task refused_post(int qp, int count, string what);
+      bit [1:0] resp;
+      tsh_ref_tests::fw[1].reg_write(REG_RQ_DOORBELL + 20'(4 * qp), 32'(count), resp);
+      tb_env::check(resp == RESP_SLVERR, $sformatf("QP %0d: receive post of %0d (%s) answered %0d, expected SLVERR",
+                                                   qp, count, what, resp));
+    endtask
 
     // ----------------------------------------------------------------------------------------
     // Tests
@@ -1136,6 +1147,48 @@ package tsh_tests_edges_pkg;
       active_path(QP, path);
       tb_env::check(path == 1, $sformatf("QP %0d ends on path %0d, expected 1", QP, path));
       expect_counter(0, CNT_MIGRATION, 1, "path migrations");
+    endtask
+
+    // One receive post fills the 2,047 slots that may be posted and not yet used, and a post
+    // of one more is refused. The sender must start its write-with-immediates at once. Once
+    // 64 slots are used, a post of 65 is refused and one of 64 is taken, twice over, so the
+    // sender's credit stands 2,047 ahead of its started count again.
+    static task test_recv_post_limit();
+      localparam int QP = 600;
+      localparam int MAX_OUTSTANDING = 2047;
+      localparam int WRS = 64;
+      localparam int ROUNDS = 2;
+      localparam real START_US = 20.0;
+      tsh_ref_qp responder;
+      realtime t_post;
+      realtime first;
+
+      tsh_ref_tests::setup_pair(10, 12);
+      connect_qp(QP, 0, 2, 40, 3);
+      tsh_ref_tests::post_recv(1, QP, MAX_OUTSTANDING);
+      responder = model().find_qp(1, QP);
+      tb_env::check(responder.recv_posted == MAX_OUTSTANDING,
+                    $sformatf("QP %0d took %0d of the %0d slots posted", QP, responder.recv_posted,
+                              MAX_OUTSTANDING));
+      refused_post(QP, 1, "one past 2,047 outstanding");
+
+      for (int round = 0; round < ROUNDS; round++) begin
+        tb_wqe wqes[$];
+        for (int w = 0; w < WRS; w++) begin
+          wqes.push_back(tsh_ref_tests::make_wr(0, 4096, 1'b1, 32'hC2ED_0000 | 32'(round * WRS + w)));
+        end
+        t_post = $realtime;
+        tsh_recovery_tests::post_ok(QP, wqes);
+        tsh_ref_tests::finish(400.0);
+        first = tsh_ref_tests::first_on_path(0, TB_DIR_TX, QP, -1, t_post);
+        tb_env::check(first >= 0 && first - t_post < START_US * 1.0e6,
+                      $sformatf("round %0d: first data frame %0.2f us after the doorbell, expected under %0.1f us",
+                                round, first < 0 ? -1.0 : to_us(first - t_post), START_US));
+        refused_post(QP, WRS + 1, "one past 2,047 outstanding after slots were used");
+        tsh_ref_tests::post_recv(1, QP, WRS);
+      end
+      expect_counter(1, CNT_DB_REFUSED, 1 + ROUNDS, "refused receive posts");
+      tsh_ref_tests::finish(100.0);
     endtask
   endclass
 endpackage

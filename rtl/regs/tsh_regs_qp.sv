@@ -64,6 +64,11 @@ module tsh_regs_qp
   localparam int SQ_DELTA_W = SQ_IDX_W + 1;
   localparam int RQ_SUM_W = RQ_CNT_W + 1;
 
+  // The sender compares its started count with the credit limit in 12-bit
+  // serial order, so we refuse a post that would leave more than half the
+  // count range outstanding, which would read there as no credit at all.
+  localparam int RQ_OUTSTANDING_MAX = (1 << (RQ_CNT_W - 1)) - 1;
+
   typedef enum logic [1:0] {
     JOB_SEND_DB = 2'd0,
     JOB_RECV_DB = 2'd1,
@@ -130,6 +135,7 @@ module tsh_regs_qp
   logic [SQ_DELTA_W-1:0] sq_limit_r;
   logic [RQ_CNT_W-1:0] rq_count;
   logic [RQ_SUM_W-1:0] rq_sum_r;
+  logic rq_over;
   logic [RQ_CNT_W-1:0] rq_outstanding;
   logic state_ok_r;
   move_e move_r;
@@ -204,6 +210,7 @@ module tsh_regs_qp
                                    : (credit_count < EVENT_COUNT_W'(EVENT_FIFO_DEPTH)));
   assign rq_count = job_value_r[RQ_CNT_W-1:0];
   assign rq_outstanding = ctx_r.db.rq_posted - ctx_r.resp.rq_consumed;
+  assign rq_over = (rq_sum_r > RQ_SUM_W'(RQ_OUTSTANDING_MAX));
 
   // Whether the check cycle reserves CQEs, and how many on which CQ
   always_comb begin
@@ -216,7 +223,7 @@ module tsh_regs_qp
         check_take = state_ok_r && (SQ_DELTA_W'(sq_delta_r) <= sq_limit_r) && (sq_delta_r != '0);
       end
       JOB_RECV_DB: begin
-        check_take = state_ok_r && !rq_sum_r[RQ_CNT_W] && (rq_count != '0);
+        check_take = state_ok_r && !rq_over && (rq_count != '0);
         check_take_req.cq = ctx_r.cfg.recv_cq;
         check_take_req.count = CQ_IDX_W'(rq_count);
       end
@@ -413,7 +420,7 @@ module tsh_regs_qp
           JOB_RECV_DB: begin
             if (!state_ok_r) begin
               db_result_r <= DB_IGNORED;
-            end else if (rq_sum_r[RQ_CNT_W]) begin
+            end else if (rq_over) begin
               db_result_r <= DB_REFUSED;
             end
           end

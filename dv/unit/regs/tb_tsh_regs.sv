@@ -1239,13 +1239,13 @@ module tb_tsh_regs;
     recv_post(60, 100, OKAY, 1'b1, "post in INIT");
     cq_reserved[3] += 100;
 
-    // More than 4,095 outstanding slots is refused
-    exp_ctx[60].resp.rq_consumed = 12'd100 - 12'd4000;
+    // More than 2,047 outstanding slots is refused
+    exp_ctx[60].resp.rq_consumed = 12'd100 - 12'd1952;
     ctx_mem[60] = exp_ctx[60];
     exp_ctx[60].db.rq_posted = 12'd195;
-    recv_post(60, 95, OKAY, 1'b1, "post up to 4,095 outstanding");
+    recv_post(60, 95, OKAY, 1'b1, "post up to 2,047 outstanding");
     cq_reserved[3] += 95;
-    recv_post(60, 1, SLVERR, 1'b0, "post past 4,095 outstanding");
+    recv_post(60, 1, SLVERR, 1'b0, "post past 2,047 outstanding");
     exp_count[CNT_DB_REFUSED]++;
     check_reserved("INIT posts");
   endtask
