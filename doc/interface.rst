@@ -575,11 +575,14 @@ destination QP and the retry limit are not checked. ERROR to RESET is refused wi
 FLUSH_PENDING until the QP's flush is done and the QP has also left the scheduler's
 queues. It does not wait for the retransmit timer (see Errors). The scheduler's queues, the pacing wheel included, let go of the QP within
 1 us of its move to ERROR, or when its last outstanding WQE read returns if that is
-later. A QP that is reset and opened again can be used at once. Its first doorbell is
-served like that of any idle QP, within 20 us even when the QP was parked on the
-pacing wheel when it went to ERROR. To take such a QP off the wheel, the engine wakes
-every QP parked on the wheel early, and each of them is parked again after one WQE
-read. A read command (bit 31 clear) reads the context in any state.
+later. A move to ERROR is done once the QP's state is ERROR and its flush has started,
+so from then on the QP starts no packet. A doorbell or receive post that the register
+port accepts after the QP_CMD write of the move is ignored, even while the command still
+runs. A QP that is reset and opened again can be used at once. Its first doorbell is
+served like that of any idle QP, within 20 us even when the QP was parked on the pacing
+wheel when it went to ERROR. To take such a QP off the wheel, the engine wakes every QP
+parked on the wheel early, and each of them is parked again after one WQE read. A read
+command (bit 31 clear) reads the context in any state.
 
 Leaving RESET writes the whole context: the configuration from QP_CFG0 to QP_CFG7,
 the send PSN counters from QP_SQ_PSN, the expected PSN and the acknowledgeable PSN
@@ -1507,6 +1510,14 @@ does not wait for the QP's retransmit timer, for XON, or for an expiry that wait
 pause or on a full queue of resends. An error on one QP changes no other QP's state or
 traffic.
 
+A WR that the partner acknowledged before the QP entered ERROR completes with success,
+and for a move by firmware its send completion can be written after QP_CMD_STATUS shows
+the command done, because CQE writes wait for the memory port. In ring order every such
+completion comes before the QP's first completion with an error or flushed status, and
+its data is placed at the partner. So between the command's completion and that first
+error completion, the send CQ of the QP can show only success completions of WRs whose
+data reached the partner.
+
 A QP that is opened again while an old timer entry of it is still pending keeps a
 working timer. Until that entry is reached, the QP is visited once a microsecond, so its
 expiries come as they would for any other QP. This holds for up to 4 such QPs at a
@@ -1524,14 +1535,15 @@ Where requests meet
    * - Two doorbells to one QP
      - Executed in the order the register port accepts them
    * - A doorbell and a qp_modify on one QP
-     - Serialized, in the order the register port accepts them. A doorbell after a
-       move to ERROR is ignored.
+     - Serialized, in the order the register port accepts them. A doorbell accepted
+       after the QP_CMD write of a move to ERROR is ignored.
    * - qp_modify to ERROR with traffic in flight
      - Packets already on the wire may still arrive at the partner. The flush begins
-       with the QP's move to ERROR. A frame whose start was already decided then may
-       still be sent (one cycle), and no other packet of the QP starts after it. Every
-       WR completes with an error or flushed status, except those whose send
-       completion was already written.
+       with the QP's move to ERROR, which takes effect before QP_CMD_STATUS shows the
+       command done. A frame whose start was already decided then may still be sent
+       (one cycle), and no other packet of the QP starts after it. Every WR completes
+       with an error or flushed status, except those that the partner had
+       acknowledged before the move (see Errors).
    * - A CQ consumer write and a CQE write to the same CQ
      - Independent. The consumer write returns space, the CQE write uses space already
        reserved.

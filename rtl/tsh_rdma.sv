@@ -97,6 +97,7 @@ module tsh_rdma
   // Errors to the path manager
   logic [NUM_ERR_SRC-1:0] err_valid;
   logic [NUM_ERR_SRC-1:0] err_ready;
+  logic regs_err_done;
   err_req_t [NUM_ERR_SRC-1:0] err;
 
   // QP flush from the path manager
@@ -334,6 +335,7 @@ module tsh_rdma
     .o_err_valid(err_valid[ERR_SRC_REGS]),
     .i_err_ready(err_ready[ERR_SRC_REGS]),
     .o_err(err[ERR_SRC_REGS]),
+    .i_err_done(regs_err_done),
     .i_cqe_done_valid(cqe_done_valid),
     .i_cqe_done(cqe_done),
     .o_msi_aw_valid(msi_aw_valid),
@@ -762,6 +764,7 @@ module tsh_rdma
     .i_err_valid(err_valid),
     .o_err_ready(err_ready),
     .i_err(err),
+    .o_regs_err_done(regs_err_done),
     .i_event_valid(path_event_valid),
     .o_event_ready(path_event_ready),
     .i_event(path_event),

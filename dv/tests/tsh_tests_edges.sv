@@ -159,7 +159,8 @@ package tsh_tests_edges_pkg;
         "edge_flush_under_xoff",
         "edge_plain_write_credit",
         "edge_migrating_lead",
-        "edge_recv_post_limit": begin
+        "edge_recv_post_limit",
+        "edge_fw_error_busy_path": begin
         end
         default: begin
           known = 0;
@@ -179,6 +180,7 @@ package tsh_tests_edges_pkg;
         "edge_plain_write_credit": test_plain_write_credit();
         "edge_migrating_lead": test_migrating_lead();
         "edge_recv_post_limit": test_recv_post_limit();
+        "edge_fw_error_busy_path": test_fw_error_busy_path();
         default: begin
         end
       endcase
@@ -301,6 +303,18 @@ package tsh_tests_edges_pkg;
       tb_env::check(resp == RESP_SLVERR, $sformatf("QP %0d: receive post of %0d (%s) answered %0d, expected SLVERR",
                                                    qp, count, what, resp));
     endtask
+
+    // Data frames of a QP that engine A started after a time
+    static function int data_after(int qp, realtime after);
+      int count = 0;
+      foreach (tb_env::frames[0][TB_DIR_TX][i]) begin
+        tb_frame item = tb_env::frames[0][TB_DIR_TX][i];
+        if (item.is_data() && item.dest_qp() == qp && item.t_start > after) begin
+          count++;
+        end
+      end
+      return count;
+    endfunction
 
     // ----------------------------------------------------------------------------------------
     // Tests
@@ -1189,6 +1203,73 @@ package tsh_tests_edges_pkg;
       end
       expect_counter(1, CNT_DB_REFUSED, 1 + ROUNDS, "refused receive posts");
       tsh_ref_tests::finish(100.0);
+    endtask
+
+    // Firmware moves QP 700 to ERROR while four QPs keep the transmit builder's job queue
+    // full, so its flush holds the path manager for a while, and moves QP 710 to ERROR
+    // right after. The ACKs of both are held, so none of their WRs can complete with
+    // success. Once the second command is done, QP 710 must start no data frame, and a
+    // doorbell rung on it at once must be ignored.
+    static task test_fw_error_busy_path();
+      localparam int LOADED = 3;
+      localparam int FIRST_QP = 700;
+      localparam int HELD_QP = 710;
+      localparam int QP_RTO_US = 400;
+      localparam int WRS = 128;
+      localparam int WR_BYTES = 4096;
+      localparam real QUIET_US = 20.0;
+      tsh_edge_filter filter = new(tb_env::seed ^ 64'hED6E_0007);
+      tb_wqe late[$];
+      bit [1:0] resp;
+      int result;
+      int ignored_before;
+      int ignored_after;
+      realtime t_done;
+
+      tsh_ref_tests::setup_pair();
+      for (int q = 0; q < LOADED; q++) begin
+        connect_qp(FIRST_QP + q, 0, 2, QP_RTO_US, 3);
+      end
+      connect_qp(HELD_QP, 0, 2, QP_RTO_US, 3);
+      filter.hold[FIRST_QP] = 1;
+      filter.hold[HELD_QP] = 1;
+      tb_env::fabric.filters.push_back(filter);
+      for (int q = 0; q <= LOADED; q++) begin
+        tb_wqe wqes[$];
+        int qp = q == LOADED ? HELD_QP : FIRST_QP + q;
+        for (int w = 0; w < WRS; w++) begin
+          wqes.push_back(tsh_ref_tests::make_wr(0, WR_BYTES, 1'b0, 0));
+        end
+        tsh_recovery_tests::post_ok(qp, wqes);
+      end
+      tsh_ref_tests::wait_us(20.0);
+
+      tsh_ref_tests::fw[0].qp_modify(FIRST_QP, QPS_ERROR, null, result);
+      tb_env::check(result == MOD_OK, $sformatf("QP %0d: RTS to ERROR gave %0d", FIRST_QP, result));
+      tsh_ref_tests::fw[0].qp_modify(HELD_QP, QPS_ERROR, null, result);
+      t_done = $realtime;
+      tb_env::check(result == MOD_OK, $sformatf("QP %0d: RTS to ERROR gave %0d", HELD_QP, result));
+      tb_env::check(data_after(HELD_QP, t_done - 5.0e6) > 0,
+                    $sformatf("QP %0d sent nothing in the 5 us before its move", HELD_QP));
+      tsh_recovery_tests::counter(0, CNT_DB_IGNORED, ignored_before);
+      late.push_back(tsh_ref_tests::make_wr(0, 4096, 1'b0, 0));
+      tsh_ref_tests::post(0, HELD_QP, late, resp);
+      tb_env::check(resp == RESP_OKAY, $sformatf("doorbell after the move answered %0d", resp));
+      tsh_recovery_tests::counter(0, CNT_DB_IGNORED, ignored_after);
+      tb_env::check(ignored_after == ignored_before + 1,
+                    $sformatf("doorbell after the move: %0d doorbells ignored, expected %0d",
+                              ignored_after - ignored_before, 1));
+
+      tsh_ref_tests::wait_us(QUIET_US);
+      tb_env::check(data_after(HELD_QP, t_done) == 0,
+                    $sformatf("QP %0d started %0d data frames after its move to ERROR was done", HELD_QP,
+                              data_after(HELD_QP, t_done)));
+      tsh_ref_tests::finish(800.0);
+      tb_env::check(model().count_status(0, FIRST_QP, ST_OK) == 0 &&
+                    model().count_status(0, HELD_QP, ST_OK) == 0,
+                    "a QP whose ACKs are held completed a WR with success");
+      tsh_ref_tests::release_qp(0, FIRST_QP);
+      tsh_ref_tests::release_qp(0, HELD_QP);
     endtask
   endclass
 endpackage

@@ -15,6 +15,7 @@ module tsh_path
   input  logic [NUM_ERR_SRC-1:0]          i_err_valid,
   output logic [NUM_ERR_SRC-1:0]          o_err_ready,
   input  err_req_t [NUM_ERR_SRC-1:0]      i_err,
+  output logic                            o_regs_err_done,
   input  logic                            i_event_valid,
   output logic                            o_event_ready,
   input  path_event_t                     i_event,
@@ -52,6 +53,7 @@ module tsh_path
   fsm_e              state_r;
   fsm_e              state_nxt;
   logic              op_is_err_r;
+  logic              op_from_regs_r;
   err_req_t          op_err_r;
   path_event_t       op_event_r;
   logic [QP_W-1:0]   op_qp_r;
@@ -66,6 +68,7 @@ module tsh_path
   logic              cnt_covered_r;
   logic              retry_event_r;
   logic              migrate_done_r;
+  logic              regs_err_done_r;
   cnt_vec_t          cnt_r;
   logic              run_r;
 
@@ -199,13 +202,15 @@ module tsh_path
 
   always_ff @(posedge i_clk) begin
     if (take_err) begin
-      op_is_err_r <= 1'b1;
-      op_err_r    <= err_sel;
-      op_qp_r     <= err_sel.qp;
+      op_is_err_r    <= 1'b1;
+      op_from_regs_r <= (err_pick == SRC_W'(ERR_SRC_REGS));
+      op_err_r       <= err_sel;
+      op_qp_r        <= err_sel.qp;
     end else if (take_event) begin
-      op_is_err_r <= 1'b0;
-      op_event_r  <= event_data;
-      op_qp_r     <= event_data.qp;
+      op_is_err_r    <= 1'b0;
+      op_from_regs_r <= 1'b0;
+      op_event_r     <= event_data;
+      op_qp_r        <= event_data.qp;
     end
   end
 
@@ -400,6 +405,20 @@ module tsh_path
   end
 
   assign o_migrate_done = migrate_done_r;
+
+  // A firmware move to ERROR is reported done in the cycle after its write is
+  // taken, so every unit already reads ERROR and the flush has started when
+  // the command shows done. The hold can take the request long before that,
+  // while the fork still waits on the flush of another QP.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      regs_err_done_r <= 1'b0;
+    end else begin
+      regs_err_done_r <= wr_fire && op_is_err_r && op_from_regs_r;
+    end
+  end
+
+  assign o_regs_err_done = regs_err_done_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -59,6 +59,7 @@ module tsh_regs
   output logic o_err_valid,
   input logic i_err_ready,
   output err_req_t o_err,
+  input logic i_err_done,
 
   // Completed CQEs and MSI writes
   input logic i_cqe_done_valid,
@@ -215,6 +216,7 @@ module tsh_regs
     .o_err_valid(o_err_valid),
     .i_err_ready(i_err_ready),
     .o_err(o_err),
+    .i_err_done(i_err_done),
     .o_modify_busy(modify_busy),
     .o_db_ignored(db_ignored),
     .o_db_refused(db_refused)

@@ -52,6 +52,7 @@ module tsh_regs_qp
   output logic o_err_valid,
   input logic i_err_ready,
   output err_req_t o_err,
+  input logic i_err_done,
 
   // Status and events
   output logic o_modify_busy,
@@ -163,6 +164,8 @@ module tsh_regs_qp
   // Event queues
   logic err_valid_r;
   err_req_t err_r;
+  logic err_wait_r;
+  logic err_wait_match;
   logic wake_push;
   logic wake_push_ready;
   logic credit_push;
@@ -183,7 +186,7 @@ module tsh_regs_qp
     .i_start_cmd     (start_cmd),
     .i_finish        (state_r == S_FINISH && (job_r == JOB_MODIFY || job_r == JOB_READ) && !error_flag_r),
     .i_result        (result_r),
-    .i_err_taken     (err_valid_r && i_err_ready),
+    .i_err_done      (i_err_done),
     .i_db_rsp_valid  (db_rsp_valid_r),
     .i_db_refused    (db_result_r == DB_REFUSED),
     .i_ctx_read_valid(state_r == S_RSP && i_ctx_rsp_valid && job_r == JOB_READ),
@@ -308,6 +311,7 @@ module tsh_regs_qp
       ignored_r <= 1'b0;
       refused_r <= 1'b0;
       err_valid_r <= 1'b0;
+      err_wait_r <= 1'b0;
     end else begin
       state_r <= state_nxt;
       if (start_cmd) begin
@@ -326,8 +330,17 @@ module tsh_regs_qp
       end else if (i_err_ready) begin
         err_valid_r <= 1'b0;
       end
+      if (wr_fire && error_flag_r) begin
+        err_wait_r <= 1'b1;
+      end else if (i_err_done) begin
+        err_wait_r <= 1'b0;
+      end
     end
   end
+
+  // A doorbell that the port accepts after a move to ERROR is ignored, also
+  // while the path manager has yet to write the state
+  assign err_wait_match = err_wait_r && (err_r.qp == job_qp_r);
 
   // Engine data path
   always_ff @(posedge i_clk) begin
@@ -368,10 +381,10 @@ module tsh_regs_qp
         rel_recv_cq_r <= ctx_r.cfg.recv_cq;
         rel_send_cq_r <= ctx_r.cfg.send_cq;
         if (job_r == JOB_SEND_DB) begin
-          state_ok_r <= (ctx_r.db.state == QPS_RTS);
+          state_ok_r <= (ctx_r.db.state == QPS_RTS) && !err_wait_match;
         end else begin
-          state_ok_r <= (ctx_r.db.state == QPS_INIT) || (ctx_r.db.state == QPS_RTR)
-                     || (ctx_r.db.state == QPS_RTS);
+          state_ok_r <= ((ctx_r.db.state == QPS_INIT) || (ctx_r.db.state == QPS_RTR)
+                     || (ctx_r.db.state == QPS_RTS)) && !err_wait_match;
         end
         move_r <= MOVE_BAD;
         case (ctx_r.db.state)
@@ -596,6 +609,9 @@ module tsh_regs_qp
 
   a_err_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_err_valid && !i_err_ready) |=> (o_err_valid && $stable(o_err)));
+
+  a_err_done_expected : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_err_done |-> (err_wait_r && !err_valid_r));
 
   a_wake_room : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     wake_push |-> wake_push_ready);

@@ -20,7 +20,7 @@ module tsh_regs_window
   input  logic                           i_start_cmd,
   input  logic                           i_finish,
   input  modify_status_e                 i_result,
-  input  logic                           i_err_taken,
+  input  logic                           i_err_done,
   input  logic                           i_db_rsp_valid,
   input  logic                           i_db_refused,
   input  logic                           i_ctx_read_valid,
@@ -177,8 +177,8 @@ module tsh_regs_window
 
   // Command register. A command while one runs leaves the running one alone
   // and reports MOD_BUSY at once; the running one's status replaces it when
-  // it finishes, which for a move to ERROR is when the path manager takes
-  // the error request.
+  // it finishes, which for a move to ERROR is when the path manager has
+  // written the state.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       cmd_pending_r <= 1'b0;
@@ -204,7 +204,7 @@ module tsh_regs_window
         cmd_status_r <= i_result;
         cmd_busy_r <= 1'b0;
       end
-      if (i_err_taken) begin
+      if (i_err_done) begin
         cmd_status_r <= MOD_OK;
         cmd_busy_r <= 1'b0;
       end

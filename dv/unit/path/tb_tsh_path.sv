@@ -36,6 +36,7 @@ module tb_tsh_path;
   err_req_t                     flush;
   cnt_vec_t                     cnt;
   logic                         migrate_done;
+  logic                         regs_err_done;
   int                           ctx_errors;
 
   tsh_path u_dut (
@@ -46,6 +47,7 @@ module tb_tsh_path;
     .i_err_valid(err_valid),
     .o_err_ready(err_ready),
     .i_err(err),
+    .o_regs_err_done(regs_err_done),
     .i_event_valid(event_valid),
     .o_event_ready(event_ready),
     .i_event(ev),
@@ -112,6 +114,7 @@ module tb_tsh_path;
   int       covered_errors;
   int       migrations;
   int       retry_answers;
+  int       regs_done_count;
   logic     hold_consumers;
   logic     wr_taken_last;
   logic [QP_W-1:0] wr_qp_last;
@@ -131,6 +134,10 @@ module tb_tsh_path;
       qp_errors += int'(cnt[CNT_QP_ERROR]);
       covered_errors += int'(cnt[CNT_RETX_READ_ERR_COVERED]);
       migrations += int'(cnt[CNT_MIGRATION]);
+      if (regs_err_done) begin
+        regs_done_count++;
+        check(wr_taken_last, "firmware error reported done before its context write was taken");
+      end
       if (migrate_done) begin
         retry_answers++;
         check(wr_taken_last && wr_qp_last == ev.qp,
@@ -144,7 +151,8 @@ module tb_tsh_path;
   always @(posedge clk) begin
     rst_seen <= !rst_n;
     if (!rst_n && rst_seen && cycle > 1) begin
-      check(!(flush_valid != '0 || ctx_req_valid || ctx_wr_valid || err_ready != '0 || event_ready),
+      check(!(flush_valid != '0 || ctx_req_valid || ctx_wr_valid || err_ready != '0 || event_ready
+              || regs_err_done),
             "an output is active in reset");
     end
   end
@@ -325,6 +333,7 @@ module tb_tsh_path;
     expect_flushes("errors on ERROR and RESET QPs", exp);
     check(u_ctx.mem[10'd23].db.state == QPS_RESET, "RESET QP changed state");
     check(qp_errors == 1, "no count for a QP already failed");
+    check(regs_done_count == 1, $sformatf("%0d firmware errors reported done, expected 1", regs_done_count));
 
     // Two sources at once, both served
     fork
@@ -336,6 +345,7 @@ module tb_tsh_path;
     exp = '{'{qp: 10'd21, status: ST_MALFORMED_WQE, default: '0}, '{qp: 10'd22, status: ST_REMOTE_OP_ERR, default: '0}};
     expect_flushes("two sources", exp);
     check(qp_errors == 3, $sformatf("%0d QP errors counted", qp_errors));
+    check(regs_done_count == 1, "a done report for an error of another source");
 
     // A bad resend below the QP's acknowledged PSN (here across the wrap) is
     // only counted. One at the acknowledged PSN fails the QP, and one on a QP
@@ -483,6 +493,7 @@ module tb_tsh_path;
     err_valid[ERR_SRC_REGS] = 1'b0;
     settle();
     check(u_ctx.mem[10'd41].db.state == QPS_ERROR, "error taken right after reset");
+    check(regs_done_count == 2, $sformatf("%0d firmware errors reported done, expected 2", regs_done_count));
     exp = '{'{qp: 10'd41, status: ST_FIRMWARE, default: '0}};
     expect_flushes("after reset", exp);
 

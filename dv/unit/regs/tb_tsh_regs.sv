@@ -140,6 +140,7 @@ module tb_tsh_regs;
   logic err_valid;
   logic err_ready;
   err_req_t err;
+  logic err_done;
   logic cqe_done_valid;
   cqe_done_t cqe_done;
   logic msi_aw_valid;
@@ -198,6 +199,7 @@ module tb_tsh_regs;
     .o_err_valid(err_valid),
     .i_err_ready(err_ready),
     .o_err(err),
+    .i_err_done(err_done),
     .i_cqe_done_valid(cqe_done_valid),
     .i_cqe_done(cqe_done),
     .o_msi_aw_valid(msi_aw_valid),
@@ -385,13 +387,25 @@ module tb_tsh_regs;
   int credit_log [$];
   err_req_t err_log [$];
   bit err_hold;
+  bit err_done_hold;
+  int err_done_wait;
 
   always @(posedge i_clk) begin
     if (!i_rst_n) begin
       wake_ready <= 1'b0;
       credit_ready <= 1'b0;
       err_ready <= 1'b0;
+      err_done <= 1'b0;
+      err_done_wait = -1;
     end else begin
+      // The path manager writes the state a few cycles after it takes a request
+      err_done <= 1'b0;
+      if (err_done_wait == 0 && !err_done_hold) begin
+        err_done <= 1'b1;
+        err_done_wait = -1;
+      end else if (err_done_wait > 0) begin
+        err_done_wait--;
+      end
       if (wake_valid && wake_ready) begin
         wake_log.push_back(int'(wake_qp));
       end
@@ -400,6 +414,7 @@ module tb_tsh_regs;
       end
       if (err_valid && err_ready) begin
         err_log.push_back(err);
+        err_done_wait = $urandom_range(2, 12);
       end
       wake_ready <= ($urandom_range(0, 2) != 0);
       credit_ready <= ($urandom_range(0, 2) != 0);
@@ -1102,7 +1117,8 @@ module tb_tsh_regs;
     write_ok(A_QP_CMD, 32'h8003_0411, "QP_CMD with a bad QP");
     read_expect(A_QP_CMD_STATUS, {24'h0, 4'(MOD_BAD_QP), 4'h0}, "bad QP status");
 
-    // To ERROR through the path manager; a command meanwhile is busy, a doorbell is served
+    // To ERROR through the path manager; a command meanwhile is busy, a doorbell is served,
+    // and a doorbell or post of the QP itself is ignored as one after the move
     err_hold = 1'b1;
     qp_command(30, QPS_ERROR, 1'b1);
     repeat (30) @(posedge i_clk);
@@ -1113,8 +1129,24 @@ module tb_tsh_regs;
     read_expect(A_QP_CMD_STATUS, {24'h0, 4'(MOD_BUSY), 4'h1}, "second command refused busy");
     send_doorbell(40, 1, OKAY, 1'b0, "doorbell while a modify waits");
     exp_count[CNT_DB_IGNORED]++;
+    send_doorbell(30, int'(exp_ctx[30].db.sq_pi) + 1, OKAY, 1'b0,
+                  "doorbell of the QP whose move to ERROR waits");
+    exp_count[CNT_DB_IGNORED]++;
+    recv_post(30, 1, OKAY, 1'b0, "post on the QP whose move to ERROR waits");
+    exp_count[CNT_DB_IGNORED]++;
     check(err_log.size() == 0, "no error request accepted yet");
+    err_done_hold = 1'b1;
     err_hold = 1'b0;
+    while (err_log.size() == 0) begin
+      @(posedge i_clk);
+    end
+    repeat (30) @(posedge i_clk);
+    read_expect(A_QP_CMD_STATUS, {24'h0, 4'(MOD_BUSY), 4'h1},
+                "busy until the path manager has written ERROR");
+    send_doorbell(30, int'(exp_ctx[30].db.sq_pi) + 1, OKAY, 1'b0,
+                  "doorbell of the QP after its request is taken");
+    exp_count[CNT_DB_IGNORED]++;
+    err_done_hold = 1'b0;
     wait_command(status);
     check(status == MOD_OK, "to ERROR completes OK");
     check(err_log.size() == 1 && err_log[0].qp == 10'd30 && err_log[0].status == ST_FIRMWARE,
