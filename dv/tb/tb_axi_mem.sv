@@ -48,7 +48,9 @@ module tb_axi_mem
   localparam int NUM_IDS = 1 << AXI_ID_W;
   localparam int MAX_WQE_READS = 8;
   localparam int MAX_PAYLOAD_READS = 16;
-  localparam int MAX_WRITES = 32;
+  localparam int MAX_PLACEMENT_WRITES = 32;
+  localparam int MAX_CQE_BURSTS = 80;
+  localparam int MAX_MSI_WRITES = 4;
   localparam int MAX_BEATS = 64;
 
   tb_memory store;
@@ -117,6 +119,9 @@ module tb_axi_mem
       store.reads_outstanding[id] = 0;
     end
     store.writes_outstanding = 0;
+    store.placement_writes_outstanding = 0;
+    store.cqe_bursts_outstanding = 0;
+    store.msi_writes_outstanding = 0;
     b_current = null;
     r_current = null;
     r_driven = null;
@@ -240,9 +245,31 @@ module tb_axi_mem
           store.slverr_writes++;
         end
         store.writes_outstanding++;
-        if (store.writes_outstanding > MAX_WRITES) begin
-          error($sformatf("%0d write bursts outstanding, at most %0d", store.writes_outstanding,
-                          MAX_WRITES));
+
+        // Placement bursts, CQE bursts and MSI writes each have a limit of their own
+        write.cqe = tb_hooks::is_cq_ring_write(ENGINE, i_awaddr, write.beats);
+        write.msi = !write.cqe && tb_hooks::is_msi_write(ENGINE, i_awaddr, write.beats);
+        write.completion = write.cqe || write.msi;
+        if (!write.completion) begin
+          store.placement_writes_outstanding++;
+        end
+        if (write.cqe) begin
+          store.cqe_bursts_outstanding++;
+        end
+        if (write.msi) begin
+          store.msi_writes_outstanding++;
+        end
+        if (store.placement_writes_outstanding > MAX_PLACEMENT_WRITES) begin
+          error($sformatf("%0d placement write bursts outstanding, at most %0d",
+                          store.placement_writes_outstanding, MAX_PLACEMENT_WRITES));
+        end
+        if (store.cqe_bursts_outstanding > MAX_CQE_BURSTS) begin
+          error($sformatf("%0d CQE bursts outstanding, at most %0d", store.cqe_bursts_outstanding,
+                          MAX_CQE_BURSTS));
+        end
+        if (store.msi_writes_outstanding > MAX_MSI_WRITES) begin
+          error($sformatf("%0d MSI writes outstanding, at most %0d", store.msi_writes_outstanding,
+                          MAX_MSI_WRITES));
         end
         if (store.keep_log) begin
           store.writes.push_back(write);
@@ -263,6 +290,15 @@ module tb_axi_mem
         b_current.b_time = now;
         b_current.done = 1;
         store.writes_outstanding--;
+        if (!b_current.completion) begin
+          store.placement_writes_outstanding--;
+        end
+        if (b_current.cqe) begin
+          store.cqe_bursts_outstanding--;
+        end
+        if (b_current.msi) begin
+          store.msi_writes_outstanding--;
+        end
         tb_hooks::mem_write_resp(ENGINE, b_current);
         b_current = null;
       end

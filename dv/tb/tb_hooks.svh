@@ -73,6 +73,29 @@ class tb_hooks;
     end
   endfunction
 
+  // Writes that touch a CQ ring, or an MSI word, that firmware set up
+  static function bit is_cq_ring_write(int engine, bit [47:0] address, int beats);
+    bit [47:0] last = address + 48'(beats * BEAT_BYTES) - 1;
+    for (int cq = 0; cq < NUM_CQ; cq++) begin
+      bit [47:0] base = cq_base[engine][cq];
+      bit [47:0] ring_end = base + (48'(CQE_BYTES) << cq_log2[engine][cq]) - 1;
+      if (cq_valid[engine][cq] && address <= ring_end && last >= base) begin
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  static function bit is_msi_write(int engine, bit [47:0] address, int beats);
+    bit [47:0] last = address + 48'(beats * BEAT_BYTES) - 1;
+    for (int cq = 0; cq < NUM_CQ; cq++) begin
+      if (cq_valid[engine][cq] && address <= msi_addr[engine][cq] + 3 && last >= msi_addr[engine][cq]) begin
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
   static function void mem_write_resp(int engine, tb_mem_write write);
     foreach (observers[i]) begin
       observers[i].mem_write_resp(engine, write);

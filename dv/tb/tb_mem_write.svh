@@ -10,6 +10,9 @@ class tb_mem_write;
   realtime b_time;
   bit [1:0] resp;
   bit slverr_injected;
+  bit cqe;
+  bit msi;
+  bit completion;
   bit done;
 
   function int byte_count();

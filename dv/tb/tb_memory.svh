@@ -28,6 +28,9 @@ class tb_memory;
   // Outstanding transactions, kept by the port model
   int reads_outstanding[4];
   int writes_outstanding;
+  int placement_writes_outstanding;
+  int cqe_bursts_outstanding;
+  int msi_writes_outstanding;
   int slverr_reads;
   int slverr_writes;
 
