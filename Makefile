@@ -74,12 +74,12 @@ loss_long:
 	BUILD_DIR=$(BUILD_DIR)/long SIM_RUN=$(SIM_RUN) TEST_LIST=dv/tests_long.list TEST_TIMEOUT=10800 \
 	  JOBS=2 bash dv/run_tests.sh
 
-# The 1,024-QP loss measurement of the long list alone
+# The two 1,024-QP loss measurements of the long list, side by side
 loss_1024:
 	mkdir -p $(BUILD_DIR)/long_1024
-	grep -E '^(#|ref_loss_1024_1mib )' dv/tests_long.list > $(BUILD_DIR)/long_1024/tests.list
+	grep -E '^(#|ref_loss_1024_1mib |ref_loss_imm_4k_1024qp )' dv/tests_long.list > $(BUILD_DIR)/long_1024/tests.list
 	BUILD_DIR=$(BUILD_DIR)/long_1024 SIM_RUN=$(SIM_RUN) TEST_LIST=$(BUILD_DIR)/long_1024/tests.list \
-	  TEST_TIMEOUT=10800 JOBS=1 bash dv/run_tests.sh
+	  TEST_TIMEOUT=10800 JOBS=2 bash dv/run_tests.sh
 
 model:
 	@[[ -f dv/protocol/run_models.sh ]] || { echo "model: dv/protocol/run_models.sh is missing"; exit 1; }
