@@ -504,12 +504,13 @@ In order                           Accepted. ePSN moves past the packet and ever
                                    bit above it, and the bitmap is shifted or freed.
 Within 256 above ePSN, selective   A bitmap is taken from the pool of 64 if the QP has
                                    none, and the bit is set. A last packet of a
-                                   write-with-immediate also takes one of the bitmap's
-                                   4 held immediates.
+                                   write-with-immediate also takes an entry of the
+                                   held-immediate pool (Held immediates).
 Duplicate, or its bit already set  Dropped and reported, which sends an ACK at once
 Out of order in go-back-N, or      Dropped, one sequence NAK per gap (nak_gap)
 beyond the window
-No bitmap or held immediate free   Dropped and counted
+No bitmap free, or a held          Dropped and counted, each cause apart
+immediate with the pool empty
 MR check fails                     Remote access NAK, QP error
 Last packet of a write-with-       Dropped, RNR NAK
 immediate, rq_consumed equal to
@@ -517,12 +518,13 @@ rq_posted
 =================================  ====================================================
 
 Every packet that passes the state check sets the QP's ack_path to its own path index,
-duplicates included. The responder writes the context back and only then emits, from
-FIFOs reserved up front, one placement item for the packet, the events it releases and
-one report to the acknowledgment unit. Events go out in PSN order: the packet's own
-receive completion, then held completions that the new ePSN passes, then one EV_PROGRESS
-with the new ePSN. A packet accepted out of order moves no ePSN and sends one
-EV_PLACED instead, which carries only its QP and PSN and lets the completion unit charge
+duplicates included. The responder writes the context back and only then emits one
+placement item for the packet, the events it releases and one report to the
+acknowledgment unit. Room in the FIFOs is reserved up front for all of them except the
+held completions, which wait for room one at a time (Held immediates). Events go out in
+PSN order: the packet's own receive completion, then held completions that the new
+ePSN passes, then one EV_PROGRESS with the new ePSN. A packet accepted out of order
+moves no ePSN and sends one EV_PLACED instead, which carries only its QP and PSN and lets the completion unit charge
 an SLVERR on its write to the QP. A dropped packet sends no event. A flush sends one
 EV_QP_ERROR with the flush status. Only EV_RECV_CQE and EV_QP_ERROR carry an immediate,
 a length or a status.
@@ -540,6 +542,87 @@ buffer is always freed from its oldest beat. At most 32 bursts are outstanding.
 rq_consumed, and emits its write item, EV_RECV_CQE {PSN 0x000202, imm 0x5A01, length
 10,000} and EV_PROGRESS (0x000203).
 
+Held immediates
+~~~~~~~~~~~~~~~
+
+A write-with-immediate whose last packet is accepted out of order cannot complete until
+ePSN passes it, so the responder keeps its immediate and message length in a pool of
+256 entries that all bitmaps share, with no limit per bitmap. Each entry has a tag in
+registers, {valid, bitmap index, PSN low byte}, and a word {imm, length} in one 256 x
+64 RAM at the same index. A QP never has more than 255 PSNs above its ePSN, so one QP
+alone always finds an entry. A packet is dropped for want of an entry only when all
+256 are held, and that drop is counted apart from the drops for want of a bitmap. The
+checks come in the order of the table above: a region failure, then a missing receive
+slot (RNR NAK), then no free bitmap, then an empty pool. A packet dropped for the pool
+sets no bit and uses no receive slot.
+
+The free entries are the tags with valid clear. A pick over 16 groups of 16 tags, two
+registered stages, offers the lowest free entry, and an out-of-order
+write-with-immediate takes it in the write state, where its tag is set and its word
+written. The decide stage of the next packet comes at least 4 cycles after the last
+allocation or release, so the pick it sees is never stale.
+
+We don't link the entries. A list per bitmap in PSN order would need a walk to insert
+a resend that lands below the list's tail, which happens whenever a second gap's resend
+arrives while an earlier gap is still open. The release finds its entries by their
+tags instead. When an in-order packet advances ePSN by *A*, the update stage marks
+every valid entry of the QP's bitmap whose PSN offset from the old ePSN is below *A*,
+which gives a 256-bit release set. After the write-back the responder emits the
+packet's write item and its own receive completion, and then walks the PSNs from the
+old ePSN + 1 upwards, one a cycle, in three registered stages:
+
+#. Every tag in the release set compares its PSN low byte with the walk's PSN, an 8-bit
+   equality. At most one entry matches, because a PSN takes at most one entry, and it
+   leaves the set.
+#. Each group of 16 encodes its match.
+#. The group select gives the entry, which is freed, and its word is read.
+
+In the next cycle EV_RECV_CQE {PSN, imm, length} goes into the item FIFO. The walk
+stops when the release set is empty, so it covers the PSNs up to the last held one and
+no further, and the whole pipeline stalls while the item FIFO is full. A release of *H*
+completions whose last one sits *K* PSNs above the old ePSN therefore takes about *K*
++ 4 cycles when placement keeps up, *H* + 4 when every PSN in between holds one.
+EV_PROGRESS follows the last completion.
+
+A release sends at most 255 receive completions, the entries of one bitmap, at most one
+a cycle. The held packets' bursts completed long before, so these events are due as
+soon as the resend's own burst is back. The release runs after the context write-back
+and holds no lock, but it is part of its packet's job: the responder takes no
+descriptor and no flush until it ends. A flush of the QP that arrives meanwhile
+therefore waits behind it, about 260 cycles for 255 completions when placement takes
+them and longer while they wait for event slots (Gap fills), and its EV_QP_ERROR always
+follows the last held completion and the EV_PROGRESS.
+
+A flush of a QP that holds a bitmap clears every tag of that bitmap, one cycle after the
+write-back. A bitmap is freed only when ePSN passes its last set bit, and every held
+entry sits on a set bit, so an in-order packet that frees a bitmap has released all its
+entries first.
+
+*Example.* QP 17 has ePSN 0x000300. PSN 0x000300 is lost, and the 100 one-packet
+write-with-immediates 0x000301 to 0x000364 take 100 entries. The resend of 0x000300
+advances ePSN to 0x000365 and frees the bitmap. The responder emits the resend's write
+item and its EV_RECV_CQE, the 100 held completions in PSN order and EV_PROGRESS
+(0x000365), the last about 106 cycles (0.22 us) after the write-back if placement keeps
+up. The completion unit and the CQE writes then set the time to the last CQE in memory,
+and Event slots gives its bound.
+
+The pool size follows from the held time of a gap, about a fabric round trip plus the
+SACK resend's WQE read (about 1.2 us) and its payload read behind the committed reads
+(about 2.5 us), 13 us at a 10 us round trip. At 180 Gb/s of 4 KB write-with-immediates
+(5.5 million packets a second) about 72 entries are held over one loss, and gaps of
+several QPs at once hold about as many in total, because the QPs share the line. When a
+resend is lost too, its QP holds entries until its RTO (40 us): 255 at most for one QP
+alone, which the pool covers, and with the line split between QPs at most 5.5 million x
+50 us / *n* for the stuck one beside about 72 for the others (210 for *n* = 2), so 4 KB
+write-with-immediates at 1% loss should not empty the pool. Each dropped immediate costs
+one resend beyond the loss, against the 0.05 per loss that the resend ratio leaves. 1 KB
+write-with-immediates at 22 million a second are beyond the pool. They hold about 286
+entries over one gap, and with two or more QPs one lost resend empties the pool for most
+of an RTO, at a cost of 150 to 250 resends. That case is listed among the README's known
+issues. 256 entries of 64 bits fill one 256 x 64 macro, the 2 KB that the old store
+used, and a wider entry or 512 entries would take 3 or 4 KB, more than the budget leaves
+(RAM budget).
+
 Completion ordering
 -------------------
 
@@ -550,13 +633,100 @@ has reached its stamp in 16-bit serial order. EV_PROGRESS sets the QP's ackPSN a
 the acknowledgment unit. EV_RECV_CQE becomes a receive CQE. A completion is therefore
 written exactly once, in PSN order, and only after its own data and every earlier
 burst are in memory. Send completions arrive from the in-flight tracker and take the
-same locked path, and ``tsh_cmpl_cqe`` writes each 32-byte entry as one 64-byte beat with
-32 strobes. CQEs were reserved before their work started, so a CQE write never waits for
-ring space. Once the CQE's B response is back, the register port sends an MSI if the CQ
-is armed.
+same locked path. The CQEs go to ``tsh_cmpl_cqe``, which writes consecutive CQEs of one
+CQ as one burst. CQEs were reserved before their work started, so a CQE write never
+waits for ring space. Once a burst's B response is back, the register port sends an
+MSI if the CQ is armed.
+
+Runs under one lock
+~~~~~~~~~~~~~~~~~~~
+
+A locked operation takes about 7 cycles on a cache hit (the request, three cycles to the
+response, the write-back and the next take). A stream of 1 KB write-with-immediates at
+MTU 1,024 and 180 Gb/s brings 22 million packets a second, each with an EV_RECV_CQE and
+an EV_PROGRESS, and the same stream the other way brings 22 million send completions.
+One operation a lock would need 66 million locks a second, 7.3 cycles each, with no
+room left for a cache miss or a write-back of another unit.
+
+So the sequencer keeps the lock for a run of operations of one QP. It takes the first
+in the response cycle, and in each of the next five cycles it takes the next one if
+that is from the same source (event queue or send completions), for the same QP, and
+the CQE queue has room. An event also must be due, an EV_PROGRESS or an EV_RECV_CQE,
+and not charged with a failing B. A run therefore holds at most 6 operations, and the
+write-back is presented 6 cycles after the response at the latest, inside the 8 that
+the context store allows. Each CQE enters the CQE queue as its operation is taken, the
+write-back carries the last ackPSN of the run, and one ackPSN update leaves for the
+run. Flushes, SLVERR charges and QP errors still run alone.
+
+A run that finds nothing more to take spends one cycle finding out, so a
+write-with-immediate packet costs one lock of about 8 cycles. Send completions seldom
+form runs, because the in-flight tracker pops one WR per lock of its own, about 7 cycles
+apart, so each costs a lock of about 8 cycles too. The full stream above then keeps the
+sequencer busy for about 73% of the cycles on cache hits. A miss adds about 5 cycles to
+a lock, so at 1,024 QPs, where most accesses miss, the sequencer carries only about 18
+million packets and 18 million send completions a second. Held completions released by
+a gap fill are served in runs of 6 in about 11 cycles (0.55 a cycle).
+
+CQE writer
+~~~~~~~~~~
+
+``tsh_cmpl_cqe`` keeps the producer index of every CQ. It takes at most one CQE a cycle,
+gives it the next index of its CQ and the phase of that pass, and appends it to a
+16-entry gather queue. Consecutive CQEs of one CQ form a group, which is written as one
+INCR burst of 64-byte beats, two CQEs a beat. A burst that starts on an odd entry
+strobes only the upper 32 bytes of its first beat, and one that ends on an even entry
+only the lower 32 bytes of its last beat. A CQE starts a new group when any of these
+holds:
+
+* its CQ differs from that of the newest group,
+* the newest group has already been issued,
+* it is entry 0 of its ring, so that no burst runs past the ring's end,
+* its address is on a 4 KB boundary, or
+* the newest group already reaches 8 beats (16 CQEs, or 15 from an odd entry).
+
+The oldest group is issued as soon as the address register is free and fewer than 80
+bursts are outstanding, unless the CQE in the stage behind it is about to join it. A
+group therefore grows while CQEs of its CQ arrive back to back, as the runs of the
+sequencer deliver them, and while the writer is held by the outstanding limit or by the
+memory port. It never waits for a CQE that has not yet arrived. A lone CQE that finds
+the writer free has its address on the memory port 3 cycles after the writer takes it,
+as a single write did. The 101 receive CQEs of the gap fill example below arrive in runs
+of up to 6 and leave in about 17 bursts, far below the limit.
+
+*Example.* CQ 3 has 16 entries and its next index is 13. Six CQEs of CQ 3 arrive while
+80 bursts are outstanding. Entries 13 to 15 form one group of two beats, the first
+strobed on bytes 32 to 63 only. Entry 0 of the next pass starts a second group, and
+entries 0 to 2 (phase 0) leave as two beats, the last strobed on bytes 0 to 31 only.
+
+Send and receive CQEs at 22 million a second each make 44 million a second. A burst
+turns around in the 1.5 us write latency plus about 12 cycles through the memory port
+and the B report, 1.53 us, so by Little's law 67 CQEs are in flight. Bursts help only
+while CQEs of one CQ queue up, and with a send CQ and a receive CQ served in turn every
+burst can hold one CQE, so the writer allows 80 bursts outstanding (52 million lone CQEs
+a second). Every write of the engine uses one AWID, so B responses come back in issue
+order, and an 80-entry FIFO of {CQ, CQE count} matches each to its burst. The memory
+port's B owner FIFO holds 32 placement, 80 CQE and 4 MSI writes, 116 of its 128
+entries, and its W channel takes the lone CQEs' 44 million beats a second beside the
+placement's 374 million (17 beats for an unaligned 1 KB packet), under the 480 million
+it carries.
+
+The gather queue is 16 registers of 137 bits, the fields of a CQE that can be nonzero,
+because a beat reads two entries at once. The group FIFO (16 x 52 bits) and the burst
+FIFO (80 x 9 bits) are ``tsh_fifo`` flops. None of them sits in a RAM wrapper, so ``make
+synth`` does not count them as RAM, but they cost about 3,800 flops.
+
+Each B response gives the register port one report {CQ, CQE count, error}. With an
+OKAY response on an armed CQ the port clears the arm bit and sends the MSI, so an MSI
+always follows the B response of the burst holding the CQE that triggered it, and B
+responses in issue order mean that every earlier CQE of the CQ is in memory too. An
+error response sets ERR_STICKY bit 0 and sends no MSI, as ``doc/interface.rst``
+(Completion queue entry) states. The count feeds the CQEs-written counter one a cycle.
+
+Placement SLVERR
+~~~~~~~~~~~~~~~~
 
 A placement SLVERR is charged to the first event stamped at or beyond the failing B.
-Its number waits in a 132-entry FIFO until that event reaches the head. The unit then
+Its number waits in a 148-entry FIFO until that event reaches the head. The unit then
 locks the QP's context and sets place_failed in the completion group, and only if the
 bit was clear does it owe the QP a remote operation NAK and an error request. Every later
 event of the QP takes the lock like any other, finds place_failed and is discarded
@@ -573,9 +743,9 @@ manager took its next error request could deadlock, for example with 16 QPs fail
 once.
 
 The FIFO holds the failing B numbers above the stamp of the last event that left.
-Placement stops issuing bursts once its own 8 events and our 56 are queued, every
+Placement stops issuing bursts once its own 8 events and our 64 are queued, every
 packet has at most two bursts, and every packet that writes also sends an event, so at
-most 2 x 64 + 2 = 130 can wait there.
+most 2 x 72 + 2 = 146 can wait there, and the FIFO has 148 entries.
 
 Event slots
 ~~~~~~~~~~~
@@ -587,16 +757,21 @@ taken in order sends one EV_PROGRESS and at most its own receive CQE, and every 
 that writes has at least one burst, so in-order traffic brings at most two events a
 burst. By the turnaround rule of "NoC credit flow control", section 3 (Turnaround time:
 where the lower bound on buffer depth comes from), the slots must cover 32 bursts x 2
-events = 64, and then placement's 32 writes are the limit.
+events = 64 at 1 us. At 1.5 us of write latency 1 KB write-with-immediates at 22 million
+a second bring 2 x 22 M x 1.53 us = 67 events, so we keep 72 slots.
 
-The 64 slots are the 8 of placement's event FIFO and 56 in the completion unit. Only
+The 72 slots are the 8 of placement's event FIFO and 64 in the completion unit.
+Placement's 32 bursts then set the limit at 1.5 us: one unaligned 1 KB packet in four
+crosses a 4 KB boundary and takes two bursts, so the 32 carry about 16.7 million such
+packets a second (20.9 million aligned), short of the 22 million. Only
 EV_RECV_CQE and EV_QP_ERROR carry an immediate, a length or a status, so the completion
-unit keeps its events in two FIFOs: an order queue of 56 x 52 bits {stamp, kind, QP,
-PSN} that every event enters, and a payload queue of 32 x 72 bits {imm, length,
+unit keeps its events in two FIFOs: an order queue of 64 x 52 bits {stamp, kind, QP,
+PSN} that every event enters, and a payload queue of 56 x 72 bits {imm, length,
 status} that only those two kinds enter and leave. Both keep event order, so the head of
 the payload queue always belongs to the first such event in the order queue. An event
-is taken only when both queues have room. A stream of one-packet write-with-immediates needs one payload entry per burst,
-and the 32 entries here plus placement's 8 full entries cover the 32 bursts.
+is taken only when both queues have room. The payload queue takes 56 entries, the most
+that stays under 4,096 bits, so that a gap fill can fill nearly every slot with receive
+completions (Gap fills).
 
 *Example.* Sixteen QPs at MTU 4,096 each post a 2 KB write and a 256-byte
 write-with-immediate together, so the 32 packets arrive back to back. Each write sends
@@ -609,23 +784,9 @@ and 16 slots stay free.
 A packet with no payload sends its events without a burst. Those events are due as
 soon as the bursts before them are back, so they wait only for the lock.
 
-Two cases fall outside the rule. A packet that fills a gap also releases the held
-completions that the new ePSN passes, up to 4, so it brings up to 6 events (5 of them
-with payload) for its one burst. The held packets' bursts have long finished, so right
-after such gap fills the slots can run out with far fewer than 32 bursts outstanding.
-A receive CQE also leaves only as fast as ``tsh_cmpl_cqe`` writes CQEs, with at most 8
-CQE writes outstanding, which is about 8 CQEs a microsecond at 1 us of write latency.
-A run of receive CQEs longer than the payload queue therefore holds placement until
-the CQE writes catch up, and while placement waits the receive buffer fills and then
-drops whole packets, which the sender's SACK recovers. For example, 8 selective QPs
-that each lose one 4 KB write-with-immediate and hold the next 4 release 40 receive
-CQEs when the 8 resends arrive, and these take about 5 us to write. The slots are not
-sized for this, because no depth would help while the CQE writes are the limit. No
-test measures the stall.
-
-The arrays are kept in flops, each under the 4,096 bits that the RAM wrapper keeps in
-flops, so they add nothing to the RAM budget. The two queues and the failing-B FIFO
-take 7,328 flops.
+The three queues are ``tsh_fifo`` flops, each under 4,096 bits, and sit in no RAM
+wrapper, so ``make synth`` does not count them as RAM. The order queue (64 x 52), the
+payload queue (56 x 72) and the failing-B FIFO (148 x 16) take 9,728 flops.
 
 *Example.* Suppose placement had issued 40 bursts before QP 17's packets. The three
 packets are one burst each (4,096 bytes on a 4 KB boundary, then 4,096, then 1,808), so
@@ -633,6 +794,55 @@ the first EV_PROGRESS is stamped 41, the second 42, and EV_RECV_CQE and the last
 EV_PROGRESS are stamped 43. If B responses 41 and 42 are back but 43 is not, ackPSN
 stands at 0x000202 and no CQE is written. When B 43 returns, the receive CQE {QP 17,
 WRITE_IMM received, imm 0x5A01, ok} is written and ackPSN becomes 0x000203.
+
+Gap fills
+^^^^^^^^^
+
+A gap fill is the case that sizes the slots again. The filling packet releases the held
+completions that the new ePSN passes, up to 255 (Held immediates), as EV_RECV_CQE events
+with a payload, up to one a cycle behind its own events. They are stamped behind the
+filling packet's burst, so each of them holds its slot for that burst's write latency
+*L* and then for its turn in a run. By the turnaround rule, a release of *H* held
+completions runs at its own rate only if the slots cover what it brings within one
+turnaround, min(*H*, *L*) with *L* in cycles, beside the in-order 72. At 1.5 us (720
+cycles) that is all 255, 327 slots in all, and two queues of that depth would take
+about 40,000 flops, against the least-area rule.
+
+So the slots stay at 72 and the payload queue at 56. A release that fits the free slots
+never waits. A larger one waits, once the slots are full, until the filling packet's
+burst is back, and then goes on at the rate of the runs, 0.55 events a cycle. While it
+waits the responder takes no descriptor and the receive buffer fills. With *S* free
+payload entries the responder is therefore busy for about *L* + (*H* - *S*) / 0.55
+cycles after the filling packet's burst, and the 32 KB receive buffer holds 1.3 us of
+line rate.
+
+*Example.* QP 17 loses PSN 0x000300 and holds the 100 completions of 0x000301 to
+0x000364 (Held immediates), and nothing else is queued when the resend arrives. Its
+burst is on the memory port about 0.1 us after its last beat arrives. The resend's own
+EV_RECV_CQE and 55 held completions fill the 56 free payload entries within about 60
+cycles, and the other 45 and the EV_PROGRESS wait in the responder. When the burst's B
+returns, one write latency later, the runs take the events at 0.55 a cycle, so the last
+receive CQE is formed about 190 cycles (0.4 us) after the B. The writer gathers the
+runs into about 17 bursts, and the last beat is on the memory port a few cycles later.
+The responder is busy for *L* + 85 cycles, 1.18 us at 1 us of write latency, which the
+receive buffer covers even at full line rate, and 1.68 us at 1.5 us, which it covers
+only below about 155 Gb/s of arrivals.
+
+The target for the time from the resend's last beat at the receive port to the beat of
+the last receive CQE on the memory port is *L* plus 0.75 us (1.75 us at 1 us of write
+latency, 2.25 us at 1.5 us), which leaves about 0.25 us over the figures above for cache
+misses and other units' write-backs. The fill must release all 100 completions in PSN
+order with no drop at the receive buffer.
+
+Larger fills are not covered. 1 KB write-with-immediates at 22 million a second hold
+about 250 completions over one gap, and a fill of 250 keeps the responder busy for about
+*L* + 350 cycles, 1.7 us at 1 us and 2.2 us at 1.5 us. At full line rate the receive
+buffer then drops about 10 and 22 packets, each resent, far past the 0.05 extra resends
+per loss that the resend ratio leaves. The way out is to leave held completions in the
+pool until they are due: the filling packet's EV_PROGRESS would carry the release, and
+the completion unit would read and free the pool entries itself once that event is
+due, so a release of any size takes one slot. That needs a second reader on the pool
+RAM and is not built. It stands among the known issues.
 
 Acknowledgment
 --------------
@@ -1220,11 +1430,19 @@ Control FIFO        8 frames    receive       retransmit manager   one locked op
 Placement writes    32 bursts   placement     B response           1 us write latency at line
                                                                    rate in 1 KB packets,
                                                                    about 24 bursts
-Event slots         8 + 56      placement     completion unit      32 bursts x 2 events in one
-                                              releases the event   write latency (Event slots)
-Bitmaps, held       64, 4 each  responder     ePSN passes the      QPs with a gap open at once
-immediates                                    last set bit, or
+CQE bursts          80          CQE writer    B response           44 million CQEs a second in
+                                                                   1.53 us, one CQE a burst
+                                                                   (CQE writer)
+Event slots         8 + 64      placement     completion unit      2 events a packet at 22
+                                              releases the event   million packets a second in
+                                                                   1.53 us, gap fills up to 56
+                                                                   (Event slots)
+Bitmaps             64          responder     ePSN passes the      QPs with a gap open at once
+                                              last set bit, or
                                               flush
+Held immediates     256         responder     the release walk     one QP's window of one-packet
+                                              reaches the entry,   write-with-immediates
+                                              or flush             (Held immediates)
 Receive slots       posted      sender        the next ACK         one fabric round trip
 (end to end)        total       (credit       carries the raised
                                 limit)        total
@@ -1233,8 +1451,8 @@ CQ ring             2^log_size  register      firmware writes the  set by firmwa
 ACK frame queues    8 x 2       ACK unit      ACK frame leaves     one frame on the wire
 ACK timer queue     256         ACK unit      expiry, or an ACK    QPs with unacknowledged
                                               at once when full    packets within 2 us
-Memory write        64          memory port   B response           32 placement, 8 CQE and
-owners                                                             4 MSI writes in flight
+Memory write        128         memory port   B response           32 placement, 80 CQE bursts
+owners                                                             and 4 MSI writes in flight
 ==================  ==========  ============  ===================  ============================
 
 Receive is the one place that drops rather than holds credit. Pausing the partner would
@@ -1790,7 +2008,7 @@ MR table            256 x 128               1 x (256 x 128)                 4.00
 Cache lines (1R1W)  32 x 640                14 x (32 x 46), 644 bits wide   2.52
 WQE slots           64 x 216                1 x (64 x 256)                  2.00
 Bitmaps             64 x 256                1 x (64 x 256)                  2.00
-Held immediates     64 x 4 x {imm, length}  1 x (64 x 256)                  2.00
+Held immediates     256 x {imm, length}     1 x (256 x 64)                  2.00
 Scheduler links     1,024 x 10              2 rows of 2 x (512 x 8)         2.00
 Scheduler deficits  1,024 x 16              2 rows of 2 x (512 x 8)         2.00
 RTO wheel links     1,024 x 10              2 rows of 2 x (512 x 8)         2.00
@@ -1799,11 +2017,16 @@ Rate ceilings       1,024 x 16              2 rows of 2 x (512 x 8)         2.00
 Total                                       68 macros                       159.27
 ==================  ======================  ==============================  ======
 
-The requirement is 160 KB or less, which leaves 0.73 KB, so any new array above 4,096
-bits needs a line here first. The figures are counted from the wrapper's tiling at the
-macros' physical size (1 KB = 1,024 bytes) and stand as a budget until ``make synth``
-measures them. Small arrays sit in flops and are not counted here: the held-immediate
-tags (64 x 36), the RTO bucket heads (256 x 11), the pacing wheel's bucket heads and
+The requirement is 160 KB or less as ``make synth`` reports it, and that figure also
+counts every array that the wrapper keeps in flops (0.62 KB at the last run, of which the
+held-immediate tags of the old store, 64 x 36, were 0.28 KB). The macros leave 0.73 KB,
+but only 0.11 KB over those flop arrays, so any new array in the wrapper, and any new
+array above 4,096 bits, needs a line here first. The figures are counted from the
+wrapper's tiling at the macros' physical size (1 KB = 1,024 bytes) and stand as a budget
+until ``make synth`` measures them. Registers that are compared in parallel are not a
+RAM and never pass the wrapper: the held-immediate pool's tags (256 x 15) and its release
+set and match vector (2 x 256). Small arrays sit in flops and are not counted here: the
+RTO bucket heads (256 x 11), the pacing wheel's bucket heads and
 tails (256 x 21), the scheduler's pending-wake and linked vectors (2 x 1,024) and
 read-ahead chain (64 x 19), the transmit job queue (14 x 285), the cache tags, the frame
 slot
@@ -1819,7 +2042,8 @@ The clock period is 2.08 ns. The RTL follows these rules so that every stage fit
   precomputed high half by the carry.
 * The 32-way tag compare has a stage of its own (S1 of the cache).
 * Searches over 256 bits take two stages: 16 groups of 16 bits, then the group select
-  (SACK ranges, responder bitmaps).
+  (SACK ranges, responder bitmaps, the held-immediate pool's free pick and the
+  encode of its release match).
 * CRC-32 over a 512-bit beat takes three stages.
 * Multiplies are 16 bits or narrower and alone in their stage. There is no divide. The
   pacing wheel's wait uses a 128-entry reciprocal table instead.

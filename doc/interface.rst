@@ -195,7 +195,8 @@ Every beat is 64 bytes and every burst address is 64-byte aligned. Reads use ARI
 for WQE fetches (one beat each) and ARID 1 for payload. Every write uses AWID 0, so B
 responses return in issue order. A burst never crosses a 4 KB boundary and is at most
 64 beats. Write data beats follow the order of their AW. The engine keeps at most 8
-WQE reads, 16 payload reads and 32 placement write bursts outstanding. RRESP or BRESP
+WQE reads and 16 payload reads outstanding, and at most 116 writes on AWID 0: 32
+placement bursts, 80 CQE bursts and 4 MSI writes. RRESP or BRESP
 other than OKAY is an error (see Errors).
 
 .. list-table:: Firmware register slave (AXI4-Lite)
@@ -435,7 +436,7 @@ A tick is 125 ns, 60 cycles of the 480 MHz clock.
    * - 7
      - duplicate data packets
    * - 8
-     - out-of-order packets dropped because no bitmap or held-immediate entry was free
+     - out-of-order packets dropped because no bitmap was free
    * - 9
      - ECN-marked frames received
    * - 10
@@ -471,6 +472,9 @@ A tick is 125 ns, 60 cycles of the 480 MHz clock.
    * - 25
      - resent packets whose payload read failed, dropped because their QP's
        acknowledged PSN covered them
+   * - 26
+     - out-of-order write-with-immediates dropped because the held-immediate pool was
+       empty
 
 Context window and qp_modify
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -635,7 +639,7 @@ writes the consumer index (CI) after it has read entries.
      - [15:0] producer index (read only)
    * - +0x14
      - ARM
-     - Write 1 to arm one MSI for the next CQE written, 0 to disarm
+     - Write 1 to arm one MSI for the next CQE burst written, 0 to disarm
    * - +0x18
      - MSI_ADDR_LO
      - MSI write address bits 31:0 (4-byte aligned)
@@ -657,13 +661,17 @@ A CI write that advances the consumer index by k returns k entries. A CI write t
 moves backwards or beyond PI is ignored. Rewriting a CQ's base or size resets neither
 its consumer index nor its reservation count, so a CQ must be set up while it is idle.
 
-When a CQE's write response has returned and its CQ is armed, the engine clears the
-arm bit and writes the CQ number as a 32-bit MSI to the CQ's MSI address. The MSI is
-one 64-byte beat at the aligned address, with the four strobes of the MSI word. MSIs
-are sent one at a time, lowest CQ first. An MSI is
-therefore sent for the first CQE written after each arm. Firmware must arm the CQ
-again after handling it, and should then read the ring once more, because a CQE
-written between the MSI and the arm raises no further interrupt.
+When the write response of a CQE burst (see Completion queue entry) returns OKAY and
+its CQ is armed, the engine clears the arm bit and writes the CQ number as a 32-bit
+MSI to the CQ's MSI address. The MSI is one 64-byte beat at the aligned address, with
+the four strobes of the MSI word, and its address is issued only after that write
+response. MSIs are sent one at a time, lowest CQ first. An MSI is therefore sent for the
+first burst written after each arm. When it arrives, every CQE of its CQ up to the last
+entry of that burst is in memory, unless an earlier burst had an error response (see
+Completion queue entry). Firmware must arm the CQ again after handling
+it, and should then read the ring once more, because a CQE written between the MSI and
+the arm raises no further interrupt. A write response and an ARM write in the same
+cycle are taken in that order: the response sees the arm bit as it was.
 
 MR table
 ~~~~~~~~
@@ -798,8 +806,44 @@ Entry j of a CQ is at ``base + 32 * (j mod size)``. Fields are little-endian.
 
 The phase bit is 1 in the entries written on the first pass through the ring, 0 on
 the second pass, and so on. Firmware starts with an expected phase of 1 and flips it
-each time its consumer index wraps. The engine writes a CQE as one 64-byte beat with
-32 byte strobes.
+each time its consumer index wraps.
+
+The engine writes consecutive CQEs of one CQ as one INCR burst of 64-byte beats, two
+entries a beat, of up to 8 beats. A burst never runs past the ring's end or across a 4
+KB boundary, and holds entries of one CQ only. An entry that is alone in its beat, at
+the start or the end of a burst, is written with the 32 strobes of its half. A burst
+grows while CQEs of its CQ are formed back to back and while earlier writes hold the
+memory port. Otherwise it leaves as soon as the port takes its address, so a CQE is
+never held back to wait for a later one. Up to 80 CQE bursts are outstanding.
+
+The entries of one burst, and those of different outstanding bursts, may become visible
+in memory in any order, because the memory may write beats and bursts in any order.
+Firmware must therefore check the phase bit of every entry it reads, and must not take
+an entry with the expected phase as a sign that earlier entries are written. The engine
+relies on the memory making each 64-byte beat visible at once, so an entry whose phase
+bit reads as expected is complete. Once the OKAY response of a burst has returned,
+every entry of that burst is in memory, and so is every entry of an earlier burst that
+returned OKAY.
+
+An error response to a CQE burst sets ERR_STICKY bit 0, and from then on the burst is
+treated as written:
+
+* Any mix of its entries may have reached memory, and none of them is written again.
+* PI has already moved past them, and their ring entries are returned by CI writes as
+  usual.
+* They count as CQEs written (counter 20).
+* The burst sends no MSI, and the arm bit stays set, so the next burst of the CQ that
+  returns OKAY sends it.
+* No QP changes state because of it. The QPs whose completions were in the burst keep
+  running, and their later CQEs are written as usual. A QP-error CQE in the burst still
+  counts for the flush, so ERROR to RESET can be accepted for a QP whose error CQE was
+  lost.
+
+A single CQE is simply a burst of one entry. Firmware cannot see which entries were lost,
+and an entry with the old phase may be one that is still on its way. After ERR_STICKY
+bit 0 is set, firmware should set ``CTRL.quiesce`` and wait for ``STATUS.idle``. Every
+entry below a CQ's PI has then had its write response, so an entry below PI whose phase
+bit is still the old one was lost, and firmware steps over it.
 
 .. list-table:: Completion status
    :header-rows: 1
@@ -1229,6 +1273,18 @@ A write-with-immediate uses one posted receive slot when its last packet is acce
 With no slot posted the packet is dropped with an RNR NAK, and the sender resends it
 after RNR_DELAY without counting a retry.
 
+A last packet of a write-with-immediate accepted out of order holds its completion in
+a pool of 256 held immediates that every QP shares, with no limit per QP, until ePSN
+passes it. A QP never holds more than 255, so only several QPs holding the pool
+together can empty it. With the pool empty, such a packet is dropped and counted
+(counter 26), and the sender resends it. An out-of-order packet that finds no free
+bitmap is dropped and counted in counter 8. The checks are made in this order: the
+region (remote access NAK), a posted slot for a last packet of a write-with-immediate
+(RNR NAK), a free bitmap (counter 8), then the pool (counter 26). A packet dropped for
+the pool uses no receive slot and is not recorded in the bitmap, so its resend is taken
+as new. When ePSN passes held completions, they are written in PSN order, after the
+completion of the packet that filled the gap.
+
 A receive completion is written exactly once per write-with-immediate, in PSN order
 per QP, and only after every earlier PSN of the QP has been placed and every one of
 those writes has had its write response. A receive CQE is therefore never visible
@@ -1469,8 +1525,8 @@ Errors
      - Dropped, ACK sent
    * - PSN beyond the window, or out of order in go-back-N mode
      - Dropped, sequence NAK carrying ePSN, once per gap
-   * - No bitmap or held-immediate entry free
-     - Dropped and counted, recovered by the sender
+   * - No bitmap free, or the held-immediate pool empty for a write-with-immediate
+     - Dropped and counted (counter 8 or 26), recovered by the sender
    * - Bad key, out of bounds or no write permission
      - NAK (remote access), responder QP to ERROR
    * - Write-with-immediate with no posted slot
@@ -1489,8 +1545,8 @@ Errors
      - The WR completes with status 3 or 4, QP to ERROR
    * - Retry limit on the last path
      - QP to ERROR, the WR completes with status 5
-   * - Error response to a CQE or MSI write
-     - Sticky bit in ERR_STICKY
+   * - Error response to a CQE burst or an MSI write
+     - Sticky bit in ERR_STICKY, no QP changes state (Completion queue entry)
 
 When a QP enters ERROR, the engine writes the failing WR's completion with its status
 and a flushed completion (status 6) for every later WR in ring order, and one QP error
@@ -1523,6 +1579,9 @@ Where requests meet
    * - A doorbell and a qp_modify on one QP
      - Serialized, in the order the register port accepts them. A doorbell after a
        move to ERROR is ignored.
+   * - A QP goes to ERROR while a gap fill releases its held receive completions
+     - Every completion that the fill released is written before the QP error CQE, and
+       the flush waits for the release to end.
    * - qp_modify to ERROR with traffic in flight
      - Packets already on the wire may still arrive at the partner. The flush begins
        with the QP's move to ERROR. A frame whose start was already decided then may
@@ -1568,8 +1627,12 @@ Numbers
      - 64, of which 8 are kept for resends
    * - In-flight WRs
      - 2,048 over all QPs
+   * - CQE bursts
+     - 80 outstanding, up to 8 beats (16 entries) each
    * - Out-of-order bitmaps
-     - 64 of 256 PSNs, 4 held immediates each
+     - 64 of 256 PSNs
+   * - Held immediates
+     - 256, shared by all QPs
    * - Memory regions
      - 256
    * - CQs
