@@ -466,9 +466,11 @@ package tsh_tests_imm_pkg;
       bit complete;
       int recv_depth = 1024;
       int posted[int];
+      int loss_ppm = 10_000;
 
       void'($value$plusargs("IMM_QPS=%d", qps));
       void'($value$plusargs("IMM_RECV_DEPTH=%d", recv_depth));
+      void'($value$plusargs("IMM_LOSS_PPM=%d", loss_ppm));
       metered = qps > 64;
       wrs = metered ? LOSS_WRS_1024 : LOSS_WRS / qps;
       void'($value$plusargs("IMM_WRS=%d", wrs));
@@ -496,7 +498,7 @@ package tsh_tests_imm_pkg;
         posted[first_qp + i] = wrs < recv_depth ? wrs : recv_depth;
         post_recv_ok(1, first_qp + i, posted[first_qp + i]);
       end
-      tb_env::fabric.drop_ppm[0] = 10_000;
+      tb_env::fabric.drop_ppm[0] = loss_ppm;
 
       if (metered) begin
         meter.qps = qps;
@@ -626,6 +628,8 @@ package tsh_tests_imm_pkg;
                                 wrong_lines, guard_bad));
       end
       tb_env::check(lost >= MIN_LOST, $sformatf("%0d data frames lost, the measurement needs %0d", lost, MIN_LOST));
+      tb_env::check(loss_ppm == 10_000, $sformatf("the fabric lost %0d ppm of the data frames, not the 1%% of the target",
+                                                  loss_ppm));
       tb_env::check(gbps >= TARGET_LOSS_GBPS,
                     $sformatf("payload rate %0.1f Gb/s with %0d QPs of 4 KB write-with-immediates under 1%% loss, target %0.0f",
                               gbps, qps, TARGET_LOSS_GBPS));
