@@ -112,7 +112,7 @@ package tsh_tests_imm_pkg;
 
   // Completions, placement and frames of the 1,024-QP run, where the reference model would
   // keep too much history. WR w of QP q is one packet with PSN first_psn[q] + w, immediate
-  // imm_of(q, w) and a 4 KB destination of its own; the destinations are packed one after
+  // imm_of(q, w) and a 4 KB destination of its own. The destinations are packed one after
   // another from the base, and sources are shared between QPs.
   class tsh_imm_meter extends tb_observer;
     bit [47:0] destination;
@@ -306,6 +306,9 @@ package tsh_tests_imm_pkg;
       endcase
       if (!metered) begin
         tsh_ref_tests::sb.final_check();
+        tb_env::check(log.bad_shape == 0 && log.outside_ring == 0,
+                      $sformatf("%0d CQE bursts of the wrong length or strobes (first %s), %0d outside their ring (first %s)",
+                                log.bad_shape, log.first_bad_shape, log.outside_ring, log.first_outside));
       end
     endtask
 
@@ -447,7 +450,7 @@ package tsh_tests_imm_pkg;
     // receive slots posted ahead of the completions it has read (+IMM_RECV_DEPTH), far more
     // than the 256-PSN window can start, so the QPs never wait on firmware. The memory model
     // keeps its default latency, as in ref_loss_perf. Up to 64 QPs the reference model
-    // checks everything; at 1,024 QPs the meter does, and +IMM_QPS picks the count.
+    // checks everything, and above that the meter does. +IMM_QPS picks the count.
     static task test_loss_imm_4k(output bit metered);
       int qps = 1;
       int wrs;
@@ -806,14 +809,14 @@ package tsh_tests_imm_pkg;
 
     // 48 QPs each lose their first packet and send 12 write-with-immediates of 256 bytes
     // behind it, 576 to hold against the pool. The engine sends one such WR about every
-    // 70 ns, so a 50 us round trip keeps every resend behind the first copies, and an RTO of
-    // 200 us keeps the timer out of it. Before the first gap is filled no held entry is freed, so of
-    // the N write-with-immediates that arrive above a gap by then, at least N less the pool
-    // are dropped, less any the receive buffer dropped first. Every such drop costs one more
-    // transmission, so the drops cannot exceed the resends beyond the fabric's losses. No
-    // bitmap runs short, because 48 of the 64 are in use. Every packet here is a one-packet
-    // write-with-immediate, so replaying the arrivals predicts counter 26 exactly while
-    // the receive buffer drops nothing.
+    // 70 ns, so a 50 us round trip keeps every resend behind the first copies, and an RTO
+    // of 200 us keeps the timer out of it. Before the first gap is filled no held entry is
+    // freed, so of the N write-with-immediates that arrive above a gap by then, at least N
+    // less the pool are dropped, less any the receive buffer dropped first. Every such drop
+    // costs one more transmission, so the drops cannot exceed the resends beyond the
+    // fabric's losses. No bitmap runs short, because 48 of the 64 are in use. Every packet
+    // here is a one-packet write-with-immediate, so replaying the arrivals predicts counter
+    // 26 exactly while the receive buffer drops nothing.
     static task test_imm_pool_exhaust();
       localparam int QPS = 48;
       localparam int FIRST_QP = 700;
@@ -942,10 +945,10 @@ package tsh_tests_imm_pkg;
     // Engine A's send CQ 0 has 2 entries, the smallest size, and engine B's receive CQ 1 has
     // 4, the smallest that one QP can fill past its error entry. QP 90 sends plain writes on
     // CQ 0, one in every third round and two in the others, so pairs of send CQEs start on
-    // either entry and half of them wrap the ring. QP 91
-    // sends three write-with-immediates a round with the first one lost, so the resend
-    // releases three receive CQEs at once; they wrap the ring in three rounds of four. Each
-    // round arms the CQ and waits for its MSI. Last, CQ 0's ring fails every write while two
+    // either entry and half of them wrap the ring. QP 91 sends three write-with-immediates a
+    // round with the first one lost, so the resend releases three receive CQEs at once, and
+    // they wrap the ring in three rounds of four. Each round arms the CQ and waits for its
+    // MSI. Last, CQ 0's ring fails every write while two
     // more WRs complete into it, and two more follow once it takes writes again. Both
     // memories take a write address in 5% of the cycles only, so that CQEs queue behind
     // earlier writes and gather into bursts.
@@ -1056,11 +1059,7 @@ package tsh_tests_imm_pkg;
                     $sformatf("%0d rounds without exactly one MSI, %0d MSIs before the B response of the round's first CQE",
                               missing_msis, late_msis));
       tb_env::check(unread == 0, $sformatf("firmware found %0d CQEs missing by their phase bit", unread));
-      tb_env::check(log.outside_ring == 0, $sformatf("%0d CQE bursts reach outside their ring, first %s",
-                                                     log.outside_ring, log.first_outside));
 
-      tb_env::check(log.bad_shape == 0, $sformatf("%0d CQE bursts of the wrong length or strobes, first %s",
-                                                  log.bad_shape, log.first_bad_shape));
       tb_env::check(log.multi_entry > 0, "no CQE burst held more than one entry, so nothing was gathered");
 
       // Every write to CQ 0's ring fails. The burst counts as written, sends no MSI and
