@@ -644,22 +644,76 @@ package tsh_tests_imm_pkg;
     // ----------------------------------------------------------------------------------------
     // Gap fill
 
-    // The QP's first packet is lost, and 100 write-with-immediates of 1 KB follow it, then
-    // 128 plain 4 KB writes that keep the line busy while the resend arrives. One QP sends a
-    // write-with-immediate about every 150 ns whatever its size, because each one ends the
-    // QP's turn, so the 100 take about 15 us. A 25 us round trip brings the resend about 35 us
-    // after the loss, when all 100 have been held for 8 us or more, and 1 KB keeps the 100 off
-    // the line's limit. The writes behind them arrive at line rate around the resend, so a
-    // placement stall while the held completions are written shows as receive-buffer drops.
-    // The responder's memory answers in exactly 1 us, the latency of the requirements'
-    // throughput target, unless +GAP_MEM_NS says otherwise, and the target is that latency
-    // plus 0.75 us.
+    // One QP's first packet is lost and 100 write-with-immediates of 1 KB follow it. A QP
+    // sends a write-with-immediate about every 150 ns whatever its size, because each one
+    // ends the QP's turn, so the 100 take about 15 us. A 25 us round trip brings the resend
+    // about 35 us after the loss, when all 100 have been held for 8 us or more, and 1 KB
+    // keeps the 100 off the line's limit. The RTO is 100 us, because the first expiry may
+    // come RTO/2 + 3 us after the first send, and at 40 us it would resend the whole window
+    // before the first ACK is back. The responder's memory answers in exactly 1 us, the
+    // latency of the requirements' throughput target, unless +GAP_MEM_NS says otherwise.
+    //
+    // The architecture's target, that latency plus 0.75 us, is stated for a fill with
+    // nothing queued behind it, so QP 33 sends nothing more. QP 34 then does the same with
+    // 128 plain 4 KB writes behind the 100, which arrive at line rate around the resend, so
+    // a placement stall while the held completions are written shows as receive-buffer
+    // drops. Its fill time is reported only. With +GAP_BUSY_ONLY the fill with writes behind
+    // it runs alone on QP 33, first thing after set-up.
     static task test_gap_fill_100();
-      localparam int QP = 33;
+      int responder_latency_ns = 1000;
+      bit busy_only = $test$plusargs("GAP_BUSY_ONLY");
+      int fills = busy_only ? 1 : 2;
+      real target_us;
+      real quiet_us = -1.0;
+      real busy_us;
+      int buffer_drops;
+      int no_entry_drops;
+      int pool_drops;
+      int counted_resends;
+
+      void'($value$plusargs("GAP_MEM_NS=%d", responder_latency_ns));
+      tb_env::fabric.set_delay(0, 12_500.0);
+      tb_env::fabric.set_delay(1, 12_500.0);
+      tsh_ref_tests::mem[1].latency_mean_ns = responder_latency_ns;
+      tsh_ref_tests::mem[1].latency_jitter_pct = 0;
+      target_us = real'(responder_latency_ns) / 1000.0 + TARGET_GAP_FILL_OVER_LATENCY_US;
+      tsh_ref_tests::setup_pair(10, 10);
+      if (busy_only) begin
+        gap_fill(33, 128, busy_us);
+      end else begin
+        gap_fill(33, 0, quiet_us);
+        gap_fill(34, 128, busy_us);
+      end
+
+      counter(1, CNT_RX_DROP_FULL, buffer_drops);
+      counter(1, CNT_RX_DROP_NO_BITMAP, no_entry_drops);
+      counter(1, CNT_HELD_IMM_DROPPED, pool_drops);
+      counter(0, CNT_TX_RETX_PKTS, counted_resends);
+      if (!busy_only) begin
+        $display("PERF gap_fill_100_us=%0.2f target=%0.2f", quiet_us, target_us);
+      end
+      $display("gap_fill_100: last CQE %s%0.2f us after the resend with line-rate writes behind it, responder memory %0d ns; %0d packets resent (counter 11 reads %0d); responder dropped %0d for a full buffer, %0d for no entry, %0d held immediates",
+               busy_only ? "" : $sformatf("%0.2f us after the resend with nothing behind it, ", quiet_us),
+               busy_us, responder_latency_ns, tsh_ref_tests::sb.tx_repeats[0], counted_resends,
+               buffer_drops, no_entry_drops, pool_drops);
+      tb_env::check(buffer_drops == 0, $sformatf("the receive buffer dropped %0d frames (counter 1)", buffer_drops));
+      tb_env::check(no_entry_drops == 0 && pool_drops == 0,
+                    $sformatf("the responder dropped %0d packets for no entry (counter 8) and %0d held immediates (counter 26)",
+                              no_entry_drops, pool_drops));
+      tb_env::check(tsh_ref_tests::sb.tx_repeats[0] == fills,
+                    $sformatf("%0d packets resent for the %0d lost", tsh_ref_tests::sb.tx_repeats[0], fills));
+      if (!busy_only) begin
+        tb_env::check(quiet_us >= 0.0 && quiet_us <= target_us,
+                      $sformatf("gap fill took %0.2f us from the resend's arrival to the last CQE, target %0.2f",
+                                quiet_us, target_us));
+      end
+    endtask
+
+    // One fill of 100 held completions on a QP, with tail_wrs plain 4 KB writes behind
+    // them, timed from the resend's last beat at engine B to the last receive CQE's beat
+    static task gap_fill(int qp, int tail_wrs, output real fill_us);
       localparam int HELD = 100;
       localparam int IMM_BYTES = 1024;
-      localparam int TAIL_WRS = 128;
-      int responder_latency_ns = 1000;
       bit [23:0] start_psn;
       tb_wqe wqes[$];
       tb_frame resend;
@@ -670,58 +724,48 @@ package tsh_tests_imm_pkg;
       int in_order = 0;
       int receive_cqes = 0;
       int after_resend = 0;
-      int buffer_drops;
-      int no_entry_drops;
-      int pool_drops;
-      int counted_resends;
-      real fill_us;
-      real target_us;
+      int dropped_before = tsh_ref_tests::faults.dropped;
 
-      void'($value$plusargs("GAP_MEM_NS=%d", responder_latency_ns));
-      tb_env::fabric.set_delay(0, 12_500.0);
-      tb_env::fabric.set_delay(1, 12_500.0);
-      tsh_ref_tests::mem[1].latency_mean_ns = responder_latency_ns;
-      tsh_ref_tests::mem[1].latency_jitter_pct = 0;
-      target_us = real'(responder_latency_ns) / 1000.0 + TARGET_GAP_FILL_OVER_LATENCY_US;
-      tsh_ref_tests::setup_pair(10, 10);
-      connect(QP, 8);
-      post_recv_ok(1, QP, HELD + 1);
-      start_psn = tsh_ref_tests::cfgs[0][QP].sq_psn;
-      tsh_ref_tests::faults.drop(0, QP, start_psn, 1);
+      fill_us = -1.0;
+      connect(qp, 8, tsh_ref_tests::SEND_CQ, tsh_ref_tests::RECV_CQ, 100);
+      post_recv_ok(1, qp, HELD + 1);
+      start_psn = tsh_ref_tests::cfgs[0][qp].sq_psn;
+      tsh_ref_tests::faults.drop(0, qp, start_psn, 1);
       for (int i = 0; i <= HELD; i++) begin
-        wqes.push_back(aligned_wr(IMM_BYTES, 1'b1, 32'h6A70_0000 | 32'(i)));
+        wqes.push_back(aligned_wr(IMM_BYTES, 1'b1, 32'h6A70_0000 | 32'(qp * 256 + i)));
       end
-      for (int i = 0; i < TAIL_WRS; i++) begin
+      for (int i = 0; i < tail_wrs; i++) begin
         wqes.push_back(aligned_wr(WR_BYTES_4K, 1'b0, 0));
       end
-      post_ok(0, QP, wqes);
+      post_ok(0, qp, wqes);
       tsh_case_tests::finish(1000.0);
 
-      // The resend is the first copy of PSN 0 to reach the responder
-      resend = first_arrival(QP, start_psn);
-      tb_env::check(tsh_ref_tests::faults.dropped == 1 && resend != null,
-                    $sformatf("%0d copies of PSN %0d dropped on purpose, resend %s", tsh_ref_tests::faults.dropped,
-                              start_psn, resend == null ? "never arrived" : "arrived"));
+      // The resend is the first copy of the lost PSN to reach the responder
+      resend = first_arrival(qp, start_psn);
+      tb_env::check(tsh_ref_tests::faults.dropped == dropped_before + 1 && resend != null,
+                    $sformatf("QP %0d: %0d copies of PSN %0d dropped on purpose, resend %s", qp,
+                              tsh_ref_tests::faults.dropped - dropped_before, start_psn,
+                              resend == null ? "never arrived" : "arrived"));
       if (resend == null) begin
         return;
       end
       t_resend = resend.t_end;
       for (int i = 1; i <= HELD; i++) begin
-        tb_frame held = first_arrival(QP, 24'(start_psn + 24'(i)));
+        tb_frame held = first_arrival(qp, 24'(start_psn + 24'(i)));
         if (held != null && held.t_end < resend.t_start) begin
           held_before++;
         end
       end
       tb_env::check(held_before == HELD,
-                    $sformatf("only %0d of the %0d write-with-immediates above the gap arrived before the resend, so the stimulus did not hold them",
-                              held_before, HELD));
+                    $sformatf("QP %0d: only %0d of the %0d write-with-immediates above the gap arrived before the resend, so the stimulus did not hold them",
+                              qp, held_before, HELD));
 
       // Receive CQEs of the QP in PSN order, all after the resend
       log.of_cq(1, tsh_ref_tests::RECV_CQ, positions);
       foreach (positions[i]) begin
         tb_cqe cqe = log.cqes[positions[i]];
         tb_mem_write write = log.cqe_writes[positions[i]];
-        if (int'(cqe.qp) != QP || cqe.opcode != CQE_WRITE_IMM_RECV) begin
+        if (int'(cqe.qp) != qp || cqe.opcode != CQE_WRITE_IMM_RECV) begin
           continue;
         end
         in_order += cqe.psn == 32'(24'(start_psn + 24'(receive_cqes))) && cqe.status == ST_OK;
@@ -732,28 +776,13 @@ package tsh_tests_imm_pkg;
         end
       end
       tb_env::check(receive_cqes == HELD + 1 && in_order == HELD + 1 && after_resend == HELD + 1,
-                    $sformatf("%0d receive CQEs, %0d of them good and in PSN order, %0d issued after the resend arrived; expected %0d",
-                              receive_cqes, in_order, after_resend, HELD + 1));
-
-      counter(1, CNT_RX_DROP_FULL, buffer_drops);
-      counter(1, CNT_RX_DROP_NO_BITMAP, no_entry_drops);
-      counter(1, CNT_HELD_IMM_DROPPED, pool_drops);
-      counter(0, CNT_TX_RETX_PKTS, counted_resends);
-      fill_us = t_last >= 0 ? (t_last - t_resend) / US : -1.0;
-      $display("PERF gap_fill_100_us=%0.2f target=%0.2f", fill_us, target_us);
-      $display("gap_fill_100: resend arrived at %0.2f us, last of %0d receive CQEs in memory at %0.2f us, responder memory %0d ns; %0d packets resent (counter 11 reads %0d); responder dropped %0d for a full buffer, %0d for no entry, %0d held immediates",
-               t_resend / US, receive_cqes, t_last / US, responder_latency_ns,
-               tsh_ref_tests::sb.tx_repeats[0], counted_resends, buffer_drops, no_entry_drops,
-               pool_drops);
-      tb_env::check(buffer_drops == 0, $sformatf("the receive buffer dropped %0d frames (counter 1)", buffer_drops));
-      tb_env::check(no_entry_drops == 0 && pool_drops == 0,
-                    $sformatf("the responder dropped %0d packets for no entry (counter 8) and %0d held immediates (counter 26)",
-                              no_entry_drops, pool_drops));
-      tb_env::check(tsh_ref_tests::sb.tx_repeats[0] == 1,
-                    $sformatf("%0d packets resent for the one lost", tsh_ref_tests::sb.tx_repeats[0]));
-      tb_env::check(fill_us >= 0.0 && fill_us <= target_us,
-                    $sformatf("gap fill took %0.2f us from the resend's arrival to the last CQE, target %0.2f",
-                              fill_us, target_us));
+                    $sformatf("QP %0d: %0d receive CQEs, %0d of them good and in PSN order, %0d issued after the resend arrived; expected %0d",
+                              qp, receive_cqes, in_order, after_resend, HELD + 1));
+      if (t_last >= 0) begin
+        fill_us = (t_last - t_resend) / US;
+      end
+      $display("gap_fill_100: QP %0d with %0d writes behind, resend at %0.2f us, last of %0d receive CQEs in memory at %0.2f us",
+               qp, tail_wrs, t_resend / US, receive_cqes, t_last / US);
     endtask
 
     // ----------------------------------------------------------------------------------------
@@ -1126,8 +1155,8 @@ package tsh_tests_imm_pkg;
           log.of_cq(0, cq, positions);
           on_a += positions.size();
         end
-        $display("cqe_burst_wrap: %0d send and %0d receive CQEs on the small rings, %0d CQEs on engine A (counter 20 reads %0d), %0d MSIs",
-                 sent, received, on_a, written, log.msi_writes.size());
+        $display("cqe_burst_wrap: %0d send and %0d receive CQEs on the small rings, %0d CQEs on engine A (counter 20 reads %0d), %0d MSIs, %0d CQE bursts of more than one entry",
+                 sent, received, on_a, written, log.msi_writes.size(), log.multi_entry);
         tb_env::check(written == on_a, $sformatf("counter 20 reads %0d on engine A, which wrote %0d CQEs, 2 of them failed",
                                                  written, on_a));
       end
