@@ -49,6 +49,8 @@ module tb_axi_mem
   localparam int MAX_WQE_READS = 8;
   localparam int MAX_PAYLOAD_READS = 16;
   localparam int MAX_PLACEMENT_WRITES = 32;
+  localparam int MAX_CQE_BURSTS = 80;
+  localparam int MAX_MSI_WRITES = 4;
   localparam int MAX_BEATS = 64;
 
   tb_memory store;
@@ -117,7 +119,9 @@ module tb_axi_mem
       store.reads_outstanding[id] = 0;
     end
     store.writes_outstanding = 0;
-    store.placement_outstanding = 0;
+    store.placement_writes_outstanding = 0;
+    store.cqe_bursts_outstanding = 0;
+    store.msi_writes_outstanding = 0;
     b_current = null;
     r_current = null;
     r_driven = null;
@@ -242,14 +246,30 @@ module tb_axi_mem
         end
         store.writes_outstanding++;
 
-        // The limit of 32 is on placement bursts, so CQE and MSI writes come on top of it
-        write.completion = tb_hooks::completion_target(ENGINE, write);
+        // Placement bursts, CQE bursts and MSI writes each have a limit of their own
+        write.cqe = tb_hooks::is_cq_ring_write(ENGINE, i_awaddr, write.beats);
+        write.msi = !write.cqe && tb_hooks::is_msi_write(ENGINE, i_awaddr, write.beats);
+        write.completion = write.cqe || write.msi;
         if (!write.completion) begin
-          store.placement_outstanding++;
-          if (store.placement_outstanding > MAX_PLACEMENT_WRITES) begin
-            error($sformatf("%0d placement write bursts outstanding, at most %0d",
-                            store.placement_outstanding, MAX_PLACEMENT_WRITES));
-          end
+          store.placement_writes_outstanding++;
+        end
+        if (write.cqe) begin
+          store.cqe_bursts_outstanding++;
+        end
+        if (write.msi) begin
+          store.msi_writes_outstanding++;
+        end
+        if (store.placement_writes_outstanding > MAX_PLACEMENT_WRITES) begin
+          error($sformatf("%0d placement write bursts outstanding, at most %0d",
+                          store.placement_writes_outstanding, MAX_PLACEMENT_WRITES));
+        end
+        if (store.cqe_bursts_outstanding > MAX_CQE_BURSTS) begin
+          error($sformatf("%0d CQE bursts outstanding, at most %0d", store.cqe_bursts_outstanding,
+                          MAX_CQE_BURSTS));
+        end
+        if (store.msi_writes_outstanding > MAX_MSI_WRITES) begin
+          error($sformatf("%0d MSI writes outstanding, at most %0d", store.msi_writes_outstanding,
+                          MAX_MSI_WRITES));
         end
         if (store.keep_log) begin
           store.writes.push_back(write);
@@ -271,7 +291,13 @@ module tb_axi_mem
         b_current.done = 1;
         store.writes_outstanding--;
         if (!b_current.completion) begin
-          store.placement_outstanding--;
+          store.placement_writes_outstanding--;
+        end
+        if (b_current.cqe) begin
+          store.cqe_bursts_outstanding--;
+        end
+        if (b_current.msi) begin
+          store.msi_writes_outstanding--;
         end
         tb_hooks::mem_write_resp(ENGINE, b_current);
         b_current = null;
@@ -292,18 +318,7 @@ module tb_axi_mem
         if (i_arid > 1) begin
           error($sformatf("ARID %0d, only 0 and 1 are used", i_arid));
         end
-        // A WQE read answers each beat for its own line, because every WQE of a burst is
-        // checked on its own; a payload burst fails whole
-        if (read.id == 0) begin
-          read.resp = RESP_OKAY;
-          for (int beat = 0; beat < read.beats; beat++) begin
-            read.beat_resp.push_back(store.slverr_for(i_araddr + 48'(beat * BEAT_BYTES), 1, 1'b0) ?
-                                     RESP_SLVERR : RESP_OKAY);
-            read.resp |= read.beat_resp[beat];
-          end
-        end else begin
-          read.resp = store.slverr_for(i_araddr, read.beats, 1'b0) ? RESP_SLVERR : RESP_OKAY;
-        end
+        read.resp = store.slverr_for(i_araddr, read.beats, 1'b0) ? RESP_SLVERR : RESP_OKAY;
         if (read.resp != RESP_OKAY) begin
           store.slverr_reads++;
         end
@@ -370,9 +385,6 @@ module tb_axi_mem
           r_current.answer_time = now;
           if (r_current.resp == RESP_OKAY && store.late_error_for(r_current.addr, r_current.beats, now)) begin
             r_current.resp = RESP_SLVERR;
-            foreach (r_current.beat_resp[beat]) begin
-              r_current.beat_resp[beat] = RESP_SLVERR;
-            end
             store.slverr_reads++;
           end
         end
@@ -383,8 +395,7 @@ module tb_axi_mem
           o_rvalid <= 1'b1;
           o_rid <= AXI_ID_W'(r_current.id);
           o_rdata <= store.read_line(r_current.addr + 48'(r_current.beats_sent * BEAT_BYTES));
-          o_rresp <= r_current.beat_resp.size() > 0 ? r_current.beat_resp[r_current.beats_sent] :
-                     r_current.resp;
+          o_rresp <= r_current.resp;
           o_rlast <= r_current.beats_sent == r_current.beats - 1;
           r_driven = r_current;
           r_driven_beat = r_current.beats_sent;
