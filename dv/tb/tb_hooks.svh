@@ -37,20 +37,6 @@ class tb_hooks;
     end
   endfunction
 
-  // A burst aimed at a CQ ring or an MSI word, by the addresses firmware gave
-  static function bit completion_target(int engine, tb_mem_write write);
-    for (int cq = 0; cq < NUM_CQ; cq++) begin
-      if (cq_valid[engine][cq]) begin
-        bit [47:0] base = cq_base[engine][cq];
-        bit [47:0] ring_end = base + (48'(CQE_BYTES) << cq_log2[engine][cq]) - 1;
-        if (write.overlaps(base, ring_end) || write.overlaps(msi_addr[engine][cq], msi_addr[engine][cq] + 3)) begin
-          return 1;
-        end
-      end
-    end
-    return 0;
-  endfunction
-
   // A CQE lands as one beat with 32 strobes; an MSI as one 32-bit word
   static function void find_cqes(int engine, int cq, tb_mem_write write);
     bit [47:0] base = cq_base[engine][cq];
