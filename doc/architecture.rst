@@ -69,7 +69,7 @@ Register and doorbell port     AXI4-Lite decode, port registers and counters, ro
 Context store (``tsh_ctx``,    1,024 contexts in one-port SRAM behind a 32-line
 ``tsh_ctx_plru``)              write-back cache with locks
 WQE fetch (``tsh_wqe``)        64 WQE slots (56 new data, 8 retransmit), 8
-                               outstanding 64-byte reads, WQE checks
+                               outstanding reads of 1 to 4 WQEs, WQE checks
 In-flight tracker              2,048-entry WR table kept as per-QP lists, frees on
 (``tsh_inflight``, ``_data``)  cumulative ACK, splits loss ranges at WR boundaries
 Scheduler (``tsh_sched``,      Fetch queue, ready list, paced queue and wheel buckets
@@ -193,10 +193,11 @@ holds the pipeline, reads the SRAM and answers after about 5 cycles. The line RA
 1R1W and the context SRAM is one-port, and the SRAM only ever sees whole-context reads
 and writes, because byte masks are merged into the line.
 
-Every port has two one-entry holds in front of S0, one for its requests and one for its
-write-backs. A port's ready is high whenever its hold is empty, the sweep is over and
-``i_rst_n`` is high, so it comes from flops and the reset alone and no path runs from a
-port's inputs to a ready. The reset term keeps the readies low in every cycle of a
+Every port has two holds in front of S0, one for its requests and one for its
+write-backs. Each holds one entry, except the scheduler's write-back hold, which holds
+one for each of its locks (below). A port's ready is high whenever its hold has room,
+the sweep is over and ``i_rst_n`` is high, so it comes from flops and the reset alone
+and no path runs from a port's inputs to a ready. The reset term keeps the readies low in every cycle of a
 reset, including the first, as the reset rules above require of the context store. An
 offer that is taken either enters the pipeline at once, when S0 picks it in the same
 cycle, or waits in its hold. S0 picks among the held entries and the offers taken in
@@ -204,10 +205,12 @@ that cycle, by the rules below. A request that S0 can take at once therefore ans
 cycles after its offer was taken. A hold empties in the cycle its entry enters the
 pipeline, and its port's ready rises in the next cycle.
 
-A request is either a plain read or a locked read-modify-write. A locked read sets the
-port's lock entry for that QP when it enters the pipeline, and the same port must send
-back a write, with a byte mask of its own group, that clears it when the write enters
-the pipeline. A mask of 0 only releases the lock. A client sees its request taken
+A request is either a plain read or a locked read-modify-write. A locked read takes a
+lock entry of its port for that QP when it enters the pipeline, and the same port must
+send back a write that names the QP, with a byte mask of its own group. The write
+clears that entry when it enters the pipeline, and a mask of 0 only releases the lock.
+Every port has one lock entry except the scheduler, which has ``SCHED_LOCKS`` (4) so
+that its pipeline can keep ops on four QPs in flight. A client sees its request taken
 before the lock check and its write-back taken before it is applied. The rules are:
 
 * Write-backs win arbitration over requests, round robin among ports, and always hit
@@ -216,9 +219,17 @@ before the lock check and its write-back taken before it is applied. The rules a
   A write-back and a request taken in the same cycle therefore apply in that order,
   and a port's next request waits behind its own write-back, whatever QP it names.
 * A request for a QP that any port holds locked waits in its hold, together with every
-  younger request for that QP, while requests for other QPs go on. The lock entry is cleared when the write-back leaves its hold, not when
-  it is taken, so a request for that QP taken in the same cycle as the write-back, or
-  while the write-back waits, reads the written data.
+  younger request for that QP, while requests for other QPs go on. The lock entry is
+  cleared when the write-back leaves its hold, not when it is taken, so a request for
+  that QP taken in the same cycle as the write-back, or while the write-back waits,
+  reads the written data. A lock of the requesting port counts too, so a second
+  scheduler op on a QP waits for the first op's write-back, and the scheduler's later
+  requests wait behind it in the one-entry request hold.
+* A locked request whose port has all its lock entries in use waits in its hold until
+  a write-back of that port frees one. Only the scheduler can meet this, because the
+  other units send each write-back before their next locked request.
+* Write-backs of one port leave its hold in the order they were taken, and each clears
+  the entry of the QP it names, whatever the order in which the locks were taken.
 * Requests for one QP leave their holds in the order they were taken, and two taken in
   the same cycle go by the round robin. Without this a port whose QP is locked at its
   turn could be passed over again and again by later requests for the QP, each taken
@@ -240,31 +251,55 @@ S1 at once and clears the acknowledgment unit's lock entry, the read waits one c
 its hold and enters S1 the next cycle, and its S3 takes the written line from the
 forward register.
 
-Locks cannot deadlock because every port holds at most one lock, returns it within 8
-cycles of the response, and never waits on another unit while holding it. Each unit
-reserves room in its output FIFOs before it locks, computes, writes back, and only then
-pushes its outputs. So every lock is released within a bounded time whatever the other
-units do, and a waiting request waits at most for the lock held when it was taken and
-the locks of the requests for its QP taken before it or in the same cycle, one
-write-back each (at most 8). On top of these it waits for write-backs of any port and
-for its round-robin turn. The unit test checks that no request of a QP is answered
-ahead of one taken in an earlier cycle, but no assertion bounds the time a request
-spends in its hold. The one read under a lock that crosses units is the
+A second example shows the scheduler's locks. The scheduler locks QP 17 in one cycle
+and QP 40 two cycles later, and both hits answer while it holds two entries. If its
+next request names QP 17 again, that request waits in the hold until the write-back of
+QP 17 leaves the write-back hold, and it then reads the written context. A write-back
+of QP 40 may come before that of QP 17, and it clears only the entry of QP 40.
+
+At most 7 + ``SCHED_LOCKS`` = 11 lock entries are in use at once. A line's lock bit is
+set when the locked read passes S1 or fills, after its entry is set, and cleared when
+the write-back passes S1, one cycle after its entry is cleared. The lines locked in a
+cycle therefore belong to entries in use in the cycle before, at most 11 of the 32.
+The victim choice also passes over the line in S2, which leaves at least 20 lines to
+choose from, so a miss always finds a victim. The age order of requests is kept per
+request hold as before, and the scheduler's requests follow it like any port's.
+
+Locks cannot deadlock because no lock holder waits for anything that a waiting request
+can hold up. Each unit reserves room in its output FIFOs before it locks, computes,
+writes back, and only then pushes its outputs, so it never waits on another unit while
+it holds a lock. The scheduler never makes the write-back of an op wait for the
+response to a later request of its own, so its later locks cannot hold up an earlier
+one. Every lock's write-back is presented within 8 cycles of its response, is taken in
+the cycle it is presented and, going ahead of every request, leaves its hold within 13
+cycles (below). A lock is therefore released within 21 cycles of its response whatever
+the requests do. A request waits only for locks, lock entries and write-backs, none of
+which waits for a request, so no chain of waits closes on itself. A waiting request
+waits at most for the lock held when it was taken and the locks of the requests for
+its QP taken before it or in the same cycle, one write-back each (at most 8). On top of
+these it waits for write-backs of any port and for its round-robin turn. The unit test
+checks that no request of a QP is answered ahead of one taken in an earlier cycle, but
+no assertion bounds the time a request spends in its hold. The one read under a lock that crosses units is the
 acknowledgment unit's read of the responder's bitmap RAM, and the responder's bitmap
 port is ready whether its own request waits in the hold or at the port, so a client
-whose request is held still serves the lock holder. With 8 ports at most 8 lines are
-locked, so a miss always finds a victim among the 32. ``tsh_ctx`` asserts one lock per
-port, one port per locked QP, the 8-cycle return, own-group masks and unique tags.
+whose request is held still serves the lock holder. ``tsh_ctx`` asserts the lock
+entries in use on each port (at most one, or four on the scheduler port), one entry
+per locked QP, the 8-cycle return of every lock, the write-back bounds below,
+own-group masks and unique tags.
 
-The 8 cycles run from the response to the cycle in which the unit presents its
-write-back. The write-back is taken into its hold in that cycle, because the port's
-hold is empty (the port's previous write-back left before its next request entered
-the pipeline), and the unit goes on at once. It enters the pipeline later when other
-write-backs are ahead, because write-backs leave round robin and up to seven others
-can be ahead, and a miss in progress holds the pipeline for up to 3 cycles. No request
-enters while a write-back is held, so every write-back leaves its hold within 10 cycles
-of being taken, and ``tsh_ctx`` asserts that bound. The units count their own lock age
-to the presented write-back too.
+The 8 cycles run, for each lock, from its response to the cycle in which the unit
+presents the write-back that names its QP. The write-back is taken into its hold in
+that cycle and the unit goes on at once. A port with one lock entry finds its hold
+empty, because its previous write-back left before its next request entered the
+pipeline, and the scheduler's hold has an entry for each of its locks. A write-back at
+the head of its hold enters the pipeline within 10 cycles, because write-backs leave
+round robin, up to seven of other ports can be ahead, and a miss in progress holds the
+pipeline for up to 3 cycles. No request enters while a write-back is held, so no port
+gains a lock meanwhile and each other port has at most one write-back to send. A
+scheduler write-back behind others in its own hold also waits for those, at most
+three, so it leaves within 13 cycles of being taken. ``tsh_ctx`` asserts 10 cycles at
+the head of every hold and 13 from take to leave. The units count their own lock age
+to the presented write-back, the scheduler once for each of its locks.
 
 Send path
 ---------
@@ -311,6 +346,66 @@ finds credit (the partner had posted slots), issues one job {PSN 0x000200, 3 pac
 appends the WR to the in-flight list, arms the RTO, moves next_psn to 0x000203, frees
 slot 5 and advances sq_ci to 1. The builder sends WRITE_FIRST (4,096 bytes),
 WRITE_MIDDLE (4,096 bytes) and WRITE_LAST_IMM (1,808 bytes with the immediate).
+
+WQE fetch
+~~~~~~~~~
+
+``tsh_wqe`` keeps 64 WQE slots, 56 for new data and 8 for retransmission, and up to 8
+reads outstanding. A fetch request names a QP, the address and ring index of its first
+WQE, and a count of 1 to 4 consecutive WQEs (``count_m1`` is the count minus one). It is
+read as one burst of that many 64-byte beats with ARID 0. Each WQE lands in a slot of
+its own, and the scheduler gets one result per WQE in ring order, with its slot, its
+ring index and a ``last`` flag on the last WQE of the burst. Reads return in order, so
+a FIFO of the outstanding requests pairs each R beat with its slot.
+
+The scheduler asks only for posted WQEs (up to sq_pi), and a burst stays inside its
+ring and inside one 4 KB page. Since the ring is 4 KB aligned, a burst from ring index
+i holds at most n - (i mod n) WQEs, where n is the smaller of the ring size and 64.
+Retransmit fetches read one WQE. ``tsh_wqe`` asserts all three rules.
+
+The new-data slots of a burst are taken in order from a free list of slot numbers in
+flops, up to four in one cycle. They need not be adjacent. The scheduler chains its
+slots by number, and adjacent slots would need a search for four free in a row and
+would strand free slots between held ones. The retransmit slots keep their free map,
+and the last free one is kept for an urgent fetch.
+
+Every slot is free, fetching or occupied, and the three counts add up to 56 for new
+data and 8 for retransmission. An accepted fetch moves its slots from free to
+fetching. A WQE that lands moves its slot to occupied, one that fails moves it back to
+free, and the scheduler's slot free moves an occupied slot to free. A fetch is taken
+only when all its slots are free, with a read tag and room for its address, so a
+burst never waits inside ``tsh_wqe`` for a slot. ``o_fetch_ready`` comes from a flop and
+is decided a cycle ahead from the next counts. For an offer it has not seen yet it
+needs 4 free new-data slots and 2 free retransmit slots, enough for any offer. An offer
+that waits is held unchanged, so its own kind and count decide the next cycle, and a
+burst of 4 offered while 3 slots are free waits for the next slot to be freed. The
+scheduler sizes read-ahead by ``o_ahead_room``, which is high while at least 16 new-data
+slots are free. It reaches the scheduler two cycles late, and two bursts taken in that
+time leave at least 8 slots for the first fetches of QPs on the fetch queue.
+``tsh_wqe`` asserts the split of every slot, the free count of each kind against it, and
+that each accepted fetch found its slots free.
+
+Each WQE of a burst is checked on its own. One that comes with RRESP other than OKAY,
+or is malformed, is returned with its status, its slot is freed, and the path manager
+gets a report with its ring index, as for a single read. A WQE behind the first failure
+of its burst that passes its own check is returned with status FLUSHED and its slot is
+freed, without a report, because the first failure puts the QP in ERROR and the flush
+completes that WR. The scheduler therefore never receives a good WQE behind a failed
+one. Every beat of the burst is still taken, and the read tag is freed with the last.
+
+At MTU 1,024 a frame with 1 KB of payload takes 1,130 bytes of wire, so single-packet
+WRs at line rate come to 22.1 million a second. One WQE per read gives 8 reads per
+1.2 us, 6.7 million a second, and bursts of 4 give 26.7 million, 20% above the line.
+At 22.1 million WRs a second about 27 WQEs are being read at any time, up to 32 slots
+are fetching, and 24 of the 56 new-data slots are left for WQEs that have landed and
+wait for their turn. By Little's law a landed WQE can then wait about 1.1 us for its
+WR to be issued before the slots rather than the reads limit the rate.
+
+*Example.* QP 17 has WRs 8 to 13 posted in a ring of 256. The scheduler asks for a burst
+of 4 at index 8, which is read as one burst of 4 beats into the slots at the head of
+the free list, say 12, 30, 31 and 2. Four results come back for indices 8 to 11, the
+last with ``last`` set. Had the second beat returned SLVERR, the results would be OK
+(8), LOCAL_READ_ERR (9, reported to the path manager), FLUSHED (10) and FLUSHED (11).
 
 Transmit builder
 ----------------
@@ -1204,13 +1299,13 @@ Committed payload   56 KB       read issuer   byte leaves on MAC   1.5 us read l
 Payload reads       16 tags     read issuer   last R beat          56 KB in reads of up to 4 KB
 Transmit job queue  14 jobs     read issuer   segmenter starts     one job a read tag, less the
                                               the job              job being cut and one tag
-WQE reads           8 tags      WQE fetch     beat lands in its    about 1.2 us a fetch, 6.7
-                                              slot                 million WQEs a second
-                                                                   against 5.8 million for
-                                                                   4 KB WRs
-WQE slots           56 + 8      WQE fetch     WR fully issued,     one per active QP, 64 QPs
-                                              piece done, fetch    at full rate
-                                              error, flush
+WQE reads           8 tags      WQE fetch     last beat of the     about 1.2 us a fetch, 26.7
+                                              burst lands in its   million WQEs a second in
+                                              slot                 bursts of 4 against 22.1
+                                                                   million 1 KB WRs
+WQE slots           56 + 8      WQE fetch     WR fully issued,     one per active QP, and up
+                                              piece done, fetch    to 32 fetching with 1 KB
+                                              error, flush         WRs at line rate
 In-flight table     2,048       in-flight     cumulative ACK pops  WRs started and not yet
                                 tracker       the WR, or flush     acknowledged, all QPs
 Receive buffer      512 beats   receive       placement reads the  placement waiting on AW
@@ -1805,7 +1900,7 @@ macros' physical size (1 KB = 1,024 bytes) and stand as a budget until ``make sy
 measures them. Small arrays sit in flops and are not counted here: the held-immediate
 tags (64 x 36), the RTO bucket heads (256 x 11), the pacing wheel's bucket heads and
 tails (256 x 21), the scheduler's pending-wake and linked vectors (2 x 1,024) and
-read-ahead chain (64 x 19), the transmit job queue (14 x 285), the cache tags, the frame
+read-ahead chain (64 x 19), the WQE fetch's free list (64 x 6), the transmit job queue (14 x 285), the cache tags, the frame
 slot
 descriptors and the FIFOs.
 
@@ -1825,7 +1920,7 @@ The clock period is 2.08 ns. The RTL follows these rules so that every stage fit
   pacing wheel's wait uses a 128-entry reciprocal table instead.
 * No loop searches a RAM. Free entries come from stacks, lists and flop bitmaps, and
   long walks (frees, flushes) are re-queued one step per lock.
-* A unit returns a locked context within 8 cycles of the response.
+* A unit returns each locked context within 8 cycles of its response.
 * RAM read data arrives the cycle after the read. The macro output is held in flops
   because it is undefined after a write.
 * Every AXI channel of the memory port passes a two-entry skid buffer, so no client's

@@ -192,7 +192,7 @@ The frame excludes the FCS, preamble and gap, which the MAC adds.
      - May drop while staging is full
 
 Every beat is 64 bytes and every burst address is 64-byte aligned. Reads use ARID 0
-for WQE fetches (one beat each) and ARID 1 for payload. Every write uses AWID 0, so B
+for WQE fetches (one to four beats each) and ARID 1 for payload. Every write uses AWID 0, so B
 responses return in issue order. A burst never crosses a 4 KB boundary and is at most
 64 beats. Write data beats follow the order of their AW. The engine keeps at most 8
 WQE reads, 16 payload reads and 32 placement write bursts outstanding. RRESP or BRESP
