@@ -316,7 +316,7 @@ the wake queue. The list code in the context says where the QP is, so a stale li
 skipped when reached. One op pipeline serves wheel slots, fetch results, retransmit pieces,
 picks, flushes and wakes, each as its own context access, with up to 4 ops in flight. A QP with work and no WQE slot is
 fetched by ``tsh_wqe`` into one of the 56 new-data slots. While the QP is on the ready
-list its next two WQEs are read ahead into slots of their own, so its turn can go on
+list up to four WQEs are read ahead into slots of their own, so its turn can go on
 from one WR into the next (see Scheduling and rate control).
 
 A pick locks the context, reads the WQE slot and runs a four-stage job pipeline. The QP
@@ -1362,65 +1362,77 @@ The scheduler's work comes as ops, one context access each: wheel splices, fetch
 results, resends, probes, resend pieces, picks, flushes, wakes and fetches. They run
 in one in-order pipeline. An issue stage starts at most one op every 2 cycles, the
 context request goes out from a register in the next cycle, and the response is
-captured into the op's entry of a four-entry op table. Five job stages and the
-decision follow at fixed offsets, so decisions are made in the order the ops started,
-one every 2 cycles at most. The write-back leaves from a register in the next cycle,
-and the cache's write-back hold for the scheduler has an entry for each lock, so it is
-taken when offered. The list push waits in a short push pipeline until the wake slot
-of a parked QP is known.
+captured into the op's entry of a four-entry op table in the cycle it arrives. Five job
+stages and the decision follow at fixed offsets from the capture, so decisions are
+made in the order the ops started. The write-back goes into a four-entry write-back
+queue and is offered from its head, and the cache's write-back hold for the scheduler
+has an entry for each lock, so it is taken when offered. The list push waits in a
+four-entry push queue until the wake slot of a parked QP is known.
 
 ======  ===============================================================================
 Cycle   Step of one op, with a context hit taken in the cycle it is offered
 ======  ===============================================================================
 0       Issue: pick the op, pop its list head or take its input, fill the request
-        register and an op table entry
+        register and an op table entry, read the deficit RAM
 1       Request offered and taken; the lock is set when it enters the cache
-4       Response, captured into the op table; deficit RAM read
+4       Response, captured into the op table
 5 to 9  Job stages 1 to 5 (WQE slot read in stage 1, WQE in stage 2)
 10      Decision: job, fetch, append, arm, chain order, deficit write, retransmit
-        queue pop or advance, write-back register loaded; the op table entry is free
+        queue pop or advance, write-back queued; the op table entry is free
 11      Write-back offered and taken
 11-13   Wake slot stages 6 to 8
+13      Push queued
 14      Push applied, or 15 when 14 is an issue beat
 ======  ===============================================================================
 
 Every op takes the same path, the short ops (wakes, fetches, landings, flushes) too,
-because one fixed length is what keeps the decisions in order and at least 2 cycles
-apart. Issue beats and push beats alternate: the issue stage works only in even
-cycles and the push only in odd ones, so the link RAM sees a pop's read and a push's
-write in different cycles. A due wheel bucket is spliced in an issue beat in which no
-op starts.
+because one fixed length is what keeps the decisions in order. Requests are taken at
+least 2 cycles apart, but a request can wait in the cache's request hold behind a
+miss, so up to four responses can come in consecutive cycles. Each is captured at once,
+and its write-back is offered 7 cycles after it whatever came before, so the lock of
+every op is returned within 8 cycles of its response. Every job stage register belongs
+to the op in that stage, and the stages read the op's captured context from the op
+table by the tag that they carry. Everything written at the decision takes one op a
+cycle: the chain orders and the job, append and arm queues directly, and the
+write-back, push and deficit write queues of four entries.
+
+Issue beats and push beats alternate: the issue stage works only in even cycles and
+the push queue and the deficit write queue drain only in odd ones, so the link RAM and
+the deficit RAM each see a read and a write in different cycles. A due wheel bucket is
+spliced in an issue beat in which no op starts.
 
 At most 4 ops (SCHED_LOCKS) are in flight between issue and the cycle their write-back
 is taken, so the scheduler holds locks on at most 4 QPs, all distinct. A new op can
 start every 2 cycles while fewer than 4 are in flight. A locked op holds its lock from
-cycle 1 to cycle 11, and the cache lets the next request in only after a write-back
-enters, so a steady stream of locked hits settles at 4 ops in 11 cycles. If the cache
-still holds all four entries when a new locked request comes, that request waits in
-the cache's request hold for the oldest write-back to leave. A miss holds its op and
-every later one, and the issue stage stops once 4 are waiting.
+cycle 1 to cycle 11, and a new op can start only when one of the four leaves, so a
+steady stream of locked hits runs at 4 ops in 11 cycles, one every 2.75 cycles, and
+not at one every 2 cycles. Any locked op holds its lock for the 3-cycle hit, the
+capture and the five job stages that the Timing rules need for sizing a job, and the
+write-back, so 4 locks give at best one op every 2.5 cycles. A short op could return
+its lock after two stages, and that is not built. A miss holds its op and every later
+one, and the issue stage stops once 4 are waiting.
 
 That rate is more than the line needs. A 1 KB write-with-immediate costs a pick, a WQE
 landing and a quarter of a fetch op, about 6 cycles of the pipeline against the 21.7
 cycles its frame takes on the wire.
 
 An op needs room for what its decision may produce, so the issue stage reserves it.
-A pick or resend starts only when the job queue (2 entries) has room for it beside the
+A pick or resend starts only when the job queue (4 entries) has room for it beside the
 jobs of the picks and resends already in flight, a pick likewise in the append and arm
-queues, and any op only when the 32-entry slot free queue has room for 6 slots for
-each op in flight and the one starting. One resend op and one piece op are in flight at a time, because each acts on
-the head of a retransmit queue. A fetch op reserves the new-data fetch register at
-issue, and a pick's decision issues a read-ahead only when the register is free and
-not reserved.
+queues (4 entries each), and any op only when the 32-entry slot free queue has room
+for 6 slots for each op in flight and the one starting. One resend op and one piece op
+are in flight at a time, because each acts on the head of a retransmit queue. A fetch
+op reserves the new-data fetch register at issue, and a pick's decision issues a
+read-ahead only when the register is free and not reserved.
 
 Ops on one QP never overlap. The cache lock would order them, but a request that
 waits on a lock blocks every later request of the port, so the issue stage does not
-start an op whose QP matches one in the op table or the push pipeline (eight 10-bit
-compares). The source of that op waits, and lower sources go on: a fetch result for a
-QP whose pick is in flight stays in its input buffer while a wake of another QP
-starts. A QP taken from a list cannot match, since it was pushed after its last op
-decided. The QP's next op therefore starts after the push, and its decision comes at
-least 14 cycles after the previous one.
+start an op whose QP matches one in the op table, the push queue or the deficit write
+queue (twelve 10-bit compares). The source of that op waits, and lower sources go on:
+a fetch result for a QP whose pick is in flight stays in its input buffer while a wake
+of another QP starts. A QP taken from a list cannot match, since it was pushed after
+its last op decided. The QP's next op therefore starts after the push and after its
+deficit write, and its decision comes at least 14 cycles after the previous one.
 
 Pauses, flushes, splices and the other events enter the pipeline as follows.
 
@@ -1432,6 +1444,9 @@ Pauses, flushes, splices and the other events enter the pipeline as follows.
   wheel sweep at its decision.
 * A due bucket or a swept one is spliced onto the wake queue in the next issue beat,
   ahead of every op, in one link write.
+* A park names its bucket when its push is applied, from the wheel's slot at that
+  moment plus the wait that stage 8 formed. The slot moves on only with the splice of
+  the due bucket, so a park never lands in a bucket that has already been spliced.
 * Resend pieces, probes and resends keep their order among themselves, because each
   class has one op in flight and acts on its own queue head.
 * Each fetch result is an op of its own, burst results too (see Reading ahead).
@@ -1456,12 +1471,10 @@ Structure            Read                  Written                    Hazard and
 Context (scheduler   Response (cycle 4)    Write-back (cycle 11)      A later op on the QP reads before the write-back.
 group, byte 79)                                                       No op of a QP in flight starts, and the cache
                                                                       lock orders the scheduler against other units
-Deficit RAM          Response, data in     Decision, through a one-   Read and write meet on the one-port RAM. Reads
-                     stage 1               entry write buffer         and writes are each 2 cycles apart at least, so
-                                                                      the buffer writes in the next cycle without a
-                                                                      read. A QP's next read comes at least 7 cycles
-                                                                      after its write is done, so no bypass is needed
-                                                                      and an assertion checks the gap
+Deficit RAM          Issue beat, into the  Decision, through a four-  Read and write meet on the one-port RAM. Reads
+                     op table              entry queue drained in     use even cycles and writes odd ones. A QP with a
+                                           push beats                 write still queued is not started, so its next
+                                                                      read always finds the write done
 Ready list and       Pick at issue (head   Push at a push beat,       A pop and a push of one list in one beat, and a
 paced queue          and its link)         pop moves the head in the  pop reading the link of a tail that the last push
 (link RAM)                                 next beat                  wrote. Pops and pushes use alternate cycles, the
@@ -1472,14 +1485,14 @@ paced queue          and its link)         pop moves the head in the  pop readin
 Fetch queue and      Fetch op at issue     Push at a push beat;       As above. A splice takes an issue beat without a
 wake queue                                 splice at an issue beat    pop, so it never meets a pop's head move
 Wheel buckets        Splice at issue       Park at a push beat        A park and a splice of one bucket in one cycle.
-                                                                      They use different beats, so a park into the
-                                                                      due bucket lands before or after its splice
+                                                                      They use different beats, and the park's bucket
+                                                                      is formed from the wheel's slot at the push
 New-data fetch       Fetch op and pick     Fetch op decision, pick    Two decisions want the register. The fetch op
 register             decisions             decision (read-ahead)      reserves it at issue, and a pick reads ahead only
                                                                       while it is free and unreserved
-Read-ahead chains    Decision of every op  Decision (order), slot     A later op of the QP reads the chain before the
-(flops by head       on the QP's head      free queue                 order. Decisions of one QP are 14 cycles apart,
-slot)                                                                 and the order applies at the decision. Freed
+Read-ahead chains    Stage 1 (turn flag,   Decision (order), slot     A later op of the QP reads the chain before the
+(flops by head       read-ahead offset)    free queue                 order. Decisions of one QP are 14 cycles apart,
+slot)                and decision                                     and the order applies at the decision. Freed
                                                                       slots leave through a 32-entry queue, one a
                                                                       cycle, reserved at issue
 Pending-wake         Wake search (two      Wake take at issue;        The search can offer a QP that the last take
@@ -1511,9 +1524,10 @@ all of theirs. So context byte 79 keeps deficit bits 17:16 and a valid bit, and 
 15:0 sit in a scheduler RAM of 1,024 x 16 words, four more 512 x 8 macros tiled like
 the link RAM. The RAM is never swept. A context whose valid bit is
 clear (every context after the reset sweep and after RESET) reads a deficit of 0, and
-every write of the deficit sets the bit. The RAM is read in the cycle of the context
-response, which carries byte 79, and written through a one-entry buffer after the
-decision, so one port serves both (see Pipeline hazards).
+every write of the deficit sets the bit. The RAM is read when the op starts and the
+word is kept in the op table until the response, which carries byte 79, and it is
+written through a queue after the decision, so one port serves both (see Pipeline
+hazards).
 
 Reading ahead
 ~~~~~~~~~~~~~
@@ -1535,9 +1549,10 @@ The WQE unit returns one result per WQE, in ring order, each with its own slot a
 index, and marks the last one (``last``). The scheduler never assumes that the slots of
 a burst are consecutive.
 
-* A fetch op of a QP without a slot asks for min(4, sq_pi - sq_ci, the page rule)
-  WQEs, but for more than one only while ``o_ahead_room`` of the WQE unit (16 or more
-  new-data slots free) is high.
+* A fetch op of an unpaced QP without a slot asks for min(4, sq_pi - sq_ci, the page
+  rule) WQEs. The WQE unit holds such an offer until its slots are free, so a QP
+  leaves the fetch queue with a whole burst even when slots are short. A paced QP
+  asks for one, because its job will park it and give the slots back.
 * A pick that sends a job of an unpaced QP reads ahead when no read of its chain is in
   flight and no WQE has landed behind the head, the ring holds a WR beyond the head,
   the new-data fetch register is free and unreserved, and ``o_ahead_room`` is high. It
@@ -1549,21 +1564,29 @@ The first result of a fetch-op burst becomes the head. Every later result of a b
 and every result of a read-ahead, is a landing on the chain. The issued count is kept
 as the landed count plus one while a burst is open: a burst's first result (or its
 issue, for a read-ahead) opens it, and a result with ``last`` closes it. A landing is
-linked at the end of the chain if the QP is in RTS, still holds its head slot, the
-chain is not marked for release and the index is the one expected next (sq_ci plus the
-landed count plus one, or sq_ci for a done head, whose landing becomes the new head).
-Otherwise the slot is freed. A result that reaches a QP still on the fetch queue
-without a head (a failed first result, or any result after it) frees its slot, and the
+linked at the end of the chain if its status is OK, the QP is in RTS, still holds its
+head slot, the chain is not marked for release and the index is the one expected next
+(sq_ci plus the landed count plus one, or sq_ci for a done head, whose landing becomes
+the new head). Otherwise a good result's slot is freed by the scheduler. The WQE unit
+frees the slot of every result whose status is not OK, so the scheduler never links or
+frees such a slot and only counts the result (the issued count, the last flag).
+Results behind a failed WQE come back FLUSHED, so a chain never links a good WQE
+behind a failed one. A result that reaches a QP still on the fetch queue without a
+head (a failed first result, or any result after it) is handled the same way, and the
 burst's last result takes the QP off the fetch queue, so no new fetch of the QP can
-start while results of its old burst are still coming back. Results behind a failed
-WQE come back FLUSHED, so a chain never links a good WQE behind a failed one. Paced QPs read no WQE ahead,
+start while results of its old burst are still coming back. Paced QPs read no WQE ahead,
 because most of their jobs end in a park, which gives the slots back.
 
-With 64 QPs of 1 KB write-with-immediates each turn sends one WR, because a turn ends at
-an immediate. A QP back from the fetch queue holds four WQEs and spends them over four
+With 1 KB write-with-immediates each turn sends one WR, because a turn ends at an
+immediate. A QP back from the fetch queue holds four WQEs and spends them over four
 rounds of the ready list, and the pick that spends the last landed one reads the next
-four ahead. Each read then serves four WRs, 5.5 million reads a second at line rate, and
-with reads of 1.35 us about 30 of the 56 slots are being read at any time.
+four ahead while 16 slots are free. Each read then serves four WRs, 5.5 million reads a
+second at line rate, and about 30 of the 56 slots are being read at any time. That
+leaves about 26 slots for landed WQEs, and by Little's law a landed WQE can wait about
+1.2 us, about 1.5 rounds of a ready list of 18 QPs. With 64 backlogged QPs the slots
+limit the QPs in the rotation: the reserve stops read-ahead, chains run out, their QPs
+go back to the fetch queue and return with a burst of four when four slots are free.
+Whether that keeps the line full is measured by ``sched_perf_imm_1k``.
 
 A job takes at most the quantum's worth of full packets, like a resend job, so the
 migration budget under Loss recovery and failover is unchanged. What the turn has left
@@ -1634,10 +1657,10 @@ take a locked access of the same context, and a pick queued behind them would wa
 for the two locks in the cache's hold, and every later request of the scheduler with
 it. So after a pick that arms the RTO, ends a WR and puts its QP back at the head with
 the next WQE already read, the append and arm queues offer no new entry until the
-scheduler's next context request for that QP is taken, or until no op is in flight and
-none can start. An entry already offered stays offered. The tracker and the
-retransmit manager get the entries about 8 cycles later, long before an ACK can refer
-to them.
+scheduler's next context request for that QP is taken, or for 16 cycles at most. The
+bound keeps the hold from stopping every pick when the held entries fill the queues.
+An entry already offered stays offered. The tracker and the retransmit manager get the
+entries at most 16 cycles later, long before an ACK can refer to them.
 
 Other repicks keep their timing. A QP with packets outstanding has no arm, and its next
 pick waits for the append alone, about 6 cycles. Holding its append as well would delay
@@ -1650,8 +1673,8 @@ write-with-immediate while the priority is paused (``case_slverr_16qp_pairs``). 
 the pause every QP's first WQE lands and one of its paused picks reads the second. At
 XON each pick sends a write and puts the QP back at the head with the immediate's WQE
 in hand, and the next pick sends the immediate, which ends the turn. The picks of
-different QPs overlap in the pipeline, so the 32 picks take about 2.5 cycles each
-where one op at a time took 12.
+different QPs overlap in the pipeline, up to four at a time, so the 32 picks take
+about 2.75 cycles each where one op at a time took 12.
 
 Job pipeline
 ~~~~~~~~~~~~
@@ -1672,11 +1695,8 @@ the rate with them, so the op table entry is free once the decision is made.
 
 The WQE slot read leaves ``tsh_sched`` from a register in stage 1, a cycle after the
 context response, so that no path runs from the cache's response into the WQE fetch.
-A new request is loaded only into an empty request register, so the cache takes
-them at least 2 cycles apart. A response that still comes one cycle after the previous
-one, behind a miss, waits a cycle in a skid register, so the captures and everything
-after them are at least 2 cycles apart, and the slot read port is never wanted twice
-in a cycle.
+Captures come at most one a cycle, so the slot read port is never wanted twice in a
+cycle.
 The WQE then arrives in stage 2, which forms the WR's packet count in one step (the
 length shifted by the MTU, plus one for a remainder), so the registered read adds no
 cycle to a pick or a resend.
@@ -1782,8 +1802,9 @@ adds the quantum of 4,096, sends four packets for 672 tokens and parks the QP ag
 A wake costs three context accesses (the fetch, its result and the pick that sends and
 parks again) for every 4 KB. With 256 QPs at rate 0x00C0 and MTU 1,024 (150 Gb/s
 together) that is about 14 million accesses a second, a tenth of what the op pipeline
-serves. The wakes also need 4.6 million WQE reads a second of the 6.7 million that 8
-read tags give at 1.2 us, since paced QPs read no WQE ahead. A parked QP gives its WQE
+serves. The wakes also need 4.6 million WQE reads a second of the 5.9 million that 8
+read tags give at 1.35 us, since paced QPs read no WQE ahead and fetch one WQE at a
+time. A parked QP gives its WQE
 slots back, like a QP blocked on window, so its WQE is read again when it wakes. A QP
 parked for only a slot or two must not keep its slots either, because a slot held on the
 wheel can be the one that a waiting new-data fetch needs, while that fetch holds up the
