@@ -21,6 +21,8 @@ package tsh_pkg;
   localparam int WQE_SLOTS_RETX = 8;
   localparam int SLOT_W = 6;
   localparam int WQE_READS = 8;
+  localparam int WQE_BURST_MAX = 4;
+  localparam int SCHED_LOCKS = 4;
   localparam int INFLIGHT_DEPTH = 2048;
   localparam int IF_W = 11;
   localparam int WINDOW = 256;
@@ -463,6 +465,7 @@ package tsh_pkg;
     logic retx;
     logic urgent;
     logic ahead;
+    logic [1:0] count_m1;
   } fetch_req_t;
 
   typedef struct packed {
@@ -473,6 +476,7 @@ package tsh_pkg;
     logic urgent;
     logic ahead;
     status_e status;
+    logic last;
   } fetch_done_t;
 
   // Scheduler to transmit builder
