@@ -379,9 +379,11 @@ is decided a cycle ahead from the next counts. For an offer it has not seen yet 
 needs 4 free new-data slots and 2 free retransmit slots, enough for any offer. An offer
 that waits is held unchanged, so its own kind and count decide the next cycle, and a
 burst of 4 offered while 3 slots are free waits for the next slot to be freed. The
-scheduler sizes read-ahead by ``o_ahead_room``, which is high while at least 16 new-data
-slots are free. It reaches the scheduler two cycles late, and two bursts taken in that
-time leave at least 8 slots for the first fetches of QPs on the fetch queue.
+scheduler asks for read-ahead only while ``o_ahead_room`` is high, that is while at
+least 16 new-data slots are free. The flag reaches the scheduler two cycles late, and
+two bursts taken in that time leave at least 8 slots for the first fetches of QPs on
+the fetch queue. A fetch-op burst does not look at the flag, and waits in the fetch
+register until its slots are free.
 ``tsh_wqe`` asserts the split of every slot, the free count of each kind against it, and
 that each accepted fetch found its slots free.
 
@@ -394,12 +396,21 @@ completes that WR. The scheduler therefore never receives a good WQE behind a fa
 one. Every beat of the burst is still taken, and the read tag is freed with the last.
 
 At MTU 1,024 a frame with 1 KB of payload takes 1,130 bytes of wire, so single-packet
-WRs at line rate come to 22.1 million a second. One WQE per read gives 8 reads per
-1.2 us, 6.7 million a second, and bursts of 4 give 26.7 million, 20% above the line.
-At 22.1 million WRs a second about 27 WQEs are being read at any time, up to 32 slots
-are fetching, and 24 of the 56 new-data slots are left for WQEs that have landed and
-wait for their turn. By Little's law a landed WQE can then wait about 1.1 us for its
-WR to be issued before the slots rather than the reads limit the rate.
+WRs at line rate come to 22.1 million a second. A WQE read holds its tag about 1.35 us
+(Where the line goes), so 8 tags give 5.9 million reads a second. One WQE per read
+covers 27% of that rate, and bursts of 4 give 23.7 million WQEs a second, 7% above
+the line. The reads then stay 93% busy, and the bursts must hold 3.73 WQEs on average,
+so nearly every read must be a full burst of 4.
+
+The slots set the second limit. At 22.1 million WRs a second about 30 WQEs are being
+read at any time, which leaves 26 of the 56 new-data slots for WQEs that have landed
+and wait for their turn. By Little's law a landed WQE may wait about 1.2 us on average
+before the slots rather than the reads limit the rate. Read-ahead stops once 40 slots
+are in use, so with only read-ahead bursts about 10 WQEs can wait landed, 0.45 us on
+average. Above that the fetch-op bursts of QPs back from the fetch queue fill the
+slots, and each waits in the fetch register until four are free. A backlog of landed
+WQEs that waits longer than this brings the average burst under 3.73, and 1 KB WRs
+then run below line rate.
 
 *Example.* QP 17 has WRs 8 to 13 posted in a ring of 256. The scheduler asks for a burst
 of 4 at index 8, which is read as one burst of 4 beats into the slots at the head of
@@ -1299,12 +1310,12 @@ Committed payload   56 KB       read issuer   byte leaves on MAC   1.5 us read l
 Payload reads       16 tags     read issuer   last R beat          56 KB in reads of up to 4 KB
 Transmit job queue  14 jobs     read issuer   segmenter starts     one job a read tag, less the
                                               the job              job being cut and one tag
-WQE reads           8 tags      WQE fetch     last beat of the     about 1.2 us a fetch, 26.7
+WQE reads           8 tags      WQE fetch     last beat of the     about 1.35 us a fetch, 23.7
                                               burst lands in its   million WQEs a second in
                                               slot                 bursts of 4 against 22.1
                                                                    million 1 KB WRs
-WQE slots           56 + 8      WQE fetch     WR fully issued,     one per active QP, and up
-                                              piece done, fetch    to 32 fetching with 1 KB
+WQE slots           56 + 8      WQE fetch     WR fully issued,     one per active QP, and
+                                              piece done, fetch    about 30 fetching with 1 KB
                                               error, flush         WRs at line rate
 In-flight table     2,048       in-flight     cumulative ACK pops  WRs started and not yet
                                 tracker       the WR, or flush     acknowledged, all QPs

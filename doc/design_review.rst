@@ -15,7 +15,8 @@ Cases 63 to 67 come from reviews of the context cache's port holds and their age
 pause and its held append, 70 to 72 from a review of the event slots, and 73 to 80
 from a review of the recovery rules for pauses, full queues, flushes under XOFF,
 go-back-N, read errors on resends and the migrating expiry's lead. Cases S1 to S6 come
-from a review of the scheduler's op pipeline and its WQE bursts.
+from a review of the scheduler's op pipeline and its WQE bursts, and case C1 from a
+review of the cache's several locks on the scheduler port and the WQE unit's bursts.
 Each row gives the failing case, its severity, the fix now in the design, and the test
 or run that covers it. "No test yet" means exactly that.
 
@@ -749,6 +750,17 @@ or run that covers it. "No test yet" means exactly that.
        until its slots are free, and only read-ahead waits for the reserve. The text
        gives the slot budget and leaves the 64-QP figure to the measurement. The
        specification and both figures now describe four WQEs at 1.35 us.
+     - ``sched_perf_imm_1k``
+   * - C1
+     - The WQE fetch budget used 1.2 us a read and left out that read-ahead waits for 16
+       free slots. At the measured 1.35 us, 8 tags give 23.7 million WQEs a second in
+       bursts of 4, 7% above the 22.1 million 1 KB WRs of the line, and with read-ahead
+       bursts alone only about 10 landed WQEs fit beside the 30 being read.
+     - medium
+     - The text uses 1.35 us, states that the bursts must average 3.73 WQEs, that a landed
+       WQE may wait about 1.2 us on average with 26 slots left, and that only read-ahead
+       waits for the 16 free slots while a fetch-op burst waits in the fetch register for
+       its own. A longer backlog of landed WQEs runs 1 KB WRs below line rate.
      - ``sched_perf_imm_1k``
 
 Every covering test above passes except the mixed WR size test of case 30
