@@ -1,16 +1,14 @@
 // Context store: 1,024 contexts of 80 bytes in one-port SRAM behind a 32-line
 // fully associative write-back cache with per-QP locks. Every port offers into
-// a one-entry request hold and a one-entry write-back hold, whose readies come
-// from the holds and the reset alone. Accesses run down one in-order pipeline
+// a request hold and a write-back hold, whose readies come from the holds and
+// the reset alone, and the scheduler port may hold SCHED_LOCKS locks with a
+// write-back hold entry for each. Accesses run down one in-order pipeline
 // (S0 takes a held or newly offered write-back first, else the oldest request
 // for a QP that is not locked, S1 compares the tags, S2 reads the line, S3
 // returns it or merges the masked bytes), so a hit answers 3 cycles after it
-// leaves S0. A miss holds the pipeline while the SRAM is read and answers
-// after 5 cycles; the victim is the tree pseudo-LRU choice among unlocked
-// lines, and a dirty victim waits in a one-line eviction buffer until the next
-// dirty victim displaces it or the store goes idle. After reset all 1,024
-// contexts are written to zero (1,024 cycles) before the first request is
-// taken.
+// leaves S0. A miss holds the pipeline while the SRAM is read, and a dirty
+// victim waits in a one-line eviction buffer until the next dirty victim
+// displaces it or the store goes idle.
 module tsh_ctx
   import tsh_pkg::*;
 #(
@@ -36,14 +34,23 @@ module tsh_ctx
   // because no request leaves S0 while a write-back is held or offered.
   localparam int MISS_HOLD = 3;
   localparam int WRITE_WAIT = MISS_HOLD + NUM_CTX_PORTS - 1;
+  localparam int SCHED_WRITE_WAIT = WRITE_WAIT + SCHED_LOCKS - 1;
   localparam int PORT_W = $clog2(NUM_CTX_PORTS);
   localparam int OUTSTANDING_W = 4;
+
+  // Lock entries: one a port, and the scheduler's extra ones after them
+  localparam int ENTRIES = NUM_CTX_PORTS + SCHED_LOCKS - 1;
+  localparam int HOLD_DEPTH = SCHED_LOCKS;
+  localparam int HOLD_CNT_W = $clog2(HOLD_DEPTH + 1);
+  localparam int AGE_W = 5;
 
   typedef logic [WAY_W-1:0] way_t;
   typedef logic [PORT_W-1:0] port_t;
   typedef logic [QP_W-1:0] qp_t;
   typedef logic [NUM_CTX_PORTS-1:0] port_vec_t;
+  typedef logic [ENTRIES-1:0] entry_vec_t;
   typedef logic [LINES-1:0] line_vec_t;
+  typedef logic [HOLD_CNT_W-1:0] hold_cnt_t;
 
   // The path manager also writes the byte holding the QP state.
   localparam ctx_mask_t PATH_STATE_MASK = CTX_MASK_PATH | ctx_group_mask(CTX_DB_LO, 1);
@@ -100,6 +107,14 @@ module tsh_ctx
     return grant;
   endfunction
 
+  function automatic int entry_port(input int entry);
+    return (entry < NUM_CTX_PORTS) ? entry : int'(CTX_PORT_SCHED);
+  endfunction
+
+  function automatic int hold_depth(input int port);
+    return (port == int'(CTX_PORT_SCHED)) ? HOLD_DEPTH : 1;
+  endfunction
+
   function automatic port_t port_index(input port_vec_t onehot);
     port_t index;
     index = '0;
@@ -124,18 +139,23 @@ module tsh_ctx
   port_vec_t req_pend_valid;
   ctx_req_t [NUM_CTX_PORTS-1:0] req_pend;
   port_vec_t [NUM_CTX_PORTS-1:0] elder_r;
-  port_vec_t wr_held_r;
-  port_vec_t wr_held_nxt;
-  ctx_wr_t [NUM_CTX_PORTS-1:0] wr_hold_r;
+  hold_cnt_t [NUM_CTX_PORTS-1:0] wr_count_r;
+  hold_cnt_t [NUM_CTX_PORTS-1:0] wr_count_nxt;
+  ctx_wr_t [NUM_CTX_PORTS-1:0][HOLD_DEPTH-1:0] wr_hold_r;
+  port_vec_t wr_held;
+  port_vec_t wr_room;
   port_vec_t wr_take;
+  ctx_wr_t [NUM_CTX_PORTS-1:0] wr_offer;
   port_vec_t wr_pend_valid;
   ctx_wr_t [NUM_CTX_PORTS-1:0] wr_pend;
 
   // Locks and arbitration
-  port_vec_t lock_valid_r;
-  port_vec_t lock_valid_nxt;
-  qp_t [NUM_CTX_PORTS-1:0] lock_qp_r;
-  qp_t [NUM_CTX_PORTS-1:0] lock_qp_nxt;
+  entry_vec_t lock_valid_r;
+  entry_vec_t lock_valid_nxt;
+  qp_t [ENTRIES-1:0] lock_qp_r;
+  qp_t [ENTRIES-1:0] lock_qp_nxt;
+  entry_vec_t lock_free_pick;
+  port_vec_t lock_room;
   port_vec_t req_blocked;
   port_vec_t wr_grant;
   port_vec_t req_grant;
@@ -217,46 +237,65 @@ module tsh_ctx
 
   assign port_open = {NUM_CTX_PORTS{state_r != ST_SWEEP}};
 
+  always_comb begin
+    for (int p = 0; p < NUM_CTX_PORTS; p++) begin
+      wr_held[p] = (wr_count_r[p] != '0);
+      wr_room[p] = (int'(wr_count_r[p]) < hold_depth(p));
+    end
+  end
+
   assign o_req_ready = i_rst_n ? (port_open & ~req_held_r) : '0;
-  assign o_wr_ready = i_rst_n ? (port_open & ~wr_held_r) : '0;
+  assign o_wr_ready = i_rst_n ? (port_open & wr_room) : '0;
   assign req_take = i_req_valid & port_open & ~req_held_r;
-  assign wr_take = i_wr_valid & port_open & ~wr_held_r;
+  assign wr_take = i_wr_valid & port_open & wr_room;
   assign req_pend_valid = req_held_r | req_take;
-  assign wr_pend_valid = wr_held_r | wr_take;
+  assign wr_pend_valid = wr_held | wr_take;
 
   always_comb begin
     for (int p = 0; p < NUM_CTX_PORTS; p++) begin
       req_pend[p] = req_held_r[p] ? req_hold_r[p] : i_req[p];
-      wr_pend[p] = wr_held_r[p] ? wr_hold_r[p] : i_wr[p];
+      wr_offer[p] = i_wr[p];
       for (int b = 0; b < CTX_BYTES; b++) begin
         if (!PORT_MASK[p][b]) begin
-          wr_pend[p].mask[b] = 1'b0;
-          wr_pend[p].data[b*8+:8] = '0;
+          wr_offer[p].mask[b] = 1'b0;
+          wr_offer[p].data[b*8+:8] = '0;
         end
       end
+      wr_pend[p] = wr_held[p] ? wr_hold_r[p][0] : wr_offer[p];
     end
   end
 
   assign req_held_nxt = req_pend_valid & ~req_grant;
-  assign wr_held_nxt = wr_pend_valid & ~wr_grant;
+
+  always_comb begin
+    for (int p = 0; p < NUM_CTX_PORTS; p++) begin
+      wr_count_nxt[p] = wr_count_r[p] + hold_cnt_t'(wr_take[p]) - hold_cnt_t'(wr_grant[p]);
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       req_held_r <= '0;
-      wr_held_r <= '0;
+      wr_count_r <= '0;
     end else begin
       req_held_r <= req_held_nxt;
-      wr_held_r <= wr_held_nxt;
+      wr_count_r <= wr_count_nxt;
     end
   end
 
+  // Write-back holds leave from entry 0 in the order taken. A taken offer
+  // that S0 does not pick goes behind the entries that stay.
   always_ff @(posedge i_clk) begin
     for (int p = 0; p < NUM_CTX_PORTS; p++) begin
       if (req_take[p]) begin
         req_hold_r[p] <= i_req[p];
       end
-      if (wr_take[p]) begin
-        wr_hold_r[p] <= wr_pend[p];
+      for (int e = 0; e < hold_depth(p); e++) begin
+        if (wr_take[p] && (int'(wr_count_r[p]) - int'(wr_grant[p]) == e)) begin
+          wr_hold_r[p][e] <= wr_offer[p];
+        end else if (wr_grant[p] && wr_held[p] && (e + 1 < hold_depth(p))) begin
+          wr_hold_r[p][e] <= wr_hold_r[p][e+1];
+        end
       end
     end
   end
@@ -281,13 +320,31 @@ module tsh_ctx
   end
 
   // S0: lock and age check, and arbitration over the held and taken accesses
+  // A locked request also waits while its port has no free lock entry.
+  always_comb begin
+    lock_room = '0;
+    lock_free_pick = '0;
+    for (int e = ENTRIES - 1; e >= 0; e--) begin
+      if (!lock_valid_r[e]) begin
+        lock_room[entry_port(e)] = 1'b1;
+        for (int f = 0; f < ENTRIES; f++) begin
+          if (entry_port(f) == entry_port(e)) begin
+            lock_free_pick[f] = (f == e);
+          end
+        end
+      end
+    end
+  end
+
   always_comb begin
     for (int p = 0; p < NUM_CTX_PORTS; p++) begin
-      req_blocked[p] = 1'b0;
-      for (int q = 0; q < NUM_CTX_PORTS; q++) begin
-        if (lock_valid_r[q] && (lock_qp_r[q] == req_pend[p].qp)) begin
+      req_blocked[p] = req_pend[p].lock && !lock_room[p];
+      for (int e = 0; e < ENTRIES; e++) begin
+        if (lock_valid_r[e] && (lock_qp_r[e] == req_pend[p].qp)) begin
           req_blocked[p] = 1'b1;
         end
+      end
+      for (int q = 0; q < NUM_CTX_PORTS; q++) begin
         if ((q != p) && req_held_r[q] && (req_take[p] || elder_r[q][p]) &&
             (req_hold_r[q].qp == req_pend[p].qp)) begin
           req_blocked[p] = 1'b1;
@@ -319,17 +376,18 @@ module tsh_ctx
     end
   end
 
-  // Lock table: set when a locked read leaves S0, cleared when its write does
+  // Lock table: an entry of the port is set when a locked read leaves S0,
+  // and the entry of the QP that a write names is cleared when the write does
   always_comb begin
     lock_valid_nxt = lock_valid_r;
     lock_qp_nxt = lock_qp_r;
-    for (int p = 0; p < NUM_CTX_PORTS; p++) begin
-      if (wr_grant[p]) begin
-        lock_valid_nxt[p] = 1'b0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (wr_grant[entry_port(e)] && (lock_qp_r[e] == wr_pend[entry_port(e)].qp)) begin
+        lock_valid_nxt[e] = 1'b0;
       end
-      if (req_grant[p] && req_pend[p].lock) begin
-        lock_valid_nxt[p] = 1'b1;
-        lock_qp_nxt[p] = req_pend[p].qp;
+      if (req_grant[entry_port(e)] && req_pend[entry_port(e)].lock && lock_free_pick[e]) begin
+        lock_valid_nxt[e] = 1'b1;
+        lock_qp_nxt[e] = req_pend[entry_port(e)].qp;
       end
     end
   end
@@ -629,6 +687,62 @@ module tsh_ctx
   logic [NUM_CTX_PORTS-1:0][OUTSTANDING_W-1:0] outstanding_r;
   logic duplicate_tag;
   logic evb_also_cached;
+  entry_vec_t lock_answered_r;
+  logic [ENTRIES-1:0][AGE_W-1:0] lock_age_r;
+  entry_vec_t lock_presented;
+  entry_vec_t lock_answer;
+  logic [HOLD_DEPTH-1:0][AGE_W-1:0] sched_wait_r;
+
+  function automatic entry_vec_t lock_of_port(input int port, input qp_t qp);
+    entry_vec_t match;
+    for (int e = 0; e < ENTRIES; e++) begin
+      match[e] = (entry_port(e) == port) && (lock_qp_r[e] == qp);
+    end
+    return match;
+  endfunction
+
+  // Age of every lock from its response to the write-back that names it
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      lock_presented[e] = lock_valid_r[e] && i_wr_valid[entry_port(e)] && (i_wr[entry_port(e)].qp == lock_qp_r[e]);
+      lock_answer[e] = lock_valid_r[e] && o_rsp_valid[entry_port(e)] && s3_op_r.lock && (s3_op_r.qp == lock_qp_r[e]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lock_answered_r <= '0;
+      lock_age_r <= '0;
+    end else begin
+      for (int e = 0; e < ENTRIES; e++) begin
+        if (lock_answer[e]) begin
+          lock_answered_r[e] <= 1'b1;
+          lock_age_r[e] <= AGE_W'(1);
+        end else if (lock_presented[e] || !lock_valid_r[e]) begin
+          lock_answered_r[e] <= 1'b0;
+        end else if (lock_answered_r[e] && (lock_age_r[e] != '1)) begin
+          lock_age_r[e] <= lock_age_r[e] + AGE_W'(1);
+        end
+      end
+    end
+  end
+
+  // Cycles each scheduler write-back has spent in its hold
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sched_wait_r <= '0;
+    end else begin
+      for (int e = 0; e < HOLD_DEPTH; e++) begin
+        if (wr_take[CTX_PORT_SCHED] && (int'(wr_count_r[CTX_PORT_SCHED]) - int'(wr_grant[CTX_PORT_SCHED]) == e)) begin
+          sched_wait_r[e] <= AGE_W'(1);
+        end else if (wr_grant[CTX_PORT_SCHED] && (e + 1 < HOLD_DEPTH)) begin
+          sched_wait_r[e] <= sched_wait_r[e+1] + AGE_W'(1);
+        end else if (sched_wait_r[e] != '1) begin
+          sched_wait_r[e] <= sched_wait_r[e] + AGE_W'(1);
+        end
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -655,23 +769,31 @@ module tsh_ctx
     end
   end
 
-  for (genvar p = 0; p < NUM_CTX_PORTS; p++) begin : g_port_checks
-    for (genvar q = p + 1; q < NUM_CTX_PORTS; q++) begin : g_pair
-      a_one_lock_per_qp : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        !(lock_valid_r[p] && lock_valid_r[q] && (lock_qp_r[p] == lock_qp_r[q])));
+  for (genvar e = 0; e < ENTRIES; e++) begin : g_entry_checks
+    for (genvar f = e + 1; f < ENTRIES; f++) begin : g_pair
+      a_one_entry_per_qp : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !(lock_valid_r[e] && lock_valid_r[f] && (lock_qp_r[e] == lock_qp_r[f])));
     end
 
-    a_one_lock_per_port : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (req_grant[p] && req_pend[p].lock) |-> !lock_valid_r[p]);
-
     a_lock_returned : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_rsp_valid[p] && s3_op_r.lock) |-> ##[1:LOCK_CYCLES] i_wr_valid[p]);
+      (lock_answered_r[e] && !lock_presented[e]) |-> (int'(lock_age_r[e]) < LOCK_CYCLES));
+
+    a_lock_answered_once : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      lock_answer[e] |-> !lock_answered_r[e]);
+  end
+
+  for (genvar p = 0; p < NUM_CTX_PORTS; p++) begin : g_port_checks
+    a_lock_entry_free : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (req_grant[p] && req_pend[p].lock) |-> lock_room[p]);
 
     a_write_granted : assert property (@(posedge i_clk) disable iff (!i_rst_n)
       wr_pend_valid[p] |-> ##[0:WRITE_WAIT] wr_grant[p]);
 
     a_write_holds_lock : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      wr_grant[p] |-> (lock_valid_r[p] && (lock_qp_r[p] == wr_pend[p].qp)));
+      wr_grant[p] |-> ((lock_valid_r & lock_of_port(p, wr_pend[p].qp)) != '0));
+
+    a_write_taken_at_once : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_wr_valid[p] && !wr_take[p]) |-> (state_r == ST_SWEEP));
 
     a_write_own_bytes : assert property (@(posedge i_clk) disable iff (!i_rst_n)
       wr_take[p] |-> ((i_wr[p].mask & ~PORT_MASK[p]) == '0));
@@ -684,6 +806,19 @@ module tsh_ctx
 
     a_no_ready_in_sweep : assert property (@(posedge i_clk)
       (!i_rst_n || (state_r == ST_SWEEP)) |-> (!o_req_ready[p] && !o_wr_ready[p]));
+  end
+
+  // The other units send each write-back before their next locked request
+  for (genvar p = 0; p < NUM_CTX_PORTS; p++) begin : g_single_lock
+    if (p != int'(CTX_PORT_SCHED)) begin : g_rule
+      a_write_before_relock : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (req_take[p] && i_req[p].lock && lock_valid_r[p]) |-> wr_pend_valid[p]);
+    end
+  end
+
+  for (genvar e = 0; e < HOLD_DEPTH; e++) begin : g_sched_hold
+    a_sched_write_wait : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (int'(wr_count_r[CTX_PORT_SCHED]) > e) |-> (int'(sched_wait_r[e]) <= SCHED_WRITE_WAIT));
   end
 
   a_line_kept : assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -1,6 +1,6 @@
 // Context store test: eight ports of random locked and plain accesses checked
-// against a reference array, with directed latency, hold, eviction and reset
-// cases.
+// against a reference array, the scheduler port holding several locks at once,
+// with directed latency, hold, eviction, lock entry and reset cases.
 module tb_ctx;
   import tsh_pkg::*;
 
@@ -22,6 +22,13 @@ module tb_ctx;
     longint accepted;
     longint free_since;
   } pending_t;
+
+  // A locked response of the scheduler port waiting for its write-back
+  typedef struct {
+    int qp;
+    longint answered;
+    int delay;
+  } owed_t;
 
   logic clk;
   logic rst_n;
@@ -87,6 +94,16 @@ module tb_ctx;
   int cover_dirty_evict;
   int cover_forward;
   int cover_drain;
+  int cover_sched_locks_max;
+  int cover_entry_wait;
+  int cover_own_lock_wait;
+  int cover_out_of_order;
+  int cover_sched_hold_depth;
+
+  // Scheduler port with several locks
+  owed_t sched_owed [$];
+  bit sched_multi;
+  int sched_locks_held;
 
   function automatic void fail(input string message);
     errors++;
@@ -214,6 +231,13 @@ module tb_ctx;
             end
             if (entry.lock) begin
               lock_owner[entry.qp] = p;
+              if (sched_multi && (p == CTX_PORT_SCHED)) begin
+                owed_t owed;
+                owed.qp = entry.qp;
+                owed.answered = cycle;
+                owed.delay = $urandom_range(0, LOCK_CYCLES - 1);
+                sched_owed.push_back(owed);
+              end
             end
             foreach (pending[q]) begin
               foreach (pending[q][i]) begin
@@ -257,7 +281,22 @@ module tb_ctx;
             (dut.victim_qp == dut.req_hold_r[p].qp)) begin
           cover_held_evicted++;
         end
-        if (dut.wr_held_r[p] && dut.req_held_r[p]) cover_behind_own_write++;
+        if (dut.wr_held[p] && dut.req_held_r[p]) cover_behind_own_write++;
+      end
+      if (dut.req_held_r[CTX_PORT_SCHED] && dut.req_hold_r[CTX_PORT_SCHED].lock &&
+          !dut.lock_room[CTX_PORT_SCHED]) begin
+        cover_entry_wait++;
+      end
+      if (int'(dut.wr_count_r[CTX_PORT_SCHED]) > cover_sched_hold_depth) begin
+        cover_sched_hold_depth = int'(dut.wr_count_r[CTX_PORT_SCHED]);
+      end
+      begin
+        int held;
+        held = 0;
+        for (int e = 0; e < $bits(dut.lock_valid_r); e++) begin
+          if (dut.lock_valid_r[e] && (dut.entry_port(e) == CTX_PORT_SCHED)) held++;
+        end
+        if (held > cover_sched_locks_max) cover_sched_locks_max = held;
       end
     end
   end
@@ -349,6 +388,95 @@ module tb_ctx;
     drivers_done++;
   endtask
 
+  // The scheduler's ops: locked and plain requests back to back, some for a
+  // QP it still holds, and now and then a fifth lock, which must wait for a
+  // lock entry. Write-backs go out 1 to LOCK_CYCLES cycles after their
+  // responses, earliest deadline first, so not always in lock order.
+  function automatic int sched_outstanding_locks();
+    int count;
+    count = 0;
+    foreach (pending[CTX_PORT_SCHED][i]) begin
+      if (pending[CTX_PORT_SCHED][i].lock) count++;
+    end
+    return count + sched_owed.size();
+  endfunction
+
+  task automatic sched_driver();
+    while (traffic_on) begin
+      int limit;
+      qp_t qp;
+      limit = ($urandom_range(0, 9) == 0) ? SCHED_LOCKS + 1 : SCHED_LOCKS;
+      while (traffic_on && (sched_outstanding_locks() >= limit)) begin
+        @(negedge clk);
+      end
+      if (!traffic_on) break;
+      if ((sched_owed.size() != 0) && ($urandom_range(0, 5) == 0)) begin
+        qp = qp_t'(sched_owed[$urandom_range(0, sched_owed.size() - 1)].qp);
+        cover_own_lock_wait++;
+      end else begin
+        qp = random_qp();
+      end
+      handshake_request(CTX_PORT_SCHED, qp, $urandom_range(0, 9) < 8);
+      if ($urandom_range(0, 3) == 0) begin
+        repeat ($urandom_range(1, 3)) @(negedge clk);
+      end
+    end
+    drivers_done++;
+  endtask
+
+  task automatic sched_writer();
+    bit presenting;
+    presenting = 1'b0;
+    forever begin
+      @(negedge clk);
+      if (presenting) begin
+        wr_valid[CTX_PORT_SCHED] = 1'b0;
+        presenting = 1'b0;
+      end
+      if (!sched_multi || !rst_n) begin
+        continue;
+      end
+      begin
+        int pick;
+        int ready [$];
+        pick = -1;
+        foreach (sched_owed[i]) begin
+          if (cycle >= sched_owed[i].answered + LOCK_CYCLES) begin
+            pick = i;
+          end
+        end
+        if (pick < 0) begin
+          foreach (sched_owed[i]) begin
+            if (cycle >= sched_owed[i].answered + sched_owed[i].delay) begin
+              ready.push_back(i);
+            end
+          end
+          if (ready.size() != 0) begin
+            pick = ready[$urandom_range(0, ready.size() - 1)];
+          end
+        end
+        if (pick >= 0) begin
+          owed_t owed;
+          owed = sched_owed[pick];
+          sched_owed.delete(pick);
+          if (pick != 0) cover_out_of_order++;
+          if (cycle > owed.answered + LOCK_CYCLES) begin
+            fail($sformatf("testbench presents qp %0d late", owed.qp));
+          end
+          presenting = 1'b1;
+          wr_valid[CTX_PORT_SCHED] = 1'b1;
+          wr[CTX_PORT_SCHED].qp = qp_t'(owed.qp);
+          wr[CTX_PORT_SCHED].mask = random_mask(CTX_PORT_SCHED);
+          wr[CTX_PORT_SCHED].data = random_ctx();
+          @(posedge clk);
+          if (!wr_ready[CTX_PORT_SCHED] && rst_n) begin
+            fail($sformatf("scheduler write-back of qp %0d not taken when presented", owed.qp));
+          end
+        end
+      end
+    end
+  endtask
+
   task automatic start_drivers();
     traffic_on = 1'b1;
     drivers_done = 0;
@@ -357,7 +485,11 @@ module tb_ctx;
         automatic int port = p;
         begin
           driver_proc[port] = process::self();
-          port_driver(port);
+          if (sched_multi && (port == CTX_PORT_SCHED)) begin
+            sched_driver();
+          end else begin
+            port_driver(port);
+          end
         end
       join_none
     end
@@ -366,6 +498,9 @@ module tb_ctx;
   task automatic stop_drivers();
     traffic_on = 1'b0;
     while (drivers_done != PORTS) begin
+      @(negedge clk);
+    end
+    while (sched_owed.size() != 0) begin
       @(negedge clk);
     end
   endtask
@@ -378,6 +513,7 @@ module tb_ctx;
       end
     end
     traffic_on = 1'b0;
+    sched_owed.delete();
     req_valid = '0;
     wr_valid = '0;
   endtask
@@ -496,6 +632,62 @@ module tb_ctx;
     wait_idle();
   endtask
 
+  // Directed: the scheduler takes SCHED_LOCKS locks back to back, a further
+  // locked request waits until a write-back frees an entry, write-backs go
+  // back out of lock order, and a second op on a QP the port holds waits for
+  // the first one's write-back and reads what it wrote.
+  task automatic sched_lock_entries();
+    qp_t qps [SCHED_LOCKS + 1];
+    int answered;
+    for (int k = 0; k <= SCHED_LOCKS; k++) begin
+      qps[k] = pool[20 + k];
+      plain_access(CTX_PORT_SCHED, qps[k], 1'b1);
+    end
+    answered = rsp_seen[CTX_PORT_SCHED];
+    for (int k = 0; k < SCHED_LOCKS; k++) begin
+      handshake_request(CTX_PORT_SCHED, qps[k], 1'b1);
+    end
+    handshake_request(CTX_PORT_SCHED, qps[SCHED_LOCKS], 1'b1);
+    while (rsp_seen[CTX_PORT_SCHED] < answered + SCHED_LOCKS) begin
+      @(negedge clk);
+    end
+    for (int k = 0; k < SCHED_LOCKS; k++) begin
+      if (lock_owner[qps[k]] != CTX_PORT_SCHED) begin
+        fail($sformatf("scheduler lock %0d of %0d not held", k, SCHED_LOCKS));
+      end
+    end
+    @(negedge clk);
+    if (rsp_seen[CTX_PORT_SCHED] != answered + SCHED_LOCKS) begin
+      fail("a locked request was answered with every lock entry of its port in use");
+    end
+    for (int k = SCHED_LOCKS - 1; k >= 0; k--) begin
+      handshake_write(CTX_PORT_SCHED, qps[k], CTX_MASK_SCHED, random_ctx());
+    end
+    repeat (4) @(negedge clk);
+    if (rsp_seen[CTX_PORT_SCHED] != answered + SCHED_LOCKS + 1) begin
+      fail("the waiting locked request was not answered once an entry was free");
+    end
+    handshake_write(CTX_PORT_SCHED, qps[SCHED_LOCKS], CTX_MASK_SCHED, random_ctx());
+
+    // A second op on a QP the port holds
+    answered = rsp_seen[CTX_PORT_SCHED];
+    handshake_request(CTX_PORT_SCHED, qps[0], 1'b1);
+    handshake_request(CTX_PORT_SCHED, qps[0], 1'b1);
+    while (rsp_seen[CTX_PORT_SCHED] < answered + 1) begin
+      @(negedge clk);
+    end
+    repeat (4) @(negedge clk);
+    if (rsp_seen[CTX_PORT_SCHED] != answered + 1) begin
+      fail("a second op on a QP its port holds was answered before the write-back");
+    end
+    handshake_write(CTX_PORT_SCHED, qps[0], CTX_MASK_SCHED, random_ctx());
+    while (rsp_seen[CTX_PORT_SCHED] < answered + 2) begin
+      @(negedge clk);
+    end
+    handshake_write(CTX_PORT_SCHED, qps[0], CTX_MASK_SCHED, random_ctx());
+    wait_idle();
+  endtask
+
   task automatic check_quiet();
     for (int q = 0; q < NUM_QP; q++) begin
       if (lock_owner[q] >= 0) begin
@@ -509,6 +701,11 @@ module tb_ctx;
     end
   endtask
 
+  // Apart from the main sequence, whose wait fork would wait for it
+  initial begin
+    sched_writer();
+  end
+
   initial begin
     cycle = 0;
     reset_release = 0;
@@ -520,6 +717,12 @@ module tb_ctx;
     release_wait_max = 0;
     count_accepts = 1'b0;
     accepts_in_window = 0;
+    sched_multi = 1'b0;
+    cover_sched_locks_max = 0;
+    cover_entry_wait = 0;
+    cover_own_lock_wait = 0;
+    cover_out_of_order = 0;
+    cover_sched_hold_depth = 0;
     cover_lock_wait = 0;
     cover_same_cycle = 0;
     cover_behind_own_write = 0;
@@ -548,15 +751,19 @@ module tb_ctx;
     measure_latency();
     measure_throughput();
     evict_under_access();
+    sched_lock_entries();
+    sched_multi = 1'b1;
 
     // Random traffic, a reset in the middle of it, more traffic
     start_drivers();
     repeat (TRAFFIC_CYCLES / 2) @(negedge clk);
     rst_n = 1'b0;
     kill_drivers();
+    sched_multi = 1'b0;
     apply_reset(3);
     access_after_reset();
     wait_idle();
+    sched_multi = 1'b1;
     start_drivers();
     repeat (TRAFFIC_CYCLES / 2) @(negedge clk);
     stop_drivers();
@@ -569,6 +776,12 @@ module tb_ctx;
              cover_lock_wait, cover_same_cycle, cover_behind_own_write, cover_held_evicted);
     $display("cover: buffer fills %0d, buffer write-backs %0d and drains %0d, dirty evictions %0d, forwards %0d",
              cover_evb_fill, cover_evb_displace, cover_drain, cover_dirty_evict, cover_forward);
+    $display("cover: scheduler locks at once %0d, lock entry waits %0d, own-QP requests %0d, write-backs out of lock order %0d, deepest write-back hold %0d",
+             cover_sched_locks_max, cover_entry_wait, cover_own_lock_wait, cover_out_of_order, cover_sched_hold_depth);
+    if (cover_sched_locks_max < SCHED_LOCKS || cover_entry_wait == 0 || cover_own_lock_wait == 0 ||
+        cover_out_of_order == 0 || cover_sched_hold_depth < 2) begin
+      fail("a scheduler lock cover point was not reached");
+    end
     if (cover_lock_wait == 0 || cover_same_cycle == 0 || cover_behind_own_write == 0 ||
         cover_held_evicted == 0 || cover_evb_fill == 0 || cover_evb_displace == 0 ||
         cover_dirty_evict == 0 || cover_forward == 0 || cover_drain == 0) begin
