@@ -361,7 +361,8 @@ a FIFO of the outstanding requests pairs each R beat with its slot.
 The scheduler asks only for posted WQEs (up to sq_pi), and a burst stays inside its
 ring and inside one 4 KB page. Since the ring is 4 KB aligned, a burst from ring index
 i holds at most n - (i mod n) WQEs, where n is the smaller of the ring size and 64.
-Retransmit fetches read one WQE. ``tsh_wqe`` asserts all three rules.
+Retransmit fetches read one WQE. ``tsh_wqe`` asserts the page rule and the single
+retransmit read, and the scheduler checks the other two.
 
 The new-data slots of a burst are taken in order from a free list of slot numbers in
 flops, up to four in one cycle. They need not be adjacent. The scheduler chains its

@@ -1,4 +1,5 @@
-// WQE fetch test: random fetches against a memory model with good, malformed and failing WQEs
+// WQE fetch test: random single and burst fetches against a memory model with good,
+// malformed and failing WQEs
 module tb_tsh_wqe;
   import tsh_pkg::*;
 
@@ -7,6 +8,7 @@ module tb_tsh_wqe;
   localparam int NUM_IMAGES = 256;
   localparam int NEW_SLOTS = WQE_SLOTS - WQE_SLOTS_RETX;
   localparam logic [ADDR_W-1:0] RING_BASE = 48'h0000_1234_5000;
+  localparam int PAGE_WQES = 4096 / WQE_BYTES;
 
   typedef struct {
     logic [QP_W-1:0] qp;
@@ -15,7 +17,19 @@ module tb_tsh_wqe;
     logic urgent;
     logic ahead;
     int image;
+    int count;
   } fetch_t;
+
+  // One expected result: a WQE of a burst
+  typedef struct {
+    logic [QP_W-1:0] qp;
+    logic [SQ_IDX_W-1:0] sq_idx;
+    logic retx;
+    logic ahead;
+    logic last;
+    int image;
+    status_e status;
+  } result_t;
 
   logic i_clk;
   logic i_rst_n;
@@ -176,11 +190,14 @@ module tb_tsh_wqe;
   // Memory model: in-order reads with random latency and backpressure
   typedef struct {
     logic [ADDR_W-1:0] addr;
+    int beats;
     int due;
   } mem_req_t;
 
   mem_req_t mem_q[$];
   int last_due;
+  int beat_index;
+  fetch_t ar_exp_q[$];
 
   always @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -188,12 +205,17 @@ module tb_tsh_wqe;
       r_valid <= 1'b0;
       mem_q.delete();
       last_due = 0;
+      beat_index = 0;
     end else begin
       if (ar_valid && ar_ready) begin
         mem_req_t req;
-        check(ar.len == 8'd0, "WQE read is one beat");
-        check(ar.addr[5:0] == 6'd0, "WQE read is beat aligned");
+        fetch_t f;
+        f = ar_exp_q.pop_front();
+        check(int'(ar.len) == f.count - 1, $sformatf("WQE read of %0d beats for a burst of %0d", ar.len + 1, f.count));
+        check(ar.addr == RING_BASE + ADDR_W'(f.image * WQE_BYTES), "WQE read at the first WQE of its burst");
+        check(ar.addr[11:6] + 7'(ar.len) < 7'(PAGE_WQES), "WQE read within one 4 KB page");
         req.addr = ar.addr;
+        req.beats = int'(ar.len) + 1;
         req.due = cycle + $urandom_range(3, 40);
         if (req.due < last_due) req.due = last_due;
         last_due = req.due;
@@ -202,17 +224,21 @@ module tb_tsh_wqe;
       ar_ready <= ($urandom_range(0, 9) < 7);
 
       if (r_valid && r_ready) begin
-        void'(mem_q.pop_front());
+        beat_index++;
+        if (beat_index == mem_q[0].beats) begin
+          void'(mem_q.pop_front());
+          beat_index = 0;
+        end
         r_valid <= 1'b0;
       end
       if ((!r_valid || r_ready) && mem_q.size() > 0) begin
         if (mem_q[0].due <= cycle && $urandom_range(0, 9) < 8) begin
           int idx;
-          idx = int'((mem_q[0].addr - RING_BASE) >> 6);
+          idx = int'((mem_q[0].addr - RING_BASE) >> 6) + beat_index;
           r_valid <= 1'b1;
           r.data <= image_data[idx];
           r.resp <= image_slverr[idx] ? AXI_SLVERR : AXI_OKAY;
-          r.last <= 1'b1;
+          r.last <= (beat_index + 1 == mem_q[0].beats);
         end
       end
     end
@@ -220,12 +246,57 @@ module tb_tsh_wqe;
 
   // Fetch driver and expectations
   fetch_t plan_q[$];
-  fetch_t exp_q[$];
+  result_t exp_q[$];
   err_req_t exp_err_q[$];
   int accepted;
   int returned;
   int errs_seen;
   bit hold_mode;
+  int wqes_accepted;
+  int cover_bursts_of_four;
+  int cover_flushed;
+  int cover_failed_inside;
+  int cover_idx_wrap;
+  int cover_page_end;
+
+  // Expected results of an accepted fetch, one per WQE in ring order. A WQE
+  // that fails is reported; a good one behind a failure in its burst is
+  // FLUSHED.
+  task automatic expect_fetch(input fetch_t f);
+    bit failed;
+    failed = 1'b0;
+    for (int k = 0; k < f.count; k++) begin
+      result_t e;
+      int image;
+      image = f.image + k;
+      e.qp = f.qp;
+      e.sq_idx = f.sq_idx + SQ_IDX_W'(k);
+      e.retx = f.retx;
+      e.ahead = f.ahead;
+      e.last = (k == f.count - 1);
+      e.image = image;
+      if (image_status[image] != ST_OK) begin
+        err_req_t r;
+        r.qp = f.qp;
+        r.status = image_status[image];
+        r.sq_idx = e.sq_idx;
+        exp_err_q.push_back(r);
+        e.status = image_status[image];
+        if (k != 0 && k != f.count - 1) cover_failed_inside++;
+        failed = 1'b1;
+      end else if (failed) begin
+        e.status = ST_FLUSHED;
+        cover_flushed++;
+      end else begin
+        e.status = ST_OK;
+      end
+      exp_q.push_back(e);
+    end
+    wqes_accepted += f.count;
+    if (f.count == WQE_BURST_MAX) cover_bursts_of_four++;
+    if (f.sq_idx > f.sq_idx + SQ_IDX_W'(f.count - 1)) cover_idx_wrap++;
+    if ((f.image + f.count) % PAGE_WQES == 0) cover_page_end++;
+  endtask
 
   always @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -234,13 +305,8 @@ module tb_tsh_wqe;
       if (fetch_valid && fetch_ready) begin
         fetch_t f;
         f = plan_q.pop_front();
-        exp_q.push_back(f);
-        if (image_status[f.image] != ST_OK) begin
-          err_req_t e;
-          e.qp = f.qp;
-          e.status = image_status[f.image];
-          exp_err_q.push_back(e);
-        end
+        expect_fetch(f);
+        ar_exp_q.push_back(f);
         accepted++;
         fetch_valid <= 1'b0;
       end
@@ -252,6 +318,7 @@ module tb_tsh_wqe;
           fetch.retx <= plan_q[0].retx;
           fetch.urgent <= plan_q[0].urgent;
           fetch.ahead <= plan_q[0].ahead;
+          fetch.count_m1 <= 2'(plan_q[0].count - 1);
           fetch.addr <= RING_BASE + ADDR_W'(plan_q[0].image * WQE_BYTES);
         end
       end
@@ -287,16 +354,17 @@ module tb_tsh_wqe;
       end
 
       if (fetched_valid && fetched_ready) begin
-        fetch_t f;
+        result_t f;
         returned++;
         if (exp_q.size() == 0) begin
           check(1'b0, "result without a fetch");
         end else begin
           f = exp_q.pop_front();
           check(fetched.qp == f.qp && fetched.sq_idx == f.sq_idx && fetched.retx == f.retx
-                && fetched.ahead == f.ahead, "result matches the fetch in order");
-          check(fetched.status == image_status[f.image],
-                $sformatf("status %0d expected %0d", fetched.status, image_status[f.image]));
+                && fetched.ahead == f.ahead, "result matches the fetch in ring order");
+          check(fetched.last == f.last, "last flag on the last WQE of the burst");
+          check(fetched.status == f.status,
+                $sformatf("status %0d expected %0d", fetched.status, f.status));
           check(f.retx == (int'(fetched.slot) >= NEW_SLOTS), "slot of the right kind");
           if (fetched.status == ST_OK) begin
             check(!held[fetched.slot], "slot not given twice");
@@ -316,7 +384,8 @@ module tb_tsh_wqe;
         end else begin
           err_req_t e;
           e = exp_err_q.pop_front();
-          check(err.qp == e.qp && err.status == e.status, "error report matches");
+          check(err.qp == e.qp && err.status == e.status && err.has_idx && err.sq_idx == e.sq_idx,
+                "error report matches");
         end
       end
       err_ready <= ($urandom_range(0, 9) < 5);
@@ -339,15 +408,24 @@ module tb_tsh_wqe;
     end
   end
 
-  task automatic plan_fetch(input logic retx, input int image, input logic urgent = 1'b0);
+  task automatic plan_fetch(input logic retx, input int image, input logic urgent = 1'b0, input int count = 1);
     fetch_t f;
     f.qp = QP_W'($urandom);
-    f.sq_idx = SQ_IDX_W'($urandom);
+    f.sq_idx = ($urandom_range(0, 7) == 0) ? SQ_IDX_W'(16'hFFFF - $urandom_range(0, 2)) : SQ_IDX_W'($urandom);
     f.retx = retx;
     f.urgent = urgent;
     f.ahead = !retx && ($urandom_range(0, 1) == 0);
     f.image = image;
+    f.count = count;
     plan_q.push_back(f);
+  endtask
+
+  // A new-data burst that stays within its 4 KB page and the images
+  task automatic plan_burst(input int image, input int wanted);
+    int room;
+    room = PAGE_WQES - (image % PAGE_WQES);
+    if (room > NUM_IMAGES - image) room = NUM_IMAGES - image;
+    plan_fetch(1'b0, image, 1'b0, (wanted < room) ? wanted : room);
   endtask
 
   task automatic wait_drained();
@@ -372,6 +450,12 @@ module tb_tsh_wqe;
     checks = 0;
     accepted = 0;
     returned = 0;
+    wqes_accepted = 0;
+    cover_bursts_of_four = 0;
+    cover_flushed = 0;
+    cover_failed_inside = 0;
+    cover_idx_wrap = 0;
+    cover_page_end = 0;
     errs_seen = 0;
     hold_mode = 1'b0;
     cfg = '0;
@@ -399,9 +483,15 @@ module tb_tsh_wqe;
     repeat (3) @(posedge i_clk);
     check(ahead_room, "read-ahead room with every slot free");
 
-    // Random traffic
+    // Random traffic, single reads and bursts, some ending at a page end
     for (int n = 0; n < NUM_FETCHES; n++) begin
-      plan_fetch(($urandom_range(0, 4) == 0), $urandom_range(0, NUM_IMAGES - 1), ($urandom_range(0, 15) == 0));
+      if ($urandom_range(0, 4) == 0) begin
+        plan_fetch(1'b1, $urandom_range(0, NUM_IMAGES - 1), ($urandom_range(0, 15) == 0));
+      end else if ($urandom_range(0, 7) == 0) begin
+        plan_burst(PAGE_WQES * $urandom_range(1, NUM_IMAGES / PAGE_WQES) - $urandom_range(1, 4), WQE_BURST_MAX);
+      end else begin
+        plan_burst($urandom_range(0, NUM_IMAGES - 1), $urandom_range(1, WQE_BURST_MAX));
+      end
     end
     wait_drained();
     repeat (400) @(posedge i_clk);
@@ -437,8 +527,36 @@ module tb_tsh_wqe;
     hold_mode = 1'b0;
     for (int s = 0; s < WQE_SLOTS; s++) if (held[s]) free_at[s] = cycle + 10;
     repeat (600) @(posedge i_clk);
+    check(held_count(0) == 0 && held_count(1) == 0, "every slot returned after the credit limit");
+
+    // Burst credit: with 3 new-data slots free a burst of 4 waits, and one
+    // more free slot lets it in whole
+    hold_mode = 1'b1;
+    for (int n = 0; n < NEW_SLOTS - WQE_BURST_MAX + 1; n++) plan_fetch(1'b0, good_images[n % good_images.size()]);
+    plan_fetch(1'b0, good_images[0], 1'b0, 1);
+    plan_q[$].count = WQE_BURST_MAX;
+    plan_q[$].image = 8;
+    repeat (1500) @(posedge i_clk);
+    check(held_count(0) == NEW_SLOTS - WQE_BURST_MAX + 1, $sformatf("%0d new-data slots held", held_count(0)));
+    check(plan_q.size() == 1 && fetch_valid && !fetch_ready, "burst of 4 held back with 3 slots free");
+    for (int s = 0; s < NEW_SLOTS; s++) begin
+      if (held[s]) begin
+        free_at[s] = cycle;
+        break;
+      end
+    end
+    repeat (500) @(posedge i_clk);
+    check(plan_q.size() == 0, "burst taken once its slots are free");
+    hold_mode = 1'b0;
+    for (int s = 0; s < WQE_SLOTS; s++) if (held[s]) free_at[s] = cycle + 10;
+    wait_drained();
+    repeat (600) @(posedge i_clk);
     check(held_count(0) == 0 && held_count(1) == 0, "every slot returned at the end");
-    check(accepted == returned, "one result per fetch");
+    check(returned == wqes_accepted && exp_q.size() == 0, $sformatf("%0d results for %0d WQEs", returned, wqes_accepted));
+    $display("cover: bursts of four %0d, FLUSHED results %0d, failures inside a burst %0d, index wraps %0d, bursts to a page end %0d",
+             cover_bursts_of_four, cover_flushed, cover_failed_inside, cover_idx_wrap, cover_page_end);
+    check(cover_bursts_of_four > 0 && cover_flushed > 0 && cover_failed_inside > 0 && cover_idx_wrap > 0
+          && cover_page_end > 0, "burst cover points reached");
 
     if (errors == 0 && checks > 1000) begin
       $display("TEST PASSED (%0d checks, %0d fetches, %0d errors reported)", checks, accepted, errs_seen);
