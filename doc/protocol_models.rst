@@ -22,7 +22,7 @@ Results
 -------
 
 Measured with ``dv/protocol/run_models.sh`` (8 verifier threads on a
-shared, loaded machine, about 4 min for both models with compilation). State
+shared, loaded machine, about 2.5 min for both models with compilation). State
 counts are exact and repeat from run to run. Times vary with load, so the
 CPU time of a single-thread verifier is also given.
 
@@ -42,15 +42,15 @@ CPU time of a single-thread verifier is also given.
      - not measured
      - pass
    * - ``context_cache``
-     - 1,116,868
-     - 3,213,879
-     - 82 s
+     - 623,071
+     - 1,721,229
+     - 101 s
      - not measured
      - pass
 
 The cache row is from a ``make model`` run of the cache model with the
-holds, on a machine with a load average near 40, in which the message model
-gave the states and rules of its row in 16 s. The message row is from an
+scheduler's two locks, on a machine with a load average near 50, in which
+the message model gave the states and rules of its row in 15 s. The message row is from an
 earlier run on a machine with a load average near 30, with the recovery
 rules of one packet after an unanswered expiry, the catch-up after a
 migration and the first expiry starting at the retransmit mark. The duplicated-packet run below is from before that last
@@ -70,8 +70,12 @@ ignores the write-back buffer (a lost write), a cache without write
 forwarding (stale data), a victim that may be the line a write is merging
 into (the write finds its line gone), requests of one QP out of the order
 taken (a request not served within the bound), an arbiter that ignores the
-lock (two holders of one QP) and a serve bound one cycle shorter. Each
-finding below also returns when its rule is switched off in the model.
+lock (two holders of one QP) and a serve bound one cycle shorter. Those
+cache copies were run on the model before the scheduler's second lock. On
+the present model a copy in which a port's own lock does not hold back its
+request (``OWN_LOCK_BLOCKS``) fails with two lock entries for one QP, and a
+serve bound one cycle shorter fails. Each finding below also returns when
+its rule is switched off in the model.
 
 Selective repeat model
 ----------------------
@@ -164,13 +168,18 @@ while credits hold, so the model treats it as an error.
 Context cache model
 -------------------
 
-One rule firing is one clock cycle. Two RMW ports and a timer port share a
-cache of 2 fully associative lines over a backing SRAM of 3 QPs, so a miss
-on the third QP evicts. Port 0 does RMWs of QP 0 or 1, port 1 RMWs of QP 1
-or 2, and the timer reads QP 0, so port 0 meets each other port on one QP.
-Each QP has 3 fields and each port owns one of them. A port returns its
-write in the cycle after its data returns, with its own field in the byte
-mask or with an empty mask.
+One rule firing is one clock cycle. Two ports share a cache of 2 fully
+associative lines over a backing SRAM of 3 QPs, so a miss on the third QP
+evicts. Port 0 stands for the scheduler. It does RMWs of QP 0 or 1 and can
+have two of them in flight, with two lock entries and a write hold of two.
+Port 1 does RMWs of QP 1 or 2, or a plain read of QP 0 as a timer would, so
+the ports meet on QP 1 with locks and on QP 0 with a read. Each QP has a
+field for each port. A port returns each write in the cycle after its data
+returns, port 0 with its own field in the byte mask and port 1 with its
+field or an empty mask. In a stall cycle, which comes at most every other
+cycle and only while a write of the model waits or is returned, the arbiter
+serves a write-back of one of the six ports that the model leaves out, so a
+write can wait in its hold behind another.
 
 The pipeline is the RTL's, with S1 to S3 folded into a tag stage and a
 data stage. Every port has a request hold and a write hold, and an offer
@@ -178,9 +187,12 @@ joins arbitration in the cycle it is made. The arbiter puts one access a
 cycle into the tag stage: a held write if there is one, else a held request
 whose QP is not locked, round robin over ports. A QP is locked from the
 cycle an RMW leaves its request hold until its write leaves the write hold,
-so a request for a locked QP waits in its hold, and a port's next request
-may enter its hold while its own write is still held. Requests for one QP
-leave in the order they were taken. A write unlocks its
+so a request for a locked QP waits in its hold, the port's own lock
+included, and a port's next request may enter its hold while its own write
+is still held. A locked request also waits while every lock entry of its
+port is in use, counting the writes in its write hold. Writes of one port
+leave in the order they were taken, and each names its QP. Requests for one
+QP leave in the order they were taken. A write unlocks its
 line in the tag stage and merges its field in the data stage. A read is
 launched in the tag stage, so it returns the line as it was before that
 cycle's merge, and a write that merges in the same cycle is forwarded into
@@ -208,31 +220,37 @@ than a ghost copy of real values.
      - assertion in the data stage that every field of the returned line is the newest
    * - No write is lost
      - invariant: the newest copy of every field is a returned write that has not merged, else the cached line, else the fill in flight, else the buffer, else the SRAM
-   * - One lock holder per QP
-     - invariants: no two holders of one QP, no port holding two QPs, a holder and a held write own a locked line of their QP, a locked line belongs to its holder or to the write in the tag stage
+   * - One lock entry per QP
+     - invariants: at most one lock entry of any port for each QP, no port with more lock entries in use than it has, every op holding a lock and every held write owns a locked line of its QP, a locked line belongs to its holder or to the write in the tag stage
    * - Locked lines stay cached
-     - assertions at eviction, at a returned write and at a write in the tag stage, which must find its line locked by its port, and at the merge, which must find the line it unlocked
+     - assertions at eviction, at a returned write and at a write in the tag stage, which must find its line locked by its port, and at the merge, which must find the line it unlocked, and a write hold never full at a return
    * - Every request served within a bound
-     - one request, picked when it is raised, is timed to its data. The data returns at most 19 cycles after the cycle in which the request is raised (2 at best), and a bound one cycle shorter fails
+     - one request of port 1, picked when it is raised, is timed to its data. The data returns at most 21 cycles after the cycle in which the request is raised, and a bound one cycle shorter fails
    * - Corner cases reached
-     - cover points: write forwarded to a waiting access, fill from the write-back buffer, timer access meeting its own evicted context, timer read waiting in its hold on a QP locked by another port, a write-back and a request of its QP taken together, a request waiting behind its own held write-back, a held request whose line is evicted
+     - cover points: port 0 holding two locks, a request waiting on its own port's lock, a write taken behind another of its port, a write returned while the port holds another lock, the arbiter taken by another port while a write waits, write forwarded to a waiting access, fill from the write-back buffer, a plain read meeting its own evicted context, a plain read waiting in its hold on a QP that port 0 has locked, a write-back and a request of its QP taken together, a request waiting behind its own held write-back, a held request whose line is evicted
 
-With 2 lines and 2 locking ports a miss could find every line locked. The
-full cache never meets that case, because it has 32 lines and at most 8
-locks, and in the model a miss stalled in the tag stage would hold back the
-write-backs that unlock the lines. The model's arbiter therefore does not
-take a request that would miss while both lines are locked.
+With 2 lines a miss could find every line locked, for example while port 0
+holds both. The full cache never meets that case, because it has 32 lines
+and at most 11 locks, and in the model a miss stalled in the tag stage
+would hold back the write-backs that unlock the lines. The model's arbiter
+therefore does not take a request that would miss while both lines are
+locked.
 
 The model leaves out the real number of lines, QPs and ports, field
 values, LRU order among more than two lines, SRAM latency above one cycle,
 hits under a miss, the separate S2 and S3 of the RTL, firmware context
 access through the register port, and locks held longer than 1 cycle after
-the data returns. With the holds, RMWs of the timer port and a buffer drain
-put off for misses the model does not have took it past the five-minute
-limit (4.5 million states after 5 minutes, unfinished), so the timer only
-reads and the buffer drains by the RTL's rule. RMWs of two ports still meet
-on QP 1, and the unit test of the context store covers locked accesses of
-every port on shared QPs.
+the data returns. Port 0 has two lock entries rather than four. Because it
+returns every write one cycle after its data, its writes leave in lock
+order, and a locked request never finds all its port's entries in use,
+which needs a write held for two cycles. The unit test of the context store
+covers both, the scheduler's write-backs out of lock order and a fifth
+locked request. The model times only port 1's requests, and port 0 never
+returns an empty mask. An earlier version with
+the scheduler's two ops beside a locking port and a separate timer port ran
+past the five-minute limit, so the timer's reads moved to port 1. The unit
+test of the context store covers locked accesses of every port on shared
+QPs, and the scheduler port with four locks.
 
 Findings
 --------
@@ -362,7 +380,10 @@ Context cache
   while the write merges and takes the write's masked bytes by forwarding.
   Reads wait on a locked QP as RMWs do, in their holds.
 - A port's next request may enter its hold while its write is held, and
-  leaves only after the write, so a port never holds two locks.
+  leaves only after the write. A port other than the scheduler therefore
+  never holds two locks. The scheduler holds one lock for each op in flight,
+  all for distinct QPs. Its request for a QP it holds waits for its own
+  write, and a locked request waits while all its lock entries are in use.
 - The line that a write merges into in the data stage is never the victim,
   because the write has already unlocked it (``KEEP_WRITTEN_LINE``).
 - A write with an empty byte mask releases the lock and leaves the line
