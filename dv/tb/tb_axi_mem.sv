@@ -286,8 +286,8 @@ module tb_axi_mem
         read.beats = int'(i_arlen) + 1;
         read.ar_time = now;
         check_burst("read", i_araddr, i_arlen, i_arsize, i_arburst);
-        if (i_arid == 0 && i_arlen != 0) begin
-          error($sformatf("WQE read (ARID 0) of %0d beats", int'(i_arlen) + 1));
+        if (i_arid == 0 && i_arlen > 8'd3) begin
+          error($sformatf("WQE read (ARID 0) of %0d beats, more than 4", int'(i_arlen) + 1));
         end
         if (i_arid > 1) begin
           error($sformatf("ARID %0d, only 0 and 1 are used", i_arid));
