@@ -10,4 +10,5 @@ rtl/sched/tsh_sched_decide.sv
 rtl/sched/tsh_sched_in.sv
 rtl/sched/tsh_sched_out.sv
 rtl/sched/tsh_sched_wb.sv
+rtl/sched/tsh_sched_issue.sv
 rtl/sched/tsh_sched.sv
