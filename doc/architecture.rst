@@ -2274,10 +2274,9 @@ Scheduler           Stage records of ``tsh_sched_job`` (the     Captured context
                     the wake slot sum of stage 8)               ``tsh_wqe``              op that ``o_decide`` names, and a park
                                                                                          takes the wake slot only in the cycle
                                                                                          its post stage reaches the queue
-Scheduler           Deficit bias sum (``biased``) in            The job's deficit from   Written to the deficit RAM only with
-(decision)          ``tsh_sched_decide``, and the resend's      the captured context     ``deficit_write`` of a decided op, and
-                    advance PSN in ``tsh_sched``                and the WQE              the advance PSN is taken only on
-                                                                                         ``i_advance`` of a decided resend
+Scheduler           ``in_flight`` (the chain's counts at the    Captured context, whose  The decision's orders are applied only
+(decision)          head slot) and the sweep flag (the list     head slot indexes the    on ``o_decide``, for the op whose
+                    code) in ``tsh_sched_decide``               chain flops              context was captured for that tag
 Package             ``psn_lt`` (the compare in the function,    PSNs of the context,     Each caller compares under its own
                     named once for all its calls)               of a resend piece or of  valid. The scheduler's
                                                                 an entry of the          ``retx_behind`` is the capture
@@ -2308,7 +2307,7 @@ Retransmit manager  ``range_data.psn_hi``                       ``acked_psn`` of
 ==================  ==========================================  =======================  ==========================================
 
 The table holds every warning that ``make elab`` printed on this RTL and on the changes
-merged into it, 20 on the current tree. The lint names only the first operators it meets
+merged into it, 18 on the current tree. The lint names only the first operators it meets
 on a path, and which paths it names moves with code that has nothing to do with them,
 so a row stays while its path is still real. A warning whose operand
 comes from ``tsh_ram_sp`` is covered by the wrapper's select as long as the consumer
