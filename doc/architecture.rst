@@ -1378,9 +1378,8 @@ captured into the op's entry of a four-entry op table in the cycle it arrives. F
 stages and the decision follow at fixed offsets from the capture, so decisions are
 made in the order the ops started. The write-back goes into a four-entry write-back
 queue and is offered from its head, and the cache's write-back hold for the scheduler
-has an entry for each lock, so it is taken when offered. The list push and the
-deficit write wait in a short post pipeline until the wake slot of a parked QP is
-known, and then in an eight-entry post queue.
+has an entry for each lock, so it is taken when offered. The list push waits in a
+four-entry push queue until the wake slot of a parked QP is known.
 
 ======  ===============================================================================
 Cycle   Step of one op, with a context hit taken in the cycle it is offered
@@ -1391,10 +1390,10 @@ Cycle   Step of one op, with a context hit taken in the cycle it is offered
 4       Response, captured into the op table
 5 to 9  Job stages 1 to 5 (WQE slot read in stage 1, WQE in stage 2)
 10      Decision: job, fetch, append, arm, chain order, deficit write, retransmit
-        queue pop or advance, write-back queued
-11      Write-back offered and taken; the op table entry is free
+        queue pop or advance, write-back queued; the op table entry is free
+11      Write-back offered and taken
 11-13   Wake slot stages 6 to 8
-13      Push and deficit write queued
+13      Push queued
 14      Push applied, or 15 when 14 is an issue beat
 ======  ===============================================================================
 
@@ -1407,13 +1406,11 @@ every op is returned within 8 cycles of its response. Every job stage register b
 to the op in that stage, and the stages read the op's captured context from the op
 table by the tag that they carry. Everything written at the decision takes one op a
 cycle: the chain orders and the job, append and arm queues directly, and the
-write-back queue and the post pipeline.
+write-back, push and deficit write queues of four entries.
 
 Issue beats and push beats alternate: the issue stage works only in even cycles and
-the post queue drains one entry in each odd one, applying its push and its deficit
-write together, so the link RAM and the deficit RAM each see a read and a write in
-different cycles. The queue drains no faster than ops start, so an op starts only
-while the queue and the post pipeline leave room for an entry from every op in flight. A due wheel bucket is
+the push queue and the deficit write queue drain only in odd ones, so the link RAM and
+the deficit RAM each see a read and a write in different cycles. A due wheel bucket is
 spliced in an issue beat in which no op starts.
 
 At most 4 ops (SCHED_LOCKS) are in flight between issue and the cycle their write-back
@@ -1438,14 +1435,12 @@ queues (4 entries each), and any op only when the 32-entry slot free queue has r
 for 6 slots for each op in flight and the one starting. One resend op and one piece op
 are in flight at a time, because each acts on the head of a retransmit queue. A fetch
 op reserves the new-data fetch register at issue, and a pick's decision issues a
-read-ahead only when the register is free and not reserved, nor being reserved by a
-fetch op that starts in the same cycle.
+read-ahead only when the register is free and not reserved.
 
 Ops on one QP never overlap. The cache lock would order them, but a request that
 waits on a lock blocks every later request of the port, so the issue stage does not
-start an op whose QP matches one in the op table, the post pipeline or the post queue
-(fifteen 10-bit compares). An op table entry is held until the op's write-back is
-taken, so the QP stays busy until then too. The source of that op waits, and lower sources go on:
+start an op whose QP matches one in the op table, the push queue or the deficit write
+queue (twelve 10-bit compares). The source of that op waits, and lower sources go on:
 a fetch result for a QP whose pick is in flight stays in its input buffer while a wake
 of another QP starts. A QP taken from a list cannot match, since it was pushed after
 its last op decided. The QP's next op therefore starts after the push and after its
@@ -1569,16 +1564,12 @@ a burst are consecutive.
 * A fetch op of an unpaced QP without a slot asks for min(4, sq_pi - sq_ci, the page
   rule) WQEs. The WQE unit holds such an offer until its slots are free, so a QP
   leaves the fetch queue with a whole burst even when slots are short. A paced QP
-  asks for one, because its job will park it and give the slots back, and so does a
-  QP whose priority is paused, which would hold its slots until XON.
+  asks for one, because its job will park it and give the slots back.
 * A pick that sends a job of an unpaced QP reads ahead when no read of its chain is in
-  flight and at most one WQE has landed behind the head, the ring holds a WR beyond
-  those, the new-data fetch register is free and unreserved, and ``o_ahead_room`` is
-  high. It asks for min(4 minus the landed count, WRs posted beyond them, the page
-  rule), so it tops the chain up to four with a burst of three or four. The reserve of
-  16 keeps read-ahead from taking the slots that QPs on the fetch queue need. A QP
-  whose turns each spend one or two WRs keeps one or two WQEs in hand while its next
-  burst is read, which a short-WR QP needs to stay backlogged.
+  flight and no WQE has landed behind the head, the ring holds a WR beyond the head,
+  the new-data fetch register is free and unreserved, and ``o_ahead_room`` is high. It
+  asks for min(4, WRs posted beyond the head, the page rule). The reserve of 16 keeps
+  read-ahead from taking the slots that QPs on the fetch queue need.
 * A paused pick reads one WQE ahead, as below.
 
 The first result of a fetch-op burst becomes the head. Every later result of a burst,
@@ -1600,15 +1591,14 @@ because most of their jobs end in a park, which gives the slots back.
 
 With 1 KB write-with-immediates each turn sends one WR, because a turn ends at an
 immediate. A QP back from the fetch queue holds four WQEs and spends them over four
-rounds of the ready list, and the pick that leaves one landed reads the next three ahead
-while 16 slots are free. Each read then serves three or four WRs, so line rate needs 5.5
-to 7.4 million reads a second against the 5.9 million that 8 reads give, and about 30 of
-the 56 slots are being read at any time. That leaves about 26 slots for landed WQEs, and
-by Little's law a landed WQE can wait about 1.2 us, about 1.5 rounds of a ready list of
-18 QPs. With 64 backlogged QPs the slots limit the QPs in the rotation: the reserve
-stops read-ahead, chains run out, their QPs go back to the fetch queue and return with a
-burst of four when four slots are free. Whether that keeps the line full is measured by
-``sched_perf_imm_1k``.
+rounds of the ready list, and the pick that spends the last landed one reads the next
+four ahead while 16 slots are free. Each read then serves four WRs, 5.5 million reads a
+second at line rate, and about 30 of the 56 slots are being read at any time. That
+leaves about 26 slots for landed WQEs, and by Little's law a landed WQE can wait about
+1.2 us, about 1.5 rounds of a ready list of 18 QPs. With 64 backlogged QPs the slots
+limit the QPs in the rotation: the reserve stops read-ahead, chains run out, their QPs
+go back to the fetch queue and return with a burst of four when four slots are free.
+Whether that keeps the line full is measured by ``sched_perf_imm_1k``.
 
 A job takes at most the quantum's worth of full packets, like a resend job, so the
 migration budget under Loss recovery and failover is unchanged. What the turn has left
@@ -1695,9 +1685,8 @@ write-with-immediate while the priority is paused (``case_slverr_16qp_pairs``). 
 the pause every QP's first WQE lands and one of its paused picks reads the second. At
 XON each pick sends a write and puts the QP back at the head with the immediate's WQE
 in hand, and the next pick sends the immediate, which ends the turn. The picks of
-different QPs overlap in the pipeline, up to four at a time, so the writes reach the
-partner over 0.62 us at seed 1, where 32 picks of 12 cycles took 0.92 us (``make
-test``).
+different QPs overlap in the pipeline, up to four at a time, so the 32 picks take
+about 2.75 cycles each where one op at a time took 12.
 
 Job pipeline
 ~~~~~~~~~~~~
@@ -1772,10 +1761,8 @@ A paced QP whose WQE has been read does not wait for a round of the ready list. 
 to the paced queue, a FIFO in the link RAM with its head and tail in flops. A pick takes
 the head of the paced queue ahead of the ready list, except that after 8 picks in a row
 from the paced queue while the ready list held QPs, the next pick goes to the ready
-list. A woken paced QP therefore waits for the picks that start while its landing is
-in the pipeline (one an issue beat over its 14 cycles, at most 7), the jobs already in
-the job queue (at most 4), the paced QPs ahead of it and one ready-list pick for every
-8 of them. The push that goes there is any push of
+list. A woken paced QP therefore waits for the pick in progress, the paced QPs ahead of
+it and one ready-list pick for every 8 of them. The push that goes there is any push of
 a paced QP with every PSN acknowledged (next_psn equal to acked_psn) that does not
 follow its own pick: a WQE landing (the fetched result of a QP on the fetch queue, or a
 read-ahead that lands on a done head), and a wake or a fetch op that finds the QP still
@@ -1955,10 +1942,8 @@ Op pipeline     a pick and the landing of the WQE read     about 6 of 83 cycles,
                 push)
 Context cache   two locked accesses of the scheduler       2 of 83 cycles of the shared
                                                            pipeline, a miss 5 more
-WQE reads       one WQE, in bursts of up to 4, of 8        5.8 million WQEs a second
-                reads outstanding at about 1.35 us         against 23.7 million in
-                                                           bursts of 4, with 2.6 reads
-                                                           outstanding on average
+WQE reads       one, of 8 outstanding at about 1.2 us      5.8 of 6.7 million a second,
+                                                           87%
 Payload reads   one 4 KB read, 16 tags, 56 KB cap          23.8 KB in flight at 1 us:
                                                            6 tags (38%), 42% of the cap
 Staging         4 of 16 pages, first R beat to last        about 150 cycles a frame, so
@@ -2005,7 +1990,7 @@ about a microsecond later as payload in flight. The monitor also counts the cycl
 which the read issuer waits for a job while a QP has work, split the same way. The
 builder runs ahead of the line, so those cycles cost nothing by themselves, but they
 show where the scheduler spends its time. The counts below are for engine A over the
-whole run of each test, on the RTL with the op pipeline.
+whole run (the window of the test for ``sched_pace_256``).
 
 .. list-table::
    :header-rows: 1
@@ -2013,7 +1998,7 @@ whole run of each test, on the RTL with the op pipeline.
    * - Run (``make test``)
      - Payload
      - Idle with work, of all cycles
-     - Scheduler
+     - Sequencer
      - Cache hit
      - Cache miss
      - WQE tag
@@ -2021,94 +2006,77 @@ whole run of each test, on the RTL with the op pipeline.
      - Payload reads
      - Staging
      - Other
-
    * - ``sched_perf_imm_4k``
      - 194.1 Gb/s
-     - 2,138 of 183,667
-     - 1,269
-     - 382
-     - 94
-     - 8
+     - 2,293 of 184,649
+     - 809
+     - 534
+     - 280
+     - 380
      - 0
-     - 306
      - 0
-     - 79
+     - 0
+     - 290
    * - ``sched_perf_imm_64k``
      - 194.1 Gb/s
-     - 1,727 of 349,457
-     - 919
-     - 162
-     - 65
-     - 8
+     - 1,996 of 349,469
+     - 560
+     - 396
+     - 215
+     - 187
      - 0
-     - 522
+     - 521
      - 0
-     - 51
+     - 117
    * - ``perf_64qp_1us``
      - 194.1 Gb/s
-     - 2,037 of 107,204
-     - 1,147
-     - 179
-     - 4
-     - 142
+     - 1,703 of 106,695
+     - 477
+     - 462
+     - 39
+     - 175
      - 0
-     - 472
+     - 468
      - 0
-     - 93
+     - 82
    * - ``sched_perf_imm_4k_1024qp``
-     - 194.1 Gb/s
-     - 13,589 of 494,537
-     - 11,273
-     - 1,763
-     - 41
+     - 163.0 Gb/s
+     - 62,283 of 546,425
+     - 12,104
+     - 9,241
+     - 4,147
+     - 34,158
      - 0
+     - 152
      - 0
-     - 438
-     - 0
-     - 74
-   * - ``sched_perf_imm_1k``
-     - 103.5 Gb/s
-     - 232,428 of 982,258
-     - 33,183
-     - 3,413
-     - 104
-     - 1,050
-     - 0
-     - 39,059
-     - 0
-     - 155,619
+     - 2,481
    * - ``sched_pace_256``
-     - 147.7 Gb/s paced
-     - 1,254 of 1,074,755
-     - 442
-     - 96
-     - 395
-     - 0
-     - 0
-     - 22
-     - 0
-     - 299
+     - 148.7 Gb/s paced
+     - 19,736 of 829,152
+     - 5,559
+     - 1,345
+     - 1,442
+     - 32
+     - 63
+     - 3,186
+     - 60
+     - 8,049
 
-With 64 QPs of 4 KB frames the line is idle with work in 0.5 to 1.9% of the cycles, the
-start of the run included. The line carries 195.0 Gb/s of payload at MTU 4,096, and the
-runs reach 194.1 Gb/s. Most of these cycles now count as scheduler busy, because with
-several ops in flight an op is nearly always in the pipeline when the builder waits, so
-that row no longer means that the scheduler holds the line up.
+With 64 QPs the line is idle with work in 0.6 to 1.6% of the cycles, the start of the
+run included, and no cause stands out. The line carries 195.0 Gb/s of
+payload at MTU 4,096, and all three runs reach 194.1 Gb/s.
 
-With 1,024 QPs the pipeline keeps the 8 WQE reads busy, with all 8 outstanding in 95%
-of the window, and the line carries 194.1 Gb/s where one op at a time gave 189.9 Gb/s
-(both ``make test``). The line is idle with work in 2.7% of the cycles.
-
-With 1 KB write-with-immediates (``sched_perf_imm_1k``) the payload reads are the limit.
-All 16 are outstanding in 81% of the window, each for one 1 KB packet, which carries
-about 110 Gb/s at 1 us of memory latency, and most idle cycles come with payload in
-flight or with the reads at their cap. The WQE reads carry 1.9 WQEs each on average
-(resend fetches read one), and all 8 are outstanding in a third of the window. The
-partner drops frames for a full receive buffer while its receive CQEs lag, so part of
-the line goes to resends.
+With 1,024 QPs the WQE reads are the limit. More than half of the idle cycles come
+while a fetch waits with all 8 reads outstanding, and the test finds 8 outstanding in
+71% of its window. A read holds its tag about 1.35 us (6.7 outstanding on average at
+5.0 million reads a second), and every frame needs one, since no WQE is read ahead.
+The 8 outstanding fetches are the requirements' own figure. The sequencer and the
+cache account for 41% of the idle cycles together, less than the WQE tags, so the
+sequencer still runs one op at a time.
 
 In ``sched_pace_256`` the paced frames of 1 KB make the line work hardest. The idle
-cycles with work are 0.1% of the run.
+cycles are 2.4% of the window, most of them with payload in flight or the sequencer
+busy.
 
 RAM budget
 ----------
@@ -2263,23 +2231,23 @@ Scheduler (lists)   ``nonempty`` in ``list_popped`` of          Link RAM ``u_lin
                                                                                          by popping the last entry is never
                                                                                          compared, because the push or splice
                                                                                          that fills the list writes it
-Scheduler           Context capture in ``tsh_sched_job``        Context response         An entry of ``cap_r`` is loaded only on
-(job pipeline)      (``cap_r``: win_used, elapsed, credit_ok,   (``u_ctx_ram`` through   ``i_capture`` (the context response
-                    idle, has_work, paced, retx_behind,         the line RAM), deficit   valid, for the op of that tag). The
-                    deficit)                                    RAM ``u_deficits``       deficit word is read when the op starts
-                                                                                         and used only when the context's
-                                                                                         ``deficit_valid`` is set
-Scheduler           Stage records of ``tsh_sched_job`` (the     Captured context, WQE    The records load every cycle, but a
-(job pipeline)      deficit, bucket and turn of stage 5, and    slot RAM ``u_slots`` of  decision reads only the record of the
-                    the wake slot sum of stage 8)               ``tsh_wqe``              op that ``o_decide`` names, and a park
-                                                                                         takes the wake slot only in the cycle
-                                                                                         its post stage reaches the queue
-Scheduler           ``in_flight`` (the chain's counts at the    Captured context, whose  The decision's orders are applied only
-(decision)          head slot) and the sweep flag (the list     head slot indexes the    on ``o_decide``, for the op whose
-                    code) in ``tsh_sched_decide``               chain flops              context was captured for that tag
+Scheduler           Context capture in ``tsh_sched_job``:       Context response         Loaded only on ``i_capture``
+(job pipeline)      ``c_rts``, ``c_win_used``, ``c_elapsed``,   (``u_ctx_ram`` through   (``S_RSP`` with the context response
+                    ``c_credit_ok``, ``c_idle``,                the line RAM), deficit   valid). The deficit word is read in
+                    ``c_has_work``, ``c_paced``,                RAM ``u_deficits``       ``S_REQ`` and is used only when the
+                    ``c_retx_behind``, ``c_deficit``                                     context's ``deficit_valid`` is set
+Scheduler           ``deficit_left``, ``deficit_charged``,      Captured context, WQE    The stage registers load every cycle,
+(job pipeline)      ``tokens_left``, ``deficit_kept``,          slot RAM ``u_slots`` of  but a job is taken only on ``i_decide``
+                    ``deficit_floored``, ``turn_goes_on``       ``tsh_wqe``              and ``i_job`` for the QP just captured.
+                    (also the WQE opcode compare),                                       The WQE reaches the pipeline in stage 2
+                    ``tokens_charged``, ``park_after``                                   from the registered slot read
+Scheduler           ``dec_pausable`` in ``tsh_sched_decide``    Captured context and     Used by the early copy of the decision
+(decision)          (probe, RTS and path of the retransmit      the retransmit head      only when the QP's priority is paused,
+                    head)                                       piece                    and the write-back it forms is offered
+                                                                                         only for the QP captured in ``S_RSP``
 Package             ``psn_lt`` (the compare in the function,    PSNs of the context,     Each caller compares under its own
                     named once for all its calls)               of a resend piece or of  valid. The scheduler's
-                                                                an entry of the          ``retx_behind`` is the capture
+                                                                an entry of the          ``c_retx_behind`` is the capture
                                                                 in-flight table          above, and the in-flight walk compares
                                                                                          the entry in ``S_RNG_CURSOR``, the cycle
                                                                                          after ``S_RSP`` reads it
@@ -2318,6 +2286,12 @@ Not built yet
 -------------
 
 The RTL differs from the plan, or stops short of the specification, in these points.
+
+* The op pipeline described under Scheduling and rate control (Op pipeline, Pipeline
+  hazards and the burst rules of Reading ahead) is designed but not merged. The
+  scheduler still runs the one-op sequencer and asks the WQE fetch for one WQE at a
+  time, so the figures and idle counts of Where the line goes are those of the
+  sequencer.
 
 * A failed route is not shared among the QPs that use it (design review case 21), so a
   QP with nothing outstanding when its path dies learns of the death only at its next

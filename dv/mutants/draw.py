@@ -268,7 +268,6 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--add", type=int, metavar="N", help="append N new rows (half control) to the table")
     parser.add_argument("--seed", type=int, help="random source for --add, other than the first draw's")
-    parser.add_argument("--unit", choices=UNITS, help="with --add, draw from this unit's lines only")
     args = parser.parse_args()
 
     listed = listed_tests()
@@ -290,15 +289,12 @@ def main():
         taken = {f"{row[2]}:{row[3]}" for row in rows}
         drawn = []
         for klass, count in (("control", (args.add + 1) // 2), ("data", args.add // 2)):
-            free = {key: entry for (pool_unit, pool_class), pool in pools.items()
-                    if pool_class == klass and args.unit in (None, pool_unit)
+            free = {key: entry for (_, pool_class), pool in pools.items() if pool_class == klass
                     for key, entry in pool.items() if key not in taken}
             drawn += [free[key] for key in shuffle_pick(sorted(free), count, args.seed)]
-        # Rows that left the table keep their numbers, so new rows follow the highest
-        last = max(int(row[0][1:]) for row in rows)
         with TABLE.open("a") as table:
             for i, entry in enumerate(drawn):
-                table.write(make_row(last + 1 + i, *entry, listed) + "\n")
+                table.write(make_row(len(rows) + 1 + i, *entry, listed) + "\n")
         print(f"draw: added {len(drawn)} rows")
         return
 

@@ -5,9 +5,8 @@ bind tsh_rdma tb_idle_causes u_idle_causes (
   .i_tvalid(o_tx_tvalid),
   .i_tready(i_tx_tready),
   .i_xoff(i_xoff),
-  .i_op_busy(u_sched.op_busy),
-  .i_cache_wait((u_sched.o_ctx_req_valid && !u_sched.i_ctx_req_ready) || u_sched.rsp_waiting
-                || (u_sched.o_ctx_wr_valid && !u_sched.i_ctx_wr_ready)),
+  .i_seq_state(u_sched.state_r),
+  .i_ctx_req_ready(ctx_req_ready[CTX_PORT_SCHED]),
   .i_ready_nonempty(u_sched.ready_nonempty),
   .i_fetch_nonempty(u_sched.fetch_nonempty),
   .i_job_valid(job_valid),
@@ -33,8 +32,8 @@ module tb_idle_causes
   input logic                         i_tvalid,
   input logic                         i_tready,
   input logic [NUM_PRIO-1:0]          i_xoff,
-  input logic                         i_op_busy,
-  input logic                         i_cache_wait,
+  input logic [2:0]                   i_seq_state,
+  input logic                         i_ctx_req_ready,
   input logic                         i_ready_nonempty,
   input logic                         i_fetch_nonempty,
   input logic                         i_job_valid,
@@ -52,14 +51,18 @@ module tb_idle_causes
   input logic                         i_slots_used
 );
 
-  // State encodings of tsh_ctx and tsh_tx_read, by number
+  // State encodings of tsh_sched, tsh_ctx and tsh_tx_read, by number
+  localparam logic [2:0] SEQ_IDLE = 3'd0;
+  localparam logic [2:0] SEQ_REQ = 3'd1;
+  localparam logic [2:0] SEQ_RSP = 3'd2;
+  localparam logic [2:0] SEQ_CTX_WR = 3'd5;
   localparam logic [1:0] CTX_READ = 2'd2;
   localparam logic [1:0] CTX_FILL = 2'd3;
   localparam logic [2:0] READ_IDLE = 3'd0;
   localparam logic [2:0] READ_ISSUE = 3'd4;
 
   typedef enum int {
-    C_SCHEDULER,
+    C_SEQUENCER,
     C_CACHE_HIT,
     C_CACHE_MISS,
     C_WQE_TAG,
@@ -96,8 +99,8 @@ module tb_idle_causes
   logic mac_idle;
   logic has_work;
   logic wants_job;
-  logic op_busy;
-  logic op_cache;
+  logic seq_busy;
+  logic seq_cache;
   logic miss;
   logic wqe_tag;
   logic wqe_slot;
@@ -106,12 +109,13 @@ module tb_idle_causes
   cause_e cause;
 
   assign mac_idle = i_tready && !i_tvalid && (i_xoff == '0);
-  assign has_work = i_ready_nonempty || i_fetch_nonempty || i_op_busy
+  assign has_work = i_ready_nonempty || i_fetch_nonempty || (i_seq_state != SEQ_IDLE)
                  || (i_wqe_reads != '0) || i_job_valid || i_read_busy || (i_payload_reads != '0)
                  || i_slots_used;
   assign wants_job = (i_read_state == READ_IDLE) && !i_job_valid;
-  assign op_cache = i_op_busy && i_cache_wait;
-  assign op_busy = i_op_busy && !op_cache;
+  assign seq_cache = ((i_seq_state == SEQ_REQ) && !i_ctx_req_ready) || (i_seq_state == SEQ_RSP)
+                  || (i_seq_state == SEQ_CTX_WR);
+  assign seq_busy = (i_seq_state != SEQ_IDLE) && !seq_cache;
   assign miss = (i_ctx_state == CTX_READ) || (i_ctx_state == CTX_FILL);
   assign wqe_tag = i_new_fetch_waits && (int'(i_wqe_reads) == WQE_READS);
   assign wqe_slot = i_new_fetch_waits && (i_wqe_new_free == '0);
@@ -123,9 +127,9 @@ module tb_idle_causes
   // first counted as a hit and moved to the miss row when the cache handles a
   // miss (its own or another port's) before the wait ends.
   always_comb begin
-    if (wants_job && op_busy) begin
-      cause = C_SCHEDULER;
-    end else if (wants_job && op_cache) begin
+    if (wants_job && seq_busy) begin
+      cause = C_SEQUENCER;
+    end else if (wants_job && seq_cache) begin
       cause = C_CACHE_HIT;
     end else if (wants_job && wqe_tag) begin
       cause = C_WQE_TAG;
@@ -173,10 +177,10 @@ module tb_idle_causes
         end
       end
     end
-    if (op_cache && miss) begin
+    if (seq_cache && miss) begin
       wait_miss = 1'b1;
     end
-    if (!op_cache) begin
+    if (!seq_cache) begin
       if (wait_miss) begin
         mac_count[C_CACHE_HIT] -= wait_mac;
         mac_count[C_CACHE_MISS] += wait_mac;
@@ -191,7 +195,7 @@ module tb_idle_causes
 
   function automatic string cause_name(cause_e c);
     case (c)
-      C_SCHEDULER: return "scheduler busy";
+      C_SEQUENCER: return "sequencer busy";
       C_CACHE_HIT: return "context access waiting, hit";
       C_CACHE_MISS: return "context access waiting, miss";
       C_WQE_TAG: return "no WQE fetch tag";

@@ -6,16 +6,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/sched/tsh_sched*.sv" -match "*'i_cfg'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sched/tsh_sched_job.sv" -match "*'i_time'*"
 // Only the groups that the pick needs are read from the context.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sched/tsh_sched*.sv" -match "*'i_ctx*'*"
-// The response reads the op kind, lock and piece index of its op table entry; the stage 1 view reads the head slot and turn of its op.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/sched/tsh_sched.sv" -match "*'rsp_entry'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/sched/tsh_sched.sv" -match "*'stage_cap'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/sched/tsh_sched.sv" -match "*'stage_chain'*"
-// The pipeline's busy and response-wait flags are read by the testbench's idle-cause monitor.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/sched/tsh_sched.sv" -match "*'op_busy'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/sched/tsh_sched.sv" -match "*'rsp_waiting'*"
-// Each job stage reads the captured fields its step needs, and the last stage record carries every field, of which the decision reads the results.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/sched/tsh_sched_job.sv" -match "*'c?'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/sched/tsh_sched_job.sv" -match "*'s5_r'*"
+// The QP of a fetch result is taken at the start of the op; the result's own copy is not read again.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sched/tsh_sched.sv" -match "*'fetched_r'*"
 // Refill keeps whole tokens; the fraction below one token is dropped.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sched/tsh_sched_job.sv" -match "*'j_refill_prod_r'*"
 // The job pipeline reads the PSN fields of the head resend piece only.
@@ -31,7 +23,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/sched/tsh_sched_decide.sv" -match "*'i_c
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sched/tsh_sched_decide.sv" -match "*'i_job'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sched/tsh_sched_decide.sv" -match "*'i_piece'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sched/tsh_sched_decide.sv" -match "*'fetched_r'*"
-// The write-back reads the mask and the written fields of the decision alone.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/sched/tsh_sched_wb.sv" -match "*'i_dec'*"
+// The write-back reads the mask, the fields and the two flags of the early decision alone.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sched/tsh_sched_wb.sv" -match "*'i_wr_dec'*"
 // The output registers read the job, fetch, append and arm orders of the decision alone.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sched/tsh_sched_out.sv" -match "*'i_dec'*"

@@ -10,5 +10,4 @@ rtl/sched/tsh_sched_decide.sv
 rtl/sched/tsh_sched_in.sv
 rtl/sched/tsh_sched_out.sv
 rtl/sched/tsh_sched_wb.sv
-rtl/sched/tsh_sched_issue.sv
 rtl/sched/tsh_sched.sv

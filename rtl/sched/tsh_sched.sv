@@ -1,11 +1,10 @@
 // Scheduler. QPs wait in lists threaded through one link RAM: the fetch queue
-// (no WQE slot yet), the DRR ready list, the paced queue, the buckets of the
-// pacing wheel and the wake queue; the context's list field says which, so a
-// stale link is skipped when reached. Fetch results, resends, picks, flushes,
-// pending wakes and fetches run as ops, one context access each, in an
-// in-order pipeline with up to four in flight on distinct QPs. Each op's
-// decision is applied to the read-ahead chains, the outputs and the
-// write-back at once, and to the lists and the deficit RAM a few cycles later.
+// (no WQE slot yet), the DRR ready list, the buckets of the pacing wheel and
+// the wake queue; the context's list field says which, so a stale link is
+// skipped when reached. One sequencer serves wheel slots, fetch results,
+// resends, picks, flushes, pending wakes and fetches, each under its own
+// context access, and applies each op's decision to the lists, the read-ahead
+// chains, the deficit RAM and the outputs.
 module tsh_sched
   import tsh_pkg::*;
   import tsh_sched_pkg::*;
@@ -78,95 +77,101 @@ module tsh_sched
   output cnt_vec_t          o_cnt
 );
 
+  localparam int JOB_STAGES = 5;
+  localparam int CTRL_STAGES = 2;
+  localparam int PARK_STAGES = 3;
   localparam int QUIET_W = 8;
   localparam int DEFICIT_LO_W = DEFICIT_W - DEFICIT_HI_W;
-  localparam int POST_STAGES = 3;
-  localparam int POST_DEPTH = 8;
-  localparam int BUSY_QPS = POST_STAGES + POST_DEPTH;
-  localparam int HOLD_CYCLES = 16;
 
-  // List push and deficit write of a decided op
-  typedef struct packed {
-    push_t push;
-    logic deficit_write;
-    logic [DEFICIT_LO_W-1:0] deficit_lo;
-  } post_t;
+  typedef enum logic [2:0] {
+    S_IDLE,
+    S_REQ,
+    S_RSP,
+    S_STAGE,
+    S_DECIDE,
+    S_CTX_WR,
+    S_PUSH
+  } state_e;
 
-  logic run_r;
-  logic beat_r;
-  logic work_enable;
-  logic [NUM_PRIO-1:0] xoff_r;
-  logic ahead_room_r;
-  logic retx_paused_r;
-  logic [QUIET_W-1:0] quiet_r;
-
-  // Lists and wakes
+  // Lists
   logic ready_nonempty;
   logic [QP_W-1:0] ready_head;
   logic fetch_nonempty;
   logic [QP_W-1:0] fetch_head;
   logic wheel_due;
-  logic wake_valid;
-  logic [QP_W-1:0] wake_qp;
+  logic sweep;
+  logic push_go;
 
-  // Starts
+  // Sequencer
+  state_e state_r;
+  state_e state_nxt;
+  op_e op_r;
+  logic [QP_W-1:0] qp_r;
+  logic lock_r;
+  logic [2:0] stage_r;
+  logic [1:0] post_r;
+  logic pick_turn_r;
+  logic retx_paused_r;
+  logic run_r;
+  logic [NUM_PRIO-1:0] xoff_r;
+  logic ahead_room_r;
+  logic repick_r;
+  logic [QUIET_W-1:0] quiet_r;
+
+  // Op starts
   logic start_splice;
-  logic start_probe;
   logic start_fetched;
   logic start_retx;
   logic start_piece;
-  logic start_pick;
-  logic start_flush;
+  logic start_probe;
   logic start_wake;
+  logic start_flush;
   logic start_fetch;
-  logic start;
-  logic [QP_W-1:0] start_qp;
-  logic fetch_reserved;
+  logic start_pick;
+  logic work_enable;
+  logic can_pick;
+  logic can_fetch;
+  logic fetched_retx_fire;
+  logic wake_valid;
+  logic [QP_W-1:0] wake_qp;
 
   // Inputs
   logic piece_valid;
   retx_piece_t piece;
+  logic piece_take;
   logic fetched_valid;
   fetch_done_t fetched;
-  logic fetched_retx_fire;
+  logic fetched_take;
   logic flush_valid;
   logic [QP_W-1:0] flush_qp;
 
-  // Response, stages and decision
-  logic [OP_TAG_W-1:0] rsp_tag;
-  op_entry_t rsp_entry;
-  logic [DEFICIT_LO_W-1:0] deficit_lo;
-  logic [DEFICIT_LO_W-1:0] deficit_lo_r[OPS];
-  logic deficit_load_r;
-  logic [OP_TAG_W-1:0] deficit_tag_r;
-  logic [OP_TAG_W-1:0] start_tag;
-  logic post_room;
-  sched_cap_t stage_cap;
-  chain_t stage_chain;
-  logic decide;
-  logic [OP_TAG_W-1:0] decide_tag;
-  op_entry_t decide_entry;
-  sched_cap_t cap;
-  sched_job_t job;
-  chain_t chain;
-  decision_t dec;
-  logic [WHEEL_W-1:0] wake_slots;
+  // Slot read
   logic slot_rd_valid_r;
   logic [SLOT_W-1:0] slot_rd_slot_r;
 
-  // Outputs and room
-  logic [$clog2(OUT_DEPTH+1)-1:0] job_count;
-  logic [$clog2(OUT_DEPTH+1)-1:0] append_count;
-  logic [$clog2(OUT_DEPTH+1)-1:0] arm_count;
-  logic [$clog2(FREE_DEPTH+1)-1:0] free_count;
+  // Captured request
+  retx_entry_t piece_r;
+
+  // Context capture, job pipeline, chain and decision
+  sched_cap_t cap;
+  sched_job_t job;
+  sched_job_t job_nxt;
+  chain_t chain;
+  decision_t dec;
+  decision_t wr_dec;
+  logic [DEFICIT_LO_W-1:0] deficit_lo;
+  logic last_stage;
+  push_e push_r;
+  logic push_head_r;
+
+  // Outputs
+  logic job_busy;
   logic new_fetch_busy;
   logic retx_fetch_busy;
   logic urgent_fetch_busy;
+  logic append_room;
+  logic arm_room;
   append_req_t append_data;
-  logic [$clog2(OPS+1)-1:0] wb_count;
-  logic wr_taken;
-  logic op_busy;
-  logic rsp_waiting;
 
   // Resend queues
   logic pending_push_ready;
@@ -178,46 +183,6 @@ module tsh_sched
   logic [PSN_W-1:0] retx_psn;
   logic aside_go;
 
-  // Post pipeline and queue
-  logic [POST_STAGES-1:0] post_valid_r;
-  post_t post_r[POST_STAGES];
-  post_t post_in;
-  logic [POST_DEPTH-1:0] queue_valid_r;
-  logic [4:0] post_count;
-  post_t queue_r[POST_DEPTH];
-  logic [$clog2(POST_DEPTH)-1:0] queue_wr_r;
-  logic [$clog2(POST_DEPTH)-1:0] queue_rd_r;
-  post_t post_head;
-  logic post_go;
-  logic push_go;
-  logic [QP_W-1:0] busy_qp[BUSY_QPS];
-  logic [BUSY_QPS-1:0] busy_valid;
-
-  // Repick hold
-  logic hold_r;
-  logic [QP_W-1:0] hold_qp_r;
-  logic [$clog2(HOLD_CYCLES+1)-1:0] hold_age_r;
-
-  assign work_enable = run_r && i_cfg.enable && !i_cfg.quiesce;
-
-  // Wakes are only recorded, so both wake ports are ready out of reset
-  assign o_wake_ready = run_r;
-  assign o_ack_wake_ready = run_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      run_r <= 1'b0;
-      beat_r <= 1'b0;
-      xoff_r <= '0;
-      ahead_room_r <= 1'b0;
-    end else begin
-      run_r <= 1'b1;
-      beat_r <= !beat_r;
-      xoff_r <= i_xoff;
-      ahead_room_r <= i_ahead_room;
-    end
-  end
-
   tsh_sched_in u_in (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
@@ -227,7 +192,7 @@ module tsh_sched
     .i_piece(i_piece),
     .o_piece_valid(piece_valid),
     .o_piece(piece),
-    .i_piece_take(start_piece || start_probe),
+    .i_piece_take(piece_take),
     .i_flush_valid(i_flush_valid),
     .o_flush_ready(o_flush_ready),
     .i_flush(i_flush),
@@ -239,93 +204,201 @@ module tsh_sched
     .i_fetched(i_fetched),
     .o_fetched_valid(fetched_valid),
     .o_fetched(fetched),
-    .i_fetched_take(start_fetched || fetched_retx_fire)
+    .i_fetched_take(fetched_take)
   );
 
-  // Issue stage and op table. The queues after the decision keep the QPs of
-  // their ops busy until their pushes and deficit writes are done.
+  assign piece_take = start_piece || start_probe;
+  assign fetched_take = start_fetched || fetched_retx_fire;
+
+  // Op selection
+  assign work_enable = run_r && i_cfg.enable && !i_cfg.quiesce;
+  assign can_pick = work_enable && ready_nonempty && !job_busy && append_room && arm_room;
+  assign can_fetch = work_enable && fetch_nonempty && !new_fetch_busy;
+
   always_comb begin
-    for (int i = 0; i < POST_STAGES; i++) begin
-      busy_qp[i] = post_r[i].push.qp;
-      busy_valid[i] = post_valid_r[i];
-    end
-    for (int i = 0; i < POST_DEPTH; i++) begin
-      busy_qp[POST_STAGES+i] = queue_r[i].push.qp;
-      busy_valid[POST_STAGES+i] = queue_valid_r[i];
+    start_splice = 1'b0;
+    start_fetched = 1'b0;
+    start_retx = 1'b0;
+    start_piece = 1'b0;
+    start_probe = 1'b0;
+    start_wake = 1'b0;
+    start_flush = 1'b0;
+    start_fetch = 1'b0;
+    start_pick = 1'b0;
+    if (run_r && state_r == S_IDLE) begin
+      if (wheel_due) begin
+        start_splice = 1'b1;
+      end else if (fetched_valid && !fetched.retx) begin
+        start_fetched = 1'b1;
+      end else if (work_enable && retx_valid && !job_busy && (!retx_paused_r || aside_go)) begin
+        start_retx = 1'b1;
+      end else if (work_enable && piece_valid && piece.probe && !fetched_retx_fire
+                   && rready_push_ready) begin
+        start_probe = 1'b1;
+      end else if (work_enable && piece_valid && !piece.probe
+                   && (piece.urgent ? (!urgent_fetch_busy && urgent_pending_push_ready)
+                                      : (!retx_fetch_busy && pending_push_ready))) begin
+        start_piece = 1'b1;
+      end else if (pick_turn_r && can_pick) begin
+        start_pick = 1'b1;
+      end else if (flush_valid) begin
+        start_flush = 1'b1;
+      end else if (wake_valid) begin
+        start_wake = 1'b1;
+      end else if (can_fetch) begin
+        start_fetch = 1'b1;
+      end else if (can_pick) begin
+        start_pick = 1'b1;
+      end
     end
   end
 
-  tsh_sched_issue #(
-    .BUSY_QPS(BUSY_QPS)
-  ) u_issue (
-    .i_clk(i_clk),
-    .i_rst_n(i_rst_n),
-    .i_work_enable(work_enable),
-    .i_beat(beat_r || !run_r),
-    .i_wheel_due(wheel_due),
-    .i_fetched_valid(fetched_valid),
-    .i_fetched(fetched),
-    .i_retx_valid(retx_valid),
-    .i_retx_qp(retx_next_qp),
-    .i_retx_paused(retx_paused_r),
-    .i_aside_go(aside_go),
-    .i_piece_valid(piece_valid),
-    .i_piece(piece),
-    .i_fetched_retx_fire(fetched_retx_fire),
-    .i_probe_room(rready_push_ready),
-    .i_piece_room(!retx_fetch_busy && pending_push_ready),
-    .i_urgent_piece_room(!urgent_fetch_busy && urgent_pending_push_ready),
-    .i_flush_valid(flush_valid),
-    .i_flush_qp(flush_qp),
-    .i_wake_valid(wake_valid),
-    .i_wake_qp(wake_qp),
-    .i_fetch_nonempty(fetch_nonempty),
-    .i_fetch_head(fetch_head),
-    .i_fetch_busy(new_fetch_busy),
-    .i_ready_nonempty(ready_nonempty),
-    .i_ready_head(ready_head),
-    .i_job_count(job_count),
-    .i_append_count(append_count),
-    .i_arm_count(arm_count),
-    .i_free_count(free_count),
-    .i_busy_qp(busy_qp),
-    .i_busy_valid(busy_valid),
-    .i_post_room(post_room),
-    .o_splice(start_splice),
-    .o_probe(start_probe),
-    .o_fetched_take(start_fetched),
-    .o_retx(start_retx),
-    .o_piece(start_piece),
-    .o_pick(start_pick),
-    .o_flush(start_flush),
-    .o_wake(start_wake),
-    .o_fetch(start_fetch),
-    .o_start(start),
-    .o_start_qp(start_qp),
-    .o_start_tag(start_tag),
-    .o_fetch_reserved(fetch_reserved),
-    .o_ctx_req_valid(o_ctx_req_valid),
-    .i_ctx_req_ready(i_ctx_req_ready),
-    .o_ctx_req(o_ctx_req),
-    .i_ctx_rsp_valid(i_ctx_rsp_valid),
-    .o_rsp_tag(rsp_tag),
-    .o_rsp_entry(rsp_entry),
-    .i_decide(decide),
-    .i_decide_tag(decide_tag),
-    .o_decide_entry(decide_entry),
-    .i_wr_taken(wr_taken),
-    .o_busy(op_busy),
-    .o_rsp_waiting(rsp_waiting)
-  );
+  // Wakes are only recorded, so both wake ports are ready out of reset. A
+  // paused retransmit piece stays at the head, so new data gets the next turn.
+  assign o_wake_ready = run_r;
+  assign o_ack_wake_ready = run_r;
 
-  // A paused resend stays at the head, so new data gets the next turn
+  // Sequencer
+  assign push_go = (state_r == S_PUSH) && !(push_r == PUSH_WHEEL && post_r != 2'(PARK_STAGES));
+
+  always_comb begin
+    state_nxt = state_r;
+    case (state_r)
+      S_IDLE: begin
+        if (start_fetched || start_retx || start_piece || start_wake || start_flush
+            || start_fetch || start_pick) begin
+          state_nxt = S_REQ;
+        end
+      end
+      S_REQ: begin
+        if (i_ctx_req_ready) begin
+          state_nxt = S_RSP;
+        end
+      end
+      S_RSP: begin
+        if (i_ctx_rsp_valid) begin
+          state_nxt = S_STAGE;
+        end
+      end
+      S_STAGE: begin
+        if ((op_r == OP_PICK || op_r == OP_RETX) ? (stage_r == 3'(JOB_STAGES))
+                                                 : (stage_r == 3'(CTRL_STAGES))) begin
+          state_nxt = S_DECIDE;
+        end
+      end
+      S_DECIDE: begin
+        if (lock_r && !i_ctx_wr_ready) begin
+          state_nxt = S_CTX_WR;
+        end else begin
+          state_nxt = (dec.push != PUSH_NONE) ? S_PUSH : S_IDLE;
+        end
+      end
+      S_CTX_WR: begin
+        if (i_ctx_wr_ready) begin
+          state_nxt = (push_r != PUSH_NONE) ? S_PUSH : S_IDLE;
+        end
+      end
+      S_PUSH: begin
+        if (push_go) begin
+          state_nxt = S_IDLE;
+        end
+      end
+      default: state_nxt = S_IDLE;
+    endcase
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      state_r <= S_IDLE;
+      op_r <= OP_WAKE;
+      lock_r <= 1'b0;
+      stage_r <= '0;
+      post_r <= '0;
+      pick_turn_r <= 1'b1;
       retx_paused_r <= 1'b0;
-    end else if (decide && decide_entry.op == OP_RETX && dec.paused && !dec.retx_pop) begin
-      retx_paused_r <= 1'b1;
-    end else if (start || start_splice || start_probe) begin
-      retx_paused_r <= 1'b0;
+      run_r <= 1'b0;
+      xoff_r <= '0;
+      ahead_room_r <= 1'b0;
+    end else begin
+      if (state_r == S_DECIDE && op_r == OP_RETX && dec.paused && !dec.retx_pop) begin
+        retx_paused_r <= 1'b1;
+      end else if (start_splice || start_pick || start_wake || start_flush || start_fetch
+                   || start_fetched || start_piece || start_probe) begin
+        retx_paused_r <= 1'b0;
+      end
+      run_r <= 1'b1;
+      xoff_r <= i_xoff;
+      ahead_room_r <= i_ahead_room;
+      state_r <= state_nxt;
+      if (state_r == S_RSP) begin
+        stage_r <= 3'd1;
+      end else if (state_r == S_STAGE) begin
+        stage_r <= stage_r + 3'd1;
+      end
+      if (state_r == S_DECIDE) begin
+        post_r <= 2'd1;
+      end else if (post_r != 2'(PARK_STAGES)) begin
+        post_r <= post_r + 2'd1;
+      end
+      if (start_fetched) begin
+        op_r <= OP_FETCHED;
+        lock_r <= 1'b1;
+      end else if (start_retx) begin
+        op_r <= OP_RETX;
+        lock_r <= 1'b1;
+      end else if (start_piece) begin
+        op_r <= OP_PIECE;
+        lock_r <= 1'b0;
+      end else if (start_wake) begin
+        op_r <= OP_WAKE;
+        lock_r <= 1'b1;
+      end else if (start_flush) begin
+        op_r <= OP_FLUSH;
+        lock_r <= 1'b1;
+      end else if (start_fetch) begin
+        op_r <= OP_FETCH;
+        lock_r <= 1'b1;
+      end else if (start_pick) begin
+        op_r <= OP_PICK;
+        lock_r <= 1'b1;
+      end
+      if (start_pick) begin
+        pick_turn_r <= 1'b0;
+      end else if (start_wake || start_flush || start_fetch || start_fetched) begin
+        pick_turn_r <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (start_fetched) begin
+      qp_r <= fetched.qp;
+    end
+    if (start_retx) begin
+      qp_r <= retx_next_qp;
+    end
+    if (start_piece) begin
+      qp_r <= piece.qp;
+      piece_r.qp <= piece.qp;
+      piece_r.probe <= 1'b0;
+      piece_r.urgent <= piece.urgent;
+      piece_r.path_idx <= piece.path_idx;
+      piece_r.sq_idx <= piece.sq_idx;
+      piece_r.wr_psn <= piece.wr_psn;
+      piece_r.psn <= piece.psn;
+      piece_r.psn_end <= piece.psn + PSN_W'(piece.npkts);
+    end
+    if (start_wake) begin
+      qp_r <= wake_qp;
+    end
+    if (start_flush) begin
+      qp_r <= flush_qp;
+    end
+    if (start_fetch) begin
+      qp_r <= fetch_head;
+    end
+    if (start_pick) begin
+      qp_r <= ready_head;
     end
   end
 
@@ -340,10 +413,10 @@ module tsh_sched
     .o_valid(wake_valid),
     .o_qp(wake_qp),
     .i_take(start_wake),
-    .i_link_set(push_go),
-    .i_link_set_qp(post_head.push.qp),
+    .i_link_set(push_go && push_r != PUSH_NONE),
+    .i_link_set_qp(qp_r),
     .i_link_clear(start_pick || start_fetch),
-    .i_link_clear_qp(start_qp)
+    .i_link_clear_qp(start_pick ? ready_head : fetch_head)
   );
 
   tsh_sched_lists u_lists (
@@ -353,9 +426,12 @@ module tsh_sched
     .i_pick(start_pick),
     .i_fetch(start_fetch),
     .i_splice(start_splice),
-    .i_sweep(decide && dec.sweep),
+    .i_sweep(sweep),
     .i_push(push_go),
-    .i_push_data(post_head.push),
+    .i_push_list(push_r),
+    .i_push_head(push_head_r),
+    .i_push_qp(qp_r),
+    .i_wake_slots(job.wake_slots),
     .o_ready_nonempty(ready_nonempty),
     .o_ready_head(ready_head),
     .o_fetch_nonempty(fetch_nonempty),
@@ -363,34 +439,16 @@ module tsh_sched
     .o_wheel_due(wheel_due)
   );
 
-  // The deficit word is read when the op starts and kept in the op's entry
-  // until its response. Writes wait in the post queue and use push beats.
-  tsh_ram_sp #(
-    .WIDTH(DEFICIT_LO_W),
-    .DEPTH(NUM_QP)
-  ) u_deficits (
-    .i_clk(i_clk),
-    .i_en(i_rst_n && (start || (post_go && post_head.deficit_write))),
-    .i_we(!start),
-    .i_addr(start ? start_qp : post_head.push.qp),
-    .i_wdata(post_head.deficit_lo),
-    .o_rdata(deficit_lo)
-  );
+  // A flush of a QP parked on the wheel sweeps the wheel onto the wake queue,
+  // so the QP's link is reached within microseconds and its next wake is not
+  // held until its old slot. The other parked QPs find their buckets short at
+  // their next turn and are parked again.
+  assign sweep = (state_r == S_DECIDE) && (op_r == OP_FLUSH) && (cap.sched.list == LIST_WHEEL);
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      deficit_load_r <= 1'b0;
-    end else begin
-      deficit_load_r <= start;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    deficit_tag_r <= start_tag;
-    if (deficit_load_r) begin
-      deficit_lo_r[deficit_tag_r] <= deficit_lo;
-    end
-  end
+  // Context request, slot read and deficit read
+  assign o_ctx_req_valid = (state_r == S_REQ);
+  assign o_ctx_req.qp = qp_r;
+  assign o_ctx_req.lock = lock_r;
 
   // The WQE slot is read from a register a cycle after the context response,
   // and the job pipeline takes the WQE in its second stage.
@@ -398,26 +456,40 @@ module tsh_sched
     if (!i_rst_n) begin
       slot_rd_valid_r <= 1'b0;
     end else begin
-      slot_rd_valid_r <= i_ctx_rsp_valid
-                      && ((rsp_entry.op == OP_PICK) || (rsp_entry.op == OP_RETX && !retx_head.piece.probe));
+      slot_rd_valid_r <= (state_r == S_RSP) && i_ctx_rsp_valid
+                      && ((op_r == OP_PICK) || (op_r == OP_RETX && !retx_head.piece.probe));
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_ctx_rsp_valid) begin
-      slot_rd_slot_r <= (rsp_entry.op == OP_RETX) ? retx_head.slot : i_ctx_rsp_data.sched.slot;
+    if (state_r == S_RSP) begin
+      slot_rd_slot_r <= (op_r == OP_RETX) ? retx_head.slot : i_ctx_rsp_data.sched.slot;
     end
   end
 
   assign o_slot_rd_valid = slot_rd_valid_r;
   assign o_slot_rd_slot = slot_rd_slot_r;
 
+  // The deficit word is read while the context request waits and written in
+  // the decision cycle, so the one port never sees both at once.
+  tsh_ram_sp #(
+    .WIDTH(DEFICIT_LO_W),
+    .DEPTH(NUM_QP)
+  ) u_deficits (
+    .i_clk(i_clk),
+    .i_en(i_rst_n && ((state_r == S_REQ) || (state_r == S_DECIDE && dec.deficit_write))),
+    .i_we(state_r == S_DECIDE),
+    .i_addr(qp_r),
+    .i_wdata(dec.deficit_lo),
+    .o_rdata(deficit_lo)
+  );
+
   tsh_sched_retx u_retx (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
     .i_xoff(xoff_r),
-    .i_pending_push(decide && dec.pending_push),
-    .i_pending_data(decide_entry.piece),
+    .i_pending_push(state_r == S_DECIDE && dec.pending_push),
+    .i_pending_data(piece_r),
     .o_pending_ready(pending_push_ready),
     .o_urgent_pending_ready(urgent_pending_push_ready),
     .i_probe_push(start_probe),
@@ -431,12 +503,12 @@ module tsh_sched
     .o_next_qp(retx_next_qp),
     .o_head(retx_head),
     .o_psn(retx_psn),
-    .i_pop(decide && decide_entry.op == OP_RETX && dec.retx_pop),
-    .i_advance(decide && dec.retx_advance),
+    .i_pop(state_r == S_DECIDE && op_r == OP_RETX && dec.retx_pop),
+    .i_advance(state_r == S_DECIDE && dec.retx_advance),
     .i_advance_psn(job.start + PSN_W'(job.npkts)),
     .i_piece_waiting(piece_valid),
     .o_aside_go(aside_go),
-    .i_aside(decide && dec.retx_aside),
+    .i_aside(state_r == S_DECIDE && dec.retx_aside),
     .i_aside_prio(cap.prio),
     .i_flush(start_flush),
     .i_flush_qp(flush_qp),
@@ -450,143 +522,114 @@ module tsh_sched
 
   tsh_sched_job u_job (
     .i_clk(i_clk),
-    .i_rst_n(i_rst_n),
     .i_cfg(i_cfg),
     .i_time(i_time),
-    .i_capture(i_ctx_rsp_valid),
-    .i_capture_tag(rsp_tag),
-    .i_capture_op(rsp_entry.op),
-    .i_capture_piece_sq_idx(rsp_entry.piece.sq_idx),
-    .i_capture_deficit_lo(deficit_lo_r[rsp_tag]),
+    .i_op(op_r),
+    .i_capture(state_r == S_RSP && i_ctx_rsp_valid),
     .i_ctx(i_ctx_rsp_data),
+    .i_wqe(i_slot_rd_data),
     .i_retx_piece(retx_head.piece),
     .i_retx_psn(retx_psn),
-    .o_stage_cap(stage_cap),
-    .i_stage_add_quantum((stage_cap.op == OP_PICK) && !stage_chain.turn_open),
-    .i_stage_ahead_offset({1'b0, stage_chain.issued} + (AHEAD_W + 1)'(1)),
-    .i_stage_burst_max((stage_cap.op == OP_PICK) ? 3'(AHEAD_MAX) - stage_chain.landed : 3'(WQE_BURST_MAX)),
-    .i_wqe(i_slot_rd_data),
-    .o_decide(decide),
-    .o_decide_tag(decide_tag),
+    .i_piece_sq_idx(piece_r.sq_idx),
+    .i_add_quantum((op_r == OP_PICK) && !chain.turn_open),
+    .i_ahead_offset({1'b0, chain.issued} + (AHEAD_W + 1)'(1)),
+    .i_deficit_lo(deficit_lo),
+    .i_decide(state_r == S_DECIDE),
     .i_job(dec.job),
     .o_cap(cap),
     .o_job(job),
-    .o_wake_slots(wake_slots)
+    .o_job_nxt(job_nxt)
   );
 
   tsh_sched_ahead u_ahead (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
-    .i_stage_head(stage_cap.sched.slot),
-    .o_stage_chain(stage_chain),
     .i_head(cap.sched.slot),
-    .i_landed(decide_entry.fetched.slot),
+    .i_landed(dec.landed),
     .o_chain(chain),
-    .i_cmd_valid(decide),
+    .i_cmd_valid(state_r == S_DECIDE),
     .i_cmd(dec.chain),
     .o_free_valid(o_slot_free_valid),
-    .o_free_slot(o_slot_free_slot),
-    .o_free_count(free_count)
+    .o_free_slot(o_slot_free_slot)
   );
 
   tsh_sched_decide u_decide (
-    .i_op(cap.op),
-    .i_qp(decide_entry.qp),
+    .i_clk(i_clk),
+    .i_op(op_r),
+    .i_qp(qp_r),
     .i_cap(cap),
     .i_job(job),
     .i_chain(chain),
     .i_xoff(xoff_r),
-    .i_fetched(decide_entry.fetched),
-    .i_piece(decide_entry.piece),
+    .i_start_fetched(start_fetched),
+    .i_fetched(fetched),
+    .i_piece(piece_r),
     .i_retx_head(retx_head),
-    .i_fetch_free(!new_fetch_busy && !((fetch_reserved || start_fetch) && cap.op != OP_FETCH)),
+    .i_fetch_free(!new_fetch_busy),
     .i_ahead_room(ahead_room_r),
     .i_aside_go(aside_go),
     .i_line_quiet(&quiet_r),
     .o_dec(dec)
   );
 
+  // The write-back is decided in the last stage from the job as it will read
+  // in the decision cycle, so the context port leaves from registers. That
+  // copy of the decision sees no pause and room for a read-ahead, and the two
+  // are applied in the decision cycle from its flags.
+  tsh_sched_decide u_decide_wr (
+    .i_clk(i_clk),
+    .i_op(op_r),
+    .i_qp(qp_r),
+    .i_cap(cap),
+    .i_job(job_nxt),
+    .i_chain(chain),
+    .i_xoff('0),
+    .i_start_fetched(start_fetched),
+    .i_fetched(fetched),
+    .i_piece(piece_r),
+    .i_retx_head(retx_head),
+    .i_fetch_free(1'b1),
+    .i_ahead_room(1'b1),
+    .i_aside_go(1'b1),
+    .i_line_quiet(1'b1),
+    .o_dec(wr_dec)
+  );
+
+  // Decision apply
+  assign last_stage = (state_nxt == S_DECIDE);
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == S_DECIDE) begin
+      push_r <= dec.push;
+      push_head_r <= dec.push_head;
+    end
+  end
+
   tsh_sched_wb u_wb (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
-    .i_decide(decide),
-    .i_lock(decide_entry.lock),
-    .i_qp(decide_entry.qp),
-    .i_dec(dec),
+    .i_last_stage(last_stage),
+    .i_decide(state_r == S_DECIDE),
+    .i_lock(lock_r),
+    .i_retx_op(op_r == OP_RETX),
+    .i_qp(qp_r),
+    .i_paused(i_xoff[cap.prio]),
+    .i_wr_dec(wr_dec),
+    .i_fetch_busy(new_fetch_busy),
+    .i_ahead_room(ahead_room_r),
+    .i_cap_sched(cap.sched),
+    .i_cap_ext(cap.ext),
     .i_ctx_rsp_valid(i_ctx_rsp_valid),
-    .i_ctx_rsp_lock(rsp_entry.lock),
     .o_ctx_wr_valid(o_ctx_wr_valid),
     .i_ctx_wr_ready(i_ctx_wr_ready),
-    .o_ctx_wr(o_ctx_wr),
-    .o_count(wb_count)
+    .o_ctx_wr(o_ctx_wr)
   );
-
-  assign wr_taken = o_ctx_wr_valid && i_ctx_wr_ready;
-
-  // Post pipeline: the push waits for the wake slot of stage 8, then both the
-  // push and the deficit write wait in a queue for push beats
-  always_comb begin
-    post_in.push.qp = decide_entry.qp;
-    post_in.push.list = dec.push;
-    post_in.push.head = dec.push_head;
-    post_in.push.wake_slots = '0;
-    post_in.deficit_write = dec.deficit_write;
-    post_in.deficit_lo = dec.deficit_lo;
-  end
-
-  // Every op in flight or in the post pipeline may add a queue entry, so an
-  // op starts only while the queue has room for all of them
-  always_comb begin
-    post_count = '0;
-    for (int i = 0; i < POST_STAGES; i++) begin
-      post_count = post_count + 5'(post_valid_r[i]);
-    end
-    for (int i = 0; i < POST_DEPTH; i++) begin
-      post_count = post_count + 5'(queue_valid_r[i]);
-    end
-  end
-
-  assign post_room = (int'(post_count) + OPS < POST_DEPTH);
-  assign post_head = queue_r[queue_rd_r];
-  assign post_go = beat_r && queue_valid_r[queue_rd_r];
-  assign push_go = post_go && (post_head.push.list != PUSH_NONE);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      post_valid_r <= '0;
-      queue_valid_r <= '0;
-      queue_wr_r <= '0;
-      queue_rd_r <= '0;
-    end else begin
-      post_valid_r <= {post_valid_r[POST_STAGES-2:0],
-                       decide && (dec.push != PUSH_NONE || dec.deficit_write)};
-      if (post_valid_r[POST_STAGES-1]) begin
-        queue_valid_r[queue_wr_r] <= 1'b1;
-        queue_wr_r <= queue_wr_r + 1'b1;
-      end
-      if (post_go) begin
-        queue_valid_r[queue_rd_r] <= 1'b0;
-        queue_rd_r <= queue_rd_r + 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    post_r[0] <= post_in;
-    for (int i = 1; i < POST_STAGES; i++) begin
-      post_r[i] <= post_r[i-1];
-    end
-    if (post_valid_r[POST_STAGES-1]) begin
-      queue_r[queue_wr_r] <= post_r[POST_STAGES-1];
-      queue_r[queue_wr_r].push.wake_slots <= wake_slots;
-    end
-  end
 
   // Cycles since the last job, up to 255 (0.53 us)
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       quiet_r <= '0;
-    end else if (decide && dec.job) begin
+    end else if (state_r == S_DECIDE && dec.job) begin
       quiet_r <= '0;
     end else if (!(&quiet_r)) begin
       quiet_r <= quiet_r + QUIET_W'(1);
@@ -594,54 +637,45 @@ module tsh_sched
   end
 
   // A QP that starts sending from idle and whose turn goes on into a WQE
-  // already read is picked again soon after. The in-flight tracker and the
-  // retransmit manager each lock the QP's context for the job's append and
-  // arm, and the repick would wait behind the two locks with every later
-  // request of the scheduler. So the entries are held until the repick's
-  // request is taken, for 16 cycles at most. Other repicks are left as they
-  // were, because the hold moves the timing of busy and paced QPs.
+  // already read is picked again before the append and the arm of its job
+  // leave. The in-flight tracker and the retransmit manager each lock the QP's
+  // context for them, and the pick would wait about 13 cycles behind the two
+  // locks. Other repicks are left as they were, because the hold moves the
+  // timing of busy and paced QPs. The hold ends when the sequencer's next
+  // context request is taken or it has nothing to start. A wheel splice also
+  // leaves the sequencer idle for its cycle, and the repick follows it, so a
+  // splice does not end the hold.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      hold_r <= 1'b0;
-      hold_age_r <= '0;
-    end else if (decide && cap.op == OP_PICK && dec.push == PUSH_READY && dec.push_head
+      repick_r <= 1'b0;
+    end else if (state_r == S_DECIDE && op_r == OP_PICK && dec.push == PUSH_READY && dec.push_head
                  && dec.arm && dec.chain.promote) begin
-      hold_r <= 1'b1;
-      hold_age_r <= '0;
-    end else if (hold_r) begin
-      if ((o_ctx_req_valid && i_ctx_req_ready && o_ctx_req.qp == hold_qp_r)
-          || (int'(hold_age_r) == HOLD_CYCLES - 1)) begin
-        hold_r <= 1'b0;
-      end
-      hold_age_r <= hold_age_r + 1'b1;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (decide) begin
-      hold_qp_r <= decide_entry.qp;
+      repick_r <= 1'b1;
+    end else if ((o_ctx_req_valid && i_ctx_req_ready)
+                 || (state_r == S_IDLE && state_nxt == S_IDLE && !start_splice)) begin
+      repick_r <= 1'b0;
     end
   end
 
   // Job, fetches, and the append and arm queues
-  assign append_data.qp = decide_entry.qp;
+  assign append_data.qp = qp_r;
   assign append_data.psn = cap.sched.next_psn;
   assign append_data.imm = (job.wqe.opcode == WR_WRITE_IMM);
 
   tsh_sched_out u_out (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
-    .i_decide(decide),
+    .i_decide(state_r == S_DECIDE),
     .i_dec(dec),
-    .i_qp(decide_entry.qp),
+    .i_qp(qp_r),
     .i_append(append_data),
-    .i_hold(hold_r),
-    .o_job_count(job_count),
-    .o_append_count(append_count),
-    .o_arm_count(arm_count),
+    .i_hold(repick_r),
+    .o_job_busy(job_busy),
     .o_fetch_busy(new_fetch_busy),
     .o_retx_fetch_busy(retx_fetch_busy),
     .o_urgent_fetch_busy(urgent_fetch_busy),
+    .o_append_room(append_room),
+    .o_arm_room(arm_room),
     .o_fetch_valid(o_fetch_valid),
     .i_fetch_ready(i_fetch_ready),
     .o_fetch(o_fetch),
@@ -659,33 +693,35 @@ module tsh_sched
   assign o_cnt = '0;
 
   a_window : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (decide && dec.job && cap.op == OP_PICK)
+    (state_r == S_DECIDE && dec.job && op_r == OP_PICK)
     |-> ((cap.win_used + PSN_W'(job.npkts)) <= PSN_W'(WINDOW)));
 
   a_no_paused_job : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (decide && dec.job) |-> !xoff_r[dec.job_data.prio]);
+    (state_r == S_DECIDE && dec.job) |-> !xoff_r[dec.job_data.prio]);
 
   a_job_nonzero : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (decide && dec.job) |-> (dec.job_data.npkts != '0));
+    (state_r == S_DECIDE && dec.job) |-> (dec.job_data.npkts != '0));
 
   a_job_within_quantum : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (decide && dec.job && !dec.job_data.probe)
+    (state_r == S_DECIDE && dec.job && !dec.job_data.probe)
     |-> (int'(job.npkts) << (10 + int'(cap.mtu))) <= int'(i_cfg.drr_quantum));
 
   a_no_job_out_of_rts : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (decide && dec.job && !dec.job_data.probe) |-> cap.rts);
+    (state_r == S_DECIDE && dec.job && !dec.job_data.probe) |-> cap.rts);
 
-  a_decide_op : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    decide |-> (cap.op == decide_entry.op));
+  a_ctx_wr_offered : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_ctx_wr_valid == ((state_r == S_CTX_WR) || (state_r == S_DECIDE && lock_r)));
 
-  a_own_fetch_register : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (decide && cap.op == OP_FETCH && dec.fetch) |-> !new_fetch_busy);
+  a_ctx_wr_decided : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == S_DECIDE && lock_r)
+    |-> ((o_ctx_wr.mask == dec.mask) && (o_ctx_wr.data.sched == dec.sched)
+         && (o_ctx_wr.data.sched_ext == dec.ext)));
 
-  a_post_room : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    post_valid_r[POST_STAGES-1] |-> !queue_valid_r[queue_wr_r]);
+  a_slot_rd_in_stage : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_slot_rd_valid |-> (state_r == S_STAGE) && (stage_r == 3'd1));
 
-  a_wb_per_lock : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    int'(wb_count) <= SCHED_LOCKS);
-
+  a_one_start : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $onehot0({start_splice, start_fetched, start_retx, start_piece, start_probe, start_wake,
+              start_flush, start_fetch, start_pick}));
 
 endmodule

@@ -1,17 +1,22 @@
-// Decision of the op in the scheduler's last job stage. From the captured
-// context, the job pipeline's sizing, the op's fetch result or piece and the
-// head slot's read-ahead chain it forms the write-back, the job, the fetch, the
-// list the QP goes to and the order to the chain, all in one cycle.
+// Decision of the scheduler's op in hand. From the captured context, the job
+// pipeline's sizing and the head slot's read-ahead chain it forms the
+// write-back, the job, the fetch, the list the QP goes to and the order to the
+// chain, all in the cycle after the last stage. It also keeps the fetch result
+// that its op decides on. Two flags mark where the pause of the QP's priority
+// and the room for a read-ahead change the write-back, so that the write-back
+// can be decided a cycle earlier without them.
 module tsh_sched_decide
   import tsh_pkg::*;
   import tsh_sched_pkg::*;
 (
+  input  logic                i_clk,
   input  op_e                 i_op,
   input  logic [QP_W-1:0]     i_qp,
   input  sched_cap_t          i_cap,
   input  sched_job_t          i_job,
   input  chain_t              i_chain,
   input  logic [NUM_PRIO-1:0] i_xoff,
+  input  logic                i_start_fetched,
   input  fetch_done_t         i_fetched,
   input  retx_entry_t         i_piece,
   input  retx_ready_t         i_retx_head,
@@ -26,7 +31,11 @@ module tsh_sched_decide
 
   fetch_done_t fetched_r;
 
-  assign fetched_r = i_fetched;
+  always_ff @(posedge i_clk) begin
+    if (i_start_fetched) begin
+      fetched_r <= i_fetched;
+    end
+  end
 
   // Context flags the decision tests most
   logic c_rts;
@@ -57,16 +66,13 @@ module tsh_sched_decide
   logic issue_room;
   logic can_issue;
 
-  // A read-ahead is one burst, issued when no read of the chain is in flight
-  // and at most one WQE has landed behind the head. It tops the chain up to
-  // four, so a burst holds three or four WQEs unless the ring has fewer.
   assign in_flight = (i_chain.issued != i_chain.landed);
   assign last_in_flight = (i_chain.issued - i_chain.landed == AHEAD_W'(1));
   assign ring_left = i_cap.sq_pi - c_sched.sq_ci;
   assign expected_idx = c_sched.sq_ci + (i_chain.done ? '0 : SQ_IDX_W'(i_chain.landed) + SQ_IDX_W'(1));
-  assign issue_room = !i_cap.paced && !i_chain.releasing && !in_flight
-                   && (i_chain.landed <= AHEAD_W'(1))
-                   && (ring_left > SQ_IDX_W'(i_chain.landed) + SQ_IDX_W'(1));
+  assign issue_room = !i_cap.paced && !i_chain.releasing
+                   && (i_chain.issued < AHEAD_W'(AHEAD_MAX))
+                   && (ring_left > SQ_IDX_W'(i_chain.issued) + SQ_IDX_W'(1));
   assign can_issue = i_fetch_free && i_ahead_room && issue_room;
 
   // The retransmit manager counts the PSNs of the last job as young. Jobs of
@@ -102,8 +108,9 @@ module tsh_sched_decide
   logic dec_deficit_write;
   budget_t dec_deficit;
   chain_cmd_t dec_chain;
+  logic dec_pausable;
+  logic dec_slot_on_issue;
   logic dec_credit_wait;
-  logic landing_ok;
 
   always_comb begin
     dec_mask = '0;
@@ -133,9 +140,8 @@ module tsh_sched_decide
     dec_deficit_write = 1'b0;
     dec_deficit = i_cap.deficit;
     dec_chain = '0;
-    dec_chain.last = fetched_r.last;
-    landing_ok = (fetched_r.status == ST_OK) && c_rts && c_sched.slot_valid && !i_chain.releasing
-              && in_flight && (fetched_r.sq_idx == expected_idx);
+    dec_pausable = 1'b0;
+    dec_slot_on_issue = 1'b0;
 
     // Job fields
     dec_job_data.qp = i_qp;
@@ -197,30 +203,12 @@ module tsh_sched_decide
         end
       end
 
-      // The WQE unit frees the slot of a result that is not OK, so such a
-      // result is only counted against its burst
       OP_FETCHED: begin
         dec_slot_free_slot = fetched_r.slot;
-        if (!fetched_r.ahead && fetched_r.status == ST_OK && c_rts && list_now == LIST_FETCH
-            && !c_sched.slot_valid && fetched_r.sq_idx == c_sched.sq_ci) begin
-          dec_mask = CTX_MASK_SCHED;
-          dec_sched.slot_valid = 1'b1;
-          dec_sched.slot = fetched_r.slot;
-          dec_sched.list = LIST_READY;
-          dec_push = ready_push;
-          dec_chain.init = 1'b1;
-        end else if (!fetched_r.ahead && list_now == LIST_FETCH && !c_sched.slot_valid) begin
-          // A failed first WQE, or a result behind it. The burst's last takes
-          // the QP off the fetch queue, so no new fetch starts before then.
-          dec_slot_free = (fetched_r.status == ST_OK);
-          if (fetched_r.last) begin
-            dec_mask = CTX_MASK_SCHED;
-            dec_sched.list = LIST_NONE;
-          end
-        end else begin
-          // Later WQEs of a burst and read-ahead landings belong to the chain
-          // behind the head slot
-          if (landing_ok) begin
+        if (fetched_r.ahead) begin
+          // A read-ahead landing belongs to the chain behind the head slot
+          if (fetched_r.status == ST_OK && c_rts && c_sched.slot_valid && !i_chain.releasing
+              && fetched_r.sq_idx == expected_idx) begin
             if (i_chain.done) begin
               dec_chain.land_head = 1'b1;
               dec_mask = CTX_MASK_SCHED;
@@ -234,7 +222,7 @@ module tsh_sched_decide
           end else begin
             dec_slot_free = (fetched_r.status == ST_OK);
             dec_chain.land_drop = c_sched.slot_valid && in_flight;
-            if (c_sched.slot_valid && last_in_flight && fetched_r.last && (!c_rts || i_chain.releasing)) begin
+            if (c_sched.slot_valid && last_in_flight && (!c_rts || i_chain.releasing)) begin
               dec_mask = CTX_MASK_SCHED;
               dec_chain.free_chain = 1'b1;
               dec_sched.slot_valid = 1'b0;
@@ -243,6 +231,20 @@ module tsh_sched_decide
                 dec_deficit_clear = 1'b1;
               end
             end
+          end
+        end else if (fetched_r.status == ST_OK && c_rts && list_now == LIST_FETCH && !c_sched.slot_valid
+                     && fetched_r.sq_idx == c_sched.sq_ci) begin
+          dec_mask = CTX_MASK_SCHED;
+          dec_sched.slot_valid = 1'b1;
+          dec_sched.slot = fetched_r.slot;
+          dec_sched.list = LIST_READY;
+          dec_push = ready_push;
+          dec_chain.init = 1'b1;
+        end else begin
+          dec_slot_free = (fetched_r.status == ST_OK);
+          if (list_now == LIST_FETCH && !c_sched.slot_valid) begin
+            dec_mask = CTX_MASK_SCHED;
+            dec_sched.list = LIST_NONE;
           end
         end
       end
@@ -261,12 +263,8 @@ module tsh_sched_decide
             dec_push = ready_push;
             dec_chain.release_clear = 1'b1;
           end else if (c_has_work) begin
-            // A paced QP fetches one WQE, since its job parks it and gives
-            // the slots back, and so does a paused one, which holds its slots
-            // until XON
             dec_sched.list = LIST_FETCH;
             dec_fetch = 1'b1;
-            dec_fetch_data.count_m1 = (i_cap.paced || dec_paused) ? '0 : i_job.burst_m1;
           end else begin
             dec_sched.list = LIST_NONE;
           end
@@ -287,6 +285,8 @@ module tsh_sched_decide
 
       OP_RETX: begin
         dec_slot_free_slot = i_retx_head.slot;
+        dec_pausable = !i_retx_head.piece.probe && c_rts && !i_job.retx_done
+                    && (i_retx_head.piece.path_idx == i_cap.path_idx);
         if (i_retx_head.piece.probe) begin
           dec_job_data.probe = 1'b1;
           dec_job_data.retx = 1'b0;
@@ -334,6 +334,7 @@ module tsh_sched_decide
       OP_PICK: begin
         if (list_now == LIST_READY) begin
           dec_mask = CTX_MASK_SCHED;
+          dec_pausable = c_rts && c_sched.slot_valid;
           if (!c_rts || !c_sched.slot_valid) begin
             dec_sched.list = LIST_NONE;
             dec_sched.wr_active = 1'b0;
@@ -345,8 +346,6 @@ module tsh_sched_decide
             // been sent for a while, because the slot stays held for as long as
             // the pause lasts and a priority that is sending reads ahead into
             // the same share.
-            dec_mask = '0;
-            dec_sched = c_sched;
             dec_sched.list = LIST_READY;
             dec_push = PUSH_READY;
             dec_fetch = can_issue && i_line_quiet && (i_chain.issued == '0);
@@ -406,9 +405,8 @@ module tsh_sched_decide
             end
 
             // Read ahead while the QP keeps its slot
-            dec_fetch_data.sq_idx = c_sched.sq_ci + SQ_IDX_W'(i_chain.landed) + SQ_IDX_W'(1);
+            dec_fetch_data.sq_idx = c_sched.sq_ci + SQ_IDX_W'(i_chain.issued) + SQ_IDX_W'(1);
             dec_fetch_data.ahead = 1'b1;
-            dec_fetch_data.count_m1 = i_job.burst_m1;
 
             if (i_job.fits && !i_job.more_work) begin
               dec_sched.wr_active = 1'b0;
@@ -441,6 +439,7 @@ module tsh_sched_decide
               end else if (in_flight || can_issue) begin
                 // The QP waits off the lists until its next WQE lands
                 dec_chain.wait_done = 1'b1;
+                dec_slot_on_issue = !in_flight;
                 dec_sched.list = LIST_FETCH;
               end else begin
                 dec_chain.turn_valid = 1'b0;
@@ -516,7 +515,8 @@ module tsh_sched_decide
     o_dec.paused = dec_paused;
     o_dec.landed = fetched_r.slot;
     o_dec.chain = dec_chain;
-    o_dec.sweep = (i_op == OP_FLUSH) && (list_now == LIST_WHEEL);
+    o_dec.pausable = dec_pausable;
+    o_dec.slot_on_issue = dec_slot_on_issue;
   end
 
 endmodule

@@ -1,11 +1,9 @@
 // Lists of the scheduler in one link RAM: the fetch queue, the ready list, the
 // paced queue, the wake queue and, through the pacing wheel, its buckets. A
-// pick takes the paced queue's head ahead of the ready list's. Pops and splices
-// come in issue beats and pushes in the push beats between them. A pop reads
-// the successor and moves the head in the next beat, where a push onto the same
-// list is applied to the popped list; a push links at the tail (or at the head
-// of the ready list), and a due wheel bucket is spliced whole onto the wake
-// queue in one link write.
+// pick takes the paced queue's head ahead of the ready list's. A pop reads the
+// successor at the start of an op and moves the head a cycle later, a push
+// links at the tail (or at the head of the ready list) at the end of one, and
+// a due wheel bucket is spliced whole onto the wake queue in one link write.
 module tsh_sched_lists
   import tsh_pkg::*;
   import tsh_sched_pkg::*;
@@ -19,7 +17,10 @@ module tsh_sched_lists
   input  logic               i_splice,
   input  logic               i_sweep,
   input  logic               i_push,
-  input  push_t              i_push_data,
+  input  push_e              i_push_list,
+  input  logic               i_push_head,
+  input  logic [QP_W-1:0]    i_push_qp,
+  input  logic [WHEEL_W-1:0] i_wake_slots,
 
   output logic               o_ready_nonempty,
   output logic [QP_W-1:0]    o_ready_head,
@@ -68,17 +69,6 @@ module tsh_sched_lists
   logic [QP_W-1:0] wheel_park_tail;
   logic [WHEEL_W-1:0] park_slot;
 
-  // Lists after this beat's pop, onto which a push of the same beat goes
-  list_t fetch_popped;
-  list_t wake_popped;
-  list_t ready_popped;
-  list_t paced_popped;
-  push_e push_list;
-  logic [QP_W-1:0] push_qp;
-
-  assign push_list = i_push_data.list;
-  assign push_qp = i_push_data.qp;
-
   // When both queues wait, fetches alternate between them, so a QP back from
   // the wheel waits behind at most one fetch-queue QP for each wake-queue QP
   // ahead of it, and the fetch queue is never held up for longer than that.
@@ -115,24 +105,24 @@ module tsh_sched_lists
       link_wdata = wheel_due_head;
     end else if (i_push) begin
       link_we = 1'b1;
-      link_wdata = push_qp;
-      case (push_list)
+      link_wdata = i_push_qp;
+      case (i_push_list)
         PUSH_FETCH: begin
-          link_en = fetch_popped.nonempty;
-          link_addr = fetch_popped.tail;
+          link_en = fetch_list_r.nonempty;
+          link_addr = fetch_list_r.tail;
         end
         PUSH_READY: begin
-          link_en = ready_popped.nonempty;
-          link_addr = i_push_data.head ? push_qp : ready_popped.tail;
-          link_wdata = i_push_data.head ? ready_popped.head : push_qp;
+          link_en = ready_list_r.nonempty;
+          link_addr = i_push_head ? i_push_qp : ready_list_r.tail;
+          link_wdata = i_push_head ? ready_list_r.head : i_push_qp;
         end
         PUSH_WHEEL: begin
           link_en = wheel_park_nonempty;
           link_addr = wheel_park_tail;
         end
         PUSH_PACED: begin
-          link_en = paced_popped.nonempty;
-          link_addr = paced_popped.tail;
+          link_en = paced_list_r.nonempty;
+          link_addr = paced_list_r.tail;
         end
         default: begin
         end
@@ -152,7 +142,7 @@ module tsh_sched_lists
     .o_rdata(link_rdata)
   );
 
-  assign park_slot = wheel_now + i_push_data.wake_slots;
+  assign park_slot = wheel_now + i_wake_slots;
 
   tsh_sched_wheel #(
     .SLOTS(WHEEL_SLOTS),
@@ -171,8 +161,8 @@ module tsh_sched_lists
     .i_park_slot(park_slot),
     .o_park_nonempty(wheel_park_nonempty),
     .o_park_tail(wheel_park_tail),
-    .i_park_valid(i_push && push_list == PUSH_WHEEL),
-    .i_park_qp(push_qp)
+    .i_park_valid(i_push && i_push_list == PUSH_WHEEL),
+    .i_park_qp(i_push_qp)
   );
 
   function automatic list_t list_pushed(list_t list, logic [QP_W-1:0] qp, logic at_head);
@@ -221,10 +211,17 @@ module tsh_sched_lists
       end else if (i_pick && ready_list_r.nonempty) begin
         paced_run_r <= paced_run_r + PACED_RUN_W'(1);
       end
-      wake_list_r <= wake_popped;
-      fetch_list_r <= fetch_popped;
-      ready_list_r <= ready_popped;
-      paced_list_r <= paced_popped;
+      if (pop_apply_r) begin
+        if (pop_wake_r) begin
+          wake_list_r <= list_popped(wake_list_r, link_rdata);
+        end else if (pop_ready_r) begin
+          ready_list_r <= list_popped(ready_list_r, link_rdata);
+        end else if (pop_paced_r) begin
+          paced_list_r <= list_popped(paced_list_r, link_rdata);
+        end else begin
+          fetch_list_r <= list_popped(fetch_list_r, link_rdata);
+        end
+      end
       if (i_splice && wheel_due_nonempty) begin
         wake_list_r.tail <= wheel_due_tail;
         wake_list_r.nonempty <= 1'b1;
@@ -233,10 +230,10 @@ module tsh_sched_lists
         end
       end
       if (i_push) begin
-        case (push_list)
-          PUSH_FETCH: fetch_list_r <= list_pushed(fetch_popped, push_qp, 1'b0);
-          PUSH_READY: ready_list_r <= list_pushed(ready_popped, push_qp, i_push_data.head);
-          PUSH_PACED: paced_list_r <= list_pushed(paced_popped, push_qp, 1'b0);
+        case (i_push_list)
+          PUSH_FETCH: fetch_list_r <= list_pushed(fetch_list_r, i_push_qp, 1'b0);
+          PUSH_READY: ready_list_r <= list_pushed(ready_list_r, i_push_qp, i_push_head);
+          PUSH_PACED: paced_list_r <= list_pushed(paced_list_r, i_push_qp, 1'b0);
           default: begin
           end
         endcase
@@ -244,30 +241,8 @@ module tsh_sched_lists
     end
   end
 
-  // Pop of the last beat, applied before a push of this beat
-  always_comb begin
-    wake_popped = wake_list_r;
-    fetch_popped = fetch_list_r;
-    ready_popped = ready_list_r;
-    paced_popped = paced_list_r;
-    if (pop_apply_r) begin
-      if (pop_wake_r) begin
-        wake_popped = list_popped(wake_list_r, link_rdata);
-      end else if (pop_ready_r) begin
-        ready_popped = list_popped(ready_list_r, link_rdata);
-      end else if (pop_paced_r) begin
-        paced_popped = list_popped(paced_list_r, link_rdata);
-      end else begin
-        fetch_popped = list_popped(fetch_list_r, link_rdata);
-      end
-    end
-  end
-
-  a_push_in_push_beat : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(i_push && (i_pick || i_fetch || i_splice)));
-
-  a_pop_beats_apart : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !((i_pick || i_fetch || i_splice) && pop_apply_r));
+  a_push_pop_apart : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(i_push && (i_pick || i_fetch || i_splice || pop_apply_r)));
 
   a_pop_nonempty : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_pick |-> o_ready_nonempty) and (i_fetch |-> o_fetch_nonempty));
@@ -276,6 +251,6 @@ module tsh_sched_lists
     paced_run_r <= PACED_RUN_W'(PACED_RUN));
 
   a_paced_head_pushed : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_push && push_list == PUSH_PACED) |-> !i_push_data.head);
+    (i_push && i_push_list == PUSH_PACED) |-> !i_push_head);
 
 endmodule

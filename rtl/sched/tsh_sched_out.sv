@@ -1,7 +1,6 @@
-// Outputs of the scheduler's decisions: the job queue, one fetch register for
-// each class (urgent, resend, new data) offered in that order, and the append
-// and arm queues. The issue stage reserves room in the queues for the ops it
-// starts.
+// Outputs of the scheduler's decisions: the job register, one fetch register
+// for each class (urgent, resend, new data) offered in that order, and the
+// append and arm queues, whose room the sequencer checks before a pick.
 module tsh_sched_out
   import tsh_pkg::*;
   import tsh_sched_pkg::*;
@@ -14,12 +13,12 @@ module tsh_sched_out
   input  append_req_t     i_append,
   input  logic            i_hold,
 
-  output logic [$clog2(OUT_DEPTH+1)-1:0] o_job_count,
-  output logic [$clog2(OUT_DEPTH+1)-1:0] o_append_count,
-  output logic [$clog2(OUT_DEPTH+1)-1:0] o_arm_count,
+  output logic            o_job_busy,
   output logic            o_fetch_busy,
   output logic            o_retx_fetch_busy,
   output logic            o_urgent_fetch_busy,
+  output logic            o_append_room,
+  output logic            o_arm_room,
 
   output logic            o_fetch_valid,
   input  logic            i_fetch_ready,
@@ -38,9 +37,10 @@ module tsh_sched_out
   output tx_job_t         o_job
 );
 
-  logic job_push_ready;
-  logic append_push_ready;
-  logic arm_push_ready;
+  localparam int OUT_DEPTH = 2;
+
+  logic job_valid_r;
+  tx_job_t job_r;
   logic fetch_valid_r;
   fetch_req_t fetch_r;
   logic urgent_fetch_valid_r;
@@ -51,6 +51,8 @@ module tsh_sched_out
   logic fetch_withdraw_r;
   logic [1:0] offer_class;
   logic [1:0] decided_class;
+  logic [$clog2(OUT_DEPTH+1)-1:0] append_count;
+  logic [$clog2(OUT_DEPTH+1)-1:0] arm_count;
   logic append_valid;
   logic append_offered_r;
   logic append_hold;
@@ -61,11 +63,17 @@ module tsh_sched_out
   // Job and fetches
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      job_valid_r <= 1'b0;
       fetch_valid_r <= 1'b0;
       fetch_withdraw_r <= 1'b0;
       urgent_fetch_valid_r <= 1'b0;
       retx_fetch_valid_r <= 1'b0;
     end else begin
+      if (i_decide && i_dec.job) begin
+        job_valid_r <= 1'b1;
+      end else if (i_job_ready) begin
+        job_valid_r <= 1'b0;
+      end
       if (i_decide && i_dec.fetch && !i_dec.fetch_data.retx) begin
         fetch_valid_r <= 1'b1;
       end else if (fetch_take && !urgent_fetch_valid_r && !retx_fetch_valid_r) begin
@@ -88,6 +96,9 @@ module tsh_sched_out
 
   always_ff @(posedge i_clk) begin
     if (i_decide) begin
+      if (i_dec.job) begin
+        job_r <= i_dec.job_data;
+      end
       if (i_dec.fetch && i_dec.fetch_data.urgent) begin
         urgent_fetch_r <= i_dec.fetch_data;
       end else if (i_dec.fetch && i_dec.fetch_data.retx) begin
@@ -98,22 +109,9 @@ module tsh_sched_out
     end
   end
 
-  // Job queue
-  tsh_fifo #(
-    .WIDTH($bits(tx_job_t)),
-    .DEPTH(OUT_DEPTH)
-  ) u_jobs (
-    .i_clk(i_clk),
-    .i_rst_n(i_rst_n),
-    .i_push_valid(i_decide && i_dec.job),
-    .o_push_ready(job_push_ready),
-    .i_push_data(i_dec.job_data),
-    .o_pop_valid(o_job_valid),
-    .i_pop_ready(i_job_ready),
-    .o_pop_data(o_job),
-    .o_count(o_job_count)
-  );
-
+  assign o_job_valid = job_valid_r;
+  assign o_job = job_r;
+  assign o_job_busy = job_valid_r;
   assign o_fetch_busy = fetch_valid_r;
   assign o_retx_fetch_busy = retx_fetch_valid_r;
   assign o_urgent_fetch_busy = urgent_fetch_valid_r;
@@ -133,7 +131,7 @@ module tsh_sched_out
   assign fetch_take = o_fetch_valid && i_fetch_ready;
   assign o_fetch = urgent_fetch_valid_r ? urgent_fetch_r : (retx_fetch_valid_r ? retx_fetch_r : fetch_r);
 
-  // Append and arm queues, room reserved when the pick starts
+  // Append and arm queues, space reserved when the pick starts
   tsh_fifo #(
     .WIDTH($bits(append_req_t)),
     .DEPTH(OUT_DEPTH)
@@ -141,12 +139,12 @@ module tsh_sched_out
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
     .i_push_valid(i_decide && i_dec.append),
-    .o_push_ready(append_push_ready),
+    .o_push_ready(o_append_room),
     .i_push_data(i_append),
     .o_pop_valid(append_valid),
     .i_pop_ready(i_append_ready && !append_hold),
     .o_pop_data(o_append),
-    .o_count(o_append_count)
+    .o_count(append_count)
   );
 
   tsh_fifo #(
@@ -156,12 +154,12 @@ module tsh_sched_out
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
     .i_push_valid(i_decide && i_dec.arm),
-    .o_push_ready(arm_push_ready),
+    .o_push_ready(o_arm_room),
     .i_push_data(i_qp),
     .o_pop_valid(arm_valid),
     .i_pop_ready(i_arm_ready && !arm_hold),
     .o_pop_data(o_arm_qp),
-    .o_count(o_arm_count)
+    .o_count(arm_count)
   );
 
   // An entry is held back only before it is first offered, so an offer is
@@ -202,8 +200,7 @@ module tsh_sched_out
   a_arm_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_arm_valid && !i_arm_ready) |=> (o_arm_valid && $stable(o_arm_qp)));
 
-  a_out_room : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ((i_decide && i_dec.job) |-> job_push_ready) and ((i_decide && i_dec.append) |-> append_push_ready)
-    and ((i_decide && i_dec.arm) |-> arm_push_ready));
+  a_out_credits : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (int'(append_count) <= OUT_DEPTH) && (int'(arm_count) <= OUT_DEPTH));
 
 endmodule

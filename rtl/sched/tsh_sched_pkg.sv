@@ -15,13 +15,8 @@ package tsh_sched_pkg;
   localparam int WHEEL_W = $clog2(WHEEL_SLOTS);
   localparam int BUDGET_W = DEFICIT_W + 2;
   localparam int NEW_SLOTS = WQE_SLOTS - WQE_SLOTS_RETX;
-  localparam int AHEAD_MAX = 4;
-  localparam int AHEAD_W = 3;
-  localparam int OPS = 4;
-  localparam int OP_TAG_W = $clog2(OPS);
-  localparam int OUT_DEPTH = 4;
-  localparam int FREE_DEPTH = 32;
-  localparam int FREE_PER_OP = AHEAD_MAX + 2;
+  localparam int AHEAD_MAX = 3;
+  localparam int AHEAD_W = 2;
   localparam logic [TOKEN_W-1:0] WAKE_TARGET = 14'd673;
   localparam logic [TOKEN_W-1:0] TOKENS_PER_KB = 14'd168;
   localparam logic [WHEEL_W-1:0] WAKE_SLOTS_MAX = 8'd254;
@@ -74,11 +69,8 @@ package tsh_sched_pkg;
     logic [SLOT_W-1:0] next;
   } chain_t;
 
-  // Decision's orders to the read-ahead chain, all for the op's head slot. A
-  // landing's last flag closes its burst; until then the issued count stays
-  // one above the landed count.
+  // Decision's orders to the read-ahead chain, all for the op's head slot
   typedef struct packed {
-    logic last;
     logic init;
     logic issue;
     logic promote;
@@ -95,10 +87,8 @@ package tsh_sched_pkg;
     logic free_chain;
   } chain_cmd_t;
 
-  // Context fields captured for an op, with the op's kind
+  // Context fields captured for the op in hand
   typedef struct packed {
-    op_e op;
-    logic [SQ_IDX_W-1:0] piece_sq_idx;
     logic rts;
     ctx_sched_t sched;
     logic [SQ_IDX_W-1:0] sq_pi;
@@ -140,7 +130,6 @@ package tsh_sched_pkg;
     logic [SQ_IDX_W-1:0] sq_ci_inc;
     logic more_work;
     logic [ADDR_W-1:0] addr;
-    logic [1:0] burst_m1;
     logic retx_done;
     logic [LEN_W-1:0] bytes_left;
     logic [ADDR_W-1:0] local_addr;
@@ -156,7 +145,9 @@ package tsh_sched_pkg;
     logic [WHEEL_W-1:0] wake_slots;
   } sched_job_t;
 
-  // Decision of one op
+  // Decision of one op. A pausable op writes back what it read while its
+  // priority is paused (a resend writes nothing), and a write-back marked
+  // slot_on_issue keeps slot_valid only if the read-ahead is issued.
   typedef struct packed {
     ctx_mask_t mask;
     ctx_sched_t sched;
@@ -178,24 +169,8 @@ package tsh_sched_pkg;
     logic paused;
     logic [SLOT_W-1:0] landed;
     chain_cmd_t chain;
-    logic sweep;
+    logic pausable;
+    logic slot_on_issue;
   } decision_t;
-
-  // List push of a decided op, applied in a push beat
-  typedef struct packed {
-    logic [QP_W-1:0] qp;
-    push_e list;
-    logic head;
-    logic [WHEEL_W-1:0] wake_slots;
-  } push_t;
-
-  // Op table entry, filled at issue
-  typedef struct packed {
-    op_e op;
-    logic [QP_W-1:0] qp;
-    logic lock;
-    retx_entry_t piece;
-    fetch_done_t fetched;
-  } op_entry_t;
 
 endpackage

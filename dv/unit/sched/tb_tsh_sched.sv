@@ -28,11 +28,9 @@ module tb_tsh_sched;
   localparam int QUEUE_UNPACED_QPS = 8;
   localparam int QUEUE_HELD_QP = 930;
   localparam int PAUSE_AHEAD_QP = 940;
-  localparam int WINDOW_QP = 950;
   localparam int PACED_RUN = 8;
   localparam int AHEAD_RESERVE = 16;
-  localparam int AHEAD_MAX_TB = 4;
-  localparam int JOB_QUEUE = 4;
+  localparam int AHEAD_MAX_TB = 3;
   localparam real CLOCK_NS = 1000.0 / 480.0;
   localparam int TICKS_PER_SLOT = 4;
   localparam int WAKE_TARGET = 673;
@@ -226,15 +224,6 @@ module tb_tsh_sched;
   ctx_t seen_ctx [NUM_QP];
   logic [TIME_W-1:0] seen_now [NUM_QP];
 
-  // Contexts of the last responses of each QP. Jobs wait in the scheduler's
-  // job queue while later ops of their QP read the context again, so a job is
-  // checked against the context that its own pick read.
-  typedef struct {
-    ctx_t ctx;
-    logic [TIME_W-1:0] now;
-  } seen_t;
-  seen_t seen_hist [NUM_QP][$];
-
   function automatic int quantum_bytes();
     return int'(cfg.drr_quantum);
   endfunction
@@ -418,10 +407,9 @@ module tb_tsh_sched;
   park_t parks[$];
   int fetch_cycles [NUM_QP][$];
 
-  // Context model: behavioral array, one port, random latency, responses in
-  // order, up to SCHED_LOCKS locks of distinct QPs
-  int lock_count;
-  int lock_cycle [NUM_QP];
+  // Context model: behavioral array, one port, random latency
+  int locked_qp;
+  int lock_cycle;
   int wr_wait;
   typedef struct {
     ctx_req_t req;
@@ -436,14 +424,12 @@ module tb_tsh_sched;
       ctx_rsp_valid <= 1'b0;
       ctx_wr_ready <= 1'b0;
       ctx_q.delete();
-      lock_count = 0;
+      locked_qp = -1;
     end else begin
       // The scheduler takes the response and the time at this edge
       if (ctx_rsp_valid && rsp_req.lock) begin
         seen_ctx[rsp_req.qp] = ctx_rsp_data;
         seen_now[rsp_req.qp] = now;
-        seen_hist[rsp_req.qp].push_back('{ctx_rsp_data, now});
-        if (seen_hist[rsp_req.qp].size() > 8) void'(seen_hist[rsp_req.qp].pop_front());
         // A wake of a QP with nothing outstanding restarts its bucket
         if (ctx_rsp_data.sched.list == 2'd0 && ctx_rsp_data.db.state == QPS_RTS
             && (ctx_rsp_data.sched.wr_active || ctx_rsp_data.sched.sq_ci != ctx_rsp_data.db.sq_pi)
@@ -459,9 +445,6 @@ module tb_tsh_sched;
       ctx_rsp_valid <= 1'b0;
       if (ctx_req_valid && ctx_req_ready) begin
         ctx_pending_t p;
-        // The scheduler never asks again for a QP whose op it has in flight
-        check(!locked[ctx_req.qp], $sformatf("request for qp %0d while the scheduler holds its lock", ctx_req.qp));
-        foreach (ctx_q[i]) check(ctx_q[i].req.qp != ctx_req.qp, $sformatf("two requests for qp %0d in flight", ctx_req.qp));
         p.req = ctx_req;
         p.due = cycle + $urandom_range(2, 7);
         ctx_q.push_back(p);
@@ -474,14 +457,14 @@ module tb_tsh_sched;
         ctx_rsp_data <= ctx_mem[p.req.qp];
         rsp_req <= p.req;
         if (p.req.lock) begin
-          check(lock_count < SCHED_LOCKS, "at most SCHED_LOCKS locks");
+          check(locked_qp < 0, "one lock at a time");
           locked[p.req.qp] = 1'b1;
-          lock_count++;
-          lock_cycle[p.req.qp] = cycle;
+          locked_qp = int'(p.req.qp);
+          lock_cycle = cycle;
         end
       end
       if (ctx_wr_valid && ctx_wr_ready) begin
-        check(locked[ctx_wr.qp], $sformatf("write-back of qp %0d, which is not locked", ctx_wr.qp));
+        check(locked_qp == int'(ctx_wr.qp), "write-back of the locked QP");
         // A QP that leaves the ready list, other than to wait for a WQE read
         // ahead, ends its turn
         if (ctx_wr.mask != '0 && (ctx_wr.data.sched.list == 2'd0 || ctx_wr.data.sched.list == 2'd3
@@ -489,11 +472,6 @@ module tb_tsh_sched;
           m_turn_closed[ctx_wr.qp] = 1'b1;
         end
         check((ctx_wr.mask & ~CTX_MASK_SCHED) == '0, "write-back touches the scheduler group only");
-        // Only a write-with-immediate short of receive credit waits for credit
-        if (ctx_wr.mask != '0 && ctx_wr.data.sched_ext.credit_wait && !ctx_mem[ctx_wr.qp].sched_ext.credit_wait) begin
-          check(opcode_at_ci(int'(ctx_wr.qp)) == WR_WRITE_IMM && !ctx_mem[ctx_wr.qp].sched.wr_active,
-                $sformatf("qp %0d waits for credit with a WR of opcode %0d", ctx_wr.qp, opcode_at_ci(int'(ctx_wr.qp))));
-        end
         if (ctx_wr.mask != '0 && ctx_wr.data.sched.list == 2'd3 && ctx_mem[ctx_wr.qp].sched.list != 2'd3) begin
           park_t k;
           int q;
@@ -519,19 +497,18 @@ module tb_tsh_sched;
             m_token_time[q] = int'(seen_now[q][11:0]);
           end
         end
-        check(cycle - lock_cycle[ctx_wr.qp] <= 10, $sformatf("lock of qp %0d returned after %0d cycles", ctx_wr.qp,
-                                                             cycle - lock_cycle[ctx_wr.qp]));
+        check(cycle - lock_cycle <= 9, "lock returned within 8 cycles");
         for (int b = 0; b < CTX_BYTES; b++) begin
           if (ctx_wr.mask[b]) begin
             ctx_mem[ctx_wr.qp][8*b+:8] = ctx_wr.data[8*b+:8];
           end
         end
         locked[ctx_wr.qp] = 1'b0;
-        lock_count--;
+        locked_qp = -1;
       end
-      // The store's write-back hold has an entry for each of the scheduler's
-      // locks, so it takes every write-back when offered
-      ctx_wr_ready <= 1'b1;
+      // The store takes a write-back within two cycles of the request
+      wr_wait = ctx_wr_ready ? 0 : wr_wait + 1;
+      ctx_wr_ready <= (wr_wait >= 2) || ($urandom_range(0, 4) != 0);
     end
   end
 
@@ -592,7 +569,6 @@ module tb_tsh_sched;
   bit fetch_hold;
   bit result_hold;
   int ahead_fetches;
-  int bursts [4];
   int max_fetched [TEST_QPS];
 
   function automatic int free_new_slots();
@@ -605,18 +581,6 @@ module tb_tsh_sched;
   // Directed QPs: one long WR each, checked by the sections at the end
   wqe_t directed_ring [NUM_QP][int];
   bit directed [NUM_QP];
-
-  // Opcode of the WR at a QP's consumer index
-  function automatic wr_opcode_e opcode_at_ci(input int qp);
-    int q;
-    int idx;
-    q = qp_index(QP_W'(qp));
-    idx = int'(ctx_mem[qp].sched.sq_ci);
-    if (is_blocked_qp(QP_W'(qp))) return blocked_wqe.opcode;
-    if (directed[qp] && directed_ring[qp].exists(idx)) return directed_ring[qp][idx].opcode;
-    if (q >= 0 && q < TEST_QPS && ring[q].exists(idx)) return ring[q][idx].wqe.opcode;
-    return WR_WRITE;
-  endfunction
   int directed_retx_total [NUM_QP];
   logic [PSN_W-1:0] directed_retx_wr_psn [NUM_QP];
   int fetch_boundaries [NUM_QP][$];
@@ -657,101 +621,70 @@ module tb_tsh_sched;
       if (fetch_valid && fetch_ready) begin
         int q;
         int s;
-        int count;
-        int ring_size;
-        int page;
-        fetch_req_t f;
         fetch_pending_t p;
         q = qp_index(fetch.qp);
-        count = int'(fetch.count_m1) + 1;
-        // Burst rules: posted WQEs only, inside the ring and a 4 KB page, and
-        // more than one only with room
-        ring_size = 1 << int'(ctx_mem[fetch.qp].cfg.sq_log_size);
-        page = (ring_size < 64) ? ring_size : 64;
-        check(count <= page - (int'(fetch.sq_idx) % page),
-              $sformatf("qp %0d burst of %0d at sq %0d crosses a page or the ring", fetch.qp, count, fetch.sq_idx));
-        check(SQ_IDX_W'(fetch.sq_idx + SQ_IDX_W'(count - 1) - ctx_mem[fetch.qp].db.sq_pi) >= SQ_IDX_W'(1 << (SQ_IDX_W - 1)),
-              $sformatf("qp %0d burst of %0d at sq %0d past the producer index", fetch.qp, count, fetch.sq_idx));
-        check(count == 1 || (!fetch.retx && free_new_slots() >= count),
-              $sformatf("burst of %0d with %0d new-data slots free", count, free_new_slots()));
-        bursts[count - 1]++;
-        f = fetch;
-        for (int k = 0; k < count; k++) begin
-          s = free_slot(f.retx);
-          // The leaving QP gets the top new-data slot, so that a slot index
-          // lost on its way back cannot pass for slot 0
-          if (int'(f.qp) == LEAVE_QP) s = slot_used[NEW_SLOTS - 1] ? -1 : NEW_SLOTS - 1;
-          check(s >= 0, "a slot is free for the fetch");
-          // The room flag reaches the scheduler two cycles late, so two
-          // bursts may be taken on one sight of it
-          if (f.ahead && k == 0) begin
-            check(free_new_slots() >= AHEAD_RESERVE - 8, $sformatf("read-ahead with %0d free slots", free_new_slots()));
-          end
-          if (directed[f.qp]) begin
-            check(!f.retx || int'(f.qp) == DRR_QP, "directed QPs fetch new data");
-            // The WQEs of a burst behind its first are read ahead of it
-            if (f.ahead || k > 0) begin
-              m_ahead_wr[f.qp][int'(f.sq_idx)] = 1'b1;
-            end else begin
-              m_ahead_wr[f.qp].delete(int'(f.sq_idx));
-            end
-            if (k == 0) begin
-              fetch_cycles[f.qp].push_back(cycle);
-              fetch_boundaries[f.qp].push_back(boundaries);
-            end
-            slot_mem[s] = directed_ring[f.qp][int'(f.sq_idx)];
-          end else if (int'(f.qp) == LEAVE_QP) begin
-            check(leave_slot < 0 && !f.retx, "one new-data fetch for the leaving QP");
-            leave_slot = s;
-            slot_mem[s] = blocked_wqe;
-          end else if (is_blocked_qp(f.qp)) begin
-            check(!f.retx && f.sq_idx == '0, "blocked QP fetches its one WR");
-            blocked_fetches++;
-            slot_mem[s] = blocked_wqe;
-          end else begin
-            check(q >= 0 && q < TEST_QPS, "fetch for a test QP");
-            check(f.addr == ring_addr(q, int'(f.sq_idx)), "fetch address from the send ring");
-            if (f.retx) begin
-              retx_fetches++;
-              retx_fetch_order.push_back(int'(f.qp));
-            end else if (f.ahead) begin
-              // Up to four WRs beyond the one in use, which the job stream may
-              // not have passed yet
-              ahead_fetches++;
-              check(int'(f.sq_idx) > ref_idx[q] - 1 && int'(f.sq_idx) <= ref_idx[q] + AHEAD_MAX_TB
-                    && int'(f.sq_idx) < posted[q],
-                    $sformatf("qp %0d reads sq %0d ahead while sending sq %0d of %0d", f.qp, f.sq_idx,
-                              ref_idx[q], posted[q]));
-              check(!paced(int'(f.qp)), "a paced QP reads no WQE ahead");
-              m_ahead_wr[f.qp][int'(f.sq_idx)] = 1'b1;
-            end else begin
-              // A QP that gave its slots back reads its unfinished WR again
-              check(int'(f.sq_idx) - k == ref_idx[q] || int'(f.sq_idx) - k == ref_idx[q] + 1,
-                    $sformatf("qp %0d fetches sq %0d, expected %0d", f.qp, f.sq_idx, ref_idx[q] + k));
-              if (k == 0 && int'(f.sq_idx) <= max_fetched[q]) refetches++;
-              if (k > 0) begin
-                m_ahead_wr[f.qp][int'(f.sq_idx)] = 1'b1;
-              end else begin
-                m_ahead_wr[f.qp].delete(int'(f.sq_idx));
-              end
-            end
-            if (!f.retx && int'(f.sq_idx) > max_fetched[q]) max_fetched[q] = int'(f.sq_idx);
-            slot_mem[s] = ring[q][int'(f.sq_idx)].wqe;
-          end
-          slot_used[s] = 1'b1;
-          p.done.qp = f.qp;
-          p.done.slot = SLOT_W'(s);
-          p.done.sq_idx = f.sq_idx;
-          p.done.retx = f.retx;
-          p.done.urgent = f.urgent;
-          p.done.ahead = f.ahead;
-          p.done.status = ST_OK;
-          p.done.last = (k == count - 1);
-          p.due = (k > 0) ? fetch_q[$].due : cycle + ((int'(f.qp) == LEAVE_QP) ? 200 : $urandom_range(4, 40));
-          fetch_q.push_back(p);
-          f.sq_idx = f.sq_idx + SQ_IDX_W'(1);
-          f.addr = f.addr + ADDR_W'(WQE_BYTES);
+        s = free_slot(fetch.retx);
+        // The leaving QP gets the top new-data slot, so that a slot index
+        // lost on its way back cannot pass for slot 0
+        if (int'(fetch.qp) == LEAVE_QP) s = slot_used[NEW_SLOTS - 1] ? -1 : NEW_SLOTS - 1;
+        check(s >= 0, "a slot is free for the fetch");
+        if (fetch.ahead) begin
+          check(free_new_slots() >= AHEAD_RESERVE - 2, $sformatf("read-ahead with %0d free slots", free_new_slots()));
         end
+        if (directed[fetch.qp]) begin
+          check(!fetch.retx || int'(fetch.qp) == DRR_QP, "directed QPs fetch new data");
+          if (fetch.ahead) begin
+            m_ahead_wr[fetch.qp][int'(fetch.sq_idx)] = 1'b1;
+          end else begin
+            m_ahead_wr[fetch.qp].delete(int'(fetch.sq_idx));
+          end
+          fetch_cycles[fetch.qp].push_back(cycle);
+          fetch_boundaries[fetch.qp].push_back(boundaries);
+          slot_mem[s] = directed_ring[fetch.qp][int'(fetch.sq_idx)];
+        end else if (int'(fetch.qp) == LEAVE_QP) begin
+          check(leave_slot < 0 && !fetch.retx, "one new-data fetch for the leaving QP");
+          leave_slot = s;
+          slot_mem[s] = blocked_wqe;
+        end else if (is_blocked_qp(fetch.qp)) begin
+          check(!fetch.retx && fetch.sq_idx == '0, "blocked QP fetches its one WR");
+          blocked_fetches++;
+          slot_mem[s] = blocked_wqe;
+        end else begin
+          check(q >= 0 && q < TEST_QPS, "fetch for a test QP");
+          check(fetch.addr == ring_addr(q, int'(fetch.sq_idx)), "fetch address from the send ring");
+          if (fetch.retx) begin
+            retx_fetches++;
+            retx_fetch_order.push_back(int'(fetch.qp));
+          end else if (fetch.ahead) begin
+            // Up to three WRs beyond the one in use, which the job stream may
+            // not have passed yet
+            ahead_fetches++;
+            check(int'(fetch.sq_idx) > ref_idx[q] - 1 && int'(fetch.sq_idx) <= ref_idx[q] + AHEAD_MAX_TB
+                  && int'(fetch.sq_idx) < posted[q],
+                  $sformatf("qp %0d reads sq %0d ahead while sending sq %0d of %0d", fetch.qp, fetch.sq_idx,
+                            ref_idx[q], posted[q]));
+            check(!paced(int'(fetch.qp)), "a paced QP reads no WQE ahead");
+            m_ahead_wr[fetch.qp][int'(fetch.sq_idx)] = 1'b1;
+          end else begin
+            // A QP that gave its slots back reads its unfinished WR again
+            check(int'(fetch.sq_idx) == ref_idx[q] || int'(fetch.sq_idx) == ref_idx[q] + 1,
+                  $sformatf("qp %0d fetches sq %0d, expected %0d", fetch.qp, fetch.sq_idx, ref_idx[q]));
+            if (int'(fetch.sq_idx) <= max_fetched[q]) refetches++;
+            m_ahead_wr[fetch.qp].delete(int'(fetch.sq_idx));
+          end
+          if (!fetch.retx && int'(fetch.sq_idx) > max_fetched[q]) max_fetched[q] = int'(fetch.sq_idx);
+          slot_mem[s] = ring[q][int'(fetch.sq_idx)].wqe;
+        end
+        slot_used[s] = 1'b1;
+        p.done.qp = fetch.qp;
+        p.done.slot = SLOT_W'(s);
+        p.done.sq_idx = fetch.sq_idx;
+        p.done.retx = fetch.retx;
+        p.done.urgent = fetch.urgent;
+        p.done.ahead = fetch.ahead;
+        p.done.status = ST_OK;
+        p.due = cycle + ((int'(fetch.qp) == LEAVE_QP) ? 200 : $urandom_range(4, 40));
+        fetch_q.push_back(p);
       end
       if (fetched_valid && fetched_ready) begin
         void'(fetch_q.pop_front());
@@ -775,7 +708,7 @@ module tb_tsh_sched;
       // Like the fetch unit, read-ahead room a cycle late, and a fetch taken
       // only while a slot of each kind is free
       ahead_room <= (free_new_slots() >= AHEAD_RESERVE);
-      fetch_ready <= !fetch_hold && ($urandom_range(0, 3) != 0) && (free_new_slots() >= 4) && (free_slot(1'b1) >= 0);
+      fetch_ready <= !fetch_hold && ($urandom_range(0, 3) != 0) && (free_slot(1'b0) >= 0) && (free_slot(1'b1) >= 0);
     end
   end
 
@@ -849,16 +782,6 @@ module tb_tsh_sched;
       job_new = 1'b0;
       if (job_valid && job_ready) begin
         int q;
-        seen_t saved;
-        saved = '{seen_ctx[job.qp], seen_now[job.qp]};
-        if (!job.retx && !job.probe) begin
-          foreach (seen_hist[job.qp][i]) begin
-            if (seen_hist[job.qp][i].ctx.sched.next_psn == job.psn && seen_hist[job.qp][i].ctx.sched.list == 2'd2) begin
-              seen_ctx[job.qp] = seen_hist[job.qp][i].ctx;
-              seen_now[job.qp] = seen_hist[job.qp][i].now;
-            end
-          end
-        end
         q = qp_index(job.qp);
         job_new = 1'b1;
         if (is_blocked_qp(job.qp)) begin
@@ -980,8 +903,6 @@ module tb_tsh_sched;
             ref_sent[q] = 0;
           end
         end
-        seen_ctx[job.qp] = saved.ctx;
-        seen_now[job.qp] = saved.now;
       end
       job_ready <= !job_hold && (job_eager || ($urandom_range(0, 9) < 8));
       xoff_prev <= xoff;
@@ -1494,17 +1415,6 @@ module tb_tsh_sched;
       int last_other;
       job_hold = 1'b1;
       retx_order.delete();
-      // Probes fill the scheduler's job queue first, so the pieces wait in
-      // the resend queues
-      for (int i = 0; i < JOB_QUEUE; i++) begin
-        retx_piece_t p;
-        p = '0;
-        p.qp = qp_of(0);
-        p.probe = 1'b1;
-        piece_q.push_back(p);
-        probe_exp.push_back(ref_next[0]);
-      end
-      repeat (200) @(posedge i_clk);
       foreach (urgent_order[i]) begin
         retx_piece_t p;
         p = make_piece(urgent_order[i]);
@@ -1918,15 +1828,9 @@ module tb_tsh_sched;
     begin
       int held_slots;
       start_directed(AHEAD_QP, 0, 16'hFFFF, 2);
-      // The first WR is fetched alone and the next two are posted before it
-      // lands, so its pick reads them ahead
-      result_hold = 1'b1;
-      post_directed(AHEAD_QP, 2 * 1024);
-      wait (fetch_cycles[AHEAD_QP].size() > 0 || cycle > 900000);
       post_directed(AHEAD_QP, 2 * 1024);
       post_directed(AHEAD_QP, 2 * 1024);
-      @(negedge i_clk);
-      result_hold = 1'b0;
+      post_directed(AHEAD_QP, 2 * 1024);
       wait (job_valid && int'(job.qp) == AHEAD_QP || cycle > 900000);
       result_hold = 1'b1;
       repeat (60) @(posedge i_clk);
@@ -2027,7 +1931,7 @@ module tb_tsh_sched;
       for (int i = 0; i < QUEUE_UNPACED_QPS; i++) begin
         start_directed(QUEUE_UNPACED_QP + i, 2, 16'hFFFF, 1);
         directed_acked[QUEUE_UNPACED_QP + i] = 1'b1;
-        post_directed(QUEUE_UNPACED_QP + i, 400 * 4096);
+        post_directed(QUEUE_UNPACED_QP + i, 160 * 4096);
       end
       repeat (400) @(posedge i_clk);
       // Their first WQEs land together, so the paced queue holds more than a run
@@ -2101,10 +2005,7 @@ module tb_tsh_sched;
           end
         end
         if (found && unpaced_jobs > worst) worst = unpaced_jobs;
-        // Picks started while the landing is in the pipeline (one an issue
-        // beat over its 14 cycles) and the jobs queued before it still come
-        // ahead of the QP's own
-        if (found && unpaced_jobs > 7 + JOB_QUEUE + paced_jobs / PACED_RUN) late++;
+        if (found && unpaced_jobs > 2 + paced_jobs / PACED_RUN) late++;
       end
       check(late == 0, $sformatf("%0d landings of paced QPs waited for more than their turn", late));
 
@@ -2190,35 +2091,9 @@ module tb_tsh_sched;
     @(negedge i_clk);
     cfg.pace_200g = 1'b1;
 
-    // A plain write that finds the window full with no receive credit left
-    // leaves the lists without waiting for credit, which only an immediate
-    // needs. The QP is failed afterwards, so its blocked WR goes nowhere.
-    begin
-      int waited;
-      start_directed(WINDOW_QP, 0, 16'hFFFF, 6);
-      ctx_mem[WINDOW_QP].retx.credit_limit = 12'd0;
-      post_directed(WINDOW_QP, 256 * 1024);
-      post_directed(WINDOW_QP, 1024);
-      waited = 0;
-      while (waited < 200000 && !(ctx_mem[WINDOW_QP].sched.sq_ci == 16'd1 && ctx_mem[WINDOW_QP].sched.list == 2'd0
-                                  && !locked[WINDOW_QP])) begin
-        @(posedge i_clk);
-        waited++;
-      end
-      check(ctx_mem[WINDOW_QP].sched.sq_ci == 16'd1 && ctx_mem[WINDOW_QP].sched.list == 2'd0
-            && ctx_mem[WINDOW_QP].sched.next_psn - ctx_mem[WINDOW_QP].retx.acked_psn == 24'(WINDOW),
-            "plain write blocked on a full window");
-      check(!ctx_mem[WINDOW_QP].sched_ext.credit_wait, "a plain write blocked on the window waits for no credit");
-      wait_unlocked(WINDOW_QP);
-      ctx_mem[WINDOW_QP].db.state = QPS_ERROR;
-      flush_q.push_back(QP_W'(WINDOW_QP));
-      repeat (400) @(posedge i_clk);
-      directed[WINDOW_QP] = 1'b0;
-    end
 
     check(wake_refusals == 0, $sformatf("wake ports not ready in %0d cycles after reset", wake_refusals));
     check(ahead_fetches > 0, "WQEs read ahead");
-    check(bursts[3] > 0, $sformatf("bursts of 1 to 4 WQEs: %0d %0d %0d %0d", bursts[0], bursts[1], bursts[2], bursts[3]));
     if (errors == 0 && checks > 1000) begin
       $display("TEST PASSED (%0d checks, %0d retransmit jobs, %0d probes, %0d jobs at a full window, %0d WQEs read ahead)",
                checks, retx_jobs, probe_jobs, window_jobs, ahead_fetches);
