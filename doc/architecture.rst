@@ -313,10 +313,10 @@ CQ cannot cover is refused with SLVERR.
 The scheduler keeps each QP in at most one list threaded through a 1,024-entry link
 RAM: the fetch queue, the ready list, the paced queue, one bucket of the pacing wheel or
 the wake queue. The list code in the context says where the QP is, so a stale link is
-skipped when reached. One op pipeline serves wheel slots, fetch results, retransmit pieces,
-picks, flushes and wakes, each as its own context access, with up to 4 ops in flight. A QP with work and no WQE slot is
+skipped when reached. One sequencer serves wheel slots, fetch results, retransmit pieces, picks,
+flushes and wakes, each as its own context access. A QP with work and no WQE slot is
 fetched by ``tsh_wqe`` into one of the 56 new-data slots. While the QP is on the ready
-list up to four WQEs are read ahead into slots of their own, so its turn can go on
+list up to three WQEs are read ahead into slots of their own, so its turn can go on
 from one WR into the next (see Scheduling and rate control).
 
 A pick locks the context, reads the WQE slot and runs a four-stage job pipeline. The QP
@@ -1367,163 +1367,6 @@ yet read). Retransmit pieces go ahead of picks and are charged to the same defic
 which may go down to -65,536 bytes. A paused retransmit piece stays at the head while
 new data gets the next turn.
 
-Op pipeline
-~~~~~~~~~~~
-
-The scheduler's work comes as ops, one context access each: wheel splices, fetch
-results, resends, probes, resend pieces, picks, flushes, wakes and fetches. They run
-in one in-order pipeline. An issue stage starts at most one op every 2 cycles, the
-context request goes out from a register in the next cycle, and the response is
-captured into the op's entry of a four-entry op table in the cycle it arrives. Five job
-stages and the decision follow at fixed offsets from the capture, so decisions are
-made in the order the ops started. The write-back goes into a four-entry write-back
-queue and is offered from its head, and the cache's write-back hold for the scheduler
-has an entry for each lock, so it is taken when offered. The list push waits in a
-four-entry push queue until the wake slot of a parked QP is known.
-
-======  ===============================================================================
-Cycle   Step of one op, with a context hit taken in the cycle it is offered
-======  ===============================================================================
-0       Issue: pick the op, pop its list head or take its input, fill the request
-        register and an op table entry, read the deficit RAM
-1       Request offered and taken; the lock is set when it enters the cache
-4       Response, captured into the op table
-5 to 9  Job stages 1 to 5 (WQE slot read in stage 1, WQE in stage 2)
-10      Decision: job, fetch, append, arm, chain order, deficit write, retransmit
-        queue pop or advance, write-back queued; the op table entry is free
-11      Write-back offered and taken
-11-13   Wake slot stages 6 to 8
-13      Push queued
-14      Push applied, or 15 when 14 is an issue beat
-======  ===============================================================================
-
-Every op takes the same path, the short ops (wakes, fetches, landings, flushes) too,
-because one fixed length is what keeps the decisions in order. Requests are taken at
-least 2 cycles apart, but a request can wait in the cache's request hold behind a
-miss, so up to four responses can come in consecutive cycles. Each is captured at once,
-and its write-back is offered 7 cycles after it whatever came before, so the lock of
-every op is returned within 8 cycles of its response. Every job stage register belongs
-to the op in that stage, and the stages read the op's captured context from the op
-table by the tag that they carry. Everything written at the decision takes one op a
-cycle: the chain orders and the job, append and arm queues directly, and the
-write-back, push and deficit write queues of four entries.
-
-Issue beats and push beats alternate: the issue stage works only in even cycles and
-the push queue and the deficit write queue drain only in odd ones, so the link RAM and
-the deficit RAM each see a read and a write in different cycles. A due wheel bucket is
-spliced in an issue beat in which no op starts.
-
-At most 4 ops (SCHED_LOCKS) are in flight between issue and the cycle their write-back
-is taken, so the scheduler holds locks on at most 4 QPs, all distinct. A new op can
-start every 2 cycles while fewer than 4 are in flight. A locked op holds its lock from
-cycle 1 to cycle 11, and a new op can start only when one of the four leaves, so a
-steady stream of locked hits runs at 4 ops in 11 cycles, one every 2.75 cycles, and
-not at one every 2 cycles. Any locked op holds its lock for the 3-cycle hit, the
-capture and the five job stages that the Timing rules need for sizing a job, and the
-write-back, so 4 locks give at best one op every 2.5 cycles. A short op could return
-its lock after two stages, and that is not built. A miss holds its op and every later
-one, and the issue stage stops once 4 are waiting.
-
-That rate is more than the line needs. A 1 KB write-with-immediate costs a pick, a WQE
-landing and a quarter of a fetch op, about 6 cycles of the pipeline against the 21.7
-cycles its frame takes on the wire.
-
-An op needs room for what its decision may produce, so the issue stage reserves it.
-A pick or resend starts only when the job queue (4 entries) has room for it beside the
-jobs of the picks and resends already in flight, a pick likewise in the append and arm
-queues (4 entries each), and any op only when the 32-entry slot free queue has room
-for 6 slots for each op in flight and the one starting. One resend op and one piece op
-are in flight at a time, because each acts on the head of a retransmit queue. A fetch
-op reserves the new-data fetch register at issue, and a pick's decision issues a
-read-ahead only when the register is free and not reserved.
-
-Ops on one QP never overlap. The cache lock would order them, but a request that
-waits on a lock blocks every later request of the port, so the issue stage does not
-start an op whose QP matches one in the op table, the push queue or the deficit write
-queue (twelve 10-bit compares). The source of that op waits, and lower sources go on:
-a fetch result for a QP whose pick is in flight stays in its input buffer while a wake
-of another QP starts. A QP taken from a list cannot match, since it was pushed after
-its last op decided. The QP's next op therefore starts after the push and after its
-deficit write, and its decision comes at least 14 cycles after the previous one.
-
-Pauses, flushes, splices and the other events enter the pipeline as follows.
-
-* XOFF is sampled into ``xoff_r`` and read at the decision, as a single op did. A paused
-  pick writes back what it read and a paused resend writes nothing. A job already in
-  the job queue is held at the transmit builder's output like any other.
-* A flush is an op. Its retransmit entries are dropped at issue, and its QP waits in
-  the flush buffer while an op of the QP is in flight. A flush of a parked QP starts the
-  wheel sweep at its decision.
-* A due bucket or a swept one is spliced onto the wake queue in the next issue beat,
-  ahead of every op, in one link write.
-* A park names its bucket when its push is applied, from the wheel's slot at that
-  moment plus the wait that stage 8 formed. The slot moves on only with the splice of
-  the due bucket, so a park never lands in a bucket that has already been spliced.
-* Resend pieces, probes and resends keep their order among themselves, because each
-  class has one op in flight and acts on its own queue head.
-* Each fetch result is an op of its own, burst results too (see Reading ahead).
-* Wakes are taken from the pending-wake search at issue. The search registers a new
-  candidate every cycle and offers it only while its pending bit is set and its linked
-  bit clear, so the 2-cycle issue never takes the same wake twice.
-
-The classes are started in the order given under Wakes and doorbells. A class that
-cannot start (its QP in flight or its room short) lets the next one go in the same
-issue beat.
-
-Pipeline hazards
-~~~~~~~~~~~~~~~~
-
-An op reads some of the scheduler's state at issue or at its response and writes it at
-its decision or push. The table gives every structure that a later op can read before
-an earlier op's write is done, and what covers it.
-
-===================  ====================  =========================  ================================================
-Structure            Read                  Written                    Hazard and cover
-===================  ====================  =========================  ================================================
-Context (scheduler   Response (cycle 4)    Write-back (cycle 11)      A later op on the QP reads before the write-back.
-group, byte 79)                                                       No op of a QP in flight starts, and the cache
-                                                                      lock orders the scheduler against other units
-Deficit RAM          Issue beat, into the  Decision, through a four-  Read and write meet on the one-port RAM. Reads
-                     op table              entry queue drained in     use even cycles and writes odd ones. A QP with a
-                                           push beats                 write still queued is not started, so its next
-                                                                      read always finds the write done
-Ready list and       Pick at issue (head   Push at a push beat,       A pop and a push of one list in one beat, and a
-paced queue          and its link)         pop moves the head in the  pop reading the link of a tail that the last push
-(link RAM)                                 next beat                  wrote. Pops and pushes use alternate cycles, the
-                                                                      pop's head move and a push of the same list in
-                                                                      one beat are merged (the push goes onto the
-                                                                      popped list), and the RAM returns the new link a
-                                                                      cycle after the write
-Fetch queue and      Fetch op at issue     Push at a push beat;       As above. A splice takes an issue beat without a
-wake queue                                 splice at an issue beat    pop, so it never meets a pop's head move
-Wheel buckets        Splice at issue       Park at a push beat        A park and a splice of one bucket in one cycle.
-                                                                      They use different beats, and the park's bucket
-                                                                      is formed from the wheel's slot at the push
-New-data fetch       Fetch op and pick     Fetch op decision, pick    Two decisions want the register. The fetch op
-register             decisions             decision (read-ahead)      reserves it at issue, and a pick reads ahead only
-                                                                      while it is free and unreserved
-Read-ahead chains    Stage 1 (turn flag,   Decision (order), slot     A later op of the QP reads the chain before the
-(flops by head       read-ahead offset)    free queue                 order. Decisions of one QP are 14 cycles apart,
-slot)                and decision                                     and the order applies at the decision. Freed
-                                                                      slots leave through a 32-entry queue, one a
-                                                                      cycle, reserved at issue
-Pending-wake         Wake search (two      Wake take at issue;        The search can offer a QP that the last take
-vector and linked    stages before issue)  linked set at push,        cleared or that a push linked. The offer is
-bits                                       cleared at pop             masked with the current bits. A wake op of a QP
-                                                                      whose push is pending finds its list code set
-                                                                      and does nothing
-Job, append and arm  Issue (room)          Decision                   Several picks in flight could overfill them.
-queues                                                                Room is reserved at issue
-Retransmit queue     Resend op at issue    Decision (pop, advance,    A second resend would read the head before the
-head, pending and                          set aside)                 pop. One resend op and one piece op at a time
-probe queues
-===================  ====================  =========================  ================================================
-
-Two ops on one QP are the only case in which one op's write changes what a later
-op's decision should be, and that case never overlaps. Every other structure is shared
-by QPs, and a later op either reads it after the earlier op's write, because the
-write is at a fixed offset ahead, or has room reserved for it at issue.
-
 Deficit storage
 ~~~~~~~~~~~~~~~
 
@@ -1536,69 +1379,27 @@ all of theirs. So context byte 79 keeps deficit bits 17:16 and a valid bit, and 
 15:0 sit in a scheduler RAM of 1,024 x 16 words, four more 512 x 8 macros tiled like
 the link RAM. The RAM is never swept. A context whose valid bit is
 clear (every context after the reset sweep and after RESET) reads a deficit of 0, and
-every write of the deficit sets the bit. The RAM is read when the op starts and the
-word is kept in the op table until the response, which carries byte 79, and it is
-written through a queue after the decision, so one port serves both (see Pipeline
-hazards).
+every write of the deficit sets the bit. The RAM is read with the context request of a
+pick or resend, whose response carries byte 79, and it is written in the decision
+cycle, so one port serves both.
 
 Reading ahead
 ~~~~~~~~~~~~~
 
 A QP whose WRs end often must not lose its turn while its next WQE is read, so the
-scheduler reads up to four WQEs ahead of the one in use. The QP's chain of slots is
+scheduler reads up to three WQEs ahead of the one in use. The QP's chain of slots is
 kept in flops, one entry per slot index: the next slot, a done flag for a WR that
 is fully issued, and, in the entry of the slot that the context names (the head), the
 count of read-ahead WQEs that have landed, the count issued, the chain's last slot, a
-release flag and a turn-open flag. Read-ahead slots come from the 56 new-data slots,
-and a chain holds at most five of them with its head.
-
-WQEs are read in bursts of up to 4 consecutive WQEs of one QP (``count_m1`` of the fetch
-request), because 8 outstanding reads of about 1.35 us each give 5.9 million reads a
-second, while single-packet WRs at MTU 1,024 need 22 million WQEs a second. A burst never
-goes past sq_pi and never crosses the end of the ring or of a 4 KB page, so from index
-i it holds at most n - (i mod n) WQEs, where n is the smaller of the ring size and 64.
-The WQE unit returns one result per WQE, in ring order, each with its own slot and
-index, and marks the last one (``last``). The scheduler never assumes that the slots of
-a burst are consecutive.
-
-* A fetch op of an unpaced QP without a slot asks for min(4, sq_pi - sq_ci, the page
-  rule) WQEs. The WQE unit holds such an offer until its slots are free, so a QP
-  leaves the fetch queue with a whole burst even when slots are short. A paced QP
-  asks for one, because its job will park it and give the slots back.
-* A pick that sends a job of an unpaced QP reads ahead when no read of its chain is in
-  flight and no WQE has landed behind the head, the ring holds a WR beyond the head,
-  the new-data fetch register is free and unreserved, and ``o_ahead_room`` is high. It
-  asks for min(4, WRs posted beyond the head, the page rule). The reserve of 16 keeps
-  read-ahead from taking the slots that QPs on the fetch queue need.
-* A paused pick reads one WQE ahead, as below.
-
-The first result of a fetch-op burst becomes the head. Every later result of a burst,
-and every result of a read-ahead, is a landing on the chain. The issued count is kept
-as the landed count plus one while a burst is open: a burst's first result (or its
-issue, for a read-ahead) opens it, and a result with ``last`` closes it. A landing is
-linked at the end of the chain if its status is OK, the QP is in RTS, still holds its
-head slot, the chain is not marked for release and the index is the one expected next
-(sq_ci plus the landed count plus one, or sq_ci for a done head, whose landing becomes
-the new head). Otherwise a good result's slot is freed by the scheduler. The WQE unit
-frees the slot of every result whose status is not OK, so the scheduler never links or
-frees such a slot and only counts the result (the issued count, the last flag).
-Results behind a failed WQE come back FLUSHED, so a chain never links a good WQE
-behind a failed one. A result that reaches a QP still on the fetch queue without a
-head (a failed first result, or any result after it) is handled the same way, and the
-burst's last result takes the QP off the fetch queue, so no new fetch of the QP can
-start while results of its old burst are still coming back. Paced QPs read no WQE ahead,
-because most of their jobs end in a park, which gives the slots back.
-
-With 1 KB write-with-immediates each turn sends one WR, because a turn ends at an
-immediate. A QP back from the fetch queue holds four WQEs and spends them over four
-rounds of the ready list, and the pick that spends the last landed one reads the next
-four ahead while 16 slots are free. Each read then serves four WRs, 5.5 million reads a
-second at line rate, and about 30 of the 56 slots are being read at any time. That
-leaves about 26 slots for landed WQEs, and by Little's law a landed WQE can wait about
-1.2 us, about 1.5 rounds of a ready list of 18 QPs. With 64 backlogged QPs the slots
-limit the QPs in the rotation: the reserve stops read-ahead, chains run out, their QPs
-go back to the fetch queue and return with a burst of four when four slots are free.
-Whether that keeps the line full is measured by ``sched_perf_imm_1k``.
+release flag and a turn-open flag. A pick that sends a job of an unpaced QP also issues
+one read-ahead when fewer than three are issued, the ring holds a WR beyond those, the
+new-data fetch register is free and ``tsh_wqe`` has at least 16 free new-data slots.
+The reserve of 16 keeps read-ahead from taking the slots that QPs on the fetch queue
+need. Paced QPs read no WQE ahead, because most of their jobs end in a park, which gives
+the slots back. A read-ahead result comes back as a fetch result marked as such, and
+its op locks the context. If the QP is in RTS, still holds its head slot and the index
+is the one expected next, the slot is linked at the end of the chain in the flops.
+Otherwise the slot is freed.
 
 A job takes at most the quantum's worth of full packets, like a resend job, so the
 migration budget under Loss recovery and failover is unchanged. What the turn has left
@@ -1629,7 +1430,7 @@ parked, flushed, or out of RTS) frees its whole chain through a free queue that 
 marked for release, slot_valid stays set, and the last landing frees every slot and
 clears slot_valid. A landing that finds the QP out of RTS frees the chain in any case.
 A wake of a QP in RTS whose chain is marked for release cancels the release. A QP on
-the ready list holds at most five new-data slots.
+the ready list holds at most four new-data slots.
 
 A paused pick issues one read-ahead when none is issued yet and no job has been sent
 for 256 cycles (0.53 us), under the same conditions as a pick that sends. The QP then
@@ -1643,13 +1444,13 @@ them. So a paused pick reads ahead only while the line sends nothing, and never 
 than one WQE. A priority that starts sending after the paused QPs have read ahead
 still finds one slot held by each of them until XON.
 
-The read-ahead keeps a QP at its fair share while one read of four WQEs covers it:
-4 x WR bytes / 1.35 us must exceed the share. With WRs of 1 to 8 KB (4.5 KB on average)
-that is 107 Gb/s, so such QPs keep their share beside any number of QPs with long WRs.
-With 1 KB WRs it is 24 Gb/s. The reserve also bounds how many QPs read ahead at once:
+The read-ahead keeps a QP at its fair share while three WQE reads cover it:
+3 x WR bytes / 1.2 us must exceed the share. With WRs of 1 to 8 KB (4.5 KB on average)
+that is 90 Gb/s, so such QPs keep their share beside any number of QPs with long WRs.
+With 1 KB WRs it is 20 Gb/s. The reserve also bounds how many QPs read ahead at once:
 heads and read-ahead slots together stay within 40, so fairness across WR ends holds
-for up to 8 backlogged QPs with short WRs. Beyond that the short-WR QPs send about
-four WRs per WQE read time.
+for up to 10 backlogged QPs with short WRs. Beyond that the short-WR QPs send about
+one WR per WQE read time.
 
 *Example.* Quantum 6,000, MTU 1,024, a QP with WRs of 2,500 bytes and a deficit of 700.
 Its turn makes the budget 6,700. The first job sends 3 packets (2,500 bytes) and ends
@@ -1662,17 +1463,16 @@ which is less than a full packet, so it goes to the tail of the ready list.
 Picks of one QP in a row
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-A QP whose turn goes on is put back at the head of the ready list, so the first pick
-after its push takes it again, about 15 cycles after its last pick started. The job's
-append to the in-flight tracker and, when nothing was outstanding, its RTO arm each
-take a locked access of the same context, and a pick queued behind them would wait
-for the two locks in the cache's hold, and every later request of the scheduler with
-it. So after a pick that arms the RTO, ends a WR and puts its QP back at the head with
-the next WQE already read, the append and arm queues offer no new entry until the
-scheduler's next context request for that QP is taken, or for 16 cycles at most. The
-bound keeps the hold from stopping every pick when the held entries fill the queues.
-An entry already offered stays offered. The tracker and the retransmit manager get the
-entries at most 16 cycles later, long before an ACK can refer to them.
+A QP whose turn goes on is put back at the head of the ready list, so the next pick
+usually takes it again. The job's append to the in-flight tracker and, when nothing was
+outstanding, its RTO arm each take a locked access of the same context, and a pick
+queued behind them would wait about 13 cycles for the two locks. So after a pick that
+arms the RTO, ends a WR and puts its QP back at the head with the next WQE already read,
+the append and arm queues offer no new entry until the sequencer's next context request
+is taken, or until the sequencer has no op to start. A splice of the pacing wheel in
+the cycle after the pick does not end the hold, because the repick follows it. An entry
+already offered stays offered. The tracker and the retransmit manager get the entries about 12 cycles later,
+long before an ACK can refer to them.
 
 Other repicks keep their timing. A QP with packets outstanding has no arm, and its next
 pick waits for the append alone, about 6 cycles. Holding its append as well would delay
@@ -1684,31 +1484,31 @@ of them more than 3% under their rate (``sched_pace_256``).
 write-with-immediate while the priority is paused (``case_slverr_16qp_pairs``). During
 the pause every QP's first WQE lands and one of its paused picks reads the second. At
 XON each pick sends a write and puts the QP back at the head with the immediate's WQE
-in hand, and the next pick sends the immediate, which ends the turn. The picks of
-different QPs overlap in the pipeline, up to four at a time, so the 32 picks take
-about 2.75 cycles each where one op at a time took 12.
+in hand, and the next pick sends the immediate, which ends the turn. The 32 picks take
+12 cycles each, so the writes leave over 0.75 us and reach the partner over 0.79 us
+at seed 2 (``make test``).
 
 Job pipeline
 ~~~~~~~~~~~~
 
 The job pipeline sizes each job in four stages after the context arrives and forms
-what the job leaves in a fifth. The decision follows in the next cycle and queues the
-write-back, which is offered 7 cycles after the response from the head of the
-write-back queue and held, valid and unchanged, until the cache takes it. The lock-age
-assertion counts from each locked response to the offer of its write-back. The wake
-slot of a parked QP is finished in three more stages, needed only when the QP is
-pushed to the wheel after the write-back.
+what the job leaves in a fifth, so the write-back is offered 6 cycles after the
+response and held, valid and unchanged, until the cache takes it. The lock-age
+assertion counts to the offer. The wake slot of a parked QP is finished in three more
+stages, needed only when the QP is pushed to the wheel after the write-back.
 
-The write-back queue is the register between the decision logic and the cache's port,
-so the write-back holds the full decision, with the pause and the state of the fetch
-register seen in the decision cycle. Every stage carries the tag of its op, and reads
-the op's captured context from the op table by that tag. The wake slot stages carry
-the rate with them, so the op table entry is free once the decision is made.
+The write-back leaves ``tsh_sched`` from registers, so that none of the decision logic
+runs into the cache's port in the same cycle. A second copy of the decision
+(``u_decide_wr``) computes only the written fields a cycle early, from the fifth stage's
+results before they are registered, and the offer still goes out 6 cycles after the
+response. Only two inputs can change in that last cycle. A pause of the QP's priority
+makes a pick write back what it read and a resend write nothing, and a fetch register
+that is busy or a read-ahead that has no room clears the slot's valid bit. The early
+copy flags both cases, and ``a_ctx_wr_decided`` checks in every simulation that the
+offered write-back equals the full decision.
 
 The WQE slot read leaves ``tsh_sched`` from a register in stage 1, a cycle after the
 context response, so that no path runs from the cache's response into the WQE fetch.
-Captures come at most one a cycle, so the slot read port is never wanted twice in a
-cycle.
 The WQE then arrives in stage 2, which forms the WR's packet count in one step (the
 length shifted by the MTU, plus one for a remainder), so the registered read adds no
 cycle to a pick or a resend.
@@ -1748,7 +1548,7 @@ short bucket. It stays parked until the bucket holds the wake target of 673 toke
 (4 KB and one token), so a wake brings a job of four packets at MTU 1,024, two at
 2,048 and one at 4,096. The wheel has 256 buckets of 4 ticks whose heads and tails sit
 in flops and whose links share the scheduler's link RAM. Each slot boundary makes the
-next bucket due, and the next issue beat splices it whole onto a wake queue in one link
+next bucket due, and the sequencer splices it whole onto a wake queue in one link
 write, ahead of any other op. While both the wake queue and the fetch queue hold QPs,
 WQE reads alternate between them, because serving the wake queue only when the fetch
 queue is empty lets four unpaced QPs that keep ending WRs hold 256 paced QPs back for
@@ -1813,10 +1613,9 @@ adds the quantum of 4,096, sends four packets for 672 tokens and parks the QP ag
 
 A wake costs three context accesses (the fetch, its result and the pick that sends and
 parks again) for every 4 KB. With 256 QPs at rate 0x00C0 and MTU 1,024 (150 Gb/s
-together) that is about 14 million accesses a second, a tenth of what the op pipeline
-serves. The wakes also need 4.6 million WQE reads a second of the 5.9 million that 8
-read tags give at 1.35 us, since paced QPs read no WQE ahead and fetch one WQE at a
-time. A parked QP gives its WQE
+together) that is about 14 million accesses a second, a third of what the sequencer
+serves. The wakes also need 4.6 million WQE reads a second of the 6.7 million that 8
+read tags give at 1.2 us, since paced QPs read no WQE ahead. A parked QP gives its WQE
 slots back, like a QP blocked on window, so its WQE is read again when it wakes. A QP
 parked for only a slot or two must not keep its slots either, because a slot held on the
 wheel can be the one that a waiting new-data fetch needs, while that fetch holds up the
@@ -1854,11 +1653,10 @@ Wakes and doorbells
 Doorbell wakes from the register port and ACK wakes from the retransmit manager each
 set the QP's bit in a 1,024-bit pending-wake vector, and the scheduler takes a wake in
 the cycle it is offered. Nothing in the scheduler can hold a wake back, so the register
-port never waits on the scheduler, whatever XOFF does. The op pipeline serves the vector
+port never waits on the scheduler, whatever XOFF does. The sequencer serves the vector
 as wake ops. A two-level search (32 words of 32 bits and a 32-bit summary of nonzero
 words) finds the next set bit at or after a rotating pointer, one cycle ahead of the
-op, so every pending QP is served within 1,024 wake ops. In each issue beat the first
-class that can start is started, in this order:
+op, so every pending QP is served within 1,024 wake ops. Ops are started in this order:
 wheel splice, fetch result, resend, probe, resend piece, pick on its turn, flush, wake,
 fetch, pick. A pick takes the head of the paced queue, or of the ready list when the
 paced queue is empty or has had 8 picks in a row.
@@ -1879,7 +1677,7 @@ is accepted. On the ready list it lasts at most one round of the list, and on th
 paced, fetch or wake queue until the QP reaches the head. A link in a wheel bucket could wait
 for its slot, up to 127.5 us, so a flush of a QP whose list code is the wheel starts a
 sweep of the wheel (``tsh_sched_wheel``). The sweep steps through the 256 buckets one a
-cycle and offers each nonempty one to the issue stage, which splices it onto the wake
+cycle and offers each nonempty one to the sequencer, which splices it onto the wake
 queue like a due bucket. Due buckets go first. The buckets are singly linked through
 the link RAM and cannot be searched for the one QP, so every parked QP is woken early.
 Each of them costs one WQE read and a pick, finds its bucket short of the wake target
@@ -1936,10 +1734,10 @@ each resource of the send path with 64 QPs, and the share of the resource that
 ==============  =========================================  ==============================
 Resource        Use per 4 KB frame                         Share at 190 Gb/s
 ==============  =========================================  ==============================
-Op pipeline     a pick and the landing of the WQE read     about 6 of 83 cycles, 7%
-                ahead for it, 2.75 cycles each with 4 in
-                flight (each op 14 cycles from issue to
-                push)
+Sequencer       a pick (about 12 cycles: request, 3-cycle  21 of 83 cycles, 25%
+                hit, five stages, decision, push) and the
+                landing of the WQE read ahead for it
+                (about 9 cycles)
 Context cache   two locked accesses of the scheduler       2 of 83 cycles of the shared
                                                            pipeline, a miss 5 more
 WQE reads       one, of 8 outstanding at about 1.2 us      5.8 of 6.7 million a second,
@@ -1959,20 +1757,19 @@ The testbench monitor ``tb_idle_causes`` (bound into each engine and enabled by
 port is idle while a QP has work, and it splits them by the first cause in the table
 below that holds in the cycle. The port is idle when ``i_tx_tready`` is high,
 ``o_tx_tvalid`` is low and no priority is paused. A QP has work when one is on the
-ready list, the paced queue, the fetch queue or the wake queue, when an op is in
-flight, a WQE read is outstanding, a job is offered, the read issuer is busy, a
+ready list, the paced queue, the fetch queue or the wake queue, when the sequencer is
+in an op, a WQE read is outstanding, a job is offered, the read issuer is busy, a
 payload read is outstanding or a frame slot is in use. The first four causes need the
 read issuer to be waiting for a job (idle, with no job offered).
 
 =============================  ==========================================================
 Cause, in order                Definition
 =============================  ==========================================================
-Scheduler busy                 An op is in flight and none waits on the cache
-Context access waiting         The request register holds a request that the cache has
-                               not taken, the oldest op has waited more than 3 cycles
-                               for its response, or a write-back waits to be taken. The
-                               wait is counted as a miss when the cache handles a miss,
-                               of any port, in the cycle, and as a hit otherwise
+Sequencer busy                 The sequencer is in an op and not waiting on the cache
+Context access waiting         The sequencer waits for its request to be taken, for the
+                               response or for its write-back to be taken. The wait is
+                               counted as a miss when the cache handles a miss, of any
+                               port, before the wait ends, and as a hit otherwise
 No WQE fetch tag               A new-data fetch waits in the scheduler's fetch register
                                and all 8 WQE reads are outstanding
 No new-data WQE slot           The same, with none of the 56 new-data slots free
@@ -2077,6 +1874,220 @@ sequencer still runs one op at a time.
 In ``sched_pace_256`` the paced frames of 1 KB make the line work hardest. The idle
 cycles are 2.4% of the window, most of them with payload in flight or the sequencer
 busy.
+
+Op pipeline (designed, not built)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The RTL still runs the one-op sequencer of Job pipeline above, and the scheduler asks the
+WQE fetch for one WQE at a time. This subsection and the next give the reviewed design
+that is to replace it (design review cases S1 to S6). An implementation was measured
+and not merged, because it failed three tests that pass with the sequencer
+(``ref_loss_perf``, ``ref_failover_64`` and ``sched_small_wr_mix_settled``).
+
+The scheduler's work comes as ops, one context access each: wheel splices, fetch
+results, resends, probes, resend pieces, picks, flushes, wakes and fetches. They run
+in one in-order pipeline. An issue stage starts at most one op every 2 cycles, the
+context request goes out from a register in the next cycle, and the response is
+captured into the op's entry of a four-entry op table in the cycle it arrives. Five job
+stages and the decision follow at fixed offsets from the capture, so decisions are
+made in the order the ops started. The write-back goes into a four-entry write-back
+queue and is offered from its head, and the cache's write-back hold for the scheduler
+has an entry for each lock, so it is taken when offered. The list push waits in a
+four-entry push queue until the wake slot of a parked QP is known.
+
+======  ===============================================================================
+Cycle   Step of one op, with a context hit taken in the cycle it is offered
+======  ===============================================================================
+0       Issue: pick the op, pop its list head or take its input, fill the request
+        register and an op table entry, read the deficit RAM
+1       Request offered and taken; the lock is set when it enters the cache
+4       Response, captured into the op table
+5 to 9  Job stages 1 to 5 (WQE slot read in stage 1, WQE in stage 2)
+10      Decision: job, fetch, append, arm, chain order, deficit write, retransmit
+        queue pop or advance, write-back queued; the op table entry is free
+11      Write-back offered and taken
+11-13   Wake slot stages 6 to 8
+13      Push queued
+14      Push applied, or 15 when 14 is an issue beat
+======  ===============================================================================
+
+Every op takes the same path, the short ops (wakes, fetches, landings, flushes) too,
+because one fixed length is what keeps the decisions in order. Requests are taken at
+least 2 cycles apart, but a request can wait in the cache's request hold behind a
+miss, so up to four responses can come in consecutive cycles. Each is captured at once,
+and its write-back is offered 7 cycles after it whatever came before, so the lock of
+every op is returned within 8 cycles of its response. Every job stage register belongs
+to the op in that stage, and the stages read the op's captured context from the op
+table by the tag that they carry. Everything written at the decision takes one op a
+cycle: the chain orders and the job, append and arm queues directly, and the
+write-back, push and deficit write queues of four entries.
+
+Issue beats and push beats alternate: the issue stage works only in even cycles and
+the push queue and the deficit write queue drain only in odd ones, so the link RAM and
+the deficit RAM each see a read and a write in different cycles. A due wheel bucket is
+spliced in an issue beat in which no op starts.
+
+At most 4 ops (SCHED_LOCKS) are in flight between issue and the cycle their write-back
+is taken, so the scheduler holds locks on at most 4 QPs, all distinct. A new op can
+start every 2 cycles while fewer than 4 are in flight. A locked op holds its lock from
+cycle 1 to cycle 11, and a new op can start only when one of the four leaves, so a
+steady stream of locked hits runs at 4 ops in 11 cycles, one every 2.75 cycles, and
+not at one every 2 cycles. Any locked op holds its lock for the 3-cycle hit, the
+capture and the five job stages that the Timing rules need for sizing a job, and the
+write-back, so 4 locks give at best one op every 2.5 cycles. A short op could return
+its lock after two stages, and that is not built. A miss holds its op and every later
+one, and the issue stage stops once 4 are waiting.
+
+That rate is more than the line needs. A 1 KB write-with-immediate costs a pick, a WQE
+landing and a quarter of a fetch op, about 6 cycles of the pipeline against the 21.7
+cycles its frame takes on the wire.
+
+An op needs room for what its decision may produce, so the issue stage reserves it.
+A pick or resend starts only when the job queue (4 entries) has room for it beside the
+jobs of the picks and resends already in flight, a pick likewise in the append and arm
+queues (4 entries each), and any op only when the 32-entry slot free queue has room
+for 6 slots for each op in flight and the one starting. One resend op and one piece op
+are in flight at a time, because each acts on the head of a retransmit queue. A fetch
+op reserves the new-data fetch register at issue, and a pick's decision issues a
+read-ahead only when the register is free and not reserved.
+
+Ops on one QP never overlap. The cache lock would order them, but a request that
+waits on a lock blocks every later request of the port, so the issue stage does not
+start an op whose QP matches one in the op table, the push queue or the deficit write
+queue (twelve 10-bit compares). The source of that op waits, and lower sources go on:
+a fetch result for a QP whose pick is in flight stays in its input buffer while a wake
+of another QP starts. A QP taken from a list cannot match, since it was pushed after
+its last op decided. The QP's next op therefore starts after the push and after its
+deficit write, and its decision comes at least 14 cycles after the previous one.
+
+Pauses, flushes, splices and the other events enter the pipeline as follows.
+
+* XOFF is sampled into ``xoff_r`` and read at the decision, as a single op did. A paused
+  pick writes back what it read and a paused resend writes nothing. A job already in
+  the job queue is held at the transmit builder's output like any other.
+* A flush is an op. Its retransmit entries are dropped at issue, and its QP waits in
+  the flush buffer while an op of the QP is in flight. A flush of a parked QP starts the
+  wheel sweep at its decision.
+* A due bucket or a swept one is spliced onto the wake queue in the next issue beat,
+  ahead of every op, in one link write.
+* A park names its bucket when its push is applied, from the wheel's slot at that
+  moment plus the wait that stage 8 formed. The slot moves on only with the splice of
+  the due bucket, so a park never lands in a bucket that has already been spliced.
+* Resend pieces, probes and resends keep their order among themselves, because each
+  class has one op in flight and acts on its own queue head.
+* Each fetch result is an op of its own, burst results too (see Reading ahead).
+* Wakes are taken from the pending-wake search at issue. The search registers a new
+  candidate every cycle and offers it only while its pending bit is set and its linked
+  bit clear, so the 2-cycle issue never takes the same wake twice.
+
+The classes are started in the order given under Wakes and doorbells. A class that
+cannot start (its QP in flight or its room short) lets the next one go in the same
+issue beat.
+
+Pipeline hazards (designed, not built)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An op reads some of the scheduler's state at issue or at its response and writes it at
+its decision or push. The table gives every structure that a later op can read before
+an earlier op's write is done, and what covers it.
+
+===================  ====================  =========================  ================================================
+Structure            Read                  Written                    Hazard and cover
+===================  ====================  =========================  ================================================
+Context (scheduler   Response (cycle 4)    Write-back (cycle 11)      A later op on the QP reads before the write-back.
+group, byte 79)                                                       No op of a QP in flight starts, and the cache
+                                                                      lock orders the scheduler against other units
+Deficit RAM          Issue beat, into the  Decision, through a four-  Read and write meet on the one-port RAM. Reads
+                     op table              entry queue drained in     use even cycles and writes odd ones. A QP with a
+                                           push beats                 write still queued is not started, so its next
+                                                                      read always finds the write done
+Ready list and       Pick at issue (head   Push at a push beat,       A pop and a push of one list in one beat, and a
+paced queue          and its link)         pop moves the head in the  pop reading the link of a tail that the last push
+(link RAM)                                 next beat                  wrote. Pops and pushes use alternate cycles, the
+                                                                      pop's head move and a push of the same list in
+                                                                      one beat are merged (the push goes onto the
+                                                                      popped list), and the RAM returns the new link a
+                                                                      cycle after the write
+Fetch queue and      Fetch op at issue     Push at a push beat;       As above. A splice takes an issue beat without a
+wake queue                                 splice at an issue beat    pop, so it never meets a pop's head move
+Wheel buckets        Splice at issue       Park at a push beat        A park and a splice of one bucket in one cycle.
+                                                                      They use different beats, and the park's bucket
+                                                                      is formed from the wheel's slot at the push
+New-data fetch       Fetch op and pick     Fetch op decision, pick    Two decisions want the register. The fetch op
+register             decisions             decision (read-ahead)      reserves it at issue, and a pick reads ahead only
+                                                                      while it is free and unreserved
+Read-ahead chains    Stage 1 (turn flag,   Decision (order), slot     A later op of the QP reads the chain before the
+(flops by head       read-ahead offset)    free queue                 order. Decisions of one QP are 14 cycles apart,
+slot)                and decision                                     and the order applies at the decision. Freed
+                                                                      slots leave through a 32-entry queue, one a
+                                                                      cycle, reserved at issue
+Pending-wake         Wake search (two      Wake take at issue;        The search can offer a QP that the last take
+vector and linked    stages before issue)  linked set at push,        cleared or that a push linked. The offer is
+bits                                       cleared at pop             masked with the current bits. A wake op of a QP
+                                                                      whose push is pending finds its list code set
+                                                                      and does nothing
+Job, append and arm  Issue (room)          Decision                   Several picks in flight could overfill them.
+queues                                                                Room is reserved at issue
+Retransmit queue     Resend op at issue    Decision (pop, advance,    A second resend would read the head before the
+head, pending and                          set aside)                 pop. One resend op and one piece op at a time
+probe queues
+===================  ====================  =========================  ================================================
+
+Two ops on one QP are the only case in which one op's write changes what a later
+op's decision should be, and that case never overlaps. Every other structure is shared
+by QPs, and a later op either reads it after the earlier op's write, because the
+write is at a fixed offset ahead, or has room reserved for it at issue.
+
+Reading ahead in bursts (designed, not built)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With the pipeline, WQEs are read in bursts of up to 4 consecutive WQEs of one QP
+(``count_m1`` of the fetch request), because 8 outstanding reads of about 1.35 us each give 5.9 million reads a
+second, while single-packet WRs at MTU 1,024 need 22 million WQEs a second. A burst never
+goes past sq_pi and never crosses the end of the ring or of a 4 KB page, so from index
+i it holds at most n - (i mod n) WQEs, where n is the smaller of the ring size and 64.
+The WQE unit returns one result per WQE, in ring order, each with its own slot and
+index, and marks the last one (``last``). The scheduler never assumes that the slots of
+a burst are consecutive.
+
+* A fetch op of an unpaced QP without a slot asks for min(4, sq_pi - sq_ci, the page
+  rule) WQEs. The WQE unit holds such an offer until its slots are free, so a QP
+  leaves the fetch queue with a whole burst even when slots are short. A paced QP
+  asks for one, because its job will park it and give the slots back.
+* A pick that sends a job of an unpaced QP reads ahead when no read of its chain is in
+  flight and no WQE has landed behind the head, the ring holds a WR beyond the head,
+  the new-data fetch register is free and unreserved, and ``o_ahead_room`` is high. It
+  asks for min(4, WRs posted beyond the head, the page rule). The reserve of 16 keeps
+  read-ahead from taking the slots that QPs on the fetch queue need.
+* A paused pick reads one WQE ahead, as below.
+
+The first result of a fetch-op burst becomes the head. Every later result of a burst,
+and every result of a read-ahead, is a landing on the chain. The issued count is kept
+as the landed count plus one while a burst is open: a burst's first result (or its
+issue, for a read-ahead) opens it, and a result with ``last`` closes it. A landing is
+linked at the end of the chain if its status is OK, the QP is in RTS, still holds its
+head slot, the chain is not marked for release and the index is the one expected next
+(sq_ci plus the landed count plus one, or sq_ci for a done head, whose landing becomes
+the new head). Otherwise a good result's slot is freed by the scheduler. The WQE unit
+frees the slot of every result whose status is not OK, so the scheduler never links or
+frees such a slot and only counts the result (the issued count, the last flag).
+Results behind a failed WQE come back FLUSHED, so a chain never links a good WQE
+behind a failed one. A result that reaches a QP still on the fetch queue without a
+head (a failed first result, or any result after it) is handled the same way, and the
+burst's last result takes the QP off the fetch queue, so no new fetch of the QP can
+start while results of its old burst are still coming back. Paced QPs read no WQE ahead,
+because most of their jobs end in a park, which gives the slots back.
+
+With 1 KB write-with-immediates each turn sends one WR, because a turn ends at an
+immediate. A QP back from the fetch queue holds four WQEs and spends them over four
+rounds of the ready list, and the pick that spends the last landed one reads the next
+four ahead while 16 slots are free. Each read then serves four WRs, 5.5 million reads a
+second at line rate, and about 30 of the 56 slots are being read at any time. That
+leaves about 26 slots for landed WQEs, and by Little's law a landed WQE can wait about
+1.2 us, about 1.5 rounds of a ready list of 18 QPs. With 64 backlogged QPs the slots
+limit the QPs in the rotation: the reserve stops read-ahead, chains run out, their QPs
+go back to the fetch queue and return with a burst of four when four slots are free.
+Whether that keeps the line full is measured by ``sched_perf_imm_1k``.
 
 RAM budget
 ----------
@@ -2288,7 +2299,7 @@ Not built yet
 The RTL differs from the plan, or stops short of the specification, in these points.
 
 * The op pipeline described under Scheduling and rate control (Op pipeline, Pipeline
-  hazards and the burst rules of Reading ahead) is designed but not merged. The
+  hazards and Reading ahead in bursts) is designed but not merged. The
   scheduler still runs the one-op sequencer and asks the WQE fetch for one WQE at a
   time, so the figures and idle counts of Where the line goes are those of the
   sequencer.

@@ -15,7 +15,7 @@ Cases 63 to 67 come from reviews of the context cache's port holds and their age
 pause and its held append, 70 to 72 from a review of the event slots, and 73 to 80
 from a review of the recovery rules for pauses, full queues, flushes under XOFF,
 go-back-N, read errors on resends and the migrating expiry's lead. Cases S1 to S6 come
-from a review of the scheduler's op pipeline and its WQE bursts, and case C1 from a
+from a review of the scheduler's op pipeline and its WQE bursts, a design not yet built, and case C1 from a
 review of the cache's several locks on the scheduler port and the WQE unit's bursts.
 Each row gives the failing case, its severity, the fix now in the design, and the test
 or run that covers it. "No test yet" means exactly that.
@@ -701,56 +701,53 @@ or run that covers it. "No test yet" means exactly that.
        cycles apart, the third of three such responses is captured 2 cycles late and its
        write-back comes 9 cycles after its response, past the 8 that every lock must meet.
      - high
-     - Every response is captured in the cycle it arrives, into its own op table entry,
+     - In the pipeline design, which is not built: every response is captured in the cycle it arrives, into its own op table entry,
        and the job stages, decisions and queues after them take one op a cycle. The
        write-back is offered 7 cycles after every response.
-     - ``sched`` unit test (responses at random latency in order, lock age checked per
-       QP), ``a_lock_age`` in ``tsh_sched_wb``
+     - No test yet, because the pipeline is not built
    * - S2
      - tsh_wqe frees the slot of a failed or FLUSHED burst result, and the scheduler's
        landing rule, which did not look at the status, freed it again or linked it into a
        chain, where a pick could send from a slot already handed to another QP.
      - high
-     - The WQE unit alone frees a slot whose result is not OK. The scheduler never links
+     - In the pipeline design, which is not built: the WQE unit alone frees a slot whose result is not OK. The scheduler never links
        or frees it and only counts the result against the burst.
-     - ``sched`` unit test (every slot free names a held slot). No test injects a failed
-       burst result into the scheduler
+     - No test yet, because the pipeline is not built
    * - S3
      - A park whose wait is formed before a slot boundary and pushed after the splice of
        that slot's bucket would wait a whole turn of the wheel.
      - medium
-     - No fault. The bucket is formed at the push from the wheel's current slot, which
+     - In the pipeline design, which is not built: no fault. The bucket is formed at the push from the wheel's current slot, which
        moves on only with the splice of the due bucket, so a park always lands in a bucket
        not yet spliced. The text now says so.
-     - ``a_park_ahead`` in ``tsh_sched_wheel``, ``sched`` unit test (wake slots checked
-       against the model)
+     - No test yet, because the pipeline is not built
    * - S4
      - The hold on the append and arm queues after a repick ended only at a request for
        the same QP or an idle pipeline. Paced picks reserving the queues could stop the
        repick and every other pick, for microseconds behind a stream of wakes.
      - medium
-     - The hold also ends 16 cycles after it began.
-     - ``sched`` unit test (the append offered after the repick's request)
+     - In the pipeline design, which is not built: the hold also ends 16 cycles after it began.
+     - No test yet, because the pipeline is not built
    * - S5
      - The text named one op every 2 cycles and also 4 ops in 11 cycles, and a 2-entry job
        queue limited picks to one every 5.5 cycles.
      - medium
-     - The job, append and arm queues hold 4 entries, so picks are limited by the locks
+     - In the pipeline design, which is not built: the job, append and arm queues hold 4 entries, so picks are limited by the locks
        alone. The text states the rate the structure gives (one locked op every 2.75
        cycles) and why 4 locks of 10 cycles cannot give one every 2. The filed rate is
        listed as not met.
-     - ``case_slverr_16qp_pairs`` (32 picks at XON). No test measures the op rate
+     - No test yet, because the pipeline is not built
    * - S6
      - The 64-QP read-ahead case needed about 96 landed slots beside 30 being read, and
        with bursts gated by the 16-slot reserve every fetch would fall to one WQE. The
        specification, the Send path and the Paced queue figures still described reads of
        three WQEs ahead at 1.2 us.
      - medium
-     - A fetch op of an unpaced QP always asks for a whole burst, which the WQE unit holds
+     - In the pipeline design, which is not built: a fetch op of an unpaced QP always asks for a whole burst, which the WQE unit holds
        until its slots are free, and only read-ahead waits for the reserve. The text
        gives the slot budget and leaves the 64-QP figure to the measurement. The
-       specification and both figures now describe four WQEs at 1.35 us.
-     - ``sched_perf_imm_1k``
+       specification keeps the three WQEs that the built sequencer reads ahead.
+     - No test yet, because the pipeline is not built
    * - C1
      - The WQE fetch budget used 1.2 us a read and left out that read-ahead waits for 16
        free slots. At the measured 1.35 us, 8 tags give 23.7 million WQEs a second in
@@ -761,7 +758,8 @@ or run that covers it. "No test yet" means exactly that.
        WQE may wait about 1.2 us on average with 26 slots left, and that only read-ahead
        waits for the 16 free slots while a fetch-op burst waits in the fetch register for
        its own. A longer backlog of landed WQEs runs 1 KB WRs below line rate.
-     - ``sched_perf_imm_1k``
+     - ``wqe`` unit test (bursts of four, failures inside a burst, ring and page ends). No
+       top-level test, because the built scheduler asks for one WQE at a time
 
 Every covering test above passes except the mixed WR size test of case 30
 (``sched_drr_mixed``), and cases 39, 66 and 72 have none. Cases 21, 45, 56 to 60 and

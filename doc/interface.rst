@@ -1031,11 +1031,10 @@ of the ready list, beyond the one debt floor.
 
 A backlogged QP's payload over n turns is within one quantum plus one MTU of n quanta,
 whatever the lengths of its WRs, as long as its WQEs are read as fast as it sends them.
-The engine reads up to four WQEs of an unpaced QP ahead of the one it sends, in one
-burst, while at least 16 of the 56 new-data WQE slots are free. So a QP keeps its share
-when four WRs per WQE read time (about 1.35 us at 1 us memory latency) cover it, for
-example 107 Gb/s with WRs of 1 to 8 KB, and up to about 8 QPs with short WRs can be
-backlogged at once.
+The engine reads up to three WQEs of an unpaced QP ahead of the one it sends, while at
+least 16 of the 56 new-data WQE slots are free. So a QP keeps its share when three WRs
+per WQE read time (about 1.2 us at 1 us memory latency) cover it, for example 90 Gb/s
+with WRs of 1 to 8 KB, and up to about 10 QPs with short WRs can be backlogged at once.
 While its priority is paused and the engine sends nothing else, an unpaced QP has one
 WQE read ahead, so at XON its turn goes on from one WR into the next without waiting
 for a read.
