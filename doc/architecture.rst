@@ -69,7 +69,7 @@ Register and doorbell port     AXI4-Lite decode, port registers and counters, ro
 Context store (``tsh_ctx``,    1,024 contexts in one-port SRAM behind a 32-line
 ``tsh_ctx_plru``)              write-back cache with locks
 WQE fetch (``tsh_wqe``)        64 WQE slots (56 new data, 8 retransmit), 8
-                               outstanding 64-byte reads, WQE checks
+                               outstanding reads of 1 to 4 WQEs, WQE checks
 In-flight tracker              2,048-entry WR table kept as per-QP lists, frees on
 (``tsh_inflight``, ``_data``)  cumulative ACK, splits loss ranges at WR boundaries
 Scheduler (``tsh_sched``,      Fetch queue, ready list, paced queue and wheel buckets
@@ -194,10 +194,11 @@ holds the pipeline, reads the SRAM and answers after about 5 cycles. The line RA
 1R1W and the context SRAM is one-port, and the SRAM only ever sees whole-context reads
 and writes, because byte masks are merged into the line.
 
-Every port has two one-entry holds in front of S0, one for its requests and one for its
-write-backs. A port's ready is high whenever its hold is empty, the sweep is over and
-``i_rst_n`` is high, so it comes from flops and the reset alone and no path runs from a
-port's inputs to a ready. The reset term keeps the readies low in every cycle of a
+Every port has two holds in front of S0, one for its requests and one for its
+write-backs. Each holds one entry, except the scheduler's write-back hold, which holds
+one for each of its locks (below). A port's ready is high whenever its hold has room,
+the sweep is over and ``i_rst_n`` is high, so it comes from flops and the reset alone
+and no path runs from a port's inputs to a ready. The reset term keeps the readies low in every cycle of a
 reset, including the first, as the reset rules above require of the context store. An
 offer that is taken either enters the pipeline at once, when S0 picks it in the same
 cycle, or waits in its hold. S0 picks among the held entries and the offers taken in
@@ -205,10 +206,12 @@ that cycle, by the rules below. A request that S0 can take at once therefore ans
 cycles after its offer was taken. A hold empties in the cycle its entry enters the
 pipeline, and its port's ready rises in the next cycle.
 
-A request is either a plain read or a locked read-modify-write. A locked read sets the
-port's lock entry for that QP when it enters the pipeline, and the same port must send
-back a write, with a byte mask of its own group, that clears it when the write enters
-the pipeline. A mask of 0 only releases the lock. A client sees its request taken
+A request is either a plain read or a locked read-modify-write. A locked read takes a
+lock entry of its port for that QP when it enters the pipeline, and the same port must
+send back a write that names the QP, with a byte mask of its own group. The write
+clears that entry when it enters the pipeline, and a mask of 0 only releases the lock.
+Every port has one lock entry except the scheduler, which has ``SCHED_LOCKS`` (4) so
+that its pipeline can keep ops on four QPs in flight. A client sees its request taken
 before the lock check and its write-back taken before it is applied. The rules are:
 
 * Write-backs win arbitration over requests, round robin among ports, and always hit
@@ -217,9 +220,17 @@ before the lock check and its write-back taken before it is applied. The rules a
   A write-back and a request taken in the same cycle therefore apply in that order,
   and a port's next request waits behind its own write-back, whatever QP it names.
 * A request for a QP that any port holds locked waits in its hold, together with every
-  younger request for that QP, while requests for other QPs go on. The lock entry is cleared when the write-back leaves its hold, not when
-  it is taken, so a request for that QP taken in the same cycle as the write-back, or
-  while the write-back waits, reads the written data.
+  younger request for that QP, while requests for other QPs go on. The lock entry is
+  cleared when the write-back leaves its hold, not when it is taken, so a request for
+  that QP taken in the same cycle as the write-back, or while the write-back waits,
+  reads the written data. A lock of the requesting port counts too, so a second
+  scheduler op on a QP waits for the first op's write-back, and the scheduler's later
+  requests wait behind it in the one-entry request hold.
+* A locked request whose port has all its lock entries in use waits in its hold until
+  a write-back of that port frees one. Only the scheduler can meet this, because the
+  other units send each write-back before their next locked request.
+* Write-backs of one port leave its hold in the order they were taken, and each clears
+  the entry of the QP it names, whatever the order in which the locks were taken.
 * Requests for one QP leave their holds in the order they were taken, and two taken in
   the same cycle go by the round robin. Without this a port whose QP is locked at its
   turn could be passed over again and again by later requests for the QP, each taken
@@ -241,31 +252,55 @@ S1 at once and clears the acknowledgment unit's lock entry, the read waits one c
 its hold and enters S1 the next cycle, and its S3 takes the written line from the
 forward register.
 
-Locks cannot deadlock because every port holds at most one lock, returns it within 8
-cycles of the response, and never waits on another unit while holding it. Each unit
-reserves room in its output FIFOs before it locks, computes, writes back, and only then
-pushes its outputs. So every lock is released within a bounded time whatever the other
-units do, and a waiting request waits at most for the lock held when it was taken and
-the locks of the requests for its QP taken before it or in the same cycle, one
-write-back each (at most 8). On top of these it waits for write-backs of any port and
-for its round-robin turn. The unit test checks that no request of a QP is answered
-ahead of one taken in an earlier cycle, but no assertion bounds the time a request
-spends in its hold. The one read under a lock that crosses units is the
+A second example shows the scheduler's locks. The scheduler locks QP 17 in one cycle
+and QP 40 two cycles later, and both hits answer while it holds two entries. If its
+next request names QP 17 again, that request waits in the hold until the write-back of
+QP 17 leaves the write-back hold, and it then reads the written context. A write-back
+of QP 40 may come before that of QP 17, and it clears only the entry of QP 40.
+
+At most 7 + ``SCHED_LOCKS`` = 11 lock entries are in use at once. A line's lock bit is
+set when the locked read passes S1 or fills, after its entry is set, and cleared when
+the write-back passes S1, one cycle after its entry is cleared. The lines locked in a
+cycle therefore belong to entries in use in the cycle before, at most 11 of the 32.
+The victim choice also passes over the line in S2, which leaves at least 20 lines to
+choose from, so a miss always finds a victim. The age order of requests is kept per
+request hold as before, and the scheduler's requests follow it like any port's.
+
+Locks cannot deadlock because no lock holder waits for anything that a waiting request
+can hold up. Each unit reserves room in its output FIFOs before it locks, computes,
+writes back, and only then pushes its outputs, so it never waits on another unit while
+it holds a lock. The scheduler never makes the write-back of an op wait for the
+response to a later request of its own, so its later locks cannot hold up an earlier
+one. Every lock's write-back is presented within 8 cycles of its response, is taken in
+the cycle it is presented and, going ahead of every request, leaves its hold within 13
+cycles (below). A lock is therefore released within 21 cycles of its response whatever
+the requests do. A request waits only for locks, lock entries and write-backs, none of
+which waits for a request, so no chain of waits closes on itself. A waiting request
+waits at most for the lock held when it was taken and the locks of the requests for
+its QP taken before it or in the same cycle, one write-back each (at most 8). On top of
+these it waits for write-backs of any port and for its round-robin turn. The unit test
+checks that no request of a QP is answered ahead of one taken in an earlier cycle, but
+no assertion bounds the time a request spends in its hold. The one read under a lock that crosses units is the
 acknowledgment unit's read of the responder's bitmap RAM, and the responder's bitmap
 port is ready whether its own request waits in the hold or at the port, so a client
-whose request is held still serves the lock holder. With 8 ports at most 8 lines are
-locked, so a miss always finds a victim among the 32. ``tsh_ctx`` asserts one lock per
-port, one port per locked QP, the 8-cycle return, own-group masks and unique tags.
+whose request is held still serves the lock holder. ``tsh_ctx`` asserts the lock
+entries in use on each port (at most one, or four on the scheduler port), one entry
+per locked QP, the 8-cycle return of every lock, the write-back bounds below,
+own-group masks and unique tags.
 
-The 8 cycles run from the response to the cycle in which the unit presents its
-write-back. The write-back is taken into its hold in that cycle, because the port's
-hold is empty (the port's previous write-back left before its next request entered
-the pipeline), and the unit goes on at once. It enters the pipeline later when other
-write-backs are ahead, because write-backs leave round robin and up to seven others
-can be ahead, and a miss in progress holds the pipeline for up to 3 cycles. No request
-enters while a write-back is held, so every write-back leaves its hold within 10 cycles
-of being taken, and ``tsh_ctx`` asserts that bound. The units count their own lock age
-to the presented write-back too.
+The 8 cycles run, for each lock, from its response to the cycle in which the unit
+presents the write-back that names its QP. The write-back is taken into its hold in
+that cycle and the unit goes on at once. A port with one lock entry finds its hold
+empty, because its previous write-back left before its next request entered the
+pipeline, and the scheduler's hold has an entry for each of its locks. A write-back at
+the head of its hold enters the pipeline within 10 cycles, because write-backs leave
+round robin, up to seven of other ports can be ahead, and a miss in progress holds the
+pipeline for up to 3 cycles. No request enters while a write-back is held, so no port
+gains a lock meanwhile and each other port has at most one write-back to send. A
+scheduler write-back behind others in its own hold also waits for those, at most
+three, so it leaves within 13 cycles of being taken. ``tsh_ctx`` asserts 10 cycles at
+the head of every hold and 13 from take to leave. The units count their own lock age
+to the presented write-back, the scheduler once for each of its locks.
 
 Send path
 ---------
@@ -282,7 +317,7 @@ the wake queue. The list code in the context says where the QP is, so a stale li
 skipped when reached. One sequencer serves wheel slots, fetch results, retransmit pieces, picks,
 flushes and wakes, each as its own context access. A QP with work and no WQE slot is
 fetched by ``tsh_wqe`` into one of the 56 new-data slots. While the QP is on the ready
-list its next two WQEs are read ahead into slots of their own, so its turn can go on
+list up to three WQEs are read ahead into slots of their own, so its turn can go on
 from one WR into the next (see Scheduling and rate control).
 
 A pick locks the context, reads the WQE slot and runs a four-stage job pipeline. The QP
@@ -312,6 +347,78 @@ finds credit (the partner had posted slots), issues one job {PSN 0x000200, 3 pac
 appends the WR to the in-flight list, arms the RTO, moves next_psn to 0x000203, frees
 slot 5 and advances sq_ci to 1. The builder sends WRITE_FIRST (4,096 bytes),
 WRITE_MIDDLE (4,096 bytes) and WRITE_LAST_IMM (1,808 bytes with the immediate).
+
+WQE fetch
+~~~~~~~~~
+
+``tsh_wqe`` keeps 64 WQE slots, 56 for new data and 8 for retransmission, and up to 8
+reads outstanding. A fetch request names a QP, the address and ring index of its first
+WQE, and a count of 1 to 4 consecutive WQEs (``count_m1`` is the count minus one). It is
+read as one burst of that many 64-byte beats with ARID 0. Each WQE lands in a slot of
+its own, and the scheduler gets one result per WQE in ring order, with its slot, its
+ring index and a ``last`` flag on the last WQE of the burst. Reads return in order, so
+a FIFO of the outstanding requests pairs each R beat with its slot.
+
+The scheduler asks only for posted WQEs (up to sq_pi), and a burst stays inside its
+ring and inside one 4 KB page. Since the ring is 4 KB aligned, a burst from ring index
+i holds at most n - (i mod n) WQEs, where n is the smaller of the ring size and 64.
+Retransmit fetches read one WQE. ``tsh_wqe`` asserts the page rule and the single
+retransmit read, and the scheduler checks the other two.
+
+The new-data slots of a burst are taken in order from a free list of slot numbers in
+flops, up to four in one cycle. They need not be adjacent. The scheduler chains its
+slots by number, and adjacent slots would need a search for four free in a row and
+would strand free slots between held ones. The retransmit slots keep their free map,
+and the last free one is kept for an urgent fetch.
+
+Every slot is free, fetching or occupied, and the three counts add up to 56 for new
+data and 8 for retransmission. An accepted fetch moves its slots from free to
+fetching. A WQE that lands moves its slot to occupied, one that fails moves it back to
+free, and the scheduler's slot free moves an occupied slot to free. A fetch is taken
+only when all its slots are free, with a read tag and room for its address, so a
+burst never waits inside ``tsh_wqe`` for a slot. ``o_fetch_ready`` comes from a flop and
+is decided a cycle ahead from the next counts. For an offer it has not seen yet it
+needs 4 free new-data slots and 2 free retransmit slots, enough for any offer. An offer
+that waits is held unchanged, so its own kind and count decide the next cycle, and a
+burst of 4 offered while 3 slots are free waits for the next slot to be freed. The
+scheduler asks for read-ahead only while ``o_ahead_room`` is high, that is while at
+least 16 new-data slots are free. The flag reaches the scheduler two cycles late, and
+two bursts taken in that time leave at least 8 slots for the first fetches of QPs on
+the fetch queue. A fetch-op burst does not look at the flag, and waits in the fetch
+register until its slots are free.
+``tsh_wqe`` asserts the split of every slot, the free count of each kind against it, and
+that each accepted fetch found its slots free.
+
+Each WQE of a burst is checked on its own. One that comes with RRESP other than OKAY,
+or is malformed, is returned with its status, its slot is freed, and the path manager
+gets a report with its ring index, as for a single read. A WQE behind the first failure
+of its burst that passes its own check is returned with status FLUSHED and its slot is
+freed, without a report, because the first failure puts the QP in ERROR and the flush
+completes that WR. The scheduler therefore never receives a good WQE behind a failed
+one. Every beat of the burst is still taken, and the read tag is freed with the last.
+
+At MTU 1,024 a frame with 1 KB of payload takes 1,130 bytes of wire, so single-packet
+WRs at line rate come to 22.1 million a second. A WQE read holds its tag about 1.35 us
+(Where the line goes), so 8 tags give 5.9 million reads a second. One WQE per read
+covers 27% of that rate, and bursts of 4 give 23.7 million WQEs a second, 7% above
+the line. The reads then stay 93% busy, and the bursts must hold 3.73 WQEs on average,
+so nearly every read must be a full burst of 4.
+
+The slots set the second limit. At 22.1 million WRs a second about 30 WQEs are being
+read at any time, which leaves 26 of the 56 new-data slots for WQEs that have landed
+and wait for their turn. By Little's law a landed WQE may wait about 1.2 us on average
+before the slots rather than the reads limit the rate. Read-ahead stops once 40 slots
+are in use, so with only read-ahead bursts about 10 WQEs can wait landed, 0.45 us on
+average. Above that the fetch-op bursts of QPs back from the fetch queue fill the
+slots, and each waits in the fetch register until four are free. A backlog of landed
+WQEs that waits longer than this brings the average burst under 3.73, and 1 KB WRs
+then run below line rate.
+
+*Example.* QP 17 has WRs 8 to 13 posted in a ring of 256. The scheduler asks for a burst
+of 4 at index 8, which is read as one burst of 4 beats into the slots at the head of
+the free list, say 12, 30, 31 and 2. Four results come back for indices 8 to 11, the
+last with ``last`` set. Had the second beat returned SLVERR, the results would be OK
+(8), LOCAL_READ_ERR (9, reported to the path manager), FLUSHED (10) and FLUSHED (11).
 
 Transmit builder
 ----------------
@@ -1419,13 +1526,13 @@ Committed payload   56 KB       read issuer   byte leaves on MAC   1.5 us read l
 Payload reads       16 tags     read issuer   last R beat          56 KB in reads of up to 4 KB
 Transmit job queue  14 jobs     read issuer   segmenter starts     one job a read tag, less the
                                               the job              job being cut and one tag
-WQE reads           8 tags      WQE fetch     beat lands in its    about 1.2 us a fetch, 6.7
-                                              slot                 million WQEs a second
-                                                                   against 5.8 million for
-                                                                   4 KB WRs
-WQE slots           56 + 8      WQE fetch     WR fully issued,     one per active QP, 64 QPs
-                                              piece done, fetch    at full rate
-                                              error, flush
+WQE reads           8 tags      WQE fetch     last beat of the     about 1.35 us a fetch, 23.7
+                                              burst lands in its   million WQEs a second in
+                                              slot                 bursts of 4 against 22.1
+                                                                   million 1 KB WRs
+WQE slots           56 + 8      WQE fetch     WR fully issued,     one per active QP, and
+                                              piece done, fetch    about 30 fetching with 1 KB
+                                              error, flush         WRs at line rate
 In-flight table     2,048       in-flight     cumulative ACK pops  WRs started and not yet
                                 tracker       the WR, or flush     acknowledged, all QPs
 Receive buffer      512 beats   receive       placement reads the  placement waiting on AW
@@ -1991,6 +2098,220 @@ In ``sched_pace_256`` the paced frames of 1 KB make the line work hardest. The i
 cycles are 2.4% of the window, most of them with payload in flight or the sequencer
 busy.
 
+Op pipeline (designed, not built)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The RTL still runs the one-op sequencer of Job pipeline above, and the scheduler asks the
+WQE fetch for one WQE at a time. This subsection and the next give the reviewed design
+that is to replace it (design review cases 83 to 88). An implementation was measured
+and not merged, because it failed three tests that pass with the sequencer
+(``ref_loss_perf``, ``ref_failover_64`` and ``sched_small_wr_mix_settled``).
+
+The scheduler's work comes as ops, one context access each: wheel splices, fetch
+results, resends, probes, resend pieces, picks, flushes, wakes and fetches. They run
+in one in-order pipeline. An issue stage starts at most one op every 2 cycles, the
+context request goes out from a register in the next cycle, and the response is
+captured into the op's entry of a four-entry op table in the cycle it arrives. Five job
+stages and the decision follow at fixed offsets from the capture, so decisions are
+made in the order the ops started. The write-back goes into a four-entry write-back
+queue and is offered from its head, and the cache's write-back hold for the scheduler
+has an entry for each lock, so it is taken when offered. The list push waits in a
+four-entry push queue until the wake slot of a parked QP is known.
+
+======  ===============================================================================
+Cycle   Step of one op, with a context hit taken in the cycle it is offered
+======  ===============================================================================
+0       Issue: pick the op, pop its list head or take its input, fill the request
+        register and an op table entry, read the deficit RAM
+1       Request offered and taken; the lock is set when it enters the cache
+4       Response, captured into the op table
+5 to 9  Job stages 1 to 5 (WQE slot read in stage 1, WQE in stage 2)
+10      Decision: job, fetch, append, arm, chain order, deficit write, retransmit
+        queue pop or advance, write-back queued; the op table entry is free
+11      Write-back offered and taken
+11-13   Wake slot stages 6 to 8
+13      Push queued
+14      Push applied, or 15 when 14 is an issue beat
+======  ===============================================================================
+
+Every op takes the same path, the short ops (wakes, fetches, landings, flushes) too,
+because one fixed length is what keeps the decisions in order. Requests are taken at
+least 2 cycles apart, but a request can wait in the cache's request hold behind a
+miss, so up to four responses can come in consecutive cycles. Each is captured at once,
+and its write-back is offered 7 cycles after it whatever came before, so the lock of
+every op is returned within 8 cycles of its response. Every job stage register belongs
+to the op in that stage, and the stages read the op's captured context from the op
+table by the tag that they carry. Everything written at the decision takes one op a
+cycle: the chain orders and the job, append and arm queues directly, and the
+write-back, push and deficit write queues of four entries.
+
+Issue beats and push beats alternate: the issue stage works only in even cycles and
+the push queue and the deficit write queue drain only in odd ones, so the link RAM and
+the deficit RAM each see a read and a write in different cycles. A due wheel bucket is
+spliced in an issue beat in which no op starts.
+
+At most 4 ops (SCHED_LOCKS) are in flight between issue and the cycle their write-back
+is taken, so the scheduler holds locks on at most 4 QPs, all distinct. A new op can
+start every 2 cycles while fewer than 4 are in flight. A locked op holds its lock from
+cycle 1 to cycle 11, and a new op can start only when one of the four leaves, so a
+steady stream of locked hits runs at 4 ops in 11 cycles, one every 2.75 cycles, and
+not at one every 2 cycles. Any locked op holds its lock for the 3-cycle hit, the
+capture and the five job stages that the Timing rules need for sizing a job, and the
+write-back, so 4 locks give at best one op every 2.5 cycles. A short op could return
+its lock after two stages, and that is not built. A miss holds its op and every later
+one, and the issue stage stops once 4 are waiting.
+
+That rate is more than the line needs. A 1 KB write-with-immediate costs a pick, a WQE
+landing and a quarter of a fetch op, about 6 cycles of the pipeline against the 21.7
+cycles its frame takes on the wire.
+
+An op needs room for what its decision may produce, so the issue stage reserves it.
+A pick or resend starts only when the job queue (4 entries) has room for it beside the
+jobs of the picks and resends already in flight, a pick likewise in the append and arm
+queues (4 entries each), and any op only when the 32-entry slot free queue has room
+for 6 slots for each op in flight and the one starting. One resend op and one piece op
+are in flight at a time, because each acts on the head of a retransmit queue. A fetch
+op reserves the new-data fetch register at issue, and a pick's decision issues a
+read-ahead only when the register is free and not reserved.
+
+Ops on one QP never overlap. The cache lock would order them, but a request that
+waits on a lock blocks every later request of the port, so the issue stage does not
+start an op whose QP matches one in the op table, the push queue or the deficit write
+queue (twelve 10-bit compares). The source of that op waits, and lower sources go on:
+a fetch result for a QP whose pick is in flight stays in its input buffer while a wake
+of another QP starts. A QP taken from a list cannot match, since it was pushed after
+its last op decided. The QP's next op therefore starts after the push and after its
+deficit write, and its decision comes at least 14 cycles after the previous one.
+
+Pauses, flushes, splices and the other events enter the pipeline as follows.
+
+* XOFF is sampled into ``xoff_r`` and read at the decision, as a single op did. A paused
+  pick writes back what it read and a paused resend writes nothing. A job already in
+  the job queue is held at the transmit builder's output like any other.
+* A flush is an op. Its retransmit entries are dropped at issue, and its QP waits in
+  the flush buffer while an op of the QP is in flight. A flush of a parked QP starts the
+  wheel sweep at its decision.
+* A due bucket or a swept one is spliced onto the wake queue in the next issue beat,
+  ahead of every op, in one link write.
+* A park names its bucket when its push is applied, from the wheel's slot at that
+  moment plus the wait that stage 8 formed. The slot moves on only with the splice of
+  the due bucket, so a park never lands in a bucket that has already been spliced.
+* Resend pieces, probes and resends keep their order among themselves, because each
+  class has one op in flight and acts on its own queue head.
+* Each fetch result is an op of its own, burst results too (see Reading ahead).
+* Wakes are taken from the pending-wake search at issue. The search registers a new
+  candidate every cycle and offers it only while its pending bit is set and its linked
+  bit clear, so the 2-cycle issue never takes the same wake twice.
+
+The classes are started in the order given under Wakes and doorbells. A class that
+cannot start (its QP in flight or its room short) lets the next one go in the same
+issue beat.
+
+Pipeline hazards (designed, not built)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An op reads some of the scheduler's state at issue or at its response and writes it at
+its decision or push. The table gives every structure that a later op can read before
+an earlier op's write is done, and what covers it.
+
+===================  ====================  =========================  ================================================
+Structure            Read                  Written                    Hazard and cover
+===================  ====================  =========================  ================================================
+Context (scheduler   Response (cycle 4)    Write-back (cycle 11)      A later op on the QP reads before the write-back.
+group, byte 79)                                                       No op of a QP in flight starts, and the cache
+                                                                      lock orders the scheduler against other units
+Deficit RAM          Issue beat, into the  Decision, through a four-  Read and write meet on the one-port RAM. Reads
+                     op table              entry queue drained in     use even cycles and writes odd ones. A QP with a
+                                           push beats                 write still queued is not started, so its next
+                                                                      read always finds the write done
+Ready list and       Pick at issue (head   Push at a push beat,       A pop and a push of one list in one beat, and a
+paced queue          and its link)         pop moves the head in the  pop reading the link of a tail that the last push
+(link RAM)                                 next beat                  wrote. Pops and pushes use alternate cycles, the
+                                                                      pop's head move and a push of the same list in
+                                                                      one beat are merged (the push goes onto the
+                                                                      popped list), and the RAM returns the new link a
+                                                                      cycle after the write
+Fetch queue and      Fetch op at issue     Push at a push beat;       As above. A splice takes an issue beat without a
+wake queue                                 splice at an issue beat    pop, so it never meets a pop's head move
+Wheel buckets        Splice at issue       Park at a push beat        A park and a splice of one bucket in one cycle.
+                                                                      They use different beats, and the park's bucket
+                                                                      is formed from the wheel's slot at the push
+New-data fetch       Fetch op and pick     Fetch op decision, pick    Two decisions want the register. The fetch op
+register             decisions             decision (read-ahead)      reserves it at issue, and a pick reads ahead only
+                                                                      while it is free and unreserved
+Read-ahead chains    Stage 1 (turn flag,   Decision (order), slot     A later op of the QP reads the chain before the
+(flops by head       read-ahead offset)    free queue                 order. Decisions of one QP are 14 cycles apart,
+slot)                and decision                                     and the order applies at the decision. Freed
+                                                                      slots leave through a 32-entry queue, one a
+                                                                      cycle, reserved at issue
+Pending-wake         Wake search (two      Wake take at issue;        The search can offer a QP that the last take
+vector and linked    stages before issue)  linked set at push,        cleared or that a push linked. The offer is
+bits                                       cleared at pop             masked with the current bits. A wake op of a QP
+                                                                      whose push is pending finds its list code set
+                                                                      and does nothing
+Job, append and arm  Issue (room)          Decision                   Several picks in flight could overfill them.
+queues                                                                Room is reserved at issue
+Retransmit queue     Resend op at issue    Decision (pop, advance,    A second resend would read the head before the
+head, pending and                          set aside)                 pop. One resend op and one piece op at a time
+probe queues
+===================  ====================  =========================  ================================================
+
+Two ops on one QP are the only case in which one op's write changes what a later
+op's decision should be, and that case never overlaps. Every other structure is shared
+by QPs, and a later op either reads it after the earlier op's write, because the
+write is at a fixed offset ahead, or has room reserved for it at issue.
+
+Reading ahead in bursts (designed, not built)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With the pipeline, WQEs are read in bursts of up to 4 consecutive WQEs of one QP
+(``count_m1`` of the fetch request), because 8 outstanding reads of about 1.35 us each give 5.9 million reads a
+second, while single-packet WRs at MTU 1,024 need 22 million WQEs a second. A burst never
+goes past sq_pi and never crosses the end of the ring or of a 4 KB page, so from index
+i it holds at most n - (i mod n) WQEs, where n is the smaller of the ring size and 64.
+The WQE unit returns one result per WQE, in ring order, each with its own slot and
+index, and marks the last one (``last``). The scheduler never assumes that the slots of
+a burst are consecutive.
+
+* A fetch op of an unpaced QP without a slot asks for min(4, sq_pi - sq_ci, the page
+  rule) WQEs. The WQE unit holds such an offer until its slots are free, so a QP
+  leaves the fetch queue with a whole burst even when slots are short. A paced QP
+  asks for one, because its job will park it and give the slots back.
+* A pick that sends a job of an unpaced QP reads ahead when no read of its chain is in
+  flight and no WQE has landed behind the head, the ring holds a WR beyond the head,
+  the new-data fetch register is free and unreserved, and ``o_ahead_room`` is high. It
+  asks for min(4, WRs posted beyond the head, the page rule). The reserve of 16 keeps
+  read-ahead from taking the slots that QPs on the fetch queue need.
+* A paused pick reads one WQE ahead, as below.
+
+The first result of a fetch-op burst becomes the head. Every later result of a burst,
+and every result of a read-ahead, is a landing on the chain. The issued count is kept
+as the landed count plus one while a burst is open: a burst's first result (or its
+issue, for a read-ahead) opens it, and a result with ``last`` closes it. A landing is
+linked at the end of the chain if its status is OK, the QP is in RTS, still holds its
+head slot, the chain is not marked for release and the index is the one expected next
+(sq_ci plus the landed count plus one, or sq_ci for a done head, whose landing becomes
+the new head). Otherwise a good result's slot is freed by the scheduler. The WQE unit
+frees the slot of every result whose status is not OK, so the scheduler never links or
+frees such a slot and only counts the result (the issued count, the last flag).
+Results behind a failed WQE come back FLUSHED, so a chain never links a good WQE
+behind a failed one. A result that reaches a QP still on the fetch queue without a
+head (a failed first result, or any result after it) is handled the same way, and the
+burst's last result takes the QP off the fetch queue, so no new fetch of the QP can
+start while results of its old burst are still coming back. Paced QPs read no WQE ahead,
+because most of their jobs end in a park, which gives the slots back.
+
+With 1 KB write-with-immediates each turn sends one WR, because a turn ends at an
+immediate. A QP back from the fetch queue holds four WQEs and spends them over four
+rounds of the ready list, and the pick that spends the last landed one reads the next
+four ahead while 16 slots are free. Each read then serves four WRs, 5.5 million reads a
+second at line rate, and about 30 of the 56 slots are being read at any time. That
+leaves about 26 slots for landed WQEs, and by Little's law a landed WQE can wait about
+1.2 us, about 1.5 rounds of a ready list of 18 QPs. With 64 backlogged QPs the slots
+limit the QPs in the rotation: the reserve stops read-ahead, chains run out, their QPs
+go back to the fetch queue and return with a burst of four when four slots are free.
+Whether that keeps the line full is measured by ``sched_perf_imm_1k``.
+
 RAM budget
 ----------
 
@@ -2033,7 +2354,7 @@ RAM and never pass the wrapper: the held-immediate pool's tags (256 x 15) and it
 set and match vector (2 x 256). Small arrays sit in flops and are not counted here: the
 RTO bucket heads (256 x 11), the pacing wheel's bucket heads and
 tails (256 x 21), the scheduler's pending-wake and linked vectors (2 x 1,024) and
-read-ahead chain (64 x 19), the transmit job queue (14 x 285), the cache tags, the frame
+read-ahead chain (64 x 19), the WQE fetch's free list (64 x 6), the transmit job queue (14 x 285), the cache tags, the frame
 slot
 descriptors and the FIFOs.
 
@@ -2054,7 +2375,7 @@ The clock period is 2.08 ns. The RTL follows these rules so that every stage fit
   pacing wheel's wait uses a 128-entry reciprocal table instead.
 * No loop searches a RAM. Free entries come from stacks, lists and flop bitmaps, and
   long walks (frees, flushes) are re-queued one step per lock.
-* A unit returns a locked context within 8 cycles of the response.
+* A unit returns each locked context within 8 cycles of its response.
 * RAM read data arrives the cycle after the read. The macro output is held in flops
   because it is undefined after a write.
 * Every AXI channel of the memory port passes a two-entry skid buffer, so no client's
@@ -2213,6 +2534,12 @@ Not built yet
 -------------
 
 The RTL differs from the plan, or stops short of the specification, in these points.
+
+* The op pipeline described under Scheduling and rate control (Op pipeline, Pipeline
+  hazards and Reading ahead in bursts) is designed but not merged. The
+  scheduler still runs the one-op sequencer and asks the WQE fetch for one WQE at a
+  time, so the figures and idle counts of Where the line goes are those of the
+  sequencer.
 
 * A failed route is not shared among the QPs that use it (design review case 21), so a
   QP with nothing outstanding when its path dies learns of the death only at its next

@@ -14,9 +14,12 @@ Cases 63 to 67 come from reviews of the context cache's port holds and their age
 68, 69, 81 and 82 from reviews of the scheduler's paced queue, its read-ahead under
 pause and its held append, 70 to 72 from a review of the event slots, and 73 to 80
 from a review of the recovery rules for pauses, full queues, flushes under XOFF,
-go-back-N, read errors on resends and the migrating expiry's lead. Rows R1 to R4 come from
-a review of the pooled held-immediate store, and rows Q1 to Q7 from a review of the CQE
-bursts, the runs under one lock and the event slots sized for gap fills.
+go-back-N, read errors on resends and the migrating expiry's lead. Cases 83 to 88 come
+from a review of the scheduler's op pipeline and its WQE bursts, a design not yet built,
+case 89 from a review of the cache's several locks on the scheduler port and the WQE
+unit's bursts, 90 to 93 from a review of the pooled held-immediate store, and 94 to 100
+from a review of the CQE bursts, the runs under one lock and the event slots sized for
+gap fills.
 Each row gives the failing case, its severity, the fix now in the design, and the test
 or run that covers it. "No test yet" means exactly that.
 
@@ -588,7 +591,7 @@ or run that covers it. "No test yet" means exactly that.
        outstanding, and the completion unit serves a run of up to 6 events of one QP under
        one lock. The slots are sized again for gap fills, with the target time of a 100-
        completion fill. Fills beyond the 56 free payload entries still hold the responder
-       for a write latency (Q1).
+       for a write latency (case 94).
      - ``case_gap_fill_100``, ``case_cqe_burst_wrap``, ``cmpl`` unit test (bursts, rate at
        1.5 us)
    * - 71
@@ -605,7 +608,7 @@ or run that covers it. "No test yet" means exactly that.
      - Held immediates are pooled: 256 entries that every bitmap shares with no limit per
        bitmap, in the 2 KB macro of the old store, released in PSN order by a walk over
        their tags. An immediate is dropped only when the pool is empty, counted in counter
-       26. 1 KB write-with-immediates at 1% loss can still empty it (R1).
+       26. 1 KB write-with-immediates at 1% loss can still empty it (case 90).
      - ``ref_loss_imm_4k``, ``case_gap_fill_100``, ``case_imm_pool_exhaust``, ``resp`` unit
        test, ``fv_resp`` and ``fv_resp_held`` (``make formal``)
    * - 73
@@ -701,8 +704,73 @@ or run that covers it. "No test yet" means exactly that.
        listed among the known issues.
      - ``sched`` unit test (a paused QP reads exactly one WQE ahead). No test runs the two-
        priority case
+   * - 83
+     - Requests taken 2 cycles apart can still answer in consecutive cycles when one waits
+       in the cache's request hold behind a miss. With a skid that spaces the captures 2
+       cycles apart, the third of three such responses is captured 2 cycles late and its
+       write-back comes 9 cycles after its response, past the 8 that every lock must meet.
+     - high
+     - In the pipeline design, which is not built: every response is captured in the cycle it arrives, into its own op table entry,
+       and the job stages, decisions and queues after them take one op a cycle. The
+       write-back is offered 7 cycles after every response.
+     - No test yet, because the pipeline is not built
+   * - 84
+     - tsh_wqe frees the slot of a failed or FLUSHED burst result, and the scheduler's
+       landing rule, which did not look at the status, freed it again or linked it into a
+       chain, where a pick could send from a slot already handed to another QP.
+     - high
+     - In the pipeline design, which is not built: the WQE unit alone frees a slot whose result is not OK. The scheduler never links
+       or frees it and only counts the result against the burst.
+     - No test yet, because the pipeline is not built
+   * - 85
+     - A park whose wait is formed before a slot boundary and pushed after the splice of
+       that slot's bucket would wait a whole turn of the wheel.
+     - medium
+     - In the pipeline design, which is not built: no fault. The bucket is formed at the push from the wheel's current slot, which
+       moves on only with the splice of the due bucket, so a park always lands in a bucket
+       not yet spliced. The text now says so.
+     - No test yet, because the pipeline is not built
+   * - 86
+     - The hold on the append and arm queues after a repick ended only at a request for
+       the same QP or an idle pipeline. Paced picks reserving the queues could stop the
+       repick and every other pick, for microseconds behind a stream of wakes.
+     - medium
+     - In the pipeline design, which is not built: the hold also ends 16 cycles after it began.
+     - No test yet, because the pipeline is not built
+   * - 87
+     - The text named one op every 2 cycles and also 4 ops in 11 cycles, and a 2-entry job
+       queue limited picks to one every 5.5 cycles.
+     - medium
+     - In the pipeline design, which is not built: the job, append and arm queues hold 4 entries, so picks are limited by the locks
+       alone. The text states the rate the structure gives (one locked op every 2.75
+       cycles) and why 4 locks of 10 cycles cannot give one every 2. The filed rate is
+       listed as not met.
+     - No test yet, because the pipeline is not built
+   * - 88
+     - The 64-QP read-ahead case needed about 96 landed slots beside 30 being read, and
+       with bursts gated by the 16-slot reserve every fetch would fall to one WQE. The
+       specification, the Send path and the Paced queue figures still described reads of
+       three WQEs ahead at 1.2 us.
+     - medium
+     - In the pipeline design, which is not built: a fetch op of an unpaced QP always asks for a whole burst, which the WQE unit holds
+       until its slots are free, and only read-ahead waits for the reserve. The text
+       gives the slot budget and leaves the 64-QP figure to the measurement. The
+       specification keeps the three WQEs that the built sequencer reads ahead.
+     - No test yet, because the pipeline is not built
+   * - 89
+     - The WQE fetch budget used 1.2 us a read and left out that read-ahead waits for 16
+       free slots. At the measured 1.35 us, 8 tags give 23.7 million WQEs a second in
+       bursts of 4, 7% above the 22.1 million 1 KB WRs of the line, and with read-ahead
+       bursts alone only about 10 landed WQEs fit beside the 30 being read.
+     - medium
+     - The text uses 1.35 us, states that the bursts must average 3.73 WQEs, that a landed
+       WQE may wait about 1.2 us on average with 26 slots left, and that only read-ahead
+       waits for the 16 free slots while a fetch-op burst waits in the fetch register for
+       its own. A longer backlog of landed WQEs runs 1 KB WRs below line rate.
+     - ``wqe`` unit test (bursts of four, failures inside a burst, ring and page ends). No
+       top-level test, because the built scheduler asks for one WQE at a time
 
-   * - R1
+   * - 90
      - 1 KB one-packet write-with-immediates at 22 million a second hold about 286 entries over
        one 13 us gap. With two QPs at 1% loss, a lost resend keeps one QP's entries until
        its RTO while the other keeps opening gaps, so the pool stays empty for most of the
@@ -713,7 +781,7 @@ or run that covers it. "No test yet" means exactly that.
        A larger pool needs RAM that the budget does not leave, and a faster resend of a
        lost resend is a change to selective recovery. Listed among the known issues.
      - ``ref_loss_imm_4k`` for 4 KB. No test runs 1 KB write-with-immediates under loss
-   * - R2
+   * - 91
      - A flush taken while a gap fill streams its held completions could put receive CQEs after
        the QP error CQE, or free entries still in the release set a second time.
      - medium
@@ -721,7 +789,7 @@ or run that covers it. "No test yet" means exactly that.
        ends, so EV_QP_ERROR follows the last held completion and EV_PROGRESS. The wait is
        stated (about 260 cycles for 255 completions, more while event slots are full).
      - ``resp`` unit test (a flush offered during a release)
-   * - R3
+   * - 92
      - The order of the drop causes of an out-of-order write-with-immediate (RNR, no bitmap,
        empty pool) was not given, and they differ in the NAK, the counter and the receive
        slot.
@@ -729,7 +797,7 @@ or run that covers it. "No test yet" means exactly that.
      - The order is stated: region, receive slot, bitmap, pool. A pool drop uses no slot and
        sets no bit.
      - ``resp`` unit test (a write-with-immediate with no slot posted while the pool is empty)
-   * - R4
+   * - 93
      - The release's minimum search over 256 8-bit offsets needs four compare levels in each of
        its two stages, against one compare a stage.
      - low
@@ -740,7 +808,7 @@ or run that covers it. "No test yet" means exactly that.
        its EV_PROGRESS with placement ready three cycles in four). ``make synth`` has not
        timed it yet
 
-   * - Q1
+   * - 94
      - A gap fill of about 250 held completions, usual for 1 KB write-with-immediates at 22
        million a second, keeps the responder waiting for slots for the filling packet's write
        latency and more, 1.7 us at 1 us and 2.2 us at 1.5 us, so the receive buffer drops 10
@@ -750,14 +818,14 @@ or run that covers it. "No test yet" means exactly that.
        completion unit reading and freeing them, which needs a second reader on the pool RAM.
        The limit and the figures are stated (Gap fills) and listed among the known issues.
      - ``case_gap_fill_100`` covers 100. No test runs a fill of 250
-   * - Q2
+   * - 95
      - In a gap fill every receive CQE found the writer free and left as a lone burst, so
        101 CQEs hit the 80-burst limit and the last one waited a second write latency.
      - medium
      - A group is not issued while the CQE behind it is about to join it, so the runs of the
        sequencer form bursts of up to 6 and a 101-CQE fill takes about 17 bursts.
      - ``cmpl`` unit test (bursts of 1 to 17 entries), ``case_gap_fill_100``
-   * - Q3
+   * - 96
      - The new queues were thought to push the ``make synth`` RAM figure over 160 KB, whose
        margin is 0.11 KB and not 0.73 KB.
      - high
@@ -765,7 +833,7 @@ or run that covers it. "No test yet" means exactly that.
        wrappers, and every new array is a ``tsh_fifo`` or registers. Where each array lives
        and its bits are now stated.
      - ``make synth`` (run at integration)
-   * - Q4
+   * - 97
      - At 1.5 us of write latency 1 KB write-with-immediates at 22 million a second need 67
        event slots and 42 placement bursts, against 64 and 32.
      - medium
@@ -773,7 +841,7 @@ or run that covers it. "No test yet" means exactly that.
        Placement's 32 bursts stay, and the receive bound at 1.5 us (16.7 million unaligned
        packets a second) is stated and listed among the known issues.
      - ``cmpl`` unit test (rate at 1.5 us). No test runs the receive path at 1.5 us
-   * - Q5
+   * - 98
      - After an error response to a CQE burst firmware waits forever on an entry that is
        never written, and the rules for an MSI, for earlier bursts and for the flush of a QP
        whose error CQE was lost were wrong or missing.
@@ -783,14 +851,14 @@ or run that covers it. "No test yet" means exactly that.
        states that the flush does not wait for the error CQE's response, and the ARM row
        speaks of bursts.
      - ``cmpl`` unit test (an error response on a burst of 8). No test runs the recovery
-   * - Q6
+   * - 99
      - Send completions come from the in-flight tracker one per lock, about 7 cycles apart,
        so they form no runs and the sequencer load was understated.
      - low
      - The load is restated, 73% of the cycles on hits, and the limit at 1,024 QPs, where
        most accesses miss (about 18 million completions a second each way).
      - ``cmpl`` unit test (send completions 7 cycles apart)
-   * - Q7
+   * - 100
      - Ports still gave 32 outstanding writes, so a memory sized from it would stall CQE
        bursts.
      - low
@@ -798,6 +866,6 @@ or run that covers it. "No test yet" means exactly that.
      - None needed
 
 Every covering test above passes except the mixed WR size test of case 30
-(``sched_drr_mixed``), and cases 39 and 66 have none. Cases 21, 45, 56 to 60 and Q1 are
-not fixed, cases 36, 70, 72, 74, 75, 82, Q4 and Q5 are fixed only in part, and all of them
+(``sched_drr_mixed``), and cases 39 and 66 have none. Cases 21, 45, 56 to 60 and 94 are
+not fixed, cases 36, 70, 72, 74, 75, 82, 97 and 98 are fixed only in part, and all of them
 stand among the README's known issues. Cases 24 and 25 are fixed by cases 48 and 55.

@@ -130,6 +130,7 @@ module tsh_sched_decide
     dec_fetch_data.retx = 1'b0;
     dec_fetch_data.urgent = 1'b0;
     dec_fetch_data.ahead = 1'b0;
+    dec_fetch_data.count_m1 = '0;
     dec_retx_pop = 1'b0;
     dec_retx_aside = 1'b0;
     dec_retx_advance = 1'b0;
