@@ -237,9 +237,11 @@ class tsh_scoreboard extends tb_observer;
   function bit [7:0] expected_send_status(tsh_ref_qp q, tsh_ref_wr wr, bit [7:0] seen,
                                           tb_mem_write write);
     // A WR ahead of the failing one that the partner had not acknowledged when the QP
-    // entered ERROR is flushed, by the specification's error rule
+    // entered ERROR is flushed, by the specification's error rule. Its packets may never
+    // have left, so its receive completion is no longer owed.
     if (!q.dynamic_failure && q.fail_position >= 0 && wr.send_position < q.fail_position &&
         wr.status == ST_OK && seen == ST_FLUSHED) begin
+      wr.recv_required = 0;
       return ST_FLUSHED;
     end
     if (q.dynamic_failure && wr.send_position > q.fail_position) begin
