@@ -37,6 +37,47 @@ package tsh_tests_pipe_pkg;
     endfunction
   endclass
 
+  // New data of each QP leaves in PSN order at its engine, and a packet below the next new
+  // PSN is a resend. Ops of one QP overlapped by mistake show up here first.
+  class tsh_pipe_psn_order extends tb_observer;
+    bit [23:0] next_psn[longint];
+    tb_qp_cfg opened[longint];
+    int first_copies;
+    int resends;
+    int faults;
+
+    virtual function void frame(int engine, int dir, tb_frame captured);
+      tsh_ref_qp q;
+      longint key;
+      bit [23:0] ahead;
+      if (dir != TB_DIR_TX || !captured.has_transport() || !captured.is_data()) begin
+        return;
+      end
+      q = tsh_ref_tests::model.find_qp(engine, captured.dest_qp());
+      if (q == null) begin
+        return;
+      end
+      key = (longint'(engine) << 32) | longint'(captured.dest_qp());
+      if (!opened.exists(key) || opened[key] != q.cfg) begin
+        opened[key] = q.cfg;
+        next_psn[key] = q.cfg.sq_psn;
+      end
+      ahead = 24'(captured.psn() - next_psn[key]);
+      if (ahead == 0) begin
+        first_copies++;
+        next_psn[key] = 24'(next_psn[key] + 24'd1);
+      end else if (ahead[23]) begin
+        resends++;
+      end else begin
+        faults++;
+        tb_env::error($sformatf("engine %s QP %0d sent new PSN %0d while PSN %0d had not been sent",
+                                tb_env::engine_name(engine), captured.dest_qp(), captured.psn(),
+                                next_psn[key]));
+        next_psn[key] = 24'(captured.psn() + 24'd1);
+      end
+    endfunction
+  endclass
+
   class tsh_pipe_tests;
     localparam real CYCLES_PER_US = 480.0;
     localparam real US = 1.0e6;
@@ -53,6 +94,7 @@ package tsh_tests_pipe_pkg;
     static tb_rng rng;
     static tb_wire_meter meter;
     static tsh_pipe_ring_check ring_check;
+    static tsh_pipe_psn_order psn_order;
 
     // Port samples of engine A's outstanding reads, one per cycle once traffic starts
     static bit sampling;
@@ -87,6 +129,11 @@ package tsh_tests_pipe_pkg;
         end
       endcase
       tb_env::check(ring_check.reads[0] > 0, "engine A made no WQE read");
+      tb_env::check(psn_order.first_copies > 0 && psn_order.faults == 0,
+                    $sformatf("%0d new packets in PSN order and %0d out of it", psn_order.first_copies,
+                              psn_order.faults));
+      $display("SCHED PSN order: %0d new packets in order, %0d resends", psn_order.first_copies,
+               psn_order.resends);
       $display("SCHED WQE reads: %0d at engine A in %0d beats, %0d at engine B in %0d beats",
                ring_check.reads[0], ring_check.beats[0], ring_check.reads[1], ring_check.beats[1]);
       tsh_ref_tests::sb.final_check();
@@ -104,6 +151,8 @@ package tsh_tests_pipe_pkg;
       tb_hooks::add_observer(meter);
       ring_check = new();
       tb_hooks::add_observer(ring_check);
+      psn_order = new();
+      tb_hooks::add_observer(psn_order);
       tb_env::keep_frames = 0;
     endfunction
 
@@ -438,11 +487,15 @@ package tsh_tests_pipe_pkg;
     // hit priorities 0 to 3 at both MACs, and the memories answer after 0.3 to 1.1 us with
     // ready and valid gaps. One QP with a long backlog is moved to ERROR by firmware while
     // it sends, reset once its flush is done, and opened again at both ends to carry new WRs.
+    // Another has a WQE in the middle of its ring that reads back with SLVERR.
     static task test_small_wr_mix();
       localparam int QPS = 256;
       localparam int FIRST_QP = 512;
       localparam int FAILED = FIRST_QP + 6;
       localparam int FAILED_WRS = 48;
+      localparam int BAD_WQE_QP = FIRST_QP + 9;
+      localparam int BAD_WQE_WRS = 16;
+      localparam int BAD_WQE_POSITION = 5;
       localparam int REOPEN_WRS = 16;
       localparam int SQ_LOG2 = 8;
       localparam int CQ_LOG2 = 14;
@@ -470,6 +523,7 @@ package tsh_tests_pipe_pkg;
       int flushed_status = 0;
       int out_of_order = 0;
       tsh_ref_qp failed_qp;
+      bit [47:0] bad_slot;
       realtime from;
       realtime stop;
       longint bytes;
@@ -500,6 +554,9 @@ package tsh_tests_pipe_pkg;
           if (engine == 0 && qp == FAILED) begin
             count = FAILED_WRS;
           end
+          if (engine == 0 && qp == BAD_WQE_QP) begin
+            count = BAD_WQE_WRS;
+          end
           planned[engine][qp] = 0;
           planned_imms[engine][qp] = 0;
           for (int w = 0; w < count; w++) begin
@@ -513,9 +570,15 @@ package tsh_tests_pipe_pkg;
         end
       end
 
-      // The failed QP's whole backlog goes first, in one doorbell
+      // The failed QP's whole backlog goes first, in one doorbell, and so does that of a QP
+      // whose sixth WQE cannot be read. Later doorbells on either would race the engine's
+      // move to ERROR, which the model cannot see in time.
       post_recv(1, FAILED, planned_imms[0][FAILED]);
       post(0, FAILED, plan[0][FAILED]);
+      bad_slot = tsh_ref_tests::cfgs[0][BAD_WQE_QP].sq_base + 48'(BAD_WQE_POSITION * WQE_BYTES);
+      mem[0].slverr_add_range(bad_slot, bad_slot + 48'(WQE_BYTES - 1), 1'b0);
+      post_recv(1, BAD_WQE_QP, planned_imms[0][BAD_WQE_QP]);
+      post(0, BAD_WQE_QP, plan[0][BAD_WQE_QP]);
       start_sampling();
 
       fork
@@ -523,7 +586,8 @@ package tsh_tests_pipe_pkg;
         begin
           for (int q = 0; q < QPS; q++) begin
             for (int engine = 0; engine < 2; engine++) begin
-              if (planned[engine][FIRST_QP + q] > 0 && FIRST_QP + q != FAILED) begin
+              if (planned[engine][FIRST_QP + q] > 0 && FIRST_QP + q != FAILED &&
+                  FIRST_QP + q != BAD_WQE_QP) begin
                 pending.push_back(engine * 4096 + FIRST_QP + q);
               end
             end
@@ -615,7 +679,7 @@ package tsh_tests_pipe_pkg;
       // Every other QP completed all of its traffic, in both directions
       for (int q = 0; q < QPS; q++) begin
         int qp = FIRST_QP + q;
-        if (qp == FAILED) begin
+        if (qp == FAILED || qp == BAD_WQE_QP) begin
           continue;
         end
         for (int engine = 0; engine < 2; engine++) begin
@@ -627,6 +691,15 @@ package tsh_tests_pipe_pkg;
       if (flush_done >= 0) begin
         expect_done(0, FAILED, REOPEN_WRS, tsh_ref_tests::model.find_qp(1, FAILED).recv_posted);
       end
+
+      // The QP with the unreadable WQE: that WR fails with status 1, and the scoreboard holds
+      // the WRs around it to the error rules
+      tb_env::check(tsh_ref_tests::model.count_status(0, BAD_WQE_QP, ST_LOCAL_READ_ERR) == 1 &&
+                    tsh_ref_tests::model.find_qp(0, BAD_WQE_QP).send_next == BAD_WQE_WRS,
+                    $sformatf("QP %0d: %0d of %0d WRs completed, %0d with status 1, expected exactly one",
+                              BAD_WQE_QP, tsh_ref_tests::model.find_qp(0, BAD_WQE_QP).send_next,
+                              BAD_WQE_WRS,
+                              tsh_ref_tests::model.count_status(0, BAD_WQE_QP, ST_LOCAL_READ_ERR)));
 
       // The flushed QP: successes, one completion with status 8 at the oldest WR left, then
       // status 6 for every later WR, in ring order, and no packet after the move
