@@ -9,7 +9,6 @@ package tsh_tests_pipe_pkg;
   class tsh_pipe_ring_check extends tb_observer;
     int reads[2];
     int beats[2];
-    int stray[2];
 
     virtual function void mem_read(int engine, tb_mem_read read);
       tb_fw firmware = tb_env::fw[engine];
@@ -30,7 +29,6 @@ package tsh_tests_pipe_pkg;
         end
       end
       if (!in_ring) begin
-        stray[engine]++;
         tb_env::error($sformatf("engine %s: WQE read of %0d beats at 0x%012h lies outside every send ring",
                                 tb_env::engine_name(engine), read.beats, read.addr));
       end
@@ -38,7 +36,7 @@ package tsh_tests_pipe_pkg;
   endclass
 
   // New data of each QP leaves in PSN order at its engine, and a packet below the next new
-  // PSN is a resend. Ops of one QP overlapped by mistake show up here first.
+  // PSN is a resend. Two ops of one QP overlapped by mistake show up here first.
   class tsh_pipe_psn_order extends tb_observer;
     bit [23:0] next_psn[longint];
     tb_qp_cfg opened[longint];
