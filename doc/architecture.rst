@@ -69,7 +69,7 @@ Register and doorbell port     AXI4-Lite decode, port registers and counters, ro
 Context store (``tsh_ctx``,    1,024 contexts in one-port SRAM behind a 32-line
 ``tsh_ctx_plru``)              write-back cache with locks
 WQE fetch (``tsh_wqe``)        64 WQE slots (56 new data, 8 retransmit), 8
-                               outstanding 64-byte reads, WQE checks
+                               outstanding reads of 1 to 4 WQEs, WQE checks
 In-flight tracker              2,048-entry WR table kept as per-QP lists, frees on
 (``tsh_inflight``, ``_data``)  cumulative ACK, splits loss ranges at WR boundaries
 Scheduler (``tsh_sched``,      Fetch queue, ready list, paced queue and wheel buckets
@@ -193,10 +193,11 @@ holds the pipeline, reads the SRAM and answers after about 5 cycles. The line RA
 1R1W and the context SRAM is one-port, and the SRAM only ever sees whole-context reads
 and writes, because byte masks are merged into the line.
 
-Every port has two one-entry holds in front of S0, one for its requests and one for its
-write-backs. A port's ready is high whenever its hold is empty, the sweep is over and
-``i_rst_n`` is high, so it comes from flops and the reset alone and no path runs from a
-port's inputs to a ready. The reset term keeps the readies low in every cycle of a
+Every port has two holds in front of S0, one for its requests and one for its
+write-backs. Each holds one entry, except the scheduler's write-back hold, which holds
+one for each of its locks (below). A port's ready is high whenever its hold has room,
+the sweep is over and ``i_rst_n`` is high, so it comes from flops and the reset alone
+and no path runs from a port's inputs to a ready. The reset term keeps the readies low in every cycle of a
 reset, including the first, as the reset rules above require of the context store. An
 offer that is taken either enters the pipeline at once, when S0 picks it in the same
 cycle, or waits in its hold. S0 picks among the held entries and the offers taken in
@@ -204,10 +205,12 @@ that cycle, by the rules below. A request that S0 can take at once therefore ans
 cycles after its offer was taken. A hold empties in the cycle its entry enters the
 pipeline, and its port's ready rises in the next cycle.
 
-A request is either a plain read or a locked read-modify-write. A locked read sets the
-port's lock entry for that QP when it enters the pipeline, and the same port must send
-back a write, with a byte mask of its own group, that clears it when the write enters
-the pipeline. A mask of 0 only releases the lock. A client sees its request taken
+A request is either a plain read or a locked read-modify-write. A locked read takes a
+lock entry of its port for that QP when it enters the pipeline, and the same port must
+send back a write that names the QP, with a byte mask of its own group. The write
+clears that entry when it enters the pipeline, and a mask of 0 only releases the lock.
+Every port has one lock entry except the scheduler, which has ``SCHED_LOCKS`` (4) so
+that its pipeline can keep ops on four QPs in flight. A client sees its request taken
 before the lock check and its write-back taken before it is applied. The rules are:
 
 * Write-backs win arbitration over requests, round robin among ports, and always hit
@@ -216,9 +219,17 @@ before the lock check and its write-back taken before it is applied. The rules a
   A write-back and a request taken in the same cycle therefore apply in that order,
   and a port's next request waits behind its own write-back, whatever QP it names.
 * A request for a QP that any port holds locked waits in its hold, together with every
-  younger request for that QP, while requests for other QPs go on. The lock entry is cleared when the write-back leaves its hold, not when
-  it is taken, so a request for that QP taken in the same cycle as the write-back, or
-  while the write-back waits, reads the written data.
+  younger request for that QP, while requests for other QPs go on. The lock entry is
+  cleared when the write-back leaves its hold, not when it is taken, so a request for
+  that QP taken in the same cycle as the write-back, or while the write-back waits,
+  reads the written data. A lock of the requesting port counts too, so a second
+  scheduler op on a QP waits for the first op's write-back, and the scheduler's later
+  requests wait behind it in the one-entry request hold.
+* A locked request whose port has all its lock entries in use waits in its hold until
+  a write-back of that port frees one. Only the scheduler can meet this, because the
+  other units send each write-back before their next locked request.
+* Write-backs of one port leave its hold in the order they were taken, and each clears
+  the entry of the QP it names, whatever the order in which the locks were taken.
 * Requests for one QP leave their holds in the order they were taken, and two taken in
   the same cycle go by the round robin. Without this a port whose QP is locked at its
   turn could be passed over again and again by later requests for the QP, each taken
@@ -240,31 +251,55 @@ S1 at once and clears the acknowledgment unit's lock entry, the read waits one c
 its hold and enters S1 the next cycle, and its S3 takes the written line from the
 forward register.
 
-Locks cannot deadlock because every port holds at most one lock, returns it within 8
-cycles of the response, and never waits on another unit while holding it. Each unit
-reserves room in its output FIFOs before it locks, computes, writes back, and only then
-pushes its outputs. So every lock is released within a bounded time whatever the other
-units do, and a waiting request waits at most for the lock held when it was taken and
-the locks of the requests for its QP taken before it or in the same cycle, one
-write-back each (at most 8). On top of these it waits for write-backs of any port and
-for its round-robin turn. The unit test checks that no request of a QP is answered
-ahead of one taken in an earlier cycle, but no assertion bounds the time a request
-spends in its hold. The one read under a lock that crosses units is the
+A second example shows the scheduler's locks. The scheduler locks QP 17 in one cycle
+and QP 40 two cycles later, and both hits answer while it holds two entries. If its
+next request names QP 17 again, that request waits in the hold until the write-back of
+QP 17 leaves the write-back hold, and it then reads the written context. A write-back
+of QP 40 may come before that of QP 17, and it clears only the entry of QP 40.
+
+At most 7 + ``SCHED_LOCKS`` = 11 lock entries are in use at once. A line's lock bit is
+set when the locked read passes S1 or fills, after its entry is set, and cleared when
+the write-back passes S1, one cycle after its entry is cleared. The lines locked in a
+cycle therefore belong to entries in use in the cycle before, at most 11 of the 32.
+The victim choice also passes over the line in S2, which leaves at least 20 lines to
+choose from, so a miss always finds a victim. The age order of requests is kept per
+request hold as before, and the scheduler's requests follow it like any port's.
+
+Locks cannot deadlock because no lock holder waits for anything that a waiting request
+can hold up. Each unit reserves room in its output FIFOs before it locks, computes,
+writes back, and only then pushes its outputs, so it never waits on another unit while
+it holds a lock. The scheduler never makes the write-back of an op wait for the
+response to a later request of its own, so its later locks cannot hold up an earlier
+one. Every lock's write-back is presented within 8 cycles of its response, is taken in
+the cycle it is presented and, going ahead of every request, leaves its hold within 13
+cycles (below). A lock is therefore released within 21 cycles of its response whatever
+the requests do. A request waits only for locks, lock entries and write-backs, none of
+which waits for a request, so no chain of waits closes on itself. A waiting request
+waits at most for the lock held when it was taken and the locks of the requests for
+its QP taken before it or in the same cycle, one write-back each (at most 8). On top of
+these it waits for write-backs of any port and for its round-robin turn. The unit test
+checks that no request of a QP is answered ahead of one taken in an earlier cycle, but
+no assertion bounds the time a request spends in its hold. The one read under a lock that crosses units is the
 acknowledgment unit's read of the responder's bitmap RAM, and the responder's bitmap
 port is ready whether its own request waits in the hold or at the port, so a client
-whose request is held still serves the lock holder. With 8 ports at most 8 lines are
-locked, so a miss always finds a victim among the 32. ``tsh_ctx`` asserts one lock per
-port, one port per locked QP, the 8-cycle return, own-group masks and unique tags.
+whose request is held still serves the lock holder. ``tsh_ctx`` asserts the lock
+entries in use on each port (at most one, or four on the scheduler port), one entry
+per locked QP, the 8-cycle return of every lock, the write-back bounds below,
+own-group masks and unique tags.
 
-The 8 cycles run from the response to the cycle in which the unit presents its
-write-back. The write-back is taken into its hold in that cycle, because the port's
-hold is empty (the port's previous write-back left before its next request entered
-the pipeline), and the unit goes on at once. It enters the pipeline later when other
-write-backs are ahead, because write-backs leave round robin and up to seven others
-can be ahead, and a miss in progress holds the pipeline for up to 3 cycles. No request
-enters while a write-back is held, so every write-back leaves its hold within 10 cycles
-of being taken, and ``tsh_ctx`` asserts that bound. The units count their own lock age
-to the presented write-back too.
+The 8 cycles run, for each lock, from its response to the cycle in which the unit
+presents the write-back that names its QP. The write-back is taken into its hold in
+that cycle and the unit goes on at once. A port with one lock entry finds its hold
+empty, because its previous write-back left before its next request entered the
+pipeline, and the scheduler's hold has an entry for each of its locks. A write-back at
+the head of its hold enters the pipeline within 10 cycles, because write-backs leave
+round robin, up to seven of other ports can be ahead, and a miss in progress holds the
+pipeline for up to 3 cycles. No request enters while a write-back is held, so no port
+gains a lock meanwhile and each other port has at most one write-back to send. A
+scheduler write-back behind others in its own hold also waits for those, at most
+three, so it leaves within 13 cycles of being taken. ``tsh_ctx`` asserts 10 cycles at
+the head of every hold and 13 from take to leave. The units count their own lock age
+to the presented write-back, the scheduler once for each of its locks.
 
 Send path
 ---------
@@ -278,10 +313,10 @@ CQ cannot cover is refused with SLVERR.
 The scheduler keeps each QP in at most one list threaded through a 1,024-entry link
 RAM: the fetch queue, the ready list, the paced queue, one bucket of the pacing wheel or
 the wake queue. The list code in the context says where the QP is, so a stale link is
-skipped when reached. One sequencer serves wheel slots, fetch results, retransmit pieces, picks,
-flushes and wakes, each as its own context access. A QP with work and no WQE slot is
+skipped when reached. One op pipeline serves wheel slots, fetch results, retransmit pieces,
+picks, flushes and wakes, each as its own context access, with up to 4 ops in flight. A QP with work and no WQE slot is
 fetched by ``tsh_wqe`` into one of the 56 new-data slots. While the QP is on the ready
-list its next two WQEs are read ahead into slots of their own, so its turn can go on
+list up to four WQEs are read ahead into slots of their own, so its turn can go on
 from one WR into the next (see Scheduling and rate control).
 
 A pick locks the context, reads the WQE slot and runs a four-stage job pipeline. The QP
@@ -311,6 +346,78 @@ finds credit (the partner had posted slots), issues one job {PSN 0x000200, 3 pac
 appends the WR to the in-flight list, arms the RTO, moves next_psn to 0x000203, frees
 slot 5 and advances sq_ci to 1. The builder sends WRITE_FIRST (4,096 bytes),
 WRITE_MIDDLE (4,096 bytes) and WRITE_LAST_IMM (1,808 bytes with the immediate).
+
+WQE fetch
+~~~~~~~~~
+
+``tsh_wqe`` keeps 64 WQE slots, 56 for new data and 8 for retransmission, and up to 8
+reads outstanding. A fetch request names a QP, the address and ring index of its first
+WQE, and a count of 1 to 4 consecutive WQEs (``count_m1`` is the count minus one). It is
+read as one burst of that many 64-byte beats with ARID 0. Each WQE lands in a slot of
+its own, and the scheduler gets one result per WQE in ring order, with its slot, its
+ring index and a ``last`` flag on the last WQE of the burst. Reads return in order, so
+a FIFO of the outstanding requests pairs each R beat with its slot.
+
+The scheduler asks only for posted WQEs (up to sq_pi), and a burst stays inside its
+ring and inside one 4 KB page. Since the ring is 4 KB aligned, a burst from ring index
+i holds at most n - (i mod n) WQEs, where n is the smaller of the ring size and 64.
+Retransmit fetches read one WQE. ``tsh_wqe`` asserts the page rule and the single
+retransmit read, and the scheduler checks the other two.
+
+The new-data slots of a burst are taken in order from a free list of slot numbers in
+flops, up to four in one cycle. They need not be adjacent. The scheduler chains its
+slots by number, and adjacent slots would need a search for four free in a row and
+would strand free slots between held ones. The retransmit slots keep their free map,
+and the last free one is kept for an urgent fetch.
+
+Every slot is free, fetching or occupied, and the three counts add up to 56 for new
+data and 8 for retransmission. An accepted fetch moves its slots from free to
+fetching. A WQE that lands moves its slot to occupied, one that fails moves it back to
+free, and the scheduler's slot free moves an occupied slot to free. A fetch is taken
+only when all its slots are free, with a read tag and room for its address, so a
+burst never waits inside ``tsh_wqe`` for a slot. ``o_fetch_ready`` comes from a flop and
+is decided a cycle ahead from the next counts. For an offer it has not seen yet it
+needs 4 free new-data slots and 2 free retransmit slots, enough for any offer. An offer
+that waits is held unchanged, so its own kind and count decide the next cycle, and a
+burst of 4 offered while 3 slots are free waits for the next slot to be freed. The
+scheduler asks for read-ahead only while ``o_ahead_room`` is high, that is while at
+least 16 new-data slots are free. The flag reaches the scheduler two cycles late, and
+two bursts taken in that time leave at least 8 slots for the first fetches of QPs on
+the fetch queue. A fetch-op burst does not look at the flag, and waits in the fetch
+register until its slots are free.
+``tsh_wqe`` asserts the split of every slot, the free count of each kind against it, and
+that each accepted fetch found its slots free.
+
+Each WQE of a burst is checked on its own. One that comes with RRESP other than OKAY,
+or is malformed, is returned with its status, its slot is freed, and the path manager
+gets a report with its ring index, as for a single read. A WQE behind the first failure
+of its burst that passes its own check is returned with status FLUSHED and its slot is
+freed, without a report, because the first failure puts the QP in ERROR and the flush
+completes that WR. The scheduler therefore never receives a good WQE behind a failed
+one. Every beat of the burst is still taken, and the read tag is freed with the last.
+
+At MTU 1,024 a frame with 1 KB of payload takes 1,130 bytes of wire, so single-packet
+WRs at line rate come to 22.1 million a second. A WQE read holds its tag about 1.35 us
+(Where the line goes), so 8 tags give 5.9 million reads a second. One WQE per read
+covers 27% of that rate, and bursts of 4 give 23.7 million WQEs a second, 7% above
+the line. The reads then stay 93% busy, and the bursts must hold 3.73 WQEs on average,
+so nearly every read must be a full burst of 4.
+
+The slots set the second limit. At 22.1 million WRs a second about 30 WQEs are being
+read at any time, which leaves 26 of the 56 new-data slots for WQEs that have landed
+and wait for their turn. By Little's law a landed WQE may wait about 1.2 us on average
+before the slots rather than the reads limit the rate. Read-ahead stops once 40 slots
+are in use, so with only read-ahead bursts about 10 WQEs can wait landed, 0.45 us on
+average. Above that the fetch-op bursts of QPs back from the fetch queue fill the
+slots, and each waits in the fetch register until four are free. A backlog of landed
+WQEs that waits longer than this brings the average burst under 3.73, and 1 KB WRs
+then run below line rate.
+
+*Example.* QP 17 has WRs 8 to 13 posted in a ring of 256. The scheduler asks for a burst
+of 4 at index 8, which is read as one burst of 4 beats into the slots at the head of
+the free list, say 12, 30, 31 and 2. Four results come back for indices 8 to 11, the
+last with ``last`` set. Had the second beat returned SLVERR, the results would be OK
+(8), LOCAL_READ_ERR (9, reported to the path manager), FLUSHED (10) and FLUSHED (11).
 
 Transmit builder
 ----------------
@@ -1204,13 +1311,13 @@ Committed payload   56 KB       read issuer   byte leaves on MAC   1.5 us read l
 Payload reads       16 tags     read issuer   last R beat          56 KB in reads of up to 4 KB
 Transmit job queue  14 jobs     read issuer   segmenter starts     one job a read tag, less the
                                               the job              job being cut and one tag
-WQE reads           8 tags      WQE fetch     beat lands in its    about 1.2 us a fetch, 6.7
-                                              slot                 million WQEs a second
-                                                                   against 5.8 million for
-                                                                   4 KB WRs
-WQE slots           56 + 8      WQE fetch     WR fully issued,     one per active QP, 64 QPs
-                                              piece done, fetch    at full rate
-                                              error, flush
+WQE reads           8 tags      WQE fetch     last beat of the     about 1.35 us a fetch, 23.7
+                                              burst lands in its   million WQEs a second in
+                                              slot                 bursts of 4 against 22.1
+                                                                   million 1 KB WRs
+WQE slots           56 + 8      WQE fetch     WR fully issued,     one per active QP, and
+                                              piece done, fetch    about 30 fetching with 1 KB
+                                              error, flush         WRs at line rate
 In-flight table     2,048       in-flight     cumulative ACK pops  WRs started and not yet
                                 tracker       the WR, or flush     acknowledged, all QPs
 Receive buffer      512 beats   receive       placement reads the  placement waiting on AW
@@ -1260,6 +1367,168 @@ yet read). Retransmit pieces go ahead of picks and are charged to the same defic
 which may go down to -65,536 bytes. A paused retransmit piece stays at the head while
 new data gets the next turn.
 
+Op pipeline
+~~~~~~~~~~~
+
+The scheduler's work comes as ops, one context access each: wheel splices, fetch
+results, resends, probes, resend pieces, picks, flushes, wakes and fetches. They run
+in one in-order pipeline. An issue stage starts at most one op every 2 cycles, the
+context request goes out from a register in the next cycle, and the response is
+captured into the op's entry of a four-entry op table in the cycle it arrives. Five job
+stages and the decision follow at fixed offsets from the capture, so decisions are
+made in the order the ops started. The write-back goes into a four-entry write-back
+queue and is offered from its head, and the cache's write-back hold for the scheduler
+has an entry for each lock, so it is taken when offered. The list push and the
+deficit write wait in a short post pipeline until the wake slot of a parked QP is
+known, and then in an eight-entry post queue.
+
+======  ===============================================================================
+Cycle   Step of one op, with a context hit taken in the cycle it is offered
+======  ===============================================================================
+0       Issue: pick the op, pop its list head or take its input, fill the request
+        register and an op table entry, read the deficit RAM
+1       Request offered and taken; the lock is set when it enters the cache
+4       Response, captured into the op table
+5 to 9  Job stages 1 to 5 (WQE slot read in stage 1, WQE in stage 2)
+10      Decision: job, fetch, append, arm, chain order, deficit write, retransmit
+        queue pop or advance, write-back queued
+11      Write-back offered and taken; the op table entry is free
+11-13   Wake slot stages 6 to 8
+13      Push and deficit write queued
+14      Push applied, or 15 when 14 is an issue beat
+======  ===============================================================================
+
+Every op takes the same path, the short ops (wakes, fetches, landings, flushes) too,
+because one fixed length is what keeps the decisions in order. Requests are taken at
+least 2 cycles apart, but a request can wait in the cache's request hold behind a
+miss, so up to four responses can come in consecutive cycles. Each is captured at once,
+and its write-back is offered 7 cycles after it whatever came before, so the lock of
+every op is returned within 8 cycles of its response. Every job stage register belongs
+to the op in that stage, and the stages read the op's captured context from the op
+table by the tag that they carry. Everything written at the decision takes one op a
+cycle: the chain orders and the job, append and arm queues directly, and the
+write-back queue and the post pipeline.
+
+Issue beats and push beats alternate: the issue stage works only in even cycles and
+the post queue drains one entry in each odd one, applying its push and its deficit
+write together, so the link RAM and the deficit RAM each see a read and a write in
+different cycles. The queue drains no faster than ops start, so an op starts only
+while the queue and the post pipeline leave room for an entry from every op in flight. A due wheel bucket is
+spliced in an issue beat in which no op starts.
+
+At most 4 ops (SCHED_LOCKS) are in flight between issue and the cycle their write-back
+is taken, so the scheduler holds locks on at most 4 QPs, all distinct. A new op can
+start every 2 cycles while fewer than 4 are in flight. A locked op holds its lock from
+cycle 1 to cycle 11, and a new op can start only when one of the four leaves, so a
+steady stream of locked hits runs at 4 ops in 11 cycles, one every 2.75 cycles, and
+not at one every 2 cycles. Any locked op holds its lock for the 3-cycle hit, the
+capture and the five job stages that the Timing rules need for sizing a job, and the
+write-back, so 4 locks give at best one op every 2.5 cycles. A short op could return
+its lock after two stages, and that is not built. A miss holds its op and every later
+one, and the issue stage stops once 4 are waiting.
+
+That rate is more than the line needs. A 1 KB write-with-immediate costs a pick, a WQE
+landing and a quarter of a fetch op, about 6 cycles of the pipeline against the 21.7
+cycles its frame takes on the wire.
+
+An op needs room for what its decision may produce, so the issue stage reserves it.
+A pick or resend starts only when the job queue (4 entries) has room for it beside the
+jobs of the picks and resends already in flight, a pick likewise in the append and arm
+queues (4 entries each), and any op only when the 32-entry slot free queue has room
+for 6 slots for each op in flight and the one starting. One resend op and one piece op
+are in flight at a time, because each acts on the head of a retransmit queue. A fetch
+op reserves the new-data fetch register at issue, and a pick's decision issues a
+read-ahead only when the register is free and not reserved, nor being reserved by a
+fetch op that starts in the same cycle.
+
+Ops on one QP never overlap. The cache lock would order them, but a request that
+waits on a lock blocks every later request of the port, so the issue stage does not
+start an op whose QP matches one in the op table, the post pipeline or the post queue
+(fifteen 10-bit compares). An op table entry is held until the op's write-back is
+taken, so the QP stays busy until then too. The source of that op waits, and lower sources go on:
+a fetch result for a QP whose pick is in flight stays in its input buffer while a wake
+of another QP starts. A QP taken from a list cannot match, since it was pushed after
+its last op decided. The QP's next op therefore starts after the push and after its
+deficit write, and its decision comes at least 14 cycles after the previous one.
+
+Pauses, flushes, splices and the other events enter the pipeline as follows.
+
+* XOFF is sampled into ``xoff_r`` and read at the decision, as a single op did. A paused
+  pick writes back what it read and a paused resend writes nothing. A job already in
+  the job queue is held at the transmit builder's output like any other.
+* A flush is an op. Its retransmit entries are dropped at issue, and its QP waits in
+  the flush buffer while an op of the QP is in flight. A flush of a parked QP starts the
+  wheel sweep at its decision.
+* A due bucket or a swept one is spliced onto the wake queue in the next issue beat,
+  ahead of every op, in one link write.
+* A park names its bucket when its push is applied, from the wheel's slot at that
+  moment plus the wait that stage 8 formed. The slot moves on only with the splice of
+  the due bucket, so a park never lands in a bucket that has already been spliced.
+* Resend pieces, probes and resends keep their order among themselves, because each
+  class has one op in flight and acts on its own queue head.
+* Each fetch result is an op of its own, burst results too (see Reading ahead).
+* Wakes are taken from the pending-wake search at issue. The search registers a new
+  candidate every cycle and offers it only while its pending bit is set and its linked
+  bit clear, so the 2-cycle issue never takes the same wake twice.
+
+The classes are started in the order given under Wakes and doorbells. A class that
+cannot start (its QP in flight or its room short) lets the next one go in the same
+issue beat.
+
+Pipeline hazards
+~~~~~~~~~~~~~~~~
+
+An op reads some of the scheduler's state at issue or at its response and writes it at
+its decision or push. The table gives every structure that a later op can read before
+an earlier op's write is done, and what covers it.
+
+===================  ====================  =========================  ================================================
+Structure            Read                  Written                    Hazard and cover
+===================  ====================  =========================  ================================================
+Context (scheduler   Response (cycle 4)    Write-back (cycle 11)      A later op on the QP reads before the write-back.
+group, byte 79)                                                       No op of a QP in flight starts, and the cache
+                                                                      lock orders the scheduler against other units
+Deficit RAM          Issue beat, into the  Decision, through a four-  Read and write meet on the one-port RAM. Reads
+                     op table              entry queue drained in     use even cycles and writes odd ones. A QP with a
+                                           push beats                 write still queued is not started, so its next
+                                                                      read always finds the write done
+Ready list and       Pick at issue (head   Push at a push beat,       A pop and a push of one list in one beat, and a
+paced queue          and its link)         pop moves the head in the  pop reading the link of a tail that the last push
+(link RAM)                                 next beat                  wrote. Pops and pushes use alternate cycles, the
+                                                                      pop's head move and a push of the same list in
+                                                                      one beat are merged (the push goes onto the
+                                                                      popped list), and the RAM returns the new link a
+                                                                      cycle after the write
+Fetch queue and      Fetch op at issue     Push at a push beat;       As above. A splice takes an issue beat without a
+wake queue                                 splice at an issue beat    pop, so it never meets a pop's head move
+Wheel buckets        Splice at issue       Park at a push beat        A park and a splice of one bucket in one cycle.
+                                                                      They use different beats, and the park's bucket
+                                                                      is formed from the wheel's slot at the push
+New-data fetch       Fetch op and pick     Fetch op decision, pick    Two decisions want the register. The fetch op
+register             decisions             decision (read-ahead)      reserves it at issue, and a pick reads ahead only
+                                                                      while it is free and unreserved
+Read-ahead chains    Stage 1 (turn flag,   Decision (order), slot     A later op of the QP reads the chain before the
+(flops by head       read-ahead offset)    free queue                 order. Decisions of one QP are 14 cycles apart,
+slot)                and decision                                     and the order applies at the decision. Freed
+                                                                      slots leave through a 32-entry queue, one a
+                                                                      cycle, reserved at issue
+Pending-wake         Wake search (two      Wake take at issue;        The search can offer a QP that the last take
+vector and linked    stages before issue)  linked set at push,        cleared or that a push linked. The offer is
+bits                                       cleared at pop             masked with the current bits. A wake op of a QP
+                                                                      whose push is pending finds its list code set
+                                                                      and does nothing
+Job, append and arm  Issue (room)          Decision                   Several picks in flight could overfill them.
+queues                                                                Room is reserved at issue
+Retransmit queue     Resend op at issue    Decision (pop, advance,    A second resend would read the head before the
+head, pending and                          set aside)                 pop. One resend op and one piece op at a time
+probe queues
+===================  ====================  =========================  ================================================
+
+Two ops on one QP are the only case in which one op's write changes what a later
+op's decision should be, and that case never overlaps. Every other structure is shared
+by QPs, and a later op either reads it after the earlier op's write, because the
+write is at a fixed offset ahead, or has room reserved for it at issue.
+
 Deficit storage
 ~~~~~~~~~~~~~~~
 
@@ -1272,27 +1541,74 @@ all of theirs. So context byte 79 keeps deficit bits 17:16 and a valid bit, and 
 15:0 sit in a scheduler RAM of 1,024 x 16 words, four more 512 x 8 macros tiled like
 the link RAM. The RAM is never swept. A context whose valid bit is
 clear (every context after the reset sweep and after RESET) reads a deficit of 0, and
-every write of the deficit sets the bit. The RAM is read with the context request of a
-pick or resend, whose response carries byte 79, and it is written in the decision
-cycle, so one port serves both.
+every write of the deficit sets the bit. The RAM is read when the op starts and the
+word is kept in the op table until the response, which carries byte 79, and it is
+written through a queue after the decision, so one port serves both (see Pipeline
+hazards).
 
 Reading ahead
 ~~~~~~~~~~~~~
 
 A QP whose WRs end often must not lose its turn while its next WQE is read, so the
-scheduler reads up to three WQEs ahead of the one in use. The QP's chain of slots is
+scheduler reads up to four WQEs ahead of the one in use. The QP's chain of slots is
 kept in flops, one entry per slot index: the next slot, a done flag for a WR that
 is fully issued, and, in the entry of the slot that the context names (the head), the
 count of read-ahead WQEs that have landed, the count issued, the chain's last slot, a
-release flag and a turn-open flag. A pick that sends a job of an unpaced QP also issues
-one read-ahead when fewer than three are issued, the ring holds a WR beyond those, the
-new-data fetch register is free and ``tsh_wqe`` has at least 16 free new-data slots.
-The reserve of 16 keeps read-ahead from taking the slots that QPs on the fetch queue
-need. Paced QPs read no WQE ahead, because most of their jobs end in a park, which gives
-the slots back. A read-ahead result comes back as a fetch result marked as such, and
-its op locks the context. If the QP is in RTS, still holds its head slot and the index
-is the one expected next, the slot is linked at the end of the chain in the flops.
-Otherwise the slot is freed.
+release flag and a turn-open flag. Read-ahead slots come from the 56 new-data slots,
+and a chain holds at most five of them with its head.
+
+WQEs are read in bursts of up to 4 consecutive WQEs of one QP (``count_m1`` of the fetch
+request), because 8 outstanding reads of about 1.35 us each give 5.9 million reads a
+second, while single-packet WRs at MTU 1,024 need 22 million WQEs a second. A burst never
+goes past sq_pi and never crosses the end of the ring or of a 4 KB page, so from index
+i it holds at most n - (i mod n) WQEs, where n is the smaller of the ring size and 64.
+The WQE unit returns one result per WQE, in ring order, each with its own slot and
+index, and marks the last one (``last``). The scheduler never assumes that the slots of
+a burst are consecutive.
+
+* A fetch op of an unpaced QP without a slot asks for min(4, sq_pi - sq_ci, the page
+  rule) WQEs. The WQE unit holds such an offer until its slots are free, so a QP
+  leaves the fetch queue with a whole burst even when slots are short. A paced QP
+  asks for one, because its job will park it and give the slots back, and so does a
+  QP whose priority is paused, which would hold its slots until XON.
+* A pick that sends a job of an unpaced QP reads ahead when no read of its chain is in
+  flight and at most one WQE has landed behind the head, the ring holds a WR beyond
+  those, the new-data fetch register is free and unreserved, and ``o_ahead_room`` is
+  high. It asks for min(4 minus the landed count, WRs posted beyond them, the page
+  rule), so it tops the chain up to four with a burst of three or four. The reserve of
+  16 keeps read-ahead from taking the slots that QPs on the fetch queue need. A QP
+  whose turns each spend one or two WRs keeps one or two WQEs in hand while its next
+  burst is read, which a short-WR QP needs to stay backlogged.
+* A paused pick reads one WQE ahead, as below.
+
+The first result of a fetch-op burst becomes the head. Every later result of a burst,
+and every result of a read-ahead, is a landing on the chain. The issued count is kept
+as the landed count plus one while a burst is open: a burst's first result (or its
+issue, for a read-ahead) opens it, and a result with ``last`` closes it. A landing is
+linked at the end of the chain if its status is OK, the QP is in RTS, still holds its
+head slot, the chain is not marked for release and the index is the one expected next
+(sq_ci plus the landed count plus one, or sq_ci for a done head, whose landing becomes
+the new head). Otherwise a good result's slot is freed by the scheduler. The WQE unit
+frees the slot of every result whose status is not OK, so the scheduler never links or
+frees such a slot and only counts the result (the issued count, the last flag).
+Results behind a failed WQE come back FLUSHED, so a chain never links a good WQE
+behind a failed one. A result that reaches a QP still on the fetch queue without a
+head (a failed first result, or any result after it) is handled the same way, and the
+burst's last result takes the QP off the fetch queue, so no new fetch of the QP can
+start while results of its old burst are still coming back. Paced QPs read no WQE ahead,
+because most of their jobs end in a park, which gives the slots back.
+
+With 1 KB write-with-immediates each turn sends one WR, because a turn ends at an
+immediate. A QP back from the fetch queue holds four WQEs and spends them over four
+rounds of the ready list, and the pick that leaves one landed reads the next three ahead
+while 16 slots are free. Each read then serves three or four WRs, so line rate needs 5.5
+to 7.4 million reads a second against the 5.9 million that 8 reads give, and about 30 of
+the 56 slots are being read at any time. That leaves about 26 slots for landed WQEs, and
+by Little's law a landed WQE can wait about 1.2 us, about 1.5 rounds of a ready list of
+18 QPs. With 64 backlogged QPs the slots limit the QPs in the rotation: the reserve
+stops read-ahead, chains run out, their QPs go back to the fetch queue and return with a
+burst of four when four slots are free. Whether that keeps the line full is measured by
+``sched_perf_imm_1k``.
 
 A job takes at most the quantum's worth of full packets, like a resend job, so the
 migration budget under Loss recovery and failover is unchanged. What the turn has left
@@ -1323,7 +1639,7 @@ parked, flushed, or out of RTS) frees its whole chain through a free queue that 
 marked for release, slot_valid stays set, and the last landing frees every slot and
 clears slot_valid. A landing that finds the QP out of RTS frees the chain in any case.
 A wake of a QP in RTS whose chain is marked for release cancels the release. A QP on
-the ready list holds at most four new-data slots.
+the ready list holds at most five new-data slots.
 
 A paused pick issues one read-ahead when none is issued yet and no job has been sent
 for 256 cycles (0.53 us), under the same conditions as a pick that sends. The QP then
@@ -1337,13 +1653,13 @@ them. So a paused pick reads ahead only while the line sends nothing, and never 
 than one WQE. A priority that starts sending after the paused QPs have read ahead
 still finds one slot held by each of them until XON.
 
-The read-ahead keeps a QP at its fair share while three WQE reads cover it:
-3 x WR bytes / 1.2 us must exceed the share. With WRs of 1 to 8 KB (4.5 KB on average)
-that is 90 Gb/s, so such QPs keep their share beside any number of QPs with long WRs.
-With 1 KB WRs it is 20 Gb/s. The reserve also bounds how many QPs read ahead at once:
+The read-ahead keeps a QP at its fair share while one read of four WQEs covers it:
+4 x WR bytes / 1.35 us must exceed the share. With WRs of 1 to 8 KB (4.5 KB on average)
+that is 107 Gb/s, so such QPs keep their share beside any number of QPs with long WRs.
+With 1 KB WRs it is 24 Gb/s. The reserve also bounds how many QPs read ahead at once:
 heads and read-ahead slots together stay within 40, so fairness across WR ends holds
-for up to 10 backlogged QPs with short WRs. Beyond that the short-WR QPs send about
-one WR per WQE read time.
+for up to 8 backlogged QPs with short WRs. Beyond that the short-WR QPs send about
+four WRs per WQE read time.
 
 *Example.* Quantum 6,000, MTU 1,024, a QP with WRs of 2,500 bytes and a deficit of 700.
 Its turn makes the budget 6,700. The first job sends 3 packets (2,500 bytes) and ends
@@ -1356,16 +1672,17 @@ which is less than a full packet, so it goes to the tail of the ready list.
 Picks of one QP in a row
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-A QP whose turn goes on is put back at the head of the ready list, so the next pick
-usually takes it again. The job's append to the in-flight tracker and, when nothing was
-outstanding, its RTO arm each take a locked access of the same context, and a pick
-queued behind them would wait about 13 cycles for the two locks. So after a pick that
-arms the RTO, ends a WR and puts its QP back at the head with the next WQE already read,
-the append and arm queues offer no new entry until the sequencer's next context request
-is taken, or until the sequencer has no op to start. A splice of the pacing wheel in
-the cycle after the pick does not end the hold, because the repick follows it. An entry
-already offered stays offered. The tracker and the retransmit manager get the entries about 12 cycles later,
-long before an ACK can refer to them.
+A QP whose turn goes on is put back at the head of the ready list, so the first pick
+after its push takes it again, about 15 cycles after its last pick started. The job's
+append to the in-flight tracker and, when nothing was outstanding, its RTO arm each
+take a locked access of the same context, and a pick queued behind them would wait
+for the two locks in the cache's hold, and every later request of the scheduler with
+it. So after a pick that arms the RTO, ends a WR and puts its QP back at the head with
+the next WQE already read, the append and arm queues offer no new entry until the
+scheduler's next context request for that QP is taken, or for 16 cycles at most. The
+bound keeps the hold from stopping every pick when the held entries fill the queues.
+An entry already offered stays offered. The tracker and the retransmit manager get the
+entries at most 16 cycles later, long before an ACK can refer to them.
 
 Other repicks keep their timing. A QP with packets outstanding has no arm, and its next
 pick waits for the append alone, about 6 cycles. Holding its append as well would delay
@@ -1377,31 +1694,32 @@ of them more than 3% under their rate (``sched_pace_256``).
 write-with-immediate while the priority is paused (``case_slverr_16qp_pairs``). During
 the pause every QP's first WQE lands and one of its paused picks reads the second. At
 XON each pick sends a write and puts the QP back at the head with the immediate's WQE
-in hand, and the next pick sends the immediate, which ends the turn. The 32 picks take
-12 cycles each, so the writes leave over 0.75 us and reach the partner over 0.79 us
-at seed 2 (``make test``).
+in hand, and the next pick sends the immediate, which ends the turn. The picks of
+different QPs overlap in the pipeline, up to four at a time, so the writes reach the
+partner over 0.62 us at seed 1, where 32 picks of 12 cycles took 0.92 us (``make
+test``).
 
 Job pipeline
 ~~~~~~~~~~~~
 
 The job pipeline sizes each job in four stages after the context arrives and forms
-what the job leaves in a fifth, so the write-back is offered 6 cycles after the
-response and held, valid and unchanged, until the cache takes it. The lock-age
-assertion counts to the offer. The wake slot of a parked QP is finished in three more
-stages, needed only when the QP is pushed to the wheel after the write-back.
+what the job leaves in a fifth. The decision follows in the next cycle and queues the
+write-back, which is offered 7 cycles after the response from the head of the
+write-back queue and held, valid and unchanged, until the cache takes it. The lock-age
+assertion counts from each locked response to the offer of its write-back. The wake
+slot of a parked QP is finished in three more stages, needed only when the QP is
+pushed to the wheel after the write-back.
 
-The write-back leaves ``tsh_sched`` from registers, so that none of the decision logic
-runs into the cache's port in the same cycle. A second copy of the decision
-(``u_decide_wr``) computes only the written fields a cycle early, from the fifth stage's
-results before they are registered, and the offer still goes out 6 cycles after the
-response. Only two inputs can change in that last cycle. A pause of the QP's priority
-makes a pick write back what it read and a resend write nothing, and a fetch register
-that is busy or a read-ahead that has no room clears the slot's valid bit. The early
-copy flags both cases, and ``a_ctx_wr_decided`` checks in every simulation that the
-offered write-back equals the full decision.
+The write-back queue is the register between the decision logic and the cache's port,
+so the write-back holds the full decision, with the pause and the state of the fetch
+register seen in the decision cycle. Every stage carries the tag of its op, and reads
+the op's captured context from the op table by that tag. The wake slot stages carry
+the rate with them, so the op table entry is free once the decision is made.
 
 The WQE slot read leaves ``tsh_sched`` from a register in stage 1, a cycle after the
 context response, so that no path runs from the cache's response into the WQE fetch.
+Captures come at most one a cycle, so the slot read port is never wanted twice in a
+cycle.
 The WQE then arrives in stage 2, which forms the WR's packet count in one step (the
 length shifted by the MTU, plus one for a remainder), so the registered read adds no
 cycle to a pick or a resend.
@@ -1441,7 +1759,7 @@ short bucket. It stays parked until the bucket holds the wake target of 673 toke
 (4 KB and one token), so a wake brings a job of four packets at MTU 1,024, two at
 2,048 and one at 4,096. The wheel has 256 buckets of 4 ticks whose heads and tails sit
 in flops and whose links share the scheduler's link RAM. Each slot boundary makes the
-next bucket due, and the sequencer splices it whole onto a wake queue in one link
+next bucket due, and the next issue beat splices it whole onto a wake queue in one link
 write, ahead of any other op. While both the wake queue and the fetch queue hold QPs,
 WQE reads alternate between them, because serving the wake queue only when the fetch
 queue is empty lets four unpaced QPs that keep ending WRs hold 256 paced QPs back for
@@ -1454,8 +1772,10 @@ A paced QP whose WQE has been read does not wait for a round of the ready list. 
 to the paced queue, a FIFO in the link RAM with its head and tail in flops. A pick takes
 the head of the paced queue ahead of the ready list, except that after 8 picks in a row
 from the paced queue while the ready list held QPs, the next pick goes to the ready
-list. A woken paced QP therefore waits for the pick in progress, the paced QPs ahead of
-it and one ready-list pick for every 8 of them. The push that goes there is any push of
+list. A woken paced QP therefore waits for the picks that start while its landing is
+in the pipeline (one an issue beat over its 14 cycles, at most 7), the jobs already in
+the job queue (at most 4), the paced QPs ahead of it and one ready-list pick for every
+8 of them. The push that goes there is any push of
 a paced QP with every PSN acknowledged (next_psn equal to acked_psn) that does not
 follow its own pick: a WQE landing (the fetched result of a QP on the fetch queue, or a
 read-ahead that lands on a done head), and a wake or a fetch op that finds the QP still
@@ -1506,9 +1826,10 @@ adds the quantum of 4,096, sends four packets for 672 tokens and parks the QP ag
 
 A wake costs three context accesses (the fetch, its result and the pick that sends and
 parks again) for every 4 KB. With 256 QPs at rate 0x00C0 and MTU 1,024 (150 Gb/s
-together) that is about 14 million accesses a second, a third of what the sequencer
-serves. The wakes also need 4.6 million WQE reads a second of the 6.7 million that 8
-read tags give at 1.2 us, since paced QPs read no WQE ahead. A parked QP gives its WQE
+together) that is about 14 million accesses a second, a tenth of what the op pipeline
+serves. The wakes also need 4.6 million WQE reads a second of the 5.9 million that 8
+read tags give at 1.35 us, since paced QPs read no WQE ahead and fetch one WQE at a
+time. A parked QP gives its WQE
 slots back, like a QP blocked on window, so its WQE is read again when it wakes. A QP
 parked for only a slot or two must not keep its slots either, because a slot held on the
 wheel can be the one that a waiting new-data fetch needs, while that fetch holds up the
@@ -1546,10 +1867,11 @@ Wakes and doorbells
 Doorbell wakes from the register port and ACK wakes from the retransmit manager each
 set the QP's bit in a 1,024-bit pending-wake vector, and the scheduler takes a wake in
 the cycle it is offered. Nothing in the scheduler can hold a wake back, so the register
-port never waits on the scheduler, whatever XOFF does. The sequencer serves the vector
+port never waits on the scheduler, whatever XOFF does. The op pipeline serves the vector
 as wake ops. A two-level search (32 words of 32 bits and a 32-bit summary of nonzero
 words) finds the next set bit at or after a rotating pointer, one cycle ahead of the
-op, so every pending QP is served within 1,024 wake ops. Ops are started in this order:
+op, so every pending QP is served within 1,024 wake ops. In each issue beat the first
+class that can start is started, in this order:
 wheel splice, fetch result, resend, probe, resend piece, pick on its turn, flush, wake,
 fetch, pick. A pick takes the head of the paced queue, or of the ready list when the
 paced queue is empty or has had 8 picks in a row.
@@ -1570,7 +1892,7 @@ is accepted. On the ready list it lasts at most one round of the list, and on th
 paced, fetch or wake queue until the QP reaches the head. A link in a wheel bucket could wait
 for its slot, up to 127.5 us, so a flush of a QP whose list code is the wheel starts a
 sweep of the wheel (``tsh_sched_wheel``). The sweep steps through the 256 buckets one a
-cycle and offers each nonempty one to the sequencer, which splices it onto the wake
+cycle and offers each nonempty one to the issue stage, which splices it onto the wake
 queue like a due bucket. Due buckets go first. The buckets are singly linked through
 the link RAM and cannot be searched for the one QP, so every parked QP is woken early.
 Each of them costs one WQE read and a pick, finds its bucket short of the wake target
@@ -1627,14 +1949,16 @@ each resource of the send path with 64 QPs, and the share of the resource that
 ==============  =========================================  ==============================
 Resource        Use per 4 KB frame                         Share at 190 Gb/s
 ==============  =========================================  ==============================
-Sequencer       a pick (about 12 cycles: request, 3-cycle  21 of 83 cycles, 25%
-                hit, five stages, decision, push) and the
-                landing of the WQE read ahead for it
-                (about 9 cycles)
+Op pipeline     a pick and the landing of the WQE read     about 6 of 83 cycles, 7%
+                ahead for it, 2.75 cycles each with 4 in
+                flight (each op 14 cycles from issue to
+                push)
 Context cache   two locked accesses of the scheduler       2 of 83 cycles of the shared
                                                            pipeline, a miss 5 more
-WQE reads       one, of 8 outstanding at about 1.2 us      5.8 of 6.7 million a second,
-                                                           87%
+WQE reads       one WQE, in bursts of up to 4, of 8        5.8 million WQEs a second
+                reads outstanding at about 1.35 us         against 23.7 million in
+                                                           bursts of 4, with 2.6 reads
+                                                           outstanding on average
 Payload reads   one 4 KB read, 16 tags, 56 KB cap          23.8 KB in flight at 1 us:
                                                            6 tags (38%), 42% of the cap
 Staging         4 of 16 pages, first R beat to last        about 150 cycles a frame, so
@@ -1650,19 +1974,20 @@ The testbench monitor ``tb_idle_causes`` (bound into each engine and enabled by
 port is idle while a QP has work, and it splits them by the first cause in the table
 below that holds in the cycle. The port is idle when ``i_tx_tready`` is high,
 ``o_tx_tvalid`` is low and no priority is paused. A QP has work when one is on the
-ready list, the paced queue, the fetch queue or the wake queue, when the sequencer is
-in an op, a WQE read is outstanding, a job is offered, the read issuer is busy, a
+ready list, the paced queue, the fetch queue or the wake queue, when an op is in
+flight, a WQE read is outstanding, a job is offered, the read issuer is busy, a
 payload read is outstanding or a frame slot is in use. The first four causes need the
 read issuer to be waiting for a job (idle, with no job offered).
 
 =============================  ==========================================================
 Cause, in order                Definition
 =============================  ==========================================================
-Sequencer busy                 The sequencer is in an op and not waiting on the cache
-Context access waiting         The sequencer waits for its request to be taken, for the
-                               response or for its write-back to be taken. The wait is
-                               counted as a miss when the cache handles a miss, of any
-                               port, before the wait ends, and as a hit otherwise
+Scheduler busy                 An op is in flight and none waits on the cache
+Context access waiting         The request register holds a request that the cache has
+                               not taken, the oldest op has waited more than 3 cycles
+                               for its response, or a write-back waits to be taken. The
+                               wait is counted as a miss when the cache handles a miss,
+                               of any port, in the cycle, and as a hit otherwise
 No WQE fetch tag               A new-data fetch waits in the scheduler's fetch register
                                and all 8 WQE reads are outstanding
 No new-data WQE slot           The same, with none of the 56 new-data slots free
@@ -1680,7 +2005,7 @@ about a microsecond later as payload in flight. The monitor also counts the cycl
 which the read issuer waits for a job while a QP has work, split the same way. The
 builder runs ahead of the line, so those cycles cost nothing by themselves, but they
 show where the scheduler spends its time. The counts below are for engine A over the
-whole run (the window of the test for ``sched_pace_256``).
+whole run of each test, on the RTL with the op pipeline.
 
 .. list-table::
    :header-rows: 1
@@ -1688,7 +2013,7 @@ whole run (the window of the test for ``sched_pace_256``).
    * - Run (``make test``)
      - Payload
      - Idle with work, of all cycles
-     - Sequencer
+     - Scheduler
      - Cache hit
      - Cache miss
      - WQE tag
@@ -1696,77 +2021,94 @@ whole run (the window of the test for ``sched_pace_256``).
      - Payload reads
      - Staging
      - Other
+
    * - ``sched_perf_imm_4k``
      - 194.1 Gb/s
-     - 2,293 of 184,649
-     - 809
-     - 534
-     - 280
-     - 380
+     - 2,138 of 183,667
+     - 1,269
+     - 382
+     - 94
+     - 8
      - 0
+     - 306
      - 0
-     - 0
-     - 290
+     - 79
    * - ``sched_perf_imm_64k``
      - 194.1 Gb/s
-     - 1,996 of 349,469
-     - 560
-     - 396
-     - 215
-     - 187
+     - 1,727 of 349,457
+     - 919
+     - 162
+     - 65
+     - 8
      - 0
-     - 521
+     - 522
      - 0
-     - 117
+     - 51
    * - ``perf_64qp_1us``
      - 194.1 Gb/s
-     - 1,703 of 106,695
-     - 477
-     - 462
-     - 39
-     - 175
+     - 2,037 of 107,204
+     - 1,147
+     - 179
+     - 4
+     - 142
      - 0
-     - 468
+     - 472
      - 0
-     - 82
+     - 93
    * - ``sched_perf_imm_4k_1024qp``
-     - 163.0 Gb/s
-     - 62,283 of 546,425
-     - 12,104
-     - 9,241
-     - 4,147
-     - 34,158
+     - 194.1 Gb/s
+     - 13,589 of 494,537
+     - 11,273
+     - 1,763
+     - 41
      - 0
-     - 152
      - 0
-     - 2,481
+     - 438
+     - 0
+     - 74
+   * - ``sched_perf_imm_1k``
+     - 103.5 Gb/s
+     - 232,428 of 982,258
+     - 33,183
+     - 3,413
+     - 104
+     - 1,050
+     - 0
+     - 39,059
+     - 0
+     - 155,619
    * - ``sched_pace_256``
-     - 148.7 Gb/s paced
-     - 19,736 of 829,152
-     - 5,559
-     - 1,345
-     - 1,442
-     - 32
-     - 63
-     - 3,186
-     - 60
-     - 8,049
+     - 147.7 Gb/s paced
+     - 1,254 of 1,074,755
+     - 442
+     - 96
+     - 395
+     - 0
+     - 0
+     - 22
+     - 0
+     - 299
 
-With 64 QPs the line is idle with work in 0.6 to 1.6% of the cycles, the start of the
-run included, and no cause stands out. The line carries 195.0 Gb/s of
-payload at MTU 4,096, and all three runs reach 194.1 Gb/s.
+With 64 QPs of 4 KB frames the line is idle with work in 0.5 to 1.9% of the cycles, the
+start of the run included. The line carries 195.0 Gb/s of payload at MTU 4,096, and the
+runs reach 194.1 Gb/s. Most of these cycles now count as scheduler busy, because with
+several ops in flight an op is nearly always in the pipeline when the builder waits, so
+that row no longer means that the scheduler holds the line up.
 
-With 1,024 QPs the WQE reads are the limit. More than half of the idle cycles come
-while a fetch waits with all 8 reads outstanding, and the test finds 8 outstanding in
-71% of its window. A read holds its tag about 1.35 us (6.7 outstanding on average at
-5.0 million reads a second), and every frame needs one, since no WQE is read ahead.
-The 8 outstanding fetches are the requirements' own figure. The sequencer and the
-cache account for 41% of the idle cycles together, less than the WQE tags, so the
-sequencer still runs one op at a time.
+With 1,024 QPs the pipeline keeps the 8 WQE reads busy, with all 8 outstanding in 95%
+of the window, and the line carries 194.1 Gb/s where one op at a time gave 189.9 Gb/s
+(both ``make test``). The line is idle with work in 2.7% of the cycles.
+
+With 1 KB write-with-immediates (``sched_perf_imm_1k``) the payload reads are the limit.
+All 16 are outstanding in 81% of the window, each for one 1 KB packet, which carries
+about 110 Gb/s at 1 us of memory latency, and most idle cycles come with payload in
+flight or with the reads at their cap. The WQE reads carry 1.9 WQEs each on average
+(resend fetches read one), and all 8 are outstanding in a third of the window. The
+partner drops frames for a full receive buffer while its receive CQEs lag, so part of
+the line goes to resends.
 
 In ``sched_pace_256`` the paced frames of 1 KB make the line work hardest. The idle
-cycles are 2.4% of the window, most of them with payload in flight or the sequencer
-busy.
+cycles with work are 0.1% of the run.
 
 RAM budget
 ----------
@@ -1805,7 +2147,7 @@ macros' physical size (1 KB = 1,024 bytes) and stand as a budget until ``make sy
 measures them. Small arrays sit in flops and are not counted here: the held-immediate
 tags (64 x 36), the RTO bucket heads (256 x 11), the pacing wheel's bucket heads and
 tails (256 x 21), the scheduler's pending-wake and linked vectors (2 x 1,024) and
-read-ahead chain (64 x 19), the transmit job queue (14 x 285), the cache tags, the frame
+read-ahead chain (64 x 19), the WQE fetch's free list (64 x 6), the transmit job queue (14 x 285), the cache tags, the frame
 slot
 descriptors and the FIFOs.
 
@@ -1825,7 +2167,7 @@ The clock period is 2.08 ns. The RTL follows these rules so that every stage fit
   pacing wheel's wait uses a 128-entry reciprocal table instead.
 * No loop searches a RAM. Free entries come from stacks, lists and flop bitmaps, and
   long walks (frees, flushes) are re-queued one step per lock.
-* A unit returns a locked context within 8 cycles of the response.
+* A unit returns each locked context within 8 cycles of its response.
 * RAM read data arrives the cycle after the read. The macro output is held in flops
   because it is undefined after a write.
 * Every AXI channel of the memory port passes a two-entry skid buffer, so no client's
@@ -1921,23 +2263,23 @@ Scheduler (lists)   ``nonempty`` in ``list_popped`` of          Link RAM ``u_lin
                                                                                          by popping the last entry is never
                                                                                          compared, because the push or splice
                                                                                          that fills the list writes it
-Scheduler           Context capture in ``tsh_sched_job``:       Context response         Loaded only on ``i_capture``
-(job pipeline)      ``c_rts``, ``c_win_used``, ``c_elapsed``,   (``u_ctx_ram`` through   (``S_RSP`` with the context response
-                    ``c_credit_ok``, ``c_idle``,                the line RAM), deficit   valid). The deficit word is read in
-                    ``c_has_work``, ``c_paced``,                RAM ``u_deficits``       ``S_REQ`` and is used only when the
-                    ``c_retx_behind``, ``c_deficit``                                     context's ``deficit_valid`` is set
-Scheduler           ``deficit_left``, ``deficit_charged``,      Captured context, WQE    The stage registers load every cycle,
-(job pipeline)      ``tokens_left``, ``deficit_kept``,          slot RAM ``u_slots`` of  but a job is taken only on ``i_decide``
-                    ``deficit_floored``, ``turn_goes_on``       ``tsh_wqe``              and ``i_job`` for the QP just captured.
-                    (also the WQE opcode compare),                                       The WQE reaches the pipeline in stage 2
-                    ``tokens_charged``, ``park_after``                                   from the registered slot read
-Scheduler           ``dec_pausable`` in ``tsh_sched_decide``    Captured context and     Used by the early copy of the decision
-(decision)          (probe, RTS and path of the retransmit      the retransmit head      only when the QP's priority is paused,
-                    head)                                       piece                    and the write-back it forms is offered
-                                                                                         only for the QP captured in ``S_RSP``
+Scheduler           Context capture in ``tsh_sched_job``        Context response         An entry of ``cap_r`` is loaded only on
+(job pipeline)      (``cap_r``: win_used, elapsed, credit_ok,   (``u_ctx_ram`` through   ``i_capture`` (the context response
+                    idle, has_work, paced, retx_behind,         the line RAM), deficit   valid, for the op of that tag). The
+                    deficit)                                    RAM ``u_deficits``       deficit word is read when the op starts
+                                                                                         and used only when the context's
+                                                                                         ``deficit_valid`` is set
+Scheduler           Stage records of ``tsh_sched_job`` (the     Captured context, WQE    The records load every cycle, but a
+(job pipeline)      deficit, bucket and turn of stage 5, and    slot RAM ``u_slots`` of  decision reads only the record of the
+                    the wake slot sum of stage 8)               ``tsh_wqe``              op that ``o_decide`` names, and a park
+                                                                                         takes the wake slot only in the cycle
+                                                                                         its post stage reaches the queue
+Scheduler           ``in_flight`` (the chain's counts at the    Captured context, whose  The decision's orders are applied only
+(decision)          head slot) and the sweep flag (the list     head slot indexes the    on ``o_decide``, for the op whose
+                    code) in ``tsh_sched_decide``               chain flops              context was captured for that tag
 Package             ``psn_lt`` (the compare in the function,    PSNs of the context,     Each caller compares under its own
                     named once for all its calls)               of a resend piece or of  valid. The scheduler's
-                                                                an entry of the          ``c_retx_behind`` is the capture
+                                                                an entry of the          ``retx_behind`` is the capture
                                                                 in-flight table          above, and the in-flight walk compares
                                                                                          the entry in ``S_RNG_CURSOR``, the cycle
                                                                                          after ``S_RSP`` reads it
