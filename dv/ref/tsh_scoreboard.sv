@@ -226,6 +226,16 @@ class tsh_scoreboard extends tb_observer;
     end
   endfunction
 
+  // An error or flushed send completion of the QP is already in its ring
+  function bit send_error_seen(tsh_ref_qp q);
+    for (int i = 0; i < q.send_next; i++) begin
+      if (q.sends[i].send_done && q.sends[i].send_status != ST_OK) begin
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
   // A dead last path or a move to ERROR by firmware may end a QP the model expected to finish
   function bit failure_allowed(tsh_ref_qp q, bit [7:0] status);
     if (status == ST_RETRY_EXCEEDED && model.all_paths_dead(q)) begin
@@ -254,8 +264,11 @@ class tsh_scoreboard extends tb_observer;
       end
       return wr.status;
     end
+    // A WR that the partner acknowledged before a firmware move to ERROR completes with
+    // success, and its CQE may land after the command is done, but never after the QP's
+    // first error completion. Its data must then be at the partner (check_written).
     if (seen == ST_OK) begin
-      if (q.firmware_error && write.aw_time > q.firmware_error_time) begin
+      if (q.firmware_error && write.aw_time > q.firmware_error_time && send_error_seen(q)) begin
         return ST_FIRMWARE;
       end
       return ST_OK;
