@@ -459,8 +459,16 @@ flip-flop of their name, and the default of a case reaches ``aw_addr_r``.
 Results
 -------
 
-One ``make pnr`` run on the RTL as it ships laid out all 15 units, three at a time on
-two cores each, in 12 minutes. Cells are counted after layout, without fillers and taps,
+The eight units whose RTL changed with the pooled held immediates, the CQE bursts, the
+cache's scheduler locks, the WQE bursts and the register port's new limits were laid out
+again with ``make pnr`` (``PNR_UNITS`` set to them, three at a time on one core each):
+``tsh_path``, ``tsh_mem_mux``, ``tsh_wqe``, ``tsh_sched``, ``tsh_cmpl``, ``tsh_ctx``,
+``tsh_resp`` and ``tsh_regs``. ``tsh_wqe`` and ``tsh_sched`` were laid out from their
+RTL as it ships but with the counter vector one bit narrower, because the counter of
+pool drops (counter 26) was added beside them, and that bit is a constant 0 in both.
+The other seven rows come from the earlier run of all 15 units, three at a time on two
+cores each in 12 minutes, and their RTL has changed since only by that constant bit of
+the counter vector. Cells are counted after layout, without fillers and taps,
 so they include the buffers that layout adds. Setup and hold are the worst slack over
 both corners, in picoseconds, with the corner where it occurs. Hold cells are the
 buffers that hold repair added, as a share of the cells before repair. Latency is the
@@ -470,30 +478,29 @@ clock at the two registers of the worst skew pair at the slow corner, with the b
 Unit              Cells    Setup        Hold        Violations  Hold cells     Branch  Latency
 ================  =======  ===========  ==========  ==========  =============  ======  =========
 ``tsh_time``      210      255.1 WC     19.5 BC     0/0         0 (0.0 %)      114     448-466
-``tsh_path``      6,623    310.5 WC     7.9 BC      0/0         119 (1.8 %)    95      414-449
-``tsh_mem_mux``   14,037   155.8 WC     14.0 BC     0/0         70 (0.5 %)     6       422-441
-``tsh_wqe``       6,523    242.9 WC     11.9 BC     0/0         483 (8.0 %)    70      439-463
+``tsh_path``      6,621    316.0 WC     9.9 BC      0/0         121 (1.9 %)    148     431-454
+``tsh_mem_mux``   14,758   162.5 WC     13.5 BC     0/0         135 (0.9 %)    11      419-438
+``tsh_wqe``       8,870    233.9 WC     11.8 BC     0/0         454 (5.4 %)    130     438-465
 ``tsh_ack``       8,507    281.0 WC     13.9 BC     0/0         127 (1.5 %)    15      437-456
 ``tsh_inflight``  8,606    190.4 WC     12.5 BC     0/0         356 (4.3 %)    92      437-460
-``tsh_sched``     68,410   226.6 WC     11.7 BC     0/0         795 (1.2 %)    125     423-458
-``tsh_cmpl``      38,891   297.2 WC     14.6 BC     0/0         28 (0.1 %)     28      420-442
+``tsh_sched``     68,719   251.8 WC     11.5 BC     0/0         749 (1.1 %)    73      424-452
+``tsh_cmpl``      62,264   286.4 WC     11.2 BC     0/0         583 (0.9 %)    16      417-444
 ``tsh_retx``      30,870   187.7 WC     11.7 BC     0/0         332 (1.1 %)    44      427-452
-``tsh_ctx``       34,960   196.2 WC     9.2 BC      0/0         2,313 (7.1 %)  71      404-437
+``tsh_ctx``       37,736   106.3 WC     8.3 BC      0/0         2,546 (7.2 %)  78      430-474
 ``tsh_place``     26,841   207.2 WC     16.1 BC     0/0         258 (1.0 %)    15      426-446
 ``tsh_tx``        138,356  150.3 WC     9.0 BC      0/0         4,502 (3.4 %)  86      419-453
-``tsh_resp``      35,217   104.2 WC     12.1 BC     0/0         1,362 (4.0 %)  52      416-452
-``tsh_regs``      45,021   241.6 WC     13.2 BC     0/0         379 (0.8 %)    16      431-456
+``tsh_resp``      52,249   97.8 WC      10.8 BC     0/0         1,109 (2.2 %)  19      422-450
+``tsh_regs``      44,918   257.0 WC     14.8 BC     0/0         200 (0.4 %)    21      422-447
 ``tsh_rx``        51,787   76.7 WC      8.9 BC      0/0         2,260 (4.6 %)  18      415-444
 ================  =======  ===========  ==========  ==========  =============  ======  =========
 
 Every unit has every net routed and no violation left by the detailed router, its
 routed netlist was proved equal to its RTL, and it passes every check of the report
 (``make pnr``). The tightest setup slack is 76.7 ps in ``tsh_rx`` and the
-tightest hold slack 7.9 ps in ``tsh_path``. Hold is tightest at the fast
+tightest hold slack 8.3 ps in ``tsh_ctx``. Hold is tightest at the fast
 corner, where repair stops a few picoseconds above zero by design. The largest share of
-hold cells is 8.0 % in ``tsh_wqe``, against the limit of 10 %, and in ``tsh_ctx``
-(7.1 %) most of them sit on the write-back inputs, which go straight into the port
-holds.
+hold cells is 7.2 % in ``tsh_ctx``, against the limit of 10 %, and most of them sit on
+the write-back inputs, which go straight into the port holds.
 
 Only ``tsh_time`` was proved with every register paired. In the other 14 units
 synthesis merged, tied off or dropped some register bits (constant fields, duplicated
@@ -501,9 +508,9 @@ flags, unused struct members), so some registers of the RTL have no flip-flop of
 same name, and the check goes straight to a proof with every register free. Each
 unit's ``equiv/free.txt`` lists every register and every x left free with its reason.
 
-``make synth`` of the whole design on this RTL gives 404,751 cells, 159.89 KB of
-on-chip RAM (159.27 KB in macros) and +9 ps of setup slack by its layout estimate after
-repair (-3,165 ps with ideal clocks and fan-out wires before repair).
+``make synth`` of the whole design on this RTL gives 445,336 cells, 159.61 KB of
+on-chip RAM (159.27 KB in macros) and +3 ps of setup slack by its layout estimate after
+repair (-3,072 ps with ideal clocks and fan-out wires before repair).
 
 Paths from input to output
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
