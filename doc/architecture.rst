@@ -1851,8 +1851,10 @@ The cap also bounds what a QP sends above its rate after it has been held up, be
 over any stretch it sends at most its rate times the stretch plus the cap. With the
 transmit builder at line rate, a QP cut from 0xFFFF to 0x7FFF waits about 2 us for a
 wake and its WQE read while the frames issued before the cut drain, and comes back with
-a full bucket. With three quarters of a slot the cap is 12.9 KB at that rate and the QP
-runs 1.5% over its new rate. The cap cannot go much lower, because fast QPs with MTU
+a full bucket. With three quarters of a slot the cap is 12.9 KB at that rate, so over
+the 14.6 us stretch after the cut that ``sched_aimd`` checks, the QP can send up to 7%
+over its new rate while staying inside the cap. That test therefore allows a stretch
+the bucket cap over its rate where the cap is more than its 3% tolerance. The cap cannot go much lower, because fast QPs with MTU
 4,096 wake for one packet at a time and wait for a WQE read at each wake. A QP at rate
 0x8000 and MTU 4,096 runs 0.4% under its rate with this cap. A rate change takes effect
 at the QP's next job, since every job reads the rate afresh.

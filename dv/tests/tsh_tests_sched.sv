@@ -279,20 +279,33 @@ package tsh_tests_sched_pkg;
     endfunction
 
     // One QP's payload rate over a window against an expected rate; returns 1 if checked
+    // A paced QP may send its bucket cap above its rate over any stretch, so where the cap
+    // is more than the tolerance of a short window, the window may run over by the cap
     static function bit check_rate(string what, int qp, realtime from, realtime stop,
-                                   real expected_gbps);
+                                   real expected_gbps, real cap_bytes = 0.0);
       int count = meter.packets(qp, from, stop);
       real measured = meter.gbps(qp, from, stop);
       real error = expected_gbps > 0.0 ? (measured - expected_gbps) / expected_gbps : 1.0;
-      $display("SCHED %s qp=%0d window=%0.1f..%0.1f us packets=%0d measured_gbps=%0.3f expected_gbps=%0.3f error_pct=%0.2f",
-               what, qp, to_us(from), to_us(stop), count, measured, expected_gbps, 100.0 * error);
+      real cap_gbps = cap_bytes * 8.0 / (1000.0 * to_us(stop - from));
+      bit under_cap = measured <= expected_gbps + cap_gbps;
+      $display("SCHED %s qp=%0d window=%0.1f..%0.1f us packets=%0d measured_gbps=%0.3f expected_gbps=%0.3f error_pct=%0.2f cap_gbps=%0.3f",
+               what, qp, to_us(from), to_us(stop), count, measured, expected_gbps, 100.0 * error,
+               cap_gbps);
       tb_env::check(count >= MIN_RATE_PACKETS,
                     $sformatf("%s, QP %0d: the window holds %0d packets, fewer than %0d", what, qp,
                               count, MIN_RATE_PACKETS));
-      tb_env::check(error <= RATE_TOLERANCE && error >= -RATE_TOLERANCE,
-                    $sformatf("%s, QP %0d: %0.3f Gb/s, expected %0.3f within %0.0f%%", what, qp,
-                              measured, expected_gbps, 100.0 * RATE_TOLERANCE));
+      tb_env::check((error <= RATE_TOLERANCE || under_cap) && error >= -RATE_TOLERANCE,
+                    $sformatf("%s, QP %0d: %0.3f Gb/s, expected %0.3f within %0.0f%% (or at most the bucket cap of %0.0f bytes over)",
+                              what, qp, measured, expected_gbps, 100.0 * RATE_TOLERANCE, cap_bytes));
       return count >= MIN_RATE_PACKETS;
+    endfunction
+
+    // Bucket cap of the specification: 1,344 + rate / 64 + rate / 128 tokens at the
+    // 200 Gb/s base, half the refill terms at the 100 Gb/s base, in tokens of 128/21 bytes
+    static function real bucket_cap_bytes(bit [15:0] rate, bit pace_200g);
+      int tokens = pace_200g ? 1344 + int'(rate / 64) + int'(rate / 128) :
+                               1344 + int'(rate / 128) + int'(rate / 256);
+      return real'(tokens) * 128.0 / 21.0;
     endfunction
 
     // ----------------------------------------------------------------------------------------
@@ -797,7 +810,8 @@ package tsh_tests_sched_pkg;
                    change_rate[i] == NOT_PACED ? "not paced" : $sformatf("%0d packets", count));
           continue;
         end
-        void'(check_rate(what, MARKED_QP, from, stop, paced_gbps(change_rate[i], 1'b1)));
+        void'(check_rate(what, MARKED_QP, from, stop, paced_gbps(change_rate[i], 1'b1),
+                         bucket_cap_bytes(change_rate[i], 1'b1)));
         checked++;
       end
       tb_env::check(checked >= INC_STEPS_CHECKED + 2,
