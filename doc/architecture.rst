@@ -211,7 +211,9 @@ lock entry of its port for that QP when it enters the pipeline, and the same por
 send back a write that names the QP, with a byte mask of its own group. The write
 clears that entry when it enters the pipeline, and a mask of 0 only releases the lock.
 Every port has one lock entry except the scheduler, which has ``SCHED_LOCKS`` (4) so
-that its pipeline can keep ops on four QPs in flight. A client sees its request taken
+that its op pipeline can keep ops on four QPs in flight. The one-op sequencer that the
+scheduler runs today holds one lock at a time, so the extra entries serve the pipeline
+designed under Scheduling and rate control, which is not built yet. A client sees its request taken
 before the lock check and its write-back taken before it is applied. The rules are:
 
 * Write-backs win arbitration over requests, round robin among ports, and always hit
@@ -353,8 +355,10 @@ WQE fetch
 
 ``tsh_wqe`` keeps 64 WQE slots, 56 for new data and 8 for retransmission, and up to 8
 reads outstanding. A fetch request names a QP, the address and ring index of its first
-WQE, and a count of 1 to 4 consecutive WQEs (``count_m1`` is the count minus one). It is
-read as one burst of that many 64-byte beats with ARID 0. Each WQE lands in a slot of
+WQE, and a count of 1 to 4 consecutive WQEs (``count_m1`` is the count minus one). The
+one-op sequencer always asks for one, and bursts are for the op pipeline that is
+designed but not built. A request is read as one burst of that many 64-byte beats with
+ARID 0. Each WQE lands in a slot of
 its own, and the scheduler gets one result per WQE in ring order, with its slot, its
 ring index and a ``last`` flag on the last WQE of the burst. Reads return in order, so
 a FIFO of the outstanding requests pairs each R beat with its slot.
