@@ -772,17 +772,13 @@ leaves for the run. Flushes, SLVERR charges and QP errors still run alone, and a
 that is offered during a run ends it, so that the flush keeps its place ahead of later
 events.
 
-A run starts only when its second operation is already waiting in the response cycle,
-and otherwise the write-back is presented in the next cycle. A run that then finds
-nothing more to take spends one cycle finding out, so a write-with-immediate packet
-costs one lock of about 8 cycles. Send completions seldom form runs, because the
-in-flight tracker pops one WR per lock of its own, about 7 cycles apart, so each costs
-a lock of about 7 cycles. Entering the run on every send completion as well cost the
-1,024-QP test (``sched_perf_imm_4k_1024qp``) 15% of its line, 161.0 against 189.9 Gb/s.
-The full stream above keeps the sequencer busy for about 69% of the cycles on cache
-hits. A miss adds about 5 cycles to a lock, so at 1,024 QPs, where most accesses miss,
-the sequencer carries only about 19 million packets and 19 million send completions a
-second. Held completions released by
+A run that finds nothing more to take spends one cycle finding out, so a
+write-with-immediate packet costs one lock of about 8 cycles. Send completions seldom
+form runs, because the in-flight tracker pops one WR per lock of its own, about 7 cycles
+apart, so each costs a lock of about 8 cycles too. The full stream above then keeps the
+sequencer busy for about 73% of the cycles on cache hits. A miss adds about 5 cycles to
+a lock, so at 1,024 QPs, where most accesses miss, the sequencer carries only about 18
+million packets and 18 million send completions a second. Held completions released by
 a gap fill are served in runs of 6 in about 11 cycles (0.55 a cycle).
 
 CQE writer
@@ -2070,16 +2066,16 @@ whole run (the window of the test for ``sched_pace_256``).
      - 0
      - 82
    * - ``sched_perf_imm_4k_1024qp``
-     - 189.9 Gb/s
-     - 17,893 of 501,853
-     - 5,690
-     - 6,344
-     - 965
-     - 4,088
+     - 163.0 Gb/s
+     - 62,283 of 546,425
+     - 12,104
+     - 9,241
+     - 4,147
+     - 34,158
      - 0
-     - 311
+     - 152
      - 0
-     - 495
+     - 2,481
    * - ``sched_pace_256``
      - 148.7 Gb/s paced
      - 19,736 of 829,152
@@ -2096,12 +2092,13 @@ With 64 QPs the line is idle with work in 0.6 to 1.6% of the cycles, the start o
 run included, and no cause stands out. The line carries 195.0 Gb/s of
 payload at MTU 4,096, and all three runs reach 194.1 Gb/s.
 
-With 1,024 QPs the WQE reads are the limit. The test finds all 8 reads outstanding in
-88% of its window, and a read holds its tag about 1.33 us (7.7 outstanding on average
-at 5.8 million reads a second). Every frame needs one, since no WQE is read ahead, and
-the 8 outstanding fetches are the requirements' own figure. The line is idle with work
-in 3.6% of the cycles. The sequencer and the cache account for 73% of those and the
-WQE tags for 23%.
+With 1,024 QPs the WQE reads are the limit. More than half of the idle cycles come
+while a fetch waits with all 8 reads outstanding, and the test finds 8 outstanding in
+71% of its window. A read holds its tag about 1.35 us (6.7 outstanding on average at
+5.0 million reads a second), and every frame needs one, since no WQE is read ahead.
+The 8 outstanding fetches are the requirements' own figure. The sequencer and the
+cache account for 41% of the idle cycles together, less than the WQE tags, so the
+sequencer still runs one op at a time.
 
 In ``sched_pace_256`` the paced frames of 1 KB make the line work hardest. The idle
 cycles are 2.4% of the window, most of them with payload in flight or the sequencer

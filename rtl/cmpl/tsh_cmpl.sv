@@ -176,7 +176,6 @@ module tsh_cmpl
   logic                                           run_event_ok;
   logic                                           run_send_ok;
   logic                                           run_take;
-  logic                                           run_next;
   logic                                           run_take_event;
   logic                                           run_take_send;
   logic                                           ev_taken;
@@ -363,9 +362,7 @@ module tsh_cmpl
 
   // Runs: after the response the lock is kept for the next event or send
   // completion of the same QP, one a cycle. A pending flush ends the run so
-  // that it keeps its place ahead of later events. We only enter a run when
-  // its next item is already waiting in the response cycle, to avoid an empty
-  // cycle under the lock on every lone send completion.
+  // that it keeps its place ahead of later events.
   assign rsp_take = (state_r == ST_WAIT) && i_ctx_rsp_valid;
   assign run_allowed = ((op_r == OP_EVENT) && (op_event_r.kind inside {EV_PROGRESS, EV_RECV_CQE}))
                        || (op_r == OP_SEND);
@@ -373,8 +370,7 @@ module tsh_cmpl
                         && !fail_already_popped && (ev_head.event_data.kind inside {EV_PROGRESS, EV_RECV_CQE})
                         && (ev_head.event_data.qp == op_qp_r);
   assign run_send_ok = (op_r == OP_SEND) && send_valid && (send.qp == op_qp_r);
-  assign run_next = i_rst_n && cqe_room && !flush_valid && (run_event_ok || run_send_ok);
-  assign run_take = (state_r == ST_RUN) && run_next;
+  assign run_take = (state_r == ST_RUN) && i_rst_n && cqe_room && !flush_valid && (run_event_ok || run_send_ok);
   assign run_take_event = run_take && (op_r == OP_EVENT);
   assign run_take_send = run_take && (op_r == OP_SEND);
 
@@ -397,7 +393,7 @@ module tsh_cmpl
       end
       ST_WAIT: begin
         if (i_ctx_rsp_valid) begin
-          state_nxt = (run_allowed && run_next) ? ST_RUN : ST_WRITE;
+          state_nxt = run_allowed ? ST_RUN : ST_WRITE;
         end
       end
       ST_RUN: begin
