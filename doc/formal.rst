@@ -293,8 +293,8 @@ run when a harness or its depth changes.
 
 The last ``make formal-bugs`` run, on the RTL as it ships, caught every row, at these
 steps. Rows F17 to F23 and F25 to F33 were run again, one at a time, after the
-held-immediate pool was added, and rows F01 to F10 after the completion unit's run rule
-last changed, and the steps shown for them are from those runs. F09 now names
+held-immediate pool was added, and rows F01 to F10 after CQE bursts and runs under one
+lock were added, and the steps shown for them are from those runs. F09 now names
 ``no_progress_after_error``, because the CQE of its failing case comes after the depth,
 so ``no_cqe_after_error`` has no planted bug of its own:
 
@@ -304,13 +304,13 @@ Id    Property                     Deliberate bug                               
 F01   ``ordered_pop``              events of QP 1 are accepted but never queued                     6
 F02   ``ordered_release``          a released event is not popped, so it is taken again             7
 F03   ``ordered_cqe``              a CQE later in a run carries the run's first entry               15
-F04   ``ordered_ackpsn``           an ackPSN update is pushed on every cycle of a stalled write     9
+F04   ``ordered_ackpsn``           an ackPSN update is pushed on every cycle of a stalled write     10
 F05   ``release_after_b``          an event is due one B response early                             5
 F06   ``cqe_once``                 the CQE writer reads one gather entry again for the next beat    15
 F07   ``cqe_released``             a send completion with immediate gets the receive opcode         12
 F08   ``cqe_in_time``              receive CQEs are never pushed                                    16
-F09   ``no_progress_after_error``  a SLVERR does not mark the QP's context                          13
-F10   ``no_progress_after_error``  a SLVERR is charged to the event after the right one             9
+F09   ``no_progress_after_error``  a SLVERR does not mark the QP's context                          14
+F10   ``no_progress_after_error``  a SLVERR is charged to the event after the right one             10
 F11   ``ack_within_count``         the count compares with ``>`` instead of ``>=``                  8
 F12   ``timer_once``               a QP is queued on the timer even when already queued             12
 F13   ``uncovered_has_timer``      the timer push is dropped when no frame is sent                  8

@@ -468,9 +468,7 @@ RTL as it ships but with the counter vector one bit narrower, because the counte
 pool drops (counter 26) was added beside them, and that bit is a constant 0 in both.
 The other seven rows come from the earlier run of all 15 units, three at a time on two
 cores each in 12 minutes, and their RTL has changed since only by that constant bit of
-the counter vector. ``tsh_cmpl`` was laid out once more after its run rule changed
-(``make pnr`` with ``PNR_UNITS=tsh_cmpl``), and its row is from that run. Cells are
-counted after layout, without fillers and taps,
+the counter vector. Cells are counted after layout, without fillers and taps,
 so they include the buffers that layout adds. Setup and hold are the worst slack over
 both corners, in picoseconds, with the corner where it occurs. Hold cells are the
 buffers that hold repair added, as a share of the cells before repair. Latency is the
@@ -486,7 +484,7 @@ Unit              Cells    Setup        Hold        Violations  Hold cells     B
 ``tsh_ack``       8,507    281.0 WC     13.9 BC     0/0         127 (1.5 %)    15      437-456
 ``tsh_inflight``  8,606    190.4 WC     12.5 BC     0/0         356 (4.3 %)    92      437-460
 ``tsh_sched``     68,719   251.8 WC     11.5 BC     0/0         749 (1.1 %)    73      424-452
-``tsh_cmpl``      61,899   263.7 WC     11.8 BC     0/0         588 (1.0 %)    19      418-444
+``tsh_cmpl``      62,264   286.4 WC     11.2 BC     0/0         583 (0.9 %)    16      417-444
 ``tsh_retx``      30,870   187.7 WC     11.7 BC     0/0         332 (1.1 %)    44      427-452
 ``tsh_ctx``       37,736   106.3 WC     8.3 BC      0/0         2,546 (7.2 %)  78      430-474
 ``tsh_place``     26,841   207.2 WC     16.1 BC     0/0         258 (1.0 %)    15      426-446

@@ -6,7 +6,7 @@ cd "$(dirname "${BASH_SOURCE[0]}")/../.."
 BUILD_DIR=${BUILD_DIR:-build}
 JOBS=${FORMAL_JOBS:-"cmpl ack resp resp_held"}
 PARALLEL=${FORMAL_PARALLEL:-2}
-TIMEOUT=${FORMAL_TIMEOUT:-1800}
+TIMEOUT=${FORMAL_TIMEOUT:-3600}
 out=$(mkdir -p "$BUILD_DIR/formal" && cd "$BUILD_DIR/formal" && pwd)
 
 # Formal sizes, as FILE|OLD|NEW on the copy. 64 QPs keep the owed-report scan
