@@ -247,8 +247,8 @@ separately, and each error status of an error completion.
 Results
 -------
 
-The figures below are from one run of ``make coverage`` within ``.ci/run`` on a clean
-checkout of the RTL as it ships, on an 8-core machine with the layout run beside it.
+The figures below are from one run of ``make coverage`` on a clean checkout of the RTL
+as it ships, on an 8-core machine with other checks beside it.
 Every test of the coverage set passed, and all 26 cover points of the test plan were
 reached. The ACK point, ``c_ack_meets_eviction_buffer``, is reached by
 ``cover_ack_eviction`` alone, which holds the ACKs of 16 QPs back at the fabric and
@@ -265,14 +265,14 @@ holds their QP's line. The three exclusions of code removed 97 lines and 50 bran
      - 198 of 208 (95.2%)
      - 52 of 54 (96.3%)
    * - cmpl
-     - 272 of 276 (98.6%)
-     - 70 of 72 (97.2%)
+     - 295 of 296 (99.7%)
+     - 101 of 102 (99.0%)
    * - common
      - 158 of 159 (99.4%)
      - 59 of 60 (98.3%)
    * - ctx
-     - 272 of 274 (99.3%)
-     - 120 of 122 (98.4%)
+     - 330 of 332 (99.4%)
+     - 136 of 138 (98.6%)
    * - inflight
      - 425 of 428 (99.3%)
      - 185 of 188 (98.4%)
@@ -280,17 +280,17 @@ holds their QP's line. The three exclusions of code removed 97 lines and 50 bran
      - 110 of 110 (100.0%)
      - 46 of 46 (100.0%)
    * - path
-     - 195 of 196 (99.5%)
-     - 73 of 74 (98.6%)
+     - 202 of 203 (99.5%)
+     - 75 of 76 (98.7%)
    * - place
      - 159 of 161 (98.8%)
      - 71 of 72 (98.6%)
    * - regs
-     - 762 of 763 (99.9%)
-     - 233 of 238 (97.9%)
+     - 767 of 768 (99.9%)
+     - 235 of 240 (97.9%)
    * - resp
-     - 408 of 410 (99.5%)
-     - 132 of 136 (97.1%)
+     - 459 of 462 (99.4%)
+     - 149 of 154 (96.8%)
    * - retx
      - 938 of 947 (99.0%)
      - 270 of 276 (97.8%)
@@ -298,17 +298,17 @@ holds their QP's line. The three exclusions of code removed 97 lines and 50 bran
      - 349 of 349 (100.0%)
      - 109 of 110 (99.1%)
    * - sched
-     - 1,167 of 1,296 (90.0%)
+     - 1,168 of 1,297 (90.1%)
      - 357 of 362 (98.6%)
    * - tx
      - 846 of 850 (99.5%)
      - 284 of 286 (99.3%)
    * - wqe
-     - 84 of 84 (100.0%)
-     - 28 of 28 (100.0%)
+     - 127 of 127 (100.0%)
+     - 44 of 44 (100.0%)
    * - total
-     - 6,343 of 6,511 (97.4%)
-     - 2,089 of 2,124 (98.4%)
+     - 6,531 of 6,697 (97.5%)
+     - 2,173 of 2,208 (98.4%)
 
 The low line figure of ``sched`` comes mostly from ``tsh_sched_recip``, a case table of
 constants of which the tests use a few entries.
