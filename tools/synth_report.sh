@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # Turns the synthesis log into build/synth/report.txt: cells, area and
-# on-chip RAM (macro bits plus the flop arrays of the RAM wrappers).
+# on-chip RAM, counted as the RAM macros alone. The flop arrays that the RAM
+# wrappers build are listed beside it and, like every other flop, not counted.
 # Usage: synth_report.sh SYNTH_LOG REPORT
 set -euo pipefail
 
@@ -41,6 +42,7 @@ awk '
   }
   END {
     if (!cells || !area) { print "ERROR: no cell count or area in the synthesis log"; exit 1 }
+    if (!macro_bits) { print "ERROR: no RAM macro in the cell usage of the synthesis log"; exit 1 }
     if (!estimate_seen || estimate_unparsed) { print "ERROR: no parsable layout estimate (FLOW-040) in the synthesis log"; exit 1 }
     printf "cells            %d\n", cells
     printf "registers        %d\n", registers
@@ -49,9 +51,9 @@ awk '
     printf "estimate_slack_ps %s (layout estimate after repair)\n", estimate
     for (name in macros) printf "macro            %-24s %d\n", name, macros[name]
     printf "macro_ram_kb     %.2f\n", macro_bits / 8 / 1024
-    printf "flop_arrays      %d\n", flop_arrays
-    printf "flop_ram_kb      %.2f\n", flop_bits / 8 / 1024
-    printf "on_chip_ram_kb   %.2f\n", (macro_bits + flop_bits) / 8 / 1024
+    printf "wrapper_flop_arrays %d (not counted as RAM)\n", flop_arrays
+    printf "wrapper_flop_kb  %.2f (not counted as RAM)\n", flop_bits / 8 / 1024
+    printf "on_chip_ram_kb   %.2f (RAM macros)\n", macro_bits / 8 / 1024
   }
 ' "$log" > "$report.tmp"
 mv "$report.tmp" "$report"
