@@ -62,8 +62,9 @@ export POST_CTS_TCL = $(SYN_DIR)clock_branch.tcl
 # comes out up to about 25 ps shallower than the estimate that sets the branch.
 export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -max_skew 40
 
-# Every path from an input straight to an output, at each corner
-export POST_FINAL_REPORT_TCL = $(SYN_DIR)port_paths.tcl
+# Every path from an input straight to an output at each corner, and the
+# clock at every sink
+export POST_FINAL_REPORT_TCL = $(SYN_DIR)final_checks.tcl
 
 # Timing repair
 export HOLD_SLACK_MARGIN  = 10

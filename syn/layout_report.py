@@ -58,16 +58,22 @@ def worst_path(report, title):
     return worst[1:]
 
 
-def clock_latency(report):
-    """Clock arrival at the two registers of the worst skew pair of i_clk."""
-    skew = section(report, "report_clock_skew")
-    own = re.search(r"^Clock i_clk\n(.*?)(?=^Clock |\Z)", skew, re.M | re.S)
+def clock_latency(path):
+    """Earliest and latest clock arrival over every clock sink of i_clk at the slow corner."""
+    try:
+        text = path.read_text()
+    except OSError:
+        raise Missing(path.name)
+    own = re.search(r"^Clock i_clk\n(.*?)(?=^Clock |\Z)", text, re.M | re.S)
     if not own:
-        raise Missing("i_clk in report_clock_skew")
-    values = [float(v) for v in re.findall(r"^\s*-?([0-9.]+) (?:source|target) latency", own.group(1), re.M)]
-    if len(values) != 2:
-        raise Missing("clock latencies in report_clock_skew")
-    return min(values), max(values)
+        raise Missing(f"i_clk in {path.name}")
+    rise = re.search(r"^rise -> rise\n(.*?)(?=^\S+ -> |\Z)", own.group(1), re.M | re.S)
+    if not rise:
+        raise Missing(f"rising edge latency in {path.name}")
+    match = re.search(r"^\s*(-?[0-9.]+)\s+(-?[0-9.]+) latency$", rise.group(1), re.M)
+    if not match:
+        raise Missing(f"latency line in {path.name}")
+    return float(match.group(1)), float(match.group(2))
 
 
 def clock_branch(log_path):
@@ -219,8 +225,8 @@ def unit_row(pnr_dir, unit, stated_latency, tolerance):
     drc = int(metric(route, "detailedroute__route__drc_errors"))
     setup_path = worst_path(report, "report_checks -path_delay max")
     hold_path = worst_path(report, "report_checks -path_delay min")
-    early, late = clock_latency(report)
-    _, _, _, branch = clock_branch(logs / "4_1_cts.log")
+    early, late = clock_latency(base / "reports/asap7" / unit / "base/6_clock_latency.rpt")
+    _, _, middle, branch = clock_branch(logs / "4_1_cts.log")
     unrouted = unrouted_nets(base / "results/asap7" / unit / "base/6_final.def")
 
     status = base / "equiv/status.txt"
@@ -240,8 +246,11 @@ def unit_row(pnr_dir, unit, stated_latency, tolerance):
         faults.append(f"equivalence {equivalence}")
     if share > HOLD_SHARE_LIMIT:
         faults.append(f"hold repair added {share:.1f} % of the cells")
+    if middle > stated_latency:
+        faults.append(f"the unit's own tree has its middle at {middle:.0f} ps, past the stated "
+                      f"{stated_latency:.0f} ps")
     if early < stated_latency - tolerance or late > stated_latency + tolerance:
-        faults.append(f"clock at the registers {early:.0f} to {late:.0f} ps with the chip branch, "
+        faults.append(f"clock at the sinks {early:.0f} to {late:.0f} ps with the chip branch, "
                       f"more than {tolerance:.0f} ps from the stated {stated_latency:.0f} ps")
 
     row = [unit, str(cells), f"{setup:.1f} {setup_path[0]}", f"{hold:.1f} {hold_path[0]}",
