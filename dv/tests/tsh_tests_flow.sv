@@ -1,0 +1,352 @@
+// Top-level tests of flushes, error completions, the receive buffer, WQE read-ahead and timers
+`timescale 1ps / 1ps
+package tsh_tests_flow_pkg;
+  import tb_pkg::*;
+  import tsh_ref_pkg::*;
+  import tsh_tests_ref_pkg::*;
+  import tsh_tests_cases_pkg::*;
+
+  localparam bit [19:0] REG_RNR_DELAY = 20'h00048;
+  localparam bit [19:0] REG_ACK_TIMER = 20'h00050;
+  localparam int CNT_RNR_NAK = 23;
+  localparam bit [7:0] SYNDROME_REMOTE_ACCESS = 8'd2;
+  localparam bit [7:0] SYNDROME_REMOTE_OP = 8'd3;
+  localparam bit [7:0] SYNDROME_RNR = 8'd4;
+  localparam bit [7:0] ANY_DATA = 8'hFF;
+
+  // Every CQE with the write that carried it, so its response time can be read later
+  class tsh_flow_log extends tb_observer;
+    int engine_of[$];
+    tb_cqe cqes[$];
+    tb_mem_write writes[$];
+
+    virtual function void cqe_write(int engine, int cq, int index, tb_cqe cqe, tb_mem_write write);
+      engine_of.push_back(engine);
+      cqes.push_back(cqe);
+      writes.push_back(write);
+    endfunction
+  endclass
+
+  class tsh_flow_tests;
+    localparam real US = 1.0e6;
+    localparam real CYCLE_PS = real'(CLOCK_PERIOD_PS);
+
+    // Frames taken this many cycles or more before a QP_CMD write count as seen by it
+    localparam int PIPELINE_MARGIN_CYCLES = 64;
+
+    // No timer granularity is given for the retransmit and RNR timers, so both are
+    // allowed this much either way
+    localparam real TIMER_TOLERANCE_US = 2.0;
+
+    static tsh_flow_log log;
+    static tb_frame_builder builder;
+
+    // QP_CMD writes as the register port takes them, per engine
+    static realtime cmd_time[2][$];
+    static bit [31:0] cmd_data[2][$];
+
+    static task run(string name, inout bit known);
+      if (known) begin
+        return;
+      end
+      known = 1;
+      case (name)
+        "flush_during_gap_fill": begin
+        end
+        default: begin
+          known = 0;
+          return;
+        end
+      endcase
+
+      tsh_ref_tests::start();
+      log = new();
+      tb_hooks::add_observer(log);
+      builder = new();
+      builder.src_mac = tsh_ref_tests::MAC_A;
+      builder.dst_mac = tsh_ref_tests::MAC_B;
+      builder.src_ipv4 = tsh_ref_tests::IPV4_A;
+      builder.dst_ipv4 = tsh_ref_tests::IPV4_B;
+      fork
+        watch_commands(0);
+        watch_commands(1);
+      join_none
+      case (name)
+        "flush_during_gap_fill": test_flush_during_gap_fill();
+        default: begin
+        end
+      endcase
+      tsh_ref_tests::sb.final_check();
+    endtask
+
+    // ----------------------------------------------------------------------------------------
+    // Helpers
+
+    static function tsh_ref_model model();
+      return tsh_ref_tests::model;
+    endfunction
+
+    static task counter(int engine, int index, output int value);
+      bit [31:0] raw;
+      tb_env::fw[engine].counter_read(index, raw);
+      value = int'(raw);
+    endtask
+
+    static function real to_us(realtime value);
+      return value / US;
+    endfunction
+
+    // The register port samples the handshake at the rising edge, as the engine does
+    static task watch_commands(int engine);
+      virtual tb_axil_if vif = tb_env::fw[engine].vif;
+      forever begin
+        @(posedge vif.clk);
+        if (vif.awvalid && vif.awready && vif.awaddr == REG_QP_CMD) begin
+          cmd_time[engine].push_back($realtime);
+          cmd_data[engine].push_back(vif.wdata);
+        end
+      end
+    endtask
+
+    // A move to a state whose QP_CMD write time is returned
+    static task modify(int engine, int qp, int state, output int result, output realtime written);
+      int earlier = cmd_time[engine].size();
+      tb_env::fw[engine].qp_modify(qp, state, null, result);
+      written = cmd_time[engine].size() > earlier ? cmd_time[engine][earlier] : -1;
+    endtask
+
+    // Offset of a PSN from a QP's first PSN, in the 24-bit space
+    static function int psn_offset(bit [23:0] psn, bit [23:0] first);
+      return int'(24'(psn - first));
+    endfunction
+
+    // Next transport frame of a QP at a MAC that starts at or after a time; ANY_DATA
+    // matches every data opcode, and a PSN below zero every PSN
+    static task wait_frame(int engine, int dir, int qp, bit [7:0] opcode, int psn,
+                           realtime after, real timeout_us, output tb_frame found);
+      realtime deadline = $realtime + timeout_us * US;
+      int next = 0;
+      found = null;
+      forever begin
+        while (next < tb_env::frames[engine][dir].size()) begin
+          tb_frame item = tb_env::frames[engine][dir][next];
+          next++;
+          if (item.has_transport() && item.dest_qp() == qp && item.t_start >= after &&
+              (opcode == ANY_DATA ? item.is_data() : item.opcode() == opcode) &&
+              (psn < 0 || item.psn() == 24'(psn))) begin
+            found = item;
+            return;
+          end
+        end
+        if ($realtime >= deadline) begin
+          return;
+        end
+        tsh_ref_tests::sys.wait_cycles(1);
+      end
+    endtask
+
+    // Frames played as engine A straight into engine B's receive port, back to back at
+    // line rate; the model predicts what engine B makes of each
+    static function void inject(tb_frame item, realtime delay_ps = 0);
+      item.dir = TB_DIR_RX;
+      item.engine = 1;
+      model().played_packet(1, item);
+      tb_env::fabric.insert(0, item, $realtime + delay_ps);
+    endfunction
+
+    // Every played QP has 1 MB near the top of the memory region, and each PSN 512 bytes
+    static function tb_frame data_frame(int qp, bit [7:0] opcode, bit [23:0] psn, int length,
+                                        bit [31:0] imm);
+      bit [23:0] first = tsh_ref_tests::default_psn(0, qp);
+      bit [47:0] remote = tsh_ref_tests::DST_REGION + 48'h3000_0000 + 48'(qp) * 48'h10_0000 +
+                          48'(24'(psn - first) & 24'h7FF) * 48'h200;
+      return builder.data_packet(1'b0, 0, tsh_ref_tests::SPORT_BASE, opcode, 0, qp, psn, remote,
+                                 tsh_ref_tests::RKEY, 32'(length), imm, length,
+                                 tb_env::seed ^ 64'(qp) ^ (64'(psn) << 32));
+    endfunction
+
+    // Newest ackPSN offset that engine B sent for a QP in ACKs, from a time on
+    static function int acked_offset(int qp, bit [23:0] first, realtime after);
+      int best = -1;
+      foreach (tb_env::frames[1][TB_DIR_TX][i]) begin
+        tb_frame item = tb_env::frames[1][TB_DIR_TX][i];
+        if (item.has_transport() && item.opcode() == OP_ACK && item.dest_qp() == qp &&
+            item.t_start >= after) begin
+          int offset = psn_offset(item.ack_psn(), first);
+          if (offset < 4096 && offset > best) begin
+            best = offset;
+          end
+        end
+      end
+      return best;
+    endfunction
+
+    // ----------------------------------------------------------------------------------------
+    // A move to ERROR during a gap fill
+
+    // Each round opens a QP at engine B in RTR and plays 20 to 100 write-with-immediates
+    // above its ePSN, then the packet at ePSN. Firmware moves the QP to ERROR 0 to 400
+    // cycles after that packet's last beat, polls ERROR to RESET from then on, and opens
+    // the QP again with one write-with-immediate of its own. In the last two rounds the
+    // write responses at engine B take 5 us from the filling packet on. The held packets
+    // are spaced 60 ns apart, so the receive buffer takes them all.
+    static task test_flush_during_gap_fill();
+      localparam int ROUNDS = 6;
+      localparam int SLOW_ROUNDS = 2;
+      localparam int FIRST_QP = 40;
+      tsh_ref_tests::setup_pair(10, 10);
+      for (int round = 0; round < ROUNDS; round++) begin
+        bit slow = round >= ROUNDS - SLOW_ROUNDS;
+        int held = int'(tsh_ref_tests::rng.range(20, 100));
+        int delay = int'(tsh_ref_tests::rng.range(0, 400));
+        tsh_ref_tests::mem[1].latency_mean_ns = 100;
+        tsh_ref_tests::mem[1].latency_jitter_pct = 50;
+        gap_fill_round(FIRST_QP + round, held, delay, slow);
+        tsh_case_tests::poll_except();
+      end
+      tsh_case_tests::finish(60.0);
+    endtask
+
+    static task gap_fill_round(int qp, int held, int delay, bit slow);
+      bit [23:0] epsn = tsh_ref_tests::default_psn(0, qp);
+      bit [23:0] reopen_psn = 24'(epsn + 24'h1400);
+      int first_log = log.cqes.size();
+      tsh_ref_qp old_qp;
+      tb_frame filler;
+      tb_frame seen;
+      realtime t_command;
+      realtime t_try;
+      realtime t_reset = -1;
+      realtime t_reset_written = -1;
+      realtime t_limit;
+      int result;
+      int refused = 0;
+      int error_at = -1;
+      int receive_cqes = 0;
+      int after_error = 0;
+      int unanswered = 0;
+      realtime last_answer = 0;
+      int stray = 0;
+      int reopened = 0;
+      int dropped_before;
+      int dropped_after;
+      real command_cycles;
+
+      tsh_case_tests::connect_one(1, qp, QPS_RTR);
+      old_qp = model().find_qp(1, qp);
+      tsh_ref_tests::post_recv(1, qp, held + 1);
+      counter(1, CNT_RX_DROP_FULL, dropped_before);
+      for (int i = 1; i <= held; i++) begin
+        inject(data_frame(qp, OP_WRITE_ONLY_IMM, 24'(epsn + 24'(i)), 64, 32'h4600_0000 | 32'(qp << 8) | 32'(i)),
+               60_000.0 * real'(i - 1));
+      end
+      wait_frame(1, TB_DIR_RX, qp, ANY_DATA, int'(24'(epsn + 24'(held))), 0, 20.0, seen);
+      tb_env::check(seen != null, $sformatf("QP %0d: the %0d held packets never reached engine B", qp, held));
+      tsh_ref_tests::wait_us(2.0);
+      counter(1, CNT_RX_DROP_FULL, dropped_after);
+      tb_env::check(dropped_after == dropped_before,
+                    $sformatf("QP %0d: %0d of the held packets dropped for a full receive buffer, so none are held as the case needs",
+                              qp, dropped_after - dropped_before));
+      if (slow) begin
+        tsh_ref_tests::mem[1].latency_mean_ns = 5000;
+        tsh_ref_tests::mem[1].latency_jitter_pct = 0;
+      end
+
+      // The filling packet, then the move timed from its last beat
+      filler = data_frame(qp, OP_WRITE_ONLY_IMM, epsn, 64, 32'h4600_0000 | 32'(qp << 8));
+      inject(filler);
+      wait_frame(1, TB_DIR_RX, qp, ANY_DATA, int'(epsn), 0, 10.0, seen);
+      if (seen == null) begin
+        tb_env::error($sformatf("QP %0d: the filling packet never reached engine B", qp));
+        return;
+      end
+      while ($realtime < seen.t_end + real'(delay) * CYCLE_PS) begin
+        tsh_ref_tests::sys.wait_cycles(1);
+      end
+      modify(1, qp, QPS_ERROR, result, t_command);
+      tb_env::check(result == MOD_OK, $sformatf("QP %0d: RTR to ERROR gave %0d", qp, result));
+      command_cycles = (t_command - seen.t_end) / CYCLE_PS;
+
+      // ERROR to RESET from the command's end on, until it is taken
+      t_limit = $realtime + 60.0 * US;
+      do begin
+        modify(1, qp, QPS_RESET, result, t_try);
+        if (result == MOD_FLUSH_PENDING) begin
+          refused++;
+          tsh_ref_tests::sys.wait_cycles(20);
+        end
+      end while (result == MOD_FLUSH_PENDING && $realtime < t_limit);
+      tb_env::check(result == MOD_OK, $sformatf("QP %0d: ERROR to RESET gave %0d after %0d refusals",
+                                                qp, result, refused));
+      if (result == MOD_OK) begin
+        t_reset = $realtime;
+        t_reset_written = t_try;
+      end
+
+      // Opened again with one write-with-immediate of its own
+      tsh_case_tests::connect_one(1, qp, QPS_RTR, 1, 40, 3, 0, -1, int'(reopen_psn));
+      tsh_ref_tests::post_recv(1, qp, 1);
+      inject(data_frame(qp, OP_WRITE_ONLY_IMM, reopen_psn, 64, 32'h4700_0000 | 32'(qp)));
+      tsh_ref_tests::wait_us(slow ? 16.0 : 6.0);
+      tsh_case_tests::poll_except();
+
+      // The old QP's completions in the order they were written
+      for (int i = first_log; i < log.cqes.size(); i++) begin
+        tb_cqe cqe = log.cqes[i];
+        tb_mem_write write = log.writes[i];
+        bit old = t_reset < 0 || write.aw_time <= t_reset;
+        if (log.engine_of[i] != 1 || int'(cqe.qp) != qp) begin
+          continue;
+        end
+        if (cqe.opcode == CQE_WRITE_IMM_RECV && cqe.psn == 32'(reopen_psn)) begin
+          reopened++;
+          continue;
+        end
+        if (!old) begin
+          stray++;
+          continue;
+        end
+        if (cqe.opcode == CQE_QP_ERROR && error_at < 0) begin
+          error_at = i;
+        end else if (cqe.opcode == CQE_WRITE_IMM_RECV) begin
+          receive_cqes++;
+          after_error += error_at >= 0;
+        end
+        if (t_reset >= 0 && (!write.done || write.b_time > t_reset)) begin
+          unanswered++;
+        end
+        if (write.done && write.b_time > last_answer) begin
+          last_answer = write.b_time;
+        end
+      end
+
+      // A fill that the move overtook releases nothing, and then no completion is owed
+      if (receive_cqes == 0 && command_cycles < PIPELINE_MARGIN_CYCLES && old_qp != null) begin
+        foreach (old_qp.recvs[i]) begin
+          old_qp.recvs[i].recv_required = 0;
+        end
+      end
+
+      $display("flush_during_gap_fill: QP %0d, %0d held, QP_CMD %0.0f cycles after the fill's last beat, write responses %0d ns: %0d receive CQEs (%0d after the QP error CQE), ERROR to RESET refused %0d times and taken %0.2f us after the move, last old response at %0.2f us, %0d old completions without response then, %0d stray after the reset",
+               qp, held, command_cycles, tsh_ref_tests::mem[1].latency_mean_ns, receive_cqes,
+               after_error, refused, to_us(t_reset_written - t_command), to_us(last_answer),
+               unanswered, stray);
+      tb_env::check(error_at >= 0, $sformatf("QP %0d: no QP error CQE before the reset", qp));
+      tb_env::check(after_error == 0,
+                    $sformatf("QP %0d: %0d of %0d released receive completions written after the QP error CQE",
+                              qp, after_error, receive_cqes));
+      tb_env::check(receive_cqes == held + 1 ||
+                    receive_cqes == 0 && command_cycles < PIPELINE_MARGIN_CYCLES,
+                    $sformatf("QP %0d: %0d receive completions for a fill of %0d, QP_CMD %0.0f cycles after its last beat",
+                              qp, receive_cqes, held + 1, command_cycles));
+      tb_env::check(unanswered == 0,
+                    $sformatf("QP %0d: ERROR to RESET taken at %0.2f us with %0d completions of the QP without write response (last response %0.2f us)",
+                              qp, to_us(t_reset), unanswered, to_us(last_answer)));
+      tb_env::check(stray == 0, $sformatf("QP %0d: %0d completions of the old QP written after the reset",
+                                          qp, stray));
+      tb_env::check(reopened == 1, $sformatf("QP %0d: %0d completions of the reopened QP's write-with-immediate",
+                                             qp, reopened));
+    endtask
+
+  endclass
+endpackage
