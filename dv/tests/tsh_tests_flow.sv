@@ -51,7 +51,8 @@ package tsh_tests_flow_pkg;
       end
       known = 1;
       case (name)
-        "flush_during_gap_fill": begin
+        "flush_during_gap_fill",
+        "acked_before_error": begin
         end
         default: begin
           known = 0;
@@ -73,6 +74,7 @@ package tsh_tests_flow_pkg;
       join_none
       case (name)
         "flush_during_gap_fill": test_flush_during_gap_fill();
+        "acked_before_error": test_acked_before_error();
         default: begin
         end
       endcase
@@ -346,6 +348,104 @@ package tsh_tests_flow_pkg;
                                           qp, stray));
       tb_env::check(reopened == 1, $sformatf("QP %0d: %0d completions of the reopened QP's write-with-immediate",
                                              qp, reopened));
+    endtask
+
+    // ----------------------------------------------------------------------------------------
+    // Acknowledged before a move to ERROR
+
+    // 32 to 64 QPs each post 60 WRs of 1 KB with 1 us memory latency, and from 30 us on
+    // firmware moves them to ERROR one after another. Every WR below the highest ackPSN
+    // that reached engine A's receive port before the QP's QP_CMD write, by the pipeline
+    // margin, must complete with success.
+    static task test_acked_before_error();
+      localparam int WRS = 60;
+      localparam int WR_BYTES = 1024;
+      localparam int FIRST_QP = 100;
+      localparam real START_US = 30.0;
+      int qps = int'(tsh_ref_tests::rng.range(32, 64));
+      int order[$];
+      realtime t_command[int];
+      int covered_total = 0;
+      int bad_total = 0;
+      int open_total = 0;
+      int bad_qps = 0;
+      string first_bad = "";
+
+      for (int engine = 0; engine < 2; engine++) begin
+        tsh_ref_tests::mem[engine].latency_mean_ns = 1000;
+        tsh_ref_tests::mem[engine].latency_jitter_pct = 0;
+      end
+      tsh_ref_tests::setup_pair(12, 10);
+      for (int q = 0; q < qps; q++) begin
+        tsh_ref_tests::connect(FIRST_QP + q, MTU_4096, 1'b0, 1, 1'b0, 40, 3);
+        order.push_back(FIRST_QP + q);
+      end
+      for (int q = 0; q < qps; q++) begin
+        tb_wqe wqes[$];
+        bit [1:0] resp;
+        for (int w = 0; w < WRS; w++) begin
+          wqes.push_back(tsh_ref_tests::make_wr(0, WR_BYTES, 1'b0, 0));
+        end
+        tsh_ref_tests::post(0, FIRST_QP + q, wqes, resp);
+        tb_env::check(resp == RESP_OKAY, $sformatf("QP %0d: doorbell answered %0d", FIRST_QP + q, resp));
+      end
+      order.shuffle();
+
+      tsh_ref_tests::wait_us(START_US);
+      foreach (order[i]) begin
+        int result;
+        realtime written;
+        modify(0, order[i], QPS_ERROR, result, written);
+        tb_env::check(result == MOD_OK, $sformatf("QP %0d: RTS to ERROR gave %0d", order[i], result));
+        t_command[order[i]] = written;
+        tsh_ref_tests::sys.wait_cycles(int'(tsh_ref_tests::rng.range(0, 480)));
+      end
+      tsh_case_tests::finish(200.0);
+
+      foreach (t_command[qp]) begin
+        bit [23:0] first = tsh_ref_tests::cfgs[0][qp].sq_psn;
+        realtime limit = t_command[qp] - real'(PIPELINE_MARGIN_CYCLES) * CYCLE_PS;
+        int acked = 0;
+        realtime acked_at = 0;
+        int bad = 0;
+        foreach (tb_env::frames[0][TB_DIR_RX][i]) begin
+          tb_frame item = tb_env::frames[0][TB_DIR_RX][i];
+          if (item.has_transport() && item.is_ack_or_nak() && item.dest_qp() == qp &&
+              item.t_end <= limit && !item.tuser && !item.corrupted) begin
+            int offset = psn_offset(item.ack_psn(), first);
+            if (offset <= WRS && offset > acked) begin
+              acked = offset;
+              acked_at = item.t_end;
+            end
+          end
+        end
+
+        // One packet per WR, so WR w is covered once ackPSN is past offset w
+        for (int w = 0; w < acked; w++) begin
+          tsh_ref_wr wr = tsh_ref_tests::wr_of(0, qp, w);
+          if (wr == null || !wr.send_done || wr.send_status != ST_OK) begin
+            if (bad == 0 && bad_qps == 0) begin
+              first_bad = $sformatf("QP %0d WR %0d completed %s with ackPSN offset %0d taken %0.0f cycles before the QP_CMD write",
+                                    qp, w, wr == null || !wr.send_done ? "never" :
+                                    $sformatf("with status %0d", wr.send_status), acked,
+                                    (t_command[qp] - acked_at) / CYCLE_PS);
+            end
+            bad++;
+          end
+        end
+        covered_total += acked;
+        open_total += WRS - acked;
+        bad_total += bad;
+        bad_qps += bad > 0;
+      end
+      $display("acked_before_error: %0d QPs moved to ERROR, %0d WRs acknowledged at the receive port at least %0d cycles before their QP's command, %0d of them without success on %0d QPs, %0d WRs not acknowledged then",
+               qps, covered_total, PIPELINE_MARGIN_CYCLES, bad_total, bad_qps, open_total);
+      tb_env::check(bad_total == 0,
+                    $sformatf("%0d acknowledged WRs on %0d QPs did not complete with success (first: %s)",
+                              bad_total, bad_qps, first_bad));
+      tb_env::check(covered_total > 0 && open_total > 0,
+                    $sformatf("the moves came with %0d WRs acknowledged and %0d not, so they did not meet traffic",
+                              covered_total, open_total));
     endtask
 
   endclass
