@@ -52,7 +52,8 @@ package tsh_tests_flow_pkg;
       known = 1;
       case (name)
         "flush_during_gap_fill",
-        "acked_before_error": begin
+        "acked_before_error",
+        "nak_covers_wrs": begin
         end
         default: begin
           known = 0;
@@ -75,6 +76,7 @@ package tsh_tests_flow_pkg;
       case (name)
         "flush_during_gap_fill": test_flush_during_gap_fill();
         "acked_before_error": test_acked_before_error();
+        "nak_covers_wrs": test_nak_covers_wrs();
         default: begin
         end
       endcase
@@ -446,6 +448,96 @@ package tsh_tests_flow_pkg;
       tb_env::check(covered_total > 0 && open_total > 0,
                     $sformatf("the moves came with %0d WRs acknowledged and %0d not, so they did not meet traffic",
                               covered_total, open_total));
+    endtask
+
+    // ----------------------------------------------------------------------------------------
+    // A NAK that acknowledges the WRs below it
+
+    // Two QPs each send 2 to 6 good WRs, which engine B writes but does not acknowledge
+    // (ACK_TIMER raised, fewer than ACK_COUNT packets), then a WR that fails at the partner
+    // with 2 more behind it. QP 30 fails on the key (remote access NAK), QP 31 on an error
+    // response to the placement write (remote operation NAK). The remote operation NAK
+    // waits for that response, so an ACK may cover the good WRs before it.
+    static task test_nak_covers_wrs();
+      localparam int TAIL_WRS = 2;
+      localparam int WR_BYTES = 1024;
+      localparam int ACK_TIMER_TICKS = 400;
+      int qps[2] = '{30, 31};
+      int good[2];
+      realtime t_post[2];
+
+      tsh_ref_tests::setup_pair();
+      tb_env::fw[1].write_ok(REG_ACK_TIMER, 32'(ACK_TIMER_TICKS));
+      foreach (qps[i]) begin
+        tb_wqe wqes[$];
+        bit [1:0] resp;
+        tsh_ref_tests::connect(qps[i], MTU_4096, 1'b0, 1, 1'b0, 200, 3);
+        good[i] = int'(tsh_ref_tests::rng.range(2, 6));
+        for (int w = 0; w < good[i]; w++) begin
+          wqes.push_back(tsh_ref_tests::make_wr(0, WR_BYTES, 1'b0, 0));
+        end
+        tsh_ref_tests::post(0, qps[i], wqes, resp);
+      end
+      tsh_ref_tests::wait_us(4.0);
+
+      foreach (qps[i]) begin
+        tb_wqe wqes[$];
+        bit [1:0] resp;
+        tb_wqe failing = tsh_ref_tests::make_wr(0, WR_BYTES, 1'b0, 0);
+        if (i == 0) begin
+          failing.rkey = tsh_ref_tests::BAD_RKEY;
+        end else begin
+          tsh_ref_tests::mem[1].slverr_add_range(failing.remote_addr[47:0],
+                                                 failing.remote_addr[47:0] + 48'(WR_BYTES - 1), 1'b1);
+        end
+        wqes.push_back(failing);
+        for (int w = 0; w < TAIL_WRS; w++) begin
+          wqes.push_back(tsh_ref_tests::make_wr(0, WR_BYTES, 1'b0, 0));
+        end
+        t_post[i] = $realtime;
+        tsh_ref_tests::post(0, qps[i], wqes, resp);
+      end
+      tsh_case_tests::finish(100.0);
+
+      foreach (qps[i]) begin
+        int qp = qps[i];
+        bit [23:0] first = tsh_ref_tests::cfgs[0][qp].sq_psn;
+        bit [7:0] syndrome = i == 0 ? SYNDROME_REMOTE_ACCESS : SYNDROME_REMOTE_OP;
+        bit [7:0] error_status = i == 0 ? ST_REMOTE_ACCESS_ERR : ST_REMOTE_OP_ERR;
+        tb_frame nak = tsh_case_tests::nth_frame_item(0, TB_DIR_RX, qp, OP_NAK, 1);
+        int acked_before = 0;
+        int covered;
+        int wrong = 0;
+        string seen = "";
+        if (nak == null || nak.syndrome() != syndrome) begin
+          tb_env::error($sformatf("QP %0d: no NAK with syndrome %0d reached engine A", qp, syndrome));
+          continue;
+        end
+        foreach (tb_env::frames[0][TB_DIR_RX][j]) begin
+          tb_frame item = tb_env::frames[0][TB_DIR_RX][j];
+          if (item.has_transport() && item.opcode() == OP_ACK && item.dest_qp() == qp &&
+              item.t_start < nak.t_start && psn_offset(item.ack_psn(), first) > acked_before &&
+              psn_offset(item.ack_psn(), first) <= good[i]) begin
+            acked_before = psn_offset(item.ack_psn(), first);
+          end
+        end
+        covered = psn_offset(nak.ack_psn(), first);
+        for (int w = 0; w < good[i] + 1 + TAIL_WRS; w++) begin
+          tsh_ref_wr wr = tsh_ref_tests::wr_of(0, qp, w);
+          bit [7:0] expected = w < covered ? ST_OK : w == covered ? error_status : ST_FLUSHED;
+          int status = wr != null && wr.send_done ? int'(wr.send_status) : -1;
+          seen = {seen, $sformatf(" %0d", status)};
+          wrong += status != int'(expected);
+        end
+        $display("nak_covers_wrs: QP %0d, %0d good WRs then the failing one, ACKs before the NAK up to offset %0d, NAK syndrome %0d with ackPSN offset %0d; statuses%s",
+                 qp, good[i], acked_before, nak.syndrome(), covered, seen);
+        tb_env::check(covered >= 1 && covered <= good[i] && (i > 0 || covered > acked_before),
+                      $sformatf("QP %0d: the NAK's ackPSN covers %0d WRs and ACKs before it %0d, so it frees nothing of its own",
+                                qp, covered, acked_before));
+        tb_env::check(wrong == 0,
+                      $sformatf("QP %0d: send statuses%s, expected %0d successes below the NAK's ackPSN, then %0d, then %0d",
+                                qp, seen, covered, error_status, ST_FLUSHED));
+      end
     endtask
 
   endclass
