@@ -53,7 +53,8 @@ package tsh_tests_flow_pkg;
       case (name)
         "flush_during_gap_fill",
         "acked_before_error",
-        "nak_covers_wrs": begin
+        "nak_covers_wrs",
+        "rx_small_frame_bursts": begin
         end
         default: begin
           known = 0;
@@ -77,6 +78,7 @@ package tsh_tests_flow_pkg;
         "flush_during_gap_fill": test_flush_during_gap_fill();
         "acked_before_error": test_acked_before_error();
         "nak_covers_wrs": test_nak_covers_wrs();
+        "rx_small_frame_bursts": test_rx_small_frame_bursts();
         default: begin
         end
       endcase
@@ -538,6 +540,86 @@ package tsh_tests_flow_pkg;
                       $sformatf("QP %0d: send statuses%s, expected %0d successes below the NAK's ackPSN, then %0d, then %0d",
                                 qp, seen, covered, error_status, ST_FLUSHED));
       end
+    endtask
+
+    // ----------------------------------------------------------------------------------------
+    // Bursts of small frames into the receive buffer
+
+    // Five bursts, each played back to back at line rate into engine B, far below 32 KB:
+    // 32 duplicates of 103 bytes, 64 and 128 frames of 98 bytes, 64 of 482 bytes, and one
+    // 98-byte frame to each of 29 QPs. None may be dropped for a full buffer.
+    static task test_rx_small_frame_bursts();
+      tsh_ref_tests::setup_pair();
+      small_burst("32 duplicates of 103 bytes", 60, 1, 32, 103, 1'b1);
+      small_burst("64 frames of 98 bytes", 61, 1, 64, 98, 1'b0);
+      small_burst("128 frames of 98 bytes", 62, 1, 128, 98, 1'b0);
+      small_burst("64 frames of 482 bytes", 63, 1, 64, 482, 1'b0);
+      small_burst("29 QPs with one frame of 98 bytes", 70, 29, 1, 98, 1'b0);
+
+      // One write-with-immediate, so a receive completion closes the run
+      tsh_ref_tests::post_recv(1, 70, 1);
+      inject(data_frame(70, OP_WRITE_ONLY_IMM, 24'(tsh_ref_tests::default_psn(0, 70) + 24'd1), 16,
+                        32'h5200_0046));
+      tsh_case_tests::finish(20.0);
+    endtask
+
+    static task small_burst(string what, int first_qp, int qps, int frames, int frame_bytes,
+                            bit duplicates);
+      int payload = frame_bytes - 82;
+      int start[int];
+      int after[int];
+      int unacknowledged = 0;
+      int sent = 0;
+      realtime t_burst;
+      tb_frame frame;
+
+      for (int q = first_qp; q < first_qp + qps; q++) begin
+        tsh_case_tests::connect_one(1, q, QPS_RTR);
+      end
+      if (duplicates) begin
+        inject(data_frame(first_qp, OP_WRITE_ONLY, tsh_ref_tests::default_psn(0, first_qp), payload, 0));
+        tsh_ref_tests::wait_us(5.0);
+      end
+      for (int index = 0; index < 8; index++) begin
+        int value;
+        counter(1, index, value);
+        start[index] = value;
+      end
+
+      t_burst = $realtime;
+      for (int q = first_qp; q < first_qp + qps; q++) begin
+        bit [23:0] epsn = tsh_ref_tests::default_psn(0, q);
+        for (int i = 0; i < frames; i++) begin
+          frame = data_frame(q, OP_WRITE_ONLY, duplicates ? epsn : 24'(epsn + 24'(i)), payload, 0);
+          tb_env::check(frame.len() == frame_bytes, $sformatf("built a frame of %0d bytes, not %0d",
+                                                              frame.len(), frame_bytes));
+          inject(frame);
+          sent++;
+        end
+      end
+      tsh_ref_tests::wait_us(10.0);
+      for (int index = 0; index < 8; index++) begin
+        int value;
+        counter(1, index, value);
+        after[index] = value - start[index];
+      end
+
+      // Every packet acknowledged: a cumulative ACK past it after the burst began
+      for (int q = first_qp; q < first_qp + qps; q++) begin
+        int expected = duplicates ? 1 : frames;
+        int acked = acked_offset(q, tsh_ref_tests::default_psn(0, q), t_burst);
+        unacknowledged += acked < expected ? expected - (acked < 0 ? 0 : acked) : 0;
+      end
+      $display("rx_small_frame_bursts: %s: %0d frames received, %0d dropped for a full buffer (counter 1), %0d duplicates, %0d packets not acknowledged",
+               what, after[CNT_RX_FRAMES], after[CNT_RX_DROP_FULL], after[CNT_RX_DUPLICATE],
+               unacknowledged);
+      tb_env::check(after[CNT_RX_FRAMES] == sent,
+                    $sformatf("%s: counter 0 rose by %0d for %0d frames", what, after[CNT_RX_FRAMES], sent));
+      tb_env::check(after[CNT_RX_DROP_FULL] == 0,
+                    $sformatf("%s: %0d frames dropped for a full receive buffer", what, after[CNT_RX_DROP_FULL]));
+      tb_env::check(!duplicates || after[CNT_RX_DUPLICATE] == sent,
+                    $sformatf("%s: %0d of %0d duplicates counted", what, after[CNT_RX_DUPLICATE], sent));
+      tb_env::check(unacknowledged == 0, $sformatf("%s: %0d packets never acknowledged", what, unacknowledged));
     endtask
 
   endclass
