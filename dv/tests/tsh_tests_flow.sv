@@ -54,7 +54,8 @@ package tsh_tests_flow_pkg;
         "flush_during_gap_fill",
         "acked_before_error",
         "nak_covers_wrs",
-        "rx_small_frame_bursts": begin
+        "rx_small_frame_bursts",
+        "one_qp_read_ahead": begin
         end
         default: begin
           known = 0;
@@ -79,6 +80,7 @@ package tsh_tests_flow_pkg;
         "acked_before_error": test_acked_before_error();
         "nak_covers_wrs": test_nak_covers_wrs();
         "rx_small_frame_bursts": test_rx_small_frame_bursts();
+        "one_qp_read_ahead": test_one_qp_read_ahead();
         default: begin
         end
       endcase
@@ -620,6 +622,115 @@ package tsh_tests_flow_pkg;
       tb_env::check(!duplicates || after[CNT_RX_DUPLICATE] == sent,
                     $sformatf("%s: %0d of %0d duplicates counted", what, after[CNT_RX_DUPLICATE], sent));
       tb_env::check(unacknowledged == 0, $sformatf("%s: %0d packets never acknowledged", what, unacknowledged));
+    endtask
+
+    // ----------------------------------------------------------------------------------------
+    // WQE read-ahead of one QP
+
+    // One QP posts 40 WRs of 4 KB with one doorbell, with 1 us memory latency on both
+    // engines. WQE reads are the ARID 0 reads inside the QP's send ring, and each beat
+    // holds one WQE.
+    //
+    // The bound: three WRs per WQE read time (1.2 us at 1 us latency) give 16.0 us for the
+    // 40, after the first WQE read (1.2 us) and the first payload read (1.2 us). The last
+    // WR then needs the way out (1 us), its placement write (1 us), the ACK timer (2 us)
+    // and the way back (1 us) before its send CQE: 23.4 us from the doorbell.
+    static task test_one_qp_read_ahead();
+      localparam int QP = 17;
+      localparam int WRS = 40;
+      localparam int WR_BYTES = 4096;
+      localparam real WQE_READ_US = 1.2;
+      localparam real BOUND_US = real'(WRS) / 3.0 * WQE_READ_US + WQE_READ_US + 1.2 + 1.0 + 1.0 +
+                                 tsh_ref_tests::ACK_TIMER_US + 1.0;
+      tb_wqe wqes[$];
+      bit [1:0] resp;
+      bit [47:0] ring_low;
+      bit [47:0] ring_high;
+      realtime t_doorbell;
+      realtime t_done = 0;
+      realtime t_last_send = 0;
+      realtime edges[$];
+      int steps[$];
+      int outstanding_wqes = 0;
+      int most_wqes = 0;
+      int outstanding_reads = 0;
+      int most_reads = 0;
+      int wqe_reads = 0;
+
+      for (int engine = 0; engine < 2; engine++) begin
+        tsh_ref_tests::mem[engine].latency_mean_ns = 1000;
+        tsh_ref_tests::mem[engine].latency_jitter_pct = 0;
+      end
+      tsh_ref_tests::setup_pair();
+      tsh_ref_tests::connect(QP, MTU_4096, 1'b0, 1, 1'b0, 40, 3);
+      ring_low = tsh_ref_tests::cfgs[0][QP].sq_base;
+      ring_high = ring_low + (48'(WQE_BYTES) << tsh_ref_tests::cfgs[0][QP].sq_log2) - 1;
+      for (int w = 0; w < WRS; w++) begin
+        wqes.push_back(tsh_ref_tests::make_wr(0, WR_BYTES, 1'b0, 0));
+      end
+      t_doorbell = $realtime;
+      tsh_ref_tests::post(0, QP, wqes, resp);
+      tb_env::check(resp == RESP_OKAY, $sformatf("doorbell of %0d WRs answered %0d", WRS, resp));
+      tsh_case_tests::finish(200.0);
+
+      for (int w = 0; w < WRS; w++) begin
+        tsh_ref_wr wr = tsh_ref_tests::wr_of(0, QP, w);
+        if (wr != null && wr.send_done && wr.send_time > t_done) begin
+          t_done = wr.send_time;
+        end
+      end
+      foreach (tb_env::frames[0][TB_DIR_TX][i]) begin
+        tb_frame item = tb_env::frames[0][TB_DIR_TX][i];
+        if (item.is_data() && item.dest_qp() == QP && item.t_start > t_last_send) begin
+          t_last_send = item.t_start;
+        end
+      end
+
+      // Outstanding from the address to the last beat, counted in reads and in WQEs
+      foreach (tsh_ref_tests::mem[0].reads[i]) begin
+        tb_mem_read read = tsh_ref_tests::mem[0].reads[i];
+        if (read.id != 0 || read.addr < ring_low || read.addr > ring_high) begin
+          continue;
+        end
+        wqe_reads++;
+        edges.push_back(read.ar_time);
+        steps.push_back(read.beats);
+        edges.push_back(read.answer_time < 0 ? $realtime :
+                        read.answer_time + real'(read.beats - 1) * CYCLE_PS);
+        steps.push_back(-read.beats);
+      end
+      for (int i = 0; i < edges.size(); i++) begin
+        for (int j = i + 1; j < edges.size(); j++) begin
+          if (edges[j] < edges[i] || edges[j] == edges[i] && steps[j] < steps[i]) begin
+            realtime moved = edges[i];
+            int step = steps[i];
+            edges[i] = edges[j];
+            steps[i] = steps[j];
+            edges[j] = moved;
+            steps[j] = step;
+          end
+        end
+      end
+      foreach (steps[i]) begin
+        outstanding_wqes += steps[i];
+        outstanding_reads += steps[i] > 0 ? 1 : -1;
+        if (outstanding_wqes > most_wqes) begin
+          most_wqes = outstanding_wqes;
+        end
+        if (outstanding_reads > most_reads) begin
+          most_reads = outstanding_reads;
+        end
+      end
+
+      $display("one_qp_read_ahead: %0d WQE reads, at most %0d reads and %0d WQEs outstanding; last first send %0.2f us and last send CQE %0.2f us after the doorbell (%0.2f WRs a microsecond), bound %0.2f us",
+               wqe_reads, most_reads, most_wqes, to_us(t_last_send - t_doorbell),
+               to_us(t_done - t_doorbell), real'(WRS) / to_us(t_done - t_doorbell), BOUND_US);
+      tb_env::check(most_wqes >= 3,
+                    $sformatf("at most %0d WQEs were being read at once (%0d reads), expected 3 ahead of the one sent",
+                              most_wqes, most_reads));
+      tb_env::check(t_done > 0 && to_us(t_done - t_doorbell) <= BOUND_US,
+                    $sformatf("the %0d WRs completed %0.2f us after the doorbell, bound %0.2f us",
+                              WRS, to_us(t_done - t_doorbell), BOUND_US));
     endtask
 
   endclass
