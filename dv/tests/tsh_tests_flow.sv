@@ -55,7 +55,8 @@ package tsh_tests_flow_pkg;
         "acked_before_error",
         "nak_covers_wrs",
         "rx_small_frame_bursts",
-        "one_qp_read_ahead": begin
+        "one_qp_read_ahead",
+        "rnr_delay_resend": begin
         end
         default: begin
           known = 0;
@@ -81,6 +82,7 @@ package tsh_tests_flow_pkg;
         "nak_covers_wrs": test_nak_covers_wrs();
         "rx_small_frame_bursts": test_rx_small_frame_bursts();
         "one_qp_read_ahead": test_one_qp_read_ahead();
+        "rnr_delay_resend": test_rnr_delay_resend();
         default: begin
         end
       endcase
@@ -731,6 +733,87 @@ package tsh_tests_flow_pkg;
       tb_env::check(t_done > 0 && to_us(t_done - t_doorbell) <= BOUND_US,
                     $sformatf("the %0d WRs completed %0.2f us after the doorbell, bound %0.2f us",
                               WRS, to_us(t_done - t_doorbell), BOUND_US));
+    endtask
+
+    // ----------------------------------------------------------------------------------------
+    // Resend after an RNR NAK
+
+    // Engine B posts one receive slot for QP 19, and a write-with-immediate played as
+    // engine A at engine B's first PSN takes it. Engine A's own QP starts one PSN later,
+    // so it has credit for its write-with-immediate, which engine B refuses with RNR NAKs.
+    // Engine A waits RNR_DELAY (10 ticks) before each resend, with RTO 200 us and retry
+    // limit 1 on two paths, so a counted retry would show as a move to path 1. After the
+    // third NAK a second slot is posted and the WR completes.
+    static task test_rnr_delay_resend();
+      localparam int QP = 19;
+      localparam int RNR_TICKS = 10;
+      localparam real RNR_US = real'(RNR_TICKS) * 0.125;
+      localparam int NAKS = 3;
+      bit [23:0] psn;
+      tb_frame nak;
+      tb_frame resend;
+      realtime after;
+      int migrations;
+      int naks_sent;
+      int late = 0;
+      int other_path = 0;
+
+      tsh_ref_tests::setup_pair();
+      psn = 24'(tsh_ref_tests::default_psn(0, QP) + 24'd1);
+      tsh_case_tests::connect_one(0, QP, QPS_RTS, 2, 200, 1, 0, int'(psn), -1);
+      tsh_case_tests::connect_one(1, QP, QPS_RTS, 2, 200, 1, 0, -1, -1);
+      tb_env::fw[0].write_ok(REG_RNR_DELAY, 32'(RNR_TICKS));
+      tsh_ref_tests::post_recv(1, QP, 1);
+      inject(data_frame(QP, OP_WRITE_ONLY_IMM, tsh_ref_tests::default_psn(0, QP), 64, 32'h5A00_0019));
+      tsh_ref_tests::wait_us(4.0);
+      tsh_case_tests::poll_except();
+      tsh_ref_tests::post_one(0, QP, 256, 1'b1, 32'h5A01_0019);
+
+      after = 0;
+      for (int round = 1; round <= NAKS; round++) begin
+        real gap_us;
+        wait_frame(0, TB_DIR_RX, QP, OP_NAK, -1, after, 20.0, nak);
+        if (nak == null || nak.syndrome() != SYNDROME_RNR || nak.ack_epsn() != psn) begin
+          tb_env::error($sformatf("RNR NAK %0d for PSN %0d never reached engine A", round, psn));
+          break;
+        end
+        if (round == NAKS) begin
+          tsh_ref_tests::post_recv(1, QP, 1);
+        end
+        wait_frame(0, TB_DIR_TX, QP, ANY_DATA, int'(psn), nak.t_end,
+                   RNR_US + TIMER_TOLERANCE_US + 5.0, resend);
+        if (resend == null) begin
+          late++;
+          tb_env::error($sformatf("no resend of PSN %0d within %0.2f us of RNR NAK %0d (RNR_DELAY %0.2f us)",
+                                  psn, RNR_US + TIMER_TOLERANCE_US + 5.0, round, RNR_US));
+          if (round < NAKS) begin
+            tsh_ref_tests::post_recv(1, QP, 1);
+          end
+          break;
+        end
+        gap_us = to_us(resend.t_start - nak.t_end);
+        $display("rnr_delay_resend: RNR NAK %0d at %0.2f us, resend %0.2f us later on path %0d (RNR_DELAY %0.2f us, tolerance %0.1f us)",
+                 round, to_us(nak.t_end), gap_us, resend.path(), RNR_US, TIMER_TOLERANCE_US);
+        tb_env::check(gap_us >= RNR_US - TIMER_TOLERANCE_US && gap_us <= RNR_US + TIMER_TOLERANCE_US,
+                      $sformatf("resend %0.2f us after RNR NAK %0d, expected %0.2f us within %0.1f us",
+                                gap_us, round, RNR_US, TIMER_TOLERANCE_US));
+        after = resend.t_start;
+      end
+      tsh_case_tests::finish(300.0);
+
+      foreach (tb_env::frames[0][TB_DIR_TX][i]) begin
+        tb_frame item = tb_env::frames[0][TB_DIR_TX][i];
+        other_path += item.is_data() && item.dest_qp() == QP && item.path() != 0;
+      end
+      counter(0, CNT_MIGRATION, migrations);
+      counter(1, CNT_RNR_NAK, naks_sent);
+      $display("rnr_delay_resend: %0d RNR NAKs sent, %0d migrations, %0d data frames off path 0",
+               naks_sent, migrations, other_path);
+      tb_env::check(late > 0 || naks_sent == NAKS,
+                    $sformatf("engine B sent %0d RNR NAKs, expected %0d", naks_sent, NAKS));
+      tb_env::check(migrations == 0 && other_path == 0,
+                    $sformatf("RNR resends counted as retries: %0d migrations, %0d data frames off path 0",
+                              migrations, other_path));
     endtask
 
   endclass
