@@ -56,7 +56,8 @@ package tsh_tests_flow_pkg;
         "nak_covers_wrs",
         "rx_small_frame_bursts",
         "one_qp_read_ahead",
-        "rnr_delay_resend": begin
+        "rnr_delay_resend",
+        "rto_long": begin
         end
         default: begin
           known = 0;
@@ -83,6 +84,7 @@ package tsh_tests_flow_pkg;
         "rx_small_frame_bursts": test_rx_small_frame_bursts();
         "one_qp_read_ahead": test_one_qp_read_ahead();
         "rnr_delay_resend": test_rnr_delay_resend();
+        "rto_long": test_rto_long();
         default: begin
         end
       endcase
@@ -816,5 +818,58 @@ package tsh_tests_flow_pkg;
                               migrations, other_path));
     endtask
 
+    // ----------------------------------------------------------------------------------------
+    // Long RTOs
+
+    // One 1 KB write on each of five QPs loses its only packet, so the first resend comes
+    // from the timer, RTO_LEAD before the send plus RTO. RTO 300 us is the control.
+    static task test_rto_long();
+      localparam int FIRST_QP = 21;
+      int rtos[5] = '{515, 520, 700, 1000, 300};
+      realtime t_send[5];
+      realtime t_resend[5];
+      realtime t_stop;
+      int resent;
+
+      tsh_ref_tests::setup_pair();
+      foreach (rtos[i]) begin
+        tsh_ref_tests::connect(FIRST_QP + i, MTU_4096, 1'b0, 1, 1'b0, rtos[i], 3);
+        tsh_ref_tests::faults.drop(0, FIRST_QP + i, tsh_ref_tests::cfgs[0][FIRST_QP + i].sq_psn, 1);
+      end
+      foreach (rtos[i]) begin
+        tsh_ref_tests::post_one(0, FIRST_QP + i, 1024, 1'b0, 0);
+      end
+
+      // Waits past the latest resend the rule allows, and no further
+      t_stop = $realtime + (1000.0 + TIMER_TOLERANCE_US + 2.0) * US;
+      do begin
+        tsh_ref_tests::wait_us(10.0);
+        resent = 0;
+        foreach (rtos[i]) begin
+          resent += tsh_case_tests::count_data(0, TB_DIR_TX, FIRST_QP + i) >= 2;
+        end
+      end while (resent < 5 && $realtime < t_stop);
+
+      foreach (rtos[i]) begin
+        int qp = FIRST_QP + i;
+        real expected_us;
+        real error_us;
+        t_send[i] = tsh_case_tests::nth_frame(0, TB_DIR_TX, qp, OP_WRITE_ONLY, 1);
+        t_resend[i] = tsh_case_tests::nth_frame(0, TB_DIR_TX, qp, OP_WRITE_ONLY, 2);
+        expected_us = real'(rtos[i]) - tsh_ref_tests::RTO_LEAD_US;
+        error_us = to_us(t_resend[i] - t_send[i]) - expected_us;
+        $display("rto_long: QP %0d RTO %0d us, sent at %0.2f us, first resend %s, expected %0.2f us after the send",
+                 qp, rtos[i], to_us(t_send[i]),
+                 t_resend[i] < 0 ? "not seen" : $sformatf("%0.2f us after the send", to_us(t_resend[i] - t_send[i])),
+                 expected_us);
+        tb_env::check(t_send[i] >= 0 && t_resend[i] >= 0 && error_us >= -TIMER_TOLERANCE_US &&
+                      error_us <= TIMER_TOLERANCE_US,
+                      $sformatf("QP %0d RTO %0d us: first resend %s, expected %0.2f us after the send within %0.1f us",
+                                qp, rtos[i], t_resend[i] < 0 ? "not seen by the limit" :
+                                $sformatf("%0.2f us after the send", to_us(t_resend[i] - t_send[i])),
+                                expected_us, TIMER_TOLERANCE_US));
+      end
+      tsh_case_tests::finish(t_stop > $realtime ? to_us(t_stop - $realtime) + 20.0 : 20.0);
+    endtask
   endclass
 endpackage
