@@ -404,13 +404,18 @@ Port registers
      - W1C
      - 0
      - [0] a CQE write got an error response, [1] an MSI write got an error response.
-       A new error in the cycle of a clearing write wins.
+       A new error in the cycle of a clearing write wins. An error counts in the cycle
+       the engine takes its write response (see CQ table).
    * - 0x100 + 4n
      - COUNTER n
      - RO, write clears
      - 0
      - 32-bit saturating event counter n (table below). Writing any value clears it,
        and an event in the same cycle leaves it at 1.
+
+While CTRL.enable is 0, no WQE read and no transmit job (new data, resend or probe)
+starts. Register accesses, commands, doorbells, receiving, acknowledgment and
+completions go on, and posted WRs are sent once enable is set.
 
 A tick is 125 ns, 60 cycles of the 480 MHz clock.
 
@@ -420,7 +425,7 @@ A tick is 125 ns, 60 cycles of the 480 MHz clock.
    * - n
      - Counts
    * - 0
-     - frames received
+     - frames received, dropped ones included
    * - 1
      - data frames dropped because the receive buffer was full (or quiesce was set)
    * - 2
@@ -432,13 +437,13 @@ A tick is 125 ns, 60 cycles of the 480 MHz clock.
    * - 5
      - frames dropped for a destination QP of 1,024 or more
    * - 6
-     - data frames dropped because the QP was not in RTR or RTS
+     - data frames and probes dropped because the QP was not in RTR or RTS
    * - 7
      - duplicate data packets
    * - 8
      - out-of-order packets dropped because no bitmap was free
    * - 9
-     - ECN-marked frames received
+     - ECN-marked data frames and probes that pass the receive checks
    * - 10
      - frames sent
    * - 11
@@ -483,9 +488,16 @@ Firmware configures a QP by writing the staging registers and then QP_CMD. The
 write is answered at once and the command runs in the background. It locks the QP's
 context, applies the rules of the state table above and writes it back. STATUS[1]
 and QP_CMD_STATUS[0] read 1 while a command runs, and the result field keeps the
-previous command's result until the new one finishes. A write to a staging register
-while a command runs is held (its response is delayed) until the command is done.
-Staging registers keep their values after a command.
+previous command's result until the new one finishes. A command written while another
+runs is not executed. The result field reads BUSY from that write until the running
+command finishes, when that command's result replaces it, so firmware writes QP_CMD
+only while busy reads 0. A write to a staging register while a command runs is held
+(its response is delayed) until the command is done. Staging registers keep their
+values after a command.
+
+A move to ERROR has no fixed duration, because it waits for the QP's current transmit
+job and for the flushes ahead of it. The QP can start packets until the command is
+done, or, after an error that the engine finds itself, until its flush has begun.
 
 .. list-table::
    :header-rows: 1
@@ -573,7 +585,8 @@ Staging registers keep their values after a command.
        and none was free
 
 The checks are made in this order: the transition (RESET to ERROR and RESET to RESET
-are BAD_STATE, ERROR to ERROR is allowed and raises the error again), then the
+are BAD_STATE, ERROR to ERROR is accepted and changes nothing, with no CQE and no
+count), then the
 configuration when leaving RESET, then the CQ reservation. The path count, the
 destination QP and the retry limit are not checked. ERROR to RESET is refused with
 FLUSH_PENDING until the QP's flush is done and the QP has also left the scheduler's
@@ -663,6 +676,8 @@ Reservations are made as follows:
 A CI write that advances the consumer index by k returns k entries. A CI write that
 moves backwards or beyond PI is ignored. Rewriting a CQ's base or size resets neither
 its consumer index nor its reservation count, so a CQ must be set up while it is idle.
+After a size change, entry j has the phase of pass floor(j / size) of the new size,
+the first pass being pass 0.
 
 When the write response of a CQE burst (see Completion queue entry) returns OKAY and
 its CQ is armed, the engine clears the arm bit and writes the CQ number as a 32-bit
@@ -673,8 +688,10 @@ first burst written after each arm. When it arrives, every CQE of its CQ up to t
 entry of that burst is in memory, unless an earlier burst had an error response (see
 Completion queue entry). Firmware must arm the CQ again after handling
 it, and should then read the ring once more, because a CQE written between the MSI and
-the arm raises no further interrupt. A write response and an ARM write in the same
-cycle are taken in that order: the response sees the arm bit as it was.
+the arm raises no further interrupt. A write response counts in the cycle the engine
+takes it, which can be several cycles after its B handshake. An ARM write or a clear
+of ERR_STICKY accepted in between is taken first. A write response and an ARM write
+in the same cycle are taken in that order: the response sees the arm bit as it was.
 
 MR table
 ~~~~~~~~
@@ -798,9 +815,14 @@ Entry j of a CQ is at ``base + 32 * (j mod size)``. Fields are little-endian.
      - QP
    * - 12
      - Opcode: 0 write sent, 1 write-with-immediate sent, 2 write-with-immediate
-       received, 3 QP error
+       received, 3 QP error. A WR that had not started when its QP entered ERROR
+       (flushed before its first packet was scheduled, or its WQE read failed or was
+       malformed) completes with 0 whatever its own opcode, and firmware tells it by
+       its send ring index. A WR whose first packet was scheduled keeps its own
+       opcode, even when none of its packets was sent.
    * - 13
-     - Status (table below)
+     - Status (table below). The QP error CQE carries the status of the error that
+       moved the QP to ERROR (8 for a move by firmware).
    * - 14 to 15
      - Zero
    * - 16 to 19
@@ -1530,7 +1552,9 @@ Errors
    * - Duplicate PSN
      - Dropped, ACK sent
    * - PSN beyond the window, or out of order in go-back-N mode
-     - Dropped, sequence NAK carrying ePSN, once per gap
+     - Dropped, sequence NAK carrying ePSN as it stands when the NAK is formed, once
+       per gap. That ePSN can be past the drop that called for the NAK, and behind
+       ePSN when the frame leaves.
    * - No bitmap free, or the held-immediate pool empty for a write-with-immediate
      - Dropped and counted (counter 8 or 26), recovered by the sender
    * - Bad key, out of bounds or no write permission
