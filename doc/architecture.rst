@@ -152,7 +152,7 @@ Group     Bytes     Fields                                              Writer
 ========  ========  ==================================================  ==============
 ack       0 to 3    ack_psn_sent, pkt_count, ecn_pending, timer_queued  acknowledgment
 cmpl      4 to 7    ack_psn, flush_done, err_cqe_used, place_failed,    completion
-                    resp_flushed
+                    resp_flushed, flush_queued
 resp      8 to 13   epsn, bitmap_valid, bitmap_idx, rq_consumed,        responder
                     ack_path, nak_gap
 path      14 to 19  path_idx, paths_tried, rate, last_decrease,         path manager
@@ -703,7 +703,9 @@ and holds no lock, but it is part of its packet's job: the responder takes no
 descriptor and no flush until it ends. A flush of the QP that arrives meanwhile
 therefore waits behind it, about 260 cycles for 255 completions when placement takes
 them and longer while they wait for event slots (Gap fills), and its EV_QP_ERROR always
-follows the last held completion and the EV_PROGRESS.
+follows the last held completion and the EV_PROGRESS. The completion unit forms the QP
+error CQE only from that EV_QP_ERROR (Errors and flush), so the error CQE is written
+after every completion that the fill released, whatever moved the QP to ERROR.
 
 A flush of a QP that holds a bitmap clears every tag of that bitmap in the cycle its
 write-back is first presented. A bitmap is freed only when ePSN passes its last set bit, and every held
@@ -768,9 +770,9 @@ and not charged with a failing B. A run therefore holds at most 6 operations, an
 write-back is presented 6 cycles after the response at the latest, inside the 8 that
 the context store allows. Each CQE enters the 8-entry CQE queue in the cycle after its
 operation, the write-back carries the last ackPSN of the run, and one ackPSN update
-leaves for the run. Flushes, SLVERR charges and QP errors still run alone, and a flush
-that is offered during a run ends it, so that the flush keeps its place ahead of later
-events.
+leaves for the run. Flushes, SLVERR charges, QP errors and flush-done operations still
+run alone, and a flush that is offered during a run ends it, so that the flush keeps its
+place ahead of later events.
 
 A run that finds nothing more to take spends one cycle finding out, so a
 write-with-immediate packet costs one lock of about 8 cycles. Send completions seldom
@@ -829,11 +831,11 @@ because a beat reads two entries at once. The group FIFO (16 x 52 bits) and the 
 FIFO (80 x 9 bits) are ``tsh_fifo`` flops. None of them sits in a RAM wrapper, so ``make
 synth`` does not count them as RAM, but they cost about 3,800 flops.
 
-Each B response gives the register port one report {CQ, CQE count, error}. With an
-OKAY response on an armed CQ the port clears the arm bit and sends the MSI, so an MSI
-always follows the B response of the burst holding the CQE that triggered it, and B
-responses in issue order mean that every earlier CQE of the CQ is in memory too. An
-error response sets ERR_STICKY bit 0 and sends no MSI, as ``doc/interface.rst``
+Each B response gives the register port one report {CQ, CQE count, error}, and the
+same count goes to the done queue (Flush done). With an OKAY response on an armed CQ
+the port clears the arm bit and sends the MSI, so an MSI always follows the B response
+of the burst holding the CQE that triggered it, and B responses in issue order mean that
+every earlier CQE of the CQ is in memory too. An error response sets ERR_STICKY bit 0 and sends no MSI, as ``doc/interface.rst``
 (Completion queue entry) states. The count feeds the CQEs-written counter one a cycle.
 
 Placement SLVERR
@@ -860,6 +862,41 @@ The FIFO holds the failing B numbers above the stamp of the last event that left
 Placement stops issuing bursts once its own 8 events and our 64 are queued, every
 packet has at most two bursts, and every packet that writes also sends an event, so at
 most 2 x 72 + 2 = 146 can wait there, and the FIFO has 148 entries.
+
+Flush done
+~~~~~~~~~~
+
+A QP's flush is done once every CQE of the QP, its QP error CQE included, has had its
+write response. CQEs go through the CQE queue, the writer and the memory in the order in
+which they are formed, and B responses come back in issue order, so we only count both
+ends. A 16-bit count of formed CQEs advances with every push into the CQE queue, and a
+16-bit count of written CQEs advances by the CQE count of every B report, error
+responses included. An error response therefore still completes the flush, although the
+entries of its burst may be lost.
+
+The flush conditions are checked under the lock by every operation of the QP: the QP is
+in ERROR, resp_flushed and err_cqe_used are set (err_cqe_used only when a CQE was
+reserved), the in-flight list is empty and sq_done has reached sq_pi. The first
+operation that finds them met sets flush_queued, and at its write-back puts {QP, formed
+count} into the 16-entry done queue, so that the count includes the operation's own
+CQE. Once the written count has reached the head's count, the sequencer takes the head
+ahead of every other operation, locks the QP once more and sets flush_done, which the
+register port reads for ERROR to RESET. Between the two counts lie at most 1,305 CQEs
+(the 8-entry CQE queue, the writer's input stage, its 16-entry gather queue and 80
+bursts of 16), far inside the half range of the serial compare.
+
+The done queue is filled at a write-back and emptied only by write responses, which
+never wait on the sequencer, so the sequencer simply takes no other operation while the
+queue is full. That takes 16 flushes within one write latency.
+
+*Example.* QP 17 holds the 100 completions of the gap fill example, and firmware moves
+it to ERROR 50 cycles after the resend arrives. The completion unit takes its copy of
+the flush at once and changes nothing. The responder takes its copy after the release
+walk and emits EV_QP_ERROR behind the 100 completions and EV_PROGRESS. When that event
+is released the QP-error CQE is formed, and as QP 17 has no WR in flight it enters the
+done queue with the count of its error CQE. flush_done is set a few cycles after the B
+response of the burst that holds the error CQE, about one write latency later, and an
+ERROR to RESET before then is refused with FLUSH_PENDING.
 
 Event slots
 ~~~~~~~~~~~
@@ -1471,10 +1508,13 @@ Scheduler              Takes the QP off its list or the wheel at once, frees its
                        WQE slots, clears its deficit and its set-aside resends.
                        Retransmit pieces of a QP not in RTS are dropped when
                        reached.
-Completion             Writes one QP-error CQE on the receive CQ, and sets flush_done
-                       once that CQE is formed, the responder's EV_QP_ERROR, the
-                       QP's last event, has passed (resp_flushed), and the in-flight
-                       list is empty
+Completion             Writes one QP-error CQE on the receive CQ when the responder's
+                       EV_QP_ERROR, the QP's last event, passes (resp_flushed), also
+                       when a failing write is charged to it or place_failed is set.
+                       Its own copy of the flush changes nothing. Sets flush_done once
+                       the in-flight list is empty, every posted WR has its send
+                       completion, and every CQE of the QP has had its write response
+                       (Flush done)
 Retransmit manager     Not a consumer. The QP's link on the RTO wheel stays and is
                        dropped when reached
 Transmit builder       Drops the QP's jobs and packets and releases its staged frames,

@@ -577,7 +577,8 @@ are BAD_STATE, ERROR to ERROR is allowed and raises the error again), then the
 configuration when leaving RESET, then the CQ reservation. The path count, the
 destination QP and the retry limit are not checked. ERROR to RESET is refused with
 FLUSH_PENDING until the QP's flush is done and the QP has also left the scheduler's
-queues. It does not wait for the retransmit timer (see Errors). The scheduler's queues, the pacing wheel included, let go of the QP within
+queues. The flush is done once every completion of the QP, its QP error CQE included,
+has had its write response. It does not wait for the retransmit timer (see Errors). The scheduler's queues, the pacing wheel included, let go of the QP within
 1 us of its move to ERROR, or when its last outstanding WQE read returns if that is
 later. A move to ERROR is done once the QP's state is ERROR and its flush has started,
 so from then on the QP starts no packet. A doorbell or receive post that the register
