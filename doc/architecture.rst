@@ -867,9 +867,11 @@ Flush done
 ~~~~~~~~~~
 
 A QP's flush is done once every CQE of the QP, its QP error CQE included, has had its
-write response. CQEs go through the CQE queue, the writer and the memory in the order in
-which they are formed, and B responses come back in issue order, so we only count both
-ends. A 16-bit count of formed CQEs advances with every push into the CQE queue, and a
+write response. CQEs of all CQs go through the CQE queue and the writer in the order in
+which they are formed: the gather queue is read in order, a CQE joins only the newest
+group, and groups are issued oldest first, so a burst holds CQEs formed back to back and
+no CQE is issued ahead of one formed before it, whatever its CQ. B responses come back
+in issue order, so we only count both ends. A 16-bit count of formed CQEs advances with every push into the CQE queue, and a
 16-bit count of written CQEs advances by the CQE count of every B report, error
 responses included. An error response therefore still completes the flush, although the
 entries of its burst may be lost.
@@ -887,7 +889,11 @@ bursts of 16), far inside the half range of the serial compare.
 
 The done queue is filled at a write-back and emptied only by write responses, which
 never wait on the sequencer, so the sequencer simply takes no other operation while the
-queue is full. That takes 16 flushes within one write latency.
+queue is full. That takes 16 flushes within one write latency. No CQE is formed
+meanwhile, and none is needed to drain the writer, because a group waits only for a CQE
+already in the stage behind it and otherwise leaves as soon as the address register is
+free (CQE writer). The last group of the QP's CQEs is therefore issued, however few
+entries it holds.
 
 *Example.* QP 17 holds the 100 completions of the gap fill example, and firmware moves
 it to ERROR 50 cycles after the resend arrives. The completion unit takes its copy of
