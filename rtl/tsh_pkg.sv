@@ -300,14 +300,16 @@ package tsh_pkg;
     logic [1:0] rsvd;
   } ctx_resp_t;
 
-  // Completion and ordering
+  // Completion and ordering. flush_queued marks a QP whose flush waits in the
+  // completion unit's done queue for the write responses of its CQEs.
   typedef struct packed {
     logic [PSN_W-1:0] ack_psn;
     logic flush_done;
     logic err_cqe_used;
     logic place_failed;
     logic resp_flushed;
-    logic [3:0] rsvd;
+    logic flush_queued;
+    logic [2:0] rsvd;
   } ctx_cmpl_t;
 
   // Acknowledgment

@@ -5,7 +5,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/cmpl/tsh_cmpl.sv" -match "*'i_cfg'*"
 // FIFO occupancy is not needed where the queue's own ready flag gives the space.
 lint_off -rule PINCONNECTEMPTY -file "*rtl/cmpl/tsh_cmpl.sv"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/cmpl/tsh_cmpl_events.sv"
-// The failing WR's send ring index in a flush is used by the in-flight tracker, not here.
+// Only the QP of a flush is used here. Its status comes with the responder's flush event, and the failing WR's send ring index is for the in-flight tracker.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/cmpl/tsh_cmpl.sv" -match "*'i_flush'*"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/cmpl/tsh_cmpl_cqe.sv"
 // The applied event and its verdict are read by the completion-ordering proof harness and its bound checker.

@@ -1,8 +1,9 @@
 // Completion and ordering. Stamped events from placement wait in order until
 // the placement B count reaches their stamp, then update the QP's ackPSN or
-// become receive CQEs. Send completions and QP flushes are turned into CQEs
-// under the same context lock, and a run of up to 6 events or send completions
-// of one QP shares one lock. A placement SLVERR is
+// become receive CQEs. Send completions are turned into CQEs under the same
+// context lock, and a run of up to 6 events or send completions of one QP
+// shares one lock. A flushed QP waits in the done queue until the CQE write
+// responses have caught up with its last CQE, and only then gets flush_done. A placement SLVERR is
 // charged to the first event stamped at or beyond the failing B. We mark that
 // QP's context (place_failed) under the lock, so every later event of the QP
 // is discarded however many QPs fail at once, until firmware resets the QP.
@@ -69,6 +70,7 @@ module tsh_cmpl
   localparam int OWED_GROUP_IDX_W = $clog2(OWED_GROUPS);
   localparam int OWED_BIT_IDX_W = $clog2(OWED_GROUP_W);
   localparam int CQE_QUEUE_DEPTH = 8;
+  localparam int DONE_QUEUE_DEPTH = 16;
   localparam int OUT_QUEUE_DEPTH = 2;
   localparam int LOCK_LIMIT = 8;
   localparam int RUN_LIMIT = 6;
@@ -96,7 +98,6 @@ module tsh_cmpl
   op_e                                            op_r;
   resp_event_t                                    op_event_r;
   send_cmpl_t                                     op_send_r;
-  status_e                                        op_flush_status_r;
   logic           [                     QP_W-1:0] op_qp_r;
   logic           [                          3:0] lock_age_r;
 
@@ -108,6 +109,7 @@ module tsh_cmpl
   logic                                           push_ackpsn_r;
   ackpsn_update_t                                 push_ackpsn_data_r;
   logic                                           push_fail_r;
+  logic                                           push_done_r;
 
   // NAKs and error requests owed, one bit per QP
   logic           [                   NUM_QP-1:0] owed_r;
@@ -148,11 +150,26 @@ module tsh_cmpl
   logic                                           cqe_room;
   logic                                           cqe_written;
 
+  // Flush done: a QP whose last CQE is formed waits for the written count to
+  // reach the formed count at that CQE
+  typedef struct packed {
+    logic [QP_W-1:0] qp;
+    logic [15:0]     formed;
+  } done_t;
+
+  logic           [                         15:0] formed_r;
+  logic           [                         15:0] written_r;
+  logic                                           done_push_ready;
+  logic                                           done_valid;
+  done_t                                          done_head;
+  done_t                                          done_push_data;
+  logic                                           done_due;
+  logic                                           take_done;
+
   // Flush and send completion skid buffers
   logic                                           flush_in_ready;
   logic                                           flush_valid;
   logic           [                     QP_W-1:0] flush_qp;
-  status_e                                        flush_status;
   logic                                           send_in_ready;
   logic                                           send_valid;
   send_cmpl_t                                     send;
@@ -291,16 +308,16 @@ module tsh_cmpl
   // Flushes and send completions wait in skid buffers, so their readies come
   // from flops
   tsh_skid #(
-      .WIDTH(QP_W + $bits(status_e))
+      .WIDTH(QP_W)
   ) u_flush_skid (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(i_flush_valid && o_flush_ready),
       .o_ready(flush_in_ready),
-      .i_data ({i_flush.qp, i_flush.status}),
+      .i_data (i_flush.qp),
       .o_valid(flush_valid),
       .i_ready(take_flush),
-      .o_data ({flush_qp, flush_status})
+      .o_data (flush_qp)
   );
 
   tsh_skid #(
@@ -320,9 +337,12 @@ module tsh_cmpl
   assign o_send_cmpl_ready = running_r && send_in_ready;
 
   // Operation select. The CQE queue must hold a CQE still to be pushed and
-  // the one this operation may bring.
+  // the one this operation may bring. A due flush-done goes first, and
+  // nothing else starts while the done queue is full, because any operation
+  // can be the one that completes a flush.
   assign cqe_room = (cqe_q_count + CQE_COUNT_Q_W'(push_cqe_r)) < CQE_COUNT_Q_W'(CQE_QUEUE_DEPTH);
-  assign space_ok = cqe_room && ackpsn_push_ready;
+  assign space_ok = cqe_room && ackpsn_push_ready && done_push_ready && !done_due;
+  assign take_done = (state_r == ST_IDLE) && i_rst_n && done_due;
   assign take_flush = (state_r == ST_IDLE) && i_rst_n && space_ok && flush_valid;
   assign take_fail   = (state_r == ST_IDLE) && i_rst_n && space_ok && !flush_valid
                        && head_at_fail && !fail_already_popped;
@@ -341,10 +361,12 @@ module tsh_cmpl
                           && !fail_already_popped;
 
   always_ff @(posedge i_clk) begin
-    if (take_flush) begin
-      op_r              <= OP_FLUSH;
-      op_flush_status_r <= flush_status;
-      op_qp_r           <= flush_qp;
+    if (take_done) begin
+      op_r    <= OP_DONE;
+      op_qp_r <= done_head.qp;
+    end else if (take_flush) begin
+      op_r    <= OP_FLUSH;
+      op_qp_r <= flush_qp;
     end else if (take_fail) begin
       op_r       <= OP_FAIL;
       op_event_r <= ev_head.event_data;
@@ -382,7 +404,7 @@ module tsh_cmpl
     state_nxt = state_r;
     case (state_r)
       ST_IDLE: begin
-        if (take_flush || take_fail || take_event || take_send) begin
+        if (take_done || take_flush || take_fail || take_event || take_send) begin
           state_nxt = ST_REQ;
         end
       end
@@ -426,8 +448,8 @@ module tsh_cmpl
 
   // Operation on the locked context: the first from the response, the rest of
   // the run from the context as the run has left it
-  assign rsp_result = apply_op(i_ctx_rsp_data, op_r, op_event_r, op_send_r, op_flush_status_r, op_qp_r);
-  assign run_result = apply_op(wr_r.data, op_r, ev_head.event_data, send, op_flush_status_r, op_qp_r);
+  assign rsp_result = apply_op(i_ctx_rsp_data, op_r, op_event_r, op_send_r, op_qp_r);
+  assign run_result = apply_op(wr_r.data, op_r, ev_head.event_data, send, op_qp_r);
   assign result = rsp_take ? rsp_result : run_result;
   assign apply_valid = rsp_take || run_take;
   assign apply_live = rsp_take ? (i_ctx_rsp_data.db.state != QPS_RESET) : live_r;
@@ -441,15 +463,18 @@ module tsh_cmpl
       push_cqe_r    <= 1'b0;
       push_ackpsn_r <= 1'b0;
       push_fail_r   <= 1'b0;
+      push_done_r   <= 1'b0;
       run_count_r   <= '0;
     end else begin
       push_cqe_r <= apply_valid && apply_live && result.cqe;
       if (rsp_take) begin
         push_ackpsn_r <= apply_live && result.ackpsn;
         push_fail_r   <= apply_live && result.fail;
+        push_done_r   <= apply_live && result.done;
         run_count_r   <= RUN_W'(1);
       end else if (run_take) begin
         push_ackpsn_r <= push_ackpsn_r || (apply_live && result.ackpsn);
+        push_done_r   <= push_done_r || (apply_live && result.done);
         run_count_r   <= run_count_r + RUN_W'(1);
       end
     end
@@ -526,6 +551,40 @@ module tsh_cmpl
       .o_done(o_cqe_done),
       .o_written(cqe_written),
       .o_outstanding(cqe_outstanding)
+  );
+
+  // Done queue. The formed count at the write-back includes the CQE that the
+  // run's last operation pushes in the same cycle. Error responses advance the
+  // written count too, so a lost QP-error CQE still ends the flush.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      formed_r  <= '0;
+      written_r <= '0;
+    end else begin
+      formed_r <= formed_r + 16'(push_cqe_r);
+      if (o_cqe_done_valid) begin
+        written_r <= written_r + 16'(o_cqe_done.count);
+      end
+    end
+  end
+
+  assign done_push_data.qp     = op_qp_r;
+  assign done_push_data.formed = formed_r + 16'(push_cqe_r);
+  assign done_due              = done_valid && serial16_ge(written_r, done_head.formed);
+
+  tsh_fifo #(
+      .WIDTH($bits(done_t)),
+      .DEPTH(DONE_QUEUE_DEPTH)
+  ) u_done_queue (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push_valid(wr_fire && push_done_r),
+      .o_push_ready(done_push_ready),
+      .i_push_data(done_push_data),
+      .o_pop_valid(done_valid),
+      .i_pop_ready(take_done),
+      .o_pop_data(done_head),
+      .o_count()
   );
 
   // ackPSN, NAK and error outputs
@@ -641,6 +700,16 @@ module tsh_cmpl
     (o_ctx_wr_valid && !i_ctx_wr_ready) |=> (o_ctx_wr_valid && $stable(
       o_ctx_wr
   )));
+
+  a_done_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (wr_fire && push_done_r) |-> done_push_ready);
+
+  a_written_behind_formed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) serial16_ge(formed_r, written_r));
+
+  a_done_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_ctx_wr_valid && (op_r == OP_DONE)) |-> !push_cqe_r && !push_done_r && !push_ackpsn_r);
 
   a_rsp_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -493,6 +493,11 @@ module tsh_cmpl_cqe
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_aw_valid |-> ((7'(o_aw.addr[11:6]) + 7'(o_aw.len)) < 7'd64));
 
+  // The open group is the newest, so groups leave in the order of their
+  // CQEs, which the completion unit's done queue relies on
+  a_issue_oldest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue_open |-> !closed_valid);
+
   a_group_nonempty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> (issue_group.count != '0));
 
