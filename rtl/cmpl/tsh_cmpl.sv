@@ -3,10 +3,11 @@
 // become receive CQEs. Send completions are turned into CQEs under the same
 // context lock, and a run of up to 6 events or send completions of one QP
 // shares one lock. A flushed QP waits in the done queue until the CQE write
-// responses have caught up with its last CQE, and only then gets flush_done. A placement SLVERR is
-// charged to the first event stamped at or beyond the failing B. We mark that
-// QP's context (place_failed) under the lock, so every later event of the QP
-// is discarded however many QPs fail at once, until firmware resets the QP.
+// responses have caught up with its last CQE, and only then gets flush_done.
+// A placement SLVERR is charged to the first event stamped at or beyond the
+// failing B. We mark that QP's context (place_failed) under the lock, so every
+// later completion and progress of the QP is discarded however many QPs fail
+// at once, until firmware resets the QP.
 // The QP's NAK and error request are owed in a per-QP bit and sent from there,
 // so events keep flowing while the path manager is busy.
 module tsh_cmpl
@@ -152,11 +153,6 @@ module tsh_cmpl
 
   // Flush done: a QP whose last CQE is formed waits for the written count to
   // reach the formed count at that CQE
-  typedef struct packed {
-    logic [QP_W-1:0] qp;
-    logic [15:0]     formed;
-  } done_t;
-
   logic           [                         15:0] formed_r;
   logic           [                         15:0] written_r;
   logic                                           done_push_ready;

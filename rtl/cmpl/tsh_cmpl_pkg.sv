@@ -39,6 +39,12 @@ package tsh_cmpl_pkg;
     logic              done;
   } result_t;
 
+  // A QP in the done queue and the count of CQEs formed up to its last one
+  typedef struct packed {
+    logic [QP_W-1:0] qp;
+    logic [15:0]     formed;
+  } done_t;
+
   // One operation on a locked context: the context as it stands after the
   // earlier operations of the run, and what the operation releases
   function automatic result_t apply_op(input ctx_t ctx, input op_e op, input resp_event_t ev,
