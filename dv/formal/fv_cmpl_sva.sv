@@ -19,14 +19,19 @@ module fv_cmpl_sva
   input logic           i_ackpsn_ready,
   input ackpsn_update_t o_ackpsn,
   input logic           wr_fire,
-  input logic [1:0]     op_r,
+  input logic           o_ctx_wr_valid,
+  input ctx_wr_t        o_ctx_wr,
+  input logic           push_cqe_r,
+  input logic [CQE_BYTES*8-1:0] push_cqe_entry_r,
+  input logic           i_cqe_b_valid,
+  input logic [2:0]     op_r,
   input logic [QP_W-1:0] op_qp_r,
   input logic           apply_event_valid,
   input resp_event_t    apply_event,
   input logic           apply_ok
 );
 
-  localparam logic [1:0] OP_FLUSH = 2'd2;
+  localparam logic [2:0] OP_FLUSH = 3'd2;
 
   // a is at or after b in 16-bit serial order
   function automatic logic serial16_ge(input logic [15:0] a, input logic [15:0] b);
@@ -84,6 +89,24 @@ module fv_cmpl_sva
   logic [151:0] hi_previous;
   logic         progress_match;
 
+  // Every CQE from its push into the CQE queue to its write response
+  logic [151:0]    formed_entries [$];
+  logic [QP_W-1:0] written_qp [$];
+  int unsigned     written_burst [$];
+  int unsigned     bursts_written;
+  int unsigned     bursts_answered;
+  int unsigned     open_of [NUM_QP];
+  logic            lo_any;
+  logic            hi_any;
+  logic            lo_error;
+  logic            hi_error;
+  logic [QP_W-1:0] lo_qp;
+  logic [QP_W-1:0] hi_qp;
+  logic            lo_error_early;
+  logic            hi_error_early;
+  logic            lo_formed_match;
+  logic            hi_formed_match;
+
   assign entry_lo = o_w.data[255:0];
   assign entry_hi = o_w.data[511:256];
   assign cqe_fire = o_w_valid && i_w_ready;
@@ -115,6 +138,32 @@ module fv_cmpl_sva
     end
     progress_known = (released_progress.size() > 0);
     progress_front = progress_known ? released_progress[0] : '0;
+
+    // A QP error CQE while a completion that the responder released for its
+    // QP is still in the event queue or released and unwritten
+    lo_any         = o_w.strb[0];
+    hi_any         = o_w.strb[CQE_BYTES];
+    lo_error       = lo_any && (entry_lo[103:96] == CQE_QP_ERROR);
+    hi_error       = hi_any && (entry_hi[103:96] == CQE_QP_ERROR);
+    lo_qp          = entry_lo[80+:QP_W];
+    hi_qp          = entry_hi[80+:QP_W];
+    lo_error_early = 1'b0;
+    hi_error_early = 1'b0;
+    for (int i = 0; i < released_cqe.size(); i++) begin
+      if (released_cqe[i].qp == lo_qp) lo_error_early = 1'b1;
+      if ((released_cqe[i].qp == hi_qp) && !(lo_recv && (i == 0))) hi_error_early = 1'b1;
+    end
+    for (int i = 0; i < arrived.size(); i++) begin
+      if (arrived[i].event_data.kind == EV_RECV_CQE) begin
+        if (arrived[i].event_data.qp == lo_qp) lo_error_early = 1'b1;
+        if (arrived[i].event_data.qp == hi_qp) hi_error_early = 1'b1;
+      end
+    end
+
+    // CQEs of every CQ leave in the order they were formed
+    lo_formed_match = (formed_entries.size() > 0) && (entry_lo[151:0] == formed_entries[0]);
+    hi_formed_match = lo_any ? ((formed_entries.size() > 1) && (entry_hi[151:0] == formed_entries[1]))
+                             : ((formed_entries.size() > 0) && (entry_hi[151:0] == formed_entries[0]));
   end
 
   always @(posedge i_clk) begin
@@ -126,6 +175,11 @@ module fv_cmpl_sva
       failing.delete();
       doomed_taken.delete();
       b_seen = '0;
+      formed_entries.delete();
+      written_qp.delete();
+      written_burst.delete();
+      bursts_written = 0;
+      bursts_answered = 0;
       popped_any = 1'b0;
       written_any = 1'b0;
       pushed = 0;
@@ -133,8 +187,34 @@ module fv_cmpl_sva
       for (int q = 0; q < NUM_QP; q++) begin
         failed[q]       = 1'b0;
         failed_until[q] = '1;
+        open_of[q]      = 0;
       end
     end else begin
+      if (cqe_fire && lo_any) begin
+        if (formed_entries.size() > 0) void'(formed_entries.pop_front());
+        written_qp.push_back(lo_qp);
+        written_burst.push_back(bursts_written);
+      end
+      if (cqe_fire && hi_any) begin
+        if (formed_entries.size() > 0) void'(formed_entries.pop_front());
+        written_qp.push_back(hi_qp);
+        written_burst.push_back(bursts_written);
+      end
+      if (cqe_fire && o_w.last) begin
+        bursts_written++;
+      end
+      if (i_cqe_b_valid) begin
+        while ((written_burst.size() > 0) && (written_burst[0] == bursts_answered)) begin
+          open_of[written_qp[0]]--;
+          void'(written_qp.pop_front());
+          void'(written_burst.pop_front());
+        end
+        bursts_answered++;
+      end
+      if (push_cqe_r) begin
+        formed_entries.push_back(push_cqe_entry_r[151:0]);
+        open_of[push_cqe_entry_r[80+:QP_W]]++;
+      end
       if (i_event_valid && o_event_ready) begin
         arrived.push_back(as_queued(i_event));
         arrival.push_back(pushed);
@@ -241,6 +321,25 @@ module fv_cmpl_sva
 
   a_fv_cqe_in_time : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (event_released && (apply_event.kind == EV_RECV_CQE)) |-> s_eventually (cqe_fire && (lo_recv || hi_recv)));
+
+  // No QP error CQE while a released completion of its QP is unwritten
+  a_fv_error_after_recv_lo : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (cqe_fire && lo_error) |-> !lo_error_early);
+
+  a_fv_error_after_recv_hi : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (cqe_fire && hi_error) |-> !hi_error_early);
+
+  // CQEs of all CQs are written in the order they were formed, so one count
+  // of written CQEs tells that every earlier one has its response
+  a_fv_cqe_formed_order_lo : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (cqe_fire && lo_any) |-> lo_formed_match);
+
+  a_fv_cqe_formed_order_hi : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (cqe_fire && hi_any) |-> hi_formed_match);
+
+  // A flush is done only once every CQE of its QP has had its write response
+  a_fv_done_after_written : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_ctx_wr_valid && o_ctx_wr.mask[CTX_CMPL_LO] && o_ctx_wr.data.cmpl.flush_done) |-> (open_of[o_ctx_wr.qp] == 0));
 
   // ackPSN updates leave in release order, one for each run
   a_fv_ordered_ackpsn : assert property (@(posedge i_clk) disable iff (!i_rst_n)

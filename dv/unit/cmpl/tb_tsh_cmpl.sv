@@ -1,6 +1,7 @@
 // Completion unit test: release against B counts, SLVERR attribution (also
-// for 16 QPs failing at once), CQE bytes, ring index and phase, QP-error CQE,
-// flush-done, CQE bursts and the CQE rate at 1.5 us of write latency.
+// for 16 QPs failing at once), CQE bytes, ring index and phase, QP-error CQE
+// behind a gap fill's completions, flush-done on write responses, CQE bursts
+// and the CQE rate at 1.5 us of write latency.
 module tb_tsh_cmpl;
   import tsh_pkg::*;
 
@@ -24,6 +25,10 @@ module tb_tsh_cmpl;
   localparam logic [QP_W-1:0] QP_E = 10'd600;
   localparam logic [QP_W-1:0] QP_T = 10'd601;
   localparam logic [QP_W-1:0] QP_RATE = 10'd400;
+  localparam logic [QP_W-1:0] QP_FILL = 10'd800;
+  localparam logic [QP_W-1:0] QP_FLUSHED = 10'd900;
+  localparam int FILL_HELD = 20;
+  localparam int MANY_FLUSHED = 20;
   localparam int RATE_QPS = 64;
   localparam int RATE_PACKETS = 600;
   localparam int RATE_INTERVAL = 19;
@@ -367,6 +372,15 @@ module tb_tsh_cmpl;
   int      peak_outstanding;
   int      cqes_on [NUM_CQ];
 
+  // CQEs of each QP formed and still without a write response, and the QP of
+  // every entry of each burst in flight
+  typedef logic [QP_W-1:0] burst_qps_t [BURST_ENTRIES];
+  burst_qps_t issued_qps [$];
+  burst_qps_t entry_qps;
+  int         cqe_open [NUM_QP];
+  int         done_checked;
+  logic       done_full_seen;
+
   function automatic int cq_of_addr(input logic [ADDR_W-1:0] addr);
     for (int c = 0; c < NUM_CQ; c++) begin
       if (cq_log[c] > 0 && addr >= cq_base_addr[c]
@@ -413,6 +427,7 @@ module tb_tsh_cmpl;
             check(beat == 0, $sformatf("CQE burst at %h starts with an empty beat", a.addr));
           end
           next_addr = entry_addr + ADDR_W'(CQE_BYTES);
+          entry_qps[count] = {d.data[8*(CQE_BYTES*half+11)+:2], d.data[8*(CQE_BYTES*half+10)+:8]};
           count++;
           if (c >= 0 && exp_cqe[c].size() == 0) begin
             fail($sformatf("unexpected CQE on CQ %0d at %h", c, entry_addr));
@@ -437,6 +452,7 @@ module tb_tsh_cmpl;
     sizes.push_back(count);
     if (c >= 0) cqes_on[c] += count;
     issued.push_back('{cq: 4'(c), count: count, error: bursts == slverr_burst});
+    issued_qps.push_back(entry_qps);
     bresp_due.push_back(cycle + (b_latency > 0 ? b_latency : 3 + int'(urand() % 20)));
     bresp_val.push_back((bursts == slverr_burst) ? AXI_SLVERR : AXI_OKAY);
   endtask
@@ -467,7 +483,26 @@ module tb_tsh_cmpl;
         cqe_b_valid <= 1'b1;
         cqe_b_resp <= bresp_val.pop_front();
         answered.push_back(issued.pop_front());
+        entry_qps = issued_qps.pop_front();
+        for (int i = 0; i < answered[$].count; i++) cqe_open[entry_qps[i]]--;
         outstanding--;
+      end
+    end
+  end
+
+  // A flush is done only once every CQE of its QP has had its write response
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (u_dut.push_cqe_r) begin
+        cqe_open[u_dut.push_cqe_entry_r[80+:QP_W]]++;
+      end
+      if (ctx_wr_valid && ctx_wr_ready && ctx_wr.mask[CTX_CMPL_LO] && ctx_wr.data.cmpl.flush_done) begin
+        done_checked++;
+        check(cqe_open[ctx_wr.qp] == 0, $sformatf("flush of QP %0d done with %0d of its CQEs unanswered", ctx_wr.qp,
+                                                  cqe_open[ctx_wr.qp]));
+      end
+      if (!u_dut.done_push_ready) begin
+        done_full_seen = 1'b1;
       end
     end
   end
@@ -687,6 +722,9 @@ module tb_tsh_cmpl;
     serial = 0;
     ackpsn_merged = 0;
     for (int c = 0; c < NUM_CQ; c++) cqes_on[c] = 0;
+    for (int q = 0; q < NUM_QP; q++) cqe_open[q] = 0;
+    done_checked = 0;
+    done_full_seen = 1'b0;
     cnt_seen = 0;
     nak_count = 0;
     err_hold = 1'b0;
@@ -933,6 +971,114 @@ module tb_tsh_cmpl;
     check_drained("flush");
     check(u_ctx.mem[QP_B].cmpl.flush_done, "flush not done after the last send completion");
 
+    // Phase 6b: firmware moves a QP to ERROR while a gap fill releases 20 held
+    // completions. The unit takes its flush at once, the completions still wait
+    // for their B, and the responder's flush event comes after them. The QP
+    // error CQE must follow every released completion.
+    begin
+      int base;
+      base = b_sent;
+      set_qp(QP_FILL, QPS_RTR, CQ_OTHER, CQ_SEND);
+      for (int i = 0; i < FILL_HELD; i++) begin
+        expect_cqe(CQ_OTHER, 32'hF111_0000 + 32'(i), 32'd512, 16'd0, QP_FILL, CQE_WRITE_IMM_RECV, ST_OK, 24'(300 + i));
+        push_event(EV_RECV_CQE, QP_FILL, 24'(300 + i), 32'hF111_0000 + 32'(i), 32'd512, ST_OK, 16'(base + 1));
+      end
+      expect_progress(QP_FILL, 24'(300 + FILL_HELD), 16'(base + 1));
+      push_event(EV_PROGRESS, QP_FILL, 24'(300 + FILL_HELD), 32'd0, 32'd0, ST_OK, 16'(base + 1));
+      c = u_ctx.mem[QP_FILL];
+      c.db.state = QPS_ERROR;
+      u_ctx.mem[QP_FILL] = c;
+      push_flush(QP_FILL, ST_FLUSHED);
+      repeat (50) @(posedge clk);
+      check(!u_ctx.mem[QP_FILL].cmpl.err_cqe_used, "QP error CQE formed from the flush, ahead of the gap fill");
+      expect_cqe(CQ_OTHER, 32'd0, 32'd0, 16'd0, QP_FILL, CQE_QP_ERROR, ST_FLUSHED, 24'd0);
+      push_event(EV_QP_ERROR, QP_FILL, 24'(300 + FILL_HELD), 32'd0, 32'd0, ST_FLUSHED, 16'(base + 1));
+      send_bs(1, 0);
+      wait_quiet();
+      check_drained("flush during a gap fill");
+      check(u_ctx.mem[QP_FILL].cmpl.flush_done, "flush not done after a gap fill");
+    end
+
+    // Phase 6c: the same with the filling write failing. Its completions are
+    // discarded, and the QP error CQE still comes from the flush event.
+    begin
+      int base;
+      int naks_before;
+      base = b_sent;
+      naks_before = nak_count;
+      nak_qp_exp = QP_FILL;
+      set_qp(QP_FILL, QPS_RTR, CQ_OTHER, CQ_SEND);
+      for (int i = 0; i < 4; i++) begin
+        push_event(EV_RECV_CQE, QP_FILL, 24'(400 + i), 32'hF222_0000 + 32'(i), 32'd512, ST_OK, 16'(base + 1));
+      end
+      exp_err.push_back('{qp: QP_FILL, status: ST_REMOTE_OP_ERR, default: '0});
+      c = u_ctx.mem[QP_FILL];
+      c.db.state = QPS_ERROR;
+      u_ctx.mem[QP_FILL] = c;
+      push_flush(QP_FILL, ST_REMOTE_OP_ERR);
+      expect_cqe(CQ_OTHER, 32'd0, 32'd0, 16'd0, QP_FILL, CQE_QP_ERROR, ST_REMOTE_OP_ERR, 24'd0);
+      push_event(EV_QP_ERROR, QP_FILL, 24'd400, 32'd0, 32'd0, ST_REMOTE_OP_ERR, 16'(base + 1));
+      send_bs(1, base + 1);
+      wait_quiet();
+      check_drained("flush during a failed gap fill");
+      check(nak_count == naks_before + 1, $sformatf("%0d NAKs for the failed fill", nak_count - naks_before));
+      check(u_ctx.mem[QP_FILL].cmpl.flush_done, "flush not done after a failed gap fill");
+    end
+
+    // Phase 6d: flush done waits for the write response of the burst holding
+    // the QP error CQE, here an error response, which still counts
+    begin
+      int errors_before;
+      int waited;
+      errors_before = done_errors;
+      b_latency = 1500;
+      slverr_burst = bursts + 1;
+      set_qp(QP_FILL, QPS_ERROR, CQ_OTHER, CQ_SEND);
+      expect_cqe(CQ_OTHER, 32'd0, 32'd0, 16'd0, QP_FILL, CQE_QP_ERROR, ST_RETRY_EXCEEDED, 24'd0);
+      push_flush(QP_FILL, ST_RETRY_EXCEEDED);
+      push_event(EV_QP_ERROR, QP_FILL, 24'd0, 32'd0, 32'd0, ST_RETRY_EXCEEDED, 16'(b_sent));
+      waited = 0;
+      while (bresp_due.size() == 0 && waited < 1000) begin
+        @(posedge clk);
+        waited++;
+      end
+      check(bresp_due.size() == 1, "the QP error CQE was not written");
+      repeat (1000) @(posedge clk);
+      check(u_ctx.mem[QP_FILL].cmpl.err_cqe_used && !u_ctx.mem[QP_FILL].cmpl.flush_done,
+            "flush done before the write response of the QP error CQE");
+      wait_quiet();
+      check_drained("flush done on a write response");
+      check(done_errors == errors_before + 1, "no error response on the QP error CQE's burst");
+      check(u_ctx.mem[QP_FILL].cmpl.flush_done, "flush not done after an error response to its QP error CQE");
+      b_latency = 0;
+    end
+
+    // Phase 6e: 20 flushes within one write latency fill the done queue. The
+    // sequencer waits, the partial bursts still leave, and every flush ends.
+    begin
+      b_latency = WRITE_LATENCY;
+      for (int i = 0; i < MANY_FLUSHED; i++) begin
+        set_qp(QP_FLUSHED + QP_W'(i), QPS_ERROR, CQ_OTHER, CQ_SEND);
+      end
+      fork
+        for (int i = 0; i < MANY_FLUSHED; i++) begin
+          push_flush(QP_FLUSHED + QP_W'(i), ST_FLUSHED);
+        end
+        for (int i = 0; i < MANY_FLUSHED; i++) begin
+          expect_cqe(CQ_OTHER, 32'd0, 32'd0, 16'd0, QP_FLUSHED + QP_W'(i), CQE_QP_ERROR, ST_FLUSHED, 24'd0);
+          push_event(EV_QP_ERROR, QP_FLUSHED + QP_W'(i), 24'd0, 32'd0, 32'd0, ST_FLUSHED, 16'(b_sent));
+        end
+      join
+      wait_quiet();
+      check_drained("done queue full");
+      check(done_full_seen, "the done queue never filled");
+      for (int i = 0; i < MANY_FLUSHED; i++) begin
+        check(u_ctx.mem[QP_FLUSHED + QP_W'(i)].cmpl.flush_done, $sformatf("flush of QP %0d not done",
+                                                                         QP_FLUSHED + QP_W'(i)));
+      end
+      b_latency = 0;
+    end
+
     // Phase 7: a QP in RESET is left alone
     c = '0;
     u_ctx.mem[10'd33] = c;
@@ -1064,7 +1210,8 @@ module tb_tsh_cmpl;
     end
 
     // Totals
-    check(done_errors == 2, $sformatf("%0d CQE error reports, 2 injected", done_errors));
+    check(done_errors == 3, $sformatf("%0d CQE error reports, 3 injected", done_errors));
+    check(done_checked >= MANY_FLUSHED + 5, $sformatf("only %0d flush-done write-backs checked", done_checked));
     check(done_seen == bursts && done_cqes == cqe_writes && cnt_seen == cqe_writes,
           $sformatf("%0d CQEs in %0d bursts, %0d reports of %0d CQEs, %0d counter pulses", cqe_writes, bursts,
                     done_seen, done_cqes, cnt_seen));
