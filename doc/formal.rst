@@ -100,7 +100,14 @@ by its longest failing sequence:
   earliest and watched from step 7. Its CQE goes through the CQE queue and the writer's
   take, group and issue stages and is on the W channel 6 cycles later at the earliest,
   and with the harness's stalls the longest wait within the depth is 8 cycles, so the
-  bound is 9 cycles and a CQE that never comes breaks it at step 16;
+  bound is 9 cycles and a CQE that never comes breaks it at step 16. A QP error CQE
+  that follows a receive completion of its QP needs a second lock and reaches the W
+  channel at about step 18, and flush_done after a written CQE needs its B response
+  and one more lock, about step 19. Within the depth ``error_after_recv`` therefore
+  fails only on an error CQE formed too early (its planted bug fails it at step 12), and
+  ``done_after_written`` only on a flush done too early. Their covers are an error CQE
+  of a flushed QP and a flush done, and the order behind released completions is
+  checked in simulation (below);
 * ``ack`` (depth 17): a NAK that is never sent breaks its bound of 12 cycles at step 16;
 * ``resp`` (depth 20): a second packet of the responder is written back at step 18 at
   the earliest, and the unit has left the write state, with the bitmap that the packet
@@ -145,8 +152,10 @@ under the lock or as the run under that lock has left it, shows a live QP with
 ``place_failed`` clear, because the unit takes every event under the lock and discards a
 failed QP's events only there. A beat can hold two receive CQEs, and the lower half is
 taken first. Once a flush of a QP has been
-offered, the harness sends no more events for that QP, because the responder drops
-packets of a QP in error.
+offered, the harness sends that QP only the responder's flush event (EV_QP_ERROR), at
+most once, and nothing after it, because the responder drops packets of a QP in error
+and answers each flush with one flush event. The flush event can come before or after
+the unit's own copy of the flush, as it does in the engine.
 
 =============================  ==============================================================
 Property                       Meaning
@@ -166,6 +175,11 @@ Property                       Meaning
 ``no_cqe_after_error``         no successful receive CQE for an event charged with a SLVERR
                                (``no_cqe_after_error_hi`` for the upper half)
 ``no_progress_after_error``    no ackPSN advance for such an event
+``error_after_recv``           no QP error CQE while a receive completion of its QP that has
+                               arrived and is not charged with a SLVERR is unwritten
+                               (``error_after_recv_hi`` for the upper half)
+``done_after_written``         flush_done is set only when every CQE of the QP is written and
+                               its burst has had its B response
 =============================  ==============================================================
 
 Together, ``cqe_once`` and ``cqe_in_time`` say that a released receive completion is
@@ -262,7 +276,7 @@ heavier load took about twice as long.
 =========  =====  ===========================  ==============================  ========  =========
 Job        Depth  Proofs (``abc bmc3``)        Covers (``smtbmc``)             Proof, s  Covers, s
 =========  =====  ===========================  ==============================  ========  =========
-cmpl       17     all 14 hold                  all 10 reached, steps 6 to 14   138       100
+cmpl       17     all 17 hold                  all 13 reached, steps 6 to 14   76        79
 ack        17     all 7 hold                   all 7 reached, steps 5 to 13    69        64
 resp       20     all 9 hold                   all 9 reached, steps 9 to 19    190       1,497
 resp_held  17     all 7 hold                   all 7 reached, steps 8 to 16    78        31
@@ -272,8 +286,7 @@ The ``resp`` and ``resp_held`` rows are from runs of these two jobs alone, after
 held-immediate pool was added, two tasks at a time while other proofs shared the
 machine, which is why the ``resp`` covers took almost three times as long as before. The
 ``ack`` row is from the earlier full run, and the ``cmpl`` row from a run of that job
-alone after CQE bursts and runs under one lock were added, with the ``resp`` proofs
-sharing the machine.
+alone after the done queue was added, on the shared machine.
 
 One more step costs about two and a half times as much, so the depths are the shortest
 that reach every failing sequence above.
@@ -293,8 +306,8 @@ run when a harness or its depth changes.
 
 The last ``make formal-bugs`` run, on the RTL as it ships, caught every row, at these
 steps. Rows F17 to F23 and F25 to F33 were run again, one at a time, after the
-held-immediate pool was added, and rows F01 to F10 after CQE bursts and runs under one
-lock were added, and the steps shown for them are from those runs. F09 now names
+held-immediate pool was added, and rows F01 to F10, F34 and F35 after the done queue
+was added, and the steps shown for them are from those runs. F09 now names
 ``no_progress_after_error``, because the CQE of its failing case comes after the depth,
 so ``no_cqe_after_error`` has no planted bug of its own:
 
@@ -334,6 +347,8 @@ F30   ``release_data``             a held word is written to the neighbouring en
 F31   ``release_all``              entries outside the first group never match the walk             15
 F32   ``pick_exact``               the pick looks at the first group only                           10
 F33   ``pool_count``               a flush leaves the count of entries in use unchanged             10
+F34   ``error_after_recv``         the unit's own flush forms the QP error CQE                      12
+F35   ``done_after_written``       flush_done is set as the QP's last CQE is formed                 8
 ====  ===========================  ===============================================================  ====
 
 The run took 17 minutes with one row at a time on the shared 8-core machine.
@@ -349,7 +364,9 @@ formal tags, so they run under the unit's existing testbench, and the tests ``fv
 ``fv_ack`` and ``fv_resp`` of ``make test`` run them. Two of them differ from the proofs,
 because the unit testbenches hold ready signals low for any length of time:
 ``a_fv_cqe_in_time`` checks that the CQE is written eventually, and ``a_fv_nak_sent``
-checks that the NAK's write-back sends a frame. ``fv_ack_sva`` also checks that NAK
+checks that the NAK's write-back sends a frame. ``fv_cmpl_sva`` also checks that the
+CQEs of every CQ are written in the order they were formed
+(``a_fv_cqe_formed_order``), on which flush done relies, and ``fv_ack_sva`` checks that NAK
 frames never outnumber NAK inputs (``a_fv_nak_not_duplicated``), which has no proof.
 ``timer_rows`` guards the formal macro and has no checker. ``fv_resp_held_sva`` runs in
 ``fv_resp`` under the responder's testbench, with the full pool of 256 entries.

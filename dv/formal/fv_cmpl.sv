@@ -298,21 +298,32 @@ module fv_cmpl
     end
   end
 
-  // A flushed QP stays in error, so the responder sends it no more events
+  // A flushed QP stays in error, so the responder sends it only its flush
+  // event, once, and nothing after that event
   logic [1:0] flushed;
+  logic [1:0] flush_event_sent;
 
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
-      flushed <= '0;
-    end else if (flush_r) begin
-      flushed[flush_data.qp[0]] <= 1'b1;
+      flushed          <= '0;
+      flush_event_sent <= '0;
+    end else begin
+      if (flush_r) begin
+        flushed[flush_data.qp[0]] <= 1'b1;
+      end
+      if (!offer_r && i_offer_event && (pushed < 4'(MAX_EVENTS)) && (i_event_kind == EV_QP_ERROR)) begin
+        flush_event_sent[i_event_qp] <= 1'b1;
+      end
     end
   end
 
   // Environment
   always_comb begin
     if (i_offer_event) begin
-      assume (!flushed[i_event_qp] && !(flush_r && (flush_data.qp[0] == i_event_qp)));
+      assume (!flush_event_sent[i_event_qp]);
+      if (flushed[i_event_qp] || (flush_r && (flush_data.qp[0] == i_event_qp))) begin
+        assume (i_event_kind == EV_QP_ERROR);
+      end
     end
     // PSNs start in the last 256 before the wrap
     assume (psn_base[PSN_W-1:8] == '1);
@@ -432,8 +443,58 @@ module fv_cmpl
   logic                  ackpsn_any;
   tag_t                  last_ackpsn;
   logic [MAX_EVENTS-1:0] written;
+  logic                  lo_error;
+  logic                  hi_error;
+  logic                  lo_error_qp;
+  logic                  hi_error_qp;
+  logic [3:0]            cqe_pending [2];
+  logic [3:0]            last_burst [2];
+  logic                  done_set;
+  logic                  done_qp;
   logic                  watch_open;
   logic [5:0]            watch_age;
+
+  assign lo_error    = w_fire && w.strb[0] && (lo_entry[103:96] == CQE_QP_ERROR);
+  assign hi_error    = w_fire && w.strb[CQE_BYTES] && (hi_entry[103:96] == CQE_QP_ERROR);
+  assign lo_error_qp = lo_entry[80];
+  assign hi_error_qp = hi_entry[80];
+  assign done_set    = ctx_wr_valid && i_ctx_wr_ready && ctx_wr.mask[CTX_CMPL_LO] && ctx_wr.data.cmpl.flush_done
+                       && !cmpl_of[ctx_wr.qp[0]].flush_done;
+  assign done_qp     = ctx_wr.qp[0];
+
+  // A receive completion that the responder sent for QP q and that is neither
+  // written (before the entry of the same beat's upper half) nor failed
+  function automatic logic recv_unwritten(input logic q, input logic upper);
+    logic hit;
+    hit = 1'b0;
+    for (int e = 0; e < MAX_EVENTS; e++) begin
+      if ((4'(e) < pushed) && (kind_of[e] == EV_RECV_CQE) && (qp_of[e] == q) && !written[e]
+          && !doomed(tag_t'(e)) && !(upper && lo_fire && (lo_tag == tag_t'(e)))) begin
+        hit = 1'b1;
+      end
+    end
+    return hit;
+  endfunction
+
+  // CQEs of each QP formed and not yet on W, and the last burst that held one
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      cqe_pending[0] <= '0;
+      cqe_pending[1] <= '0;
+      last_burst[0]  <= '0;
+      last_burst[1]  <= '0;
+    end else begin
+      for (int q = 0; q < 2; q++) begin
+        cqe_pending[q] <= cqe_pending[q]
+                          + 4'(u_dut.push_cqe_r && (u_dut.push_cqe_entry_r[80] == 1'(q)))
+                          - 4'(w_fire && w.strb[0] && (lo_entry[80] == 1'(q)))
+                          - 4'(w_fire && w.strb[CQE_BYTES] && (hi_entry[80] == 1'(q)));
+        if (w_fire && ((w.strb[0] && (lo_entry[80] == 1'(q))) || (w.strb[CQE_BYTES] && (hi_entry[80] == 1'(q))))) begin
+          last_burst[q] <= cqe_written + 4'd1;
+        end
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
@@ -535,6 +596,21 @@ module fv_cmpl
       end
       no_cqe_after_error_c : cover ((lo_fire || hi_fire) && (b_failed != '0));
       no_progress_after_error_c : cover (ackpsn_fire && (b_failed != '0));
+
+      // No QP error CQE while a receive completion of its QP is unwritten
+      if (lo_error) begin
+        error_after_recv : assert (!recv_unwritten(lo_error_qp, 1'b0));
+      end
+      if (hi_error) begin
+        error_after_recv_hi : assert (!recv_unwritten(hi_error_qp, 1'b1));
+      end
+      error_after_recv_c : cover ((lo_error && flushed[lo_error_qp]) || (hi_error && flushed[hi_error_qp]));
+
+      // A flush is done only once every CQE of its QP has had its write response
+      if (done_set) begin
+        done_after_written : assert ((cqe_pending[done_qp] == '0) && (cqe_answered >= last_burst[done_qp]));
+      end
+      done_after_written_c : cover (done_set && flushed[done_qp]);
     end
   end
 
