@@ -19,7 +19,8 @@ from a review of the scheduler's op pipeline and its WQE bursts, a design not ye
 case 89 from a review of the cache's several locks on the scheduler port and the WQE
 unit's bursts, 90 to 93 from a review of the pooled held-immediate store, and 94 to 100
 from a review of the CQE bursts, the runs under one lock and the event slots sized for
-gap fills.
+gap fills. Cases 101 and 102 come from a review of the QP error CQE formed from the
+responder's flush event and of flush done on write responses.
 Each row gives the failing case, its severity, the fix now in the design, and the test
 or run that covers it. "No test yet" means exactly that.
 
@@ -864,6 +865,25 @@ or run that covers it. "No test yet" means exactly that.
      - low
      - Ports gives 116 writes on AWID 0 (32 placement, 80 CQE, 4 MSI).
      - None needed
+   * - 101
+     - Flush done compares one count of written CQEs with the count formed up to the
+       QP's last CQE. If CQEs of another CQ could get their B responses ahead of an
+       earlier CQE of the QP, the count would be reached early and ERROR to RESET
+       accepted with a completion of the QP still on its way.
+     - medium
+     - No change to the design. The writer keeps formed order across CQs (a CQE joins
+       only the newest group, groups leave oldest first), which is now stated and
+       asserted (``a_issue_oldest``, and ``a_fv_cqe_formed_order`` on every CQE).
+     - ``cmpl`` unit test and ``fv_cmpl`` (every flush-done write-back checked against
+       the write responses of the QP's CQEs), ``done_after_written`` in the proof
+   * - 102
+     - While the done queue is full the sequencer forms no CQE. If the writer held a
+       partial burst for more entries of its CQ, the head's count would never be
+       reached.
+     - low
+     - No change to the design. A group waits only for a CQE already in the stage
+       behind it, so the last partial burst leaves. Stated under Flush done.
+     - ``cmpl`` unit test (20 flushes within one write latency, the done queue full)
 
 Every covering test above passes except the mixed WR size test of case 30
 (``sched_drr_mixed``), and cases 39 and 66 have none. Cases 21, 45, 56 to 60 and 94 are
