@@ -40,7 +40,7 @@ class tb_fw;
 
   // Pins are driven and sampled on the falling edge, away from the rising edge at which the
   // engine samples them, so no simulator's ordering of same-edge processes can matter.
-  task reg_write(bit [19:0] addr, bit [31:0] data, output bit [1:0] resp);
+  task reg_write(bit [19:0] addr, bit [31:0] data, output bit [1:0] resp, input bit [3:0] strobes = 4'hF);
     bit address_done = 0;
     bit data_done = 0;
     bit address_taken;
@@ -52,7 +52,7 @@ class tb_fw;
     vif.awaddr = addr;
     vif.wvalid = 1'b1;
     vif.wdata = data;
-    vif.wstrb = 4'hF;
+    vif.wstrb = strobes;
     vif.bready = 1'b1;
     last_address_wait = 0;
     while (!(address_done && data_done)) begin
