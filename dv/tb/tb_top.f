@@ -20,5 +20,6 @@ dv/tests/tsh_tests_scale.sv
 dv/tests/tsh_tests_recovery.sv
 dv/tests/tsh_tests_edges.sv
 dv/tests/tsh_tests_imm.sv
+dv/tests/tsh_tests_ports.sv
 dv/tests/tsh_tests.sv
 dv/tb/tb_top.sv

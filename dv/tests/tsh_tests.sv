@@ -1178,6 +1178,7 @@ module tsh_tests
         tsh_tests_recovery_pkg::tsh_recovery_tests::run(tb_env::test_name, known);
         tsh_tests_edges_pkg::tsh_edge_tests::run(tb_env::test_name, known);
         tsh_tests_imm_pkg::tsh_imm_tests::run(tb_env::test_name, known);
+        tsh_tests_ports_pkg::tsh_port_tests::run(tb_env::test_name, known);
         if (!known) begin
           tb_env::error($sformatf("unknown test '%s'", tb_env::test_name));
         end
