@@ -6,10 +6,69 @@ package tsh_tests_ports_pkg;
   import tsh_tests_ref_pkg::*;
   import tsh_tests_cases_pkg::*;
 
-  class tsh_port_tests;
-    // ACK pipeline and timer granularity on top of ACK_TIMER
-    localparam real ACK_SLACK_US = 0.5;
+  // Data copies of chosen PSNs are lost while held, and the first NAK of chosen QPs is lost.
+  // A sender whose NAK was lost hears nothing more from its failed partner, so the model may
+  // see it end at its retry limit.
+  class tsh_port_filter extends tb_frame_filter;
+    bit hold[longint];
+    int held_copies;
+    bit lose_nak[int];
+    realtime nak_lost_time[int];
 
+    function longint key(int qp, bit [23:0] psn);
+      return (longint'(qp) << 24) | longint'(psn);
+    endfunction
+
+    virtual function bit drop(int direction, tb_frame item);
+      int qp;
+      tsh_ref_qp sender;
+      if (!item.has_transport()) begin
+        return 0;
+      end
+      qp = item.dest_qp();
+      if (direction == 0 && item.is_data() && hold.exists(key(qp, item.psn()))) begin
+        held_copies++;
+        return 1;
+      end
+      if (direction == 1 && item.opcode() == OP_NAK && lose_nak.exists(qp)) begin
+        lose_nak.delete(qp);
+        nak_lost_time[qp] = $realtime;
+        sender = tsh_ref_tests::model.find_qp(0, qp);
+        sender.paths_cut = 1;
+        return 1;
+      end
+      return 0;
+    endfunction
+  endclass
+
+  // Marks chosen data packets of engine A Congestion Experienced on their first copy. The
+  // fabric takes the frame right after the callbacks, so a marking window of one picosecond
+  // from now covers this frame alone.
+  class tsh_port_marker extends tb_observer;
+    bit mark[longint];
+    int marked;
+
+    virtual function void frame(int engine, int dir, tb_frame captured);
+      longint index;
+      if (engine != 0 || dir != TB_DIR_TX || !captured.is_data()) begin
+        return;
+      end
+      index = (longint'(captured.dest_qp()) << 24) | longint'(captured.psn());
+      if (mark.exists(index)) begin
+        mark.delete(index);
+        marked++;
+        tb_env::fabric.mark_sport(int'(captured.udp_sport()), $realtime, $realtime + 1.0);
+      end
+    endfunction
+  endclass
+
+  class tsh_port_tests;
+    // ACK pipeline and timer granularity on top of ACK_TIMER, and the bound of an ACK sent at once
+    localparam real ACK_SLACK_US = 0.5;
+    localparam real AT_ONCE_US = 0.3;
+
+    static tsh_port_filter filter;
+    static tsh_port_marker marker;
     static tb_rng rng;
 
     static task run(string name, inout bit known);
@@ -19,7 +78,11 @@ package tsh_tests_ports_pkg;
       known = 1;
       case (name)
         "ack_pause_priority",
-        "quiesce_idle": begin
+        "quiesce_idle",
+        "ack_timer_error_qp",
+        "ack_timer_error_qp_lost_nak",
+        "ack_timer_out_of_order",
+        "ack_ecn_echo_once": begin
         end
         default: begin
           known = 0;
@@ -28,10 +91,18 @@ package tsh_tests_ports_pkg;
       endcase
 
       tsh_ref_tests::start();
+      filter = new();
+      tb_env::fabric.filters.push_back(filter);
+      marker = new();
+      tb_hooks::add_observer(marker);
       rng = new(tb_env::seed ^ 64'h9047_0001);
       case (name)
         "ack_pause_priority": test_ack_pause_priority();
         "quiesce_idle": test_quiesce_idle();
+        "ack_timer_error_qp": test_ack_timer_error_qp(1'b0);
+        "ack_timer_error_qp_lost_nak": test_ack_timer_error_qp(1'b1);
+        "ack_timer_out_of_order": test_ack_timer_out_of_order();
+        "ack_ecn_echo_once": test_ack_ecn_echo_once();
         default: begin
         end
       endcase
@@ -114,6 +185,11 @@ package tsh_tests_ports_pkg;
         end
       end
       return last;
+    endfunction
+
+    // Bit i of an ACK's bitmap: PSN ePSN + i was received
+    static function bit bitmap_bit(tb_frame ack, int index);
+      return ack.data[ack.transport_offset() + TRANSPORT_HEADER_BYTES + index / 8][index % 8];
     endfunction
 
     static task counter(int engine, int index, output int value);
@@ -393,6 +469,258 @@ package tsh_tests_ports_pkg;
         quiesce_round(QP, round, offset);
       end
       tsh_case_tests::finish(100.0);
+    endtask
+
+    // Each QP takes a write-with-immediate, then, once that has completed, a write whose
+    // placement write gets SLVERR and a further write-with-immediate. The responder sends
+    // one NAK, and from then on no ACK is owed, so at most one ACK may follow the NAK within
+    // ACK_TIMER and none later in a 20 us window. With the NAK lost, the sender must still
+    // end the QP.
+    static task test_ack_timer_error_qp(bit lose_nak);
+      localparam real WINDOW_US = 20.0;
+      int count = lose_nak ? int'(rng.range(1, 4)) : int'(rng.range(1, 16));
+      int qps[$];
+      realtime last_nak = 0;
+      real bound_us = tsh_ref_tests::ACK_TIMER_US + ACK_SLACK_US;
+      string test = lose_nak ? "ack_timer_error_qp_lost_nak" : "ack_timer_error_qp";
+
+      tsh_ref_tests::setup_pair();
+      for (int i = 0; i < count; i++) begin
+        qps.push_back(100 + i);
+        if (lose_nak) begin
+          connect(100 + i, 0, MTU_4096, 2, 10, 1);
+          filter.lose_nak[100 + i] = 1;
+        end else begin
+          connect(100 + i, 0, MTU_4096, 1, 40, 3);
+        end
+        tsh_ref_tests::post_recv(1, 100 + i, 4);
+      end
+      foreach (qps[i]) begin
+        tsh_ref_tests::post_one(0, qps[i], 4096, 1'b1, 32'h3A00_0000 | 32'(qps[i] * 4));
+      end
+      foreach (qps[i]) begin
+        bit done;
+        wait_sends(qps[i], 1, 50.0, done);
+        tb_env::check(done, $sformatf("QP %0d: the first write-with-immediate did not complete", qps[i]));
+      end
+      foreach (qps[i]) begin
+        tb_wqe wqes[$];
+        bit [1:0] resp;
+        bit [47:0] failing;
+        wqes.push_back(tsh_ref_tests::make_wr(0, 4096, 1'b0, 0));
+        wqes.push_back(tsh_ref_tests::make_wr(0, 4096, 1'b1, 32'h3A00_0002 | 32'(qps[i] * 4)));
+        failing = wqes[0].remote_addr[47:0];
+        tb_env::mem[1].slverr_add_range(failing, failing + 48'h0FFF, 1'b1);
+        tsh_ref_tests::post(0, qps[i], wqes, resp);
+      end
+      tsh_case_tests::finish(lose_nak ? 300.0 : 200.0, 1.0);
+
+      foreach (qps[i]) begin
+        tb_frame nak = first_sent(1, qps[i], OP_NAK, 0);
+        if (nak != null && nak.t_start > last_nak) begin
+          last_nak = nak.t_start;
+        end
+      end
+      if ($realtime < last_nak + WINDOW_US * 1.0e6) begin
+        tsh_ref_tests::sys.wait_cycles(int'((last_nak + WINDOW_US * 1.0e6 - $realtime) / CLOCK_PERIOD_PS) + 1);
+      end
+      tsh_case_tests::poll_except();
+
+      foreach (qps[i]) begin
+        tb_frame nak = first_sent(1, qps[i], OP_NAK, 0);
+        realtime t_nak = nak == null ? 0 : nak.t_start;
+        int naks = count_sent(1, qps[i], OP_NAK, 0, t_nak + WINDOW_US * 1.0e6);
+        int near = count_sent(1, qps[i], OP_ACK, t_nak + 1.0, t_nak + bound_us * 1.0e6);
+        int later = count_sent(1, qps[i], OP_ACK, t_nak + bound_us * 1.0e6, t_nak + WINDOW_US * 1.0e6);
+        int probes = count_sent(0, qps[i], OP_PROBE, t_nak, $realtime);
+        $display("%s: QP %0d NAK at %0.2f us, %0d NAKs, %0d ACKs within %0.2f us after it, %0d ACKs in the %0.0f us after that (limit 0), %0d probes from A",
+                 test, qps[i], to_us(t_nak), naks, near, bound_us, later, WINDOW_US, probes);
+        tb_env::check(nak != null, $sformatf("QP %0d: the responder sent no NAK", qps[i]));
+        tb_env::check(lose_nak || naks == 1, $sformatf("QP %0d: %0d NAKs, expected the one", qps[i], naks));
+        tb_env::check(near <= 1, $sformatf("QP %0d: %0d ACKs within %0.2f us of the NAK, at most 1",
+                                           qps[i], near, bound_us));
+        tb_env::check(later == 0, $sformatf("QP %0d in ERROR: %0d ACKs between %0.2f and %0.0f us after its NAK, expected none",
+                                            qps[i], later, bound_us, WINDOW_US));
+        if (lose_nak) begin
+          tsh_ref_wr failing_wr = tsh_ref_tests::wr_of(0, qps[i], 1);
+          int failing_status = failing_wr.send_done ? int'(failing_wr.send_status) : -1;
+          tb_env::check(filter.nak_lost_time.exists(qps[i]),
+                        $sformatf("QP %0d: the fabric lost no NAK", qps[i]));
+          $display("%s: QP %0d failing WR completed with status %0d", test, qps[i], failing_status);
+          tb_env::check(failing_status == ST_REMOTE_OP_ERR || failing_status == ST_RETRY_EXCEEDED,
+                        $sformatf("QP %0d: failing WR completed with status %0d, expected 4 or 5",
+                                  qps[i], failing_status));
+        end
+      end
+      foreach (qps[i]) begin
+        tsh_ref_tests::release_qp(0, qps[i]);
+        tsh_ref_tests::release_qp(1, qps[i]);
+      end
+    endtask
+
+    // The packet at ePSN is lost while 2 to 7 packets above it arrive. An ACK whose bitmap
+    // shows every one of them must leave within ACK_TIMER of the last. Then the lost packet
+    // is let through and the WR completes.
+    static task test_ack_timer_out_of_order();
+      localparam int QP = 110;
+      int above = int'(rng.range(2, 7));
+      bit [23:0] first_psn;
+      realtime last = -1;
+      realtime first_gap = -1;
+      real deadline;
+      int arrived = 0;
+      real bound_us = tsh_ref_tests::ACK_TIMER_US + ACK_SLACK_US;
+      tb_frame full;
+      int acks_after = 0;
+
+      tsh_ref_tests::setup_pair();
+      connect(QP, 0, MTU_4096, 1, 10, 7);
+      first_psn = tsh_ref_tests::cfgs[0][QP].sq_psn;
+      filter.hold[filter.key(QP, first_psn)] = 1;
+      tsh_ref_tests::post_one(0, QP, (above + 1) * 4096, 1'b0, 0);
+
+      deadline = tsh_ref_tests::sys.now_ns() + 30_000.0;
+      while (arrived < above && tsh_ref_tests::sys.now_ns() < deadline) begin
+        tsh_ref_tests::sys.wait_cycles(16);
+        arrived = 0;
+        foreach (tb_env::frames[1][TB_DIR_RX][i]) begin
+          tb_frame item = tb_env::frames[1][TB_DIR_RX][i];
+          if (item.is_data() && item.dest_qp() == QP && item.psn() != first_psn) begin
+            arrived++;
+            last = item.t_end;
+            if (first_gap < 0) begin
+              first_gap = item.t_end;
+            end
+          end
+        end
+      end
+      tb_env::check(arrived == above, $sformatf("%0d of the %0d packets above the gap arrived", arrived, above));
+      tsh_ref_tests::wait_us(bound_us + 1.0);
+
+      // The earliest ACK after the last packet that shows all of them
+      foreach (tb_env::frames[1][TB_DIR_TX][i]) begin
+        tb_frame item = tb_env::frames[1][TB_DIR_TX][i];
+        bit all_shown = 1;
+        if (!item.has_transport() || item.opcode() != OP_ACK || item.dest_qp() != QP ||
+            item.t_start < first_gap) begin
+          continue;
+        end
+        acks_after++;
+        all_shown = item.ack_epsn() == first_psn && !bitmap_bit(item, 0);
+        for (int bit_index = 1; bit_index <= above; bit_index++) begin
+          all_shown &= bitmap_bit(item, bit_index);
+        end
+        if (all_shown && full == null) begin
+          full = item;
+        end
+      end
+      $display("ack_timer_out_of_order: %0d packets above PSN %0d, last at %0.2f us; %0d ACKs since the gap opened; first ACK showing all at %0.2f us, %0.2f us after the last (bound %0.2f)",
+               above, first_psn, to_us(last), acks_after, full == null ? -1.0 : to_us(full.t_start),
+               full == null ? -1.0 : to_us(full.t_start - last), bound_us);
+      tb_env::check(full != null && full.t_start - last <= bound_us * 1.0e6,
+                    $sformatf("no ACK showing the %0d packets above the gap within %0.2f us of the last (first such ACK %0.2f us after it)",
+                              above, bound_us, full == null ? -1.0 : to_us(full.t_start - last)));
+      tb_env::check(filter.held_copies > 0, "the fabric lost no copy of the packet at ePSN");
+
+      filter.hold.delete(filter.key(QP, first_psn));
+      tsh_case_tests::finish(100.0);
+    endtask
+
+    // Marked packets at the responder and the ACKs that echo them. A mark is echoed at once
+    // by one ACK, and no ACK echoes a mark that an earlier ACK already echoed.
+    static task test_ack_ecn_echo_once();
+      localparam int QP = 120;
+      bit [23:0] first_psn;
+      realtime marks[$];
+      realtime echoes[$];
+      real deadline;
+      int ecn_received;
+      int next_mark = 0;
+      int stale = 0;
+
+      tsh_ref_tests::setup_pair();
+      connect(QP, 0, MTU_4096, 1, 40, 3);
+      first_psn = tsh_ref_tests::cfgs[0][QP].sq_psn;
+      clear_counter(1, CNT_RX_ECN);
+
+      // A marked packet, another marked one once the first is echoed, an unmarked one 5 us
+      // later and a last marked one 5 us after that
+      marker.mark[(longint'(QP) << 24) | longint'(first_psn)] = 1;
+      tsh_ref_tests::post_one(0, QP, 256, 1'b0, 0);
+      deadline = tsh_ref_tests::sys.now_ns() + 10_000.0;
+      while (tsh_ref_tests::sys.now_ns() < deadline) begin
+        bit echoed = 0;
+        foreach (tb_env::frames[1][TB_DIR_TX][i]) begin
+          echoed |= tb_env::frames[1][TB_DIR_TX][i].is_ack_or_nak() &&
+                    tb_env::frames[1][TB_DIR_TX][i].ecn_echo();
+        end
+        if (echoed) begin
+          break;
+        end
+        tsh_ref_tests::sys.wait_cycles(16);
+      end
+      marker.mark[(longint'(QP) << 24) | longint'(24'(first_psn + 1))] = 1;
+      tsh_ref_tests::post_one(0, QP, 256, 1'b0, 0);
+      tsh_ref_tests::wait_us(5.0);
+      tsh_ref_tests::post_one(0, QP, 256, 1'b0, 0);
+      tsh_ref_tests::wait_us(5.0);
+      marker.mark[(longint'(QP) << 24) | longint'(24'(first_psn + 3))] = 1;
+      tsh_ref_tests::post_one(0, QP, 256, 1'b0, 0);
+      tsh_case_tests::finish(100.0);
+
+      foreach (tb_env::frames[1][TB_DIR_RX][i]) begin
+        tb_frame item = tb_env::frames[1][TB_DIR_RX][i];
+        if (item.is_data() && item.dest_qp() == QP && item.ip_ecn() == 2'b11) begin
+          marks.push_back(item.t_end);
+        end
+      end
+      foreach (tb_env::frames[1][TB_DIR_TX][i]) begin
+        tb_frame item = tb_env::frames[1][TB_DIR_TX][i];
+        if (item.is_ack_or_nak() && item.dest_qp() == QP && item.ecn_echo()) begin
+          echoes.push_back(item.t_start);
+        end
+      end
+      counter(1, CNT_RX_ECN, ecn_received);
+      $display("ack_ecn_echo_once: %0d marked packets (counter 9 reads %0d), %0d ACKs with the echo",
+               marks.size(), ecn_received, echoes.size());
+      foreach (marks[i]) begin
+        $display("ack_ecn_echo_once: mark %0d at %0.2f us", i, to_us(marks[i]));
+      end
+      foreach (echoes[i]) begin
+        $display("ack_ecn_echo_once: echo %0d at %0.2f us", i, to_us(echoes[i]));
+      end
+      tb_env::check(marker.marked == 3 && marks.size() == 3 && ecn_received == 3,
+                    $sformatf("%0d packets marked, %0d arrived marked, counter 9 reads %0d, expected 3",
+                              marker.marked, marks.size(), ecn_received));
+
+      // Each echo must answer a mark that no earlier echo answered
+      foreach (echoes[i]) begin
+        int fresh = 0;
+        while (next_mark < marks.size() && marks[next_mark] <= echoes[i]) begin
+          fresh++;
+          next_mark++;
+        end
+        if (fresh == 0) begin
+          stale++;
+        end
+      end
+      tb_env::check(stale == 0 && echoes.size() == marks.size(),
+                    $sformatf("%0d ACKs echo %0d marks, %0d of them with no new mark since the previous echo",
+                              echoes.size(), marks.size(), stale));
+
+      // Each mark is echoed at once
+      foreach (marks[i]) begin
+        real delay_us = -1.0;
+        foreach (echoes[j]) begin
+          if (echoes[j] >= marks[i]) begin
+            delay_us = to_us(echoes[j] - marks[i]);
+            break;
+          end
+        end
+        tb_env::check(delay_us >= 0.0 && delay_us <= AT_ONCE_US,
+                      $sformatf("mark %0d at %0.2f us: first echo %0.2f us later, bound %0.2f us",
+                                i, to_us(marks[i]), delay_us, AT_ONCE_US));
+      end
     endtask
 
   endclass
