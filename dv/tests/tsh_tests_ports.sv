@@ -6,6 +6,8 @@ package tsh_tests_ports_pkg;
   import tsh_tests_ref_pkg::*;
   import tsh_tests_cases_pkg::*;
 
+  localparam bit [19:0] REG_ACK_COUNT = 20'h0004C;
+
   // Data copies of chosen PSNs are lost while held, and the first NAK of chosen QPs is lost.
   // A sender whose NAK was lost hears nothing more from its failed partner, so the model may
   // see it end at its retry limit.
@@ -66,6 +68,8 @@ package tsh_tests_ports_pkg;
     // ACK pipeline and timer granularity on top of ACK_TIMER, and the bound of an ACK sent at once
     localparam real ACK_SLACK_US = 0.5;
     localparam real AT_ONCE_US = 0.3;
+    localparam int MAX_MSI_WRITES = 4;
+    localparam int MAX_AWID0_WRITES = 116;
 
     static tsh_port_filter filter;
     static tsh_port_marker marker;
@@ -82,7 +86,8 @@ package tsh_tests_ports_pkg;
         "ack_timer_error_qp",
         "ack_timer_error_qp_lost_nak",
         "ack_timer_out_of_order",
-        "ack_ecn_echo_once": begin
+        "ack_ecn_echo_once",
+        "msi_outstanding_limit": begin
         end
         default: begin
           known = 0;
@@ -103,6 +108,7 @@ package tsh_tests_ports_pkg;
         "ack_timer_error_qp_lost_nak": test_ack_timer_error_qp(1'b1);
         "ack_timer_out_of_order": test_ack_timer_out_of_order();
         "ack_ecn_echo_once": test_ack_ecn_echo_once();
+        "msi_outstanding_limit": test_msi_outstanding_limit();
         default: begin
         end
       endcase
@@ -721,6 +727,67 @@ package tsh_tests_ports_pkg;
                       $sformatf("mark %0d at %0.2f us: first echo %0.2f us later, bound %0.2f us",
                                 i, to_us(marks[i]), delay_us, AT_ONCE_US));
       end
+    endtask
+
+    // Sixteen armed CQs, one QP on each, one WR each, ACKed packet by packet, with every
+    // memory response of engine A after 5 us. MSI writes awaiting their response are
+    // sampled every cycle.
+    static task test_msi_outstanding_limit();
+      localparam int QPS = 16;
+      int max_msi = 0;
+      int max_writes = 0;
+      int msi_sent = 0;
+      bit stop = 0;
+
+      tsh_ref_tests::setup_pair();
+      tb_env::mem[0].latency_mean_ns = 5000;
+      tb_env::mem[0].latency_jitter_pct = 0;
+      for (int cq = 2; cq < NUM_CQ; cq++) begin
+        for (int engine = 0; engine < 2; engine++) begin
+          tb_env::fw[engine].cq_setup(cq, tsh_ref_tests::CQ_REGION + tsh_ref_tests::CQ_STRIDE * 48'(4 + cq), 4,
+                                      tsh_ref_tests::MSI_REGION + 48'(64 * cq), engine == 0);
+        end
+      end
+      tb_env::fw[0].cq_arm(tsh_ref_tests::SEND_CQ);
+      tb_env::fw[1].write_ok(REG_ACK_COUNT, 32'd1);
+      for (int i = 0; i < QPS; i++) begin
+        connect(130 + i, 0, MTU_4096, 1, 100, 3, i);
+      end
+
+      fork
+        begin
+          while (!stop) begin
+            tsh_ref_tests::sys.wait_cycles(1);
+            if (tb_env::mem[0].msi_writes_outstanding > max_msi) begin
+              max_msi = tb_env::mem[0].msi_writes_outstanding;
+            end
+            if (tb_env::mem[0].writes_outstanding > max_writes) begin
+              max_writes = tb_env::mem[0].writes_outstanding;
+            end
+          end
+        end
+        begin
+          for (int i = 0; i < QPS; i++) begin
+            tsh_ref_tests::post_one(0, 130 + i, 1024, 1'b0, 0);
+          end
+          tsh_case_tests::finish(200.0, 20.0);
+          stop = 1;
+        end
+      join
+
+      foreach (tb_env::mem[0].writes[i]) begin
+        if (tb_env::mem[0].writes[i].msi) begin
+          msi_sent++;
+        end
+      end
+      $display("msi_outstanding_limit: %0d MSI writes, at most %0d awaiting their response (limit %0d), at most %0d writes on AWID 0 (limit %0d)",
+               msi_sent, max_msi, MAX_MSI_WRITES, max_writes, MAX_AWID0_WRITES);
+      tb_env::check(msi_sent == QPS, $sformatf("%0d MSI writes for %0d armed CQs", msi_sent, QPS));
+      tb_env::check(max_msi <= MAX_MSI_WRITES,
+                    $sformatf("%0d MSI writes awaited their response at once, at most %0d", max_msi,
+                              MAX_MSI_WRITES));
+      tb_env::check(max_writes <= MAX_AWID0_WRITES,
+                    $sformatf("%0d writes on AWID 0 outstanding, at most %0d", max_writes, MAX_AWID0_WRITES));
     endtask
 
   endclass
