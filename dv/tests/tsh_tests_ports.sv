@@ -87,7 +87,8 @@ package tsh_tests_ports_pkg;
         "ack_timer_error_qp_lost_nak",
         "ack_timer_out_of_order",
         "ack_ecn_echo_once",
-        "msi_outstanding_limit": begin
+        "msi_outstanding_limit",
+        "ack_counter_once": begin
         end
         default: begin
           known = 0;
@@ -109,6 +110,7 @@ package tsh_tests_ports_pkg;
         "ack_timer_out_of_order": test_ack_timer_out_of_order();
         "ack_ecn_echo_once": test_ack_ecn_echo_once();
         "msi_outstanding_limit": test_msi_outstanding_limit();
+        "ack_counter_once": test_ack_counter_once();
         default: begin
         end
       endcase
@@ -788,6 +790,74 @@ package tsh_tests_ports_pkg;
                               MAX_MSI_WRITES));
       tb_env::check(max_writes <= MAX_AWID0_WRITES,
                     $sformatf("%0d writes on AWID 0 outstanding, at most %0d", max_writes, MAX_AWID0_WRITES));
+    endtask
+
+    // Counters 10, 13 and 14 of both engines against the frames each sent since they were
+    // cleared
+    static task compare_frame_counters(string stage, realtime since);
+      for (int engine = 0; engine < 2; engine++) begin
+        int frames = 0;
+        int acks = 0;
+        int naks = 0;
+        int sent_count;
+        int ack_count;
+        int nak_count;
+        realtime stop_time;
+        counter(engine, CNT_TX_FRAMES, sent_count);
+        counter(engine, CNT_ACK_SENT, ack_count);
+        counter(engine, CNT_NAK_SENT, nak_count);
+        stop_time = $realtime;
+        foreach (tb_env::frames[engine][TB_DIR_TX][i]) begin
+          tb_frame item = tb_env::frames[engine][TB_DIR_TX][i];
+          if (item.t_start >= since && item.t_start < stop_time) begin
+            frames++;
+            acks += item.opcode() == OP_ACK;
+            naks += item.opcode() == OP_NAK;
+          end
+        end
+        $display("ack_counter_once: %s, engine %s sent %0d frames, %0d ACKs and %0d NAKs; counters 10, 13, 14 read %0d, %0d, %0d",
+                 stage, tb_env::engine_name(engine), frames, acks, naks, sent_count, ack_count, nak_count);
+        tb_env::check(sent_count == frames && ack_count == acks && nak_count == naks,
+                      $sformatf("%s, engine %s: counters 10, 13, 14 read %0d, %0d, %0d for %0d frames, %0d ACKs and %0d NAKs on MAC transmit",
+                                stage, tb_env::engine_name(engine), sent_count, ack_count, nak_count,
+                                frames, acks, naks));
+      end
+    endtask
+
+    // One receive post puts one credit ACK on the wire; then traffic with loss, and a bad
+    // key that draws a NAK
+    static task test_ack_counter_once();
+      realtime since;
+      tsh_ref_tests::setup_pair();
+      connect(140, 0, MTU_1024, 1, 10, 7);
+      connect(141, 0, MTU_4096, 1, 40, 3);
+      tsh_ref_tests::wait_us(2.0);
+      since = $realtime;
+      for (int engine = 0; engine < 2; engine++) begin
+        clear_counter(engine, CNT_TX_FRAMES);
+        clear_counter(engine, CNT_ACK_SENT);
+        clear_counter(engine, CNT_NAK_SENT);
+      end
+
+      tsh_ref_tests::post_recv(1, 140, 8);
+      tsh_ref_tests::wait_us(4.0);
+      compare_frame_counters("after one receive post", since);
+
+      tb_env::fabric.drop_ppm[0] = 30_000;
+      for (int w = 0; w < 6; w++) begin
+        tsh_ref_tests::post_one(0, 140, int'(rng.range(1, 16384)), w % 2 == 1, 32'h1400_0000 | 32'(w));
+      end
+      begin
+        tb_wqe wqes[$];
+        bit [1:0] resp;
+        wqes.push_back(tsh_ref_tests::make_wr(0, 8192, 1'b0, 0));
+        wqes[0].rkey = tsh_ref_tests::BAD_RKEY;
+        tsh_ref_tests::post(0, 141, wqes, resp);
+      end
+      tsh_case_tests::finish(400.0);
+      compare_frame_counters("after traffic", since);
+      tsh_ref_tests::release_qp(0, 141);
+      tsh_ref_tests::release_qp(1, 141);
     endtask
 
   endclass
