@@ -6,7 +6,16 @@ package tsh_tests_ports_pkg;
   import tsh_tests_ref_pkg::*;
   import tsh_tests_cases_pkg::*;
 
+  localparam bit [19:0] REG_DRR_QUANTUM = 20'h00040;
+  localparam bit [19:0] REG_RTO_LEAD = 20'h00044;
+  localparam bit [19:0] REG_RNR_DELAY = 20'h00048;
   localparam bit [19:0] REG_ACK_COUNT = 20'h0004C;
+  localparam bit [19:0] REG_ACK_TIMER = 20'h00050;
+  localparam bit [19:0] REG_AIMD_DEC_SHIFT = 20'h00054;
+  localparam bit [19:0] REG_AIMD_INC_STEP = 20'h00058;
+  localparam bit [19:0] REG_AIMD_DEC_INTERVAL = 20'h0005C;
+  localparam bit [19:0] REG_AIMD_INC_INTERVAL = 20'h00060;
+  localparam bit [19:0] REG_RATE_MIN = 20'h00064;
 
   // Data copies of chosen PSNs are lost while held, and the first NAK of chosen QPs is lost.
   // A sender whose NAK was lost hears nothing more from its failed partner, so the model may
@@ -89,6 +98,11 @@ package tsh_tests_ports_pkg;
         "ack_ecn_echo_once",
         "msi_outstanding_limit",
         "ack_counter_once": begin
+        end
+        "reg_address_low_bits": begin
+          rng = new(tb_env::seed ^ 64'h9047_0012);
+          test_reg_address_low_bits();
+          return;
         end
         default: begin
           known = 0;
@@ -860,5 +874,145 @@ package tsh_tests_ports_pkg;
       tsh_ref_tests::release_qp(1, 141);
     endtask
 
+    // ----------------------------------------------------------------------------------------
+    // Register port
+
+    // Writes one register at aligned + low with random strobes, then reads it at every
+    // address of its word
+    static task unaligned_write(int engine, bit [19:0] aligned, int low, bit [31:0] mask,
+                                bit [31:0] value, inout int failures);
+      tb_fw fw = tb_env::fw[engine];
+      bit [3:0] strobes = 4'(rng.range(0, 15));
+      bit [1:0] resp;
+      bit [31:0] data;
+      fw.reg_write(aligned + 20'(low), value, resp, strobes);
+      if (resp != RESP_OKAY) begin
+        failures++;
+        tb_env::error($sformatf("write of 0x%08h at 0x%05h with strobes 0x%0h answered %0d", value,
+                                aligned + 20'(low), strobes, resp));
+      end
+      for (int word_offset = 0; word_offset < 4; word_offset++) begin
+        fw.reg_read(aligned + 20'(word_offset), data, resp);
+        tb_env::check(resp == RESP_OKAY && data == (value & mask),
+                      $sformatf("write of 0x%08h at 0x%05h (strobes 0x%0h): read at 0x%05h gives 0x%08h, expected 0x%08h",
+                                value, aligned + 20'(low), strobes, aligned + 20'(word_offset), data, value & mask));
+        if (data != (value & mask)) begin
+          failures++;
+        end
+      end
+    endtask
+
+    // A modify command written at QP_CMD + low; an aligned RTS to ERROR then shows whether it
+    // took effect, because ERROR from RESET is refused
+    static task unaligned_command(int qp, int low, inout int failures);
+      tb_fw fw = tb_env::fw[0];
+      bit [1:0] resp;
+      bit [31:0] status;
+      bit [31:0] alias_status;
+      int polls = 0;
+      fw.reg_write(REG_QP_CMD + 20'(low), 32'h8000_0000 | (32'(QPS_RTS) << 16) | 32'(qp),
+                   resp, 4'(rng.range(0, 15)));
+      tb_env::check(resp == RESP_OKAY, $sformatf("QP_CMD at 0x%05h answered %0d", REG_QP_CMD + 20'(low), resp));
+      do begin
+        fw.read_ok(REG_QP_CMD_STATUS, status);
+        polls++;
+      end while (status[0] && polls < 1000);
+      for (int word_offset = 1; word_offset < 4; word_offset++) begin
+        fw.reg_read(REG_QP_CMD_STATUS + 20'(word_offset), alias_status, resp);
+        tb_env::check(alias_status == status, $sformatf("QP_CMD_STATUS at 0x%05h reads 0x%08h, at 0x%05h 0x%08h",
+                                                        REG_QP_CMD_STATUS + 20'(word_offset), alias_status,
+                                                        REG_QP_CMD_STATUS, status));
+      end
+      fw.write_ok(REG_QP_CMD, 32'h8000_0000 | (32'(QPS_ERROR) << 16) | 32'(qp));
+      polls = 0;
+      do begin
+        fw.read_ok(REG_QP_CMD_STATUS, status);
+        polls++;
+      end while (status[0] && polls < 1000);
+      $display("reg_address_low_bits: QP_CMD at 0x%05h for QP %0d, then RTS to ERROR gives result %0d",
+               REG_QP_CMD + 20'(low), qp, int'(status[7:4]));
+      tb_env::check(status[7:4] == MOD_OK,
+                    $sformatf("QP_CMD at 0x%05h did not move QP %0d to RTS: RTS to ERROR gave %0d",
+                              REG_QP_CMD + 20'(low), qp, int'(status[7:4])));
+      if (status[7:4] != MOD_OK) begin
+        failures++;
+      end
+    endtask
+
+    // Every read-write register of the port, the context window and one entry of each table,
+    // written at each of the three unaligned addresses of its word with random strobes
+    static task test_reg_address_low_bits();
+      bit [19:0] addresses[$];
+      bit [31:0] masks[$];
+      bit [31:0] id;
+      bit [1:0] resp;
+      int failures = 0;
+      tb_qp_cfg cfg = new();
+
+      tb_env::fw[0].wait_clear_done();
+      addresses = '{REG_CTRL, REG_SRC_MAC_LO, REG_SRC_MAC_HI, REG_SRC_IPV4, REG_SRC_IPV6,
+                    REG_SRC_IPV6 + 4, REG_SRC_IPV6 + 8, REG_SRC_IPV6 + 12, REG_UDP_DPORT,
+                    REG_VLAN, REG_DSCP, REG_RTO_LEAD, REG_RNR_DELAY, REG_ACK_COUNT,
+                    REG_ACK_TIMER, REG_AIMD_DEC_SHIFT, REG_AIMD_INC_STEP, REG_AIMD_DEC_INTERVAL,
+                    REG_AIMD_INC_INTERVAL, REG_RATE_MIN, REG_QP_CFG0, REG_QP_CFG1, REG_QP_CFG2,
+                    REG_QP_CFG3, REG_QP_CFG4, REG_QP_CFG4 + 4, REG_QP_CFG4 + 8, REG_QP_CFG4 + 12,
+                    REG_QP_SQ_PSN, REG_QP_RQ_PSN, REG_QP_RATE, REG_ROUTE + 32 * 5,
+                    REG_ROUTE + 32 * 5 + 4, REG_ROUTE + 32 * 5 + 8, REG_ROUTE + 32 * 5 + 20,
+                    REG_CQ + 32 * 9 + CQ_BASE_HI, REG_CQ + 32 * 9 + CQ_MSI_ADDR_HI,
+                    REG_MR + 16 * 7 + MR_BASE_LO, REG_MR + 16 * 7 + MR_BASE_HI,
+                    REG_MR + 16 * 7 + MR_LENGTH};
+      masks = '{32'h0000_0005, 32'hFFFF_FFFF, 32'h0000_FFFF, 32'hFFFF_FFFF, 32'hFFFF_FFFF,
+                32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'h0000_FFFF, 32'h0000_0FFF,
+                32'h0000_003F, 32'h0000_FFFF, 32'h0000_FFFF, 32'h0000_000F, 32'h0000_FFFF,
+                32'h0000_000F, 32'h0000_FFFF, 32'h0000_0FFF, 32'h0000_0FFF, 32'h0000_FFFF,
+                32'h00FF_FFFF, 32'h0FFF_FFFF, 32'hFFFF_FFFF, 32'h0000_000F, 32'h000F_FFFF,
+                32'h000F_FFFF, 32'h000F_FFFF, 32'h000F_FFFF, 32'h00FF_FFFF, 32'h00FF_FFFF,
+                32'h0000_FFFF, 32'hFFFF_FFFF, 32'h0000_FFFF, 32'hFFFF_FFFF, 32'hFFFF_FFFF,
+                32'h0000_FFFF, 32'h0000_FFFF, 32'hFFFF_FFFF, 32'h0000_FFFF, 32'hFFFF_FFFF};
+
+      // Read-only words answer at every word_offset too
+      for (int word_offset = 1; word_offset < 4; word_offset++) begin
+        tb_env::fw[0].reg_read(REG_ID + 20'(word_offset), id, resp);
+        tb_env::check(resp == RESP_OKAY && id == ID_VALUE,
+                      $sformatf("ID read at 0x%05h gives 0x%08h", REG_ID + 20'(word_offset), id));
+      end
+
+      // CTRL keeps enable and the pacing base; only its quiesce bit is left clear
+      foreach (addresses[i]) begin
+        for (int low = 1; low < 4; low++) begin
+          bit [31:0] value = rng.next();
+          if (addresses[i] == REG_CTRL) begin
+            value = (value & ~32'h7) | CTRL_ENABLE | CTRL_PACE_200G;
+          end
+          unaligned_write(0, addresses[i], low, masks[i], value, failures);
+        end
+      end
+
+      // Modify commands at QP_CMD + 1 to + 3, each with a valid staged configuration
+      tb_env::fw[0].cq_setup(0, tsh_ref_tests::CQ_REGION, 8, tsh_ref_tests::MSI_REGION, 1'b0);
+      tb_env::fw[0].cq_setup(1, tsh_ref_tests::CQ_REGION + tsh_ref_tests::CQ_STRIDE, 8,
+                             tsh_ref_tests::MSI_REGION + 64, 1'b0);
+      cfg.mtu_code = MTU_4096;
+      cfg.sq_log2 = 8;
+      cfg.rto_us = 40;
+      cfg.retry_limit = 3;
+      cfg.send_cq = 0;
+      cfg.recv_cq = 1;
+      cfg.num_paths = 1;
+      cfg.dest_qp = 7;
+      cfg.sq_base = tsh_ref_tests::SQ_REGION;
+      tb_env::fw[0].write_ok(REG_QP_CFG0, cfg.cfg0());
+      tb_env::fw[0].write_ok(REG_QP_CFG1, cfg.cfg1());
+      tb_env::fw[0].write_ok(REG_QP_CFG2, 32'(cfg.sq_base[43:12]));
+      tb_env::fw[0].write_ok(REG_QP_CFG3, 32'(cfg.sq_base[47:44]));
+      for (int path = 0; path < 4; path++) begin
+        tb_env::fw[0].write_ok(REG_QP_CFG4 + 20'(4 * path), cfg.path_word(path));
+      end
+      tb_env::fw[0].write_ok(REG_QP_RATE, 32'hFFFF);
+      for (int low = 1; low < 4; low++) begin
+        unaligned_command(6 + low, low, failures);
+      end
+      $display("reg_address_low_bits: %0d unaligned accesses failed", failures);
+    endtask
   endclass
 endpackage
