@@ -580,71 +580,101 @@ package tsh_tests_ports_pkg;
       end
     endtask
 
-    // The packet at ePSN is lost while 2 to 7 packets above it arrive. An ACK whose bitmap
-    // shows every one of them must leave within ACK_TIMER of the last. Then the lost packet
-    // is let through and the WR completes.
-    static task test_ack_timer_out_of_order();
-      localparam int QP = 110;
-      int above = int'(rng.range(2, 7));
-      bit [23:0] first_psn;
-      realtime last = -1;
-      realtime first_gap = -1;
-      real deadline;
-      int arrived = 0;
-      real bound_us = tsh_ref_tests::ACK_TIMER_US + ACK_SLACK_US;
-      tb_frame full;
-      int acks_after = 0;
-
-      tsh_ref_tests::setup_pair();
-      connect(QP, 0, MTU_4096, 1, 10, 7);
-      first_psn = tsh_ref_tests::cfgs[0][QP].sq_psn;
-      filter.hold[filter.key(QP, first_psn)] = 1;
-      tsh_ref_tests::post_one(0, QP, (above + 1) * 4096, 1'b0, 0);
-
-      deadline = tsh_ref_tests::sys.now_ns() + 30_000.0;
-      while (arrived < above && tsh_ref_tests::sys.now_ns() < deadline) begin
-        tsh_ref_tests::sys.wait_cycles(16);
-        arrived = 0;
-        foreach (tb_env::frames[1][TB_DIR_RX][i]) begin
-          tb_frame item = tb_env::frames[1][TB_DIR_RX][i];
-          if (item.is_data() && item.dest_qp() == QP && item.psn() != first_psn) begin
-            arrived++;
-            last = item.t_end;
-            if (first_gap < 0) begin
-              first_gap = item.t_end;
-            end
+    // Data packets of a QP above its first PSN that reached engine B, with the ends of the
+    // first and the last of them
+    static function int arrivals_above(int qp, bit [23:0] first_psn, output realtime first,
+                                       output realtime last);
+      int count = 0;
+      first = -1;
+      last = -1;
+      foreach (tb_env::frames[1][TB_DIR_RX][i]) begin
+        tb_frame item = tb_env::frames[1][TB_DIR_RX][i];
+        if (item.is_data() && item.dest_qp() == qp && item.psn() != first_psn) begin
+          count++;
+          last = item.t_end;
+          if (first < 0) begin
+            first = item.t_end;
           end
         end
       end
-      tb_env::check(arrived == above, $sformatf("%0d of the %0d packets above the gap arrived", arrived, above));
-      tsh_ref_tests::wait_us(bound_us + 1.0);
+      return count;
+    endfunction
 
-      // The earliest ACK after the last packet that shows all of them
-      foreach (tb_env::frames[1][TB_DIR_TX][i]) begin
-        tb_frame item = tb_env::frames[1][TB_DIR_TX][i];
-        bit all_shown = 1;
-        if (!item.has_transport() || item.opcode() != OP_ACK || item.dest_qp() != QP ||
-            item.t_start < first_gap) begin
-          continue;
-        end
-        acks_after++;
-        all_shown = item.ack_epsn() == first_psn && !bitmap_bit(item, 0);
-        for (int bit_index = 1; bit_index <= above; bit_index++) begin
-          all_shown &= bitmap_bit(item, bit_index);
-        end
-        if (all_shown && full == null) begin
-          full = item;
+    // Six QPs each lose the packet at ePSN while 2 to 7 packets above it arrive, one QP for
+    // each count. An ACK whose bitmap shows every one of them must leave within ACK_TIMER of
+    // the last. Then the lost packets are let through and the WRs complete.
+    static task test_ack_timer_out_of_order();
+      localparam int FIRST_QP = 110;
+      localparam int QPS = 6;
+      bit [23:0] first_psn[QPS];
+      int above[QPS];
+      real deadline;
+      real bound_us = tsh_ref_tests::ACK_TIMER_US + ACK_SLACK_US;
+      bit all_arrived = 0;
+
+      tsh_ref_tests::setup_pair();
+      for (int i = 0; i < QPS; i++) begin
+        above[i] = 2 + i;
+        connect(FIRST_QP + i, 0, MTU_4096, 1, 10, 7);
+        first_psn[i] = tsh_ref_tests::cfgs[0][FIRST_QP + i].sq_psn;
+        filter.hold[filter.key(FIRST_QP + i, first_psn[i])] = 1;
+      end
+      for (int i = 0; i < QPS; i++) begin
+        tsh_ref_tests::post_one(0, FIRST_QP + i, (above[i] + 1) * 4096, 1'b0, 0);
+      end
+
+      deadline = tsh_ref_tests::sys.now_ns() + 30_000.0;
+      while (!all_arrived && tsh_ref_tests::sys.now_ns() < deadline) begin
+        tsh_ref_tests::sys.wait_cycles(16);
+        all_arrived = 1;
+        for (int i = 0; i < QPS; i++) begin
+          realtime first;
+          realtime last;
+          all_arrived &= arrivals_above(FIRST_QP + i, first_psn[i], first, last) == above[i];
         end
       end
-      $display("ack_timer_out_of_order: %0d packets above PSN %0d, last at %0.2f us; %0d ACKs since the gap opened; first ACK showing all at %0.2f us, %0.2f us after the last (bound %0.2f)",
-               above, first_psn, to_us(last), acks_after, full == null ? -1.0 : to_us(full.t_start),
-               full == null ? -1.0 : to_us(full.t_start - last), bound_us);
-      tb_env::check(full != null && full.t_start - last <= bound_us * 1.0e6,
-                    $sformatf("no ACK showing the %0d packets above the gap within %0.2f us of the last (first such ACK %0.2f us after it)",
-                              above, bound_us, full == null ? -1.0 : to_us(full.t_start - last)));
-      tb_env::check(filter.held_copies > 0, "the fabric lost no copy of the packet at ePSN");
+      tsh_ref_tests::wait_us(bound_us + 1.0);
 
-      filter.hold.delete(filter.key(QP, first_psn));
+      for (int i = 0; i < QPS; i++) begin
+        int qp = FIRST_QP + i;
+        realtime first;
+        realtime last;
+        int arrived = arrivals_above(qp, first_psn[i], first, last);
+        int acks_after = 0;
+        tb_frame full;
+
+        // The earliest ACK since the gap opened that shows all of them
+        foreach (tb_env::frames[1][TB_DIR_TX][j]) begin
+          tb_frame item = tb_env::frames[1][TB_DIR_TX][j];
+          bit all_shown;
+          if (!item.has_transport() || item.opcode() != OP_ACK || item.dest_qp() != qp ||
+              item.t_start < first) begin
+            continue;
+          end
+          acks_after++;
+          all_shown = item.ack_epsn() == first_psn[i] && !bitmap_bit(item, 0);
+          for (int bit_index = 1; bit_index <= above[i]; bit_index++) begin
+            all_shown &= bitmap_bit(item, bit_index);
+          end
+          if (all_shown && full == null) begin
+            full = item;
+          end
+        end
+        $display("ack_timer_out_of_order: QP %0d, %0d of %0d packets above PSN %0d, last at %0.2f us; %0d ACKs since the gap opened; first ACK showing all %0.2f us after the last (bound %0.2f)",
+                 qp, arrived, above[i], first_psn[i], to_us(last), acks_after,
+                 full == null ? -1.0 : to_us(full.t_start - last), bound_us);
+        tb_env::check(arrived == above[i], $sformatf("QP %0d: %0d of the %0d packets above the gap arrived",
+                                                     qp, arrived, above[i]));
+        tb_env::check(full != null && full.t_start - last <= bound_us * 1.0e6,
+                      $sformatf("QP %0d: no ACK showing the %0d packets above the gap within %0.2f us of the last (first such ACK %0.2f us after it)",
+                                qp, above[i], bound_us, full == null ? -1.0 : to_us(full.t_start - last)));
+      end
+      tb_env::check(filter.held_copies >= QPS, $sformatf("the fabric lost %0d copies of the packets at ePSN, expected at least %0d",
+                                                         filter.held_copies, QPS));
+
+      for (int i = 0; i < QPS; i++) begin
+        filter.hold.delete(filter.key(FIRST_QP + i, first_psn[i]));
+      end
       tsh_case_tests::finish(100.0);
     endtask
 
