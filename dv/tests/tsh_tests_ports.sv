@@ -970,7 +970,8 @@ package tsh_tests_ports_pkg;
     endtask
 
     // Every read-write register of the port, the context window and one entry of each table,
-    // written at each of the three unaligned addresses of its word with random strobes
+    // written at each of the three unaligned addresses of its word with random strobes, then
+    // doorbells, a counter and QP_CMD at unaligned addresses
     static task test_reg_address_low_bits();
       bit [19:0] addresses[$];
       bit [31:0] masks[$];
@@ -982,7 +983,7 @@ package tsh_tests_ports_pkg;
       tb_env::fw[0].wait_clear_done();
       addresses = '{REG_CTRL, REG_SRC_MAC_LO, REG_SRC_MAC_HI, REG_SRC_IPV4, REG_SRC_IPV6,
                     REG_SRC_IPV6 + 4, REG_SRC_IPV6 + 8, REG_SRC_IPV6 + 12, REG_UDP_DPORT,
-                    REG_VLAN, REG_DSCP, REG_RTO_LEAD, REG_RNR_DELAY, REG_ACK_COUNT,
+                    REG_VLAN, REG_DSCP, REG_DRR_QUANTUM, REG_RTO_LEAD, REG_RNR_DELAY, REG_ACK_COUNT,
                     REG_ACK_TIMER, REG_AIMD_DEC_SHIFT, REG_AIMD_INC_STEP, REG_AIMD_DEC_INTERVAL,
                     REG_AIMD_INC_INTERVAL, REG_RATE_MIN, REG_QP_CFG0, REG_QP_CFG1, REG_QP_CFG2,
                     REG_QP_CFG3, REG_QP_CFG4, REG_QP_CFG4 + 4, REG_QP_CFG4 + 8, REG_QP_CFG4 + 12,
@@ -993,7 +994,7 @@ package tsh_tests_ports_pkg;
                     REG_MR + 16 * 7 + MR_LENGTH};
       masks = '{32'h0000_0005, 32'hFFFF_FFFF, 32'h0000_FFFF, 32'hFFFF_FFFF, 32'hFFFF_FFFF,
                 32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'h0000_FFFF, 32'h0000_0FFF,
-                32'h0000_003F, 32'h0000_FFFF, 32'h0000_FFFF, 32'h0000_000F, 32'h0000_FFFF,
+                32'h0000_003F, 32'h0001_FFFF, 32'h0000_FFFF, 32'h0000_FFFF, 32'h0000_000F, 32'h0000_FFFF,
                 32'h0000_000F, 32'h0000_FFFF, 32'h0000_0FFF, 32'h0000_0FFF, 32'h0000_FFFF,
                 32'h00FF_FFFF, 32'h0FFF_FFFF, 32'hFFFF_FFFF, 32'h0000_000F, 32'h000F_FFFF,
                 32'h000F_FFFF, 32'h000F_FFFF, 32'h000F_FFFF, 32'h00FF_FFFF, 32'h00FF_FFFF,
@@ -1007,15 +1008,40 @@ package tsh_tests_ports_pkg;
                       $sformatf("ID read at 0x%05h gives 0x%08h", REG_ID + 20'(word_offset), id));
       end
 
-      // CTRL keeps enable and the pacing base; only its quiesce bit is left clear
+      // CTRL keeps enable and the pacing base with quiesce clear. DRR_QUANTUM gets at least
+      // 4,096, because a smaller value is stored as 4,096.
       foreach (addresses[i]) begin
         for (int low = 1; low < 4; low++) begin
           bit [31:0] value = rng.next();
           if (addresses[i] == REG_CTRL) begin
             value = (value & ~32'h7) | CTRL_ENABLE | CTRL_PACE_200G;
           end
+          if (addresses[i] == REG_DRR_QUANTUM) begin
+            value = (value & ~32'h1_FFFF) | rng.range(4096, 32'h1_FFFF);
+          end
           unaligned_write(0, addresses[i], low, masks[i], value, failures);
         end
+      end
+
+      // Doorbells of a QP in RESET at each unaligned address are ignored and counted, and a
+      // write at an unaligned counter address clears the counter
+      begin
+        bit [31:0] ignored;
+        tb_env::fw[0].write_ok(REG_COUNTER + 20'(4 * CNT_DB_IGNORED), 32'h0);
+        for (int low = 1; low < 4; low++) begin
+          tb_env::fw[0].reg_write(REG_SQ_DOORBELL + 20'(4 * 20 + low), 32'(low), resp, 4'(rng.range(0, 15)));
+          tb_env::check(resp == RESP_OKAY, $sformatf("SQ doorbell at 0x%05h answered %0d",
+                                                     REG_SQ_DOORBELL + 20'(4 * 20 + low), resp));
+        end
+        tb_env::fw[0].read_ok(REG_COUNTER + 20'(4 * CNT_DB_IGNORED), ignored);
+        $display("reg_address_low_bits: 3 doorbells of QP 20 in RESET at unaligned addresses, counter 18 reads %0d",
+                 ignored);
+        tb_env::check(ignored == 3, $sformatf("counter 18 reads %0d after 3 ignored doorbells, expected 3", ignored));
+        tb_env::fw[0].reg_write(REG_COUNTER + 20'(4 * CNT_DB_IGNORED + 3), rng.next(), resp, 4'(rng.range(0, 15)));
+        tb_env::fw[0].read_ok(REG_COUNTER + 20'(4 * CNT_DB_IGNORED), ignored);
+        tb_env::check(resp == RESP_OKAY && ignored == 0,
+                      $sformatf("write at 0x%05h answered %0d and left counter 18 at %0d, expected 0",
+                                REG_COUNTER + 20'(4 * CNT_DB_IGNORED + 3), resp, ignored));
       end
 
       // Modify commands at QP_CMD + 1 to + 3, each with a valid staged configuration
