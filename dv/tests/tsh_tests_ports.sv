@@ -101,6 +101,7 @@ package tsh_tests_ports_pkg;
         end
         "reg_address_low_bits": begin
           rng = new(tb_env::seed ^ 64'h9047_0012);
+          warm_up();
           test_reg_address_low_bits();
           return;
         end
@@ -116,6 +117,7 @@ package tsh_tests_ports_pkg;
       marker = new();
       tb_hooks::add_observer(marker);
       rng = new(tb_env::seed ^ 64'h9047_0001);
+      warm_up();
       case (name)
         "ack_pause_priority": test_ack_pause_priority();
         "quiesce_idle": test_quiesce_idle();
@@ -133,6 +135,14 @@ package tsh_tests_ports_pkg;
 
     // ----------------------------------------------------------------------------------------
     // Helpers
+
+    // The first draws of two seeds often agree in their low bits, which pick the counts and
+    // offsets of these tests, so a few draws are thrown away first
+    static function void warm_up();
+      repeat (8) begin
+        void'(rng.next());
+      end
+    endfunction
 
     static function tsh_ref_model model();
       return tsh_ref_tests::model;
