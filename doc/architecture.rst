@@ -136,6 +136,45 @@ In-flight table         Entry *n* gets next pointer *n* + 1, which         2,048
 RTO wheel bucket heads  Every bucket marked empty                          256
 ======================  =================================================  ======
 
+Quiesce
+~~~~~~~
+
+``CTRL.quiesce`` stops new work at four places. The scheduler starts no job and the WQE
+fetch takes no fetch. The receive parser reserves nothing for a new frame, so data, ACK
+and NAK frames alike are dropped at the reservation stage and counted as buffer full.
+The retransmit manager sees every priority as paused, and its wheel parks every due
+expiry on the paused lists, including the one that passes the retry limit.
+
+Everything that was under way when quiesce was set runs to its end. ``STATUS.idle`` is
+the AND of quiesce and one ``o_idle`` output per unit that can hold such work. Each is 1
+when its unit holds nothing that can lead to a memory transfer without new input from
+outside the engine. A resend piece that waits for the scheduler does not count, because
+the scheduler starts none under quiesce.
+
+==============================  ======================================================
+Unit                            ``o_idle`` is 0 while it holds
+==============================  ======================================================
+Register port                   a pending or outstanding MSI, or a busy qp_modify
+                                command
+Scheduler                       a job in its output register or a job op in its
+                                sequencer
+Transmit builder                a job, a payload read or a staged frame
+Receive parser                  a reserved frame, a frame in the receive buffer (beats
+                                not yet freed by placement, counted in ``held_r``) or a
+                                frame in the control FIFO
+Responder                       a descriptor or flush under way, or a held release
+                                walk
+Placement                       an item, a buffer read or a write burst
+Completion unit                 an event, a CQE in the gather queue, a burst awaiting
+                                its response, a flush, or a context op under way
+Retransmit manager              an ACK or NAK op, or a free or path event not yet taken
+In-flight tracker               a free, a flush or a send completion not yet taken
+Path manager                    an error request, a migration or a flush fork
+Memory port                     an address in a holding register or the skid buffer, a
+                                read or write awaiting its response, or a response on
+                                its way to its owner
+==============================  ======================================================
+
 Context store
 -------------
 
@@ -830,9 +869,11 @@ FIFO (80 x 9 bits) are ``tsh_fifo`` flops. None of them sits in a RAM wrapper, s
 synth`` does not count them as RAM, but they cost about 3,800 flops.
 
 Each B response gives the register port one report {CQ, CQE count, error}. With an
-OKAY response on an armed CQ the port clears the arm bit and sends the MSI, so an MSI
-always follows the B response of the burst holding the CQE that triggered it, and B
-responses in issue order mean that every earlier CQE of the CQ is in memory too. An
+OKAY response on an armed CQ the port clears the arm bit and sends the MSI. The MSI
+writer counts its writes from AW to B response and starts none while 4 are out, so its
+share of the B owner FIFO is never exceeded. The memory port routes MSI responses back
+to it by the owner FIFO like every other write response. An MSI always follows the B
+response of the burst holding the CQE that triggered it, and B responses in issue order mean that every earlier CQE of the CQ is in memory too. An
 error response sets ERR_STICKY bit 0 and sends no MSI, as ``doc/interface.rst``
 (Completion queue entry) states. The count feeds the CQEs-written counter one a cycle.
 

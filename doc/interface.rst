@@ -36,12 +36,35 @@ until the clear is done. Every QP starts in RESET.
 The memory master is an AXI4 master, and AXI does not allow a master to be reset
 alone while it has transactions outstanding. The memory interconnect must therefore
 be reset together with the engine, unless firmware first sets ``CTRL.quiesce`` and
-waits for ``STATUS.idle``. While quiesce is set the engine starts no new work: no
-new transmit job or WQE read is started, and every received data frame is dropped
-(counted as buffer full). Work already started finishes: jobs already handed to the
-transmit builder are sent, frames already in the receive buffer are placed, open
-write bursts are finished, and every outstanding read and write response is awaited.
-``STATUS.idle`` then reads 1 and the engine can be reset alone. A partner engine sees a reset engine as a dead peer.
+waits for ``STATUS.idle``. No memory transfer starts while ``STATUS.idle`` reads 1
+under quiesce, so a reset of the engine alone never cuts a burst.
+
+While quiesce is set the engine starts no new work. No transmit job or WQE read is
+started, and every received frame is dropped and counted in counter 1, ACK and NAK
+frames as well as data frames. Work already started finishes: jobs already handed to
+the transmit builder are sent, frames already in the receive buffer or the control
+FIFO are handled, the WRs that their ACKs free are completed, CQEs and MSIs that are
+due are written, and every outstanding read and write response is awaited. A
+retransmit expiry under quiesce waits until quiesce is cleared, with nothing counted
+and the deadline unchanged, the expiry that passes the retry limit included.
+
+``STATUS.idle`` reads 1 only when quiesce is set and no unit holds work that can lead
+to a memory transfer. That means all of the following:
+
+* the completion unit holds no event, CQE or gather entry, and no MSI is pending or
+  awaits its write response,
+* no free, flush or completion is pending in the retransmit manager, the in-flight
+  tracker or the path manager,
+* the transmit builder holds no job or staged payload, and placement has no write left,
+* no frame waits in the receive buffer or the control FIFO,
+* no qp_modify command is busy, and
+* every read and write response is back.
+
+A qp_modify command written under quiesce runs as usual, and ``STATUS.idle`` reads 0
+until its work is done. For a move to ERROR that is the flush and the CQEs it writes.
+A doorbell written under quiesce only records its producer index, because no WQE is
+read until quiesce is cleared. Once ``STATUS.idle`` has read 1 the engine can be reset
+alone. A partner engine sees a reset engine as a dead peer.
 
 Ports
 -----
@@ -229,7 +252,9 @@ other than OKAY is an error (see Errors).
 
 The slave takes one write and one read at a time, and serves them in turn. Registers
 are 32 bits and little-endian. Address bits 1:0 and the write strobes are ignored, so
-every write replaces the whole register. Undefined bits read as 0 and are ignored on
+every write replaces the whole register. This holds for reads and writes of every
+register, the context window included, so a write to 0x019 writes SRC_IPV4 and a
+write to 0x1041 is a QP_CMD command. Undefined bits read as 0 and are ignored on
 write. Reads of an unmapped address return 0 with OKAY, and writes to one are ignored
 and answered with SLVERR. Writes to read-only registers (ID, VERSION, STATUS, PI,
 QP_CMD_STATUS, CTX_READ) are ignored with OKAY, and reads of QP_CMD and of the
@@ -310,8 +335,8 @@ Port registers
      - STATUS
      - RO
      - 
-     - [0] idle (quiesce complete), [1] qp_modify command busy, [2] context store
-       clear done
+     - [0] idle (quiesce set and no work left that can lead to a memory transfer, see
+       Clock and reset), [1] qp_modify command busy, [2] context store clear done
    * - 0x010
      - SRC_MAC_LO
      - RW
@@ -422,7 +447,7 @@ A tick is 125 ns, 60 cycles of the 480 MHz clock.
    * - 0
      - frames received
    * - 1
-     - data frames dropped because the receive buffer was full (or quiesce was set)
+     - frames dropped because the receive buffer was full or quiesce was set
    * - 2
      - frames dropped for a MAC error
    * - 3
@@ -668,7 +693,8 @@ When the write response of a CQE burst (see Completion queue entry) returns OKAY
 its CQ is armed, the engine clears the arm bit and writes the CQ number as a 32-bit
 MSI to the CQ's MSI address. The MSI is one 64-byte beat at the aligned address, with
 the four strobes of the MSI word, and its address is issued only after that write
-response. MSIs are sent one at a time, lowest CQ first. An MSI is therefore sent for the
+response. MSIs are sent one at a time, lowest CQ first, and at most 4 await their write
+response. An MSI is therefore sent for the
 first burst written after each arm. When it arrives, every CQE of its CQ up to the last
 entry of that burst is in memory, unless an earlier burst had an error response (see
 Completion queue entry). Firmware must arm the CQ again after handling
