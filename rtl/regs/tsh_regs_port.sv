@@ -49,7 +49,7 @@ module tsh_regs_port
   logic route_write;
   logic [REG_DATA_W-1:0] wdata;
 
-  assign offset = i_req.addr[11:0];
+  assign offset = {i_req.addr[11:2], 2'b00};
   assign wdata = i_req.wdata;
   assign port_write = i_port_valid && i_req.write;
   assign counter_hit = (offset[11:7] == PORT_COUNTER_BASE[11:7])

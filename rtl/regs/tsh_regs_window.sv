@@ -75,7 +75,7 @@ module tsh_regs_window
   ctx_t open_ctx;
 
   // Window decode
-  assign fw_offset = fw_req_r.addr[11:0];
+  assign fw_offset = {fw_req_r.addr[11:2], 2'b00};
   assign fw_is_db = fw_send_db_r || fw_recv_db_r;
   assign stage_hit = (fw_offset < QPW_SQ_PSN);
   assign stage_idx = fw_offset[4:2];

@@ -1430,6 +1430,47 @@ module tb_tsh_regs;
     exp_count[CNT_MSI_SENT] += 2;
   endtask
 
+  // Address bits 1:0 are ignored on every register, the context window included
+  task automatic test_low_address_bits();
+    logic [31:0] value;
+    logic [3:0] status;
+    int writes_before;
+    for (int b = 1; b < 4; b++) begin
+      value = $urandom;
+      write_ok(A_SRC_IPV4 + 20'(b), value, "SRC_IPV4 at an unaligned address");
+      read_expect(A_SRC_IPV4 + 20'((b + 1) % 4), value, "SRC_IPV4 read at an unaligned address");
+      check(cfg.src_ipv4 == value, "SRC_IPV4 output after an unaligned write");
+      write_ok(20'h00034 + 20'(b), value, "VLAN at an unaligned address");
+      read_expect(20'h00034 + 20'(4 - b), value & 32'hFFF, "VLAN read at an unaligned address");
+      write_ok(20'h00044 + 20'(b), value, "RTO_LEAD at an unaligned address");
+      read_expect(20'h00044 + 20'(b), value & 32'hFFFF, "RTO_LEAD read at an unaligned address");
+      check(cfg.rto_lead_ticks == value[15:0], "RTO_LEAD output after an unaligned write");
+      write_ok(A_QP_CFG + 20'(8 + b), value, "QP_CFG2 at an unaligned address");
+      read_expect(A_QP_CFG + 20'(8 + 4 - b), value, "QP_CFG2 read at an unaligned address");
+      write_ok(A_QP_SQ_PSN + 20'(b), value, "QP_SQ_PSN at an unaligned address");
+      read_expect(A_QP_SQ_PSN + 20'(b), value & 32'hFF_FFFF, "QP_SQ_PSN read at an unaligned address");
+      write_ok(A_QP_RQ_PSN + 20'(b), ~value, "QP_RQ_PSN at an unaligned address");
+      read_expect(A_QP_RQ_PSN + 20'(4 - b), ~value & 32'hFF_FFFF, "QP_RQ_PSN read at an unaligned address");
+      write_ok(A_QP_RATE + 20'(b), value, "QP_RATE at an unaligned address");
+      read_expect(A_QP_RATE + 20'(b), value & 32'hFFFF, "QP_RATE read at an unaligned address");
+      read_expect(A_COUNTER + 20'(4 * CNT_MSI_SENT + b), 32'(exp_count[CNT_MSI_SENT]),
+                  "counter read at an unaligned address");
+    end
+    write_ok(A_SRC_IPV4, 32'h0, "SRC_IPV4 back");
+
+    // QP_CMD and QP_CMD_STATUS: a bad QP number at 0x1041, then a real command at 0x1043
+    modify_expect(40, QPS_RESET, MOD_BAD_STATE, "RESET to RESET before the unaligned commands");
+    write_ok(A_QP_CMD + 20'd1, 32'h8003_0411, "QP_CMD with a bad QP at an unaligned address");
+    read_expect(A_QP_CMD_STATUS + 20'd2, {24'h0, 4'(MOD_BAD_QP), 4'h0},
+                "bad QP status read at an unaligned address");
+    writes_before = ctx_writes;
+    write_ok(A_QP_CMD + 20'd3, {1'b1, 12'h000, 3'(QPS_RESET), 6'h00, 10'd40},
+             "QP_CMD at an unaligned address");
+    wait_command(status);
+    check(status == MOD_BAD_STATE && ctx_writes == writes_before + 1,
+          "command written at an unaligned address runs");
+  endtask
+
   task automatic test_mr();
     logic [31:0] words [8][4];
     lookups_on = 1'b1;
@@ -1525,6 +1566,7 @@ module tb_tsh_regs;
     check_counter(CNT_DB_IGNORED, "doorbells ignored");
     check_counter(CNT_DB_REFUSED, "doorbells refused");
     check_counter(CNT_MSI_SENT, "MSIs sent");
+    test_low_address_bits();
     test_reset_in_traffic();
 
     repeat (10) @(posedge i_clk);
