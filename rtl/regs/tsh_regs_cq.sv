@@ -3,7 +3,8 @@
 // firmware consumer-index write) runs alone through a three-stage pipeline
 // that selects the CQ, does the arithmetic, and compares and commits, so no
 // two updates overlap. A completed CQE on an armed CQ disarms it and leaves a
-// pending MSI, and one MSI write is sent at a time, lowest CQ first.
+// pending MSI, and one MSI write is sent at a time, lowest CQ first, with at
+// most four awaiting their write response.
 module tsh_regs_cq
   import tsh_pkg::*;
   import tsh_regs_pkg::*;
@@ -48,6 +49,8 @@ module tsh_regs_cq
   localparam int MSI_ADDR_W = ADDR_W - 2;
   localparam int LANE_W = 4;
   localparam int LANES = DATA_W / 32;
+  localparam int MSI_OUT_MAX = 4;
+  localparam int MSI_OUT_W = $clog2(MSI_OUT_MAX + 1);
 
   // Table
   logic [NUM_CQ-1:0][BASE_W-1:0] base_r;
@@ -111,6 +114,7 @@ module tsh_regs_cq
   logic msi_aw_left;
   logic msi_w_left;
   logic msi_start;
+  logic [MSI_OUT_W-1:0] msi_out_r;
   logic msi_sent_r;
   logic [STICKY_W-1:0] sticky_set_r;
   logic cqe_arm_hit;
@@ -316,7 +320,7 @@ module tsh_regs_cq
   assign msi_w_fire = msi_w_valid_r && i_msi_w_ready;
   assign msi_aw_left = msi_aw_valid_r && !msi_aw_fire;
   assign msi_w_left = msi_w_valid_r && !msi_w_fire;
-  assign msi_start = !msi_busy_r && (pending_r != '0);
+  assign msi_start = !msi_busy_r && (pending_r != '0) && (msi_out_r < MSI_OUT_W'(MSI_OUT_MAX));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -326,6 +330,7 @@ module tsh_regs_cq
       msi_aw_valid_r <= 1'b0;
       msi_w_valid_r <= 1'b0;
       msi_sent_r <= 1'b0;
+      msi_out_r <= '0;
       sticky_set_r <= '0;
     end else begin
       armed_r <= armed_nxt;
@@ -343,6 +348,7 @@ module tsh_regs_cq
           msi_sent_r <= 1'b1;
         end
       end
+      msi_out_r <= msi_out_r + MSI_OUT_W'(msi_start) - MSI_OUT_W'(i_msi_b_valid);
       sticky_set_r[STICKY_CQE] <= i_cqe_done_valid && i_cqe_done.error;
       sticky_set_r[STICKY_MSI] <= i_msi_b_valid && (i_msi_b_resp != AXI_OKAY);
     end
@@ -398,6 +404,12 @@ module tsh_regs_cq
 
   a_msi_one_lane : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     msi_w_valid_r |-> ($countones(o_msi_w.strb) == 4));
+
+  a_msi_out_bounded : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    msi_out_r <= MSI_OUT_W'(MSI_OUT_MAX));
+
+  a_msi_b_expected : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_msi_b_valid |-> (msi_out_r != '0));
 
   a_engine_waits_for_ready : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_rsv_valid && !o_rsv_ready) |=> i_rsv_valid);

@@ -422,23 +422,53 @@ module tb_tsh_regs;
     end
   end
 
-  // MSI target
+  // MSI target: one B response per write once its AW and W are both in,
+  // after a few cycles, unless the test holds them back
   mem_a_t msi_aw_log [$];
   mem_w_t msi_w_log [$];
+  int msi_aw_count;
+  int msi_w_count;
+  int msi_b_count;
+  int msi_out_max;
+  bit msi_b_hold;
+  bit msi_b_error_next;
+  int msi_b_wait;
 
   always @(posedge i_clk) begin
     if (!i_rst_n) begin
       msi_aw_ready <= 1'b0;
       msi_w_ready <= 1'b0;
+      msi_b_valid <= 1'b0;
+      msi_b_resp <= OKAY;
+      msi_aw_count = 0;
+      msi_w_count = 0;
+      msi_b_count = 0;
+      msi_b_wait = 0;
     end else begin
       if (msi_aw_valid && msi_aw_ready) begin
         msi_aw_log.push_back(msi_aw);
+        msi_aw_count++;
       end
       if (msi_w_valid && msi_w_ready) begin
         msi_w_log.push_back(msi_w);
+        msi_w_count++;
+      end
+      if (msi_aw_count - msi_b_count > msi_out_max) begin
+        msi_out_max = msi_aw_count - msi_b_count;
       end
       msi_aw_ready <= ($urandom_range(0, 2) != 0);
       msi_w_ready <= ($urandom_range(0, 2) != 0);
+      msi_b_valid <= 1'b0;
+      msi_b_resp <= OKAY;
+      if (msi_b_wait > 0) begin
+        msi_b_wait--;
+      end else if (!msi_b_hold && (msi_b_count < msi_aw_count) && (msi_b_count < msi_w_count)) begin
+        msi_b_valid <= 1'b1;
+        msi_b_resp <= msi_b_error_next ? SLVERR : OKAY;
+        msi_b_error_next = 1'b0;
+        msi_b_count++;
+        msi_b_wait = $urandom_range(1, 6);
+      end
     end
   end
 
@@ -1398,15 +1428,11 @@ module tb_tsh_regs;
     read_expect(A_ERR_STICKY, 32'h1, "CQE error sticky");
 
     // MSI SLVERR sets sticky bit 1
+    msi_b_error_next = 1'b1;
     cqe_completed(2, 1'b0);
     expect_msi(2, "CQ 2");
     exp_count[CNT_MSI_SENT]++;
-    msi_b_valid <= 1'b1;
-    msi_b_resp <= 2'b10;
-    @(posedge i_clk);
-    msi_b_valid <= 1'b0;
-    msi_b_resp <= 2'b00;
-    repeat (3) @(posedge i_clk);
+    check(!msi_b_error_next, "MSI error response given");
     read_expect(A_ERR_STICKY, 32'h3, "MSI error sticky");
     write_ok(A_ERR_STICKY, 32'h1, "clear bit 0");
     read_expect(A_ERR_STICKY, 32'h2, "bit 1 stays");
@@ -1428,6 +1454,40 @@ module tb_tsh_regs;
     msi_aw_log.delete();
     msi_w_log.delete();
     exp_count[CNT_MSI_SENT] += 2;
+  endtask
+
+  // Every CQ armed and completed while write responses are held: four MSIs
+  // go out, and each response lets one more go
+  task automatic test_msi_limit();
+    int aw_before;
+    aw_before = msi_aw_count;
+    msi_out_max = msi_aw_count - msi_b_count;
+    msi_b_hold = 1'b1;
+    for (int c = 0; c < NUM_CQ; c++) begin
+      write_ok(A_CQ + 20'(32 * c + 20), 32'h1, "arm for the MSI limit");
+    end
+    for (int c = 0; c < NUM_CQ; c++) begin
+      cqe_completed(c, 1'b0);
+    end
+    repeat (100) @(posedge i_clk);
+    check(msi_aw_count - aw_before == 4,
+          $sformatf("four MSIs out while responses are held, saw %0d", msi_aw_count - aw_before));
+    for (int n = 5; n <= NUM_CQ; n++) begin
+      msi_b_hold = 1'b0;
+      wait (msi_b_valid);
+      msi_b_hold = 1'b1;
+      repeat (40) @(posedge i_clk);
+      check(msi_aw_count - aw_before == n,
+            $sformatf("one more MSI per response, %0d out of %0d expected", msi_aw_count - aw_before, n));
+    end
+    msi_b_hold = 1'b0;
+    repeat (100) @(posedge i_clk);
+    check(msi_out_max == 4, $sformatf("at most four MSIs awaiting a response, saw %0d", msi_out_max));
+    check(msi_aw_count - aw_before == NUM_CQ && msi_b_count == msi_aw_count,
+          "every MSI sent and answered");
+    msi_aw_log.delete();
+    msi_w_log.delete();
+    exp_count[CNT_MSI_SENT] += NUM_CQ;
   endtask
 
   // Address bits 1:0 are ignored on every register, the context window included
@@ -1540,8 +1600,9 @@ module tb_tsh_regs;
     cq_pi = '0;
     cqe_done_valid = 1'b0;
     cqe_done = '0;
-    msi_b_valid = 1'b0;
-    msi_b_resp = 2'b00;
+    msi_b_hold = 1'b0;
+    msi_b_error_next = 1'b0;
+    msi_out_max = 0;
     mr_rd_valid = 1'b0;
     mr_rd_idx = '0;
     axil_awaddr = '0;
@@ -1565,6 +1626,7 @@ module tb_tsh_regs;
     test_mr();
     check_counter(CNT_DB_IGNORED, "doorbells ignored");
     check_counter(CNT_DB_REFUSED, "doorbells refused");
+    test_msi_limit();
     check_counter(CNT_MSI_SENT, "MSIs sent");
     test_low_address_bits();
     test_reset_in_traffic();
