@@ -149,7 +149,15 @@ Everything that was under way when quiesce was set runs to its end. ``STATUS.idl
 the AND of quiesce and one ``o_idle`` output per unit that can hold such work. Each is 1
 when its unit holds nothing that can lead to a memory transfer without new input from
 outside the engine. A resend piece that waits for the scheduler does not count, because
-the scheduler starts none under quiesce.
+the scheduler starts none under quiesce. Nor do ACK, NAK and credit frames queued for
+transmit, which cause no memory transfer and can wait out a pause.
+
+Every ``o_idle`` is a register set from its own unit's state and output valids, never
+from an input port. An item that leaves one unit at a clock edge is in the next unit's
+state from that edge on, so in every cycle one of the two registers counts it. The
+register port registers the AND once more before the STATUS read mux. STATUS.idle
+therefore rises two cycles after the last unit empties and falls two cycles after a
+unit takes new work.
 
 ==============================  ======================================================
 Unit                            ``o_idle`` is 0 while it holds
@@ -158,7 +166,10 @@ Register port                   a pending or outstanding MSI, or a busy qp_modif
                                 command
 Scheduler                       a job in its output register or a job op in its
                                 sequencer
-Transmit builder                a job, a payload read or a staged frame
+WQE fetch                       an open fetch ready (it is low under quiesce), a WQE
+                                read waiting or outstanding, or a read error report
+Transmit builder                a job, a payload read, a staged data frame, or a loss
+                                or error report not yet taken
 Receive parser                  a reserved frame, a frame in the receive buffer (beats
                                 not yet freed by placement, counted in ``held_r``) or a
                                 frame in the control FIFO
@@ -167,7 +178,8 @@ Responder                       a descriptor or flush under way, or a held relea
 Placement                       an item, a buffer read or a write burst
 Completion unit                 an event, a CQE in the gather queue, a burst awaiting
                                 its response, a flush, or a context op under way
-Retransmit manager              an ACK or NAK op, or a free or path event not yet taken
+Retransmit manager              an ACK or NAK in its intake or op, or a free, path
+                                event or error request not yet taken
 In-flight tracker               a free, a flush or a send completion not yet taken
 Path manager                    an error request, a migration or a flush fork
 Memory port                     an address in a holding register or the skid buffer, a

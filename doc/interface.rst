@@ -60,8 +60,10 @@ to a memory transfer. That means all of the following:
 * no qp_modify command is busy, and
 * every read and write response is back.
 
-A qp_modify command written under quiesce runs as usual, and ``STATUS.idle`` reads 0
-until its work is done. For a move to ERROR that is the flush and the CQEs it writes.
+A qp_modify command written under quiesce runs as usual, and a STATUS read that
+follows the command's write response reads idle 0 until the command's work is done.
+For a move to ERROR that is the flush and the CQEs it writes. Firmware must therefore
+write no command between reading ``STATUS.idle`` as 1 and resetting the engine.
 A doorbell written under quiesce only records its producer index, because no WQE is
 read until quiesce is cleared. Once ``STATUS.idle`` has read 1 the engine can be reset
 alone. A partner engine sees a reset engine as a dead peer.
