@@ -278,6 +278,23 @@ module tsh_rdma
   logic mem_idle;
   logic tx_idle;
   logic place_idle;
+  logic regs_idle;
+  logic sched_idle;
+  logic wqe_idle;
+  logic inflight_idle;
+  logic rx_idle;
+  logic resp_idle;
+  logic cmpl_idle;
+  logic retx_idle;
+  logic path_idle;
+  logic engine_idle;
+  logic [NUM_PRIO-1:0] retx_xoff;
+
+  // Quiesce holds every retransmit expiry as a pause of every priority would
+  assign retx_xoff = i_xoff | {NUM_PRIO{cfg.quiesce}};
+
+  assign engine_idle = regs_idle && sched_idle && wqe_idle && inflight_idle && tx_idle && rx_idle
+                    && resp_idle && place_idle && cmpl_idle && retx_idle && path_idle && mem_idle;
 
   assign cnt_all = cnt_regs | cnt_sched | cnt_wqe | cnt_inflight | cnt_tx | cnt_rx | cnt_resp
                  | cnt_place | cnt_cmpl | cnt_ack | cnt_retx | cnt_path;
@@ -347,9 +364,10 @@ module tsh_rdma
     .i_msi_b_valid(msi_b_valid),
     .i_msi_b_resp(msi_b_resp),
     .i_cnt(cnt_all),
-    .i_idle(mem_idle & tx_idle & place_idle),
+    .i_idle(engine_idle),
     .i_ctx_init_done(ctx_init_done),
-    .o_cnt(cnt_regs)
+    .o_cnt(cnt_regs),
+    .o_idle(regs_idle)
   );
 
   // Context store
@@ -422,7 +440,8 @@ module tsh_rdma
     .o_job_valid(job_valid),
     .i_job_ready(job_ready),
     .o_job(job),
-    .o_cnt(cnt_sched)
+    .o_cnt(cnt_sched),
+    .o_idle(sched_idle)
   );
 
   // WQE fetch
@@ -451,7 +470,8 @@ module tsh_rdma
     .o_err_valid(err_valid[ERR_SRC_WQE]),
     .i_err_ready(err_ready[ERR_SRC_WQE]),
     .o_err(err[ERR_SRC_WQE]),
-    .o_cnt(cnt_wqe)
+    .o_cnt(cnt_wqe),
+    .o_idle(wqe_idle)
   );
 
   // In-flight tracker
@@ -484,7 +504,8 @@ module tsh_rdma
     .i_flush_valid(flush_valid[FLUSH_DST_INFLIGHT]),
     .o_flush_ready(flush_ready[FLUSH_DST_INFLIGHT]),
     .i_flush(flush),
-    .o_cnt(cnt_inflight)
+    .o_cnt(cnt_inflight),
+    .o_idle(inflight_idle)
   );
 
   // Transmit builder
@@ -550,7 +571,8 @@ module tsh_rdma
     .o_buf_rd_data_valid(buf_rd_data_valid),
     .o_buf_rd_data(buf_rd_data),
     .i_buf_free_beats(buf_free_beats),
-    .o_cnt(cnt_rx)
+    .o_cnt(cnt_rx),
+    .o_idle(rx_idle)
   );
 
   // Responder
@@ -588,7 +610,8 @@ module tsh_rdma
     .i_flush_valid(flush_valid[FLUSH_DST_RESP]),
     .o_flush_ready(flush_ready[FLUSH_DST_RESP]),
     .i_flush(flush),
-    .o_cnt(cnt_resp)
+    .o_cnt(cnt_resp),
+    .o_idle(resp_idle)
   );
 
   // Placement
@@ -665,7 +688,8 @@ module tsh_rdma
     .i_flush_valid(flush_valid[FLUSH_DST_CMPL]),
     .o_flush_ready(flush_ready[FLUSH_DST_CMPL]),
     .i_flush(flush),
-    .o_cnt(cnt_cmpl)
+    .o_cnt(cnt_cmpl),
+    .o_idle(cmpl_idle)
   );
 
   // Acknowledgment
@@ -712,7 +736,7 @@ module tsh_rdma
     .i_cfg(cfg),
     .i_tick(tick),
     .i_time(now),
-    .i_xoff(i_xoff),
+    .i_xoff(retx_xoff),
     .i_ctrl_valid(rx_ctrl_valid),
     .o_ctrl_ready(rx_ctrl_ready),
     .i_ctrl(rx_ctrl),
@@ -752,7 +776,8 @@ module tsh_rdma
     .i_err_ready(err_ready[ERR_SRC_RETX]),
     .o_err(err[ERR_SRC_RETX]),
     .i_migrate_done(migrate_done),
-    .o_cnt(cnt_retx)
+    .o_cnt(cnt_retx),
+    .o_idle(retx_idle)
   );
 
   // Path manager and rate control
@@ -780,7 +805,8 @@ module tsh_rdma
     .i_flush_ready(flush_ready),
     .o_flush(flush),
     .o_migrate_done(migrate_done),
-    .o_cnt(cnt_path)
+    .o_cnt(cnt_path),
+    .o_idle(path_idle)
   );
 
   // Memory port

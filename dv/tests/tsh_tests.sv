@@ -893,6 +893,61 @@ module tsh_tests
     end
   endtask
 
+  // An ACK that reaches a quiesced engine is dropped and counted as buffer full,
+  // so the WR it would complete writes no CQE or MSI after STATUS.idle read 1.
+  // Once quiesce is cleared the WR completes through its resend.
+  task automatic test_quiesce_ack();
+    bit idle;
+    int reads_seen;
+    int writes_seen;
+    int released;
+    bit [31:0] status;
+
+    setup_pair();
+    connect(23, MTU_4096, 1'b0);
+    post_recv_ok(1, 23, 4);
+    tb_env::fabric.hold_qp[1][23] = 1'b1;
+    send_one(0, 23, 1024, 1'b1, 32'h2323);
+
+    // B has the write and has acknowledged it, and its ACKs are held
+    wait_qp_cqes(1, RECV_CQ, 23, 1, 50.0);
+    sys.wait_cycles(12000);
+    tb_env::check(tb_env::fabric.held[1].size() != 0, "no ACK of QP 23 held");
+
+    fw[0].write_ok(REG_CTRL, CTRL_ENABLE | CTRL_QUIESCE | CTRL_PACE_200G);
+    fw[0].wait_idle(200_000, idle);
+    tb_env::check(idle, "engine A never reported idle under quiesce");
+    reads_seen = mem[0].reads.size();
+    writes_seen = mem[0].writes.size();
+
+    // The held ACK arrives under quiesce
+    tb_env::fabric.hold_qp[1].delete(23);
+    released = tb_env::fabric.release_held(1, $realtime);
+    sys.wait_cycles(4000);
+    tb_env::check(mem[0].reads.size() == reads_seen && mem[0].writes.size() == writes_seen,
+                  $sformatf("after idle the quiesced engine issued %0d reads and %0d writes",
+                            mem[0].reads.size() - reads_seen, mem[0].writes.size() - writes_seen));
+    fw[0].read_ok(REG_STATUS, status);
+    tb_env::check(status[0], $sformatf("STATUS 0x%0h after the ACK under quiesce", status));
+    expect_counter(0, CNT_RX_DROP_FULL, ">=", released);
+
+    // Resumed: the resend is acknowledged and the WR completes once
+    fw[0].write_ok(REG_CTRL, CTRL_ENABLE | CTRL_PACE_200G);
+    wait_qp_cqes(0, SEND_CQ, 23, 1, 400.0);
+    sys.wait_cycles(5000);
+    poll_all();
+    begin
+      tb_cqe sends[$];
+      tb_cqe recvs[$];
+      pick_cqes(0, SEND_CQ, 23, sends);
+      pick_cqes(1, RECV_CQ, 23, recvs);
+      tb_env::check(sends.size() == 1 && sends[0].status == ST_OK,
+                    $sformatf("QP 23: %0d send CQEs after quiesce", sends.size()));
+      tb_env::check(recvs.size() == 1 && recvs[0].imm == 32'h2323,
+                    $sformatf("QP 23: %0d receive CQEs", recvs.size()));
+    end
+  endtask
+
   task automatic test_bad_key();
     tb_wqe wqes[$];
     bit [1:0] resp;
@@ -1161,6 +1216,7 @@ module tsh_tests
       "xoff": test_xoff();
       "reset_mid_traffic": test_reset_mid_traffic();
       "quiesce": test_quiesce();
+      "quiesce_ack": test_quiesce_ack();
       "bad_key": test_bad_key();
       "crc_error": test_crc_error();
       "rx_buffer_full": test_rx_buffer_full();

@@ -61,7 +61,8 @@ module tsh_cmpl
     input  logic     i_flush_valid,
     output logic     o_flush_ready,
     input  err_req_t i_flush,
-    output cnt_vec_t o_cnt
+    output cnt_vec_t o_cnt,
+    output logic     o_idle
 );
 
   localparam int OWED_GROUP_W = 32;
@@ -503,6 +504,8 @@ module tsh_cmpl
       .o_count(cqe_q_count)
   );
 
+  logic cqe_idle;
+
   tsh_cmpl_cqe #(
       .MAX_BURSTS(CQE_BURSTS)
   ) u_cqe (
@@ -525,7 +528,8 @@ module tsh_cmpl
       .o_done_valid(o_cqe_done_valid),
       .o_done(o_cqe_done),
       .o_written(cqe_written),
-      .o_outstanding(cqe_outstanding)
+      .o_outstanding(cqe_outstanding),
+      .o_idle(cqe_idle)
   );
 
   // ackPSN, NAK and error outputs
@@ -582,6 +586,18 @@ module tsh_cmpl
   always_comb begin
     o_cnt = '0;
     o_cnt[CNT_CQE_WRITTEN] = cqe_written;
+  end
+
+  // Idle: no event, flush or send completion waiting, no operation or owed
+  // error report, and the CQE writer empty with every response back
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_idle <= 1'b0;
+    end else begin
+      o_idle <= (state_r == ST_IDLE) && !ev_valid && !flush_valid && !send_valid && !push_cqe_r
+                && (cqe_q_count == '0) && cqe_idle && (owed_r == '0) && !owed_set_r && !report_valid_r
+                && !err_q_valid;
+    end
   end
 
   // Assertions

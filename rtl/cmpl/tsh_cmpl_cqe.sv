@@ -33,7 +33,8 @@ module tsh_cmpl_cqe
     output logic                                 o_done_valid,
     output cqe_done_t                            o_done,
     output logic                                 o_written,
-    output logic      [$clog2(MAX_BURSTS+1)-1:0] o_outstanding
+    output logic      [$clog2(MAX_BURSTS+1)-1:0] o_outstanding,
+    output logic                                 o_idle
 );
 
   localparam int ENTRY_W = CQE_BYTES * 8;
@@ -446,6 +447,10 @@ module tsh_cmpl_cqe
 
   assign o_written     = (written_left_r != '0);
   assign o_outstanding = out_count;
+
+  // Nothing gathered, grouped, in the write channels or awaiting its response
+  assign o_idle = !s1_valid_r && (gather_count_r == '0) && !open_valid_r && !closed_valid && !aw_valid_r
+                  && !wjob_valid && !job_active_r && !w_valid_r && !out_pop_valid && !o_done_valid;
 
   // Elaboration checks
   if ((GATHER_DEPTH & (GATHER_DEPTH - 1)) != 0 || GATHER_DEPTH < 2) begin : g_gather_check

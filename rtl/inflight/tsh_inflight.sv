@@ -49,7 +49,8 @@ module tsh_inflight
   output logic          o_flush_ready,
   input  err_req_t      i_flush,
 
-  output cnt_vec_t      o_cnt
+  output cnt_vec_t      o_cnt,
+  output logic          o_idle
 );
 
   localparam int OUT_DEPTH = 4;
@@ -629,6 +630,17 @@ module tsh_inflight
       end else if (lock_held_r) begin
         lock_age_r <= lock_age_r + 4'd1;
       end
+    end
+  end
+
+  // Idle: no free or flush in hand or re-queued, every send completion
+  // taken. Range walks only make resend pieces, so they do not count.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_idle <= 1'b0;
+    end else begin
+      o_idle <= !free_held_r && !flush_held_r && !requeue_valid && !o_send_cmpl_valid
+                && ((state_r == S_IDLE) || (state_r == S_SWEEP) || (op_r == OP_RANGE));
     end
   end
 

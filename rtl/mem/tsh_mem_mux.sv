@@ -559,9 +559,17 @@ module tsh_mem_mux
   assign o_cqe_b_resp = b_resp_r;
   assign o_msi_b_resp = b_resp_r;
 
-  // A write in the address register already has its B owner entry.
-  assign o_idle = !ar_out_valid && (wqe_reads_r == '0) && (pay_reads_r == '0) && !r_head_valid && !b_order_valid
-                  && !b_valid_r;
+  // Idle: no address held or in a skid buffer, no response owed or on its
+  // way. A write in the address register already has its B owner entry.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_idle <= 1'b0;
+    end else begin
+      o_idle <= !wqe_ar_held_r && !pay_ar_held_r && (aw_held_r == '0) && !ar_out_valid
+                && (wqe_reads_r == '0) && (pay_reads_r == '0) && !r_head_valid && !b_order_valid
+                && !b_valid_r;
+    end
+  end
 
   // Checks
   a_ar_stable :

@@ -33,7 +33,8 @@ module tsh_path
   input  logic [NUM_FLUSH_DST-1:0]        i_flush_ready,
   output err_req_t                        o_flush,
   output logic                            o_migrate_done,
-  output cnt_vec_t                        o_cnt
+  output cnt_vec_t                        o_cnt,
+  output logic                            o_idle
 );
 
   localparam int SRC_W = $clog2(NUM_ERR_SRC);
@@ -465,6 +466,15 @@ module tsh_path
   end
 
   assign o_cnt = cnt_r;
+
+  // Idle: no error request or path event in hand, and the flush fork taken
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_idle <= 1'b0;
+    end else begin
+      o_idle <= (state_r == ST_IDLE) && (err_held_r == '0) && !event_held_r && (pending_r == '0);
+    end
+  end
 
   // Assertions
   // The write-back is presented within LOCK_LIMIT of the response; the wait

@@ -77,7 +77,8 @@ module tsh_regs
   input cnt_vec_t i_cnt,
   input logic i_idle,
   input logic i_ctx_init_done,
-  output cnt_vec_t o_cnt
+  output cnt_vec_t o_cnt,
+  output logic o_idle
 );
 
   logic req_valid;
@@ -116,6 +117,8 @@ module tsh_regs
   logic db_ignored;
   logic db_refused;
   logic msi_sent;
+  logic cq_idle;
+  logic idle_r;
 
   // Byte strobes are not used: every write replaces the whole register.
   logic unused_wstrb;
@@ -175,7 +178,7 @@ module tsh_regs
     .o_rsp_valid(port_rsp_valid),
     .o_rsp(port_rsp),
     .i_cnt(i_cnt),
-    .i_idle(i_idle),
+    .i_idle(idle_r),
     .i_ctx_init_done(i_ctx_init_done),
     .i_modify_busy(modify_busy),
     .i_sticky_set(sticky_set),
@@ -248,7 +251,8 @@ module tsh_regs
     .i_msi_b_valid(i_msi_b_valid),
     .i_msi_b_resp(i_msi_b_resp),
     .o_msi_sent(msi_sent),
-    .o_sticky_set(sticky_set)
+    .o_sticky_set(sticky_set),
+    .o_idle(cq_idle)
   );
 
   tsh_regs_mr u_mr (
@@ -276,6 +280,17 @@ module tsh_regs
     o_cnt[CNT_DB_IGNORED] = db_ignored;
     o_cnt[CNT_DB_REFUSED] = db_refused;
     o_cnt[CNT_MSI_SENT] = msi_sent;
+  end
+
+  // Own idle, and the engine's idle registered once more for STATUS
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_idle <= 1'b0;
+      idle_r <= 1'b0;
+    end else begin
+      o_idle <= cq_idle && !modify_busy;
+      idle_r <= i_idle;
+    end
   end
 
   // Assertions

@@ -42,7 +42,8 @@ module tsh_regs_cq
   input logic i_msi_b_valid,
   input logic [1:0] i_msi_b_resp,
   output logic o_msi_sent,
-  output logic [STICKY_W-1:0] o_sticky_set
+  output logic [STICKY_W-1:0] o_sticky_set,
+  output logic o_idle
 );
 
   localparam int BASE_W = 42;
@@ -387,6 +388,9 @@ module tsh_regs_cq
     assign o_cq_cfg[c].log_size = log_size_r[c];
     assign o_cq_cfg[c].valid = valid_r[c];
   end
+
+  // No MSI pending, being sent or awaiting its response
+  assign o_idle = (pending_r == '0) && !msi_busy_r && (msi_out_r == '0);
 
   // Assertions
   a_no_overlap : assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -42,7 +42,8 @@ module tsh_resp
   input  logic                    i_flush_valid,
   output logic                    o_flush_ready,
   input  err_req_t                i_flush,
-  output cnt_vec_t                o_cnt
+  output cnt_vec_t                o_cnt,
+  output logic                    o_idle
 );
 
   localparam int ITEM_DEPTH = 16;
@@ -628,6 +629,16 @@ module tsh_resp
       lock_age_r <= '0;
     end else if (lock_age_r != '0) begin
       lock_age_r <= lock_age_r + 4'd1;
+    end
+  end
+
+  // Idle: no descriptor or flush in hand, no release walk, every item and
+  // error request taken
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_idle <= 1'b0;
+    end else begin
+      o_idle <= (state_r == ST_IDLE) && !held_busy && !o_item_valid && !o_err_valid;
     end
   end
 

@@ -55,7 +55,8 @@ module tsh_retx
   input  logic              i_err_ready,
   output err_req_t          o_err,
   input  logic              i_migrate_done,
-  output cnt_vec_t          o_cnt
+  output cnt_vec_t          o_cnt,
+  output logic              o_idle
 );
 
   localparam int BUCKETS = 256;
@@ -708,6 +709,19 @@ module tsh_retx
   end
 
   assign o_cnt = cnt_r;
+
+  // Idle: no ACK or NAK in hand, no op about to push a free, path event or
+  // error, and every one pushed taken. Wheel visits alone do not count,
+  // because under quiesce every due expiry parks.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_idle <= 1'b0;
+    end else begin
+      o_idle <= !intake_valid_r && !((state_r != ST_IDLE) && (op_r == DO_CTRL))
+                && !((state_r == ST_WRITE) && (push_free_r || push_path_r || push_err_r))
+                && !o_free_valid && !o_path_valid && !o_err_valid;
+    end
+  end
 
   // Assertions
 

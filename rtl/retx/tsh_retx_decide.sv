@@ -263,7 +263,8 @@ module tsh_retx_decide
     .o_range_data(ex_range_data),
     .o_hi_add(ex_hi_add),
     .o_hi_offset(ex_hi_offset),
-    .o_retry_exceeded(ex_retry_exceeded)
+    .o_retry_exceeded(ex_retry_exceeded),
+    .i_quiesce(i_cfg.quiesce)
   );
 
   // Narrow form of a PSN distance: 0 when negative, 511 when past 9 bits

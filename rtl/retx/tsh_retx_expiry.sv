@@ -32,7 +32,8 @@ module tsh_retx_expiry
   output loss_range_t           o_range_data,
   output logic                  o_hi_add,
   output logic [8:0]            o_hi_offset,
-  output logic                  o_retry_exceeded
+  output logic                  o_retry_exceeded,
+  input  logic                  i_quiesce
 );
 
   function automatic logic [8:0] min9(input logic [8:0] a, input logic [8:0] b);
@@ -128,10 +129,10 @@ module tsh_retx_expiry
       end
       o_deadline = i_now_rto;
       o_link     = 1'b1;
-    end else if (i_paused && (c.retx.retry_count != c.cfg.retry_limit)) begin
+    end else if ((i_paused && (c.retx.retry_count != c.cfg.retry_limit)) || i_quiesce) begin
       // Paused priority: the QP waits on its paused list, unchanged, and takes
       // this expiry at XON. The migrating expiry goes on, and its resend waits
-      // in the scheduler like any other.
+      // in the scheduler like any other. Under quiesce every expiry waits.
       o_link      = 1'b1;
       o_link_list = LINK_PAUSED;
     end else if (i_aside_held && (c.retx.retry_count != c.cfg.retry_limit)) begin

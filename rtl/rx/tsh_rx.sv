@@ -30,7 +30,8 @@ module tsh_rx
   output logic                  o_buf_rd_data_valid,
   output logic [2*DATA_W-1:0]   o_buf_rd_data,
   input  logic [1:0]            i_buf_free_beats,
-  output cnt_vec_t              o_cnt
+  output cnt_vec_t              o_cnt,
+  output logic                  o_idle
 );
 
   localparam int BUF_BEATS = RXBUF_BYTES / BEAT_BYTES;
@@ -169,8 +170,18 @@ module tsh_rx
   assign data_room = !i_cfg.quiesce && (FREE_W'(rsv_need) <= free_r)
                   && ((DESC_CNT_W + 1)'(desc_count) + (DESC_CNT_W + 1)'(desc_rsv_r)
                       < (DESC_CNT_W + 1)'(DESC_DEPTH));
-  assign ctrl_room = ((CTRL_CNT_W + 1)'(ctrl_count) + (CTRL_CNT_W + 1)'(ctrl_rsv_r)
+  assign ctrl_room = !i_cfg.quiesce && ((CTRL_CNT_W + 1)'(ctrl_count) + (CTRL_CNT_W + 1)'(ctrl_rsv_r)
                       < (CTRL_CNT_W + 1)'(CTRL_FIFO_DEPTH));
+
+  // ACK and NAK frames dropped under quiesce count as buffer full
+  logic d3_quiesce_r;
+
+  always_ff @(posedge i_clk) begin
+    if (d2_valid_r) begin
+      d3_quiesce_r <= i_cfg.quiesce;
+    end
+  end
+
   assign rsv_data  = want_data && data_room;
   assign rsv_ctrl  = want_ctrl && ctrl_room;
 
@@ -327,8 +338,8 @@ module tsh_rx
       cnt_nxt[CNT_RX_DROP_HEADER]   = v_hdr_bad;
       cnt_nxt[CNT_RX_DROP_QP_RANGE] = v_qp_bad;
       cnt_nxt[CNT_RX_DROP_CRC]      = v_crc_bad;
-      cnt_nxt[CNT_RX_DROP_FULL]     = v_clean && d3_is_data_r && !d3_rsv_data_r;
-      cnt_nxt[CNT_RX_CTRL_DROP]     = v_clean && d3_is_ack_r && !d3_rsv_ctrl_r;
+      cnt_nxt[CNT_RX_DROP_FULL]     = v_clean && ((d3_is_data_r && !d3_rsv_data_r) || (d3_is_ack_r && d3_quiesce_r));
+      cnt_nxt[CNT_RX_CTRL_DROP]     = v_clean && d3_is_ack_r && !d3_rsv_ctrl_r && !d3_quiesce_r;
       cnt_nxt[CNT_RX_ECN]           = good_data && v_ecn;
     end
   end
@@ -450,6 +461,22 @@ module tsh_rx
     .o_pop_data  (o_ctrl),
     .o_count     (ctrl_count)
   );
+
+  // Idle: no frame reserved, none waiting for the responder or in the
+  // control FIFO, and every buffer beat freed by placement
+  logic [DESC_CNT_W:0] queued_frames_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      queued_frames_r <= '0;
+      o_idle          <= 1'b0;
+    end else begin
+      queued_frames_r <= queued_frames_r + (DESC_CNT_W + 1)'(good_data)
+                         - (DESC_CNT_W + 1)'(o_desc_valid && i_desc_ready);
+      o_idle          <= (desc_rsv_r == '0) && (ctrl_rsv_r == '0) && (queued_frames_r == '0)
+                         && (held_r == '0) && !o_ctrl_valid && (ctrl_count == '0);
+    end
+  end
 
   // Assertions
   a_buffer_credit_loop : assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -74,7 +74,8 @@ module tsh_sched
   input  logic              i_job_ready,
   output tx_job_t           o_job,
 
-  output cnt_vec_t          o_cnt
+  output cnt_vec_t          o_cnt,
+  output logic              o_idle
 );
 
   localparam int JOB_STAGES = 5;
@@ -691,6 +692,15 @@ module tsh_sched
   );
 
   assign o_cnt = '0;
+
+  // Idle: no job offered and no job op in the sequencer
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_idle <= 1'b0;
+    end else begin
+      o_idle <= !o_job_valid && !((state_r != S_IDLE) && ((op_r == OP_PICK) || (op_r == OP_RETX)));
+    end
+  end
 
   a_window : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (state_r == S_DECIDE && dec.job && op_r == OP_PICK)

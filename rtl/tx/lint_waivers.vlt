@@ -16,3 +16,5 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/tx/tsh_tx.sv" -match "*'i_flush'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tx/tsh_tx_slots.sv" -match "*'done'*"
 // The read issuer takes the packet count as the job arrives and needs no copy of it.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tx/tsh_tx_read.sv" -match "*'job_r'*"
+// Idle leaves out the ACK queues, whose frames cause no memory transfer and can wait out a pause.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/tx/tsh_tx.sv" -match "*'ackq_empty'*"

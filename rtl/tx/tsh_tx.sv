@@ -622,9 +622,16 @@ module tsh_tx
 
   assign o_cnt = cnt_r;
 
-  assign o_idle = !slots_used && !read_busy && !seg_busy && (reads_out == '0) && !fill_busy && !out_busy
-                  && ackq_empty && !ack_held_r && (err_count == '0) && (loss_count == '0)
-                  && (fq_count == '0);
+  // Idle counts jobs, payload reads and staged frames, and not the ACK and
+  // NAK frames queued for transmit, which a pause can hold indefinitely.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_idle <= 1'b0;
+    end else begin
+      o_idle <= !slots_used && !read_busy && !seg_busy && (reads_out == '0) && !fill_busy && !out_busy
+                && (err_count == '0) && (loss_count == '0) && (fq_count == '0);
+    end
+  end
 
   // XOFF age per priority, for the start rule
   logic [NUM_PRIO-1:0][XOFF_AGE_W-1:0] xoff_age_r;

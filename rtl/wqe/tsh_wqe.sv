@@ -41,7 +41,8 @@ module tsh_wqe
   input  logic              i_err_ready,
   output err_req_t          o_err,
 
-  output cnt_vec_t          o_cnt
+  output cnt_vec_t          o_cnt,
+  output logic              o_idle
 );
 
   localparam int NEW_SLOTS = WQE_SLOTS - WQE_SLOTS_RETX;
@@ -531,6 +532,16 @@ module tsh_wqe
   end
 
   assign o_cnt = '0;
+
+  // Idle: taking no fetch, no read waiting or outstanding, no error report.
+  // The fetch ready is off under quiesce.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_idle <= 1'b0;
+    end else begin
+      o_idle <= !fetch_ready_r && (pend_count == '0) && !o_ar_valid && (err_count == '0);
+    end
+  end
 
   // Slot credit loop: every slot is in exactly one of the three states
   a_slot_partition : assert property (@(posedge i_clk) disable iff (!i_rst_n)

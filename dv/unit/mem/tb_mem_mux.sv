@@ -503,15 +503,21 @@ module tb_mem_mux;
     end
   end
 
-  // Sampled between edges, once both sides have taken the last edge's transfers
+  // Sampled between edges, once both sides have taken the last edge's transfers.
+  // Idle is a register, so it answers for what was owed one cycle earlier.
+  int owed_before;
+
   always @(negedge clk) begin
     if (rst_n) begin
       owed = 0;
       for (int c = 0; c < READERS; c++) owed += read_expect[c].size();
       for (int c = 0; c < WRITERS; c++) owed += write_b_expect[c].size();
-      if (owed != 0 && idle) begin
+      if (owed_before != 0 && idle) begin
         fail("idle with transfers outstanding");
       end
+      owed_before = owed;
+    end else begin
+      owed_before = 0;
     end
   end
 

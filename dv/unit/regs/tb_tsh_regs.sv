@@ -154,6 +154,7 @@ module tb_tsh_regs;
   cnt_vec_t tb_cnt;
   cnt_vec_t dut_cnt;
   logic idle;
+  logic dut_idle;
 
   tsh_regs dut (
     .i_clk(i_clk),
@@ -211,9 +212,10 @@ module tb_tsh_regs;
     .i_msi_b_valid(msi_b_valid),
     .i_msi_b_resp(msi_b_resp),
     .i_cnt(tb_cnt | dut_cnt),
-    .i_idle(idle),
+    .i_idle(idle && dut_idle),
     .i_ctx_init_done(1'b1),
-    .o_cnt(dut_cnt)
+    .o_cnt(dut_cnt),
+    .o_idle(dut_idle)
   );
 
   // Every ready and valid output is low from the second cycle of a reset
@@ -1490,6 +1492,44 @@ module tb_tsh_regs;
     exp_count[CNT_MSI_SENT] += NUM_CQ;
   endtask
 
+  // STATUS.idle under quiesce reads 0 while an MSI is due or awaits its
+  // response, and while a qp_modify command runs. It follows by two cycles.
+  task automatic test_idle();
+    logic [3:0] status;
+    write_ok(A_CTRL, 32'h6, "quiesce");
+    idle <= 1'b1;
+    read_expect(A_STATUS, 32'h5, "idle under quiesce");
+
+    msi_b_hold = 1'b1;
+    write_ok(A_CQ + 20'(32 * 5 + 20), 32'h1, "arm CQ 5");
+    cqe_completed(5, 1'b0);
+    repeat (3) @(posedge i_clk);
+    read_expect(A_STATUS, 32'h4, "not idle while an MSI is due");
+    repeat (40) @(posedge i_clk);
+    check(msi_aw_log.size() == 1, "MSI sent under quiesce");
+    read_expect(A_STATUS, 32'h4, "not idle while the MSI awaits its response");
+    msi_b_hold = 1'b0;
+    repeat (20) @(posedge i_clk);
+    read_expect(A_STATUS, 32'h5, "idle once the MSI response is back");
+    msi_aw_log.delete();
+    msi_w_log.delete();
+    exp_count[CNT_MSI_SENT]++;
+
+    exp_ctx[31].db.state = QPS_ERROR;
+    ctx_mem[31] = exp_ctx[31];
+    err_done_hold = 1'b1;
+    qp_command(31, QPS_ERROR, 1'b1);
+    read_expect(A_STATUS, 32'h6, "not idle while a command runs");
+    repeat (40) @(posedge i_clk);
+    read_expect(A_STATUS, 32'h6, "not idle until the path manager is done");
+    err_done_hold = 1'b0;
+    wait_command(status);
+    check(status == MOD_OK, "command under quiesce completes");
+    read_expect(A_STATUS, 32'h5, "idle again after the command");
+    write_ok(A_CTRL, 32'h4, "quiesce off");
+    idle <= 1'b0;
+  endtask
+
   // Address bits 1:0 are ignored on every register, the context window included
   task automatic test_low_address_bits();
     logic [31:0] value;
@@ -1627,6 +1667,7 @@ module tb_tsh_regs;
     check_counter(CNT_DB_IGNORED, "doorbells ignored");
     check_counter(CNT_DB_REFUSED, "doorbells refused");
     test_msi_limit();
+    test_idle();
     check_counter(CNT_MSI_SENT, "MSIs sent");
     test_low_address_bits();
     test_reset_in_traffic();
