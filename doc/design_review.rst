@@ -19,7 +19,7 @@ from a review of the scheduler's op pipeline and its WQE bursts, a design not ye
 case 89 from a review of the cache's several locks on the scheduler port and the WQE
 unit's bursts, 90 to 93 from a review of the pooled held-immediate store, and 94 to 100
 from a review of the CQE bursts, the runs under one lock and the event slots sized for
-gap fills.
+gap fills. Cases 101 to 104 come from a review of quiesce and STATUS.idle.
 Each row gives the failing case, its severity, the fix now in the design, and the test
 or run that covers it. "No test yet" means exactly that.
 
@@ -864,6 +864,35 @@ or run that covers it. "No test yet" means exactly that.
      - low
      - Ports gives 116 writes on AWID 0 (32 placement, 80 CQE, 4 MSI).
      - None needed
+   * - 101
+     - Under quiesce a QP whose ACKs are dropped still counts retries at its expiries and,
+       on its last path, fails and writes error CQEs and an MSI some RTOs after
+       STATUS.idle read 1. The migrating expiry is not parked under a pause.
+     - high
+     - Quiesce reaches the retransmit manager as a pause of every priority, and its
+       expiry rule parks the migrating expiry too while quiesce is set.
+     - No test yet
+   * - 102
+     - Idle terms taken from another unit's output valid and ANDed at the top cross two
+       units in one cycle and make the hand-off argument depend on each unit's internal
+       timing.
+     - medium
+     - Every ``o_idle`` is a register of its own unit's state and output valids, and the
+       register port registers the AND once more. STATUS.idle lags by two cycles.
+     - ``regs`` and ``mem_mux`` unit tests, ``quiesce_ack``
+   * - 103
+     - ACK frames of a paused priority queued in the transmit builder would hold
+       STATUS.idle at 0 for the whole pause.
+     - low
+     - The transmit builder's idle counts jobs, payload reads and staged data frames only.
+     - No test yet
+   * - 104
+     - A qp_modify command written between a STATUS read of idle 1 and the reset of the
+       engine runs into the reset.
+     - low
+     - The interface says that firmware writes no command in that interval, and a read
+       after the command's write response shows idle 0.
+     - ``regs`` unit test
 
 Every covering test above passes except the mixed WR size test of case 30
 (``sched_drr_mixed``), and cases 39 and 66 have none. Cases 21, 45, 56 to 60 and 94 are
