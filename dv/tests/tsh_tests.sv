@@ -893,9 +893,9 @@ module tsh_tests
     end
   endtask
 
-  // An ACK that reaches a quiesced engine is dropped and counted as buffer full,
-  // so the WR it would complete writes no CQE or MSI after STATUS.idle read 1.
-  // Once quiesce is cleared the WR completes through its resend.
+  // ACKs that reach a quiesced engine are dropped and counted as buffer full,
+  // and the engine starts no memory transfer after STATUS.idle read 1. Once
+  // quiesce is cleared the WR completes once, through its resend.
   task automatic test_quiesce_ack();
     bit idle;
     int reads_seen;
@@ -909,7 +909,7 @@ module tsh_tests
     tb_env::fabric.hold_qp[1][23] = 1'b1;
     send_one(0, 23, 1024, 1'b1, 32'h2323);
 
-    // B has the write and has acknowledged it, and its ACKs are held
+    // B has the write, and its ACKs are held
     wait_qp_cqes(1, RECV_CQ, 23, 1, 50.0);
     sys.wait_cycles(12000);
     tb_env::check(tb_env::fabric.held[1].size() != 0, "no ACK of QP 23 held");
@@ -920,7 +920,7 @@ module tsh_tests
     reads_seen = mem[0].reads.size();
     writes_seen = mem[0].writes.size();
 
-    // The held ACK arrives under quiesce
+    // The held ACKs arrive under quiesce
     tb_env::fabric.hold_qp[1].delete(23);
     released = tb_env::fabric.release_held(1, $realtime);
     sys.wait_cycles(4000);
