@@ -154,6 +154,7 @@ module tb_tsh_regs;
   cnt_vec_t tb_cnt;
   cnt_vec_t dut_cnt;
   logic idle;
+  logic dut_idle;
 
   tsh_regs dut (
     .i_clk(i_clk),
@@ -211,9 +212,10 @@ module tb_tsh_regs;
     .i_msi_b_valid(msi_b_valid),
     .i_msi_b_resp(msi_b_resp),
     .i_cnt(tb_cnt | dut_cnt),
-    .i_idle(idle),
+    .i_idle(idle && dut_idle),
     .i_ctx_init_done(1'b1),
-    .o_cnt(dut_cnt)
+    .o_cnt(dut_cnt),
+    .o_idle(dut_idle)
   );
 
   // Every ready and valid output is low from the second cycle of a reset
@@ -422,23 +424,53 @@ module tb_tsh_regs;
     end
   end
 
-  // MSI target
+  // MSI target: one B response per write once its AW and W are both in,
+  // after a few cycles, unless the test holds them back
   mem_a_t msi_aw_log [$];
   mem_w_t msi_w_log [$];
+  int msi_aw_count;
+  int msi_w_count;
+  int msi_b_count;
+  int msi_out_max;
+  bit msi_b_hold;
+  bit msi_b_error_next;
+  int msi_b_wait;
 
   always @(posedge i_clk) begin
     if (!i_rst_n) begin
       msi_aw_ready <= 1'b0;
       msi_w_ready <= 1'b0;
+      msi_b_valid <= 1'b0;
+      msi_b_resp <= OKAY;
+      msi_aw_count = 0;
+      msi_w_count = 0;
+      msi_b_count = 0;
+      msi_b_wait = 0;
     end else begin
       if (msi_aw_valid && msi_aw_ready) begin
         msi_aw_log.push_back(msi_aw);
+        msi_aw_count++;
       end
       if (msi_w_valid && msi_w_ready) begin
         msi_w_log.push_back(msi_w);
+        msi_w_count++;
+      end
+      if (msi_aw_count - msi_b_count > msi_out_max) begin
+        msi_out_max = msi_aw_count - msi_b_count;
       end
       msi_aw_ready <= ($urandom_range(0, 2) != 0);
       msi_w_ready <= ($urandom_range(0, 2) != 0);
+      msi_b_valid <= 1'b0;
+      msi_b_resp <= OKAY;
+      if (msi_b_wait > 0) begin
+        msi_b_wait--;
+      end else if (!msi_b_hold && (msi_b_count < msi_aw_count) && (msi_b_count < msi_w_count)) begin
+        msi_b_valid <= 1'b1;
+        msi_b_resp <= msi_b_error_next ? SLVERR : OKAY;
+        msi_b_error_next = 1'b0;
+        msi_b_count++;
+        msi_b_wait = $urandom_range(1, 6);
+      end
     end
   end
 
@@ -1398,15 +1430,11 @@ module tb_tsh_regs;
     read_expect(A_ERR_STICKY, 32'h1, "CQE error sticky");
 
     // MSI SLVERR sets sticky bit 1
+    msi_b_error_next = 1'b1;
     cqe_completed(2, 1'b0);
     expect_msi(2, "CQ 2");
     exp_count[CNT_MSI_SENT]++;
-    msi_b_valid <= 1'b1;
-    msi_b_resp <= 2'b10;
-    @(posedge i_clk);
-    msi_b_valid <= 1'b0;
-    msi_b_resp <= 2'b00;
-    repeat (3) @(posedge i_clk);
+    check(!msi_b_error_next, "MSI error response given");
     read_expect(A_ERR_STICKY, 32'h3, "MSI error sticky");
     write_ok(A_ERR_STICKY, 32'h1, "clear bit 0");
     read_expect(A_ERR_STICKY, 32'h2, "bit 1 stays");
@@ -1428,6 +1456,119 @@ module tb_tsh_regs;
     msi_aw_log.delete();
     msi_w_log.delete();
     exp_count[CNT_MSI_SENT] += 2;
+  endtask
+
+  // Every CQ armed and completed while write responses are held: four MSIs
+  // go out, and each response lets one more go
+  task automatic test_msi_limit();
+    int aw_before;
+    aw_before = msi_aw_count;
+    msi_out_max = msi_aw_count - msi_b_count;
+    msi_b_hold = 1'b1;
+    for (int c = 0; c < NUM_CQ; c++) begin
+      write_ok(A_CQ + 20'(32 * c + 20), 32'h1, "arm for the MSI limit");
+    end
+    for (int c = 0; c < NUM_CQ; c++) begin
+      cqe_completed(c, 1'b0);
+    end
+    repeat (100) @(posedge i_clk);
+    check(msi_aw_count - aw_before == 4,
+          $sformatf("four MSIs out while responses are held, saw %0d", msi_aw_count - aw_before));
+    for (int n = 5; n <= NUM_CQ; n++) begin
+      msi_b_hold = 1'b0;
+      wait (msi_b_valid);
+      msi_b_hold = 1'b1;
+      repeat (40) @(posedge i_clk);
+      check(msi_aw_count - aw_before == n,
+            $sformatf("one more MSI per response, %0d out of %0d expected", msi_aw_count - aw_before, n));
+    end
+    msi_b_hold = 1'b0;
+    repeat (100) @(posedge i_clk);
+    check(msi_out_max == 4, $sformatf("at most four MSIs awaiting a response, saw %0d", msi_out_max));
+    check(msi_aw_count - aw_before == NUM_CQ && msi_b_count == msi_aw_count,
+          "every MSI sent and answered");
+    msi_aw_log.delete();
+    msi_w_log.delete();
+    exp_count[CNT_MSI_SENT] += NUM_CQ;
+  endtask
+
+  // STATUS.idle under quiesce reads 0 while an MSI is due or awaits its
+  // response, and while a qp_modify command runs. It follows by two cycles.
+  task automatic test_idle();
+    logic [3:0] status;
+    write_ok(A_CTRL, 32'h6, "quiesce");
+    idle <= 1'b1;
+    read_expect(A_STATUS, 32'h5, "idle under quiesce");
+
+    msi_b_hold = 1'b1;
+    write_ok(A_CQ + 20'(32 * 5 + 20), 32'h1, "arm CQ 5");
+    cqe_completed(5, 1'b0);
+    repeat (3) @(posedge i_clk);
+    read_expect(A_STATUS, 32'h4, "not idle while an MSI is due");
+    repeat (40) @(posedge i_clk);
+    check(msi_aw_log.size() == 1, "MSI sent under quiesce");
+    read_expect(A_STATUS, 32'h4, "not idle while the MSI awaits its response");
+    msi_b_hold = 1'b0;
+    repeat (20) @(posedge i_clk);
+    read_expect(A_STATUS, 32'h5, "idle once the MSI response is back");
+    msi_aw_log.delete();
+    msi_w_log.delete();
+    exp_count[CNT_MSI_SENT]++;
+
+    exp_ctx[31].db.state = QPS_ERROR;
+    ctx_mem[31] = exp_ctx[31];
+    err_done_hold = 1'b1;
+    qp_command(31, QPS_ERROR, 1'b1);
+    read_expect(A_STATUS, 32'h6, "not idle while a command runs");
+    repeat (40) @(posedge i_clk);
+    read_expect(A_STATUS, 32'h6, "not idle until the path manager is done");
+    err_done_hold = 1'b0;
+    wait_command(status);
+    check(status == MOD_OK, "command under quiesce completes");
+    read_expect(A_STATUS, 32'h5, "idle again after the command");
+    write_ok(A_CTRL, 32'h4, "quiesce off");
+    idle <= 1'b0;
+  endtask
+
+  // Address bits 1:0 are ignored on every register, the context window included
+  task automatic test_low_address_bits();
+    logic [31:0] value;
+    logic [3:0] status;
+    int writes_before;
+    for (int b = 1; b < 4; b++) begin
+      value = $urandom;
+      write_ok(A_SRC_IPV4 + 20'(b), value, "SRC_IPV4 at an unaligned address");
+      read_expect(A_SRC_IPV4 + 20'((b + 1) % 4), value, "SRC_IPV4 read at an unaligned address");
+      check(cfg.src_ipv4 == value, "SRC_IPV4 output after an unaligned write");
+      write_ok(20'h00034 + 20'(b), value, "VLAN at an unaligned address");
+      read_expect(20'h00034 + 20'(4 - b), value & 32'hFFF, "VLAN read at an unaligned address");
+      write_ok(20'h00044 + 20'(b), value, "RTO_LEAD at an unaligned address");
+      read_expect(20'h00044 + 20'(b), value & 32'hFFFF, "RTO_LEAD read at an unaligned address");
+      check(cfg.rto_lead_ticks == value[15:0], "RTO_LEAD output after an unaligned write");
+      write_ok(A_QP_CFG + 20'(8 + b), value, "QP_CFG2 at an unaligned address");
+      read_expect(A_QP_CFG + 20'(8 + 4 - b), value, "QP_CFG2 read at an unaligned address");
+      write_ok(A_QP_SQ_PSN + 20'(b), value, "QP_SQ_PSN at an unaligned address");
+      read_expect(A_QP_SQ_PSN + 20'(b), value & 32'hFF_FFFF, "QP_SQ_PSN read at an unaligned address");
+      write_ok(A_QP_RQ_PSN + 20'(b), ~value, "QP_RQ_PSN at an unaligned address");
+      read_expect(A_QP_RQ_PSN + 20'(4 - b), ~value & 32'hFF_FFFF, "QP_RQ_PSN read at an unaligned address");
+      write_ok(A_QP_RATE + 20'(b), value, "QP_RATE at an unaligned address");
+      read_expect(A_QP_RATE + 20'(b), value & 32'hFFFF, "QP_RATE read at an unaligned address");
+      read_expect(A_COUNTER + 20'(4 * CNT_MSI_SENT + b), 32'(exp_count[CNT_MSI_SENT]),
+                  "counter read at an unaligned address");
+    end
+    write_ok(A_SRC_IPV4, 32'h0, "SRC_IPV4 back");
+
+    // QP_CMD and QP_CMD_STATUS: a bad QP number at 0x1041, then a real command at 0x1043
+    modify_expect(40, QPS_RESET, MOD_BAD_STATE, "RESET to RESET before the unaligned commands");
+    write_ok(A_QP_CMD + 20'd1, 32'h8003_0411, "QP_CMD with a bad QP at an unaligned address");
+    read_expect(A_QP_CMD_STATUS + 20'd2, {24'h0, 4'(MOD_BAD_QP), 4'h0},
+                "bad QP status read at an unaligned address");
+    writes_before = ctx_writes;
+    write_ok(A_QP_CMD + 20'd3, {1'b1, 12'h000, 3'(QPS_RESET), 6'h00, 10'd40},
+             "QP_CMD at an unaligned address");
+    wait_command(status);
+    check(status == MOD_BAD_STATE && ctx_writes == writes_before + 1,
+          "command written at an unaligned address runs");
   endtask
 
   task automatic test_mr();
@@ -1499,8 +1640,9 @@ module tb_tsh_regs;
     cq_pi = '0;
     cqe_done_valid = 1'b0;
     cqe_done = '0;
-    msi_b_valid = 1'b0;
-    msi_b_resp = 2'b00;
+    msi_b_hold = 1'b0;
+    msi_b_error_next = 1'b0;
+    msi_out_max = 0;
     mr_rd_valid = 1'b0;
     mr_rd_idx = '0;
     axil_awaddr = '0;
@@ -1524,7 +1666,10 @@ module tb_tsh_regs;
     test_mr();
     check_counter(CNT_DB_IGNORED, "doorbells ignored");
     check_counter(CNT_DB_REFUSED, "doorbells refused");
+    test_msi_limit();
+    test_idle();
     check_counter(CNT_MSI_SENT, "MSIs sent");
+    test_low_address_bits();
     test_reset_in_traffic();
 
     repeat (10) @(posedge i_clk);
