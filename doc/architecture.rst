@@ -594,13 +594,45 @@ Receive path
 ------------
 
 ``tsh_rx`` takes a beat every cycle and keeps ``o_rx_tready`` high out of reset. The header pipeline
-decodes the first two beats and reserves receive-buffer space, payload is realigned to
-lane 0 and written into the buffer as 1,024-bit rows (two 512-bit banks), and the
-verdict comes five cycles after the last beat. A dropped frame returns its reservation,
-and its bytes are overwritten because the write pointer advances only for good frames.
-ACK and NAK frames go to the 8-entry control FIFO instead of the buffer, so a full
-buffer never costs an acknowledgment. Good data frames and probes become descriptors
-(16 deep) in arrival order.
+decodes the first two beats and reserves receive-buffer lines, payload is realigned to
+lane 0 and written into the buffer, and the verdict comes five cycles after the last
+beat. ACK and NAK frames go to the 8-entry control FIFO instead of the buffer, so a full
+buffer never costs an acknowledgment.
+
+The buffer is 512 lines of 64 bytes in two 256 x 512 banks, even lines in one and odd
+lines in the other, so placement reads 1,024-bit rows of two lines. A data frame or
+probe takes one line for its descriptor and then one line per 64 bytes of payload. The
+payload lines are written as they arrive, two lines a row where they pair up, and a row
+shared by two frames is written one half at a time. The descriptor line is written in
+the verdict cycle, whatever the verdict. No payload write can fall in that cycle,
+because the frame's own payload ends a cycle earlier and the next frame's payload starts
+a cycle later, so the write enable comes from flops and never waits on the CRC compare.
+A dropped frame returns its reservation, and its lines are overwritten because the
+write pointer advances only for good frames.
+
+Good frames are counted as held. A reader fetches their descriptor lines in arrival
+order into a 2-entry FIFO that feeds the responder. Each descriptor line also holds the
+line of the next frame's descriptor, so the reader follows the chain with one read every
+two cycles, as fast as frames of two beats can arrive. Writes take the RAM first, then
+the reader, then placement's row reads.
+
+Placement frees payload lines in order, up to two a cycle, and knows nothing of the
+descriptor lines, so the parser frees those itself. When the reader fetches a
+descriptor, it pushes the count of payload lines handed out before that frame into a
+32-entry boundary FIFO. It frees the descriptor line once placement's count of freed
+lines reaches that value, because every earlier line is then free and the line joins
+the free space in order. A frame's lines are therefore all free once its payload is
+placed or dropped and every earlier frame's lines are free. The reader waits while the
+boundary FIFO is full, which takes 32 frames between the reader and placement's frees.
+
+*Example.* The buffer is empty and 29 QPs each send one 16-byte WRITE_ONLY back to back.
+Each frame reserves 2 lines at its header, 58 in all, so none is dropped. Frame 1 writes
+its payload to line 1 in its third cycle and its descriptor to line 0 in its verdict
+cycle. Frame 2 takes lines 2 and 3, and so on. The reader fetches line 0, which names
+line 2 as the next descriptor, and pushes 0 into the boundary FIFO, so line 0 is freed
+at once. Line 2 is pushed with 1 and is freed when placement has freed line 1. A frame
+that spans the end of the buffer simply wraps, so a frame whose descriptor is in line
+511 has its payload from line 0 on.
 
 The responder serves one descriptor at a time. It locks the context and reads the MR
 entry together, then decides in four short stages. A flush from the path manager goes

@@ -1035,6 +1035,24 @@ bitmap for ACK and NAK), a destination QP below 1,024, the CRC, and room in the
 receive buffer. The frame's ECN mark is set when the IP ECN field is 11 or
 ``i_rx_ecn`` is high with tlast.
 
+Receive buffer
+~~~~~~~~~~~~~~
+
+The receive buffer holds 512 lines of 64 bytes. A data frame or probe takes one line
+for its parse result and one line for every 64 bytes of payload or part of them, so a
+probe takes 1 line, a 16-byte write 2 and a 1,024-byte payload 17. The lines are taken
+once the frame's headers have been decoded, and the frame is dropped whole (counter 1)
+if that many lines are not free then. A frame dropped for any other cause gives its
+lines back when it ends. The lines of a frame that passed are free again once its
+payload has been placed or dropped by the responder and the lines of every earlier frame
+are free. ACK and NAK frames take no line.
+
+A burst of frames that needs 512 lines or fewer in all therefore passes without a drop
+for space when it arrives at an empty buffer, whatever its rate and however slowly the
+frames are placed. For example, 32 frames of 103 bytes (IPv4, 21-byte payload) take
+64 lines, 128 frames of 98 bytes take 256, and 64 frames of 482 bytes (400-byte
+payload) take all 512.
+
 Sending
 -------
 
@@ -1657,7 +1675,7 @@ Numbers
    * - Paths per QP
      - 4
    * - Receive buffer
-     - 32 KB
+     - 32 KB, 512 lines of 64 bytes
    * - ACK coalescing
      - 8 packets (ACK_COUNT) or 2 us (ACK_TIMER)
    * - RTO lead
