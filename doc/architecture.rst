@@ -82,7 +82,7 @@ Transmit builder (``tsh_tx``,  Payload reads, job queue, segmentation, frame slo
 ``_slots``, ``_fill``,         frame output
 ``_out``, ``_ackq``)
 Receive parser (``tsh_rx``,    Header, length and CRC checks, 32 KB receive buffer,
-``_stream``, ``_header``)      8-entry control FIFO
+``_stream``, ``_header``)      8-entry descriptor queue, 8-entry control FIFO
 Responder (``tsh_resp``,       PSN window, bitmap pool, held immediates, MR check,
 ``_decide``)                   receive slots
 Placement (``tsh_place``)      AXI write bursts from the receive buffer, B-count
@@ -601,38 +601,58 @@ buffer never costs an acknowledgment.
 
 The buffer is 512 lines of 64 bytes in two 256 x 512 banks, even lines in one and odd
 lines in the other, so placement reads 1,024-bit rows of two lines. A data frame or
-probe takes one line for its descriptor and then one line per 64 bytes of payload. The
-payload lines are written as they arrive, two lines a row where they pair up, and a row
-shared by two frames is written one half at a time. The descriptor line is written in
-the verdict cycle, whatever the verdict. No payload write can fall in that cycle,
-because the frame's own payload ends a cycle earlier and the next frame's payload starts
-a cycle later, so the write enable comes from flops and never waits on the CRC compare.
-A dropped frame returns its reservation, and its lines are overwritten because the
-write pointer advances only for good frames.
+probe takes one line per 64 bytes of payload. The payload lines are written as they
+arrive, two lines a row where they pair up, and a row shared by two frames is written
+one half at a time. A dropped frame returns its reservation, and its lines are
+overwritten because the write pointer advances only for good frames.
 
-Good frames are counted as held. A reader fetches their descriptor lines in arrival
-order into a 2-entry FIFO that feeds the responder. Each descriptor line also holds the
-line of the next frame's descriptor, so the reader follows the chain with one read every
-two cycles, as fast as frames of two beats can arrive. Writes take the RAM first, then
-the reader, then placement's row reads.
+The responder takes descriptors from an 8-entry queue. The third header stage reserves
+a place in it for the frame's descriptor when a place is free, counting places reserved
+by frames still waiting for their verdict, and no earlier descriptor is kept in the
+buffer or reserved a line. Otherwise it reserves one more line, just before the
+payload, for the descriptor. A descriptor with a place goes into the queue at the
+verdict. A descriptor line is written in the verdict cycle, whatever the verdict, and
+its frame is counted as held. No payload write can fall in that cycle, because the
+frame's own payload ends a cycle earlier and the next frame's payload starts a cycle
+later, so the write enable comes from flops and never waits on the CRC compare. A
+reader fetches the held descriptor lines in arrival order into the queue. Each
+descriptor line also holds the line of the next frame's descriptor, so the reader
+follows the chain with one read every two cycles, as fast as frames of two beats can
+arrive. Writes take the RAM first, then the reader, then placement's row reads.
+
+While the responder keeps up, every descriptor finds a place and the buffer holds
+payload only. The queue of 8 matches the buffer at the largest frames, because 8
+payloads of 4 KB fill the 512 lines exactly. Smaller frames pile up in greater numbers
+when the responder stalls, and those beyond the first 8 cost one line each.
 
 Placement frees payload lines in order, up to two a cycle, and knows nothing of the
-descriptor lines, so the parser frees those itself. When the reader fetches a
-descriptor, it pushes the count of payload lines handed out before that frame into a
-32-entry boundary FIFO. It frees the descriptor line once placement's count of freed
-lines reaches that value, because every earlier line is then free and the line joins
-the free space in order. A frame's lines are therefore all free once its payload is
-placed or dropped and every earlier frame's lines are free. The reader waits while the
-boundary FIFO is full, which takes 32 frames between the reader and placement's frees.
+descriptor lines, so the parser frees those itself. It counts the payload lines handed
+to the queue, and when the reader fetches a descriptor it pushes the count of payload
+lines handed out before that frame into a 32-entry boundary FIFO. It frees the
+descriptor line once placement's count of freed lines reaches that value, because every
+earlier line is then free and the line joins the free space in order. A frame's lines
+are therefore all free once its payload is placed or dropped and every earlier frame's
+lines are free. The reader waits while the boundary FIFO is full, which takes 32
+fetched frames whose earlier payload placement has not yet freed.
 
-*Example.* The buffer is empty and 29 QPs each send one 16-byte WRITE_ONLY back to back.
-Each frame reserves 2 lines at its header, 58 in all, so none is dropped. Frame 1 writes
-its payload to line 1 in its third cycle and its descriptor to line 0 in its verdict
-cycle. Frame 2 takes lines 2 and 3, and so on. The reader fetches line 0, which names
-line 2 as the next descriptor, and pushes 0 into the boundary FIFO, so line 0 is freed
-at once. Line 2 is pushed with 1 and is freed when placement has freed line 1. A frame
-that spans the end of the buffer simply wraps, so a frame whose descriptor is in line
-511 has its payload from line 0 on.
+The buffer is one RAM port per bank, so every access counts against the frame's time
+on the wire, 0.0192 cycles a byte at 200 Gb/s with 20 bytes of preamble and gap. A
+frame of *n* payload lines needs up to n/2 + 1 row writes and as many row reads by
+placement, and a descriptor kept in a line two more accesses. A 1,024-byte payload (16
+lines) thus needs up to 18 cycles, or 20 when its descriptor is kept in a line, against
+21.6 on the wire. With every descriptor in the queue the buffer drains at line rate
+from 211 bytes of payload, and with every descriptor in a line from 836 bytes. Below
+about 420 bytes the responder, at about 10 cycles a descriptor, is slower than the wire
+anyway, so a long run of small frames fills the buffer and is dropped from there.
+
+*Example.* The buffer is empty, the responder is busy and 29 QPs each send one 16-byte
+WRITE_ONLY back to back. The first 8 frames reserve a place and one line each, and the
+other 21 reserve 2 lines each, 50 lines in all, so none is dropped. Frame 8 writes its
+payload to line 7, and frame 9 its descriptor to line 8 and its payload to line 9. When
+the responder takes a descriptor, the reader fetches line 8, which names line 10 as the
+next descriptor, and pushes 8 into the boundary FIFO. Line 8 is freed once placement has
+freed lines 0 to 7. A frame that spans the end of the buffer simply wraps, so a frame
+whose descriptor is in line 511 has its payload from line 0 on.
 
 The responder serves one descriptor at a time. It locks the context and reads the MR
 entry together, then decides in four short stages. A flush from the path manager goes

@@ -1038,20 +1038,28 @@ receive buffer. The frame's ECN mark is set when the IP ECN field is 11 or
 Receive buffer
 ~~~~~~~~~~~~~~
 
-The receive buffer holds 512 lines of 64 bytes. A data frame or probe takes one line
-for its parse result and one line for every 64 bytes of payload or part of them, so a
-probe takes 1 line, a 16-byte write 2 and a 1,024-byte payload 17. The lines are taken
-once the frame's headers have been decoded, and the frame is dropped whole (counter 1)
-if that many lines are not free then. A frame dropped for any other cause gives its
-lines back when it ends. The lines of a frame that passed are free again once its
-payload has been placed or dropped by the responder and the lines of every earlier frame
-are free. ACK and NAK frames take no line.
+The receive buffer holds 512 lines of 64 bytes, and beside them a queue holds the parse
+results of up to 8 frames for the responder. A data frame or probe takes one line for
+every 64 bytes of payload or part of them, counted from the payload length field and
+not from the frame length. Its parse result takes a place in the queue if fewer than 8
+parse results are waiting there and none waits in a line, and otherwise one more line.
+A parse result waits from the time its frame's headers are decoded until the responder
+takes it. A probe or a 0-byte write thus takes no line or 1 line, a 16-byte write 1 or
+2, and a 1,024-byte payload 16 or 17.
 
-A burst of frames that needs 512 lines or fewer in all therefore passes without a drop
-for space when it arrives at an empty buffer, whatever its rate and however slowly the
-frames are placed. For example, 32 frames of 103 bytes (IPv4, 21-byte payload) take
-64 lines, 128 frames of 98 bytes take 256, and 64 frames of 482 bytes (400-byte
-payload) take all 512.
+The lines are taken when the frame's headers are decoded, before its last beat, and the
+frame is dropped whole (counter 1) if that many lines are not free then. A frame
+dropped for any other cause gives its lines back when it ends. The lines of a frame
+that passed are free again at the latest once its payload has been placed or dropped by
+the responder and the lines of every earlier frame are free. ACK and NAK frames take no
+line.
+
+A burst that arrives at an empty buffer therefore passes without a drop for space,
+whatever its rate and however slowly its frames are placed, when its payload lines plus
+one line for each frame beyond the first 8 come to 512 or fewer. For example, 8 frames
+with 4,096-byte payloads take all 512 lines, 32 frames of 103 bytes (IPv4, 21-byte
+payload) take 56, 128 frames of 98 bytes take 248, and 64 frames of 482 bytes (400-byte
+payload) take 504.
 
 Sending
 -------
@@ -1675,7 +1683,7 @@ Numbers
    * - Paths per QP
      - 4
    * - Receive buffer
-     - 32 KB, 512 lines of 64 bytes
+     - 32 KB in 512 lines of 64 bytes, and 8 parse results
    * - ACK coalescing
      - 8 packets (ACK_COUNT) or 2 us (ACK_TIMER)
    * - RTO lead
