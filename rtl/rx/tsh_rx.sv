@@ -1,9 +1,10 @@
 // Receive parser. The stream front end registers and realigns every beat
 // and the header decode reads the first two beats of a frame. Here a third
-// header stage reserves buffer space, the payload is written into the buffer,
-// and a frame's verdict is taken a fixed five cycles after its last beat. A
-// dropped frame gives its reservation back and its payload is overwritten by
-// the next frame, because the write pointer only advances for good frames.
+// header stage reserves one buffer line per payload beat, and either a place
+// in the responder's descriptor queue or one more line for the descriptor,
+// which is then written in the verdict cycle, five cycles after the last
+// beat. A reader follows the chain of descriptor lines into the queue, and
+// we free each descriptor line once placement has freed every line before it.
 module tsh_rx
   import tsh_pkg::*;
   import tsh_rx_pkg::*;
@@ -37,8 +38,11 @@ module tsh_rx
   localparam int BUF_ROWS = BUF_BEATS / 2;
   localparam int ROW_W = RXBUF_BEAT_W - 1;
   localparam int FREE_W = RXBUF_BEAT_W + 1;
-  localparam int DESC_DEPTH = 16;
-  localparam int DESC_CNT_W = $clog2(DESC_DEPTH + 1);
+  localparam int AHEAD_DEPTH = 8;
+  localparam int AHEAD_CNT_W = $clog2(AHEAD_DEPTH + 1);
+  localparam int BOUND_DEPTH = 32;
+  localparam int FRAME_CNT_W = $clog2(BUF_BEATS + 1);
+  localparam int LINE_W = $bits(desc_line_t);
   localparam int CTRL_CNT_W = $clog2(CTRL_FIFO_DEPTH + 1);
 
   // Stream front end
@@ -132,6 +136,7 @@ module tsh_rx
   logic                  d3_is_data_r;
   logic                  d3_is_ack_r;
   logic                  d3_rsv_data_r;
+  logic                  d3_slot_r;
   logic                  d3_rsv_ctrl_r;
   idx_t                  d3_need_r;
   logic [EXP_LEN_W-1:0]  d3_exp_len_r;
@@ -145,12 +150,17 @@ module tsh_rx
   logic [FREE_W-1:0]     rsv_beats_nxt;
   logic [FREE_W-1:0]     held_r;
   logic [FREE_W-1:0]     held_nxt;
-  logic [1:0]            desc_rsv_r;
-  logic [1:0]            desc_rsv_nxt;
+  logic [1:0]            slot_rsv_r;
+  logic [1:0]            slot_rsv_nxt;
+  logic [1:0]            line_rsv_r;
+  logic [1:0]            line_rsv_nxt;
   logic [1:0]            ctrl_rsv_r;
   logic [1:0]            ctrl_rsv_nxt;
-  logic [DESC_CNT_W-1:0] desc_count;
   logic [CTRL_CNT_W-1:0] ctrl_count;
+
+  logic [AHEAD_CNT_W-1:0] ahead_count;
+  logic [FRAME_CNT_W-1:0] frames_r;
+  logic                   fetch_r;
 
   logic                  want_data;
   logic                  want_ctrl;
@@ -160,15 +170,20 @@ module tsh_rx
   logic                  ctrl_room;
   logic                  rsv_data;
   logic                  rsv_ctrl;
+  logic                  use_slot;
 
   assign paylen_ok = (d2_paylen_r <= LEN16_W'(MAX_MTU_BYTES));
   assign want_data = d2_valid_r && !d2_runt_r && (d2_is_data_r || d2_is_probe_r);
   assign want_ctrl = d2_valid_r && !d2_runt_r && d2_is_ack_r;
   assign rsv_need  = paylen_ok ? d2_need_r : '0;
-  // Quiesce drops every new data frame as if the buffer were full
-  assign data_room = !i_cfg.quiesce && (FREE_W'(rsv_need) <= free_r)
-                  && ((DESC_CNT_W + 1)'(desc_count) + (DESC_CNT_W + 1)'(desc_rsv_r)
-                      < (DESC_CNT_W + 1)'(DESC_DEPTH));
+  // A descriptor takes a queue place while none waits in the buffer ahead of
+  // it, and otherwise a line of its own. Quiesce drops every new data frame
+  // as if the buffer were full.
+  assign use_slot  = (frames_r == '0) && (line_rsv_r == '0)
+                  && ((AHEAD_CNT_W + 1)'(ahead_count) + (AHEAD_CNT_W + 1)'(fetch_r)
+                      + (AHEAD_CNT_W + 1)'(slot_rsv_r) < (AHEAD_CNT_W + 1)'(AHEAD_DEPTH));
+  assign data_room = !i_cfg.quiesce
+                  && (use_slot ? (FREE_W'(rsv_need) <= free_r) : (FREE_W'(rsv_need) < free_r));
   assign ctrl_room = ((CTRL_CNT_W + 1)'(ctrl_count) + (CTRL_CNT_W + 1)'(ctrl_rsv_r)
                       < (CTRL_CNT_W + 1)'(CTRL_FIFO_DEPTH));
   assign rsv_data  = want_data && data_room;
@@ -178,11 +193,13 @@ module tsh_rx
     if (!i_rst_n) begin
       d3_valid_r    <= 1'b0;
       d3_rsv_data_r <= 1'b0;
+      d3_slot_r     <= 1'b0;
       d3_rsv_ctrl_r <= 1'b0;
       d3_need_r     <= '0;
     end else if (d2_valid_r) begin
       d3_valid_r    <= 1'b1;
       d3_rsv_data_r <= rsv_data;
+      d3_slot_r     <= rsv_data && use_slot;
       d3_rsv_ctrl_r <= rsv_ctrl;
       d3_need_r     <= rsv_data ? rsv_need : '0;
     end
@@ -217,9 +234,31 @@ module tsh_rx
     end
   end
 
+  // Verdict and queue signals
+  end_info_t vinfo;
+  logic      v_valid;
+  logic      v_len_ok;
+  logic      v_crc_ok;
+  logic      v_mac_err;
+  logic      v_hdr_bad;
+  logic      v_qp_bad;
+  logic      v_crc_bad;
+  logic      v_clean;
+  logic      good_data;
+  logic      good_ctrl;
+  logic      v_ecn;
+  cnt_vec_t  cnt_nxt;
+  rx_desc_t  desc_push;
+  rx_ctrl_t  ctrl_push;
+  logic      ctrl_push_ready;
+
   // Buffer writes: two banks of 256 x 512 make one 1,024-bit row, so a row
-  // shared by two frames is written one half at a time.
+  // shared by two lines written apart is written one half at a time. A
+  // descriptor line takes the line at wr_ptr_r and its payload follows.
   logic [RXBUF_BEAT_W-1:0] wr_ptr_r;
+  logic [RXBUF_BEAT_W-1:0] pay_ptr_r;
+  logic [RXBUF_BEAT_W-1:0] pay_base;
+  logic [RXBUF_BEAT_W-1:0] next_ptr;
   logic [RXBUF_BEAT_W-1:0] wr_addr;
   logic [DATA_W-1:0]       low_hold_r;
   logic                    wr_beat;
@@ -234,10 +273,28 @@ module tsh_rx
   logic [DATA_W-1:0]       low_rdata;
   logic [DATA_W-1:0]       high_rdata;
   idx_t                    wr_k;
+  logic                    slot_take;
+  logic                    line_write;
+  logic                    line_write_low;
+  logic                    line_write_high;
+  logic [DATA_W-1:0]       line_wdata;
+  logic                    fetch;
+  logic                    fetch_low;
+  logic                    fetch_high;
+  logic                    fetch_want;
+  logic                    fetch_high_r;
+  logic [RXBUF_BEAT_W-1:0] fetch_ptr_r;
+  logic                    ahead_push;
+  logic                    ahead_push_ready;
+  rx_desc_t                ahead_data;
+  logic                    bound_push_ready;
+  desc_line_t              line_push;
+  desc_line_t              line_fetched;
 
   assign wr_k         = pay_k;
   assign wr_beat      = pay_valid && d3_rsv_data_r && (wr_k < d3_need_r);
-  assign wr_addr      = wr_ptr_r + RXBUF_BEAT_W'(wr_k);
+  assign pay_base     = d3_slot_r ? wr_ptr_r : pay_ptr_r;
+  assign wr_addr      = pay_base + RXBUF_BEAT_W'(wr_k);
   assign wr_last_beat = (wr_k == d3_need_r - idx_t'(1));
   assign write_now    = wr_beat && (wr_addr[0] || wr_last_beat);
   assign write_high   = write_now && wr_addr[0];
@@ -250,21 +307,53 @@ module tsh_rx
     end
   end
 
-  // Writes take the RAM first; a read waits for a free cycle. The enables
-  // are gated with the reset so they are known from the first clock edge.
-  assign o_buf_rd_ready = o_rx_tready && !write_now;
+  // A descriptor with a queue place goes there at the verdict. A descriptor
+  // line is written in the verdict cycle whatever the verdict: the frame's
+  // payload writes end a cycle before and the next frame's start a cycle
+  // after, so the enable needs no CRC result.
+  assign slot_take       = good_data && d3_slot_r;
+  assign line_write      = v_valid && d3_rsv_data_r && !d3_slot_r;
+  assign line_write_low  = line_write && !wr_ptr_r[0];
+  assign line_write_high = line_write && wr_ptr_r[0];
+  assign next_ptr        = pay_base + RXBUF_BEAT_W'(d3_need_r);
+  assign line_push.next  = next_ptr;
+  assign line_push.need  = d3_need_r;
+  assign line_push.desc  = desc_push;
+  assign line_wdata      = DATA_W'(line_push);
+
+  // Descriptor fetch, one line every two cycles at most
+  assign fetch_want = (frames_r != '0) && !fetch_r && ahead_push_ready && bound_push_ready;
+  assign fetch      = fetch_want && !write_now && !line_write;
+  assign fetch_low  = fetch && !fetch_ptr_r[0];
+  assign fetch_high = fetch && fetch_ptr_r[0];
+
+  // Writes take the RAM first, then the fetch, then placement's row reads.
+  // The enables are gated with the reset so they are known from the first
+  // clock edge.
+  assign o_buf_rd_ready = o_rx_tready && !write_now && !line_write && !fetch_want;
   assign rd_fire        = i_buf_rd_valid && o_buf_rd_ready;
-  assign ram_addr       = write_now ? wr_addr[RXBUF_BEAT_W-1:1] : i_buf_rd_row;
+
+  always_comb begin
+    if (write_now) begin
+      ram_addr = wr_addr[RXBUF_BEAT_W-1:1];
+    end else if (line_write) begin
+      ram_addr = wr_ptr_r[RXBUF_BEAT_W-1:1];
+    end else if (fetch) begin
+      ram_addr = fetch_ptr_r[RXBUF_BEAT_W-1:1];
+    end else begin
+      ram_addr = i_buf_rd_row;
+    end
+  end
 
   tsh_ram_sp #(
     .WIDTH(DATA_W),
     .DEPTH(BUF_ROWS)
   ) u_buf_low (
     .i_clk  (i_clk),
-    .i_en   (i_rst_n && (write_low || rd_fire)),
-    .i_we   (write_low),
+    .i_en   (i_rst_n && (write_low || line_write_low || fetch_low || rd_fire)),
+    .i_we   (write_low || line_write_low),
     .i_addr (ram_addr),
-    .i_wdata(low_wdata),
+    .i_wdata(line_write ? line_wdata : low_wdata),
     .o_rdata(low_rdata)
   );
 
@@ -273,18 +362,44 @@ module tsh_rx
     .DEPTH(BUF_ROWS)
   ) u_buf_high (
     .i_clk  (i_clk),
-    .i_en   (i_rst_n && (write_high || rd_fire)),
-    .i_we   (write_high),
+    .i_en   (i_rst_n && (write_high || line_write_high || fetch_high || rd_fire)),
+    .i_we   (write_high || line_write_high),
     .i_addr (ram_addr),
-    .i_wdata(pay_data),
+    .i_wdata(line_write ? line_wdata : pay_data),
     .o_rdata(high_rdata)
   );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rd_fire_r <= 1'b0;
+      fetch_r   <= 1'b0;
     end else begin
       rd_fire_r <= rd_fire;
+      fetch_r   <= fetch;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (fetch) begin
+      fetch_high_r <= fetch_ptr_r[0];
+    end
+  end
+
+  assign line_fetched = fetch_high_r ? desc_line_t'(high_rdata[LINE_W-1:0])
+                                     : desc_line_t'(low_rdata[LINE_W-1:0]);
+
+  // Held frames and the fetch chain
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      frames_r    <= '0;
+      fetch_ptr_r <= '0;
+    end else begin
+      frames_r <= frames_r + FRAME_CNT_W'(good_data && !d3_slot_r) - FRAME_CNT_W'(fetch);
+      if (fetch_r) begin
+        fetch_ptr_r <= line_fetched.next;
+      end else if (slot_take) begin
+        fetch_ptr_r <= next_ptr;
+      end
     end
   end
 
@@ -292,20 +407,6 @@ module tsh_rx
   assign o_buf_rd_data       = {high_rdata, low_rdata};
 
   // Verdict, five cycles after the last beat
-  end_info_t vinfo;
-  logic      v_valid;
-  logic      v_len_ok;
-  logic      v_crc_ok;
-  logic      v_mac_err;
-  logic      v_hdr_bad;
-  logic      v_qp_bad;
-  logic      v_crc_bad;
-  logic      v_clean;
-  logic      good_data;
-  logic      good_ctrl;
-  logic      v_ecn;
-  cnt_vec_t  cnt_nxt;
-
   assign vinfo     = end_info;
   assign v_valid   = end_valid;
   assign v_len_ok  = (EXP_LEN_W'(vinfo.length) == d3_exp_len_r);
@@ -341,28 +442,46 @@ module tsh_rx
     end
   end
 
-  // Space and slot accounting
+  // Space and slot accounting, in lines
+  logic [FREE_W-1:0] rsv_lines;
+  logic [FREE_W-1:0] d3_lines;
+  logic [FREE_W-1:0] freed_lines;
+  logic              line_free;
+
+  assign rsv_lines   = FREE_W'(rsv_need) + FREE_W'(!use_slot);
+  assign d3_lines    = FREE_W'(d3_need_r) + FREE_W'(!d3_slot_r);
+  assign freed_lines = FREE_W'(i_buf_free_beats) + FREE_W'(line_free);
+
   always_comb begin
-    free_nxt      = free_r + FREE_W'(i_buf_free_beats);
-    held_nxt      = held_r - FREE_W'(i_buf_free_beats);
+    free_nxt      = free_r + freed_lines;
+    held_nxt      = held_r - freed_lines;
     rsv_beats_nxt = rsv_beats_r;
-    desc_rsv_nxt  = desc_rsv_r;
+    slot_rsv_nxt  = slot_rsv_r;
+    line_rsv_nxt  = line_rsv_r;
     ctrl_rsv_nxt  = ctrl_rsv_r;
     if (d2_valid_r && rsv_data) begin
-      free_nxt      = free_nxt - FREE_W'(rsv_need);
-      rsv_beats_nxt = rsv_beats_nxt + FREE_W'(rsv_need);
-      desc_rsv_nxt  = desc_rsv_nxt + 2'd1;
+      free_nxt      = free_nxt - rsv_lines;
+      rsv_beats_nxt = rsv_beats_nxt + rsv_lines;
+      if (use_slot) begin
+        slot_rsv_nxt = slot_rsv_nxt + 2'd1;
+      end else begin
+        line_rsv_nxt = line_rsv_nxt + 2'd1;
+      end
     end
     if (d2_valid_r && rsv_ctrl) begin
       ctrl_rsv_nxt = ctrl_rsv_nxt + 2'd1;
     end
     if (v_valid && d3_rsv_data_r) begin
-      rsv_beats_nxt = rsv_beats_nxt - FREE_W'(d3_need_r);
-      desc_rsv_nxt  = desc_rsv_nxt - 2'd1;
-      if (good_data) begin
-        held_nxt = held_nxt + FREE_W'(d3_need_r);
+      rsv_beats_nxt = rsv_beats_nxt - d3_lines;
+      if (d3_slot_r) begin
+        slot_rsv_nxt = slot_rsv_nxt - 2'd1;
       end else begin
-        free_nxt = free_nxt + FREE_W'(d3_need_r);
+        line_rsv_nxt = line_rsv_nxt - 2'd1;
+      end
+      if (good_data) begin
+        held_nxt = held_nxt + d3_lines;
+      end else begin
+        free_nxt = free_nxt + d3_lines;
       end
     end
     if (v_valid && d3_rsv_ctrl_r) begin
@@ -375,27 +494,72 @@ module tsh_rx
       free_r      <= FREE_W'(BUF_BEATS);
       held_r      <= '0;
       rsv_beats_r <= '0;
-      desc_rsv_r  <= '0;
+      slot_rsv_r  <= '0;
+      line_rsv_r  <= '0;
       ctrl_rsv_r  <= '0;
       wr_ptr_r    <= '0;
+      pay_ptr_r   <= RXBUF_BEAT_W'(1);
     end else begin
       free_r      <= free_nxt;
       held_r      <= held_nxt;
       rsv_beats_r <= rsv_beats_nxt;
-      desc_rsv_r  <= desc_rsv_nxt;
+      slot_rsv_r  <= slot_rsv_nxt;
+      line_rsv_r  <= line_rsv_nxt;
       ctrl_rsv_r  <= ctrl_rsv_nxt;
       if (good_data) begin
-        wr_ptr_r <= wr_ptr_r + RXBUF_BEAT_W'(d3_need_r);
+        wr_ptr_r  <= next_ptr;
+        pay_ptr_r <= next_ptr + RXBUF_BEAT_W'(1);
       end
     end
   end
 
-  // Descriptor and control queues
-  rx_desc_t desc_push;
-  rx_ctrl_t ctrl_push;
-  logic     desc_push_ready;
-  logic     ctrl_push_ready;
+  // Descriptor lines are freed in frame order. A fetched frame's boundary is
+  // the count of payload lines handed out before it, and its descriptor line
+  // is free once placement has freed that many, because every line before
+  // it is then free. The counts run modulo 1,024 and never differ by 512.
+  // A frame whose descriptor took a queue place counts its payload only.
+  logic [RXBUF_BEAT_W:0] paid_r;
+  logic [RXBUF_BEAT_W:0] owed_r;
+  logic [RXBUF_BEAT_W:0] bound_head;
+  logic [RXBUF_BEAT_W:0] paid_past;
+  logic [RXBUF_BEAT_W:0] paid_owed;
+  logic                  bound_valid;
+  logic [$clog2(BOUND_DEPTH+1)-1:0] bound_count;
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      paid_r <= '0;
+      owed_r <= '0;
+    end else begin
+      paid_r <= paid_r + (RXBUF_BEAT_W + 1)'(i_buf_free_beats);
+      if (fetch_r) begin
+        owed_r <= owed_r + (RXBUF_BEAT_W + 1)'(line_fetched.need);
+      end else if (slot_take) begin
+        owed_r <= owed_r + (RXBUF_BEAT_W + 1)'(d3_need_r);
+      end
+    end
+  end
+
+  assign paid_past = paid_r - bound_head;
+  assign paid_owed = owed_r - paid_r;
+  assign line_free = bound_valid && !paid_past[RXBUF_BEAT_W];
+
+  tsh_fifo #(
+    .WIDTH(RXBUF_BEAT_W + 1),
+    .DEPTH(BOUND_DEPTH)
+  ) u_bound_fifo (
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_push_valid(fetch_r),
+    .o_push_ready(bound_push_ready),
+    .i_push_data (owed_r),
+    .o_pop_valid (bound_valid),
+    .i_pop_ready (line_free),
+    .o_pop_data  (bound_head),
+    .o_count     (bound_count)
+  );
+
+  // Descriptor and control fields
   always_comb begin
     desc_push.qp          = {d3_th_r[6][1:0], d3_th_r[7]};
     desc_push.opcode      = opcode_e'(d3_th_r[0]);
@@ -408,7 +572,7 @@ module tsh_rx
     desc_push.msg_length  = {d3_th_r[24], d3_th_r[25], d3_th_r[26], d3_th_r[27]};
     desc_push.imm         = {d3_th_r[28], d3_th_r[29], d3_th_r[30], d3_th_r[31]};
     desc_push.length      = {d3_th_r[2][4:0], d3_th_r[3]};
-    desc_push.buf_beat    = wr_ptr_r;
+    desc_push.buf_beat    = pay_base;
 
     ctrl_push.qp           = {d3_th_r[6][1:0], d3_th_r[7]};
     ctrl_push.opcode       = opcode_e'(d3_th_r[0]);
@@ -421,19 +585,23 @@ module tsh_rx
     ctrl_push.bitmap       = ack_bitmap_r;
   end
 
+  // Descriptors wait here for the responder
+  assign ahead_push = fetch_r || slot_take;
+  assign ahead_data = fetch_r ? line_fetched.desc : desc_push;
+
   tsh_fifo #(
     .WIDTH($bits(rx_desc_t)),
-    .DEPTH(DESC_DEPTH)
-  ) u_desc_fifo (
+    .DEPTH(AHEAD_DEPTH)
+  ) u_ahead_fifo (
     .i_clk       (i_clk),
     .i_rst_n     (i_rst_n),
-    .i_push_valid(good_data),
-    .o_push_ready(desc_push_ready),
-    .i_push_data (desc_push),
+    .i_push_valid(ahead_push),
+    .o_push_ready(ahead_push_ready),
+    .i_push_data (ahead_data),
     .o_pop_valid (o_desc_valid),
     .i_pop_ready (i_desc_ready),
     .o_pop_data  (o_desc),
-    .o_count     (desc_count)
+    .o_count     (ahead_count)
   );
 
   tsh_fifo #(
@@ -451,6 +619,18 @@ module tsh_rx
     .o_count     (ctrl_count)
   );
 
+  // Assertion bookkeeping: good frames whose descriptor line is held
+  logic [FRAME_CNT_W-1:0] lines_held_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lines_held_r <= '0;
+    end else begin
+      lines_held_r <= lines_held_r + FRAME_CNT_W'(good_data && !d3_slot_r)
+                      - FRAME_CNT_W'(line_free);
+    end
+  end
+
   // Assertions
   a_buffer_credit_loop : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (32'(free_r) + 32'(rsv_beats_r) + 32'(held_r)) == BUF_BEATS);
@@ -458,17 +638,35 @@ module tsh_rx
   a_free_not_over_returned : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     FREE_W'(i_buf_free_beats) <= held_r);
 
-  a_desc_slot_reserved : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    good_data |-> desc_push_ready);
+  a_line_write_alone : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    line_write |-> !write_now);
+
+  a_fetch_slots : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    fetch_r |-> (ahead_push_ready && bound_push_ready));
+
+  a_slot_reserved : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    slot_take |-> (ahead_push_ready && (frames_r == '0) && !fetch_r));
+
+  a_no_slot_behind_lines : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (frames_r != '0) |-> (slot_rsv_r == '0));
+
+  a_ahead_credit_loop : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (32'(ahead_count) + 32'(fetch_r) + 32'(slot_rsv_r)) <= AHEAD_DEPTH);
+
+  a_descriptor_lines : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    32'(lines_held_r) == (32'(frames_r) + 32'(fetch_r) + 32'(bound_count)));
+
+  a_frames_hold_lines : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (32'(frames_r) + 32'(bound_count)) <= 32'(held_r));
+
+  a_paid_within_owed : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !paid_owed[RXBUF_BEAT_W]);
 
   a_ctrl_slot_reserved : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     good_ctrl |-> ctrl_push_ready);
 
   a_ctrl_credit_loop : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (32'(ctrl_count) + 32'(ctrl_rsv_r)) <= CTRL_FIFO_DEPTH);
-
-  a_desc_credit_loop : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (32'(desc_count) + 32'(desc_rsv_r)) <= DESC_DEPTH);
 
   a_verdict_matches_header : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     v_valid |-> (d3_valid_r && (d3_frame_id_r == vinfo.frame_id)));

@@ -30,6 +30,14 @@ package tsh_rx_pkg;
   typedef logic [IDX_W-1:0] idx_t;
   typedef logic [TH_BYTES-1:0][7:0] th_t;
 
+  // Descriptor line of the receive buffer: the descriptor, its payload lines
+  // and the line of the next frame's descriptor
+  typedef struct packed {
+    logic [RXBUF_BEAT_W-1:0] next;
+    idx_t                    need;
+    rx_desc_t                desc;
+  } desc_line_t;
+
   // What the verdict needs of a frame's last beat
   typedef struct packed {
     logic                  user;

@@ -1,13 +1,14 @@
 // Receive parser test: frames built from the wire format (IPv4 and IPv6,
-// data, probe, ACK, NAK), every drop cause, a full buffer, a full
-// descriptor queue and a full control queue. Payload is read back through
+// data, probe, ACK, NAK), every drop cause, a full buffer, bursts that fit
+// the buffer's lines, a full boundary FIFO and a full control queue. Payload is read back through
 // the buffer read port and compared byte for byte.
 module tb_tsh_rx;
   import tsh_pkg::*;
 
   localparam int WATCHDOG_CYCLES = 300000;
   localparam int BUF_BEATS = 512;
-  localparam int DESC_DEPTH = 16;
+  localparam int AHEAD_DEPTH = 8;
+  localparam int WAIT_DESCS = 12;
   localparam int GOOD_FRAMES = 160;
 
   logic i_clk;
@@ -310,6 +311,22 @@ module tb_tsh_rx;
   int           desc_waiting;
   int           ctrl_waiting;
 
+  // Lines of the buffer by the specification: a frame takes one line per 64
+  // bytes of payload, and one more for its parse result unless it finds one
+  // of the AHEAD_DEPTH queue places free. The parser reads each parse result
+  // line once the frame is among the first AHEAD_DEPTH waiting, and frees it
+  // once every payload line before it has been freed.
+  typedef struct {
+    int need;
+    bit slot;
+  } held_t;
+
+  held_t        held_frames [$];
+  int           pops;
+  int           credited;
+  longint       owed_before;
+  bit           last_in_line;
+
   function automatic int beats_of(int paylen);
     return (paylen + 63) / 64;
   endfunction
@@ -338,8 +355,11 @@ module tb_tsh_rx;
     end else begin
       expect_desc_t e;
       int           need;
+      bit           slot;
       need = beats_of(f.paylen);
-      if (need > model_free || desc_waiting >= DESC_DEPTH) begin
+      slot = (expect_descs.size() < AHEAD_DEPTH);
+      last_in_line = !slot;
+      if (need + !slot > model_free) begin
         cnt_expect[CNT_RX_DROP_FULL]++;
         return;
       end
@@ -353,11 +373,12 @@ module tb_tsh_rx;
       e.desc.msg_length  = f.msglen;
       e.desc.imm         = f.imm;
       e.desc.length      = 13'(f.paylen);
-      e.desc.buf_beat    = RXBUF_BEAT_W'(model_ptr);
+      e.desc.buf_beat    = RXBUF_BEAT_W'(model_ptr + !slot);
       e.payload          = payload_of;
       expect_descs.push_back(e);
-      model_ptr  = (model_ptr + need) % BUF_BEATS;
-      model_free -= need;
+      held_frames.push_back('{need: need, slot: slot});
+      model_ptr  = (model_ptr + need + !slot) % BUF_BEATS;
+      model_free -= need + !slot;
       desc_waiting++;
       if (e.desc.ecn) begin
         cnt_expect[CNT_RX_ECN]++;
@@ -367,7 +388,10 @@ module tb_tsh_rx;
 
   // MAC driver: inputs change at the falling edge. A frame sent straight
   // after another follows it back to back; otherwise the bus goes idle.
-  bit sending;
+  bit     sending;
+  bit     deciding;
+  longint quiet_until;
+  longint line_read_by;
 
   always @(negedge i_clk) begin
     if (!sending) begin
@@ -396,6 +420,10 @@ module tb_tsh_rx;
       end
       rx_tvalid = 1'b1;
       rx_tlast  = (b == beats - 1);
+      if (b == 1 || beats == 1) begin
+        quiet_until = cycle + 10;
+        deciding    = 1'b0;
+      end
       rx_tuser  = (b == beats - 1) && user;
       rx_ecn    = (b == beats - 1) && mac_ecn;
       if (!rx_tready && i_rst_n) begin
@@ -418,6 +446,8 @@ module tb_tsh_rx;
   int ctrls_checked;
   int free_pending;
   int freed_total;
+  bit defer_frees;
+  int deferred;
 
   always @(posedge i_clk) begin
     ctrl_ready <= consume_ctrl && ($urandom_range(0, 99) < 70);
@@ -437,6 +467,17 @@ module tb_tsh_rx;
       end
       ctrl_waiting--;
       ctrls_checked++;
+    end
+  end
+
+  always @(posedge i_clk) begin
+    while (i_rst_n && held_frames.size() > 0
+           && (held_frames[0].slot || (credited < pops + AHEAD_DEPTH && owed_before <= freed_total))) begin
+      if (!held_frames[0].slot) begin
+        model_free++;
+      end
+      owed_before += held_frames.pop_front().need;
+      credited++;
     end
   end
 
@@ -478,13 +519,15 @@ module tb_tsh_rx;
     forever begin
       @(negedge i_clk);
       desc_ready = 1'b0;
-      if (!consume_desc || !desc_valid || $urandom_range(0, 99) < 20) begin
+      // No pop between the model's choice of a queue place and the parser's
+      if (!consume_desc || !desc_valid || deciding || cycle < quiet_until || $urandom_range(0, 99) < 20) begin
         continue;
       end
       begin
         rx_desc_t got;
         got = desc;
         desc_ready = 1'b1;
+        pops++;
         @(posedge i_clk);
         @(negedge i_clk);
         desc_ready = 1'b0;
@@ -516,8 +559,12 @@ module tb_tsh_rx;
               end
             end
           end
-          free_pending += need;
-          model_free   += need;
+          if (defer_frees) begin
+            deferred += need;
+          end else begin
+            free_pending += need;
+            model_free   += need;
+          end
         end
         desc_waiting--;
         descs_checked++;
@@ -527,7 +574,7 @@ module tb_tsh_rx;
 
   // Waits until the model has room for any frame, so no drop is for space
   task automatic wait_room();
-    while (model_free - free_pending < 2 * 65 || desc_waiting > DESC_DEPTH - 4 || ctrl_waiting > CTRL_FIFO_DEPTH - 3) begin
+    while (model_free - free_pending < 2 * 65 || desc_waiting > WAIT_DESCS || ctrl_waiting > CTRL_FIFO_DEPTH - 3) begin
       @(posedge i_clk);
     end
   endtask
@@ -706,6 +753,94 @@ module tb_tsh_rx;
     endcase
     cnt_expect[CNT_RX_FRAMES]++;
     send(q, user, 1'b0, 5);
+    // A frame that reserved space holds it until its verdict, so the next
+    // frame starts a cycle later to find the model's count of free places.
+    idle(1);
+  endtask
+
+  // A burst sent back to back while nothing is consumed. Its lines fit the
+  // empty buffer, so the specification allows no drop.
+  task automatic burst_no_drop(string name, int frames, int paylen, bit one_qp);
+    int lines;
+    int dropped;
+    drain();
+    consume_desc = 1'b0;
+    settle();
+    lines   = frames * (beats_of(paylen) + 1);
+    dropped = cnt_seen[CNT_RX_DROP_FULL];
+    if (lines > BUF_BEATS) begin
+      $error("%s: %0d lines do not fit the buffer", name, lines);
+      errors++;
+    end
+    for (int n = 0; n < frames; n++) begin
+      frame_t       f;
+      byte unsigned q[$];
+      f          = random_frame(2);
+      f.ipv6     = 1'b0;
+      f.opcode   = OP_WRITE_ONLY;
+      f.paylen   = paylen;
+      f.qp       = one_qp ? 17 : n;
+      f.psn      = one_qp ? 32'h200 : f.psn;
+      payload_of = {};
+      for (int i = 0; i < paylen; i++) begin
+        payload_of.push_back(8'($urandom()));
+      end
+      build(f, q);
+      cnt_expect[CNT_RX_FRAMES]++;
+      expect_good(f);
+      send(q, 1'b0, f.mac_ecn, 0);
+    end
+    settle();
+    if (cnt_seen[CNT_RX_DROP_FULL] != dropped) begin
+      $error("%s: %0d frames of %0d bytes took %0d lines and %0d were dropped", name, frames,
+             82 + paylen, lines, cnt_seen[CNT_RX_DROP_FULL] - dropped);
+      errors++;
+    end
+    consume_desc = 1'b1;
+    drain();
+  endtask
+
+  // The queue places are taken first, so the frames behind them keep their
+  // parse results in lines. They are then consumed but their payload lines
+  // are not freed, so the parser holds one boundary for each until its
+  // boundary FIFO is full.
+  task automatic boundary_full();
+    bit full_seen;
+    drain();
+    consume_desc = 1'b0;
+    defer_frees  = 1'b1;
+    full_seen    = 1'b0;
+    settle();
+    for (int n = 0; n < AHEAD_DEPTH + 40; n++) begin
+      frame_t       f;
+      byte unsigned q[$];
+      f          = random_frame(2);
+      f.opcode   = OP_WRITE_MIDDLE;
+      f.paylen   = $urandom_range(1, 128);
+      payload_of = {};
+      for (int i = 0; i < f.paylen; i++) begin
+        payload_of.push_back(8'($urandom()));
+      end
+      build(f, q);
+      cnt_expect[CNT_RX_FRAMES]++;
+      expect_good(f);
+      send(q, 1'b0, f.mac_ecn, 0);
+    end
+    settle();
+    consume_desc = 1'b1;
+    repeat (3000) begin
+      @(posedge i_clk);
+      full_seen |= !u_dut.bound_push_ready;
+    end
+    if (!full_seen || expect_descs.size() == 0) begin
+      $error("boundary FIFO never full (%0d descriptors waiting)", expect_descs.size());
+      errors++;
+    end
+    defer_frees  = 1'b0;
+    free_pending += deferred;
+    model_free   += deferred;
+    deferred     = 0;
+    drain();
   endtask
 
   task automatic send_good(int kind, int gap_percent);
@@ -714,8 +849,24 @@ module tb_tsh_rx;
     f = random_frame(kind);
     build(f, q);
     cnt_expect[CNT_RX_FRAMES]++;
+    // The choice waits for a pop in progress to reach the model, and for a
+    // parse result just put in a line to be read into the queue, because a
+    // place is free only when no earlier parse result waits in a line.
+    deciding = 1'b1;
+    #1;
+    while (desc_ready) begin
+      @(negedge i_clk);
+      #1;
+    end
+    while (cycle < line_read_by && expect_descs.size() < AHEAD_DEPTH) begin
+      @(posedge i_clk);
+    end
+    last_in_line = 1'b0;
     expect_good(f);
     send(q, 1'b0, f.mac_ecn, gap_percent);
+    if (last_in_line) begin
+      line_read_by = cycle + 12;
+    end
   endtask
 
   initial begin
@@ -727,11 +878,20 @@ module tb_tsh_rx;
     ctrl_waiting  = 0;
     descs_checked = 0;
     ctrls_checked = 0;
+    pops          = 0;
+    credited      = 0;
+    owed_before   = 0;
     free_pending  = 0;
     freed_total   = 0;
+    defer_frees   = 1'b0;
+    deferred      = 0;
     consume_desc  = 1'b1;
     consume_ctrl  = 1'b1;
     sending       = 1'b0;
+    deciding      = 1'b0;
+    quiet_until   = 0;
+    line_read_by  = 0;
+    last_in_line  = 1'b0;
     for (int c = 0; c < NUM_CNT; c++) begin
       cnt_seen[c]   = 0;
       cnt_expect[c] = 0;
@@ -805,8 +965,8 @@ module tb_tsh_rx;
       settle();
     end
 
-    // Full descriptor queue: probes need no space
-    for (int n = 0; n < DESC_DEPTH + 4; n++) begin
+    // Probes take a line each, so they find none free
+    for (int n = 0; n < 20; n++) begin
       send_good(0, 0);
       settle();
     end
@@ -827,6 +987,16 @@ module tb_tsh_rx;
       send_good($urandom_range(0, 2), 0);
     end
     drain();
+
+    // Bursts that fit the buffer's lines: duplicates of one 103-byte write,
+    // 98-byte writes, 482-byte writes that take every line, and one 16-byte
+    // write for each of 29 QPs
+    burst_no_drop("duplicates", 32, 21, 1'b1);
+    burst_no_drop("small 64", 64, 16, 1'b0);
+    burst_no_drop("small 128", 128, 16, 1'b0);
+    burst_no_drop("full lines", 64, 400, 1'b0);
+    burst_no_drop("29 QPs", 29, 16, 1'b0);
+    boundary_full();
 
     // Reset in the middle of a frame, then frames from the first ready cycle
     begin
@@ -853,9 +1023,13 @@ module tb_tsh_rx;
         errors++;
       end
       wait (!sending);
-      i_rst_n    = 1'b1;
-      model_ptr  = 0;
-      model_free = BUF_BEATS;
+      i_rst_n     = 1'b1;
+      model_ptr   = 0;
+      model_free  = BUF_BEATS;
+      held_frames = {};
+      pops        = 0;
+      credited    = 0;
+      owed_before = freed_total;
       @(negedge i_clk);
       while (!rx_tready) begin
         @(negedge i_clk);
