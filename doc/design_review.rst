@@ -19,7 +19,7 @@ from a review of the scheduler's op pipeline and its WQE bursts, a design not ye
 case 89 from a review of the cache's several locks on the scheduler port and the WQE
 unit's bursts, 90 to 93 from a review of the pooled held-immediate store, and 94 to 100
 from a review of the CQE bursts, the runs under one lock and the event slots sized for
-gap fills.
+gap fills. Cases 101 to 103 come from a review of the receive buffer's descriptor lines.
 Each row gives the failing case, its severity, the fix now in the design, and the test
 or run that covers it. "No test yet" means exactly that.
 
@@ -864,6 +864,32 @@ or run that covers it. "No test yet" means exactly that.
      - low
      - Ports gives 116 writes on AWID 0 (32 placement, 80 CQE, 4 MSI).
      - None needed
+   * - 101
+     - Every good frame also needed one of 16 descriptors, so the 32 KB receive buffer was
+       full at 16 frames: 32 back-to-back 103-byte writes lost 10, and 29 QPs sending one
+       16-byte write each lost 6 or 7 and were never acknowledged.
+     - high
+     - Descriptors take one of 8 queue places and, behind them, a line of the buffer
+       before their payload. The interface counts the buffer in lines, so a burst that
+       fits passes at any rate.
+     - ``rx`` unit test (the five bursts of the case, and a full buffer of 4 KB frames),
+       ``case_gap_fill_100``
+   * - 102
+     - A descriptor kept in a line costs the buffer RAM a write and a read, so small
+       frames can no longer drain at line rate.
+     - low
+     - The RAM schedule is stated. Descriptors in the queue cost nothing, so while the
+       responder keeps up the buffer drains from 211 bytes of payload as before, and from
+       836 bytes when every descriptor is in a line.
+     - ``sched_perf_mtu1024``, ``sched_perf_imm_1k``, ``sched_perf_write_1k`` (figures
+       unchanged)
+   * - 103
+     - The descriptor queue and the boundary FIFO form credit loops with placement's
+       frees, and nothing checked them.
+     - low
+     - Assertions on the line count (free, reserved and held lines make 512), on the
+       queue places and on the descriptor lines held against the boundary FIFO.
+     - ``rx`` unit test (boundary FIFO full)
 
 Every covering test above passes except the mixed WR size test of case 30
 (``sched_drr_mixed``), and cases 39 and 66 have none. Cases 21, 45, 56 to 60 and 94 are
