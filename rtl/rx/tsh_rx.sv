@@ -647,6 +647,9 @@ module tsh_rx
   a_slot_reserved : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     slot_take |-> (ahead_push_ready && (frames_r == '0) && !fetch_r));
 
+  a_fetch_follows_writes : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((frames_r == '0) && !fetch_r) |-> (fetch_ptr_r == wr_ptr_r));
+
   a_no_slot_behind_lines : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (frames_r != '0) |-> (slot_rsv_r == '0));
 
