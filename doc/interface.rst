@@ -1086,6 +1086,32 @@ bitmap for ACK and NAK), a destination QP below 1,024, the CRC, and room in the
 receive buffer. The frame's ECN mark is set when the IP ECN field is 11 or
 ``i_rx_ecn`` is high with tlast.
 
+Receive buffer
+~~~~~~~~~~~~~~
+
+The receive buffer holds 512 lines of 64 bytes, and beside them a queue holds the parse
+results of up to 8 frames for the responder. A data frame or probe takes one line for
+every 64 bytes of payload or part of them, counted from the payload length field and
+not from the frame length. Its parse result takes a place in the queue if fewer than 8
+parse results are waiting there and none waits in a line, and otherwise one more line.
+A parse result waits from the time its frame's headers are decoded until the responder
+takes it. A probe or a 0-byte write thus takes no line or 1 line, a 16-byte write 1 or
+2, and a 1,024-byte payload 16 or 17.
+
+The lines are taken when the frame's headers are decoded, before its last beat, and the
+frame is dropped whole (counter 1) if that many lines are not free then. A frame
+dropped for any other cause gives its lines back when it ends. The lines of a frame
+that passed are free again at the latest once its payload has been placed or dropped by
+the responder and the lines of every earlier frame are free. ACK and NAK frames take no
+line.
+
+A burst that arrives at an empty buffer therefore passes without a drop for space,
+whatever its rate and however slowly its frames are placed, when its payload lines plus
+one line for each frame beyond the first 8 come to 512 or fewer. For example, 8 frames
+with 4,096-byte payloads take all 512 lines, 32 frames of 103 bytes (IPv4, 21-byte
+payload) take 56, 128 frames of 98 bytes take 248, and 64 frames of 482 bytes (400-byte
+payload) take 504.
+
 Sending
 -------
 
@@ -1710,7 +1736,7 @@ Numbers
    * - Paths per QP
      - 4
    * - Receive buffer
-     - 32 KB
+     - 32 KB in 512 lines of 64 bytes, and 8 parse results
    * - ACK coalescing
      - 8 packets (ACK_COUNT) or 2 us (ACK_TIMER)
    * - RTO lead
