@@ -159,7 +159,7 @@ path      14 to 19  path_idx, paths_tried, rate, last_decrease,         path man
                     last_increase, ceiling_saved
 retx      20 to 29  acked_psn, credit_limit, retry_count, mark_offset,  retransmit
                     peer_epsn_offset, rto_deadline, on_wheel,           manager
-                    rnr_wait, probe_pending, young_hold, hole_length,
+                    rnr_wait, probe_pending, job_old, hole_length,
                     catch_up
 inflight  30 to 38  head, tail, nonempty, cursor, cursor_valid,         in-flight
                     cursor_idx, sq_done                                 tracker
@@ -987,6 +987,17 @@ in-flight tracker and wakes the scheduler. The credit limit is stored and a rise
 the scheduler too. ECN echo and progress go to the path manager. The tracker pops one
 WR per lock whose end is covered, and each pop becomes a send completion in SQ order.
 
+Frees do not pass through a queue. An ACK that advances acked_psn sets the QP's bit in a
+1,024-bit pending-free vector at its write-back, and a picker offers the tracker one QP
+whose bit is set at a time. It finds the first group of 32 with a bit set, then the
+first bit in that group, in two cycles. The tracker compares with the acked_psn it reads
+under its own lock, so one free stands for every ACK of that QP taken before it. We do
+this because the tracker can be busy flushing other QPs for tens of microseconds, and a
+queue in front of it would stop ACK intake for every QP. The wake, path and error
+queues still need room before an operation starts. Their consumers never wait on a
+flush for long, because the path manager takes path events while a flush is held
+(see Errors and flush).
+
 *Example.* The partner's three reports leave pkt_count at 3, so QP 17 goes on the timer
 queue at the first packet. At expiry 2 us later ackPSN is 0x000203, and one ACK
 {ackPSN 0x000203, ePSN 0x000203, empty bitmap, credit limit} goes out on the path of the
@@ -1106,9 +1117,24 @@ PSNs from next_psn - last_job_npkts up to next_psn are young while the job is le
 half an RTO old, and every older PSN is old. Parking a QP on the wheel leaves token_time
 alone unless the last job is 1,024 ticks or more behind. Only then is token_time moved
 without a job, and the scheduler clears last_job_npkts so that the last job counts as
-old, which can only cost a needless resend. The age is taken in ticks on the
-12-bit token_time, which spans 512 us. Half of an RTO of 1,024 us or more does not fit
-in that field, and such a QP treats every job as old.
+old, which can only cost a needless resend.
+
+The age is taken in ticks on the 12-bit token_time, which wraps every 512 us, so an age
+read on its own can be short by any multiple of 512 us. The manager therefore trusts an
+age only below 1,024 ticks (128 us) and keeps job_old, which says that the last job is
+old whatever its stamp shows. Every operation on the QP sets job_old when it reads an
+age of 1,024 ticks or more, and an arm, whose job is new, sets it from its own reading.
+A QP with something outstanding is on the wheel, and the wheel visits it at least every
+256 us (a deadline further out is linked into the bucket of its low 8 bits and linked
+again from there). An age read below 128 us is therefore never more than 384 us old by
+the next operation, and the next reading is exact. Two visits can be further apart, and
+they set job_old as well: a due visit taken 128 us or more after its deadline (after a
+pause or a wait for the range queue), and a visit while the wheel lags the time by
+128 us or more. A job is young only when job_old is clear, its age is below 1,024 ticks
+and below half the RTO. So at an RTO above 256 us a job between 128 us and half an RTO
+old counts as old, which can only cost a needless resend. job_old stays set until the
+next arm, so a QP that goes on sending while a job of it has aged past 128 us treats
+its new jobs as old until nothing is outstanding.
 
 An expiry then takes the first rule that fits:
 
@@ -1127,8 +1153,7 @@ An expiry then takes the first rule that fits:
    have been lost and only ackPSN lags. A probe asks for a fresh ACK, and a retry is
    counted.
 3. When every outstanding PSN is young, the deadline moves to rto_us after the last job
-   (the job's age is taken off now plus rto_us) and young_hold is set. No retry is
-   counted.
+   (the job's age is taken off now plus rto_us). No retry is counted.
 4. A QP blocked on credit (see above) with nothing outstanding sends a probe, and its deadline moves
    to now plus rto_us. It counts a retry only while probe_pending shows that the
    previous probe has no answer yet. Every accepted ACK clears probe_pending.
@@ -1148,11 +1173,15 @@ first unanswered probe. With each later deadline rto_us - RTO_LEAD after the one
 before, the deadline that migrates falls 40 + 3 x 37 = 151 us after the visit that
 sent the probe, at RTO 40 us.
 
-young_hold covers a wrap of the age field. Without an advancing ACK, the PSNs that were
-young at one expiry are at least an RTO old at the next one, unless a newer job has been
-sent in between, in which case older PSNs are outstanding too. A second young verdict with
-young_hold set is therefore wrong, and the expiry resends those PSNs as old. An advancing
-ACK clears young_hold.
+Because the age is exact, rule 3 can apply again at the next expiry only when that job
+is still younger than half an RTO, which happens below an RTO of 2 x RTO_LEAD. The
+deadline then stays where rule 3 put it, and the QP is visited at each wheel step until
+the job is old, so the resend still leaves by the deadline.
+
+*Example.* At RTO 520 us a packet is sent at 0 and lost. The wheel visits the QP at
+8 us and 264 us (bucket 5 of its target, 517 us), and the visit at 264 us reads an age
+of 264 us and sets job_old. The expiry at 517 us resends the packet. Without job_old it
+would read the wrapped age of 5 us, take rule 3 and move the deadline to 1,039 us.
 
 In go-back-N mode an old ePSN resends everything from ePSN to next_psn, because the
 partner drops what follows a gap, and a sequence NAK resends from the PSN in the NAK.
@@ -1163,8 +1192,17 @@ resent one round trip after the second expiry instead of at the third. Any accep
 NAK clears catch_up too. A sequence NAK queues its own go-back range, so when new data
 sent after the expiry draws a NAK before the timer ACK arrives, the window is resent
 once and not twice. An ACK taken before such a NAK still resends, and the NAK then
-resends again, as any sequence NAK does. An
-RNR NAK sets rnr_wait and re-arms the QP at RNR_DELAY without counting a retry.
+resends again, as any sequence NAK does.
+
+An RNR NAK sets rnr_wait and moves the deadline to the NAK's tick count plus RNR_DELAY,
+rounded up to a whole microsecond, without counting a retry. The wait has no lead, so
+its visit is due once now has reached the deadline and is linked into that bucket. The
+resend is therefore queued between RNR_DELAY and RNR_DELAY + 1 us after the NAK is
+taken, plus the wheel's lag. The NAK asks for a link even when the QP is on the wheel
+already. Its old link is then still threaded, so the QP goes into the orphan table (see
+Errors and flush) and is visited at every wheel step until the walk reaches the old
+link. The visit that ends the wait resends from the partner's ePSN and restarts the
+deadline at now plus rto_us.
 
 An arm from the scheduler (a send with nothing outstanding) keeps the deadline of the
 last advancing ACK, so the first send after an idle spell does not push it back. This
@@ -1319,7 +1357,7 @@ RTO_LEAD, and the deadline itself still moves by exactly rto_us.
 
 At that visit the retransmit manager sends a retry-exceeded event and holds a one-packet
 resend of acked_psn, marked urgent (or, for a QP blocked on credit, a probe). The same
-write clears retry_count, young_hold and probe_pending, so the new path gets its own
+write clears retry_count and probe_pending, so the new path gets its own
 retry_limit expiries. The path manager moves path_idx to the next path, counts it in
 paths_tried and pulses o_migrate_done in the cycle after the cache takes its write.
 Only then is the held resend released, so the scheduler, which reads path_idx when it
@@ -1456,14 +1494,35 @@ Errors and flush
 Every unit that finds an error sends {QP, status} to the path manager, which takes
 requests round robin. For a QP in INIT, RTR or RTS it writes ERROR and sends one flush
 request, held until the scheduler, the in-flight tracker, the responder, the
-completion unit and the transmit builder have each taken it.
+completion unit and the transmit builder have each taken it. Path events that cannot
+migrate (no retry_exceeded) are still taken while that flush is held, because the
+retransmit manager's ACK intake waits for room in its path queue. Error requests and
+migrating events wait for the held flush to be taken.
+
+A move to ERROR by firmware must take account of every ACK that arrived before the
+QP_CMD write. So before the path manager takes an error request of the register port, it
+fences the retransmit manager's ACK input. The fence starts 16 cycles after the request
+is seen, which covers the receive parser's verdict latency, and ends when the manager
+has taken CTRL_FIFO_DEPTH + 1 ACKs since the start, or when its intake and the parser's
+control FIFO are empty and no ACK operation runs. Either way every ACK that was in the
+parser or its FIFO when the fence started has written acked_psn. The fence waits on the
+manager alone, which takes ACKs ahead of all its other work, so it ends within about
+10 ACK operations (about 0.3 us).
+
+A remote access or remote operation NAK both advances acked_psn and asks for the error.
+The tracker's flush pops the WRs that its ackPSN covers with success, whichever of the
+free and the flush it takes first, so the error status goes to the first WR that the NAK
+does not cover.
 
 =====================  ==============================================================
 Unit                   Flush action
 =====================  ==============================================================
-In-flight tracker      Pops every started WR, one per lock. The first completes with
-                       the error status and the rest with FLUSHED. It then completes
-                       the WRs that never started, up to sq_pi, with FLUSHED. An
+In-flight tracker      Pops every started WR, one per lock. A WR whose end the
+                       acked_psn read under that lock covers completes with success.
+                       The first WR that it does not cover completes with the error
+                       status, or the WR that the request names, and the rest with
+                       FLUSHED. It then completes the WRs that never started, up to
+                       sq_pi, with FLUSHED. An
                        append or free that finds the QP in ERROR is dropped, and its
                        WR is completed by the flush.
 Responder              Frees the QP's bitmap and held immediates
@@ -1491,13 +1550,14 @@ RTO, and one on a paused list until XON. Instead the wheel keeps a linked bit pe
 set when the QP is linked and cleared when the walk reads its link, and drops a link
 request for a QP whose bit is set. A QP that is reset and opened again while its old
 link is threaded is therefore never linked twice. Its first arm sets on_wheel as usual,
-and its dropped link puts it in a 4-entry orphan table in ``tsh_retx_wheel``. Each
+and its dropped link puts it in an 8-entry orphan table in ``tsh_retx_wheel``, which it
+shares with QPs that wait on an RNR NAK (see Expiries). Each
 orphan is offered for a visit of its own at every wheel step, after the due bucket, so
 its expiries come on time whatever its old link waits for. The walk that reads the old
 link takes the QP out of the table, and that visit links it at its own deadline. A
-visit that finds on_wheel clear drops the link. A fifth QP opened again at the same
-time waits for its old link, which is at most 255 us ahead, or waits for XON of the old
-priority.
+visit that finds on_wheel clear drops the link. A ninth QP opened again or RNR-NAKed at
+the same time waits for its old link, which is at most 255 us ahead, or waits for XON of
+the old priority.
 
 *Example.* A packet of QP 17 carries an rkey whose tag does not match MR 0x31. The
 partner's responder NAKs it (remote access), emits EV_QP_ERROR and sends an error

@@ -1277,7 +1277,9 @@ NAK. Placement writes the payload to the remote address in the packet.
 
 A write-with-immediate uses one posted receive slot when its last packet is accepted.
 With no slot posted the packet is dropped with an RNR NAK, and the sender resends it
-after RNR_DELAY without counting a retry.
+after RNR_DELAY without counting a retry. The sender's timer has a granularity of 1 us,
+so the resend is queued between RNR_DELAY and RNR_DELAY + 1 us after the NAK arrives,
+whether or not the QP's retransmit timer is running.
 
 A last packet of a write-with-immediate accepted out of order holds its completion in
 a pool of 256 held immediates that every QP shares, with no limit per QP, until ePSN
@@ -1391,6 +1393,13 @@ Otherwise the first of these rules that applies is taken:
    sent. A retry is counted only when the previous probe has not been answered, and an
    accepted ACK with nothing outstanding clears the retry count.
 #. Otherwise the QP leaves the timer.
+
+In these rules a packet also counts as sent at least half an RTO earlier when it was
+sent 128 us or more earlier, when the expiry is taken 128 us or more after its deadline,
+and when the QP has sent packets without a break in what is outstanding since a packet
+of it was 128 us old. Such a packet can be resent although its ACK is still on its way,
+but never later than the rules say. Every expiry thus fires RTO_LEAD before its
+deadline at any RTO from 1 to 4,095 us.
 
 An expiry whose resend or probe finds the engine's queue of resends full waits, with
 nothing counted and the deadline unchanged, and is taken as soon as there is room. A
@@ -1548,7 +1557,8 @@ Errors
        acknowledged PSN covers
      - The packet is not sent and is counted (counter 25). The QP keeps its state.
    * - NAK remote access or remote operation received
-     - The WR completes with status 3 or 4, QP to ERROR
+     - The WRs that its ackPSN covers complete with success, the first WR it does not
+       cover completes with status 3 or 4, QP to ERROR
    * - Retry limit on the last path
      - QP to ERROR, the WR completes with status 5
    * - Error response to a CQE burst or an MSI write
@@ -1566,8 +1576,13 @@ does not wait for the QP's retransmit timer, for XON, or for an expiry that wait
 pause or on a full queue of resends. An error on one QP changes no other QP's state or
 traffic.
 
-A WR that the partner acknowledged before the QP entered ERROR completes with success,
-and for a move by firmware its send completion can be written after QP_CMD_STATUS shows
+A WR that the partner acknowledged before the QP entered ERROR completes with success.
+Such a NAK also acknowledges the PSNs below its ackPSN: the WRs it covers complete with
+success, and the error status goes to the first WR it does not cover. For a move by
+firmware, every ACK whose frame ended at the receive port before the QP_CMD write was
+accepted is taken into account, whatever other QPs are being flushed. An ACK that
+arrives later may or may not be. For a move by firmware the send completion can be
+written after QP_CMD_STATUS shows
 the command done, because CQE writes wait for the memory port. In ring order every such
 completion comes before the QP's first completion with an error or flushed status, and
 its data is placed at the partner. So between the command's completion and that first
@@ -1575,10 +1590,11 @@ error completion, the send CQ of the QP can show only success completions of WRs
 data reached the partner.
 
 A QP that is opened again while an old timer entry of it is still pending keeps a
-working timer. Until that entry is reached, the QP is visited once a microsecond, so its
-expiries come as they would for any other QP. This holds for up to 4 such QPs at a
-time. A fifth is visited only when its old entry is reached, which is at most 255 us
-after the failure, or at XON of its old priority when the entry waits on a pause.
+working timer, and so does a QP that gets an RNR NAK while its timer runs. Until the old
+entry is reached, the QP is visited once a microsecond, so its expiries and its RNR
+resend come as they would for any other QP. This holds for up to 8 such QPs at a
+time. A ninth is visited only when its old entry is reached, which is at most 255 us
+later, or at XON of its old priority when the entry waits on a pause.
 
 Where requests meet
 -------------------
