@@ -989,8 +989,10 @@ WR per lock whose end is covered, and each pop becomes a send completion in SQ o
 
 Frees do not pass through a queue. An ACK that advances acked_psn sets the QP's bit in a
 1,024-bit pending-free vector at its write-back, and a picker offers the tracker one QP
-whose bit is set at a time. It finds the first group of 32 with a bit set, then the
-first bit in that group, in two cycles. The tracker compares with the acked_psn it reads
+whose bit is set at a time. It takes the first group of 32 with a bit set at or after
+the group after the last pick, then the first bit in it at or after the bit after the
+last pick, in two cycles. The round robin keeps a busy low-numbered QP from holding off
+the frees of others. The tracker compares with the acked_psn it reads
 under its own lock, so one free stands for every ACK of that QP taken before it. We do
 this because the tracker can be busy flushing other QPs for tens of microseconds, and a
 queue in front of it would stop ACK intake for every QP. The wake, path and error
@@ -1197,7 +1199,7 @@ resends again, as any sequence NAK does.
 An RNR NAK sets rnr_wait and moves the deadline to the NAK's tick count plus RNR_DELAY,
 rounded up to a whole microsecond, without counting a retry. The wait has no lead, so
 its visit is due once now has reached the deadline and is linked into that bucket. The
-resend is therefore queued between RNR_DELAY and RNR_DELAY + 1 us after the NAK is
+resend is therefore queued between RNR_DELAY and RNR_DELAY + 2 us after the NAK is
 taken, plus the wheel's lag. The NAK asks for a link even when the QP is on the wheel
 already. Its old link is then still threaded, so the QP goes into the orphan table (see
 Errors and flush) and is visited at every wheel step until the walk reaches the old
@@ -1497,14 +1499,17 @@ request, held until the scheduler, the in-flight tracker, the responder, the
 completion unit and the transmit builder have each taken it. Path events that cannot
 migrate (no retry_exceeded) are still taken while that flush is held, because the
 retransmit manager's ACK intake waits for room in its path queue. Error requests and
-migrating events wait for the held flush to be taken.
+migrating events wait for the held flush to be taken. A migrating event that arrives
+meanwhile waits at the head of the path manager's one-entry event hold, and the events
+behind it wait in the retransmit manager's path queue, so no event is lost or passed.
 
 A move to ERROR by firmware must take account of every ACK that arrived before the
 QP_CMD write. So before the path manager takes an error request of the register port, it
 fences the retransmit manager's ACK input. The fence starts 16 cycles after the request
 is seen, which covers the receive parser's verdict latency, and ends when the manager
-has taken CTRL_FIFO_DEPTH + 1 ACKs since the start, or when its intake and the parser's
-control FIFO are empty and no ACK operation runs. Either way every ACK that was in the
+has written back CTRL_FIFO_DEPTH + 2 ACK operations since the start (the FIFO, the
+intake and the operation in hand), or when its intake and the parser's control FIFO
+are empty and no ACK operation runs. Either way every ACK that was in the
 parser or its FIFO when the fence started has written acked_psn. The fence waits on the
 manager alone, which takes ACKs ahead of all its other work, so it ends within about
 10 ACK operations (about 0.3 us).

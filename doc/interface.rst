@@ -1278,8 +1278,9 @@ NAK. Placement writes the payload to the remote address in the packet.
 A write-with-immediate uses one posted receive slot when its last packet is accepted.
 With no slot posted the packet is dropped with an RNR NAK, and the sender resends it
 after RNR_DELAY without counting a retry. The sender's timer has a granularity of 1 us,
-so the resend is queued between RNR_DELAY and RNR_DELAY + 1 us after the NAK arrives,
-whether or not the QP's retransmit timer is running.
+so the resend is queued between RNR_DELAY and RNR_DELAY + 2 us after the NAK arrives,
+whether or not the QP's retransmit timer is running (for the limit of 8 QPs at a time
+see Errors).
 
 A last packet of a write-with-immediate accepted out of order holds its completion in
 a pool of 256 held immediates that every QP shares, with no limit per QP, until ePSN
@@ -1580,8 +1581,9 @@ A WR that the partner acknowledged before the QP entered ERROR completes with su
 Such a NAK also acknowledges the PSNs below its ackPSN: the WRs it covers complete with
 success, and the error status goes to the first WR it does not cover. For a move by
 firmware, every ACK whose frame ended at the receive port before the QP_CMD write was
-accepted is taken into account, whatever other QPs are being flushed. An ACK that
-arrives later may or may not be. For a move by firmware the send completion can be
+accepted is taken into account, whatever other QPs are being flushed, unless the
+receive parser dropped it for a full control FIFO (counter 22). An ACK that arrives
+later may or may not be. For a move by firmware the send completion can be
 written after QP_CMD_STATUS shows
 the command done, because CQE writes wait for the memory port. In ring order every such
 completion comes before the QP's first completion with an error or flushed status, and
@@ -1594,7 +1596,8 @@ working timer, and so does a QP that gets an RNR NAK while its timer runs. Until
 entry is reached, the QP is visited once a microsecond, so its expiries and its RNR
 resend come as they would for any other QP. This holds for up to 8 such QPs at a
 time. A ninth is visited only when its old entry is reached, which is at most 255 us
-later, or at XON of its old priority when the entry waits on a pause.
+later and never after its expiry would have come, or at XON of its old priority when
+the entry waits on a pause. Its RNR resend then counts no retry either.
 
 Where requests meet
 -------------------
