@@ -1277,10 +1277,11 @@ NAK. Placement writes the payload to the remote address in the packet.
 
 A write-with-immediate uses one posted receive slot when its last packet is accepted.
 With no slot posted the packet is dropped with an RNR NAK, and the sender resends it
-after RNR_DELAY without counting a retry. The sender's timer has a granularity of 1 us,
-so the resend is queued between RNR_DELAY and RNR_DELAY + 2 us after the NAK arrives,
-whether or not the QP's retransmit timer is running (for the limit of 8 QPs at a time
-see Errors).
+after RNR_DELAY without counting a retry. The wait ends RNR_DELAY after the NAK, rounded
+up to the sender's timer granularity of 1 us, and its timer fires RTO_LEAD before that,
+as an expiry's does, so the resend reaches the wire about RNR_DELAY after the NAK. This
+holds whether or not the QP's retransmit timer is running (for the limit of 8 QPs at a
+time see Errors).
 
 A last packet of a write-with-immediate accepted out of order holds its completion in
 a pool of 256 held immediates that every QP shares, with no limit per QP, until ePSN
