@@ -624,7 +624,7 @@ package tsh_pkg;
     logic imm;
   } append_req_t;
 
-  // Retransmit manager to in-flight tracker
+  // Retransmit manager to transmit builder: the acknowledged PSN of an ACK it applied
   typedef struct packed {
     logic [QP_W-1:0] qp;
     logic [PSN_W-1:0] acked_psn;

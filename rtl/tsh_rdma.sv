@@ -226,7 +226,11 @@ module tsh_rdma
   // Retransmit manager outputs
   logic free_valid;
   logic free_ready;
-  free_req_t free;
+  logic [QP_W-1:0] free_qp;
+  logic acked_valid;
+  free_req_t acked;
+  logic fence_valid;
+  logic fence_done;
   logic range_valid;
   logic range_ready;
   loss_range_t range;
@@ -471,7 +475,7 @@ module tsh_rdma
     .i_append(append),
     .i_free_valid(free_valid),
     .o_free_ready(free_ready),
-    .i_free(free),
+    .i_free_qp(free_qp),
     .i_range_valid(range_valid),
     .o_range_ready(range_ready),
     .i_range(range),
@@ -520,8 +524,8 @@ module tsh_rdma
     .i_flush_valid(flush_valid[FLUSH_DST_TX]),
     .o_flush_ready(flush_ready[FLUSH_DST_TX]),
     .i_flush(flush),
-    .i_acked_valid(free_valid && free_ready),
-    .i_acked(free),
+    .i_acked_valid(acked_valid),
+    .i_acked(acked),
     .o_idle(tx_idle),
     .o_cnt(cnt_tx)
   );
@@ -738,7 +742,9 @@ module tsh_rdma
     .o_ctx_wr(ctx_wr[CTX_PORT_RETX]),
     .o_free_valid(free_valid),
     .i_free_ready(free_ready),
-    .o_free(free),
+    .o_free_qp(free_qp),
+    .o_acked_valid(acked_valid),
+    .o_acked(acked),
     .o_range_valid(range_valid),
     .i_range_ready(range_ready),
     .o_range(range),
@@ -752,6 +758,8 @@ module tsh_rdma
     .i_err_ready(err_ready[ERR_SRC_RETX]),
     .o_err(err[ERR_SRC_RETX]),
     .i_migrate_done(migrate_done),
+    .i_fence_valid(fence_valid),
+    .o_fence_done(fence_done),
     .o_cnt(cnt_retx)
   );
 
@@ -780,6 +788,8 @@ module tsh_rdma
     .i_flush_ready(flush_ready),
     .o_flush(flush),
     .o_migrate_done(migrate_done),
+    .o_fence_valid(fence_valid),
+    .i_fence_done(fence_done),
     .o_cnt(cnt_path)
   );
 

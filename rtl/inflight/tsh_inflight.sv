@@ -3,9 +3,10 @@
 // in the context; free entries form a stack threaded through the same next
 // pointers. One sequencer serves appends, frees, loss ranges and flushes one
 // at a time, and pops at most one WR per context lock, so a long free or flush
-// is re-queued until the QP has nothing left to pop. A flush first pops the
-// started WRs and then completes the posted WRs that never started, from
-// sq_done up to the doorbell's sq_pi. A loss range becomes pieces of at most
+// is re-queued until the QP has nothing left to pop. Frees and flushes compare
+// with the acked_psn read under the lock. A flush first pops the started WRs,
+// with success where acked_psn covers them, and then completes the posted WRs
+// that never started, from sq_done up to the doorbell's sq_pi. A loss range becomes pieces of at most
 // one WR and PIECE_PKTS packets; an urgent range (a migration resend) goes
 // ahead of ordinary ones, stops an ordinary walk after its current piece and
 // leaves through an output register of its own.
@@ -31,7 +32,7 @@ module tsh_inflight
 
   input  logic          i_free_valid,
   output logic          o_free_ready,
-  input  free_req_t     i_free,
+  input  logic [QP_W-1:0] i_free_qp,
 
   input  logic          i_range_valid,
   output logic          o_range_ready,
@@ -87,6 +88,7 @@ module tsh_inflight
   // Table walk
   logic head_imm;
   logic pop_r;
+  logic covered_r;
   entry_idx_t walk_r;
   logic [SQ_IDX_W-1:0] walk_idx_r;
   entry_t walk_entry_r;
@@ -143,9 +145,9 @@ module tsh_inflight
   logic append_valid;
   append_req_t append;
   logic free_held_r;
-  free_req_t free_held_data_r;
+  logic [QP_W-1:0] free_held_qp_r;
   logic free_valid;
-  free_req_t free;
+  logic [QP_W-1:0] free_qp;
   logic flush_held_r;
   err_req_t flush_held_data_r;
   logic flush_valid;
@@ -189,7 +191,7 @@ module tsh_inflight
 
   assign o_free_ready = table_ready && !free_held_r;
   assign free_valid = free_held_r || (i_free_valid && o_free_ready);
-  assign free = free_held_r ? free_held_data_r : i_free;
+  assign free_qp = free_held_r ? free_held_qp_r : i_free_qp;
 
   assign o_flush_ready = table_ready && !flush_held_r;
   assign flush_valid = flush_held_r || (i_flush_valid && o_flush_ready);
@@ -232,7 +234,7 @@ module tsh_inflight
       append_held_data_r <= i_append;
     end
     if (!free_held_r) begin
-      free_held_data_r <= i_free;
+      free_held_qp_r <= i_free_qp;
     end
     if (!flush_held_r) begin
       flush_held_data_r <= i_flush;
@@ -300,7 +302,7 @@ module tsh_inflight
     .i_start_urgent (start_urgent),
     .i_start_resume (start_resume),
     .i_flush        (flush),
-    .i_free         (free),
+    .i_free_qp      (free_qp),
     .i_append       (append),
     .i_range        (range),
     .i_requeue      (requeue_head),
@@ -332,6 +334,7 @@ module tsh_inflight
     .o_sweep        (sweep_r),
     .o_head_imm     (head_imm),
     .o_pop          (pop_r),
+    .o_covered      (covered_r),
     .o_walk         (walk_r),
     .o_walk_idx     (walk_idx_r),
     .o_walk_entry   (walk_entry_r),
@@ -391,9 +394,7 @@ module tsh_inflight
       S_APP_LINK: state_nxt = S_APP_WRITE;
       S_APP_WRITE: state_nxt = S_CTX_WR;
       S_FREE_HEAD: begin
-        if (op_r == OP_FLUSH) begin
-          state_nxt = S_FREE_POP;
-        end else if (inf_r.head != inf_r.tail) begin
+        if (inf_r.head != inf_r.tail) begin
           state_nxt = S_FREE_NEXT;
         end else begin
           state_nxt = S_FREE_CMP;
@@ -465,7 +466,6 @@ module tsh_inflight
                      || ctx_wr_fire && (op_r == OP_FLUSH) && pop_r && flush_more_r
                      || (state_r == S_APP_WRITE) && psn_lt(psn_r, acked_r);
   assign requeue_push_data.qp = qp_r;
-  assign requeue_push_data.acked_psn = (op_r == OP_APPEND) ? acked_r : psn_r;
   assign requeue_push_data.flush = (op_r == OP_FLUSH);
   assign requeue_push_data.flush_first = flush_first_r;
   assign requeue_push_data.status = status_r;
@@ -493,12 +493,15 @@ module tsh_inflight
   assign cmpl_push_data.qp = qp_r;
   assign cmpl_push_data.sq_idx = inf_r.sq_done;
   assign cmpl_push_data.imm = unstarted ? 1'b0 : head_imm;
-  // A flush that names the failing WR gives the error status to exactly that
-  // WR; one that does not gives it to the first WR it completes.
+  // A flush completes a WR that acked_psn covers with success. It gives the
+  // error status to the WR it names, or else to the first WR it completes
+  // that acked_psn does not cover.
   always_comb begin
     cmpl_push_data.status = status_r;
     if (op_r == OP_FLUSH) begin
-      if (has_idx_r ? (inf_r.sq_done != fail_idx_r) : !flush_first_r) begin
+      if (covered_r && !unstarted) begin
+        cmpl_push_data.status = ST_OK;
+      end else if (has_idx_r ? (inf_r.sq_done != fail_idx_r) : !flush_first_r) begin
         cmpl_push_data.status = ST_FLUSHED;
       end
     end

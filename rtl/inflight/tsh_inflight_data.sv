@@ -18,7 +18,7 @@ module tsh_inflight_data
   input  logic                    i_start_urgent,
   input  logic                    i_start_resume,
   input  err_req_t                i_flush,
-  input  free_req_t               i_free,
+  input  logic [QP_W-1:0]         i_free_qp,
   input  append_req_t             i_append,
   input  loss_range_t             i_range,
   input  requeue_t                i_requeue,
@@ -50,6 +50,7 @@ module tsh_inflight_data
   output entry_idx_t              o_sweep,
   output logic                    o_head_imm,
   output logic                    o_pop,
+  output logic                    o_covered,
   output entry_idx_t              o_walk,
   output logic [SQ_IDX_W-1:0]     o_walk_idx,
   output entry_t                  o_walk_entry,
@@ -107,6 +108,7 @@ module tsh_inflight_data
   logic [PSN_W-1:0] end_psn_r;
   logic end_valid_r;
   logic pop_r;
+  logic covered_r;
   entry_idx_t walk_r;
   logic [SQ_IDX_W-1:0] walk_idx_r;
   entry_t walk_entry_r;
@@ -190,7 +192,7 @@ module tsh_inflight_data
         ram_wdata.flags = imm_r ? FLAG_IMM : '0;
       end
       S_FREE_HEAD: begin
-        ram_en = (op_r == OP_FREE) && (inf_r.head != inf_r.tail);
+        ram_en = (inf_r.head != inf_r.tail);
         ram_addr = ram_rdata.next;
       end
       S_FREE_POP: begin
@@ -282,7 +284,7 @@ module tsh_inflight_data
       end else if (i_state == S_RNG_EMIT && i_state_nxt == S_RNG_LOCK) begin
         lock_r <= 1'b1;
       end
-      if ((i_state == S_FREE_POP && pop_r && op_r == OP_FLUSH) || unstarted) begin
+      if ((i_state == S_FREE_POP && pop_r && op_r == OP_FLUSH && !covered_r) || unstarted) begin
         flush_first_r <= 1'b0;
       end
     end
@@ -297,14 +299,12 @@ module tsh_inflight_data
     end
     if (i_start_requeue) begin
       qp_r <= i_requeue.qp;
-      psn_r <= i_requeue.acked_psn;
       status_r <= i_requeue.flush ? i_requeue.status : ST_OK;
       has_idx_r <= i_requeue.has_idx;
       fail_idx_r <= i_requeue.fail_idx;
     end
     if (i_start_free) begin
-      qp_r <= i_free.qp;
-      psn_r <= i_free.acked_psn;
+      qp_r <= i_free_qp;
       status_r <= ST_OK;
     end
     if (i_start_append) begin
@@ -346,6 +346,7 @@ module tsh_inflight_data
       acked_r <= i_ctx_rsp_data.retx.acked_psn;
       sq_pi_r <= i_ctx_rsp_data.db.sq_pi;
       pop_r <= 1'b0;
+      covered_r <= 1'b0;
       if (rsp_reset) begin
         wr_mask_r <= '0;
       end else if (i_state == S_RNG_LOCK_RSP) begin
@@ -395,11 +396,10 @@ module tsh_inflight_data
       end_psn_r <= ram_rdata.psn;
       end_valid_r <= 1'b1;
     end
-    if (i_state == S_FREE_HEAD && op_r == OP_FLUSH) begin
-      pop_r <= 1'b1;
-    end
+    // A flush pops every WR, and one that acked_psn covers completes as a free would
     if (i_state == S_FREE_CMP) begin
-      pop_r <= end_valid_r && !psn_lt(psn_r, end_psn_r);
+      covered_r <= end_valid_r && !psn_lt(acked_r, end_psn_r);
+      pop_r <= (op_r == OP_FLUSH) || (end_valid_r && !psn_lt(acked_r, end_psn_r));
     end
     if (i_state == S_FREE_POP && pop_r) begin
       flush_more_r <= (inf_r.head != inf_r.tail) || (sq_next_done != sq_pi_r);
@@ -485,6 +485,7 @@ module tsh_inflight_data
   assign o_sweep = sweep_r;
   assign o_head_imm = head_entry_r.flags[0];
   assign o_pop = pop_r;
+  assign o_covered = covered_r;
   assign o_walk = walk_r;
   assign o_walk_idx = walk_idx_r;
   assign o_walk_entry = walk_entry_r;

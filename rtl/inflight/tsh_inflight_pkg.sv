@@ -50,7 +50,6 @@ package tsh_inflight_pkg;
   // A re-queued flush carries its status and whether its error CQE is still due
   typedef struct packed {
     logic [QP_W-1:0] qp;
-    logic [PSN_W-1:0] acked_psn;
     logic flush;
     logic flush_first;
     status_e status;

@@ -3,7 +3,9 @@
 // on the QP's state byte and path fields. A QP that enters ERROR here gets
 // one flush request, forked to every flush consumer and held until each has
 // taken it. Path events migrate a QP at the retry limit, send it to ERROR
-// when every path has failed, and run its AIMD rate.
+// when every path has failed, and run its AIMD rate. Events that cannot
+// migrate go on while a flush is held, and a firmware move waits for the
+// retransmit manager to apply the ACKs that arrived before it.
 module tsh_path
   import tsh_pkg::*;
 (
@@ -33,12 +35,15 @@ module tsh_path
   input  logic [NUM_FLUSH_DST-1:0]        i_flush_ready,
   output err_req_t                        o_flush,
   output logic                            o_migrate_done,
+  output logic                            o_fence_valid,
+  input  logic                            i_fence_done,
   output cnt_vec_t                        o_cnt
 );
 
   localparam int SRC_W = $clog2(NUM_ERR_SRC);
   localparam int LOCK_LIMIT = 8;
   localparam int STAMP_W = 12;
+  localparam int FENCE_DELAY = 16;
 
   // Only the byte that holds the QP state is written in the doorbell group.
   localparam ctx_mask_t STATE_MASK = ctx_mask_t'(1) << CTX_DB_LO;
@@ -81,6 +86,7 @@ module tsh_path
   logic [NUM_ERR_SRC-1:0] err_held_r;
   err_req_t [NUM_ERR_SRC-1:0] err_held_data_r;
   logic [NUM_ERR_SRC-1:0] err_valid;
+  logic [NUM_ERR_SRC-1:0] err_eligible;
   err_req_t [NUM_ERR_SRC-1:0] err_data;
   logic [NUM_ERR_SRC-1:0] err_take;
   logic              event_held_r;
@@ -171,7 +177,7 @@ module tsh_path
     lower_pick = '0;
     err_sel    = '0;
     for (int s = NUM_ERR_SRC - 1; s >= 0; s--) begin
-      if (err_valid[s]) begin
+      if (err_eligible[s]) begin
         err_any    = 1'b1;
         lower_pick = SRC_W'(s);
         if (SRC_W'(s) >= rr_r) begin
@@ -190,7 +196,38 @@ module tsh_path
 
   assign fork_free  = (pending_r == '0);
   assign take_err   = (state_r == ST_IDLE) && run_r && fork_free && err_any;
-  assign take_event = (state_r == ST_IDLE) && run_r && fork_free && !err_any && event_valid;
+  assign take_event = (state_r == ST_IDLE) && run_r && event_valid
+                      && (fork_free ? !err_any : !event_data.retry_exceeded);
+
+  // ACK fence of a firmware move. It starts FENCE_DELAY cycles after the
+  // request is seen, so an ACK whose frame ended before the QP_CMD write has
+  // passed the receive parser's verdict by then.
+  logic [$clog2(FENCE_DELAY+1)-1:0] fence_wait_r;
+  logic              fence_ok_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fence_wait_r <= '0;
+      fence_ok_r   <= 1'b0;
+    end else if (err_take[ERR_SRC_REGS]) begin
+      fence_wait_r <= '0;
+      fence_ok_r   <= 1'b0;
+    end else if (err_held_r[ERR_SRC_REGS] && !fence_ok_r) begin
+      if (fence_wait_r != ($clog2(FENCE_DELAY+1))'(FENCE_DELAY)) begin
+        fence_wait_r <= fence_wait_r + 1'b1;
+      end else if (i_fence_done) begin
+        fence_ok_r <= 1'b1;
+      end
+    end
+  end
+
+  assign o_fence_valid = err_held_r[ERR_SRC_REGS] && !fence_ok_r
+                         && (fence_wait_r == ($clog2(FENCE_DELAY+1))'(FENCE_DELAY));
+
+  always_comb begin
+    err_eligible               = err_valid;
+    err_eligible[ERR_SRC_REGS] = err_valid[ERR_SRC_REGS] && fence_ok_r;
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -482,7 +519,13 @@ module tsh_path
     (o_ctx_wr_valid && (o_ctx_wr.mask[CTX_DB_LO])) |-> (o_ctx_wr.data.db.state == QPS_ERROR));
 
   a_one_err_grant : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $onehot0(err_take) && (!take_err || err_valid[err_pick]));
+    $onehot0(err_take) && (!take_err || err_eligible[err_pick]));
+
+  a_fence_before_move : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    err_take[ERR_SRC_REGS] |-> fence_ok_r);
+
+  a_event_no_migrate_in_flush : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (take_event && !fork_free) |-> !event_data.retry_exceeded);
 
   a_req_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_ctx_req_valid && !i_ctx_req_ready) |=> (o_ctx_req_valid && $stable(o_ctx_req)));

@@ -3,7 +3,8 @@
 // the QP's retransmit fields, run one at a time. The decision is taken in
 // tsh_retx_decide and the wheel is kept in tsh_retx_wheel, which links a QP
 // while the next operation runs. Outputs leave through FIFOs whose slots are
-// checked before the lock is taken.
+// checked before the lock is taken, except frees, which set a per-QP pending
+// bit so that ACK intake never waits for the in-flight tracker.
 module tsh_retx
   import tsh_pkg::*;
 (
@@ -41,7 +42,9 @@ module tsh_retx
 
   output logic              o_free_valid,
   input  logic              i_free_ready,
-  output free_req_t         o_free,
+  output logic [QP_W-1:0]   o_free_qp,
+  output logic              o_acked_valid,
+  output free_req_t         o_acked,
   output logic              o_range_valid,
   input  logic              i_range_ready,
   output loss_range_t       o_range,
@@ -55,6 +58,8 @@ module tsh_retx
   input  logic              i_err_ready,
   output err_req_t          o_err,
   input  logic              i_migrate_done,
+  input  logic              i_fence_valid,
+  output logic              o_fence_done,
   output cnt_vec_t          o_cnt
 );
 
@@ -63,6 +68,9 @@ module tsh_retx
   localparam int OUT_DEPTH = 2;
   localparam int RANGE_DEPTH = 8;
   localparam int LOCK_LIMIT = 8;
+  localparam int GROUP_W = 5;
+  localparam int GROUPS = NUM_QP >> GROUP_W;
+  localparam int FENCE_ACKS = CTRL_FIFO_DEPTH + 2;
 
   typedef enum logic [3:0] {
     ST_IDLE,
@@ -134,7 +142,6 @@ module tsh_retx
   logic [$clog2(RANGE_DEPTH+1)-1:0] range_count;
   logic              range_room;
 
-  logic              free_push_ready;
   logic              range_push_ready;
   logic              wake_push_ready;
   logic              path_push_ready;
@@ -204,8 +211,8 @@ module tsh_retx
   // ACKs and arms go on meanwhile, because the path manager may wait on units
   // that wait on them. A walk step also waits for a link in progress.
   assign range_room       = range_push_ready;
-  assign space_ok         = (state_r == ST_IDLE) && run_r && !wheel_clearing && free_push_ready
-                            && wake_push_ready && path_push_ready && err_push_ready;
+  assign space_ok         = (state_r == ST_IDLE) && run_r && !wheel_clearing && wake_push_ready
+                            && path_push_ready && err_push_ready;
   assign take_ctrl        = space_ok && range_room && intake_ready && !(sack_busy && high_any)
                             && !(arm_held_r && arm_first_r);
   assign take_arm         = space_ok && !take_ctrl && arm_valid;
@@ -637,20 +644,160 @@ module tsh_retx
     .o_count(range_count)
   );
 
-  tsh_fifo #(
-    .WIDTH($bits(free_req_t)),
-    .DEPTH(OUT_DEPTH)
-  ) u_frees (
-    .i_clk(i_clk),
-    .i_rst_n(i_rst_n),
-    .i_push_valid(wr_fire && push_free_r),
-    .o_push_ready(free_push_ready),
-    .i_push_data(free_r),
-    .o_pop_valid(o_free_valid),
-    .i_pop_ready(i_free_ready),
-    .o_pop_data(o_free),
-    .o_count()
-  );
+  // Pending frees. The tracker reads acked_psn under its own lock, so one
+  // bit stands for every ACK of the QP taken since its last free. The picker
+  // takes the first QP after the last one picked, in QP order: a group of 32
+  // first, then a bit in it. It starts only while no offer is out, so a bit
+  // it finds is still set.
+  logic [NUM_QP-1:0]        free_pending_r;
+  logic [GROUPS-1:0]        group_any;
+  logic [GROUP_W-1:0]       group_pick;
+  logic                     group_found;
+  logic [31:0]              above_last;
+  logic                     same_group;
+  logic [GROUP_W-1:0]       bit_pick;
+  logic                     pick_busy_r;
+  logic [GROUP_W-1:0]       pick_group_r;
+  logic [31:0]              pick_bits_r;
+  logic [GROUP_W-1:0]       last_group_r;
+  logic [GROUP_W-1:0]       last_bit_r;
+  logic                     free_valid_r;
+  logic [QP_W-1:0]          free_qp_r;
+  logic                     free_set;
+  logic                     free_taken;
+
+  assign free_set   = wr_fire && push_free_r;
+  assign free_taken = free_valid_r && i_free_ready;
+
+  always_comb begin
+    for (int g = 0; g < GROUPS; g++) begin
+      group_any[g] = (free_pending_r[g*32+:32] != '0);
+    end
+  end
+
+  // The last group's bits after the last pick, then the first group after
+  // it with a bit set, else the first group at all
+  always_comb begin
+    logic             upper_any;
+    logic [GROUP_W-1:0] upper_pick;
+    logic [GROUP_W-1:0] lower_pick;
+    above_last  = free_pending_r[last_group_r*32+:32] & ((32'hFFFF_FFFF << last_bit_r) << 1);
+    same_group  = (above_last != '0);
+    group_found = 1'b0;
+    upper_any   = 1'b0;
+    upper_pick  = '0;
+    lower_pick  = '0;
+    for (int g = GROUPS - 1; g >= 0; g--) begin
+      if (group_any[g]) begin
+        group_found = 1'b1;
+        lower_pick  = GROUP_W'(g);
+        if (GROUP_W'(g) > last_group_r) begin
+          upper_any  = 1'b1;
+          upper_pick = GROUP_W'(g);
+        end
+      end
+    end
+    group_pick = same_group ? last_group_r : upper_any ? upper_pick : lower_pick;
+  end
+
+  always_comb begin
+    bit_pick = '0;
+    for (int b = 31; b >= 0; b--) begin
+      if (pick_bits_r[b]) begin
+        bit_pick = GROUP_W'(b);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      free_pending_r <= '0;
+      pick_busy_r    <= 1'b0;
+      free_valid_r   <= 1'b0;
+      last_group_r   <= '1;
+      last_bit_r     <= '1;
+    end else begin
+      if (free_taken) begin
+        free_pending_r[free_qp_r] <= 1'b0;
+      end
+      if (free_set) begin
+        free_pending_r[op_qp_r] <= 1'b1;
+      end
+      if (!pick_busy_r && !free_valid_r && group_found) begin
+        pick_busy_r <= 1'b1;
+      end else if (pick_busy_r) begin
+        pick_busy_r  <= 1'b0;
+        free_valid_r <= 1'b1;
+        last_group_r <= pick_group_r;
+        last_bit_r   <= bit_pick;
+      end else if (free_taken) begin
+        free_valid_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!pick_busy_r && !free_valid_r) begin
+      pick_group_r <= group_pick;
+      pick_bits_r  <= same_group ? above_last : free_pending_r[group_pick*32+:32];
+    end
+    if (pick_busy_r) begin
+      free_qp_r <= {pick_group_r, bit_pick};
+    end
+  end
+
+  assign o_free_valid = free_valid_r;
+  assign o_free_qp    = free_qp_r;
+
+  // The transmit builder sees each applied ACK at once, to drop covered resends
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_acked_valid <= 1'b0;
+    end else begin
+      o_acked_valid <= free_set;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (free_set) begin
+      o_acked <= free_r;
+    end
+  end
+
+  // ACK fence for a firmware move to ERROR. It ends once every ACK that was
+  // in the parser's FIFO, the intake or the operation in hand when it started
+  // has been written back, or as soon as none of them holds one.
+  logic                     fence_active_r;
+  logic                     fence_done_r;
+  logic [$clog2(FENCE_ACKS+1)-1:0] fence_left_r;
+  logic                     ctrl_write;
+  logic                     ctrl_empty;
+
+  assign ctrl_write = wr_fire && (op_r == DO_CTRL);
+  assign ctrl_empty = !i_ctrl_valid && !intake_valid_r && !((state_r != ST_IDLE) && (op_r == DO_CTRL));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fence_active_r <= 1'b0;
+      fence_done_r   <= 1'b0;
+      fence_left_r   <= '0;
+    end else if (!i_fence_valid) begin
+      fence_active_r <= 1'b0;
+      fence_done_r   <= 1'b0;
+    end else if (!fence_active_r) begin
+      fence_active_r <= 1'b1;
+      fence_left_r   <= ($clog2(FENCE_ACKS+1))'(FENCE_ACKS);
+    end else if (!fence_done_r) begin
+      if (ctrl_empty || (fence_left_r == '0)) begin
+        fence_done_r <= 1'b1;
+      end
+      if (ctrl_write && (fence_left_r != '0)) begin
+        fence_left_r <= fence_left_r - 1'b1;
+      end
+    end
+  end
+
+  assign o_fence_done = fence_done_r;
 
   tsh_fifo #(
     .WIDTH(QP_W),
@@ -757,5 +904,14 @@ module tsh_retx
 
   a_urgent_held : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (urgent_out_valid_r && !i_range_ready) |=> (urgent_out_valid_r && $stable(urgent_out_r)));
+
+  a_free_held : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_free_valid && !i_free_ready) |=> (o_free_valid && $stable(o_free_qp)));
+
+  a_free_pending : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_free_valid |-> free_pending_r[o_free_qp]);
+
+  a_pick_found : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    pick_busy_r |-> (pick_bits_r != '0));
 
 endmodule

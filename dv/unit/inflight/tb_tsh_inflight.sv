@@ -22,7 +22,7 @@ module tb_tsh_inflight;
   append_req_t append;
   logic free_valid;
   logic free_ready;
-  free_req_t free;
+  logic [QP_W-1:0] free_qp;
   logic range_valid;
   logic range_ready;
   loss_range_t range;
@@ -53,7 +53,7 @@ module tb_tsh_inflight;
     .i_append(append),
     .i_free_valid(free_valid),
     .o_free_ready(free_ready),
-    .i_free(free),
+    .i_free_qp(free_qp),
     .i_range_valid(range_valid),
     .o_range_ready(range_ready),
     .i_range(range),
@@ -166,6 +166,7 @@ module tb_tsh_inflight;
     logic [PSN_W-1:0] end_psn;
     logic imm;
     logic [SQ_IDX_W-1:0] sq_idx;
+    bit started;
   } wr_t;
 
   wr_t ref_wrs [TEST_QPS][$];
@@ -203,8 +204,14 @@ module tb_tsh_inflight;
           check(cmpl.sq_idx == w.sq_idx && cmpl.sq_idx == ref_done[q],
                 $sformatf("qp %0d completes sq %0d, expected %0d", cmpl.qp, cmpl.sq_idx, w.sq_idx));
           check(cmpl.imm == w.imm, "immediate flag of the WR");
-          if (flushing[q]) begin
-            check(cmpl.status == (flush_first[q] ? flush_status[q] : ST_FLUSHED), "flush status");
+          // A flush completes a WR that acked_psn covers with success, and
+          // gives the error status to the first one it does not cover
+          if (flushing[q] && w.started && serial_le(w.end_psn, acked[q])) begin
+            check(cmpl.status == ST_OK, $sformatf("qp %0d WR %0d acknowledged before the flush has status %0d",
+                                                  cmpl.qp, w.sq_idx, cmpl.status));
+          end else if (flushing[q]) begin
+            check(cmpl.status == (flush_first[q] ? flush_status[q] : ST_FLUSHED),
+                  $sformatf("qp %0d WR %0d flush status %0d", cmpl.qp, w.sq_idx, cmpl.status));
             flush_first[q] = 1'b0;
           end else begin
             check(cmpl.status == ST_OK, "status OK on acknowledgment");
@@ -222,7 +229,7 @@ module tb_tsh_inflight;
   // Appends keep their order; some are released late, after their WR has been sent
   append_req_t append_q[$];
   int append_due_q[$];
-  free_req_t free_q[$];
+  logic [QP_W-1:0] free_q[$];
   loss_range_t range_q[$];
   retx_piece_t exp_piece_q[$];
   retx_piece_t exp_urgent_q[$];
@@ -249,7 +256,7 @@ module tb_tsh_inflight;
       end
       if ((!free_valid || free_ready) && free_q.size() > 0 && $urandom_range(0, 2) == 0) begin
         free_valid <= 1'b1;
-        free <= free_q[0];
+        free_qp <= free_q[0];
       end
       if (range_valid && range_ready) begin
         void'(range_q.pop_front());
@@ -302,6 +309,7 @@ module tb_tsh_inflight;
       w.end_psn = start + PSN_W'(npkts);
       w.imm = ($urandom_range(0, 2) == 0);
       w.sq_idx = ref_next_idx[q];
+      w.started = 1'b1;
       ref_next_idx[q] = ref_next_idx[q] + 1'b1;
       ref_wrs[q].push_back(w);
 
@@ -336,14 +344,13 @@ module tb_tsh_inflight;
     ack_to(q, new_acked);
   endtask
 
+  // The retransmit manager writes acked_psn, then asks for a free, which
+  // carries the QP alone
   task automatic ack_to(input int q, input logic [PSN_W-1:0] new_acked);
-    free_req_t f;
     wait_unlocked(q);
     acked[q] = new_acked;
     ctx_mem[qp_of(q)].retx.acked_psn = new_acked;
-    f.qp = qp_of(q);
-    f.acked_psn = new_acked;
-    free_q.push_back(f);
+    free_q.push_back(qp_of(q));
   endtask
 
   task automatic wait_quiet();
@@ -418,6 +425,7 @@ module tb_tsh_inflight;
     w.end_psn = next_psn[q] + PSN_W'(npkts);
     w.imm = imm;
     w.sq_idx = ref_next_idx[q];
+    w.started = 1'b1;
     ref_next_idx[q] = ref_next_idx[q] + 1'b1;
     ref_wrs[q].push_back(w);
     wait_unlocked(q);
@@ -472,7 +480,7 @@ module tb_tsh_inflight;
     ctx_rsp_valid = 1'b0;
     ctx_wr_ready = 1'b0;
     append = '0;
-    free = '0;
+    free_qp = '0;
     range = '0;
     flush = '0;
     for (int i = 0; i < NUM_QP; i++) begin
@@ -563,13 +571,24 @@ module tb_tsh_inflight;
     // Flush: started WRs on half the QPs and posted WRs that never started on
     // most, then an error flush of every QP, all queued at once
     for (int q = 0; q < TEST_QPS; q += 2) begin
-      for (int n = 0; n < 4 + q; n++) append_now(q, $urandom_range(1, 3), n[0]);
+      for (int n = 0; n < 4 + q; n++) append_now(q, (n == 2) ? 3 : $urandom_range(1, 3), n[0]);
     end
     wait_quiet();
+
+    // The retransmit manager has applied ACKs that the tracker has not freed
+    // yet: on QP 0 one covering two WRs, and on QP 2 one (a NAK's ackPSN)
+    // that ends inside the third WR, which must take the error status
+    for (int q = 0; q <= 2; q += 2) begin
+      logic [PSN_W-1:0] covered_psn;
+      covered_psn = (q == 0) ? ref_wrs[q][1].end_psn : ref_wrs[q][2].psn + 1'b1;
+      wait_unlocked(q);
+      acked[q] = covered_psn;
+      ctx_mem[qp_of(q)].retx.acked_psn = covered_psn;
+    end
     for (int q = 0; q < TEST_QPS; q++) begin
       for (int n = 0; n < unstarted_count[q]; n++) begin
         wr_t w;
-        w = '{psn: '0, end_psn: '0, imm: 1'b0, sq_idx: ref_next_idx[q]};
+        w = '{psn: '0, end_psn: '0, imm: 1'b0, sq_idx: ref_next_idx[q], started: 1'b0};
         ref_next_idx[q] = ref_next_idx[q] + 1'b1;
         ref_wrs[q].push_back(w);
       end
@@ -599,15 +618,13 @@ module tb_tsh_inflight;
     // An append or a free of a QP in ERROR changes nothing
     begin
       append_req_t a;
-      free_req_t f;
       a.qp = qp_of(1);
       a.psn = next_psn[1];
       a.imm = 1'b0;
       append_q.push_back(a);
       append_due_q.push_back(cycle);
-      f.qp = qp_of(1);
-      f.acked_psn = next_psn[1] + 24'd5;
-      free_q.push_back(f);
+      ctx_mem[qp_of(1)].retx.acked_psn = next_psn[1] + 24'd5;
+      free_q.push_back(qp_of(1));
     end
     wait_quiet();
     check(ctx_mem[qp_of(1)].inflight.nonempty == 1'b0, "append to a QP in ERROR dropped");

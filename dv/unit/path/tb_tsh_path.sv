@@ -1,6 +1,7 @@
 // Path manager test: error entry and the flush fork, round robin between
-// error sources, migration across paths, ERROR after the last path, and the
-// AIMD rate steps, clamps and the QP_RATE ceiling.
+// error sources, migration across paths, ERROR after the last path, the AIMD
+// rate steps, clamps and the QP_RATE ceiling, path events during a held
+// flush, and the ACK fence before a firmware move.
 module tb_tsh_path;
   import tsh_pkg::*;
 
@@ -37,6 +38,8 @@ module tb_tsh_path;
   cnt_vec_t                     cnt;
   logic                         migrate_done;
   logic                         regs_err_done;
+  logic                         fence_valid;
+  logic                         fence_done;
   int                           ctx_errors;
 
   tsh_path u_dut (
@@ -63,6 +66,8 @@ module tb_tsh_path;
     .i_flush_ready(flush_ready),
     .o_flush(flush),
     .o_migrate_done(migrate_done),
+    .o_fence_valid(fence_valid),
+    .i_fence_done(fence_done),
     .o_cnt(cnt)
   );
 
@@ -143,6 +148,33 @@ module tb_tsh_path;
         check(wr_taken_last && wr_qp_last == ev.qp,
               "retry-limit answer not in the cycle after the context write of its QP");
       end
+    end
+  end
+
+  // Retransmit manager stand-in for the ACK fence: done fence_delay cycles
+  // after the fence is raised, for as long as it stays raised
+  int       fence_delay;
+  int       fence_up;
+  int       fences;
+  int       fence_done_cycle;
+  logic     regs_write_seen;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fence_done <= 1'b0;
+      fence_up   <= 0;
+    end else begin
+      fence_up   <= fence_valid ? fence_up + 1 : 0;
+      fence_done <= fence_valid && (fence_up + 1 >= fence_delay);
+      if (fence_valid && fence_up == 0) fences++;
+      if (fence_done && !$past(fence_done)) fence_done_cycle = cycle;
+    end
+  end
+
+  // A firmware move writes ERROR only after its fence ended
+  always @(posedge clk) begin
+    if (rst_n && ctx_wr_valid && ctx_wr_ready && ctx_wr.mask[CTX_DB_LO] && u_dut.op_from_regs_r) begin
+      check(fence_done_cycle >= 0 && fence_done_cycle < cycle, "firmware move written before its ACK fence ended");
+      fence_done_cycle = -1;
     end
   end
 
@@ -286,6 +318,9 @@ module tb_tsh_path;
     migrations = 0;
     retry_answers = 0;
     hold_consumers = 1'b0;
+    fence_delay = 3;
+    fences = 0;
+    fence_done_cycle = -1;
     rst_n = 1'b0;
     err_valid = '0;
     err = '0;
@@ -401,6 +436,7 @@ module tb_tsh_path;
     exp = '{'{qp: 10'd31, status: ST_RETRY_EXCEEDED, default: '0}};
     expect_flushes("single path", exp);
     check(qp_errors == 6, $sformatf("%0d QP errors counted", qp_errors));
+    check(fences == 1, $sformatf("%0d ACK fences for one firmware move", fences));
 
     // Events for a QP out of RTS are ignored
     c = u_ctx.mem[10'd31];
@@ -463,6 +499,56 @@ module tb_tsh_path;
     check_ceiling(10'd50, 16'h1234, 30);
     check_ceiling(10'd50, 16'h9000, 30);
 
+    // Path events that cannot migrate go on while a flush is held; a
+    // migrating one waits for the flush to be taken
+    set_qp(10'd34, QPS_RTS, 2'd0, 16'hFFFF);
+    set_qp(10'd35, QPS_RTS, 2'd0, 16'h8000);
+    set_qp(10'd36, QPS_RTS, 2'd1, 16'hFFFF);
+    hold_consumers = 1'b1;
+    raise_err(ERR_SRC_RESP, 10'd34, ST_REMOTE_ACCESS_ERR);
+    settle();
+    check(flush_valid == '1, "flush held by the consumers");
+    now = now + 32'd4000;
+    send_event(10'd35, 1'b1, 1'b1, 1'b0);
+    settle();
+    check(u_ctx.mem[10'd35].path.rate == 16'h4000 && flush_valid == '1,
+          $sformatf("ECN event during a held flush: rate %h", u_ctx.mem[10'd35].path.rate));
+    fork
+      send_event(10'd36, 1'b0, 1'b0, 1'b1);
+    join_none
+    settle();
+    check(u_ctx.mem[10'd36].path.paths_tried == 3'd0 && migrations == 3, "migration taken during a held flush");
+    hold_consumers = 1'b0;
+    wait fork;
+    settle();
+    check(u_ctx.mem[10'd36].path.path_idx == 2'd1 && migrations == 4, "migration after the held flush");
+    exp = '{'{qp: 10'd34, status: ST_REMOTE_ACCESS_ERR, default: '0}};
+    expect_flushes("flush held over path events", exp);
+
+    // A firmware move waits for a long ACK fence, and an error of another
+    // source raised meanwhile goes first
+    set_qp(10'd37, QPS_RTS, 2'd0, 16'hFFFF);
+    set_qp(10'd38, QPS_RTS, 2'd0, 16'hFFFF);
+    fence_delay = 200;
+    begin
+      int fences_before;
+      int done_before;
+      fences_before = fences;
+      done_before = regs_done_count;
+      raise_err(ERR_SRC_REGS, 10'd37, ST_FIRMWARE);
+      raise_err(ERR_SRC_WQE, 10'd38, ST_MALFORMED_WQE);
+      settle();
+      check(u_ctx.mem[10'd38].db.state == QPS_ERROR && u_ctx.mem[10'd37].db.state == QPS_RTS,
+            "firmware move taken before its fence ended, or another source held behind it");
+      repeat (200) @(posedge clk);
+      settle();
+      check(u_ctx.mem[10'd37].db.state == QPS_ERROR && regs_done_count == done_before + 1
+            && fences == fences_before + 1, "firmware move after its fence");
+      exp = '{'{qp: 10'd37, status: ST_FIRMWARE, default: '0}, '{qp: 10'd38, status: ST_MALFORMED_WQE, default: '0}};
+      expect_flushes("firmware move behind a fence", exp);
+    end
+    fence_delay = 3;
+
     // Reset while a flush is held by a slow consumer, then an error in the
     // first cycle after reset
     set_qp(10'd40, QPS_RTS, 2'd0, 16'hFFFF);
@@ -493,7 +579,7 @@ module tb_tsh_path;
     err_valid[ERR_SRC_REGS] = 1'b0;
     settle();
     check(u_ctx.mem[10'd41].db.state == QPS_ERROR, "error taken right after reset");
-    check(regs_done_count == 2, $sformatf("%0d firmware errors reported done, expected 2", regs_done_count));
+    check(regs_done_count == 3, $sformatf("%0d firmware errors reported done, expected 3", regs_done_count));
     exp = '{'{qp: 10'd41, status: ST_FIRMWARE, default: '0}};
     expect_flushes("after reset", exp);
 

@@ -1,6 +1,6 @@
 // Retransmit manager test on a fast time base: ACK advance, the expiry
 // rules, migration held for the path write, NAKs, SACK, probes, RNR, local
-// loss and expiries under pause.
+// loss, expiries under pause, frees held back and the ACK fence.
 module tb_tsh_retx;
   import tsh_pkg::*;
 
@@ -57,7 +57,11 @@ module tb_tsh_retx;
   ctx_wr_t           ctx_wr;
   logic              free_valid;
   logic              free_ready;
-  free_req_t         free;
+  logic [QP_W-1:0]   free_qp;
+  logic              acked_valid;
+  free_req_t         acked;
+  logic              fence_valid;
+  logic              fence_done;
   logic              range_valid;
   logic              range_ready;
   loss_range_t       range;
@@ -106,7 +110,9 @@ module tb_tsh_retx;
     .o_ctx_wr(ctx_wr),
     .o_free_valid(free_valid),
     .i_free_ready(free_ready),
-    .o_free(free),
+    .o_free_qp(free_qp),
+    .o_acked_valid(acked_valid),
+    .o_acked(acked),
     .o_range_valid(range_valid),
     .i_range_ready(range_ready),
     .o_range(range),
@@ -120,6 +126,8 @@ module tb_tsh_retx;
     .i_err_ready(err_ready),
     .o_err(err),
     .i_migrate_done(migrate_done),
+    .i_fence_valid(fence_valid),
+    .o_fence_done(fence_done),
     .o_cnt(cnt)
   );
 
@@ -211,7 +219,10 @@ module tb_tsh_retx;
   int          range_cycles [$];
   int          last_range_cycle;
   loss_range_t last_range;
-  free_req_t   frees [$];
+  logic [QP_W-1:0] frees [$];
+  free_req_t   ackeds [$];
+  logic        free_hold;
+  logic        free_one;
   logic [QP_W-1:0] wakes [$];
   path_event_t paths [$];
   err_req_t    errs [$];
@@ -231,12 +242,17 @@ module tb_tsh_retx;
         range_us.push_back(now_us());
         range_cycles.push_back(cycle);
       end
-      if (free_valid && free_ready) frees.push_back(free);
+      // With free_one set, one free is taken and the port is held again
+      if (free_valid && free_ready) begin
+        frees.push_back(free_qp);
+        if (free_one) free_hold = 1'b1;
+      end
+      if (acked_valid) ackeds.push_back(acked);
       if (wake_valid && wake_ready) wakes.push_back(wake_qp);
       if (path_valid && path_ready) paths.push_back(path);
       if (err_valid && err_ready) errs.push_back(err);
       expiries += int'(cnt[CNT_RTO_EXPIRY]);
-      free_ready <= (urand() % 3) != 0;
+      free_ready <= !free_hold && ((urand() % 3) != 0);
       range_ready <= ((urand() % 3) != 0) && !range_hold;
       wake_ready <= (urand() % 3) != 0;
       path_ready <= (urand() % 3) != 0;
@@ -396,11 +412,15 @@ module tb_tsh_retx;
     int t_prev;
     ctx_t c;
     free_req_t f;
+    logic [QP_W-1:0] fq;
     path_event_t p;
     err_req_t e;
     logic [BITMAP_W-1:0] bm;
     rng = 32'h5EED_0001;
     range_hold = 1'b0;
+    free_hold = 1'b0;
+    free_one = 1'b0;
+    fence_valid = 1'b0;
     cycle = 0;
     errors = 0;
     checks = 0;
@@ -438,10 +458,14 @@ module tb_tsh_retx;
     send_ctrl(10'd12, OP_ACK, SYN_NONE, 24'd1005, 24'd1005, 16'd20, 1'b0, '0);
     t_ack = now_us();  // when the ACK was taken
     settle(PROMPT_CYCLES);
-    check(frees.size() == 1 && wakes.size() == 1 && paths.size() == 1, "ACK outputs");
+    check(frees.size() == 1 && ackeds.size() == 1 && wakes.size() == 1 && paths.size() == 1, "ACK outputs");
     if (frees.size() > 0) begin
-      f = frees.pop_front();
-      check(f.qp == 10'd12 && f.acked_psn == 24'd1005, $sformatf("free {%0d, %0d}", f.qp, f.acked_psn));
+      fq = frees.pop_front();
+      check(fq == 10'd12, $sformatf("free of QP %0d", fq));
+    end
+    if (ackeds.size() > 0) begin
+      f = ackeds.pop_front();
+      check(f.qp == 10'd12 && f.acked_psn == 24'd1005, $sformatf("acknowledged PSN {%0d, %0d}", f.qp, f.acked_psn));
     end
     if (wakes.size() > 0) check(wakes.pop_front() == 10'd12, "wake QP");
     if (paths.size() > 0) begin
@@ -749,7 +773,7 @@ module tb_tsh_retx;
       set_qp(10'd27, 1'b0, 24'd9600, 24'd9610);
       send_ctrl(10'd27, OP_ACK, SYN_NONE, 24'd9610, 24'd9610, 16'd100, 1'b0, '0);
       settle(PROMPT_CYCLES);
-      check(frees.size() == 1 && frees[0].qp == 10'd27, "ACK held up behind a migration");
+      check(frees.size() == 1 && frees[0] == 10'd27, "ACK held up behind a migration");
       expect_range("migration resend", 10'd26, 1'b0, 1'b1, 24'd9500, 24'd9500, 30 * US_CYCLES, t_exp);
       check(done_cycles.size() == 1 && last_range_cycle > done_cycles[0],
             "migration resend left before the path write was answered");
@@ -1147,6 +1171,127 @@ module tb_tsh_retx;
     wakes.delete();
     paths.delete();
 
+    // Frees held back by the in-flight tracker do not hold back ACKs. While
+    // the free port is held, 40 QPs take an ACK each (QP 100 two), and every
+    // context and acknowledged PSN is updated at once. Then each QP gets
+    // exactly one free.
+    begin
+      int t_start;
+      logic [QP_W-1:0] seen [$];
+      free_hold = 1'b1;
+      settle(4);
+      frees.delete();
+      ackeds.delete();
+      // Every ACK leaves nothing outstanding but QP 100's first, so no
+      // expiry comes while the test runs
+      for (int i = 0; i < 40; i++) begin
+        set_qp(10'(100 + 23 * i), 1'b0, 24'd50, 24'd60);
+      end
+      t_start = cycle;
+      send_ctrl(10'd100, OP_ACK, SYN_NONE, 24'd55, 24'd55, 16'd100, 1'b0, '0);
+      for (int i = 0; i < 40; i++) begin
+        send_ctrl(10'(100 + 23 * i), OP_ACK, SYN_NONE, 24'd60, 24'd60, 16'd100, 1'b0, '0);
+      end
+      settle(PROMPT_CYCLES);
+      check(cycle - t_start < 41 * 40, $sformatf("41 ACKs took %0d cycles with frees held", cycle - t_start));
+      check(frees.size() <= 1 && ackeds.size() == 41,
+            $sformatf("frees held: %0d frees, %0d acknowledged PSNs", frees.size(), ackeds.size()));
+      for (int i = 0; i < 40; i++) begin
+        check(u_ctx.mem[10'(100 + 23 * i)].retx.acked_psn == 24'd60,
+              $sformatf("QP %0d not updated while frees were held", 100 + 23 * i));
+      end
+      free_hold = 1'b0;
+      settle(200);
+      check(frees.size() == 40, $sformatf("%0d frees for 40 QPs", frees.size()));
+      foreach (frees[i]) begin
+        check(((int'(frees[i]) - 100) % 23 == 0) && (int'(frees[i]) >= 100) && (int'(frees[i]) < 100 + 23 * 40),
+              $sformatf("free of QP %0d, which took no ACK", frees[i]));
+        foreach (seen[j]) begin
+          check(seen[j] != frees[i], $sformatf("two frees for QP %0d", frees[i]));
+        end
+        seen.push_back(frees[i]);
+      end
+      for (int i = 0; i < 40; i++) begin
+        u_ctx.mem[10'(100 + 23 * i)] = '0;
+      end
+      frees.delete();
+      ackeds.delete();
+      wakes.delete();
+      paths.delete();
+    end
+
+    // Frees take turns: QPs 60, 61 and 900 wait, the first one freed is
+    // acknowledged again, and the other two go before its second free. A
+    // fixed priority would free 60 first and again ahead of 61.
+    begin
+      free_hold = 1'b1;
+      settle(4);
+      set_qp(10'd60, 1'b0, 24'd50, 24'd60);
+      set_qp(10'd61, 1'b0, 24'd50, 24'd60);
+      set_qp(10'd900, 1'b0, 24'd50, 24'd60);
+      send_ctrl(10'd60, OP_ACK, SYN_NONE, 24'd52, 24'd52, 16'd100, 1'b0, '0);
+      send_ctrl(10'd61, OP_ACK, SYN_NONE, 24'd52, 24'd52, 16'd100, 1'b0, '0);
+      send_ctrl(10'd900, OP_ACK, SYN_NONE, 24'd52, 24'd52, 16'd100, 1'b0, '0);
+      settle(PROMPT_CYCLES);
+      free_one = 1'b1;
+      free_hold = 1'b0;
+      while (frees.size() == 0) @(posedge clk);
+      free_one = 1'b0;
+      fq = frees.pop_front();
+      check(fq == 10'd60 || fq == 10'd61 || fq == 10'd900, $sformatf("first free of QP %0d", fq));
+      send_ctrl(fq, OP_ACK, SYN_NONE, 24'd60, 24'd60, 16'd100, 1'b0, '0);
+      settle(PROMPT_CYCLES);
+      free_hold = 1'b0;
+      settle(100);
+      check(frees.size() == 3 && frees[2] == fq && frees[0] != fq && frees[1] != fq && frees[0] != frees[1],
+            $sformatf("round robin after QP %0d: %0d frees, the last of QP %0d", fq, frees.size(),
+                      (frees.size() > 0) ? frees[frees.size() - 1] : 0));
+      for (int i = 0; i < 3; i++) begin
+        send_ctrl((i == 0) ? 10'd60 : (i == 1) ? 10'd61 : 10'd900, OP_ACK, SYN_NONE, 24'd60, 24'd60, 16'd100, 1'b0,
+                  '0);
+      end
+      settle(PROMPT_CYCLES);
+      check(ranges.size() == 0, "range during the round robin test");
+      frees.delete();
+      ackeds.delete();
+      wakes.delete();
+      paths.delete();
+    end
+
+    // ACK fence: raised while an ACK waits in the intake, it ends only once
+    // that ACK is written back, and at once when no ACK waits.
+    begin
+      int waited;
+      set_qp(10'd62, 1'b0, 24'd50, 24'd60);
+      fork
+        send_ctrl(10'd62, OP_ACK, SYN_NONE, 24'd57, 24'd57, 16'd100, 1'b0, '0);
+        begin
+          @(posedge clk iff (ctrl_valid && ctrl_ready));
+          fence_valid = 1'b1;
+        end
+      join
+      waited = 0;
+      while (!fence_done && waited < PROMPT_CYCLES) begin
+        @(posedge clk);
+        waited++;
+      end
+      check(fence_done && u_ctx.mem[10'd62].retx.acked_psn == 24'd57,
+            $sformatf("fence done %0d with acked_psn %0d", fence_done, u_ctx.mem[10'd62].retx.acked_psn));
+      fence_valid = 1'b0;
+      settle(4);
+      check(!fence_done, "fence done without a fence");
+      fence_valid = 1'b1;
+      settle(4);
+      check(fence_done, "fence with no ACK waiting did not end at once");
+      fence_valid = 1'b0;
+      settle(PROMPT_CYCLES);
+      u_ctx.mem[10'd62] = '0;
+      frees.delete();
+      ackeds.delete();
+      wakes.delete();
+      paths.delete();
+    end
+
     // A QP out of RTS is not touched
     frees.delete();
     wakes.delete();
@@ -1158,11 +1303,12 @@ module tb_tsh_retx;
     send_arm(10'd18);
     settle(PROMPT_CYCLES);
     check(u_ctx.mem[10'd18] == c, "context of a QP in RESET changed");
-    check(frees.size() == 0 && wakes.size() == 0 && paths.size() == 0,
+    check(frees.size() == 0 && ackeds.size() == 0 && wakes.size() == 0 && paths.size() == 0,
           $sformatf("QP in RESET gave %0d frees, %0d wakes, %0d path events", frees.size(), wakes.size(),
                     paths.size()));
 
     // A QP in ERROR takes no ACK or arm, so flushed WRs are not freed twice
+    ackeds.delete();
     set_qp(10'd31, 1'b0, 24'd300, 24'd310);
     u_ctx.mem[10'd31].db.state = QPS_ERROR;
     c = u_ctx.mem[10'd31];
@@ -1170,7 +1316,7 @@ module tb_tsh_retx;
     send_arm(10'd31);
     settle(PROMPT_CYCLES);
     check(u_ctx.mem[10'd31] == c, "context of a QP in ERROR changed by an ACK or arm");
-    check(frees.size() == 0 && wakes.size() == 0 && paths.size() == 0,
+    check(frees.size() == 0 && ackeds.size() == 0 && wakes.size() == 0 && paths.size() == 0,
           $sformatf("QP in ERROR gave %0d frees, %0d wakes, %0d path events", frees.size(), wakes.size(),
                     paths.size()));
 
