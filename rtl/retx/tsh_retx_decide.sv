@@ -79,12 +79,10 @@ module tsh_retx_decide
   us_t               now_us;
   us_t               lead_us;
   us_t               migrate_lead_us;
-  us_t               rnr_us;
   logic [NUM_PRIO-1:0] xoff_r;
 
   assign now_us          = i_time[US_W+2:3];
   assign lead_us         = us_t'(i_cfg.rto_lead_ticks >> 3);
-  assign rnr_us          = us_t'(i_cfg.rnr_delay_ticks >> 3);
   assign migrate_lead_us = us_t'(i_cfg.rto_lead_ticks >> 1);
 
   always_ff @(posedge i_clk) begin
@@ -120,7 +118,6 @@ module tsh_retx_decide
   logic            p_blocked_new;
   logic            p_due;
   us_t             p_now_rto;
-  us_t             p_now_rnr;
   us_t             p_deadline_rto;
   us_t             p_late_rto;
   logic [PSN_W-1:0] p_mark_lo;
@@ -128,11 +125,14 @@ module tsh_retx_decide
   us_t             p_migrate_lead;
   us_t             now_lead_r;
   us_t             now_migrate_r;
+  us_t             now_rnr_r;
 
-  // Time sums do not depend on the QP, so they are kept ready
+  // Time sums do not depend on the QP, so they are kept ready. The end of an
+  // RNR wait is rounded up to the microsecond.
   always_ff @(posedge i_clk) begin
     now_lead_r    <= now_us + lead_us;
     now_migrate_r <= now_us + migrate_lead_us;
+    now_rnr_r     <= us_t'((i_time[US_W+2:0] + (US_W+3)'(i_cfg.rnr_delay_ticks) + (US_W+3)'(7)) >> 3);
   end
 
   assign job_age_ticks  = i_time[TICK_W-1:0] - c_r.sched.token_time;
@@ -190,7 +190,6 @@ module tsh_retx_decide
       p_ahead        <= c_r.retx.rto_deadline - now_us;
       p_now_rto      <= now_us + us_t'(c_r.cfg.rto_us);
       p_late_rto     <= now_us + us_t'(c_r.cfg.rto_us) - (us_t'(c_r.cfg.rto_us) >> 2);
-      p_now_rnr      <= now_us + rnr_us;
       p_deadline_rto <= c_r.retx.rto_deadline + us_t'(c_r.cfg.rto_us);
       p_mark_lo      <= c_r.retx.acked_psn + PSN_W'(c_r.retx.mark_offset);
       p_arm_soon     <= !serial_ge(c_r.retx.rto_deadline, now_lead_r + (us_t'(c_r.cfg.rto_us) >> 1));
@@ -407,7 +406,7 @@ module tsh_retx_decide
             end
             SYN_RNR: begin
               new_retx.rnr_wait = 1'b1;
-              deadline = p_now_rnr;
+              deadline = now_rnr_r;
             end
             SYN_REMOTE_ACCESS: begin
               res_err = 1'b1;
@@ -448,6 +447,14 @@ module tsh_retx_decide
           if (!advanced && !new_retx.rnr_wait) begin
             deadline = p_now_rto;
           end
+        end
+
+        // An RNR wait is linked even on the wheel. The old link is still
+        // threaded, so the wheel keeps the QP as an orphan and visits it at
+        // every step until the walk reaches that link.
+        if ((i_ctrl.opcode == OP_NAK) && (i_ctrl.syndrome == SYN_RNR)) begin
+          new_retx.on_wheel = 1'b1;
+          res_link = 1'b1;
         end
       end
 

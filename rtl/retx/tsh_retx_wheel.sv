@@ -6,15 +6,16 @@
 // whole and the wait list one QP at a time, then reads one link per visit,
 // while linking runs here beside its next operation. A linked bit per QP
 // drops a second link of a QP whose old link is still threaded, which
-// happens when a QP is reset and opened again before its link is reached.
-// Such a QP is kept in a small orphan table and offered for a visit once a
-// microsecond until the walk reaches its old link.
+// happens when a QP is reset and opened again before its link is reached,
+// or gets an RNR NAK while linked. Such a QP is kept in a small orphan table
+// and offered for a visit once a microsecond until the walk reaches its old
+// link.
 module tsh_retx_wheel
   import tsh_pkg::*;
 #(
   parameter int BUCKETS = 256,
   parameter int BUCKET_W = 8,
-  parameter int ORPHANS = 4
+  parameter int ORPHANS = 8
 ) (
   input  logic                  i_clk,
   input  logic                  i_rst_n,

@@ -863,14 +863,73 @@ module tb_tsh_retx;
     loss_valid = 1'b0;
     expect_range("local loss", 10'd16, 1'b0, 1'b0, 24'hFFFFFF, 24'd1, PROMPT_CYCLES, t_exp);
 
-    // RNR NAK: resend from the NAK's ePSN without a retry
-    set_qp(10'd17, 1'b0, 24'd690, 24'd700);
-    send_arm(10'd17);
-    send_ctrl(10'd17, OP_NAK, SYN_RNR, 24'd690, 24'd695, 16'd100, 1'b0, '0);
-    expect_range("RNR resend", 10'd17, 1'b0, 1'b1, 24'd695, 24'd699, (RTO_US + 4) * US_CYCLES, t_exp);
-    settle(PROMPT_CYCLES);
-    c = u_ctx.mem[10'd17];
-    check(c.retx.retry_count == 3'd0 && !c.retx.rnr_wait, "RNR resend counted as a retry");
+    // RNR NAK: resend from the NAK's ePSN without a retry, queued RTO_LEAD
+    // before RNR_DELAY has passed as an expiry is, although the arm has
+    // linked the QP at its RTO already
+    begin
+      int t_nak;
+      int t_resend;
+      // A microsecond is 16 cycles here, so the bound allows PROMPT_CYCLES
+      // for the visit and the range queue on top of the 2 us of the wheel
+      set_qp(10'd17, 1'b0, 24'd690, 24'd700);
+      send_arm(10'd17);
+      settle(PROMPT_CYCLES);
+      send_ctrl(10'd17, OP_NAK, SYN_RNR, 24'd690, 24'd695, 16'd100, 1'b0, '0);
+      t_nak = int'(now);
+      expect_range("RNR resend", 10'd17, 1'b0, 1'b1, 24'd695, 24'd699, (RTO_US + 4) * US_CYCLES, t_exp);
+      t_resend = int'(now) - (cycle - last_range_cycle) / TICK_CYCLES;
+      check(t_resend >= t_nak + 80 - LEAD_TICKS && t_resend <= t_nak + 80 - LEAD_TICKS + 2 * 8 + PROMPT_CYCLES / TICK_CYCLES,
+            $sformatf("RNR resend %0d ticks after the NAK, RNR_DELAY 80", t_resend - t_nak));
+      settle(PROMPT_CYCLES);
+      c = u_ctx.mem[10'd17];
+      check(c.retx.retry_count == 3'd0 && !c.retx.rnr_wait, "RNR resend counted as a retry");
+      send_ctrl(10'd17, OP_ACK, SYN_NONE, 24'd700, 24'd700, 16'd100, 1'b0, '0);
+      settle(PROMPT_CYCLES);
+    end
+
+    // An RNR NAK just before the QP's expiry is due, at RTO 40 and 200 us and
+    // at RNR_DELAY 10 ticks, each answered with RNR again. RNR_DELAY is below
+    // RTO_LEAD, so every resend is queued at once, not at the RTO, and no
+    // retry is counted.
+    begin
+      int t_nak;
+      int t_resend;
+      cfg.rnr_delay_ticks = 16'd10;
+      // A QP of its own for each RTO, because the context is written here
+      // while the old one may still be visited
+      for (int rto = 40; rto <= 200; rto += 160) begin
+        logic [QP_W-1:0] qp;
+        qp = (rto == 40) ? 10'd19 : 10'd36;
+        set_qp(qp, 1'b0, 24'd800, 24'd804);
+        u_ctx.mem[qp].cfg.rto_us = 12'(rto);
+        send_arm(qp);
+        settle((rto - LEAD_US - 2) * US_CYCLES);
+        for (int k = 0; k < 3; k++) begin
+          send_ctrl(qp, OP_NAK, SYN_RNR, 24'd800, 24'd801, 16'd100, 1'b0, '0);
+          t_nak = int'(now);
+          expect_range($sformatf("RTO %0d: RNR resend %0d", rto, k), qp, 1'b0, 1'b1, 24'd801, 24'd803,
+                       (rto + 4) * US_CYCLES, t_exp);
+          t_resend = int'(now) - (cycle - last_range_cycle) / TICK_CYCLES;
+          check(t_resend >= t_nak && t_resend <= t_nak + 2 * 8 + PROMPT_CYCLES / TICK_CYCLES,
+                $sformatf("RTO %0d: RNR resend %0d came %0d ticks after the NAK, RNR_DELAY 10", rto, k,
+                          t_resend - t_nak));
+          settle(PROMPT_CYCLES);
+          check(u_ctx.mem[qp].retx.retry_count == 3'd0, "RNR resend counted a retry");
+        end
+        send_ctrl(qp, OP_ACK, SYN_NONE, 24'd804, 24'd804, 16'd100, 1'b0, '0);
+        settle(PROMPT_CYCLES);
+        check(ranges.size() == 0, "range after the RNR resends were acknowledged");
+      end
+      cfg.rnr_delay_ticks = 16'd80;
+      // The QPs stay orphans, visited every microsecond, until the walk
+      // reaches their old links. At 16 cycles a microsecond those visits
+      // would crowd out the local losses of the tests below.
+      settle(260 * US_CYCLES);
+      frees.delete();
+      ackeds.delete();
+      wakes.delete();
+      paths.delete();
+    end
 
     // Expiries under pause wait unchanged on the priority's list. At XON they
     // are taken at once, oldest first, and the late deadline moves to an RTO
