@@ -238,8 +238,8 @@ package tsh_pkg;
   // to the lowest PSN that the last ACK's bitmap showed received. All ones
   // means the bitmap showed none, or none closer than 15, and an expiry then
   // runs to the newest old PSN. probe_pending marks a probe not yet answered
-  // by an accepted ACK. young_hold marks an expiry that found every PSN
-  // still to be received in the scheduler's last job and young. catch_up
+  // by an accepted ACK. job_old marks the scheduler's last job as old whatever
+  // its 12-bit stamp shows, which wraps every 512 us. catch_up
   // marks a migration whose window is resent at the first ACK on the new path.
   // The 14-bit deadline in microseconds still spans twice the largest RTO.
   localparam int HOLE_W = 4;
@@ -255,7 +255,7 @@ package tsh_pkg;
     logic on_wheel;
     logic rnr_wait;
     logic probe_pending;
-    logic young_hold;
+    logic job_old;
     logic catch_up;
     logic [HOLE_W-1:0] hole_length;
   } ctx_retx_t;

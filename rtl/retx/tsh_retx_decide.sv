@@ -56,6 +56,8 @@ module tsh_retx_decide
 
   localparam int US_W = DEADLINE_W;
   localparam int TICK_W = 12;
+  localparam int TRUST_TICKS = 1024;
+  localparam int TRUST_US = TRUST_TICKS / 8;
 
   typedef logic [US_W-1:0] us_t;
 
@@ -108,9 +110,15 @@ module tsh_retx_decide
   logic            p_nak_ok;
   logic            p_nak_ok_adv;
   logic            p_job_young;
+  logic            p_job_aged;
+  logic            p_stale;
   logic            p_aside_held;
   us_t             p_young_deadline;
   logic [TICK_W-1:0] job_age_ticks;
+  logic            job_aged;
+  logic            visit_late;
+  logic            wheel_lag;
+  logic            stale;
   logic [US_W+2:0] job_time_ticks;
   us_t             p_ahead;
   logic            p_credit_up;
@@ -135,8 +143,16 @@ module tsh_retx_decide
     now_rnr_r     <= us_t'((i_time[US_W+2:0] + (US_W+3)'(i_cfg.rnr_delay_ticks) + (US_W+3)'(7)) >> 3);
   end
 
+  // The 12-bit age is trusted below TRUST_TICKS only. A QP with something
+  // outstanding is visited at least every 256 us, so an age read below that
+  // is read again before it can wrap. A visit much later than its deadline or
+  // behind a lagging wheel may have missed the wrap, so it marks the job old.
   assign job_age_ticks  = i_time[TICK_W-1:0] - c_r.sched.token_time;
   assign job_time_ticks = i_time[US_W+2:0] - (US_W+3)'(job_age_ticks);
+  assign job_aged       = (job_age_ticks >= TICK_W'(TRUST_TICKS));
+  assign visit_late     = serial_ge(now_us, c_r.retx.rto_deadline + us_t'(TRUST_US));
+  assign wheel_lag      = serial_ge(now_us, i_visit_us + us_t'(TRUST_US));
+  assign stale          = (i_op == DO_VISIT) && (visit_late || wheel_lag);
 
   // D0: the context alone, because the cache's forward select eats most of
   // the response cycle
@@ -164,11 +180,11 @@ module tsh_retx_decide
       p_nak_ok       <= !psn_lt(i_ctrl.epsn, c_r.retx.acked_psn)
                         && psn_lt(i_ctrl.epsn, c_r.sched.next_psn);
       p_nak_ok_adv   <= !psn_lt(i_ctrl.epsn, i_ctrl.ack_psn) && psn_lt(i_ctrl.epsn, c_r.sched.next_psn);
-      // Half an RTO is compared in ticks on the 12-bit field, which spans
-      // 512 us. From RTO 1,024 us on half an RTO does not fit, so every job
-      // counts as old.
+      // Half an RTO in ticks is rto_us times 4
       p_aside_held   <= i_aside_held;
-      p_job_young    <= (c_r.cfg.rto_us[11:10] == 2'b00) && (c_r.sched.last_job_npkts != '0)
+      p_job_aged     <= job_aged;
+      p_stale        <= stale;
+      p_job_young    <= !c_r.retx.job_old && !job_aged && !stale && (c_r.sched.last_job_npkts != '0)
                         && ({2'b00, job_age_ticks} < {c_r.cfg.rto_us, 2'b00});
       p_credit_up    <= serial12_lt(c_r.retx.credit_limit, i_ctrl.credit_limit[RQ_CNT_W-1:0]);
       // Only a write-with-immediate waits for credit, which the scheduler
@@ -336,7 +352,6 @@ module tsh_retx_decide
           new_retx.acked_psn   = i_ctrl.ack_psn;
           new_retx.retry_count = '0;
           new_retx.rnr_wait    = 1'b0;
-          new_retx.young_hold  = 1'b0;
           deadline = p_now_rto;
           res_free = 1'b1;
           res_wake = 1'b1;
@@ -469,7 +484,6 @@ module tsh_retx_decide
           deadline = p_now_rto;
         end
         new_retx.hole_length = '1;
-        new_retx.young_hold  = 1'b0;
         if (!c.retx.on_wheel) begin
           new_retx.on_wheel = 1'b1;
           res_link = 1'b1;
@@ -515,6 +529,7 @@ module tsh_retx_decide
     endcase
 
     new_retx.rto_deadline = deadline;
+    new_retx.job_old = (i_op == DO_ARM) ? p_job_aged : (c.retx.job_old || p_job_aged || p_stale);
     res_deadline     = deadline;
     res_migrate_lead = (new_retx.retry_count == c.cfg.retry_limit);
 

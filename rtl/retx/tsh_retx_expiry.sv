@@ -47,7 +47,6 @@ module tsh_retx_expiry
     logic [8:0] old_end;
     logic [8:0] hole_end;
     logic [8:0] resend_end;
-    logic [8:0] resend_end_all;
     logic [8:0] resend_cap;
     logic [8:0] go_back_end;
     logic       all_young;
@@ -93,7 +92,6 @@ module tsh_retx_expiry
       hole_end = min9(epsn_off + 9'(c.retx.hole_length), outstanding);
     end
     resend_end     = min9(old_end, hole_end);
-    resend_end_all = hole_end;
 
     // After an unanswered expiry only the packet at the peer's ePSN is
     // resent, so a dead path is not flooded while its retries run out.
@@ -164,22 +162,14 @@ module tsh_retx_expiry
         o_range_data.psn_hi = c.sched.next_psn;
         count_retry = 1'b1;
         o_retx.probe_pending = 1'b1;
-        o_retx.young_hold    = 1'b0;
-      end else if (all_young && !c.retx.young_hold) begin
+      end else if (all_young) begin
         // Everything still to be received is young: the deadline moves
         // to an RTO after that job, not a whole RTO on, so a send into a
         // dying path soon after an ACK does not delay the retries by an RTO.
         o_expiry   = 1'b0;
         o_deadline = i_young_deadline;
-        o_retx.young_hold = 1'b1;
       end else begin
-        // A second young verdict on the same PSNs one RTO later can only
-        // come from the 12-bit age wrapping, so young_hold makes them old.
         count_retry = 1'b1;
-        o_retx.young_hold = 1'b0;
-        if (all_young) begin
-          resend_end = resend_end_all;
-        end
         if ((c.retx.retry_count != '0) && (resend_end > resend_cap)) begin
           resend_end = resend_cap;
         end
@@ -226,7 +216,6 @@ module tsh_retx_expiry
           o_retx.mark_offset      = outstanding;
           o_retx.peer_epsn_offset = '0;
           o_retx.hole_length      = '1;
-          o_retx.young_hold       = 1'b0;
           o_retx.catch_up         = (outstanding != 9'd1);
         end
       end

@@ -1,10 +1,10 @@
 // Retransmit manager test on a fast time base: ACK advance, the expiry
 // rules, migration held for the path write, NAKs, SACK, probes, RNR, local
-// loss, expiries under pause, frees held back and the ACK fence.
+// loss, expiries under pause, frees held back, the ACK fence and long RTOs.
 module tb_tsh_retx;
   import tsh_pkg::*;
 
-  localparam int WATCHDOG_CYCLES = 400000;
+  localparam int WATCHDOG_CYCLES = 700000;
   localparam int TICK_CYCLES = 2;
   localparam int US_CYCLES = 8 * TICK_CYCLES;
   localparam int RTO_US = 40;
@@ -306,8 +306,13 @@ module tb_tsh_retx;
     ctrl_valid = 1'b0;
   endtask
 
+  // An arm follows the scheduler's job, which stamps token_time. The
+  // scheduler sends only for a QP in RTS.
   task automatic send_arm(input logic [QP_W-1:0] qp);
     @(negedge clk);
+    if (u_ctx.mem[qp].db.state == QPS_RTS) begin
+      u_ctx.mem[qp].sched.token_time = now[11:0];
+    end
     arm_qp = qp;
     arm_valid = 1'b1;
     #1;
@@ -413,10 +418,12 @@ module tb_tsh_retx;
     ctx_t c;
     free_req_t f;
     logic [QP_W-1:0] fq;
+    int rtos [4];
     path_event_t p;
     err_req_t e;
     logic [BITMAP_W-1:0] bm;
     rng = 32'h5EED_0001;
+    rtos = '{1, 300, 520, 4095};
     range_hold = 1'b0;
     free_hold = 1'b0;
     free_one = 1'b0;
@@ -579,10 +586,8 @@ module tb_tsh_retx;
           $sformatf("rule 1: retry %0d, mark offset %0d", c.retx.retry_count, c.retx.mark_offset));
     send_ctrl(10'd20, OP_ACK, SYN_NONE, 24'd5020, 24'd5020, 16'd100, 1'b0, '0);
 
-    // Rule 3: all young moves the deadline only. The same PSNs looking young
-    // one RTO later, with no new job, stands for the age field wrapping, and
-    // they go as old.
-    // The young verdict moves the deadline to an RTO after the young job.
+    // Rule 3: all young moves the deadline only, to an RTO after the young
+    // job. The visit there finds the job old and resends it.
     begin
       int t_job;
       int gap;
@@ -596,19 +601,17 @@ module tb_tsh_retx;
       c = u_ctx.mem[10'd21];
       gap = (int'(c.retx.rto_deadline) - t_job) & 16'h3FFF;
       check(ranges.size() == 0, "range for young PSNs");
-      check(c.retx.retry_count == 3'd0 && c.retx.on_wheel && c.retx.young_hold
+      check(c.retx.retry_count == 3'd0 && c.retx.on_wheel && !c.retx.job_old
             && gap >= RTO_US - 1 && gap <= RTO_US,
             $sformatf("rule 3: retry %0d, deadline %0d us, job at %0d us", c.retx.retry_count,
                       c.retx.rto_deadline, t_job));
-      settle((RTO_US / 4) * US_CYCLES);
-      set_last_job(10'd21, 8);
-      expect_range("young again one RTO later", 10'd21, 1'b0, 1'b0, 24'd6000, 24'd6007, (RTO_US + 4) * US_CYCLES,
+      expect_range("old one RTO after the young job", 10'd21, 1'b0, 1'b0, 24'd6000, 24'd6007, (RTO_US + 4) * US_CYCLES,
                    t_exp);
       check(t_exp >= t_job + RTO_US - LEAD_US - 1 && t_exp <= t_job + RTO_US - LEAD_US + 2,
             $sformatf("second expiry at %0d us, young job at %0d us", t_exp, t_job));
       settle(PROMPT_CYCLES);
       c = u_ctx.mem[10'd21];
-      check(c.retx.retry_count == 3'd1 && !c.retx.young_hold, "rule 1 after the hold");
+      check(c.retx.retry_count == 3'd1, "rule 1 after the young verdict");
       send_ctrl(10'd21, OP_ACK, SYN_NONE, 24'd6008, 24'd6008, 16'd100, 1'b0, '0);
     end
 
@@ -1172,7 +1175,7 @@ module tb_tsh_retx;
     expect_range("old PSNs received, young job outstanding", 10'd44, 1'b1, 1'b0, 24'd510, 24'd510,
                  (RTO_US + 4) * US_CYCLES, t_exp);
     settle(PROMPT_CYCLES);
-    check(u_ctx.mem[10'd44].retx.retry_count == 3'd1 && !u_ctx.mem[10'd44].retx.young_hold,
+    check(u_ctx.mem[10'd44].retx.retry_count == 3'd1,
           "received old PSNs with a young job behind took a young verdict");
     send_ctrl(10'd44, OP_ACK, SYN_NONE, 24'd510, 24'd510, 16'd100, 1'b0, '0);
     settle(PROMPT_CYCLES);
@@ -1349,6 +1352,57 @@ module tb_tsh_retx;
       ackeds.delete();
       wakes.delete();
       paths.delete();
+    end
+
+    // Long and short RTOs: the expiry comes RTO_LEAD before the deadline and
+    // moves it by exactly RTO. At RTO 520 us the send is 517 us old at the
+    // expiry, which its 12-bit stamp shows as 5 us. At RTO 1 us the expiry
+    // comes at once and then every microsecond, so only its first is timed.
+    begin
+      int d_arm;
+      int t_arm;
+      logic [QP_W-1:0] qp;
+      foreach (rtos[i]) begin
+        qp = 10'(63 + i);
+        set_qp(qp, 1'b0, 24'd50, 24'd54);
+        u_ctx.mem[qp].cfg.rto_us = 12'(rtos[i]);
+        set_last_job(qp, 4);
+        t_arm = now_us();
+        send_arm(qp);
+        settle((rtos[i] == 1) ? 2 : PROMPT_CYCLES);
+        d_arm = (rtos[i] == 1) ? t_arm + 1 : int'(u_ctx.mem[qp].retx.rto_deadline);
+        expect_range($sformatf("RTO %0d first expiry", rtos[i]), qp, 1'b0, 1'b0, 24'd50, 24'd53,
+                     (rtos[i] + 4) * US_CYCLES, t_exp);
+        check(((t_exp - (d_arm - ((rtos[i] > LEAD_US) ? LEAD_US : rtos[i]))) & 16'h3FFF) <= 3,
+              $sformatf("RTO %0d: expiry at %0d us, deadline %0d us", rtos[i], t_exp, d_arm));
+        if (rtos[i] != 1) begin
+          settle(PROMPT_CYCLES);
+          c = u_ctx.mem[qp];
+          check(c.retx.retry_count == 3'd1 && (int'(c.retx.rto_deadline) == ((d_arm + rtos[i]) & 16'h3FFF)),
+                $sformatf("RTO %0d: retry %0d, deadline %0d after %0d", rtos[i], c.retx.retry_count,
+                          c.retx.rto_deadline, d_arm));
+        end
+        if (rtos[i] == 520) begin
+          expect_range("RTO 520 second expiry", qp, 1'b0, 1'b0, 24'd50, 24'd50, (rtos[i] + 4) * US_CYCLES, t_exp);
+          check(((t_exp - (d_arm + 520 - LEAD_US)) & 16'h3FFF) <= 2,
+                $sformatf("RTO 520: second expiry at %0d us, first deadline %0d us", t_exp, d_arm));
+        end
+        send_ctrl(qp, OP_ACK, SYN_NONE, 24'd54, 24'd54, 16'd100, 1'b0, '0);
+        settle(PROMPT_CYCLES);
+        if (rtos[i] == 1) begin
+          ranges.delete();
+          range_us.delete();
+          range_cycles.delete();
+          paths.delete();
+          done_cycles.delete();
+          settle(PROMPT_CYCLES);
+        end
+        check(ranges.size() == 0, $sformatf("RTO %0d: range after the ACK", rtos[i]));
+        frees.delete();
+        ackeds.delete();
+        wakes.delete();
+        paths.delete();
+      end
     end
 
     // A QP out of RTS is not touched
