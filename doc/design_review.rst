@@ -17,9 +17,10 @@ from a review of the recovery rules for pauses, full queues, flushes under XOFF,
 go-back-N, read errors on resends and the migrating expiry's lead. Cases 83 to 88 come
 from a review of the scheduler's op pipeline and its WQE bursts, a design not yet built,
 case 89 from a review of the cache's several locks on the scheduler port and the WQE
-unit's bursts, 90 to 93 from a review of the pooled held-immediate store, and 94 to 100
+unit's bursts, 90 to 93 from a review of the pooled held-immediate store, 94 to 100
 from a review of the CQE bursts, the runs under one lock and the event slots sized for
-gap fills.
+gap fills, and 101 to 103 from a review of ACK intake during flushes, the RNR wait of a
+QP on the RTO wheel and the age of the last job.
 Each row gives the failing case, its severity, the fix now in the design, and the test
 or run that covers it. "No test yet" means exactly that.
 
@@ -864,8 +865,31 @@ or run that covers it. "No test yet" means exactly that.
      - low
      - Ports gives 116 writes on AWID 0 (32 placement, 80 CQE, 4 MSI).
      - None needed
+   * - 101
+     - A pending-free picker that always starts at the lowest QP lets a busy low-numbered
+       QP hold off the frees, and so the send completions, of a high-numbered one.
+     - low
+     - The picker takes the first QP after the last one picked, in QP order.
+     - ``retx`` unit test (round-robin order of three pending frees)
+   * - 102
+     - The orphan table holds 8 QPs, so a ninth QP that gets an RNR NAK while its timer
+       runs resends up to 255 us late, as an RNR storm on a partner that is slow to post
+       receives can cause.
+     - low
+     - Not fixed. The ninth QP resends at its old link, never later than its expiry would
+       come and with no retry counted. The limit stands in the specification and among
+       the README's known issues.
+     - ``retx`` unit test (RNR resends of QPs on the wheel). No test runs more than 8
+       at once
+   * - 103
+     - Ordinary path events go on while a flush is held, and the text did not say why a
+       migrating event that arrives meanwhile is neither lost nor passed.
+     - low
+     - The architecture states it: the migrating event waits in the one-entry event hold,
+       and later events wait behind it in the retransmit manager's path queue.
+     - ``path`` unit test (a migration held over a held flush)
 
 Every covering test above passes except the mixed WR size test of case 30
-(``sched_drr_mixed``), and cases 39 and 66 have none. Cases 21, 45, 56 to 60 and 94 are
-not fixed, cases 36, 70, 72, 74, 75, 82, 97 and 98 are fixed only in part, and all of them
-stand among the README's known issues. Cases 24 and 25 are fixed by cases 48 and 55.
+(``sched_drr_mixed``), and cases 39 and 66 have none. Cases 21, 45, 56 to 60, 94 and 102
+are not fixed, cases 36, 70, 72, 74, 75, 82, 97 and 98 are fixed only in part, and all of
+them stand among the README's known issues. Cases 24 and 25 are fixed by cases 48 and 55.
