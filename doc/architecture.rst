@@ -1200,8 +1200,10 @@ An RNR NAK sets rnr_wait and moves the deadline to the NAK's tick count plus RNR
 rounded up to a whole microsecond, without counting a retry. Its visit comes RTO_LEAD
 ahead, as an expiry's does, so the resend's WQE fetch and payload read fit before the
 deadline. With the reset values (10 us and 3 us) the resend is queued between 7 and
-9 us after the NAK is taken, plus the wheel's lag, and at once when RNR_DELAY is below
-RTO_LEAD. The NAK asks for a link even when the QP is on the wheel already. Its old link is then still threaded, so the QP goes into the orphan table (see
+9 us after the NAK is taken, plus the wheel's lag. A wait that would end within RTO_LEAD
+is not taken at all: the NAK resends from its ePSN in its own operation and restarts the
+deadline at now plus rto_us, as the visit would. Otherwise the NAK asks for a link even
+when the QP is on the wheel already. Its old link is then still threaded, so the QP goes into the orphan table (see
 Errors and flush) and is visited at every wheel step until the walk reaches the old
 link. The visit that ends the wait resends from the partner's ePSN and restarts the
 deadline at now plus rto_us.
