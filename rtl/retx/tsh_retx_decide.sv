@@ -109,6 +109,7 @@ module tsh_retx_decide
   logic [PSN_W-1:0] p_acked_m1;
   logic            p_nak_ok;
   logic            p_nak_ok_adv;
+  logic            p_rnr_now;
   logic            p_job_young;
   logic            p_job_aged;
   logic            p_stale;
@@ -180,6 +181,7 @@ module tsh_retx_decide
       p_nak_ok       <= !psn_lt(i_ctrl.epsn, c_r.retx.acked_psn)
                         && psn_lt(i_ctrl.epsn, c_r.sched.next_psn);
       p_nak_ok_adv   <= !psn_lt(i_ctrl.epsn, i_ctrl.ack_psn) && psn_lt(i_ctrl.epsn, c_r.sched.next_psn);
+      p_rnr_now      <= serial_ge(now_lead_r, now_rnr_r);
       // Half an RTO in ticks is rto_us times 4
       p_aside_held   <= i_aside_held;
       p_job_aged     <= job_aged;
@@ -419,9 +421,21 @@ module tsh_retx_decide
                 mark_rel = {1'b0, outstanding_new};
               end
             end
+            // A wait that ends within RTO_LEAD resends here, as its visit would
             SYN_RNR: begin
-              new_retx.rnr_wait = 1'b1;
-              deadline = now_rnr_r;
+              if (p_rnr_now) begin
+                if (advanced ? p_nak_ok_adv : p_nak_ok) begin
+                  res_range = 1'b1;
+                  res_range_data.go_back = 1'b1;
+                  res_range_data.psn_lo  = i_ctrl.epsn;
+                  res_range_data.psn_hi  = p_next_m1;
+                end
+                new_retx.rnr_wait = 1'b0;
+                deadline = p_now_rto;
+              end else begin
+                new_retx.rnr_wait = 1'b1;
+                deadline = now_rnr_r;
+              end
             end
             SYN_REMOTE_ACCESS: begin
               res_err = 1'b1;
@@ -467,7 +481,7 @@ module tsh_retx_decide
         // An RNR wait is linked even on the wheel. The old link is still
         // threaded, so the wheel keeps the QP as an orphan and visits it at
         // every step until the walk reaches that link.
-        if ((i_ctrl.opcode == OP_NAK) && (i_ctrl.syndrome == SYN_RNR)) begin
+        if ((i_ctrl.opcode == OP_NAK) && (i_ctrl.syndrome == SYN_RNR) && new_retx.rnr_wait) begin
           new_retx.on_wheel = 1'b1;
           res_link = 1'b1;
         end
