@@ -1203,10 +1203,10 @@ deadline. With the reset values (10 us and 3 us) the resend is queued between 7 
 9 us after the NAK is taken, plus the wheel's lag. A wait that would end within RTO_LEAD
 is not taken at all: the NAK resends from its ePSN in its own operation and restarts the
 deadline at now plus rto_us, as the visit would. Otherwise the NAK asks for a link even
-when the QP is on the wheel already. Its old link is then still threaded, so the QP goes into the orphan table (see
-Errors and flush) and is visited at every wheel step until the walk reaches the old
-link. The visit that ends the wait resends from the partner's ePSN and restarts the
-deadline at now plus rto_us.
+when the QP is on the wheel already. Its old link is then still threaded, so the QP goes
+into the orphan table (see Errors and flush) and is visited at every wheel step until
+the walk reaches the old link. The visit that ends the wait resends from the partner's
+ePSN and restarts the deadline at now plus rto_us.
 
 An arm from the scheduler (a send with nothing outstanding) keeps the deadline of the
 last advancing ACK, so the first send after an idle spell does not push it back. This

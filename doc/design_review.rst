@@ -217,8 +217,8 @@ or run that covers it. "No test yet" means exactly that.
      - A QP whose retry count was left at the limit by the migration fails at the first
        lost packet on the new path, with that path alive.
      - high
-     - The migrating write clears retry_count, young_hold and probe_pending, as the RTL
-       already did. The rule is now written down.
+     - The migrating write clears retry_count and probe_pending, as the RTL already
+       did. The rule is now written down.
      - ``retx`` unit test (retry count 0 after the migration)
    * - 23
      - Only the final ACK is lost, the migration resends the acknowledged PSN, and the
