@@ -56,6 +56,8 @@ module tsh_retx_decide
 
   localparam int US_W = DEADLINE_W;
   localparam int TICK_W = 12;
+  localparam int TRUST_TICKS = 1024;
+  localparam int TRUST_US = TRUST_TICKS / 8;
 
   typedef logic [US_W-1:0] us_t;
 
@@ -79,12 +81,10 @@ module tsh_retx_decide
   us_t               now_us;
   us_t               lead_us;
   us_t               migrate_lead_us;
-  us_t               rnr_us;
   logic [NUM_PRIO-1:0] xoff_r;
 
   assign now_us          = i_time[US_W+2:3];
   assign lead_us         = us_t'(i_cfg.rto_lead_ticks >> 3);
-  assign rnr_us          = us_t'(i_cfg.rnr_delay_ticks >> 3);
   assign migrate_lead_us = us_t'(i_cfg.rto_lead_ticks >> 1);
 
   always_ff @(posedge i_clk) begin
@@ -109,10 +109,17 @@ module tsh_retx_decide
   logic [PSN_W-1:0] p_acked_m1;
   logic            p_nak_ok;
   logic            p_nak_ok_adv;
+  logic            p_rnr_now;
   logic            p_job_young;
+  logic            p_job_aged;
+  logic            p_stale;
   logic            p_aside_held;
   us_t             p_young_deadline;
   logic [TICK_W-1:0] job_age_ticks;
+  logic            job_aged;
+  logic            visit_late;
+  logic            wheel_lag;
+  logic            stale;
   logic [US_W+2:0] job_time_ticks;
   us_t             p_ahead;
   logic            p_credit_up;
@@ -120,7 +127,6 @@ module tsh_retx_decide
   logic            p_blocked_new;
   logic            p_due;
   us_t             p_now_rto;
-  us_t             p_now_rnr;
   us_t             p_deadline_rto;
   us_t             p_late_rto;
   logic [PSN_W-1:0] p_mark_lo;
@@ -128,15 +134,26 @@ module tsh_retx_decide
   us_t             p_migrate_lead;
   us_t             now_lead_r;
   us_t             now_migrate_r;
+  us_t             now_rnr_r;
 
-  // Time sums do not depend on the QP, so they are kept ready
+  // Time sums do not depend on the QP, so they are kept ready. The end of an
+  // RNR wait is rounded up to the microsecond.
   always_ff @(posedge i_clk) begin
     now_lead_r    <= now_us + lead_us;
     now_migrate_r <= now_us + migrate_lead_us;
+    now_rnr_r     <= us_t'((i_time[US_W+2:0] + (US_W+3)'(i_cfg.rnr_delay_ticks) + (US_W+3)'(7)) >> 3);
   end
 
+  // The 12-bit age is trusted below TRUST_TICKS only. A QP with something
+  // outstanding is visited at least every 256 us, so an age read below that
+  // is read again before it can wrap. A visit much later than its deadline or
+  // behind a lagging wheel may have missed the wrap, so it marks the job old.
   assign job_age_ticks  = i_time[TICK_W-1:0] - c_r.sched.token_time;
   assign job_time_ticks = i_time[US_W+2:0] - (US_W+3)'(job_age_ticks);
+  assign job_aged       = (job_age_ticks >= TICK_W'(TRUST_TICKS));
+  assign visit_late     = serial_ge(now_us, c_r.retx.rto_deadline + us_t'(TRUST_US));
+  assign wheel_lag      = serial_ge(now_us, i_visit_us + us_t'(TRUST_US));
+  assign stale          = (i_op == DO_VISIT) && (visit_late || wheel_lag);
 
   // D0: the context alone, because the cache's forward select eats most of
   // the response cycle
@@ -164,11 +181,12 @@ module tsh_retx_decide
       p_nak_ok       <= !psn_lt(i_ctrl.epsn, c_r.retx.acked_psn)
                         && psn_lt(i_ctrl.epsn, c_r.sched.next_psn);
       p_nak_ok_adv   <= !psn_lt(i_ctrl.epsn, i_ctrl.ack_psn) && psn_lt(i_ctrl.epsn, c_r.sched.next_psn);
-      // Half an RTO is compared in ticks on the 12-bit field, which spans
-      // 512 us. From RTO 1,024 us on half an RTO does not fit, so every job
-      // counts as old.
+      p_rnr_now      <= serial_ge(now_lead_r, now_rnr_r);
+      // Half an RTO in ticks is rto_us times 4
       p_aside_held   <= i_aside_held;
-      p_job_young    <= (c_r.cfg.rto_us[11:10] == 2'b00) && (c_r.sched.last_job_npkts != '0)
+      p_job_aged     <= job_aged;
+      p_stale        <= stale;
+      p_job_young    <= !c_r.retx.job_old && !job_aged && !stale && (c_r.sched.last_job_npkts != '0)
                         && ({2'b00, job_age_ticks} < {c_r.cfg.rto_us, 2'b00});
       p_credit_up    <= serial12_lt(c_r.retx.credit_limit, i_ctrl.credit_limit[RQ_CNT_W-1:0]);
       // Only a write-with-immediate waits for credit, which the scheduler
@@ -190,7 +208,6 @@ module tsh_retx_decide
       p_ahead        <= c_r.retx.rto_deadline - now_us;
       p_now_rto      <= now_us + us_t'(c_r.cfg.rto_us);
       p_late_rto     <= now_us + us_t'(c_r.cfg.rto_us) - (us_t'(c_r.cfg.rto_us) >> 2);
-      p_now_rnr      <= now_us + rnr_us;
       p_deadline_rto <= c_r.retx.rto_deadline + us_t'(c_r.cfg.rto_us);
       p_mark_lo      <= c_r.retx.acked_psn + PSN_W'(c_r.retx.mark_offset);
       p_arm_soon     <= !serial_ge(c_r.retx.rto_deadline, now_lead_r + (us_t'(c_r.cfg.rto_us) >> 1));
@@ -338,7 +355,6 @@ module tsh_retx_decide
           new_retx.acked_psn   = i_ctrl.ack_psn;
           new_retx.retry_count = '0;
           new_retx.rnr_wait    = 1'b0;
-          new_retx.young_hold  = 1'b0;
           deadline = p_now_rto;
           res_free = 1'b1;
           res_wake = 1'b1;
@@ -406,9 +422,21 @@ module tsh_retx_decide
                 mark_rel = {1'b0, outstanding_new};
               end
             end
+            // A wait that ends within RTO_LEAD resends here, as its visit would
             SYN_RNR: begin
-              new_retx.rnr_wait = 1'b1;
-              deadline = p_now_rnr;
+              if (p_rnr_now) begin
+                if (advanced ? p_nak_ok_adv : p_nak_ok) begin
+                  res_range = 1'b1;
+                  res_range_data.go_back = 1'b1;
+                  res_range_data.psn_lo  = i_ctrl.epsn;
+                  res_range_data.psn_hi  = p_next_m1;
+                end
+                new_retx.rnr_wait = 1'b0;
+                deadline = p_now_rto;
+              end else begin
+                new_retx.rnr_wait = 1'b1;
+                deadline = now_rnr_r;
+              end
             end
             SYN_REMOTE_ACCESS: begin
               res_err = 1'b1;
@@ -450,6 +478,14 @@ module tsh_retx_decide
             deadline = p_now_rto;
           end
         end
+
+        // An RNR wait is linked even on the wheel. The old link is still
+        // threaded, so the wheel keeps the QP as an orphan and visits it at
+        // every step until the walk reaches that link.
+        if ((i_ctrl.opcode == OP_NAK) && (i_ctrl.syndrome == SYN_RNR) && new_retx.rnr_wait) begin
+          new_retx.on_wheel = 1'b1;
+          res_link = 1'b1;
+        end
       end
 
       // First send with nothing outstanding: the deadline of the last
@@ -463,7 +499,6 @@ module tsh_retx_decide
           deadline = p_now_rto;
         end
         new_retx.hole_length = '1;
-        new_retx.young_hold  = 1'b0;
         if (!c.retx.on_wheel) begin
           new_retx.on_wheel = 1'b1;
           res_link = 1'b1;
@@ -509,6 +544,7 @@ module tsh_retx_decide
     endcase
 
     new_retx.rto_deadline = deadline;
+    new_retx.job_old = (i_op == DO_ARM) ? p_job_aged : (c.retx.job_old || p_job_aged || p_stale);
     res_deadline     = deadline;
     res_migrate_lead = (new_retx.retry_count == c.cfg.retry_limit);
 
