@@ -50,7 +50,8 @@ Block diagram
      |              |<---------| tsh_cmpl     |<-----------------+
      +--------------+          +--------------+
 
-Not drawn are the credit requests from the register port to ``tsh_ack``, the wakes from
+Not drawn are the credit requests from the register port to ``tsh_ack``, the ACK frame
+credits that ``tsh_tx`` returns to ``tsh_ack``, the wakes from
 ``tsh_retx`` to the scheduler and the local losses from ``tsh_tx`` to ``tsh_retx``.
 Every error request goes to ``tsh_path``, which alone moves a QP to ERROR and forks the
 flush to the scheduler, the in-flight tracker, the responder and the completion unit.
@@ -150,7 +151,8 @@ group, counted from the least significant byte.
 ========  ========  ==================================================  ==============
 Group     Bytes     Fields                                              Writer
 ========  ========  ==================================================  ==============
-ack       0 to 3    ack_psn_sent, pkt_count, ecn_pending, timer_queued  acknowledgment
+ack       0 to 3    ack_psn_sent, pkt_count, ecn_pending, timer_queued, acknowledgment
+                    owed
 cmpl      4 to 7    ack_psn, flush_done, err_cqe_used, place_failed,    completion
                     resp_flushed
 resp      8 to 13   epsn, bitmap_valid, bitmap_idx, rq_consumed,        responder
@@ -962,19 +964,51 @@ Acknowledgment
 --------------
 
 Each responder report, completion NAK, ackPSN change, credit request and timer expiry is
-one locked operation on the QP's ack group. An ACK goes out at once after ACK_COUNT
-packets, for a duplicate, a new gap or a probe, on the first ECN-marked packet since the
-last ACK, and for a credit request. A NAK goes out at once. Otherwise the QP is put on
-the ACK timer queue, a 256-entry FIFO of {QP, due time} that stays in time order because
-every QP waits ACK_TIMER. At expiry an ACK is sent if ackPSN or ePSN has moved past what
-was last sent, and the timer is queued again while anything received is unacknowledged.
-When the queue is full the ACK is sent at once instead.
+one locked operation on the QP's ack group. An ACK falls due at once after ACK_COUNT
+packets, for a duplicate, a new gap or a probe, for an ECN-marked packet, and for a
+credit request. A NAK falls due at once. Otherwise the QP is put on the ACK timer queue,
+a 256-entry FIFO of {QP, due time} that stays in time order because every QP waits
+ACK_TIMER. An expiry sends an ACK only when something is new since the QP's last ACK:
+a packet counted in pkt_count (out-of-order packets included), an ackPSN advance
+(ack_psn_sent behind ackPSN) or an owed frame (below). An expiry that finds none of
+these sends nothing. The timer is queued again while any of them is left, and while
+ackPSN is behind ePSN in a QP that is not in ERROR, because its writes will still
+complete. A QP in ERROR has a frozen ackPSN, so its timer stops once nothing new is
+left. When the timer queue is full, a due ACK is sent at once instead.
 
 An ACK carries ackPSN as the cumulative PSN, ePSN with the 256-bit bitmap above it (read
 from the responder while the lock is held, so they match), rq_posted as the credit
-limit, and the ECN echo. A packet-caused ACK or NAK goes on that packet's path, and a
-timer or credit ACK goes on ack_path. Frames wait in 2-entry queues per priority, where
-the builder computes their CRC on the way in.
+limit, and the ECN echo. A marked packet sets ecn_pending, and the QP's next ACK or NAK
+carries the echo and clears it, so each mark is echoed once. A packet-caused ACK or
+NAK goes on that packet's path, and a timer or credit ACK goes on ack_path.
+
+Frames wait in the transmit builder, in 2-entry queues per priority (ACK_QUEUE_DEPTH),
+where the builder computes their CRC on the way in. ``tsh_ack`` keeps a credit count
+per priority for these queues. It starts at 2, a frame pushed takes one, and the
+builder returns one when a frame of that priority starts on MAC transmit. A frame that
+falls due uses the QP's priority from the context. With a credit it is pushed. Without
+one it is owed: ack.owed keeps its kind, pkt_count and ecn_pending are kept, and the
+QP goes on the timer queue. When a second frame falls due first, the owed kind becomes
+the more serious of the two, in the order remote operation NAK, remote access NAK, RNR
+NAK, sequence NAK, ACK. The owed frame leaves with the QP's next
+operation that finds a credit, at the latest at its first expiry after XON, and a
+frame sent by an expiry goes on ack_path. Note that an owed frame with a full timer
+queue waits for the QP's next operation, at the latest the sender's probe one RTO
+later.
+
+The unit takes no operation while a priority that is not paused (``i_xoff``,
+registered once) has no credit. An unpaused queue drains within one data frame, so its
+frames are never owed, and a paused priority without credit holds up nothing. Frames
+already queued for a paused priority leave at XON, whatever happened to their QP
+meanwhile. An owed frame of a QP that is reset is dropped, because the unit acts on
+nothing in RESET and the register port writes the whole ack group when the QP opens.
+
+*Example.* Priority 2 is paused with two ACKs of QP 40 in its queue, so it has no
+credit. A duplicate for QP 41, also of priority 2, makes its ACK owed and puts QP 41 on
+the timer queue, while the gap ACK of QP 17 on priority 0 leaves at once. Expiries of
+QP 41 during the pause find no credit and queue the timer again. At XON the two frames
+of QP 40 leave, their credits return, and the next expiry of QP 41, at most 2 us later,
+sends its ACK on ack_path.
 
 The responder's bitmap port gives the acknowledgment unit a ready from flops. When its
 read meets the responder's own bitmap read at a context response, the acknowledgment
@@ -1564,7 +1598,8 @@ Receive slots       posted      sender        the next ACK         one fabric ro
                                 limit)        total
 CQ ring             2^log_size  register      firmware writes the  set by firmware
                                 port          consumer index
-ACK frame queues    8 x 2       ACK unit      ACK frame leaves     one frame on the wire
+ACK frame queues    8 x 2       ACK unit      the frame starts on  one frame on the wire
+                                              MAC transmit
 ACK timer queue     256         ACK unit      expiry, or an ACK    QPs with unacknowledged
                                               at once when full    packets within 2 us
 Memory write        128         memory port   B response           32 placement, 80 CQE bursts

@@ -446,9 +446,9 @@ A tick is 125 ns, 60 cycles of the 480 MHz clock.
    * - 12
      - packets discarded before the wire (local loss)
    * - 13
-     - ACK frames sent
+     - ACK frames sent, each counted once as its last beat leaves on MAC transmit
    * - 14
-     - NAK frames sent
+     - NAK frames sent, each counted once as its last beat leaves on MAC transmit
    * - 15
      - retransmit timer expiries
    * - 16
@@ -1302,11 +1302,27 @@ Acknowledgment
 ackPSN advances as writes complete in order. The responder sends an ACK after every
 8 packets (ACK_COUNT), at once when a packet opens a new gap, for a duplicate, for a
 probe and for the first ECN-marked packet since the last ACK, and otherwise within
-ACK_TIMER (2 us) of the last packet. While the last ackPSN sent is behind ePSN the
+ACK_TIMER (2 us) of the last packet, out-of-order packets included. That ACK's bitmap
+shows every packet received above ePSN. While the last ackPSN sent is behind ePSN the
 timer keeps running, so a QP whose writes complete after its last packet is
-acknowledged within about 2 us of the last write response. An ACK or NAK caused by a
-packet goes on that packet's path. Timer and credit ACKs (see Doorbells) go on the path
-of the latest CRC-good packet of the QP.
+acknowledged within about 2 us of the last write response. An expiry that finds
+nothing new since the last ACK (no packet and no ackPSN advance) sends nothing. A QP in
+ERROR, whose ackPSN is frozen, therefore gets no repeated timer ACKs, and it still
+answers a probe or a duplicate with an ACK. Each ECN-marked data packet or probe is
+echoed on exactly one ACK or NAK of its QP.
+
+An ACK or NAK caused by a packet goes on that packet's path. Timer and credit ACKs (see
+Doorbells) go on the path of the latest CRC-good packet of the QP.
+
+ACK and NAK frames of a paused priority wait for XON, and one that falls due during
+the pause leaves within ACK_TIMER of XON. The ACKs of other priorities are not held
+up. Several frames that fall due for one QP while it waits leave as one frame, on the
+path of the latest CRC-good packet: a NAK when any of them was a NAK (remote
+operation first, then remote access, RNR and sequence), and an ACK otherwise. The
+bound of ACK_TIMER after XON holds while at most 255 QPs have an ACK pending at once,
+which is the room of the ACK timer queue. A QP whose frame falls due during the pause
+when that queue is full sends it with its next packet instead, at the latest the
+sender's probe one RTO later.
 
 Loss recovery and failover
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1609,6 +1625,12 @@ Where requests meet
    * - A doorbell to a QP whose priority is paused
      - Taken and answered as at any other time. The QP's WQEs are read and its
        packets wait for XON.
+   * - A packet for a QP whose priority is paused, when its ACK or NAK falls due
+     - The frame waits for XON and leaves within ACK_TIMER of it. ACKs and NAKs of
+       other priorities leave as at any other time.
+   * - qp_modify ERROR to RESET while an ACK or NAK of the QP waits for XON
+     - A frame not yet queued for transmit is dropped. One already queued (at most two
+       per priority) is sent at XON.
    * - qp_modify ERROR to RESET, then RESET to RTS, while the QP's priority is paused
      - Each is accepted as soon as the flush is done, which the pause does not hold
        up. WRs posted after the QP is opened again on the same priority are sent after
