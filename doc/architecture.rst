@@ -973,8 +973,13 @@ a packet counted in pkt_count (out-of-order packets included), an ackPSN advance
 (ack_psn_sent behind ackPSN) or an owed frame (below). An expiry that finds none of
 these sends nothing. The timer is queued again while any of them is left, and while
 ackPSN is behind ePSN in a QP that is not in ERROR, because its writes will still
-complete. A QP in ERROR has a frozen ackPSN, so its timer stops once nothing new is
-left. When the timer queue is full, a due ACK is sent at once instead.
+complete. When the timer queue is full, a due ACK is sent at once instead.
+
+A QP in ERROR has a frozen ackPSN, and an ACK of it could answer the sender's probe
+and clear its retries, so the unit sends it no ACK at all. An ACK that falls due for
+it, or is owed, is dropped, and its timer is queued again only for an owed NAK. The
+responder already drops its probes and data packets, so only reports taken before the
+move reach the unit. Its NAKs leave as for any QP.
 
 An ACK carries ackPSN as the cumulative PSN, ePSN with the 256-bit bitmap above it (read
 from the responder while the lock is held, so they match), rq_posted as the credit

@@ -19,7 +19,8 @@ from a review of the scheduler's op pipeline and its WQE bursts, a design not ye
 case 89 from a review of the cache's several locks on the scheduler port and the WQE
 unit's bursts, 90 to 93 from a review of the pooled held-immediate store, and 94 to 100
 from a review of the CQE bursts, the runs under one lock and the event slots sized for
-gap fills.
+gap fills. Cases 101 to 103 come from a review of the acknowledgment unit's frame
+credits per priority, its timer rule and its frame counters.
 Each row gives the failing case, its severity, the fix now in the design, and the test
 or run that covers it. "No test yet" means exactly that.
 
@@ -864,8 +865,30 @@ or run that covers it. "No test yet" means exactly that.
      - low
      - Ports gives 116 writes on AWID 0 (32 placement, 80 CQE, 4 MSI).
      - None needed
+   * - 101
+     - A responder QP in ERROR whose one NAK is lost answers the sender's probes with
+       ACKs at its frozen ackPSN, each of which clears the sender's retries, so the
+       sender's QP never reaches its retry limit.
+     - medium
+     - A QP in ERROR sends no ACK. The responder drops its probes and data packets, and
+       the acknowledgment unit drops every ACK that falls due for it, so only its NAKs
+       leave.
+     - ``ack`` unit test (a QP in ERROR)
+   * - 102
+     - With the ACK timer queue full during a pause, an owed frame gets no timer entry
+       and waits for the QP's next packet, up to an RTO after XON.
+     - low
+     - Not fixed. The bound is stated beside the XON rule and among the README's known
+       issues.
+     - No test yet
+   * - 103
+     - Counter 23 counts RNR NAKs as they are queued while counter 14 counts NAK frames
+       as they leave, so the two disagree while frames wait for XON.
+     - low
+     - The counter table says what each counts.
+     - None needed
 
 Every covering test above passes except the mixed WR size test of case 30
-(``sched_drr_mixed``), and cases 39 and 66 have none. Cases 21, 45, 56 to 60 and 94 are
+(``sched_drr_mixed``), and cases 39, 66 and 102 have none. Cases 21, 45, 56 to 60, 94 and 102 are
 not fixed, cases 36, 70, 72, 74, 75, 82, 97 and 98 are fixed only in part, and all of them
 stand among the README's known issues. Cases 24 and 25 are fixed by cases 48 and 55.

@@ -466,7 +466,8 @@ A tick is 125 ns, 60 cycles of the 480 MHz clock.
    * - 22
      - ACK or NAK frames dropped because the control queue was full
    * - 23
-     - RNR NAKs sent
+     - RNR NAKs formed, each counted once as it is queued for transmit (so one that
+       waits for XON is already counted, unlike counter 14)
    * - 24
      - resent packets dropped before the wire because a cumulative ACK covered them
    * - 25
@@ -1306,10 +1307,15 @@ ACK_TIMER (2 us) of the last packet, out-of-order packets included. That ACK's b
 shows every packet received above ePSN. While the last ackPSN sent is behind ePSN the
 timer keeps running, so a QP whose writes complete after its last packet is
 acknowledged within about 2 us of the last write response. An expiry that finds
-nothing new since the last ACK (no packet and no ackPSN advance) sends nothing. A QP in
-ERROR, whose ackPSN is frozen, therefore gets no repeated timer ACKs, and it still
-answers a probe or a duplicate with an ACK. Each ECN-marked data packet or probe is
-echoed on exactly one ACK or NAK of its QP.
+nothing new since the last ACK (no packet and no ackPSN advance) sends nothing.
+
+No ACK is formed for a QP in ERROR, so its frozen ackPSN is never repeated and never
+answers the sender's probe. Its probes and data packets are dropped and counted in
+counter 6, and only its NAK (see Errors) leaves. An ACK already queued for transmit
+before the move (at most two per priority, while the priority is paused) still leaves. Each ECN-marked data packet or probe is echoed on
+exactly one ACK or NAK of its QP. A mark not yet echoed when its QP enters ERROR goes
+on the QP's NAK, if one is still to leave, and is otherwise dropped with the QP's
+ACKs.
 
 An ACK or NAK caused by a packet goes on that packet's path. Timer and credit ACKs (see
 Doorbells) go on the path of the latest CRC-good packet of the QP.
@@ -1628,9 +1634,10 @@ Where requests meet
    * - A packet for a QP whose priority is paused, when its ACK or NAK falls due
      - The frame waits for XON and leaves within ACK_TIMER of it. ACKs and NAKs of
        other priorities leave as at any other time.
-   * - qp_modify ERROR to RESET while an ACK or NAK of the QP waits for XON
-     - A frame not yet queued for transmit is dropped. One already queued (at most two
-       per priority) is sent at XON.
+   * - A QP moves to ERROR, or ERROR to RESET, while an ACK or NAK of it waits for XON
+     - A frame already queued for transmit (at most two per priority) is sent at XON.
+       Of the others, an ACK is dropped, and a NAK is dropped only by the move to
+       RESET.
    * - qp_modify ERROR to RESET, then RESET to RTS, while the QP's priority is paused
      - Each is accepted as soon as the flush is done, which the pause does not hold
        up. WRs posted after the QP is opened again on the same priority are sent after
