@@ -505,11 +505,10 @@ module tsh_ack
 
   assign o_frame_valid = frame_q_valid;
 
-  // Counters, one cycle after the frame
+  // Counters, one cycle after the frame. The builder counts ACK and NAK frames
+  // as they leave.
   always_comb begin
     cnt_nxt                   = '0;
-    cnt_nxt[CNT_ACK_SENT]     = frame_push && (frame_r.opcode == OP_ACK);
-    cnt_nxt[CNT_NAK_SENT]     = frame_push && (frame_r.opcode == OP_NAK);
     cnt_nxt[CNT_RNR_NAK_SENT] = frame_push && (frame_r.syndrome == SYN_RNR);
   end
 

@@ -467,8 +467,9 @@ module tb_tsh_ack;
     expect_no_frame("QP in RESET", 2 * TIMER_CYCLES);
     check(u_ctx.mem[10'd9] == c, "context of a QP in RESET changed");
 
-    // Totals
-    check(ack_pulses == 11 && nak_pulses == 4 && rnr_pulses == 1,
+    // Totals. The builder counts ACK and NAK frames as they leave, so the unit
+    // raises only the RNR NAK counter.
+    check(ack_pulses == 0 && nak_pulses == 0 && rnr_pulses == 1,
           $sformatf("counters: %0d ACKs, %0d NAKs, %0d RNR NAKs", ack_pulses, nak_pulses, rnr_pulses));
     check(bm_reads == 2, $sformatf("%0d bitmap reads", bm_reads));
     errors += ctx_errors;
