@@ -45,7 +45,7 @@ when a cover is not reached, and when a task ends in an error, a time-out
 Formal sizes
 ------------
 
-The copy of the RTL is changed in eight places, all of them sizes:
+The copy of the RTL is changed in nine places, all of them sizes:
 
 ==========================  ========  ======  =====================================================
 Constant                    Product   Proofs  Reason
@@ -58,6 +58,8 @@ Constant                    Product   Proofs  Reason
                                               entries, and its RAM becomes flops
 ACK timer macro rows        256       8       the 256 x 32 macro model of the ACK timer queue
                                               keeps 8 rows
+``ACK_QUEUE_DEPTH``         2         1       one credit per priority, so the ``ack`` harness
+                                              can owe a frame within its depth
 ``EVENT_DEPTH``,            64, 56,   8 each  the event, payload and failing-B queues of
 ``PAYLOAD_DEPTH``,          148               ``tsh_cmpl_events`` hold at most the 5 events and 8
 ``FAIL_PENDING_DEPTH``                        failing B responses that the ``cmpl`` harness offers,
@@ -84,7 +86,8 @@ Job       Inputs
 cmpl      2 QPs, 5 events of any kind, 8 placement writes with OKAY or SLVERR B
           responses, send completions and flushes at any time
 ack       2 QPs, 3 inputs (reports of any kind, completion NAKs, credits and
-          ackPSN advances), ``ack_count`` free, ACK timer of 0 to 2 ticks
+          ackPSN advances), ``ack_count`` free, ACK timer of 0 to 2 ticks, two
+          priorities each paused at most once
 resp      2 QPs, descriptors at ePSN -4 to +8 and at the window edge (+248 to +260),
           every write opcode and probes, selective and go-back-N QPs, flushes, bitmap
           reads by the ACK unit at any time
@@ -101,7 +104,9 @@ by its longest failing sequence:
   take, group and issue stages and is on the W channel 6 cycles later at the earliest,
   and with the harness's stalls the longest wait within the depth is 8 cycles, so the
   bound is 9 cycles and a CQE that never comes breaks it at step 16;
-* ``ack`` (depth 17): a NAK that is never sent breaks its bound of 12 cycles at step 16;
+* ``ack`` (depth 17): a NAK that is never sent breaks its bound of 14 cycles at step 16.
+  A frame owed under pause is sent by an expiry after XON at step 15 at the earliest
+  (``frame_room_c``);
 * ``resp`` (depth 20): a second packet of the responder is written back at step 18 at
   the earliest, and the unit has left the write state, with the bitmap that the packet
   emptied back in the pool, at step 19. The placement item of that second packet leaves
@@ -175,29 +180,38 @@ ACK coalescing
 --------------
 
 The harness plays the completion unit between the ACK unit's locks: it advances the
-ackPSN of a QP by 1 to 4 and sends the ackPSN update. ePSN is left alone, because the
-harness's reports are free and would not match an ePSN change. The unit's rule is that
-the report that brings a QP's count to ``ack_count`` sends the ACK, that the count never
-exceeds 8 and that ``ack_count`` of zero sends on every report. Reports of kind accept,
-duplicate, new gap and probe are counted. Note that a timer expiry sends only when
-ackPSN or ePSN has moved since the last ACK. A counted report with no such news (an
-out-of-order accept, for example) stays on the timer queue, which is re-armed, until the
-count or a later event sends it, so we check that it always has a timer rather than that
-it is sent.
+ackPSN of a QP by 1 to 4 and sends the ackPSN update. ePSN starts 0 to 3 PSNs ahead of
+ackPSN and is then left alone, so a QP can have writes outstanding. Each QP is in RTR,
+RTS or ERROR and has priority 0 or 1. The harness also plays the builder's ACK queues
+of these two priorities, one slot each at the formal size, and each priority can be
+paused once for up to 10 cycles, so frames are owed and sent after XON. We check that
+the report that brings a QP's count to ``ack_count`` sends the ACK or owes it, that the
+count never exceeds 8 and that ``ack_count`` of zero sends on every report. Reports of
+kind accept, duplicate, new gap and probe are counted. The waits of ``report_in_time``,
+``news_in_time`` and ``nak_sent`` are counted from the end of the last pause.
 
 =========================  ==============================================================
 Property                   Meaning
 =========================  ==============================================================
-``ack_within_count``       a QP never holds ``min(max(ack_count, 1), 8)`` counted reports
-                           without a frame
+``ack_within_count``       a QP that is not in ERROR never holds ``min(max(ack_count, 1),
+                           8)`` counted reports without a frame, sent or owed
 ``ackpsn_monotonic``       the ackPSN of a QP's frames never goes backwards (24-bit serial)
 ``nak_sent``               a NAK report or completion NAK leaves as a NAK frame of its
-                           syndrome within 12 cycles
+                           syndrome, or of a more serious one of its QP, within 14 cycles
 ``timer_once``             a QP is never on the ACK timer queue twice
 ``uncovered_has_timer``    a counted report not yet covered by a frame always has its QP
                            on the timer queue, so nothing is lost
-``news_in_time``           an ackPSN advance not yet sent never waits through more than
-                           ``ack_timer_ticks`` + 4 ticks in which the unit has no other work
+``news_in_time``           an ackPSN advance of a QP not in ERROR, not yet sent, never
+                           waits through more than ``ack_timer_ticks`` + 8 ticks in which
+                           the unit has no other work
+``report_in_time``         the same for a counted report, in order or not
+``timer_news``             a frame sent by an expiry follows news of its QP since the QP's
+                           last frame (a counted report, a NAK, a mark, a credit or an
+                           ackPSN advance)
+``echo_once``              a frame carries the ECN echo exactly when a mark of its QP
+                           is not yet echoed, except that a QP in ERROR drops its marks
+                           with its ACKs
+``frame_room``             the unit never pushes a frame beyond its priority's queue slots
 ``timer_rows``             the timer queue stays within the 8 rows of the formal macro
 =========================  ==============================================================
 

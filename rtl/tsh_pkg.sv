@@ -310,13 +310,23 @@ package tsh_pkg;
     logic [3:0] rsvd;
   } ctx_cmpl_t;
 
-  // Acknowledgment
+  // Acknowledgment. A frame that found no room in its priority's queue is owed,
+  // and the more serious kind wins when two fall due, so the values are ranked.
+  typedef enum logic [2:0] {
+    OWED_NONE = 3'd0,
+    OWED_ACK = 3'd1,
+    OWED_NAK_SEQUENCE = 3'd2,
+    OWED_NAK_RNR = 3'd3,
+    OWED_NAK_ACCESS = 3'd4,
+    OWED_NAK_REMOTE_OP = 3'd5
+  } owed_e;
+
   typedef struct packed {
     logic [PSN_W-1:0] ack_psn_sent;
     logic [2:0] pkt_count;
     logic ecn_pending;
     logic timer_queued;
-    logic [2:0] rsvd;
+    owed_e owed;
   } ctx_ack_t;
 
   typedef struct packed {

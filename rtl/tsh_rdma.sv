@@ -160,6 +160,8 @@ module tsh_rdma
   logic ack_frame_valid;
   logic ack_frame_ready;
   ack_frame_t ack_frame;
+  logic ack_free_valid;
+  logic [2:0] ack_free_prio;
 
   // Transmit builder to retransmit manager
   logic loss_valid;
@@ -500,6 +502,8 @@ module tsh_rdma
     .i_ack_valid(ack_frame_valid),
     .o_ack_ready(ack_frame_ready),
     .i_ack(ack_frame),
+    .o_ack_free_valid(ack_free_valid),
+    .o_ack_free_prio(ack_free_prio),
     .o_ar_valid(pay_ar_valid),
     .i_ar_ready(pay_ar_ready),
     .o_ar(pay_ar),
@@ -675,6 +679,7 @@ module tsh_rdma
     .i_cfg(cfg),
     .i_tick(tick),
     .i_time(now),
+    .i_xoff(i_xoff),
     .i_report_valid(report_valid),
     .o_report_ready(report_ready),
     .i_report(report),
@@ -702,6 +707,8 @@ module tsh_rdma
     .o_frame_valid(ack_frame_valid),
     .i_frame_ready(ack_frame_ready),
     .o_frame(ack_frame),
+    .i_frame_free_valid(ack_free_valid),
+    .i_frame_free_prio(ack_free_prio),
     .o_cnt(cnt_ack)
   );
 

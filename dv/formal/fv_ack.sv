@@ -1,4 +1,5 @@
-// Formal harness of ACK coalescing: two QPs, at most three inputs
+// Formal harness of ACK coalescing: two QPs, at most three inputs, and the
+// builder's ACK queues of two priorities with short pauses
 module fv_ack
   import tsh_pkg::*;
 (
@@ -16,12 +17,16 @@ module fv_ack
   input logic                 i_ctx_rsp_now,
   input logic                 i_ctx_wr_ready,
   input logic                 i_bm_rd_ready,
-  input logic                 i_frame_ready
+  input logic                 i_frame_ready,
+  input logic [1:0]           i_pause,
+  input logic                 i_leave
 );
 
   localparam int MAX_INPUTS = 3;
   localparam int MAX_TIMER_TICKS = 2;
   localparam int NAK_BOUND = 12;
+  localparam int PAUSE_LIMIT = 10;
+  localparam int XON_SLACK = 8;
 
   // Reset for one cycle, then free running
   logic rst_n = 1'b0;
@@ -37,6 +42,8 @@ module fv_ack
   logic [15:0]       timer_ticks;
   qp_state_e [1:0]   start_state;
   logic [1:0]        start_gbn;
+  logic [1:0]        start_prio;
+  logic [1:0]        start_gap;
   logic [PSN_W-1:0]  start_psn [2];
 
   always_ff @(posedge i_clk) begin
@@ -44,6 +51,8 @@ module fv_ack
     timer_ticks <= timer_ticks;
     start_state <= start_state;
     start_gbn   <= start_gbn;
+    start_prio  <= start_prio;
+    start_gap   <= start_gap;
     start_psn   <= start_psn;
   end
 
@@ -58,8 +67,9 @@ module fv_ack
     for (int q = 0; q < 2; q++) begin
       ctx_start[q]                  = '0;
       ctx_start[q].cfg.gbn          = start_gbn[q];
+      ctx_start[q].cfg.prio         = 3'(start_prio[q]);
       ctx_start[q].db.state         = start_state[q];
-      ctx_start[q].resp.epsn        = start_psn[q];
+      ctx_start[q].resp.epsn        = start_psn[q] + PSN_W'(start_gap[q]);
       ctx_start[q].cmpl.ack_psn     = start_psn[q];
       ctx_start[q].ack.ack_psn_sent = start_psn[q];
     end
@@ -94,6 +104,8 @@ module fv_ack
   logic            bm_rd_valid;
   logic            frame_valid;
   ack_frame_t      frame;
+  logic            free_valid;
+  logic [2:0]      free_prio;
 
   tsh_ack u_dut (
     .i_clk(i_clk),
@@ -101,6 +113,7 @@ module fv_ack
     .i_cfg(cfg),
     .i_tick(1'b1),
     .i_time(now),
+    .i_xoff({6'b0, i_pause}),
     .i_report_valid(report_valid),
     .o_report_ready(report_ready),
     .i_report(report_data),
@@ -128,6 +141,8 @@ module fv_ack
     .o_frame_valid(frame_valid),
     .i_frame_ready(i_frame_ready),
     .o_frame(frame),
+    .i_frame_free_valid(free_valid),
+    .i_frame_free_prio(free_prio),
     .o_cnt()
   );
 
@@ -241,6 +256,44 @@ module fv_ack
     end
   end
 
+  // Builder's ACK queues of priorities 0 and 1. A frame leaves when its
+  // priority is not paused. Each priority is paused at most once, for at most
+  // PAUSE_LIMIT cycles, so that every wait has a bound.
+  logic [2:0] queued [2];
+  logic [1:0] leave;
+  logic [1:0] leave_stall_r;
+  logic [3:0] pause_age [2];
+  logic [1:0] pause_ended_r;
+
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      leave[p] = i_leave && (queued[p] != '0) && !i_pause[p] && ((p == 0) || !leave[0]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      queued[0]  <= '0;
+      queued[1]  <= '0;
+      free_valid <= 1'b0;
+      free_prio  <= '0;
+    end else begin
+      for (int p = 0; p < 2; p++) begin
+        queued[p] <= queued[p] + 3'(frame_valid && i_frame_ready && (frame.prio == 3'(p))) - 3'(leave[p]);
+      end
+      free_valid <= |leave;
+      free_prio  <= leave[0] ? 3'd0 : 3'd1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int p = 0; p < 2; p++) begin
+      leave_stall_r[p] <= rst_n && (queued[p] != '0) && !i_pause[p] && !leave[p];
+      pause_age[p]     <= (rst_n && i_pause[p]) ? pause_age[p] + 4'd1 : '0;
+      pause_ended_r[p] <= rst_n && (pause_ended_r[p] || (pause_age[p] != '0 && !i_pause[p]));
+    end
+  end
+
   // Environment
   logic ctx_req_stall_r;
   logic ctx_rsp_stall_r;
@@ -282,6 +335,13 @@ module fv_ack
       if (ctx_wr_stall_r) assume (i_ctx_wr_ready);
       if (bm_stall_r) assume (i_bm_rd_ready);
       if (frame_stall_r) assume (i_frame_ready);
+      for (int p = 0; p < 2; p++) begin
+        if (leave_stall_r[p]) assume (leave[p] || i_pause[p] || ((p == 1) && leave[0]));
+      end
+    end
+    for (int p = 0; p < 2; p++) begin
+      assume (pause_age[p] < 4'(PAUSE_LIMIT));
+      if (pause_ended_r[p]) assume (!i_pause[p]);
     end
   end
 
@@ -290,40 +350,69 @@ module fv_ack
   logic             frame_push;
   logic             op_qp;
   logic             op_counted;
+  logic             op_timer;
+  logic             op_news;
+  logic             op_marked;
   logic             timer_push;
   logic             timer_pop;
   logic             timer_qp;
+  logic             push_echo;
+  logic             wr_owed;
 
   assign op_done    = ctx_wr_valid && i_ctx_wr_ready;
   assign frame_push = u_dut.frame_push;
   assign op_qp      = u_dut.op_qp_r[0];
   assign op_counted = (u_dut.op_r == 3'd0)
                       && (u_dut.op_report_r.kind inside {RPT_ACCEPT, RPT_DUPLICATE, RPT_NEW_GAP, RPT_PROBE});
+  assign op_timer   = (u_dut.op_r == 3'd4);
+  assign op_marked  = (u_dut.op_r == 3'd0) && u_dut.op_report_r.ecn;
+  assign op_news    = op_counted || op_marked || (u_dut.op_r inside {3'd1, 3'd2})
+                      || ((u_dut.op_r == 3'd0) && (u_dut.op_report_r.kind inside {RPT_NAK_SEQUENCE, RPT_NAK_ACCESS,
+                                                                                  RPT_NAK_RNR, RPT_NAK_REMOTE_OP}));
   assign timer_push = u_dut.timer_push;
   assign timer_pop  = u_dut.timer_pop;
   assign timer_qp   = u_dut.timer_head_qp[0];
+  assign push_echo  = u_dut.frame_r.ecn_echo;
+  assign wr_owed    = (ctx_wr.data.ack.owed != OWED_NONE);
 
   // The unit has nothing to do but its timer queue
   logic idle;
 
   assign idle = (u_dut.state_r == 3'd0) && !report_r && !nak_r && !ackpsn_r && !credit_r;
 
-  // Reports counted since the QP's last frame, and idle cycles with an unsent ackPSN
+  // Per QP: reports counted since the last frame or owed frame, reports and
+  // ackPSN advances not yet on the wire and their idle cycles since the last
+  // pause, news since the last frame, and marks not yet echoed
   logic [3:0] count_limit;
   logic [3:0] counted [2];
   logic [1:0] uncovered;
+  logic [5:0] uncovered_age [2];
   logic [5:0] news_age [2];
   logic [1:0] timers [2];
+  logic [1:0] fresh;
+  logic [1:0] marked;
+  logic [1:0] failed;
+  logic [1:0] echoed_once;
 
   assign count_limit = (cfg.ack_count == '0) ? 4'd1 : ((cfg.ack_count > 4'd8) ? 4'd8 : cfg.ack_count);
+
+  always_comb begin
+    for (int q = 0; q < 2; q++) begin
+      failed[q] = (start_state[q] == QPS_ERROR);
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
       for (int q = 0; q < 2; q++) begin
         counted[q]       <= '0;
         uncovered[q]     <= 1'b0;
+        uncovered_age[q] <= '0;
         news_age[q]      <= '0;
         timers[q]        <= '0;
+        fresh[q]         <= 1'b0;
+        marked[q]        <= 1'b0;
+        echoed_once[q]   <= 1'b0;
       end
     end else begin
       for (int q = 0; q < 2; q++) begin
@@ -331,12 +420,40 @@ module fv_ack
           if (frame_push) begin
             counted[q]   <= '0;
             uncovered[q] <= 1'b0;
-          end else if (op_counted) begin
-            counted[q]   <= counted[q] + 4'd1;
-            uncovered[q] <= 1'b1;
+            fresh[q]     <= 1'b0;
+            marked[q]    <= 1'b0;
+          end else begin
+            if (wr_owed || failed[q]) begin
+              counted[q] <= '0;
+            end else if (op_counted) begin
+              counted[q] <= counted[q] + 4'd1;
+            end
+            if (op_counted && !failed[q]) begin
+              uncovered[q] <= 1'b1;
+            end
+            if (op_news && !op_timer) begin
+              fresh[q] <= 1'b1;
+            end
+            if (op_marked) begin
+              marked[q] <= 1'b1;
+            end
+            if (failed[q] && !wr_owed) begin
+              marked[q] <= 1'b0;
+            end
+          end
+          if (frame_push && push_echo) begin
+            echoed_once[q] <= 1'b1;
           end
         end
-        if (ack_of[q].ack_psn_sent == ack_psn_of[q]) begin
+        if (advancing && (i_advance_qp == 1'(q))) begin
+          fresh[q] <= 1'b1;
+        end
+        if (i_pause != '0 || !uncovered[q]) begin
+          uncovered_age[q] <= '0;
+        end else if (idle) begin
+          uncovered_age[q] <= uncovered_age[q] + 6'd1;
+        end
+        if ((ack_of[q].ack_psn_sent == ack_psn_of[q]) || failed[q] || (i_pause != '0)) begin
           news_age[q] <= '0;
         end else if (idle) begin
           news_age[q] <= news_age[q] + 6'd1;
@@ -362,7 +479,18 @@ module fv_ack
     end
   end
 
-  // One NAK input, picked at random, is followed to its frame
+  // One NAK input, picked at random, is followed to its frame. A NAK that
+  // waits for queue room can be merged into a more serious one of its QP.
+  function automatic logic [2:0] nak_rank(input syndrome_e syndrome);
+    case (syndrome)
+      SYN_SEQUENCE:      return 3'd2;
+      SYN_RNR:           return 3'd3;
+      SYN_REMOTE_ACCESS: return 3'd4;
+      SYN_REMOTE_OP:     return 3'd5;
+      default:           return 3'd0;
+    endcase
+  endfunction
+
   logic       watch_open;
   logic       watch_qp;
   syndrome_e  watch_syndrome;
@@ -401,9 +529,9 @@ module fv_ack
       watch_syndrome <= nak_in_syndrome;
       watch_age      <= '0;
     end else if (watch_open) begin
-      watch_age <= watch_age + 6'd1;
+      watch_age <= (i_pause != '0) ? '0 : watch_age + 6'd1;
       if (frame_fire && (frame.opcode == OP_NAK) && (frame.qp[0] == watch_qp)
-          && (frame.syndrome == watch_syndrome)) begin
+          && (nak_rank(frame.syndrome) >= nak_rank(watch_syndrome))) begin
         watch_open <= 1'b0;
       end
     end
@@ -412,7 +540,7 @@ module fv_ack
   // Properties, each with a cover of the case that can break it
   always_ff @(posedge i_clk) begin
     if (rst_n) begin
-      // An ACK at the latest with the ACK_COUNT-th counted report
+      // An ACK, or one owed for want of queue room, at the latest with the ACK_COUNT-th counted report
       ack_within_count : assert ((counted[0] < count_limit) && (counted[1] < count_limit));
       ack_within_count_c : cover (op_done && op_counted && frame_push && (counted[op_qp] != '0));
 
@@ -425,9 +553,32 @@ module fv_ack
       end
       uncovered_has_timer_c : cover ((u_dut.state_r == 3'd0) && (uncovered != '0) && timer_pop);
 
+      // A counted report, in order or not, is on the wire before the unit idles
+      // longer than the timer delay after the last pause
+      report_in_time : assert ((uncovered_age[0] <= 6'(cfg.ack_timer_ticks) + 6'(XON_SLACK))
+                               && (uncovered_age[1] <= 6'(cfg.ack_timer_ticks) + 6'(XON_SLACK)));
+      report_in_time_c : cover (frame_push && op_timer && uncovered[op_qp] && (ack_psn_of[op_qp] == ack_of[op_qp].ack_psn_sent));
+
       // An ackPSN advance is sent before the unit idles longer than the timer delay
-      news_in_time : assert ((news_age[0] <= 6'(cfg.ack_timer_ticks) + 6'd4) && (news_age[1] <= 6'(cfg.ack_timer_ticks) + 6'd4));
+      news_in_time : assert ((news_age[0] <= 6'(cfg.ack_timer_ticks) + 6'(XON_SLACK))
+                             && (news_age[1] <= 6'(cfg.ack_timer_ticks) + 6'(XON_SLACK)));
       news_in_time_c : cover ((news_age[0] != '0) || (news_age[1] != '0));
+
+      // An expiry sends only what is new since the QP's last frame
+      if (frame_push && op_timer) begin
+        timer_news : assert (fresh[op_qp]);
+      end
+      timer_news_c : cover (frame_push && op_timer && sent_any[op_qp]);
+
+      // Each mark is echoed on exactly one frame of its QP, unless the QP is in ERROR with no NAK to carry it
+      if (op_done && frame_push) begin
+        echo_once : assert ((push_echo == (marked[op_qp] || op_marked)) || (failed[op_qp] && !push_echo));
+      end
+      echo_once_c : cover (op_done && frame_push && echoed_once[op_qp]);
+
+      // Frames never overrun the builder's queue of their priority, and a frame owed under pause still leaves
+      frame_room : assert ((queued[0] <= 3'(ACK_QUEUE_DEPTH)) && (queued[1] <= 3'(ACK_QUEUE_DEPTH)));
+      frame_room_c : cover (frame_push && op_timer && (ack_of[op_qp].owed != OWED_NONE));
 
       // ackPSN never goes backwards on the wire
       if (frame_fire && sent_any[frame.qp[0]]) begin
@@ -435,9 +586,10 @@ module fv_ack
       end
       ackpsn_monotonic_c : cover (frame_fire && sent_any[frame.qp[0]] && (frame.ack_psn != last_ack_psn[frame.qp[0]]));
 
-      // A NAK report leaves as a NAK frame of its syndrome
+      // A NAK report leaves as a NAK frame of its syndrome or a more serious
+      // one, counted from its report or the end of the last pause
       if (watch_open) begin
-        nak_sent : assert (watch_age < 6'(NAK_BOUND));
+        nak_sent : assert (watch_age < 6'(NAK_BOUND + MAX_TIMER_TICKS));
       end
       nak_sent_c : cover (watch_open && frame_fire && (frame.opcode == OP_NAK) && (frame.qp[0] == watch_qp));
 

@@ -6,6 +6,7 @@ module fv_ack_sva
   input logic            i_rst_n,
   input port_cfg_t       i_cfg,
   input logic            i_tick,
+  input logic [NUM_PRIO-1:0] i_xoff,
   input logic            i_report_valid,
   input logic            i_nak_valid,
   input logic            i_credit_valid,
@@ -33,6 +34,8 @@ module fv_ack_sva
 
   logic [3:0] limit;
   logic       live;
+  logic       failed;
+  logic       owed;
   logic       counted_op;
   logic       nak_op;
   logic       frame_fire;
@@ -54,6 +57,8 @@ module fv_ack_sva
 
   assign limit      = (i_cfg.ack_count == '0) ? 4'd1 : ((i_cfg.ack_count > 4'd8) ? 4'd8 : i_cfg.ack_count);
   assign live       = (wr_r.mask != '0);
+  assign failed     = (wr_r.data.db.state == QPS_ERROR);
+  assign owed       = (wr_r.data.ack.owed != OWED_NONE);
   assign counted_op = (op_r == DO_REPORT)
                       && (op_report_r.kind inside {RPT_ACCEPT, RPT_DUPLICATE, RPT_NEW_GAP, RPT_PROBE});
   assign nak_op     = (op_r == DO_NAK)
@@ -86,9 +91,12 @@ module fv_ack_sva
         news_age[q]  = 0;
       end
     end else begin
-      // An ackPSN not yet on the wire ages by the ticks in which the unit has nothing else to do
+      // An ackPSN not yet on the wire ages by the ticks in which the unit has
+      // nothing else to do, counted from the end of the last pause
       for (int q = 0; q < NUM_QP; q++) begin
-        if (news[q] && idle && i_tick) begin
+        if (i_xoff != '0) begin
+          news_age[q] = 0;
+        end else if (news[q] && idle && i_tick) begin
           news_age[q]++;
         end
       end
@@ -100,12 +108,12 @@ module fv_ack_sva
         news[o_frame.qp]     = 1'b0;
         news_age[o_frame.qp] = 0;
       end
-      if (wr_fire && !live) begin
+      if (wr_fire && (!live || failed)) begin
         news[op_qp_r]     = 1'b0;
         news_age[op_qp_r] = 0;
       end
       if (wr_fire && live) begin
-        if (send_r) begin
+        if (send_r || owed || failed) begin
           counted[op_qp_r]   = 0;
           uncovered[op_qp_r] = 1'b0;
         end else if (counted_op) begin
@@ -132,17 +140,18 @@ module fv_ack_sva
     end
   end
 
-  // An ACK at the latest with the ACK_COUNT-th counted report
+  // An ACK, or one owed for want of queue room, at the latest with the
+  // ACK_COUNT-th counted report of a QP that is not in ERROR
   a_fv_ack_within_count : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (wr_fire && live && counted_op && !send_r) |-> ((counted[op_qp_r] + 1) < limit));
+    (wr_fire && live && !failed && counted_op && !send_r && !owed) |-> ((counted[op_qp_r] + 1) < limit));
 
   // ackPSN never goes backwards on the wire
   a_fv_ackpsn_monotonic : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (frame_fire && sent_any[o_frame.qp]) |-> !psn_lt(o_frame.ack_psn, last_ack_psn[o_frame.qp]));
 
-  // A NAK input makes one NAK frame, and no NAK frame comes from nothing
+  // A NAK input makes one NAK frame, now or owed, and no NAK frame comes from nothing
   a_fv_nak_sent : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (wr_fire && live && nak_op) |-> send_r);
+    (wr_fire && live && nak_op) |-> (send_r || (wr_r.data.ack.owed >= OWED_NAK_SEQUENCE)));
 
   a_fv_nak_not_duplicated : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (frame_fire && (o_frame.opcode == OP_NAK)) |-> (naks_out[o_frame.qp] < naks_in[o_frame.qp]));

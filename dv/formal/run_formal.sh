@@ -15,10 +15,12 @@ out=$(mkdir -p "$BUILD_DIR/formal" && cd "$BUILD_DIR/formal" && pwd)
 # passed within the depth. The completion unit's event, payload and failing-B queues
 # keep 8 entries, as its harness offers at most 5 events and 8 writes, and its CQE
 # writer keeps 4 bursts outstanding and 4 entries in the gather queue.
-# The held-immediate pool keeps four entries, in two groups of two.
+# The held-immediate pool keeps four entries, in two groups of two. One ACK
+# queue slot per priority lets the ack harness owe a frame within its depth.
 SIZES=("rtl/tsh_pkg.sv|localparam int NUM_QP = 1024;|localparam int NUM_QP = 64;"
        "rtl/tsh_pkg.sv|localparam int NUM_BITMAPS = 64;|localparam int NUM_BITMAPS = 2;"
        "rtl/tsh_pkg.sv|localparam int HELD_ENTRIES = 256;|localparam int HELD_ENTRIES = 4;"
+       "rtl/tsh_pkg.sv|localparam int ACK_QUEUE_DEPTH = 2;|localparam int ACK_QUEUE_DEPTH = 1;"
        "rtl/macros/fakeram7_256x32.sv|logic [31:0] mem [256];|logic [31:0] mem [8];"
        "rtl/macros/fakeram7_256x32.sv|mem[addr_in] <= wd_in;|mem[addr_in[2:0]] <= wd_in;"
        "rtl/macros/fakeram7_256x32.sv|rd_out <= mem[addr_in];|rd_out <= mem[addr_in[2:0]];"

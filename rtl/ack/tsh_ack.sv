@@ -1,9 +1,10 @@
 // Acknowledgment. Every responder report, completion NAK, ackPSN advance,
 // credit doorbell and timer expiry is one locked operation on the QP's ACK
-// fields. The operation decides whether an ACK or NAK goes out now; if not,
-// the QP is put on the ACK timer queue so coalesced ACKs still leave within
-// the timer delay. The bitmap is read while the lock is held, so it matches
-// the ePSN sent with it.
+// fields. The operation decides whether an ACK or NAK falls due; if not, or if
+// the QP's priority has no credit left in the builder's ACK queues, the QP goes
+// on the ACK timer queue, and an expiry sends only what is new since the last
+// ACK. The bitmap is read while the lock is held, so it matches the ePSN sent
+// with it.
 module tsh_ack
   import tsh_pkg::*;
 (
@@ -12,6 +13,7 @@ module tsh_ack
     input port_cfg_t              i_cfg,
     input logic                   i_tick,
     input logic      [TIME_W-1:0] i_time,
+    input logic    [NUM_PRIO-1:0] i_xoff,
 
     input  logic                      i_report_valid,
     output logic                      o_report_ready,
@@ -43,6 +45,8 @@ module tsh_ack
     output logic       o_frame_valid,
     input  logic       i_frame_ready,
     output ack_frame_t o_frame,
+    input  logic       i_frame_free_valid,
+    input  logic [2:0] i_frame_free_prio,
     output cnt_vec_t   o_cnt
 );
 
@@ -50,6 +54,7 @@ module tsh_ack
   localparam int DUE_W = 16;
   localparam int FRAME_QUEUE_DEPTH = 2;
   localparam int LOCK_LIMIT = 8;
+  localparam int CREDIT_W = $clog2(ACK_QUEUE_DEPTH + 1);
 
   typedef enum logic [2:0] {
     ST_IDLE,
@@ -109,7 +114,14 @@ module tsh_ack
 
   logic                           frame_push_ready;
   logic                           frame_q_valid;
+  logic                           frame_push;
   logic                           space_ok;
+
+  // Frame credits per priority
+  logic        [    NUM_PRIO-1:0] paused_r;
+  logic        [    CREDIT_W-1:0] credit_r         [NUM_PRIO];
+  logic        [    NUM_PRIO-1:0] has_credit;
+  logic                           credit_wait;
   logic                           take_nak;
   logic                           take_report;
   logic                           take_credit;
@@ -123,18 +135,31 @@ module tsh_ack
   // Decision on the locked context
   ctx_t                           new_ctx;
   logic                           live;
+  logic                           failed;
+  logic                           queued;
+  logic                           due;
+  owed_e                          due_kind;
+  owed_e                          kind;
+  logic                           room;
   logic                           send;
-  logic                           is_nak;
-  syndrome_e                      syndrome;
   logic        [      PATH_W-1:0] path;
   logic                           count_packet;
   logic        [             3:0] count_next;
   logic                           ecn_now;
-  logic                           ecn_trigger;
-  logic                           behind_epsn;
-  logic                           behind_ackpsn;
+  logic                           held_news;
+  logic                           writes_left;
   logic                           queue_timer;
   ack_frame_t                     frame_nxt;
+
+  function automatic syndrome_e owed_syndrome(input owed_e owed);
+    case (owed)
+      OWED_NAK_SEQUENCE:  return SYN_SEQUENCE;
+      OWED_NAK_RNR:       return SYN_RNR;
+      OWED_NAK_ACCESS:    return SYN_REMOTE_ACCESS;
+      OWED_NAK_REMOTE_OP: return SYN_REMOTE_OP;
+      default:            return SYN_NONE;
+    endcase
+  endfunction
 
   // a is at or after b in 16-bit serial order
   function automatic logic serial16_ge(input logic [15:0] a, input logic [15:0] b);
@@ -232,8 +257,35 @@ module tsh_ack
   assign o_ackpsn_ready = running_r && ackpsn_in_ready;
   assign o_credit_ready = running_r && credit_in_ready;
 
+  // Frame credits. A credit per slot of the builder's ACK queue of each
+  // priority, returned when the builder starts the frame on MAC transmit.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      paused_r <= '0;
+      for (int p = 0; p < NUM_PRIO; p++) begin
+        credit_r[p] <= CREDIT_W'(ACK_QUEUE_DEPTH);
+      end
+    end else begin
+      paused_r <= i_xoff;
+      for (int p = 0; p < NUM_PRIO; p++) begin
+        credit_r[p] <= credit_r[p] + CREDIT_W'(i_frame_free_valid && (i_frame_free_prio == 3'(p)))
+                       - CREDIT_W'(frame_push && (frame_r.prio == 3'(p)));
+      end
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < NUM_PRIO; p++) begin
+      has_credit[p] = (credit_r[p] != '0);
+    end
+  end
+
+  // A priority that is not paused gets its credits back within one data frame,
+  // so we wait for them rather than owe its frames. A paused one holds up nothing.
+  assign credit_wait = |(~has_credit & ~paused_r);
+
   // Operation select: completion NAKs, then reports, credits, ackPSN, timer
-  assign space_ok = (state_r == ST_IDLE) && i_rst_n && frame_push_ready;
+  assign space_ok = (state_r == ST_IDLE) && i_rst_n && frame_push_ready && !credit_wait;
   assign take_nak = space_ok && nak_valid;
   assign take_report = space_ok && !nak_valid && report_valid;
   assign take_credit = space_ok && !nak_valid && !report_valid && credit_valid;
@@ -329,13 +381,13 @@ module tsh_ack
     c            = i_ctx_rsp_data;
     new_ctx      = i_ctx_rsp_data;
     live         = (c.db.state != QPS_RESET);
-    send         = 1'b0;
-    is_nak       = 1'b0;
-    syndrome     = SYN_NONE;
+    failed       = (c.db.state == QPS_ERROR);
+    queued       = c.ack.timer_queued && (op_r != DO_TIMER);
+    due          = 1'b0;
+    due_kind     = OWED_ACK;
     path         = c.resp.ack_path;
     count_packet = 1'b0;
     ecn_now      = 1'b0;
-    ecn_trigger  = 1'b0;
 
     case (op_r)
       DO_REPORT: begin
@@ -347,92 +399,93 @@ module tsh_ack
           end
           RPT_DUPLICATE, RPT_NEW_GAP, RPT_PROBE: begin
             count_packet = 1'b1;
-            send = 1'b1;
+            due = 1'b1;
           end
           RPT_NAK_SEQUENCE: begin
-            send = 1'b1;
-            is_nak = 1'b1;
-            syndrome = SYN_SEQUENCE;
+            due = 1'b1;
+            due_kind = OWED_NAK_SEQUENCE;
           end
           RPT_NAK_ACCESS: begin
-            send = 1'b1;
-            is_nak = 1'b1;
-            syndrome = SYN_REMOTE_ACCESS;
+            due = 1'b1;
+            due_kind = OWED_NAK_ACCESS;
           end
           RPT_NAK_RNR: begin
-            send = 1'b1;
-            is_nak = 1'b1;
-            syndrome = SYN_RNR;
+            due = 1'b1;
+            due_kind = OWED_NAK_RNR;
           end
           RPT_NAK_REMOTE_OP: begin
-            send = 1'b1;
-            is_nak = 1'b1;
-            syndrome = SYN_REMOTE_OP;
+            due = 1'b1;
+            due_kind = OWED_NAK_REMOTE_OP;
           end
           default: ;
         endcase
       end
       DO_NAK: begin
-        send = 1'b1;
-        is_nak = 1'b1;
-        syndrome = SYN_REMOTE_OP;
+        due = 1'b1;
+        due_kind = OWED_NAK_REMOTE_OP;
       end
       DO_CREDIT: begin
-        send = 1'b1;
+        due = 1'b1;
       end
       DO_TIMER: begin
-        send = (c.ack.ack_psn_sent != c.cmpl.ack_psn) || psn_lt(c.ack.ack_psn_sent, c.resp.epsn);
+        due = (c.ack.pkt_count != '0) || (c.ack.ack_psn_sent != c.cmpl.ack_psn) || c.ack.ecn_pending;
       end
       default: ;
     endcase
 
-    // Packet count and ECN echo
+    // Packet count and ECN mark
     count_next = {1'b0, c.ack.pkt_count} + 4'(count_packet);
     if (count_packet && ((count_next >= i_cfg.ack_count) || count_next[3])) begin
-      send = 1'b1;
+      due = 1'b1;
     end
-    if (ecn_now && !c.ack.ecn_pending) begin
-      send = 1'b1;
-      ecn_trigger = 1'b1;
-    end
-
-    if (op_r == DO_TIMER) begin
-      new_ctx.ack.timer_queued = 1'b0;
+    if (ecn_now) begin
+      due = 1'b1;
     end
 
+    // An owed frame goes with any operation, as the more serious kind
+    kind = due ? due_kind : OWED_NONE;
+    if (c.ack.owed > kind) begin
+      kind = c.ack.owed;
+    end
+
+    // No ACK for a QP in ERROR, because its frozen ackPSN could answer the
+    // sender's probe and clear its retries. Its NAKs still go.
+    if (failed && (kind == OWED_ACK)) begin
+      kind = OWED_NONE;
+    end
+    room = has_credit[c.cfg.prio];
+    send = (kind != OWED_NONE) && room;
+
+    // News kept for a later ACK, and writes still to complete. A QP in ERROR
+    // has a frozen ackPSN, so its writes give it no reason to keep a timer.
+    held_news   = (kind != OWED_NONE)
+                  || (!failed && ((count_next != '0) || (c.ack.ack_psn_sent != c.cmpl.ack_psn)));
+    writes_left = !failed && psn_lt(c.cmpl.ack_psn, c.resp.epsn);
+
+    // A full timer queue sends the news at once instead.
+    if (!send && !queued && held_news && !timer_room && room) begin
+      send = 1'b1;
+      kind = OWED_ACK;
+    end
+    queue_timer = !queued && timer_room && (writes_left || (!send && held_news));
+
+    new_ctx.ack.timer_queued = queued || queue_timer;
     if (send) begin
       new_ctx.ack.pkt_count    = '0;
       new_ctx.ack.ack_psn_sent = c.cmpl.ack_psn;
-      new_ctx.ack.ecn_pending  = ecn_trigger;
-    end else begin
-      new_ctx.ack.pkt_count   = count_next[2:0];
-      new_ctx.ack.ecn_pending = c.ack.ecn_pending || ecn_now;
-    end
-
-    // Keep a timer while anything received is not yet acknowledged
-    behind_epsn = psn_lt(new_ctx.ack.ack_psn_sent, c.resp.epsn);
-    behind_ackpsn = (new_ctx.ack.ack_psn_sent != c.cmpl.ack_psn);
-    queue_timer   = !new_ctx.ack.timer_queued
-                    && (behind_epsn || behind_ackpsn || (new_ctx.ack.pkt_count != '0));
-
-    // A full timer queue sends the ACK at once instead.
-    if (queue_timer && !timer_room && !send) begin
-      send                     = 1'b1;
-      new_ctx.ack.pkt_count    = '0;
-      new_ctx.ack.ack_psn_sent = c.cmpl.ack_psn;
       new_ctx.ack.ecn_pending  = 1'b0;
-      queue_timer              = !new_ctx.ack.timer_queued && psn_lt(c.cmpl.ack_psn, c.resp.epsn);
-    end
-    queue_timer = queue_timer && timer_room;
-    if (queue_timer) begin
-      new_ctx.ack.timer_queued = 1'b1;
+      new_ctx.ack.owed         = OWED_NONE;
+    end else begin
+      new_ctx.ack.pkt_count   = count_next[3] ? 3'd7 : count_next[2:0];
+      new_ctx.ack.ecn_pending = (c.ack.ecn_pending || ecn_now) && (kind != OWED_NONE);
+      new_ctx.ack.owed        = kind;
     end
 
     // Frame
     frame_nxt              = '0;
     frame_nxt.qp           = op_qp_r;
-    frame_nxt.opcode       = is_nak ? OP_NAK : OP_ACK;
-    frame_nxt.syndrome     = syndrome;
+    frame_nxt.opcode       = (kind == OWED_ACK) ? OP_ACK : OP_NAK;
+    frame_nxt.syndrome     = owed_syndrome(kind);
     frame_nxt.ack_psn      = c.cmpl.ack_psn;
     frame_nxt.epsn         = c.resp.epsn;
     frame_nxt.credit_limit = 16'(c.db.rq_posted);
@@ -484,8 +537,6 @@ module tsh_ack
   end
 
   // Frames to the transmit builder
-  logic frame_push;
-
   assign frame_push = wr_fire && send_r;
 
   tsh_fifo #(
@@ -548,5 +599,24 @@ module tsh_ack
   a_rsp_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_ctx_rsp_valid |-> (state_r == ST_WAIT));
+
+  a_push_has_credit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    frame_push |-> has_credit[frame_r.prio]);
+
+  a_ecn_only_owed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_ctx_wr_valid && (o_ctx_wr.mask != '0) && o_ctx_wr.data.ack.ecn_pending)
+    |-> (o_ctx_wr.data.ack.owed != OWED_NONE));
+
+  for (genvar p = 0; p < NUM_PRIO; p++) begin : g_credit
+    a_credit_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      credit_r[p] <= CREDIT_W'(ACK_QUEUE_DEPTH));
+
+    a_credit_returned :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_frame_free_valid && (i_frame_free_prio == 3'(p))) |-> (credit_r[p] < CREDIT_W'(ACK_QUEUE_DEPTH)));
+  end
 
 endmodule

@@ -18,6 +18,8 @@ module tsh_tx
   input  logic                   i_ack_valid,
   output logic                   o_ack_ready,
   input  ack_frame_t             i_ack,
+  output logic                   o_ack_free_valid,
+  output logic [2:0]             o_ack_free_prio,
   output logic                   o_ar_valid,
   input  logic                   i_ar_ready,
   output mem_a_t                 o_ar,
@@ -502,6 +504,21 @@ module tsh_tx
   always_ff @(posedge i_clk) begin
     if (!ack_held_r) begin
       ack_held_data_r <= i_ack;
+    end
+  end
+
+  // A frame that leaves its ACK queue gives its slot back to the acknowledgment unit
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_ack_free_valid <= 1'b0;
+    end else begin
+      o_ack_free_valid <= ack_pop;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (ack_pop) begin
+      o_ack_free_prio <= ack_pop_prio;
     end
   end
 

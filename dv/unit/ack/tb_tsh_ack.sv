@@ -1,6 +1,6 @@
 // Acknowledgment unit test: ACK every 8 packets, timer ACKs on the ACK path,
-// immediate NAKs and ACKs, ECN echo, credit ACKs, bitmap reads and the
-// ackPSN advance after the last packet.
+// immediate NAKs and ACKs, ECN echo, credit ACKs, bitmap reads, the ackPSN
+// advance after the last packet, and frames of a paused priority.
 module tb_tsh_ack;
   import tsh_pkg::*;
 
@@ -46,6 +46,9 @@ module tb_tsh_ack;
   logic                    frame_valid;
   logic                    frame_ready;
   ack_frame_t              frame;
+  logic [NUM_PRIO-1:0]     xoff;
+  logic                    free_valid;
+  logic [2:0]              free_prio;
   cnt_vec_t                cnt;
   int                      ctx_errors;
 
@@ -55,6 +58,7 @@ module tb_tsh_ack;
     .i_cfg(cfg),
     .i_tick(tick),
     .i_time(now),
+    .i_xoff(xoff),
     .i_report_valid(report_valid),
     .o_report_ready(report_ready),
     .i_report(report),
@@ -82,6 +86,8 @@ module tb_tsh_ack;
     .o_frame_valid(frame_valid),
     .i_frame_ready(frame_ready),
     .o_frame(frame),
+    .i_frame_free_valid(free_valid),
+    .i_frame_free_prio(free_prio),
     .o_cnt(cnt)
   );
 
@@ -160,9 +166,11 @@ module tb_tsh_ack;
     end
   end
 
-  // Frame capture with backpressure
+  // Builder model: 2-entry queues per priority that send only while their
+  // priority is not paused. A frame is captured as it leaves its queue.
   ack_frame_t frames [$];
   int         frame_cycle [$];
+  ack_frame_t queued [NUM_PRIO][$];
   int         ack_pulses;
   int         nak_pulses;
   int         rnr_pulses;
@@ -170,11 +178,28 @@ module tb_tsh_ack;
   always @(posedge clk) begin
     if (!rst_n) begin
       frame_ready <= 1'b0;
+      free_valid  <= 1'b0;
+      for (int p = 0; p < NUM_PRIO; p++) begin
+        queued[p].delete();
+      end
     end else begin
       frame_ready <= (urand() % 4) != 0;
+      free_valid  <= 1'b0;
       if (frame_valid && frame_ready) begin
-        frames.push_back(frame);
-        frame_cycle.push_back(cycle);
+        check(queued[frame.prio].size() < ACK_QUEUE_DEPTH,
+              $sformatf("frame of QP %0d finds the queue of priority %0d full", frame.qp, frame.prio));
+        queued[frame.prio].push_back(frame);
+      end
+      if ((urand() % 3) != 0) begin
+        for (int p = NUM_PRIO - 1; p >= 0; p--) begin
+          if (queued[p].size() > 0 && !xoff[p]) begin
+            frames.push_back(queued[p].pop_front());
+            frame_cycle.push_back(cycle);
+            free_valid <= 1'b1;
+            free_prio  <= 3'(p);
+            break;
+          end
+        end
       end
       ack_pulses += int'(cnt[CNT_ACK_SENT]);
       nak_pulses += int'(cnt[CNT_NAK_SENT]);
@@ -355,6 +380,7 @@ module tb_tsh_ack;
     nak = '0;
     ackpsn = '0;
     credit_qp = '0;
+    xoff = '0;
     cfg = '0;
     cfg.ack_count = 4'd8;
     cfg.ack_timer_ticks = 16'(ACK_TIMER_TICKS);
@@ -436,19 +462,23 @@ module tb_tsh_ack;
     check(t1 - t0 <= TIMER_CYCLES + 2 * TICK_CYCLES + PROMPT_CYCLES, $sformatf("ackPSN ACK after %0d cycles", t1 - t0));
     expect_no_frame("after the ackPSN ACK", 2 * TIMER_CYCLES);
 
-    // ECN: the first mark is echoed at once, the next one rides on the next ACK
+    // ECN: each mark is the first since the last ACK, so each is echoed at once,
+    // and the timer ACK after them carries no echo
     set_progress(10'd7, 24'd10, 24'd10);
     send_report(10'd7, RPT_ACCEPT, 2'd1, 1'b1);
     expect_frame("ECN echo", 10'd7, OP_ACK, SYN_NONE, 24'd10, 24'd10, 2'd1, 1'b1, 1'b0, '0, PROMPT_CYCLES, t0);
     set_progress(10'd7, 24'd11, 24'd11);
     send_report(10'd7, RPT_ACCEPT, 2'd1, 1'b1);
-    expect_no_frame("second mark", 10);
-    expect_frame("echo on the timer ACK", 10'd7, OP_ACK, SYN_NONE, 24'd11, 24'd11, 2'd3, 1'b1, 1'b0, '0,
+    expect_frame("second mark", 10'd7, OP_ACK, SYN_NONE, 24'd11, 24'd11, 2'd1, 1'b1, 1'b0, '0, PROMPT_CYCLES, t0);
+    set_progress(10'd7, 24'd12, 24'd12);
+    send_report(10'd7, RPT_ACCEPT, 2'd1, 1'b0);
+    expect_no_frame("unmarked packet", 10);
+    expect_frame("timer ACK after the marks", 10'd7, OP_ACK, SYN_NONE, 24'd12, 24'd12, 2'd3, 1'b0, 1'b0, '0,
                  TIMER_CYCLES + 4 * TICK_CYCLES + PROMPT_CYCLES, t0);
 
     // Credit ACK on the ACK path
     send_credit(10'd7);
-    expect_frame("credit", 10'd7, OP_ACK, SYN_NONE, 24'd11, 24'd11, 2'd3, 1'b0, 1'b0, '0, PROMPT_CYCLES, t0);
+    expect_frame("credit", 10'd7, OP_ACK, SYN_NONE, 24'd12, 24'd12, 2'd3, 1'b0, 1'b0, '0, PROMPT_CYCLES, t0);
 
     // New gap with a bitmap: read through the responder's port
     c = u_ctx.mem[10'd8];
@@ -467,11 +497,95 @@ module tb_tsh_ack;
     expect_no_frame("QP in RESET", 2 * TIMER_CYCLES);
     check(u_ctx.mem[10'd9] == c, "context of a QP in RESET changed");
 
+    // Out-of-order packets after the gap ACK: the timer ACK shows them
+    set_qp(10'd14, QPS_RTS, 24'd400, 24'd400, 2'd0);
+    c = u_ctx.mem[10'd14];
+    c.resp.bitmap_valid = 1'b1;
+    c.resp.bitmap_idx = 6'd21;
+    u_ctx.mem[10'd14] = c;
+    send_report(10'd14, RPT_NEW_GAP, 2'd1, 1'b0);
+    expect_frame("gap", 10'd14, OP_ACK, SYN_NONE, 24'd400, 24'd400, 2'd1, 1'b0, 1'b1, 6'd21, PROMPT_CYCLES, t0);
+    for (int i = 0; i < 3; i++) begin
+      send_report(10'd14, RPT_ACCEPT, 2'd1, 1'b0);
+    end
+    t0 = cycle;
+    expect_frame("out-of-order packets", 10'd14, OP_ACK, SYN_NONE, 24'd400, 24'd400, 2'd0, 1'b0, 1'b1, 6'd21,
+                 TIMER_CYCLES + 4 * TICK_CYCLES + PROMPT_CYCLES, t1);
+    check(t1 - t0 <= TIMER_CYCLES + 2 * TICK_CYCLES + PROMPT_CYCLES, $sformatf("out-of-order ACK after %0d cycles", t1 - t0));
+    expect_no_frame("after the out-of-order ACK", 2 * TIMER_CYCLES);
+
+    // Writes outstanding and nothing new: expiries send nothing until ackPSN moves
+    set_qp(10'd15, QPS_RTS, 24'd330, 24'd320, 2'd2);
+    send_report(10'd15, RPT_ACCEPT, 2'd1, 1'b0);
+    expect_frame("packet with writes outstanding", 10'd15, OP_ACK, SYN_NONE, 24'd320, 24'd330, 2'd2, 1'b0, 1'b0, '0,
+                 TIMER_CYCLES + 4 * TICK_CYCLES + PROMPT_CYCLES, t0);
+    expect_no_frame("expiries with nothing new", 4 * TIMER_CYCLES);
+    check(u_ctx.mem[10'd15].ack.timer_queued, "QP 15 timer kept while writes are outstanding");
+    set_progress(10'd15, 24'd330, 24'd330);
+    t0 = cycle;
+    send_ackpsn(10'd15, 24'd330);
+    expect_frame("writes done", 10'd15, OP_ACK, SYN_NONE, 24'd330, 24'd330, 2'd2, 1'b0, 1'b0, '0,
+                 TIMER_CYCLES + 4 * TICK_CYCLES + PROMPT_CYCLES, t1);
+    check(t1 - t0 <= TIMER_CYCLES + 2 * TICK_CYCLES + PROMPT_CYCLES, $sformatf("writes-done ACK after %0d cycles", t1 - t0));
+
+    // A QP in ERROR with a frozen ackPSN forms no ACK, for its packets, a
+    // duplicate or a credit, and its NAK still leaves
+    set_qp(10'd13, QPS_ERROR, 24'd220, 24'd210, 2'd1);
+    send_report(10'd13, RPT_ACCEPT, 2'd2, 1'b1);
+    send_report(10'd13, RPT_DUPLICATE, 2'd3, 1'b0);
+    send_credit(10'd13);
+    expect_no_frame("ERROR QP, frozen ackPSN", 5 * TIMER_CYCLES);
+    check(!u_ctx.mem[10'd13].ack.timer_queued && u_ctx.mem[10'd13].ack.owed == OWED_NONE
+          && !u_ctx.mem[10'd13].ack.ecn_pending, "QP 13 keeps no timer in ERROR");
+    send_nak(10'd13);
+    expect_frame("ERROR QP NAK", 10'd13, OP_NAK, SYN_REMOTE_OP, 24'd210, 24'd220, 2'd1, 1'b0, 1'b0, '0,
+                 PROMPT_CYCLES, t0);
+    expect_no_frame("after the NAK", 3 * TIMER_CYCLES);
+
+    // Priority 3 paused with both of its queue slots taken. QP 27 then owes an
+    // ACK with an echo and QP 35 a sequence NAK, while QP 12 on priority 4 goes on.
+    set_qp(10'd11, QPS_RTS, 24'd600, 24'd600, 2'd0);
+    set_qp(10'd19, QPS_RTS, 24'd610, 24'd610, 2'd0);
+    set_qp(10'd27, QPS_RTS, 24'd620, 24'd620, 2'd3);
+    set_qp(10'd35, QPS_RTS, 24'd630, 24'd630, 2'd2);
+    set_qp(10'd12, QPS_RTS, 24'd640, 24'd640, 2'd1);
+    xoff[3] = 1'b1;
+    repeat (4) @(posedge clk);
+    send_report(10'd11, RPT_DUPLICATE, 2'd1, 1'b0);
+    send_report(10'd19, RPT_DUPLICATE, 2'd1, 1'b0);
+    send_report(10'd27, RPT_DUPLICATE, 2'd2, 1'b1);
+    send_report(10'd35, RPT_NAK_SEQUENCE, 2'd2, 1'b0);
+    send_report(10'd35, RPT_DUPLICATE, 2'd1, 1'b0);
+    send_report(10'd12, RPT_DUPLICATE, 2'd3, 1'b0);
+    expect_frame("other priority under pause", 10'd12, OP_ACK, SYN_NONE, 24'd640, 24'd640, 2'd3, 1'b0, 1'b0, '0,
+                 PROMPT_CYCLES, t0);
+    check(u_ctx.mem[10'd27].ack.owed == OWED_ACK && u_ctx.mem[10'd27].ack.ecn_pending, "QP 27 owes an ACK with echo");
+    check(u_ctx.mem[10'd35].ack.owed == OWED_NAK_SEQUENCE, "QP 35 owes a sequence NAK");
+    expect_no_frame("paused priority", 3 * TIMER_CYCLES);
+    send_report(10'd12, RPT_ACCEPT, 2'd3, 1'b0);
+    expect_frame("other priority's timer under pause", 10'd12, OP_ACK, SYN_NONE, 24'd640, 24'd640, 2'd1, 1'b0, 1'b0,
+                 '0, TIMER_CYCLES + 4 * TICK_CYCLES + PROMPT_CYCLES, t0);
+    check(u_ctx.mem[10'd27].ack.owed == OWED_ACK, "QP 27 still owes its ACK");
+    t0 = cycle;
+    xoff[3] = 1'b0;
+    expect_frame("queued before XON", 10'd11, OP_ACK, SYN_NONE, 24'd600, 24'd600, 2'd1, 1'b0, 1'b0, '0,
+                 PROMPT_CYCLES, t1);
+    expect_frame("queued before XON", 10'd19, OP_ACK, SYN_NONE, 24'd610, 24'd610, 2'd1, 1'b0, 1'b0, '0,
+                 PROMPT_CYCLES, t1);
+    expect_frame("owed ACK", 10'd27, OP_ACK, SYN_NONE, 24'd620, 24'd620, 2'd3, 1'b1, 1'b0, '0,
+                 TIMER_CYCLES + 4 * TICK_CYCLES + PROMPT_CYCLES, t1);
+    check(t1 - t0 <= TIMER_CYCLES + 2 * TICK_CYCLES + PROMPT_CYCLES, $sformatf("owed ACK %0d cycles after XON", t1 - t0));
+    expect_frame("owed NAK", 10'd35, OP_NAK, SYN_SEQUENCE, 24'd630, 24'd630, 2'd2, 1'b0, 1'b0, '0,
+                 TIMER_CYCLES + 4 * TICK_CYCLES + PROMPT_CYCLES, t1);
+    check(t1 - t0 <= TIMER_CYCLES + 2 * TICK_CYCLES + PROMPT_CYCLES, $sformatf("owed NAK %0d cycles after XON", t1 - t0));
+    check(u_ctx.mem[10'd27].ack.owed == OWED_NONE && !u_ctx.mem[10'd27].ack.ecn_pending, "QP 27 owes nothing");
+    expect_no_frame("after XON", 3 * TIMER_CYCLES);
+
     // Totals. The builder counts ACK and NAK frames as they leave, so the unit
     // raises only the RNR NAK counter.
     check(ack_pulses == 0 && nak_pulses == 0 && rnr_pulses == 1,
           $sformatf("counters: %0d ACKs, %0d NAKs, %0d RNR NAKs", ack_pulses, nak_pulses, rnr_pulses));
-    check(bm_reads == 2, $sformatf("%0d bitmap reads", bm_reads));
+    check(bm_reads == 4, $sformatf("%0d bitmap reads", bm_reads));
     errors += ctx_errors;
     if (errors == 0 && checks > 50) begin
       $display("TEST PASSED (%0d checks)", checks);
