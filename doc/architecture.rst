@@ -2384,7 +2384,7 @@ Held immediates     256 x {imm, length}     1 x (256 x 64)                  2.00
 Scheduler links     1,024 x 10              2 rows of 2 x (512 x 8)         2.00
 Scheduler deficits  1,024 x 16              2 rows of 2 x (512 x 8)         2.00
 RTO wheel links     1,024 x 10              2 rows of 2 x (512 x 8)         2.00
-ACK timer queue     256 x 26                1 x (256 x 32)                  1.00
+ACK timer queue     256 x 27                1 x (256 x 32)                  1.00
 Rate ceilings       1,024 x 16              2 rows of 2 x (512 x 8)         2.00
 Total                                       68 macros                       159.27
 ==================  ======================  ==============================  ======

@@ -51,7 +51,7 @@ module tsh_ack
 );
 
   localparam int TIMER_DEPTH = 256;
-  localparam int DUE_W = 16;
+  localparam int DUE_W = 17;
   localparam int FRAME_QUEUE_DEPTH = 2;
   localparam int LOCK_LIMIT = 8;
   localparam int CREDIT_W = $clog2(ACK_QUEUE_DEPTH + 1);
@@ -161,14 +161,17 @@ module tsh_ack
     endcase
   endfunction
 
-  // a is at or after b in 16-bit serial order
-  function automatic logic serial16_ge(input logic [15:0] a, input logic [15:0] b);
-    return ((a - b) & 16'h8000) == 16'h0000;
+  // Due times are one bit wider than ACK_TIMER, so that the serial compare
+  // holds for every value the register can take, 0xFFFF included.
+  function automatic logic due_reached(input logic [DUE_W-1:0] now, input logic [DUE_W-1:0] deadline);
+    logic [DUE_W-1:0] diff;
+    diff = now - deadline;
+    return !diff[DUE_W-1];
   endfunction
 
   // Timer queue
   assign now_due       = i_time[DUE_W-1:0];
-  assign timer_expired = timer_head_valid && serial16_ge(now_due, timer_head_due);
+  assign timer_expired = timer_head_valid && due_reached(now_due, timer_head_due);
 
   tsh_ack_timer #(
       .DEPTH(TIMER_DEPTH),
@@ -178,7 +181,7 @@ module tsh_ack
       .i_rst_n(i_rst_n),
       .i_push_valid(timer_push),
       .i_push_qp(op_qp_r),
-      .i_push_due(now_due + i_cfg.ack_timer_ticks),
+      .i_push_due(now_due + DUE_W'(i_cfg.ack_timer_ticks)),
       .o_room(timer_room),
       .o_head_valid(timer_head_valid),
       .o_head_qp(timer_head_qp),

@@ -128,6 +128,7 @@ module tb_tsh_ack;
 
   // Fake time base, one tick every TICK_CYCLES
   int div;
+  int skip_ticks;
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (!rst_n) begin
@@ -137,7 +138,10 @@ module tb_tsh_ack;
     end else begin
       tick <= (div == TICK_CYCLES - 1);
       div <= (div == TICK_CYCLES - 1) ? 0 : div + 1;
-      if (div == TICK_CYCLES - 1) begin
+      if (skip_ticks != 0) begin
+        now <= now + 32'(skip_ticks);
+        skip_ticks = 0;
+      end else if (div == TICK_CYCLES - 1) begin
         now <= now + 1;
       end
     end
@@ -371,6 +375,7 @@ module tb_tsh_ack;
     ack_pulses = 0;
     nak_pulses = 0;
     rnr_pulses = 0;
+    skip_ticks = 0;
     rst_n = 1'b0;
     report_valid = 1'b0;
     nak_valid = 1'b0;
@@ -580,6 +585,19 @@ module tb_tsh_ack;
     check(t1 - t0 <= TIMER_CYCLES + 2 * TICK_CYCLES + PROMPT_CYCLES, $sformatf("owed NAK %0d cycles after XON", t1 - t0));
     check(u_ctx.mem[10'd27].ack.owed == OWED_NONE && !u_ctx.mem[10'd27].ack.ecn_pending, "QP 27 owes nothing");
     expect_no_frame("after XON", 3 * TIMER_CYCLES);
+
+    // The largest ACK_TIMER: no early expiry, and the ACK once the time has
+    // passed. The clock is moved on, because 0xFFF0 ticks are 390,000 cycles here.
+    cfg.ack_timer_ticks = 16'hFFF0;
+    set_qp(10'd16, QPS_RTS, 24'd700, 24'd700, 2'd1);
+    set_progress(10'd16, 24'd701, 24'd701);
+    send_report(10'd16, RPT_ACCEPT, 2'd2, 1'b0);
+    expect_no_frame("long ACK_TIMER", 3 * TIMER_CYCLES);
+    @(negedge clk);
+    skip_ticks = 32'hFFF0 - 2 * ACK_TIMER_TICKS;
+    expect_frame("long ACK_TIMER", 10'd16, OP_ACK, SYN_NONE, 24'd701, 24'd701, 2'd1, 1'b0, 1'b0, '0,
+                 TIMER_CYCLES + 4 * TICK_CYCLES + PROMPT_CYCLES, t0);
+    cfg.ack_timer_ticks = 16'(ACK_TIMER_TICKS);
 
     // Totals. The builder counts ACK and NAK frames as they leave, so the unit
     // raises only the RNR NAK counter.
