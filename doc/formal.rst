@@ -104,7 +104,7 @@ by its longest failing sequence:
   take, group and issue stages and is on the W channel 6 cycles later at the earliest,
   and with the harness's stalls the longest wait within the depth is 8 cycles, so the
   bound is 9 cycles and a CQE that never comes breaks it at step 16;
-* ``ack`` (depth 17): a NAK that is never sent breaks its bound of 14 cycles at step 16.
+* ``ack`` (depth 17): a NAK that is never sent breaks its bound of 12 cycles at step 16.
   A frame owed under pause is sent by an expiry after XON at step 15 at the earliest
   (``frame_room_c``);
 * ``resp`` (depth 20): a second packet of the responder is written back at step 18 at
@@ -188,7 +188,10 @@ paused once for up to 10 cycles, so frames are owed and sent after XON. We check
 the report that brings a QP's count to ``ack_count`` sends the ACK or owes it, that the
 count never exceeds 8 and that ``ack_count`` of zero sends on every report. Reports of
 kind accept, duplicate, new gap and probe are counted. The waits of ``report_in_time``,
-``news_in_time`` and ``nak_sent`` are counted from the end of the last pause.
+``news_in_time`` and ``nak_sent`` are counted from the end of the last pause. The first
+two count the cycles spent on expiries, so an expiry that keeps requeuing a QP without
+sending cannot hide a lost ACK, but not a wait for the credit of an unpaused priority,
+which is a stall of the builder like the harness's other stalls.
 
 =========================  ==============================================================
 Property                   Meaning
@@ -197,14 +200,15 @@ Property                   Meaning
                            8)`` counted reports without a frame, sent or owed
 ``ackpsn_monotonic``       the ackPSN of a QP's frames never goes backwards (24-bit serial)
 ``nak_sent``               a NAK report or completion NAK leaves as a NAK frame of its
-                           syndrome, or of a more serious one of its QP, within 14 cycles
+                           syndrome, or of a more serious one of its QP, within 12 cycles
 ``timer_once``             a QP is never on the ACK timer queue twice
 ``uncovered_has_timer``    a counted report not yet covered by a frame always has its QP
                            on the timer queue, so nothing is lost
 ``news_in_time``           an ackPSN advance of a QP not in ERROR, not yet sent, never
                            waits through more than ``ack_timer_ticks`` + 8 ticks in which
-                           the unit has no other work
-``report_in_time``         the same for a counted report, in order or not
+                           the unit has no other work than expiries
+``report_in_time``         the same for a counted report, in order or not, with
+                           ``ack_timer_ticks`` + 7 ticks
 ``timer_news``             a frame sent by an expiry follows news of its QP since the QP's
                            last frame (a counted report, a NAK, a mark, a credit or an
                            ackPSN advance)
@@ -306,7 +310,8 @@ than ``make formal``, because every row is a run of its own, so it is left out o
 run when a harness or its depth changes.
 
 The last ``make formal-bugs`` run, on the RTL as it ships, caught every row, at these
-steps. Rows F17 to F23 and F25 to F33 were run again, one at a time, after the
+steps. Rows F11 to F16, F24 and F34 to F37 are from a run after the acknowledgment
+unit's frame credits were added. Rows F17 to F23 and F25 to F33 were run again, one at a time, after the
 held-immediate pool was added, and rows F01 to F10 after CQE bursts and runs under one
 lock were added, and the steps shown for them are from those runs. F09 now names
 ``no_progress_after_error``, because the CQE of its failing case comes after the depth,
@@ -328,8 +333,8 @@ F10   ``no_progress_after_error``  a SLVERR is charged to the event after the ri
 F11   ``ack_within_count``         the count compares with ``>`` instead of ``>=``                  8
 F12   ``timer_once``               a QP is queued on the timer even when already queued             12
 F13   ``uncovered_has_timer``      the timer push is dropped when no frame is sent                  8
-F14   ``news_in_time``             an unsent ackPSN does not keep the QP on the timer               12
-F15   ``ackpsn_monotonic``         the frame takes the report PSN as its ackPSN                     12
+F14   ``news_in_time``             an expiry does not take an unsent ackPSN for news                16
+F15   ``ackpsn_monotonic``         the frame takes the report PSN as its ackPSN                     13
 F16   ``nak_sent``                 an RNR NAK is sent with the sequence syndrome                    16
 F17   ``epsn_advance``             ePSN advances by one whatever the bitmap holds                   18
 F18   ``accept_in_window``         the window check takes 512 PSNs instead of 256                   9
@@ -348,6 +353,10 @@ F30   ``release_data``             a held word is written to the neighbouring en
 F31   ``release_all``              entries outside the first group never match the walk             15
 F32   ``pick_exact``               the pick looks at the first group only                           10
 F33   ``pool_count``               a flush leaves the count of entries in use unchanged             10
+F34   ``report_in_time``           an expiry does not take counted packets for news                 16
+F35   ``timer_news``               an expiry sends while ackPSN is behind ePSN                      11
+F36   ``echo_once``                a frame that a mark triggered leaves the mark pending            12
+F37   ``frame_room``               a frame is pushed without a credit of its priority               13
 ====  ===========================  ===============================================================  ====
 
 The run took 17 minutes with one row at a time on the shared 8-core machine.

@@ -27,6 +27,7 @@ module fv_ack
   localparam int NAK_BOUND = 12;
   localparam int PAUSE_LIMIT = 10;
   localparam int XON_SLACK = 8;
+  localparam int REPORT_SLACK = 7;
 
   // Reset for one cycle, then free running
   logic rst_n = 1'b0;
@@ -375,10 +376,13 @@ module fv_ack
   assign push_echo  = u_dut.frame_r.ecn_echo;
   assign wr_owed    = (ctx_wr.data.ack.owed != OWED_NONE);
 
-  // The unit has nothing to do but its timer queue
-  logic idle;
+  // The unit has nothing to do but its timer queue, so its waits count. A wait
+  // for the credit of an unpaused priority is a stall of the builder and, like
+  // the harness's other stalls, is not counted.
+  logic waiting;
 
-  assign idle = (u_dut.state_r == 3'd0) && !report_r && !nak_r && !ackpsn_r && !credit_r;
+  assign waiting = !u_dut.credit_wait && !report_r && !nak_r && !ackpsn_r && !credit_r
+                   && ((u_dut.state_r == 3'd0) || op_timer);
 
   // Per QP: reports counted since the last frame or owed frame, reports and
   // ackPSN advances not yet on the wire and their idle cycles since the last
@@ -450,12 +454,12 @@ module fv_ack
         end
         if (i_pause != '0 || !uncovered[q]) begin
           uncovered_age[q] <= '0;
-        end else if (idle) begin
+        end else if (waiting) begin
           uncovered_age[q] <= uncovered_age[q] + 6'd1;
         end
         if ((ack_of[q].ack_psn_sent == ack_psn_of[q]) || failed[q] || (i_pause != '0)) begin
           news_age[q] <= '0;
-        end else if (idle) begin
+        end else if (waiting) begin
           news_age[q] <= news_age[q] + 6'd1;
         end
         timers[q] <= timers[q] + 2'(timer_push && (op_qp == 1'(q))) - 2'(timer_pop && (timer_qp == 1'(q)));
@@ -529,7 +533,11 @@ module fv_ack
       watch_syndrome <= nak_in_syndrome;
       watch_age      <= '0;
     end else if (watch_open) begin
-      watch_age <= (i_pause != '0) ? '0 : watch_age + 6'd1;
+      if (i_pause != '0) begin
+        watch_age <= '0;
+      end else begin
+        watch_age <= watch_age + 6'd1;
+      end
       if (frame_fire && (frame.opcode == OP_NAK) && (frame.qp[0] == watch_qp)
           && (nak_rank(frame.syndrome) >= nak_rank(watch_syndrome))) begin
         watch_open <= 1'b0;
@@ -555,8 +563,8 @@ module fv_ack
 
       // A counted report, in order or not, is on the wire before the unit idles
       // longer than the timer delay after the last pause
-      report_in_time : assert ((uncovered_age[0] <= 6'(cfg.ack_timer_ticks) + 6'(XON_SLACK))
-                               && (uncovered_age[1] <= 6'(cfg.ack_timer_ticks) + 6'(XON_SLACK)));
+      report_in_time : assert ((uncovered_age[0] <= 6'(cfg.ack_timer_ticks) + 6'(REPORT_SLACK))
+                               && (uncovered_age[1] <= 6'(cfg.ack_timer_ticks) + 6'(REPORT_SLACK)));
       report_in_time_c : cover (frame_push && op_timer && uncovered[op_qp] && (ack_psn_of[op_qp] == ack_of[op_qp].ack_psn_sent));
 
       // An ackPSN advance is sent before the unit idles longer than the timer delay
@@ -589,7 +597,7 @@ module fv_ack
       // A NAK report leaves as a NAK frame of its syndrome or a more serious
       // one, counted from its report or the end of the last pause
       if (watch_open) begin
-        nak_sent : assert (watch_age < 6'(NAK_BOUND + MAX_TIMER_TICKS));
+        nak_sent : assert (watch_age < 6'(NAK_BOUND));
       end
       nak_sent_c : cover (watch_open && frame_fire && (frame.opcode == OP_NAK) && (frame.qp[0] == watch_qp));
 
