@@ -22,8 +22,10 @@ from a review of the CQE bursts, the runs under one lock and the event slots siz
 gap fills. Cases 101 and 102 come from a review of the QP error CQE formed from the
 responder's flush event and of flush done on write responses, 103 to 106 from a
 review of quiesce and STATUS.idle, 107 to 109 from a review of the receive buffer's
-descriptor lines, and 110 to 112 from a review of ACK intake during flushes, the RNR
-wait of a QP on the RTO wheel and the age of the last job.
+descriptor lines, 110 to 112 from a review of ACK intake during flushes, the RNR
+wait of a QP on the RTO wheel and the age of the last job, and 113 to 115 from a
+review of the acknowledgment unit's frame credits per priority, its timer rule and its
+frame counters.
 Each row gives the failing case, its severity, the fix now in the design, and the test
 or run that covers it. "No test yet" means exactly that.
 
@@ -967,6 +969,7 @@ or run that covers it. "No test yet" means exactly that.
      - ``path`` unit test (a migration held over a held flush)
 
 Every covering test above passes except the mixed WR size test of case 30
-(``sched_drr_mixed``), and cases 39 and 66 have none. Cases 21, 45, 56 to 60, 94 and 111
-are not fixed, cases 36, 70, 72, 74, 75, 82, 97 and 98 are fixed only in part, and all of
-them stand among the README's known issues. Cases 24 and 25 are fixed by cases 48 and 55.
+(``sched_drr_mixed``), and cases 39, 66, 103, 105 and 114 have none. Cases 21, 45, 56
+to 60, 94, 111 and 114 are not fixed, cases 36, 70, 72, 74, 75, 82, 97 and 98 are fixed
+only in part, and all of them stand among the README's known issues. Cases 24 and 25
+are fixed by cases 48 and 55.

@@ -45,7 +45,7 @@ when a cover is not reached, and when a task ends in an error, a time-out
 Formal sizes
 ------------
 
-The copy of the RTL is changed in eight places, all of them sizes:
+The copy of the RTL is changed in nine places, all of them sizes:
 
 ==========================  ========  ======  =====================================================
 Constant                    Product   Proofs  Reason
@@ -58,6 +58,8 @@ Constant                    Product   Proofs  Reason
                                               entries, and its RAM becomes flops
 ACK timer macro rows        256       8       the 256 x 32 macro model of the ACK timer queue
                                               keeps 8 rows
+``ACK_QUEUE_DEPTH``         2         1       one credit per priority, so the ``ack`` harness
+                                              can owe a frame within its depth
 ``EVENT_DEPTH``,            64, 56,   8 each  the event, payload and failing-B queues of
 ``PAYLOAD_DEPTH``,          148               ``tsh_cmpl_events`` hold at most the 5 events and 8
 ``FAIL_PENDING_DEPTH``                        failing B responses that the ``cmpl`` harness offers,
@@ -84,7 +86,8 @@ Job       Inputs
 cmpl      2 QPs, 5 events of any kind, 8 placement writes with OKAY or SLVERR B
           responses, send completions and flushes at any time
 ack       2 QPs, 3 inputs (reports of any kind, completion NAKs, credits and
-          ackPSN advances), ``ack_count`` free, ACK timer of 0 to 2 ticks
+          ackPSN advances), ``ack_count`` free, ACK timer of 0 to 2 ticks, two
+          priorities each paused at most once
 resp      2 QPs, descriptors at ePSN -4 to +8 and at the window edge (+248 to +260),
           every write opcode and probes, selective and go-back-N QPs, flushes, bitmap
           reads by the ACK unit at any time
@@ -108,7 +111,9 @@ by its longest failing sequence:
   ``done_after_written`` only on a flush done too early. Their covers are an error CQE
   of a flushed QP and a flush done, and the order behind released completions is
   checked in simulation (below);
-* ``ack`` (depth 17): a NAK that is never sent breaks its bound of 12 cycles at step 16;
+* ``ack`` (depth 17): a NAK that is never sent breaks its bound of 12 cycles at step 16.
+  A frame owed under pause is sent by an expiry after XON at step 15 at the earliest
+  (``frame_room_c``);
 * ``resp`` (depth 20): a second packet of the responder is written back at step 18 at
   the earliest, and the unit has left the write state, with the bitmap that the packet
   emptied back in the pool, at step 19. The placement item of that second packet leaves
@@ -189,29 +194,42 @@ ACK coalescing
 --------------
 
 The harness plays the completion unit between the ACK unit's locks: it advances the
-ackPSN of a QP by 1 to 4 and sends the ackPSN update. ePSN is left alone, because the
-harness's reports are free and would not match an ePSN change. The unit's rule is that
-the report that brings a QP's count to ``ack_count`` sends the ACK, that the count never
-exceeds 8 and that ``ack_count`` of zero sends on every report. Reports of kind accept,
-duplicate, new gap and probe are counted. Note that a timer expiry sends only when
-ackPSN or ePSN has moved since the last ACK. A counted report with no such news (an
-out-of-order accept, for example) stays on the timer queue, which is re-armed, until the
-count or a later event sends it, so we check that it always has a timer rather than that
-it is sent.
+ackPSN of a QP by 1 to 4 and sends the ackPSN update. ePSN starts 0 to 3 PSNs ahead of
+ackPSN and is then left alone, so a QP can have writes outstanding. Each QP is in RTR,
+RTS or ERROR and has priority 0 or 1. The harness also plays the builder's ACK queues
+of these two priorities, one slot each at the formal size, and each priority can be
+paused once for up to 10 cycles, so frames are owed and sent after XON. We check that
+the report that brings a QP's count to ``ack_count`` sends the ACK or owes it, that the
+count never exceeds 8 and that ``ack_count`` of zero sends on every report. Reports of
+kind accept, duplicate, new gap and probe are counted. The waits of ``report_in_time``,
+``news_in_time`` and ``nak_sent`` are counted from the end of the last pause. The first
+two count the cycles spent on expiries, so an expiry that keeps requeuing a QP without
+sending cannot hide a lost ACK, but not a wait for the credit of an unpaused priority,
+which is a stall of the builder like the harness's other stalls.
 
 =========================  ==============================================================
 Property                   Meaning
 =========================  ==============================================================
-``ack_within_count``       a QP never holds ``min(max(ack_count, 1), 8)`` counted reports
-                           without a frame
+``ack_within_count``       a QP that is not in ERROR never holds ``min(max(ack_count, 1),
+                           8)`` counted reports without a frame, sent or owed
 ``ackpsn_monotonic``       the ackPSN of a QP's frames never goes backwards (24-bit serial)
 ``nak_sent``               a NAK report or completion NAK leaves as a NAK frame of its
-                           syndrome within 12 cycles
+                           syndrome, or of a more serious one of its QP, within 12 cycles
 ``timer_once``             a QP is never on the ACK timer queue twice
 ``uncovered_has_timer``    a counted report not yet covered by a frame always has its QP
                            on the timer queue, so nothing is lost
-``news_in_time``           an ackPSN advance not yet sent never waits through more than
-                           ``ack_timer_ticks`` + 4 ticks in which the unit has no other work
+``news_in_time``           an ackPSN advance of a QP not in ERROR, not yet sent, never
+                           waits through more than ``ack_timer_ticks`` + 8 ticks in which
+                           the unit has no other work than expiries
+``report_in_time``         the same for a counted report, in order or not, with
+                           ``ack_timer_ticks`` + 7 ticks
+``timer_news``             a frame sent by an expiry follows news of its QP since the QP's
+                           last frame (a counted report, a NAK, a mark, a credit or an
+                           ackPSN advance)
+``echo_once``              a frame carries the ECN echo exactly when a mark of its QP
+                           is not yet echoed, except that a QP in ERROR drops its marks
+                           with its ACKs
+``frame_room``             the unit never pushes a frame beyond its priority's queue slots
 ``timer_rows``             the timer queue stays within the 8 rows of the formal macro
 =========================  ==============================================================
 
@@ -305,7 +323,8 @@ than ``make formal``, because every row is a run of its own, so it is left out o
 run when a harness or its depth changes.
 
 The last ``make formal-bugs`` run, on the RTL as it ships, caught every row, at these
-steps. Rows F17 to F23 and F25 to F33 were run again, one at a time, after the
+steps. Rows F11 to F16, F24 and F36 to F39 are from a run after the acknowledgment
+unit's frame credits were added. Rows F17 to F23 and F25 to F33 were run again, one at a time, after the
 held-immediate pool was added, and rows F01 to F10, F34 and F35 after the done queue
 was added, and the steps shown for them are from those runs. F09 now names
 ``no_progress_after_error``, because the CQE of its failing case comes after the depth,
@@ -327,8 +346,8 @@ F10   ``no_progress_after_error``  a SLVERR is charged to the event after the ri
 F11   ``ack_within_count``         the count compares with ``>`` instead of ``>=``                  8
 F12   ``timer_once``               a QP is queued on the timer even when already queued             12
 F13   ``uncovered_has_timer``      the timer push is dropped when no frame is sent                  8
-F14   ``news_in_time``             an unsent ackPSN does not keep the QP on the timer               12
-F15   ``ackpsn_monotonic``         the frame takes the report PSN as its ackPSN                     12
+F14   ``news_in_time``             an expiry does not take an unsent ackPSN for news                16
+F15   ``ackpsn_monotonic``         the frame takes the report PSN as its ackPSN                     13
 F16   ``nak_sent``                 an RNR NAK is sent with the sequence syndrome                    16
 F17   ``epsn_advance``             ePSN advances by one whatever the bitmap holds                   18
 F18   ``accept_in_window``         the window check takes 512 PSNs instead of 256                   9
@@ -349,6 +368,10 @@ F32   ``pick_exact``               the pick looks at the first group only       
 F33   ``pool_count``               a flush leaves the count of entries in use unchanged             10
 F34   ``error_after_recv``         the unit's own flush forms the QP error CQE                      12
 F35   ``done_after_written``       flush_done is set as the QP's last CQE is formed                 8
+F36   ``report_in_time``           an expiry does not take counted packets for news                 16
+F37   ``timer_news``               an expiry sends while ackPSN is behind ePSN                      11
+F38   ``echo_once``                a frame that a mark triggered leaves the mark pending            12
+F39   ``frame_room``               a frame is pushed without a credit of its priority               13
 ====  ===========================  ===============================================================  ====
 
 The run took 17 minutes with one row at a time on the shared 8-core machine.
