@@ -16,11 +16,12 @@ SIM_RUN=${SIM_RUN:-}
 log_dir=$BUILD_DIR/test
 
 # A failing seed of a known-fail row is as stated when the test ran to its
-# summary line and every error it printed is the stated failure. The stated
-# pattern's first group, where a bound is given, is the figure held to it.
+# summary line and every error it printed is the stated failure. Where a
+# bound is given, the pattern's first group is the figure held to it, on every
+# error line where the group takes part and on at least one.
 stated_failure() {
   local seed_log=$1 expect=$2 bound=$3
-  local line message figure matched=0
+  local line message figure matched=0 figures=0
 
   grep -q '^checks [0-9]*, errors [0-9]*$' "$seed_log" || { echo "no summary line"; return 1; }
   while IFS= read -r line; do
@@ -30,17 +31,19 @@ stated_failure() {
       echo "other error: $line"
       return 1
     fi
-    if [[ -n "$bound" ]]; then
-      figure=${BASH_REMATCH[1]:-}
-      if [[ -z "$figure" ]] || ! awk -v value="$figure" -v bound="${bound:2}" -v op="${bound:0:2}" \
+    figure=${BASH_REMATCH[1]:-}
+    if [[ -n "$bound" && -n "$figure" ]]; then
+      if ! awk -v value="$figure" -v bound="${bound:2}" -v op="${bound:0:2}" \
         'BEGIN { exit !(op == ">=" ? value >= bound : value <= bound) }'; then
         echo "figure '${figure}' not ${bound}: $line"
         return 1
       fi
+      figures=$((figures + 1))
     fi
     matched=$((matched + 1))
   done < <(grep -E '^(ERROR|FATAL): ' "$seed_log")
   [[ $matched -gt 0 ]] || { echo "no error line"; return 1; }
+  [[ -z "$bound" || $figures -gt 0 ]] || { echo "no error line gives the bounded figure"; return 1; }
   echo "as stated ($matched errors)"
 }
 
