@@ -629,7 +629,11 @@ package tsh_pkg;
     logic [PSN_W-1:0] ack_psn;
   } ackpsn_update_t;
 
-  // Scheduler to in-flight tracker: a WR started
+  // Scheduler to in-flight tracker: a WR started. The scheduler's append
+  // queue holds up to APPEND_DEPTH of them.
+  localparam int APPEND_DEPTH = 2;
+  localparam int APPEND_COUNT_W = $clog2(APPEND_DEPTH + 1);
+
   typedef struct packed {
     logic [QP_W-1:0] qp;
     logic [PSN_W-1:0] psn;

@@ -144,6 +144,7 @@ module tsh_rdma
   logic append_valid;
   logic append_ready;
   append_req_t append;
+  logic [APPEND_COUNT_W-1:0] append_count;
   logic piece_valid;
   logic piece_ready;
   retx_piece_t piece;
@@ -440,6 +441,7 @@ module tsh_rdma
     .o_append_valid(append_valid),
     .i_append_ready(append_ready),
     .o_append(append),
+    .o_append_count(append_count),
     .o_arm_valid(arm_valid),
     .i_arm_ready(arm_ready),
     .o_arm_qp(arm_qp),
@@ -495,6 +497,7 @@ module tsh_rdma
     .i_append_valid(append_valid),
     .o_append_ready(append_ready),
     .i_append(append),
+    .i_append_queued(append_count),
     .i_free_valid(free_valid),
     .o_free_ready(free_ready),
     .i_free_qp(free_qp),

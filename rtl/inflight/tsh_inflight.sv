@@ -4,9 +4,10 @@
 // pointers. One sequencer serves appends, frees, loss ranges and flushes one
 // at a time, and pops at most one WR per context lock, so a long free or flush
 // is re-queued until the QP has nothing left to pop. Frees and flushes compare
-// with the acked_psn read under the lock. A flush first pops the started WRs,
-// with success where acked_psn covers them, and then completes the posted WRs
-// that never started, from sq_done up to the doorbell's sq_pi. A loss range becomes pieces of at most
+// with the acked_psn read under the lock. A flush waits for the appends queued
+// ahead of it, pops the started WRs, with success where acked_psn covers them,
+// and then completes the posted WRs that never started, from sq_done up to
+// the doorbell's sq_pi. A loss range becomes pieces of at most
 // one WR and PIECE_PKTS packets; an urgent range (a migration resend) goes
 // ahead of ordinary ones, stops an ordinary walk after its current piece and
 // leaves through an output register of its own.
@@ -29,6 +30,7 @@ module tsh_inflight
   input  logic          i_append_valid,
   output logic          o_append_ready,
   input  append_req_t   i_append,
+  input  logic [APPEND_COUNT_W-1:0] i_append_queued,
 
   input  logic          i_free_valid,
   output logic          o_free_ready,
@@ -153,6 +155,9 @@ module tsh_inflight
   err_req_t flush_held_data_r;
   logic flush_valid;
   err_req_t flush;
+  logic [APPEND_COUNT_W:0] appends_ahead;
+  logic [APPEND_COUNT_W:0] flush_wait_r;
+  logic flush_clear;
   logic range_in;
   logic urgent_offered_r;
   logic urgent_held_r;
@@ -197,6 +202,24 @@ module tsh_inflight
   assign o_flush_ready = table_ready && !flush_held_r;
   assign flush_valid = flush_held_r || (i_flush_valid && o_flush_ready);
   assign flush = flush_held_r ? flush_held_data_r : i_flush;
+
+  // Appends ahead of a flush
+  // Every append of a QP is queued before the QP is written to ERROR, but it
+  // can wait behind flush steps for a long time. A flush therefore waits for
+  // the appends queued when it arrived. Otherwise it would miss a started WR,
+  // take the tail's end from next_psn and fail a WR that acked_psn covers.
+  assign appends_ahead = (APPEND_COUNT_W + 1)'(i_append_queued) + (APPEND_COUNT_W + 1)'(append_held_r);
+  assign flush_clear = flush_held_r ? (flush_wait_r == '0) : (appends_ahead == '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      flush_wait_r <= '0;
+    end else if (!flush_held_r) begin
+      flush_wait_r <= appends_ahead - (APPEND_COUNT_W + 1)'(start_append);
+    end else if (start_append && (flush_wait_r != '0)) begin
+      flush_wait_r <= flush_wait_r - 1'b1;
+    end
+  end
 
   // Urgent and ordinary ranges are held apart, so an urgent range still
   // passes an ordinary one that waits. The ready cannot look at the kind of
@@ -269,7 +292,7 @@ module tsh_inflight
     start_resume = 1'b0;
     start_range = 1'b0;
     if (state_r == S_IDLE) begin
-      if (flush_valid && can_pop_ops) begin
+      if (flush_valid && flush_clear && can_pop_ops) begin
         start_flush = 1'b1;
       end else if (urgent_valid && !urgent_piece_valid_r) begin
         start_urgent = 1'b1;
@@ -675,6 +698,9 @@ module tsh_inflight
 
   a_req_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_ctx_req_valid && !i_ctx_req_ready) |=> (o_ctx_req_valid && $stable(o_ctx_req)));
+
+  a_flush_wait : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    int'(flush_wait_r) <= APPEND_DEPTH + 1);
 
   a_queue_counts : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (int'(requeue_count) <= OUT_DEPTH) && (int'(cmpl_count) <= OUT_DEPTH)

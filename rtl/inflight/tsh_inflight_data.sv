@@ -130,10 +130,14 @@ module tsh_inflight_data
   // Context response checks
   assign rsp_reset = (i_ctx_rsp_data.db.state == QPS_RESET);
 
-  // Appends and frees of a QP in ERROR are dropped and left to its flush,
-  // which completes every index up to sq_pi in order.
+  // Frees of a QP in ERROR are dropped and left to its flush, which
+  // completes every index up to sq_pi in order. Appends reach the flush
+  // first and are linked, so only one that finds the flush done
+  // (sq_done at sq_pi) is dropped.
   assign rsp_skip = rsp_reset
-                 || ((i_ctx_rsp_data.db.state == QPS_ERROR) && (op_r == OP_APPEND || op_r == OP_FREE));
+                 || ((i_ctx_rsp_data.db.state == QPS_ERROR)
+                     && ((op_r == OP_FREE)
+                         || ((op_r == OP_APPEND) && (i_ctx_rsp_data.inflight.sq_done == i_ctx_rsp_data.db.sq_pi))));
   assign unstarted = (i_state == S_FLUSH_SQ) && (inf_r.sq_done != sq_pi_r);
 
   // More to flush after this pop: compared as sq_done + 1 against sq_pi, so

@@ -65,6 +65,7 @@ module tsh_sched
   output logic              o_append_valid,
   input  logic              i_append_ready,
   output append_req_t       o_append,
+  output logic [APPEND_COUNT_W-1:0] o_append_count,
 
   output logic              o_arm_valid,
   input  logic              i_arm_ready,
@@ -683,6 +684,7 @@ module tsh_sched
     .o_append_valid(o_append_valid),
     .i_append_ready(i_append_ready),
     .o_append(o_append),
+    .o_append_count(o_append_count),
     .o_arm_valid(o_arm_valid),
     .i_arm_ready(i_arm_ready),
     .o_arm_qp(o_arm_qp),

@@ -27,6 +27,7 @@ module tsh_sched_out
   output logic            o_append_valid,
   input  logic            i_append_ready,
   output append_req_t     o_append,
+  output logic [APPEND_COUNT_W-1:0] o_append_count,
 
   output logic            o_arm_valid,
   input  logic            i_arm_ready,
@@ -51,7 +52,7 @@ module tsh_sched_out
   logic fetch_withdraw_r;
   logic [1:0] offer_class;
   logic [1:0] decided_class;
-  logic [$clog2(OUT_DEPTH+1)-1:0] append_count;
+  logic [APPEND_COUNT_W-1:0] append_count;
   logic [$clog2(OUT_DEPTH+1)-1:0] arm_count;
   logic append_valid;
   logic append_offered_r;
@@ -134,7 +135,7 @@ module tsh_sched_out
   // Append and arm queues, space reserved when the pick starts
   tsh_fifo #(
     .WIDTH($bits(append_req_t)),
-    .DEPTH(OUT_DEPTH)
+    .DEPTH(APPEND_DEPTH)
   ) u_append (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
@@ -177,6 +178,7 @@ module tsh_sched_out
   assign append_hold = i_hold && !append_offered_r;
   assign arm_hold = i_hold && !arm_offered_r;
   assign o_append_valid = append_valid && !append_hold;
+  assign o_append_count = append_count;
   assign o_arm_valid = arm_valid && !arm_hold;
 
   a_job_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)

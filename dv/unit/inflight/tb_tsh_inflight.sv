@@ -18,6 +18,7 @@ module tb_tsh_inflight;
   logic ctx_wr_ready;
   ctx_wr_t ctx_wr;
   logic append_valid;
+  logic [APPEND_COUNT_W-1:0] append_queued;
   logic append_ready;
   append_req_t append;
   logic free_valid;
@@ -51,6 +52,7 @@ module tb_tsh_inflight;
     .i_append_valid(append_valid),
     .o_append_ready(append_ready),
     .i_append(append),
+    .i_append_queued(append_queued),
     .i_free_valid(free_valid),
     .o_free_ready(free_ready),
     .i_free_qp(free_qp),
@@ -237,6 +239,7 @@ module tb_tsh_inflight;
   always @(posedge i_clk) begin
     if (!i_rst_n) begin
       append_valid <= 1'b0;
+      append_queued <= '0;
       free_valid <= 1'b0;
       range_valid <= 1'b0;
     end else begin
@@ -250,6 +253,8 @@ module tb_tsh_inflight;
         append_valid <= 1'b1;
         append <= append_q[0];
       end
+      // The scheduler's append queue, as the tracker sees its count
+      append_queued <= APPEND_COUNT_W'((append_q.size() > APPEND_DEPTH) ? APPEND_DEPTH : append_q.size());
       if (free_valid && free_ready) begin
         void'(free_q.pop_front());
         free_valid <= 1'b0;
@@ -614,6 +619,31 @@ module tb_tsh_inflight;
             $sformatf("qp %0d error status given to its first flushed WR", qp_of(q)));
     end
     check(u_dut.free_count_r == 12'(INFLIGHT_DEPTH), "every table entry free after the flush");
+
+    // A flush that arrives while an append of its QP is still queued waits
+    // for it. QP 5 is opened again and starts two WRs, the second append is
+    // held back, and an ACK covers both, so both complete with success.
+    begin
+      wait_unlocked(5);
+      ctx_mem[qp_of(5)].db.state = QPS_RTS;
+      flushing[5] = 1'b0;
+      append_now(5, 1, 1'b0);
+      append_now(5, 2, 1'b0);
+      append_due_q[append_due_q.size() - 1] = cycle + 300;
+      wait_unlocked(5);
+      acked[5] = next_psn[5];
+      ctx_mem[qp_of(5)].retx.acked_psn = next_psn[5];
+      ctx_mem[qp_of(5)].db.sq_pi = ref_next_idx[5];
+      ctx_mem[qp_of(5)].db.state = QPS_ERROR;
+      flushing[5] = 1'b1;
+      flush_first[5] = 1'b1;
+      flush_status[5] = ST_FIRMWARE;
+      flush_qp(5);
+      wait_quiet();
+      check(ref_wrs[5].size() == 0, $sformatf("qp %0d: %0d WRs without completion after a flush behind its append",
+                                             qp_of(5), ref_wrs[5].size()));
+      check(ctx_mem[qp_of(5)].inflight.nonempty == 1'b0, "list empty after a flush behind an append");
+    end
 
     // An append or a free of a QP in ERROR changes nothing
     begin
