@@ -1709,17 +1709,31 @@ The tracker's flush pops the WRs that its ackPSN covers with success, whichever 
 free and the flush it takes first, so the error status goes to the first WR that the NAK
 does not cover.
 
+The flush must also find every started WR in the QP's list, because the end of the
+tail WR is taken from next_psn (or wr_psn while a WR is part sent). An append can wait
+a long time in the scheduler's 2-entry append queue, since while four flushes take turns
+in the tracker's re-queue FIFO no new request starts until one of them ends. The
+scheduler queues a QP's appends under its context lock, so every one of them is queued
+before the path manager writes ERROR. The tracker therefore counts the appends in that
+queue and in its own hold when a flush arrives (``i_append_queued``), and starts the
+flush only after that many appends have started. An append that finds its QP in ERROR
+is linked as usual, and only one that finds sq_done at sq_pi, with the flush done, is
+dropped. For example, with 33 QPs moved to ERROR one after another
+(``acked_before_error``), one QP's append of a 1 KB WR started 3,000 cycles after the
+partner's ACK for that WR was applied. Without the wait, its flush took the tail's end
+3 PSNs too far and failed a WR acknowledged 786 cycles before the QP_CMD write.
+
 =====================  ==============================================================
 Unit                   Flush action
 =====================  ==============================================================
-In-flight tracker      Pops every started WR, one per lock. A WR whose end the
+In-flight tracker      Starts once the appends queued ahead of it are linked, then
+                       pops every started WR, one per lock. A WR whose end the
                        acked_psn read under that lock covers completes with success.
                        The first WR that it does not cover completes with the error
                        status, or the WR that the request names, and the rest with
                        FLUSHED. It then completes the WRs that never started, up to
-                       sq_pi, with FLUSHED. An
-                       append or free that finds the QP in ERROR is dropped, and its
-                       WR is completed by the flush.
+                       sq_pi, with FLUSHED. A free that finds the QP in ERROR is
+                       dropped and its WR is completed by the flush.
 Responder              Frees the QP's bitmap and held immediates
 Scheduler              Takes the QP off its list or the wheel at once, frees its
                        WQE slots, clears its deficit and its set-aside resends.
