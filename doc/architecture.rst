@@ -356,8 +356,8 @@ WQE fetch
 ``tsh_wqe`` keeps 64 WQE slots, 56 for new data and 8 for retransmission, and up to 8
 reads outstanding. A fetch request names a QP, the address and ring index of its first
 WQE, and a count of 1 to 4 consecutive WQEs (``count_m1`` is the count minus one). The
-one-op sequencer always asks for one, and bursts are for the op pipeline that is
-designed but not built. A request is read as one burst of that many 64-byte beats with
+one-op sequencer asks for one WQE in a fetch op and for up to three in a read-ahead
+(Reading ahead). A request is read as one burst of that many 64-byte beats with
 ARID 0. Each WQE lands in a slot of
 its own, and the scheduler gets one result per WQE in ring order, with its slot, its
 ring index and a ``last`` flag on the last WQE of the burst. Reads return in order, so
@@ -1618,12 +1618,21 @@ scheduler reads up to three WQEs ahead of the one in use. The QP's chain of slot
 kept in flops, one entry per slot index: the next slot, a done flag for a WR that
 is fully issued, and, in the entry of the slot that the context names (the head), the
 count of read-ahead WQEs that have landed, the count issued, the chain's last slot, a
-release flag and a turn-open flag. A pick that sends a job of an unpaced QP also issues
-one read-ahead when fewer than three are issued, the ring holds a WR beyond those, the
-new-data fetch register is free and ``tsh_wqe`` has at least 16 free new-data slots.
-The reserve of 16 keeps read-ahead from taking the slots that QPs on the fetch queue
-need. Paced QPs read no WQE ahead, because most of their jobs end in a park, which gives
-the slots back. A read-ahead result comes back as a fetch result marked as such, and
+release flag and a turn-open flag. A pick that sends a job of an unpaced QP also asks
+for one read-ahead burst that fills the chain up to three WQEs beyond the WR the QP
+sends next. That WR is the head's, unless the job ends the head's WR with a WQE landed
+behind it, which is then the next. The burst is issued only while the new-data fetch register is free and ``tsh_wqe``
+has at least 16 free new-data slots, and it holds the smallest of three counts:
+
+* three, less the reads already issued beyond the next WR,
+* the WRs posted beyond those already issued,
+* the WQEs left before the end of the ring or of its 4 KB page (the page rule under
+  WQE fetch).
+
+So a chain never holds more than three reads behind its head slot, and the 8 read tags
+of ``tsh_wqe`` bound the reads of all QPs together. The reserve of 16 keeps read-ahead
+from taking the slots that QPs on the fetch queue need. Paced QPs read no WQE ahead,
+because most of their jobs end in a park, which gives the slots back. A read-ahead result comes back as a fetch result marked as such, and
 its op locks the context. If the QP is in RTS, still holds its head slot and the index
 is the one expected next, the slot is linked at the end of the chain in the flops.
 Otherwise the slot is freed.
@@ -1641,12 +1650,15 @@ round of the ready list for the completion. When a job ends its WR, sq_ci advanc
 
 * With a landed WQE, the next slot becomes the head, the finished slot is freed, and
   the turn goes on.
-* With a read-ahead in flight but none landed, the finished slot stays as the head,
-  marked done, and the QP waits off the lists (list code of the fetch queue, not
-  linked). Its landing makes the new slot the head and puts the QP back at the head of
-  the ready list, with its turn still open if it was, so the wait costs no turn.
-* With nothing read ahead and more WRs posted, the slot is freed and the QP goes to the
-  fetch queue. Its deficit carries.
+* With none landed but a read in flight or issued by this pick, the finished slot
+  stays as the head, marked done, and the QP waits off the lists (list code of the
+  fetch queue, not linked). The same pick has filled the chain, so up to three reads
+  are outstanding during the wait. The first landing makes its slot the head and puts
+  the QP back at the head of the ready list, with its turn still open if it was, so
+  the wait costs no turn, and the landings behind it are linked to the new head.
+* With nothing read ahead, more WRs posted and no read-ahead possible (fetch register
+  busy or fewer than 16 free slots), the slot is freed and the QP goes to the fetch
+  queue. Its deficit carries.
 * With no WR left, the QP leaves the lists and its deficit is cleared.
 
 Every pick, landing and wake checks the QP state under its lock. One that finds the QP
@@ -1686,6 +1698,13 @@ ready list and its next pick sends 3 more packets without a new quantum, leaving
 The third WQE is still in flight, so the QP waits off the lists. When the read lands it
 returns to the head and sends one packet of the third WR (1,024 bytes), leaving 676,
 which is less than a full packet, so it goes to the tail of the ready list.
+
+*Example.* One unpaced QP with 4 KB WRs at MTU 4,096 and 1 us memory latency. The pick
+of WR 0 ends it with nothing read ahead, asks for WRs 1 to 3 in one burst and waits.
+About 1.2 us later the three land one after the other. The pick of WR 1 promotes WR 2
+and reads 4 and 5, the pick of WR 2 promotes WR 3 and reads 6, and the pick of WR 3
+finds nothing landed and waits for 4. So three WRs leave per WQE read time
+(``sched_one_qp_small`` runs 1 KB write-with-immediates at MTU 1,024 in the same way).
 
 Picks of one QP in a row
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2543,9 +2562,9 @@ The RTL differs from the plan, or stops short of the specification, in these poi
 
 * The op pipeline described under Scheduling and rate control (Op pipeline, Pipeline
   hazards and Reading ahead in bursts) is designed but not merged. The
-  scheduler still runs the one-op sequencer and asks the WQE fetch for one WQE at a
-  time, so the figures and idle counts of Where the line goes are those of the
-  sequencer.
+  scheduler still runs the one-op sequencer, and only its read-ahead asks the WQE
+  fetch for more than one WQE, so the figures and idle counts of Where the line goes
+  are those of the sequencer.
 
 * A failed route is not shared among the QPs that use it (design review case 21), so a
   QP with nothing outstanding when its path dies learns of the death only at its next
