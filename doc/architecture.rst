@@ -1630,8 +1630,9 @@ has at least 16 free new-data slots, and it holds the smallest of three counts:
   WQE fetch).
 
 So a chain never holds more than three reads behind its head slot, and the 8 read tags
-of ``tsh_wqe`` bound the reads of all QPs together. The reserve of 16 keeps read-ahead
-from taking the slots that QPs on the fetch queue need. Paced QPs read no WQE ahead,
+of ``tsh_wqe`` bound the reads of all QPs together. The 16 free slots are a rule for
+starting a burst, so a burst of three can leave 13. The reserve keeps read-ahead from
+taking the slots that QPs on the fetch queue need. Paced QPs read no WQE ahead,
 because most of their jobs end in a park, which gives the slots back. A read-ahead result comes back as a fetch result marked as such, and
 its op locks the context. If the QP is in RTS, still holds its head slot and the index
 is the one expected next, the slot is linked at the end of the chain in the flops.
