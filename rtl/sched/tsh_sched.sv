@@ -720,6 +720,20 @@ module tsh_sched
   a_slot_rd_in_stage : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_slot_rd_valid |-> (state_r == S_STAGE) && (stage_r == 3'd1));
 
+  // Read-ahead bursts
+  logic [SQ_IDX_W-1:0] ahead_posted;
+
+  assign ahead_posted = cap.sq_pi - dec.fetch_data.sq_idx;
+
+  a_ahead_posted : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == S_DECIDE && dec.fetch && dec.fetch_data.ahead)
+    |-> (ahead_posted > SQ_IDX_W'(dec.fetch_data.count_m1)) && (int'(dec.fetch_data.count_m1) < AHEAD_MAX));
+
+  a_ahead_ring_page : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == S_DECIDE && dec.fetch && dec.fetch_data.ahead)
+    |-> ((int'(dec.fetch_data.sq_idx) % ((cap.sq_log_size >= 4'd6) ? 64 : (1 << int'(cap.sq_log_size))))
+         + int'(dec.fetch_data.count_m1) < ((cap.sq_log_size >= 4'd6) ? 64 : (1 << int'(cap.sq_log_size)))));
+
   a_one_start : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     $onehot0({start_splice, start_fetched, start_retx, start_piece, start_probe, start_wake,
               start_flush, start_fetch, start_pick}));

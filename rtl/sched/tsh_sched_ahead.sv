@@ -79,7 +79,7 @@ module tsh_sched_ahead
       new_issued = '0;
     end
     if (i_cmd.issue) begin
-      new_issued = new_issued + count_t'(1);
+      new_issued = new_issued + i_cmd.issue_count;
     end
   end
 
@@ -208,8 +208,9 @@ module tsh_sched_ahead
     (i_cmd_valid && i_cmd.promote) |-> (landed_r[i_head] != '0));
 
   a_issue_bounded : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_cmd_valid && i_cmd.issue) |-> (issued_r[i_head] < count_t'(AHEAD_MAX)
-                                      || i_cmd.promote || i_cmd.land_head));
+    (i_cmd_valid && i_cmd.issue)
+    |-> (i_cmd.issue_count != '0)
+        && (int'(issued_r[i_head]) - int'(i_cmd.promote) + int'(i_cmd.issue_count) <= AHEAD_MAX));
 
   a_landed_within_issued : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_cmd_valid && (i_cmd.link || i_cmd.land_head || i_cmd.land_drop))

@@ -65,14 +65,37 @@ module tsh_sched_decide
   logic [SQ_IDX_W-1:0] expected_idx;
   logic issue_room;
   logic can_issue;
+  logic promote_next;
+  logic [AHEAD_W:0] ahead_slack;
+  logic [SQ_IDX_W-1:0] posted_beyond;
+  logic [AHEAD_W-1:0] ahead_count;
 
   assign in_flight = (i_chain.issued != i_chain.landed);
   assign last_in_flight = (i_chain.issued - i_chain.landed == AHEAD_W'(1));
   assign ring_left = i_cap.sq_pi - c_sched.sq_ci;
   assign expected_idx = c_sched.sq_ci + (i_chain.done ? '0 : SQ_IDX_W'(i_chain.landed) + SQ_IDX_W'(1));
+
+  // A read-ahead is one burst that fills the chain to three WQEs beyond the WR
+  // sent next, which is the first landed one when the job ends the head's WR.
+  // It stops at sq_pi and at the end of the ring or its page.
+  assign promote_next = i_job.fits && (i_chain.landed != '0);
+  assign ahead_slack = (AHEAD_W + 1)'(AHEAD_MAX) - (AHEAD_W + 1)'(i_chain.issued)
+                     + (AHEAD_W + 1)'(promote_next);
+  assign posted_beyond = ring_left - SQ_IDX_W'(i_chain.issued) - SQ_IDX_W'(1);
+
+  always_comb begin
+    ahead_count = i_job.burst_room;
+    if (posted_beyond < SQ_IDX_W'(ahead_count)) begin
+      ahead_count = AHEAD_W'(posted_beyond);
+    end
+    if (ahead_slack < (AHEAD_W + 1)'(ahead_count)) begin
+      ahead_count = AHEAD_W'(ahead_slack);
+    end
+  end
+
   assign issue_room = !i_cap.paced && !i_chain.releasing
-                   && (i_chain.issued < AHEAD_W'(AHEAD_MAX))
-                   && (ring_left > SQ_IDX_W'(i_chain.issued) + SQ_IDX_W'(1));
+                   && (ring_left > SQ_IDX_W'(i_chain.issued) + SQ_IDX_W'(1))
+                   && (ahead_count != '0);
   assign can_issue = i_fetch_free && i_ahead_room && issue_room;
 
   // The retransmit manager counts the PSNs of the last job as young. Jobs of
@@ -352,6 +375,7 @@ module tsh_sched_decide
             dec_fetch_data.sq_idx = c_sched.sq_ci + SQ_IDX_W'(1);
             dec_fetch_data.ahead = 1'b1;
             dec_chain.issue = can_issue && i_line_quiet && (i_chain.issued == '0);
+            dec_chain.issue_count = AHEAD_W'(1);
           end else if (!i_job.window_ok || (i_job.wqe.opcode == WR_WRITE_IMM && !i_cap.credit_ok)) begin
             // A blocked QP gives its WQE slots back, so blocked QPs cannot hold
             // every slot. sq_ci, wr_active, wr_psn and next_psn keep its place
@@ -407,6 +431,8 @@ module tsh_sched_decide
             // Read ahead while the QP keeps its slot
             dec_fetch_data.sq_idx = c_sched.sq_ci + SQ_IDX_W'(i_chain.issued) + SQ_IDX_W'(1);
             dec_fetch_data.ahead = 1'b1;
+            dec_fetch_data.count_m1 = ahead_count - AHEAD_W'(1);
+            dec_chain.issue_count = ahead_count;
 
             if (i_job.fits && !i_job.more_work) begin
               dec_sched.wr_active = 1'b0;

@@ -98,6 +98,7 @@ module tsh_sched_job
   logic j_retx_done_r;
   logic j_more_work_r;
   logic [ADDR_W-1:0] j_addr_r;
+  logic [AHEAD_W-1:0] j_burst_room_r;
   pkts_t j_left_r;
   logic [LEN_W-1:0] j_offset_r;
   logic j_fits_r;
@@ -196,6 +197,10 @@ module tsh_sched_job
   logic [7:0] deficit_pkts;
   logic [BUDGET_W-1:0] budget_pkts;
   logic [7:0] lim_room;
+  logic [5:0] page_left;
+
+  // WQEs after the read's first one before the end of the ring or its page
+  assign page_left = ring_mask[5:0] - j_ring_idx_r[5:0];
 
   assign refill = i_cfg.pace_200g ? j_refill_prod_r[27:7] : {1'b0, j_refill_prod_r[27:8]};
   assign balance_sum = {1'b0, c_sched.tokens}
@@ -238,6 +243,7 @@ module tsh_sched_job
     j_rate_index_r <= 7'((c_rate << (4'd15 - j_rate_exp_r)) >> 8);
     j_more_work_r <= (j_sq_ci_inc_r != c_sq_pi);
     j_addr_r <= {c_sq_base + 36'(j_ring_idx_r[SQ_IDX_W-1:6]), j_ring_idx_r[5:0], 6'b0};
+    j_burst_room_r <= (page_left >= 6'(AHEAD_MAX - 1)) ? AHEAD_W'(AHEAD_MAX) : AHEAD_W'(page_left + 6'd1);
   end
 
   // Stage 3: bytes the tokens cover, product alone in its stage
@@ -414,6 +420,7 @@ module tsh_sched_job
     o_job.sq_ci_inc = j_sq_ci_inc_r;
     o_job.more_work = j_more_work_r;
     o_job.addr = j_addr_r;
+    o_job.burst_room = j_burst_room_r;
     o_job.retx_done = j_retx_done_r;
     o_job.bytes_left = j_bytes_left_r;
     o_job.local_addr = {local_hi, j_local_lo_r[31:0]};

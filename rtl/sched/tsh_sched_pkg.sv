@@ -73,6 +73,7 @@ package tsh_sched_pkg;
   typedef struct packed {
     logic init;
     logic issue;
+    logic [AHEAD_W-1:0] issue_count;
     logic promote;
     logic link;
     logic land_head;
@@ -130,6 +131,7 @@ package tsh_sched_pkg;
     logic [SQ_IDX_W-1:0] sq_ci_inc;
     logic more_work;
     logic [ADDR_W-1:0] addr;
+    logic [AHEAD_W-1:0] burst_room;
     logic retx_done;
     logic [LEN_W-1:0] bytes_left;
     logic [ADDR_W-1:0] local_addr;

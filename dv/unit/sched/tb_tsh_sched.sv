@@ -28,6 +28,9 @@ module tb_tsh_sched;
   localparam int QUEUE_UNPACED_QPS = 8;
   localparam int QUEUE_HELD_QP = 930;
   localparam int PAUSE_AHEAD_QP = 940;
+  localparam int ONE_QP = 950;
+  localparam int ONE_WRS = 24;
+  localparam int READ_CYCLES = 480;
   localparam int PACED_RUN = 8;
   localparam int AHEAD_RESERVE = 16;
   localparam int AHEAD_MAX_TB = 3;
@@ -548,6 +551,13 @@ module tb_tsh_sched;
     return {c.sq_base, 12'b0} + ADDR_W'((idx % (1 << int'(c.sq_log_size))) * WQE_BYTES);
   endfunction
 
+  // A new-data job of the QP for WR idx, not yet counted by the job checker,
+  // sends the last packet of its WR
+  function automatic bit job_ends_wr(input logic [QP_W-1:0] qp, input int idx);
+    return job_valid && job.qp == qp && !job.retx && !job.probe && int'(job.sq_idx) == idx
+           && (int'(job.bytes_left) <= (int'(job.npkts) << (10 + int'(job.mtu))));
+  endfunction
+
   // WQE fetch model
   typedef struct {
     fetch_done_t done;
@@ -557,6 +567,8 @@ module tb_tsh_sched;
   fetch_pending_t fetch_q[$];
   wqe_t slot_mem [WQE_SLOTS];
   bit slot_used [WQE_SLOTS];
+  int slot_owner [WQE_SLOTS];
+  int fetch_latency;
   int retx_fetches;
   int refetches;
   int blocked_fetches;
@@ -620,71 +632,98 @@ module tb_tsh_sched;
     end else begin
       if (fetch_valid && fetch_ready) begin
         int q;
-        int s;
-        fetch_pending_t p;
+        int count;
+        int ring_wqes;
         q = qp_index(fetch.qp);
-        s = free_slot(fetch.retx);
-        // The leaving QP gets the top new-data slot, so that a slot index
-        // lost on its way back cannot pass for slot 0
-        if (int'(fetch.qp) == LEAVE_QP) s = slot_used[NEW_SLOTS - 1] ? -1 : NEW_SLOTS - 1;
-        check(s >= 0, "a slot is free for the fetch");
+        count = fetch.retx ? 1 : int'(fetch.count_m1) + 1;
+        ring_wqes = 1 << int'(ctx_mem[fetch.qp].cfg.sq_log_size);
+        if (ring_wqes > 64) ring_wqes = 64;
+        // Only a read-ahead reads more than one WQE, never past sq_pi, the
+        // chain's three or the end of the ring or its page
+        check(count == 1 || (fetch.ahead && count <= AHEAD_MAX_TB),
+              $sformatf("qp %0d burst of %0d WQEs", fetch.qp, count));
+        check((int'(fetch.sq_idx) % ring_wqes) + count <= ring_wqes,
+              $sformatf("qp %0d burst of %0d from sq %0d crosses its page", fetch.qp, count, fetch.sq_idx));
+        check(fetch.retx || SQ_IDX_W'(ctx_mem[fetch.qp].db.sq_pi - fetch.sq_idx) >= SQ_IDX_W'(count),
+              $sformatf("qp %0d reads %0d WQEs from sq %0d past sq_pi %0d", fetch.qp, count, fetch.sq_idx,
+                        ctx_mem[fetch.qp].db.sq_pi));
         if (fetch.ahead) begin
           check(free_new_slots() >= AHEAD_RESERVE - 2, $sformatf("read-ahead with %0d free slots", free_new_slots()));
         end
-        if (directed[fetch.qp]) begin
-          check(!fetch.retx || int'(fetch.qp) == DRR_QP, "directed QPs fetch new data");
-          if (fetch.ahead) begin
-            m_ahead_wr[fetch.qp][int'(fetch.sq_idx)] = 1'b1;
+        for (int k = 0; k < count; k++) begin
+          int s;
+          int idx;
+          fetch_pending_t p;
+          idx = int'(fetch.sq_idx) + k;
+          s = free_slot(fetch.retx);
+          // The leaving QP gets the top new-data slot, so that a slot index
+          // lost on its way back cannot pass for slot 0
+          if (int'(fetch.qp) == LEAVE_QP) s = slot_used[NEW_SLOTS - 1] ? -1 : NEW_SLOTS - 1;
+          check(s >= 0, "a slot is free for the fetch");
+          if (directed[fetch.qp]) begin
+            check(!fetch.retx || int'(fetch.qp) == DRR_QP, "directed QPs fetch new data");
+            if (fetch.ahead) begin
+              m_ahead_wr[fetch.qp][idx] = 1'b1;
+            end else begin
+              m_ahead_wr[fetch.qp].delete(idx);
+            end
+            fetch_cycles[fetch.qp].push_back(cycle);
+            fetch_boundaries[fetch.qp].push_back(boundaries);
+            slot_mem[s] = directed_ring[fetch.qp][idx];
+          end else if (int'(fetch.qp) == LEAVE_QP) begin
+            check(leave_slot < 0 && !fetch.retx, "one new-data fetch for the leaving QP");
+            leave_slot = s;
+            slot_mem[s] = blocked_wqe;
+          end else if (is_blocked_qp(fetch.qp)) begin
+            check(!fetch.retx && fetch.sq_idx == '0, "blocked QP fetches its one WR");
+            blocked_fetches++;
+            slot_mem[s] = blocked_wqe;
           end else begin
-            m_ahead_wr[fetch.qp].delete(int'(fetch.sq_idx));
+            check(q >= 0 && q < TEST_QPS, "fetch for a test QP");
+            check(k > 0 || fetch.addr == ring_addr(q, idx), "fetch address from the send ring");
+            if (fetch.retx) begin
+              retx_fetches++;
+              retx_fetch_order.push_back(int'(fetch.qp));
+            end else if (fetch.ahead) begin
+              // Up to three WRs beyond the one in use, which the job stream may
+              // not have passed yet. A job still offered that ends its WR puts
+              // the next WR in use.
+              ahead_fetches++;
+              check(idx > ref_idx[q] - 1 && idx <= ref_idx[q] + AHEAD_MAX_TB + int'(job_ends_wr(fetch.qp, ref_idx[q]))
+                    && idx < posted[q],
+                    $sformatf("qp %0d reads sq %0d ahead while sending sq %0d of %0d", fetch.qp, idx,
+                              ref_idx[q], posted[q]));
+              check(!paced(int'(fetch.qp)), "a paced QP reads no WQE ahead");
+              m_ahead_wr[fetch.qp][idx] = 1'b1;
+            end else begin
+              // A QP that gave its slots back reads its unfinished WR again
+              check(idx == ref_idx[q] || idx == ref_idx[q] + 1,
+                    $sformatf("qp %0d fetches sq %0d, expected %0d", fetch.qp, idx, ref_idx[q]));
+              if (idx <= max_fetched[q]) refetches++;
+              m_ahead_wr[fetch.qp].delete(idx);
+            end
+            if (!fetch.retx && idx > max_fetched[q]) max_fetched[q] = idx;
+            slot_mem[s] = ring[q][idx].wqe;
           end
-          fetch_cycles[fetch.qp].push_back(cycle);
-          fetch_boundaries[fetch.qp].push_back(boundaries);
-          slot_mem[s] = directed_ring[fetch.qp][int'(fetch.sq_idx)];
-        end else if (int'(fetch.qp) == LEAVE_QP) begin
-          check(leave_slot < 0 && !fetch.retx, "one new-data fetch for the leaving QP");
-          leave_slot = s;
-          slot_mem[s] = blocked_wqe;
-        end else if (is_blocked_qp(fetch.qp)) begin
-          check(!fetch.retx && fetch.sq_idx == '0, "blocked QP fetches its one WR");
-          blocked_fetches++;
-          slot_mem[s] = blocked_wqe;
-        end else begin
-          check(q >= 0 && q < TEST_QPS, "fetch for a test QP");
-          check(fetch.addr == ring_addr(q, int'(fetch.sq_idx)), "fetch address from the send ring");
-          if (fetch.retx) begin
-            retx_fetches++;
-            retx_fetch_order.push_back(int'(fetch.qp));
-          end else if (fetch.ahead) begin
-            // Up to three WRs beyond the one in use, which the job stream may
-            // not have passed yet
-            ahead_fetches++;
-            check(int'(fetch.sq_idx) > ref_idx[q] - 1 && int'(fetch.sq_idx) <= ref_idx[q] + AHEAD_MAX_TB
-                  && int'(fetch.sq_idx) < posted[q],
-                  $sformatf("qp %0d reads sq %0d ahead while sending sq %0d of %0d", fetch.qp, fetch.sq_idx,
-                            ref_idx[q], posted[q]));
-            check(!paced(int'(fetch.qp)), "a paced QP reads no WQE ahead");
-            m_ahead_wr[fetch.qp][int'(fetch.sq_idx)] = 1'b1;
+          slot_used[s] = 1'b1;
+          slot_owner[s] = int'(fetch.qp);
+          p.done.qp = fetch.qp;
+          p.done.slot = SLOT_W'(s);
+          p.done.sq_idx = SQ_IDX_W'(idx);
+          p.done.retx = fetch.retx;
+          p.done.urgent = fetch.urgent;
+          p.done.ahead = fetch.ahead;
+          p.done.status = ST_OK;
+          p.done.last = (k == count - 1);
+          if (int'(fetch.qp) == LEAVE_QP) begin
+            p.due = cycle + 200;
+          end else if (fetch_latency > 0) begin
+            p.due = cycle + fetch_latency;
           end else begin
-            // A QP that gave its slots back reads its unfinished WR again
-            check(int'(fetch.sq_idx) == ref_idx[q] || int'(fetch.sq_idx) == ref_idx[q] + 1,
-                  $sformatf("qp %0d fetches sq %0d, expected %0d", fetch.qp, fetch.sq_idx, ref_idx[q]));
-            if (int'(fetch.sq_idx) <= max_fetched[q]) refetches++;
-            m_ahead_wr[fetch.qp].delete(int'(fetch.sq_idx));
+            p.due = cycle + $urandom_range(4, 40);
           end
-          if (!fetch.retx && int'(fetch.sq_idx) > max_fetched[q]) max_fetched[q] = int'(fetch.sq_idx);
-          slot_mem[s] = ring[q][int'(fetch.sq_idx)].wqe;
+          fetch_q.push_back(p);
         end
-        slot_used[s] = 1'b1;
-        p.done.qp = fetch.qp;
-        p.done.slot = SLOT_W'(s);
-        p.done.sq_idx = fetch.sq_idx;
-        p.done.retx = fetch.retx;
-        p.done.urgent = fetch.urgent;
-        p.done.ahead = fetch.ahead;
-        p.done.status = ST_OK;
-        p.due = cycle + ((int'(fetch.qp) == LEAVE_QP) ? 200 : $urandom_range(4, 40));
-        fetch_q.push_back(p);
       end
       if (fetched_valid && fetched_ready) begin
         void'(fetch_q.pop_front());
@@ -708,7 +747,12 @@ module tb_tsh_sched;
       // Like the fetch unit, read-ahead room a cycle late, and a fetch taken
       // only while a slot of each kind is free
       ahead_room <= (free_new_slots() >= AHEAD_RESERVE);
-      fetch_ready <= !fetch_hold && ($urandom_range(0, 3) != 0) && (free_slot(1'b0) >= 0) && (free_slot(1'b1) >= 0);
+      begin
+        int need;
+        need = (fetch_valid && !fetch_ready && !fetch.retx) ? int'(fetch.count_m1) + 1 : AHEAD_MAX_TB;
+        fetch_ready <= !fetch_hold && ($urandom_range(0, 3) != 0) && (free_new_slots() >= need)
+                       && (free_slot(1'b1) >= 0);
+      end
     end
   end
 
@@ -1188,6 +1232,7 @@ module tb_tsh_sched;
     wake_refusals = 0;
     result_hold = 1'b0;
     ahead_fetches = 0;
+    fetch_latency = 0;
     ahead_room = 1'b0;
     ctx_req_ready = 1'b0;
     ctx_rsp_valid = 1'b0;
@@ -1852,6 +1897,55 @@ module tb_tsh_sched;
       check(held_slots == 0, $sformatf("%0d slots held after the flush", held_slots));
       check(directed_jobs[AHEAD_QP].size() == 1, "no job for the flushed QP");
       directed_jobs[AHEAD_QP].delete();
+    end
+
+    // One unpaced QP with one-packet WRs and reads of 1 us keeps three WQE
+    // reads ahead of the WR it sends, also once a WR ends with none landed, so
+    // three WRs leave per read time. It never holds more than four slots.
+    begin
+      int reads_max;
+      int held_max;
+      int span;
+      bit watching;
+      start_directed(ONE_QP, 2, 16'hFFFF, 3);
+      directed_acked[ONE_QP] = 1'b1;
+      fetch_latency = READ_CYCLES;
+      reads_max = 0;
+      held_max = 0;
+      watching = 1'b1;
+      fork
+        while (watching) begin
+          int reads;
+          int held;
+          @(posedge i_clk);
+          reads = 0;
+          held = 0;
+          foreach (fetch_q[i]) reads += int'(int'(fetch_q[i].done.qp) == ONE_QP);
+          for (int slot = 0; slot < NEW_SLOTS; slot++) held += int'(slot_used[slot] && slot_owner[slot] == ONE_QP);
+          if (reads > reads_max) reads_max = reads;
+          if (held > held_max) held_max = held;
+        end
+      join_none
+      for (int w = 0; w < ONE_WRS; w++) post_directed(ONE_QP, 4096);
+      wait_directed_idle(ONE_QP, 200000);
+      watching = 1'b0;
+      fetch_latency = 0;
+      check(reads_max == AHEAD_MAX_TB, $sformatf("one QP had up to %0d WQE reads outstanding, %0d expected",
+                                                 reads_max, AHEAD_MAX_TB));
+      check(held_max <= AHEAD_MAX_TB + 1, $sformatf("one QP held %0d new-data slots", held_max));
+      check(directed_jobs[ONE_QP].size() == ONE_WRS, $sformatf("one QP sent %0d jobs for %0d WRs",
+                                                             directed_jobs[ONE_QP].size(), ONE_WRS));
+      // After the first WR, three WRs per read time, each read time allowed
+      // 25% for the landings and picks
+      if (directed_job_cycle[ONE_QP].size() == ONE_WRS) begin
+        span = directed_job_cycle[ONE_QP][ONE_WRS - 1] - directed_job_cycle[ONE_QP][0];
+        $display("one QP: %0d WQE reads outstanding at most, WRs 1 to %0d in %0d cycles with reads of %0d",
+                 reads_max, ONE_WRS - 1, span, READ_CYCLES);
+        check(span <= ((ONE_WRS - 1 + AHEAD_MAX_TB - 1) / AHEAD_MAX_TB) * READ_CYCLES * 5 / 4,
+              $sformatf("one QP took %0d cycles for WRs 1 to %0d with reads of %0d cycles", span, ONE_WRS - 1,
+                        READ_CYCLES));
+      end
+      directed_jobs[ONE_QP].delete();
     end
 
     // A paused QP reads one WQE ahead and no more. At XON its first WR ends
