@@ -322,6 +322,14 @@ module tb_axi_mem
         if (read.resp != RESP_OKAY) begin
           store.slverr_reads++;
         end
+        // A failing range answers SLVERR on its own beats only, as RRESP is per beat, so a
+        // WQE burst fails at the WQE that the range covers
+        if (store.slverr_in_range(i_araddr, read.beats, 1'b0)) begin
+          for (int beat = 0; beat < read.beats; beat++) begin
+            read.beat_resp.push_back(store.slverr_in_range(i_araddr + 48'(beat * BEAT_BYTES), 1, 1'b0)
+                                     ? RESP_SLVERR : RESP_OKAY);
+          end
+        end
         store.reads_outstanding[read.id]++;
         if (read.id == 0 && store.reads_outstanding[0] > MAX_WQE_READS) begin
           error($sformatf("%0d WQE reads outstanding", store.reads_outstanding[0]));
@@ -395,7 +403,8 @@ module tb_axi_mem
           o_rvalid <= 1'b1;
           o_rid <= AXI_ID_W'(r_current.id);
           o_rdata <= store.read_line(r_current.addr + 48'(r_current.beats_sent * BEAT_BYTES));
-          o_rresp <= r_current.resp;
+          o_rresp <= (r_current.beat_resp.size() > 0) ? r_current.beat_resp[r_current.beats_sent]
+                                                      : r_current.resp;
           o_rlast <= r_current.beats_sent == r_current.beats - 1;
           r_driven = r_current;
           r_driven_beat = r_current.beats_sent;

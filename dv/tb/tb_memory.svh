@@ -170,13 +170,20 @@ class tb_memory;
   endfunction
 
   function bit slverr_for(bit [47:0] address, int beats, bit is_write);
+    if (slverr_in_range(address, beats, is_write)) begin
+      return 1;
+    end
+    return rng.chance_ppm(is_write ? slverr_write_ppm : slverr_read_ppm);
+  endfunction
+
+  function bit slverr_in_range(bit [47:0] address, int beats, bit is_write);
     bit [47:0] last = address + 48'(beats * BEAT_BYTES) - 1;
     foreach (slverr_low[i]) begin
       if (slverr_is_write[i] == is_write && address <= slverr_high[i] && last >= slverr_low[i]) begin
         return 1;
       end
     end
-    return rng.chance_ppm(is_write ? slverr_write_ppm : slverr_read_ppm);
+    return 0;
   endfunction
 
   // Latency drawn evenly within the mean plus or minus the jitter (50% by default)
