@@ -1629,6 +1629,12 @@ has at least 16 free new-data slots, and it holds the smallest of three counts:
 * the WQEs left before the end of the ring or of its 4 KB page (the page rule under
   WQE fetch).
 
+While any QP waits on the fetch queue, the burst holds one WQE, so the chain grows by
+one WQE per pick. A slot is worth more as the first WQE of a waiting QP than as the
+third of a QP that already sends. With bursts of three, the first QPs to land hold
+three slots each and take several turns while others still wait for their first slot
+(64 backlogged QPs of 64 KB WRs in ``ref_failover_64``).
+
 So a chain never holds more than three reads behind its head slot, and the 8 read tags
 of ``tsh_wqe`` bound the reads of all QPs together. The 16 free slots are a rule for
 starting a burst, so a burst of three can leave 13. The reserve keeps read-ahead from
