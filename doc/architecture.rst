@@ -1619,12 +1619,11 @@ kept in flops, one entry per slot index: the next slot, a done flag for a WR tha
 is fully issued, and, in the entry of the slot that the context names (the head), the
 count of read-ahead WQEs that have landed, the count issued, the chain's last slot, a
 release flag and a turn-open flag. A pick that sends a job of an unpaced QP also asks
-for one read-ahead burst that fills the chain up to three WQEs beyond the WR the QP
-sends next. That WR is the head's, unless the job ends the head's WR with a WQE landed
-behind it, which is then the next. The burst is issued only while the new-data fetch register is free and ``tsh_wqe``
+for one read-ahead burst that fills the chain up to three WQEs behind its head slot.
+The burst is issued only while the new-data fetch register is free and ``tsh_wqe``
 has at least 16 free new-data slots, and it holds the smallest of three counts:
 
-* three, less the reads already issued beyond the next WR,
+* three, less the reads already issued behind the head slot,
 * the WRs posted beyond those already issued,
 * the WQEs left before the end of the ring or of its 4 KB page (the page rule under
   WQE fetch).
@@ -1638,9 +1637,12 @@ three slots each and take several turns while others still wait for their first 
 So a chain never holds more than three reads behind its head slot, and the 8 read tags
 of ``tsh_wqe`` bound the reads of all QPs together. The 16 free slots are a rule for
 starting a burst, so a burst of three can leave 13. The reserve keeps read-ahead from
-taking the slots that QPs on the fetch queue need. Paced QPs read no WQE ahead,
-because most of their jobs end in a park, which gives the slots back. A read-ahead result comes back as a fetch result marked as such, and
-its op locks the context. If the QP is in RTS, still holds its head slot and the index
+taking the slots that QPs on the fetch queue need. The counts are taken before the
+job, so a job that promotes a landed WQE leaves two reads behind the new head until the
+next pick. Reading one further there puts the first stretch after a rate cut in
+``sched_aimd`` out of its tolerance. Paced QPs read no WQE ahead, because most of their
+jobs end in a park, which gives the slots back. A read-ahead result comes back as a
+fetch result marked as such, and its op locks the context. If the QP is in RTS, still holds its head slot and the index
 is the one expected next, the slot is linked at the end of the chain in the flops.
 Otherwise the slot is freed.
 
@@ -1709,8 +1711,8 @@ which is less than a full packet, so it goes to the tail of the ready list.
 *Example.* One unpaced QP with 4 KB WRs at MTU 4,096 and 1 us memory latency. The pick
 of WR 0 ends it with nothing read ahead, asks for WRs 1 to 3 in one burst and waits.
 About 1.2 us later the three land one after the other. The pick of WR 1 promotes WR 2
-and reads 4 and 5, the pick of WR 2 promotes WR 3 and reads 6, and the pick of WR 3
-finds nothing landed and waits for 4. So three WRs leave per WQE read time
+and reads 4, the pick of WR 2 promotes WR 3 and reads 5, and the pick of WR 3 finds
+nothing landed, reads 6 and waits for 4. So three WRs leave per WQE read time
 (``sched_one_qp_small`` runs 1 KB write-with-immediates at MTU 1,024 in the same way).
 
 Picks of one QP in a row
