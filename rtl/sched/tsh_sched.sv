@@ -567,6 +567,7 @@ module tsh_sched
     .i_retx_head(retx_head),
     .i_fetch_free(!new_fetch_busy),
     .i_ahead_room(ahead_room_r),
+    .i_fetch_waiting(fetch_nonempty),
     .i_aside_go(aside_go),
     .i_line_quiet(&quiet_r),
     .o_dec(dec)
@@ -590,6 +591,7 @@ module tsh_sched
     .i_retx_head(retx_head),
     .i_fetch_free(1'b1),
     .i_ahead_room(1'b1),
+    .i_fetch_waiting(1'b0),
     .i_aside_go(1'b1),
     .i_line_quiet(1'b1),
     .o_dec(wr_dec)

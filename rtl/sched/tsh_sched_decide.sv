@@ -22,6 +22,7 @@ module tsh_sched_decide
   input  retx_ready_t         i_retx_head,
   input  logic                i_fetch_free,
   input  logic                i_ahead_room,
+  input  logic                i_fetch_waiting,
   input  logic                i_aside_go,
   input  logic                i_line_quiet,
   output decision_t           o_dec
@@ -65,8 +66,7 @@ module tsh_sched_decide
   logic [SQ_IDX_W-1:0] expected_idx;
   logic issue_room;
   logic can_issue;
-  logic promote_next;
-  logic [AHEAD_W:0] ahead_slack;
+  logic [AHEAD_W-1:0] ahead_slack;
   logic [SQ_IDX_W-1:0] posted_beyond;
   logic [AHEAD_W-1:0] ahead_count;
 
@@ -75,12 +75,11 @@ module tsh_sched_decide
   assign ring_left = i_cap.sq_pi - c_sched.sq_ci;
   assign expected_idx = c_sched.sq_ci + (i_chain.done ? '0 : SQ_IDX_W'(i_chain.landed) + SQ_IDX_W'(1));
 
-  // A read-ahead is one burst that fills the chain to three WQEs beyond the WR
-  // sent next, which is the first landed one when the job ends the head's WR.
-  // It stops at sq_pi and at the end of the ring or its page.
-  assign promote_next = i_job.fits && (i_chain.landed != '0);
-  assign ahead_slack = (AHEAD_W + 1)'(AHEAD_MAX) - (AHEAD_W + 1)'(i_chain.issued)
-                     + (AHEAD_W + 1)'(promote_next);
+  // A read-ahead is one burst that fills the chain to three WQEs behind the
+  // head slot as it stands before the job. It stops at sq_pi and at the end of
+  // the ring or its page, and holds one WQE while a QP waits on the fetch
+  // queue, so that QPs without a slot get theirs before others read deeper.
+  assign ahead_slack = AHEAD_W'(AHEAD_MAX) - i_chain.issued;
   assign posted_beyond = ring_left - SQ_IDX_W'(i_chain.issued) - SQ_IDX_W'(1);
 
   always_comb begin
@@ -88,8 +87,11 @@ module tsh_sched_decide
     if (posted_beyond < SQ_IDX_W'(ahead_count)) begin
       ahead_count = AHEAD_W'(posted_beyond);
     end
-    if (ahead_slack < (AHEAD_W + 1)'(ahead_count)) begin
-      ahead_count = AHEAD_W'(ahead_slack);
+    if (ahead_slack < ahead_count) begin
+      ahead_count = ahead_slack;
+    end
+    if (i_fetch_waiting && ahead_count != '0) begin
+      ahead_count = AHEAD_W'(1);
     end
   end
 
