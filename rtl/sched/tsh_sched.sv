@@ -569,6 +569,7 @@ module tsh_sched
     .i_retx_head(retx_head),
     .i_fetch_free(!new_fetch_busy),
     .i_ahead_room(ahead_room_r),
+    .i_fetch_waiting(fetch_nonempty),
     .i_aside_go(aside_go),
     .i_line_quiet(&quiet_r),
     .o_dec(dec)
@@ -592,6 +593,7 @@ module tsh_sched
     .i_retx_head(retx_head),
     .i_fetch_free(1'b1),
     .i_ahead_room(1'b1),
+    .i_fetch_waiting(1'b0),
     .i_aside_go(1'b1),
     .i_line_quiet(1'b1),
     .o_dec(wr_dec)
@@ -731,6 +733,20 @@ module tsh_sched
 
   a_slot_rd_in_stage : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_slot_rd_valid |-> (state_r == S_STAGE) && (stage_r == 3'd1));
+
+  // Read-ahead bursts
+  logic [SQ_IDX_W-1:0] ahead_posted;
+
+  assign ahead_posted = cap.sq_pi - dec.fetch_data.sq_idx;
+
+  a_ahead_posted : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == S_DECIDE && dec.fetch && dec.fetch_data.ahead)
+    |-> (ahead_posted > SQ_IDX_W'(dec.fetch_data.count_m1)) && (int'(dec.fetch_data.count_m1) < AHEAD_MAX));
+
+  a_ahead_ring_page : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == S_DECIDE && dec.fetch && dec.fetch_data.ahead)
+    |-> ((int'(dec.fetch_data.sq_idx) % ((cap.sq_log_size >= 4'd6) ? 64 : (1 << int'(cap.sq_log_size))))
+         + int'(dec.fetch_data.count_m1) < ((cap.sq_log_size >= 4'd6) ? 64 : (1 << int'(cap.sq_log_size)))));
 
   a_one_start : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     $onehot0({start_splice, start_fetched, start_retx, start_piece, start_probe, start_wake,
