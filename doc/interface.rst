@@ -1393,8 +1393,8 @@ nothing new since the last ACK (no packet and no ackPSN advance) sends nothing.
 No ACK is formed for a QP in ERROR, so its frozen ackPSN is never repeated and never
 answers the sender's probe. Its probes and data packets are dropped and counted in
 counter 6, and only its NAK (see Errors) leaves. An ACK already queued for transmit
-before the move (at most two per priority, while the priority is paused) still leaves. Each ECN-marked data packet or probe is echoed on
-exactly one ACK or NAK of its QP. A mark not yet echoed when its QP enters ERROR goes
+before the move (at most two per priority, while the priority is paused) still leaves.
+Each ECN-marked data packet or probe is echoed on exactly one ACK or NAK of its QP. A mark not yet echoed when its QP enters ERROR goes
 on the QP's NAK, if one is still to leave, and is otherwise dropped with the QP's
 ACKs.
 
@@ -1680,14 +1680,14 @@ pause or on a full queue of resends. An error on one QP changes no other QP's st
 traffic.
 
 A WR that the partner acknowledged before the QP entered ERROR completes with success.
-Such a NAK also acknowledges the PSNs below its ackPSN: the WRs it covers complete with
-success, and the error status goes to the first WR it does not cover. For a move by
-firmware, every ACK whose frame ended at the receive port before the QP_CMD write was
-accepted is taken into account, whatever other QPs are being flushed, unless the
-receive parser dropped it for a full control FIFO (counter 22). An ACK that arrives
-later may or may not be. For a move by firmware the send completion can be
-written after QP_CMD_STATUS shows
-the command done, because CQE writes wait for the memory port. In ring order every such
+A remote access or remote operation NAK also acknowledges the PSNs below its ackPSN:
+the WRs it covers complete with success, and the error status goes to the first WR it
+does not cover. For a move by firmware, every ACK whose frame ended at the receive port
+before the QP_CMD write was accepted is taken into account, whatever other QPs are
+being flushed, unless the receive parser dropped it for a full control FIFO (counter
+22). An ACK that arrives later may or may not be. For a move by firmware the send
+completion can be written after QP_CMD_STATUS shows the command done, because CQE
+writes wait for the memory port. In ring order every such
 completion comes before the QP's first completion with an error or flushed status, and
 its data is placed at the partner. So between the command's completion and that first
 error completion, the send CQ of the QP can show only success completions of WRs whose
