@@ -22,12 +22,14 @@ with_output_to_variable latency_report { report_clock_latency -clocks i_clk -sce
 if {![regexp {rise -> rise.*?\n\s*(-?[0-9.]+)\s+(-?[0-9.]+) latency\n} $latency_report -> tree_early tree_late]} {
   error "clock branch: no latency of i_clk at the slow corner"
 }
-# In one layout of all 15 units the routed trees came out 3 to 33 ps shallower
-# than this estimate, and tsh_ctx's earliest register fell 1 ps outside the
-# tolerance. We aim the estimate 10 ps past the stated latency, which keeps a
-# tree 50 ps wide inside the tolerance over that whole range. Aiming later
-# costs hold buffers on the paths from inputs straight into registers.
-set routed_shrink 10.0
+# The routed trees come out some 3 to 40 ps shallower than this estimate, so
+# we aim the estimate past the stated latency by the layout configuration's
+# CLOCK_ROUTED_SHRINK. Aiming later costs hold buffers on the paths from
+# inputs straight into registers.
+if {![info exists ::env(CLOCK_ROUTED_SHRINK)]} {
+  error "clock branch: CLOCK_ROUTED_SHRINK is not set"
+}
+set routed_shrink $::env(CLOCK_ROUTED_SHRINK)
 set tree_middle [expr {($tree_early + $tree_late) / 2.0}]
 set branch [expr {max(0.0, $stated_latency + $routed_shrink - $tree_middle)}]
 set_clock_latency -source $branch [get_clocks i_clk]

@@ -57,6 +57,15 @@ export IO_PLACER_V = M5 M7
 # the hook gives that branch to the unit's clock once its own tree is built.
 export POST_CTS_TCL = $(SYN_DIR)clock_branch.tcl
 
+# The branch aims the tree's estimate this far past the stated latency, because
+# the routed tree comes out shallower. tsh_tx's tree is the widest (about 48 ps
+# routed), so its earliest register has the least room for the shrink, and it
+# is aimed 10 ps later.
+export CLOCK_ROUTED_SHRINK ?= 10.0
+ifeq ($(DESIGN_NAME),tsh_tx)
+export CLOCK_ROUTED_SHRINK = 20.0
+endif
+
 # The registers of a unit must see the clock within the setup uncertainty of
 # the stated latency, so the tree's own skew is held to 40 ps. The routed tree
 # comes out up to about 25 ps shallower than the estimate that sets the branch.

@@ -246,9 +246,9 @@ def unit_row(pnr_dir, unit, stated_latency, tolerance):
         faults.append(f"equivalence {equivalence}")
     if share > HOLD_SHARE_LIMIT:
         faults.append(f"hold repair added {share:.1f} % of the cells")
-    if middle > stated_latency:
-        faults.append(f"the unit's own tree has its middle at {middle:.0f} ps, past the stated "
-                      f"{stated_latency:.0f} ps")
+    if middle > stated_latency and branch <= 0:
+        faults.append(f"the unit's own tree has its middle at {middle:.1f} ps, past the stated "
+                      f"{stated_latency:.0f} ps and its aim, so no branch could be given")
     if early < stated_latency - tolerance or late > stated_latency + tolerance:
         faults.append(f"clock at the sinks {early:.0f} to {late:.0f} ps with the chip branch, "
                       f"more than {tolerance:.0f} ps from the stated {stated_latency:.0f} ps")
