@@ -68,35 +68,31 @@ The chip's tree makes up the difference. It balances each unit as one sink whose
 insertion delay is the middle of the unit's own tree at the slow corner, as a
 top-level tree does with a block's clock tree path in its timing model. The branch
 that reaches a unit's clock pin is therefore 450 ps less that middle, and we add 10 ps
-to it for the reason below. Once the unit's tree is built, ``syn/clock_branch.tcl`` (the flow's ``POST_CTS_TCL``) gives ``i_clk``
+to it (20 ps for ``tsh_tx``) for the reason below. Once the unit's tree is built, ``syn/clock_branch.tcl`` (the flow's ``POST_CTS_TCL``) gives ``i_clk``
 this branch as source latency, so the repair after global routing and the final
 reports time the unit's ports as they will be in the chip. For example, the tree of
 ``tsh_time`` reached its registers 337 to 355 ps after the edge at the slow corner once
 it was built, so its middle was at 346 ps and its branch 104 ps (before the 10 ps were
-added), and after routing its worst skew pair saw the clock at 438 and 456 ps with the
+added), and after routing its registers saw the clock at 448 to 466 ps with the
 branch.
 
 The middle is taken from the placement estimate of the tree, because the repair
-after global routing needs the branch. In the ``make pnr`` run of the results below,
-the routed trees of the 15 units came out 3 to 33 ps shallower than that estimate, so
-their registers saw the clock that much before 450 ps, and the earliest register of
-``tsh_ctx`` fell 1 ps outside the tolerance. The branch therefore aims the estimate
-10 ps past 450 ps, which keeps a tree 50 ps wide inside the tolerance for any shrink
-up to 35 ps. The tree of ``tsh_ctx`` with its holds shrank by 39 ps, and being 33 ps
-wide it still came out inside, at 404 to 437 ps. ``tsh_wqe``, whose hold repair came
-closest to its limit, was laid out again with the aim (``make pnr-unit``) and saw the
-clock at 444 to 466 ps with 479 hold buffers (8.0 %), against 435 to 457 ps and 471
-(7.9 %) in the whole run. The other units have not been laid out again. Aiming later costs hold buffers, because a register that sees the clock later
-must hold an input that comes straight from a port for longer. A unit whose own tree
-is wide, such as ``tsh_tx``, whose RAM macros are clocked some 80 ps before its
-flip-flops, has little room left for the shrink.
+after global routing needs the branch. The routed trees come out 3 to 40 ps shallower
+than that estimate, so their registers see the clock that much before the aim. The
+branch therefore aims the estimate 10 ps past 450 ps, which keeps a tree 50 ps wide
+inside the tolerance for a shrink of up to 35 ps. ``tsh_tx`` has the widest tree
+(about 48 ps routed) and the least room, and its estimate is aimed 20 ps past 450 ps
+(``CLOCK_ROUTED_SHRINK`` in ``syn/config.mk``). Aiming later costs hold buffers,
+because a register that sees the clock later must hold an input that comes straight
+from a port for longer.
 
 The tree's own skew is held to 40 ps (``CTS_ARGS`` with ``-max_skew``), so the
 shrink after routing moves the registers together. The layout report then checks
-one rule: with the branch, the two registers of the unit's worst skew pair see the
-clock within the setup uncertainty (50 ps) of 450 ps. A tree whose estimate lies past
-450 ps gets no branch, and the rule still holds it to the routed figure. On
-``tsh_mem_mux`` the estimate read 454 ps and the routed tree 416 to 434 ps.
+one rule: with the branch, every clock sink of the unit, flip-flops and RAM macros
+alike, sees the clock within the setup uncertainty (50 ps) of 450 ps at the slow
+corner. The flow's final hook (``syn/final_checks.tcl``) writes the earliest and latest
+arrival over all of them. A tree whose estimate lies so far past 450 ps that its
+branch would have to be negative gets none and fails the report.
 
 The rule holds the registers of two neighbouring units at the same stated latency
 within the same tolerance as before, so the port budgets below still add up between
@@ -411,16 +407,18 @@ and the final DEF) and fails on any of the following:
 * an equivalence check that does not end with the two designs proved equal,
 * hold repair adding more than 10 % of the unit's cells before repair,
 * a unit's own tree whose middle at the slow corner lies past the latency stated in
-  the SDC (450 ps), or no record of the branch in the clock tree log,
-* a clock arrival, with the branch, more than the setup uncertainty (50 ps) away from
-  the stated latency.
+  the SDC (450 ps) by more than the aim, so that no branch can be given, or no record
+  of the branch in the clock tree log,
+* a clock arrival at any register or macro clock pin, with the branch, more than the
+  setup uncertainty (50 ps) away from the stated latency, or no record of the
+  arrivals.
 
 The flow times every corner and reports the worst slack of each check over both, so the
 table gives the setup and hold slack with the corner where each is worst, and a failing
 unit gets its worst path listed below the table. The branch column gives the chip's
-branch that ``syn/clock_branch.tcl`` set, and the latency column the clock arrival,
-branch included, at the two registers of the worst skew pair of ``i_clk`` in the finish
-report, which is taken at the slow corner, where the skew is widest. An arrival far
+branch that ``syn/clock_branch.tcl`` set, and the latency column the earliest and
+latest clock arrival, branch included, over every clock sink of ``i_clk`` at the slow
+corner, where the tree is deepest. An arrival far
 earlier than stated is a fault as well as a far later one, because the neighbours of
 the unit time their inputs against the stated figure. Hold cells are the buffers that
 the repair after the clock tree and after global routing inserted. The last column
@@ -459,45 +457,41 @@ flip-flop of their name, and the default of a case reaches ``aw_addr_r``.
 Results
 -------
 
-The eight units whose RTL changed with the pooled held immediates, the CQE bursts, the
-cache's scheduler locks, the WQE bursts and the register port's new limits were laid out
-again with ``make pnr`` (``PNR_UNITS`` set to them, three at a time on one core each):
-``tsh_path``, ``tsh_mem_mux``, ``tsh_wqe``, ``tsh_sched``, ``tsh_cmpl``, ``tsh_ctx``,
-``tsh_resp`` and ``tsh_regs``. ``tsh_wqe`` and ``tsh_sched`` were laid out from their
-RTL as it ships but with the counter vector one bit narrower, because the counter of
-pool drops (counter 26) was added beside them, and that bit is a constant 0 in both.
-The other seven rows come from the earlier run of all 15 units, three at a time on two
-cores each in 12 minutes, and their RTL has changed since only by that constant bit of
-the counter vector. Cells are counted after layout, without fillers and taps,
+All 15 units were laid out from the RTL as it ships with ``make pnr``, three at a time
+on two cores each, in 11 minutes. ``tsh_tx`` was then laid out again alone
+(``make pnr-unit``) with its clock branch aimed 20 ps past the stated latency, because
+in the first run its earliest register saw the clock at 399.7 ps, 0.3 ps outside the
+tolerance, and its row comes from that second run. Cells are counted after layout, without fillers and taps,
 so they include the buffers that layout adds. Setup and hold are the worst slack over
 both corners, in picoseconds, with the corner where it occurs. Hold cells are the
 buffers that hold repair added, as a share of the cells before repair. Latency is the
-clock at the two registers of the worst skew pair at the slow corner, with the branch.
+earliest and latest clock arrival over every clock sink at the slow corner, with the
+branch.
 
 ================  =======  ===========  ==========  ==========  =============  ======  =========
 Unit              Cells    Setup        Hold        Violations  Hold cells     Branch  Latency
 ================  =======  ===========  ==========  ==========  =============  ======  =========
 ``tsh_time``      210      255.1 WC     19.5 BC     0/0         0 (0.0 %)      114     448-466
-``tsh_path``      6,621    316.0 WC     9.9 BC      0/0         121 (1.9 %)    148     431-454
-``tsh_mem_mux``   14,758   162.5 WC     13.5 BC     0/0         135 (0.9 %)    11      419-438
-``tsh_wqe``       8,870    233.9 WC     11.8 BC     0/0         454 (5.4 %)    130     438-465
-``tsh_ack``       8,507    281.0 WC     13.9 BC     0/0         127 (1.5 %)    15      437-456
-``tsh_inflight``  8,606    190.4 WC     12.5 BC     0/0         356 (4.3 %)    92      437-460
-``tsh_sched``     68,719   251.8 WC     11.5 BC     0/0         749 (1.1 %)    73      424-452
-``tsh_cmpl``      62,264   286.4 WC     11.2 BC     0/0         583 (0.9 %)    16      417-444
-``tsh_retx``      30,870   187.7 WC     11.7 BC     0/0         332 (1.1 %)    44      427-452
-``tsh_ctx``       37,736   106.3 WC     8.3 BC      0/0         2,546 (7.2 %)  78      430-474
-``tsh_place``     26,841   207.2 WC     16.1 BC     0/0         258 (1.0 %)    15      426-446
-``tsh_tx``        138,356  150.3 WC     9.0 BC      0/0         4,502 (3.4 %)  86      419-453
-``tsh_resp``      52,249   97.8 WC      10.8 BC     0/0         1,109 (2.2 %)  19      422-450
-``tsh_regs``      44,918   257.0 WC     14.8 BC     0/0         200 (0.4 %)    21      422-447
-``tsh_rx``        51,787   76.7 WC      8.9 BC      0/0         2,260 (4.6 %)  18      415-444
+``tsh_path``      6,628    300.1 WC     12.2 BC     0/0         106 (1.6 %)    121     427-457
+``tsh_mem_mux``   14,701   166.6 WC     9.4 BC      0/0         137 (0.9 %)    11      418-445
+``tsh_wqe``       8,865    260.0 WC     13.9 BC     0/0         443 (5.3 %)    146     437-465
+``tsh_ack``       8,576    278.1 WC     14.5 BC     0/0         139 (1.6 %)    10      433-455
+``tsh_inflight``  8,234    188.6 WC     14.6 BC     0/0         344 (4.4 %)    16      435-462
+``tsh_sched``     69,210   217.7 WC     8.2 BC      0/0         732 (1.1 %)    75      420-456
+``tsh_cmpl``      63,239   306.9 WC     12.1 BC     0/0         609 (1.0 %)    15      411-443
+``tsh_retx``      38,262   166.8 WC     11.0 BC     0/0         392 (1.0 %)    46      421-450
+``tsh_ctx``       37,736   106.3 WC     8.3 BC      0/0         2,546 (7.2 %)  78      430-477
+``tsh_place``     26,826   202.4 WC     14.1 BC     0/0         252 (0.9 %)    11      424-448
+``tsh_tx``        135,999  148.6 WC     9.2 BC      0/0         3,881 (2.9 %)  29      410-459
+``tsh_resp``      52,418   68.7 WC      9.8 BC      0/0         945 (1.8 %)    100     424-461
+``tsh_regs``      45,218   242.7 WC     15.0 BC     0/0         352 (0.8 %)    18      419-449
+``tsh_rx``        48,809   88.0 WC      11.2 BC     0/0         1,712 (3.6 %)  84      423-464
 ================  =======  ===========  ==========  ==========  =============  ======  =========
 
 Every unit has every net routed and no violation left by the detailed router, its
 routed netlist was proved equal to its RTL, and it passes every check of the report
-(``make pnr``). The tightest setup slack is 76.7 ps in ``tsh_rx`` and the
-tightest hold slack 8.3 ps in ``tsh_ctx``. Hold is tightest at the fast
+(``make pnr``). The tightest setup slack is 68.7 ps in ``tsh_resp`` and the
+tightest hold slack 8.2 ps in ``tsh_sched``. Hold is tightest at the fast
 corner, where repair stops a few picoseconds above zero by design. The largest share of
 hold cells is 7.2 % in ``tsh_ctx``, against the limit of 10 %, and most of them sit on
 the write-back inputs, which go straight into the port holds.
@@ -508,9 +502,9 @@ flags, unused struct members), so some registers of the RTL have no flip-flop of
 same name, and the check goes straight to a proof with every register free. Each
 unit's ``equiv/free.txt`` lists every register and every x left free with its reason.
 
-``make synth`` of the whole design on this RTL gives 445,336 cells, 159.61 KB of
-on-chip RAM (159.27 KB in macros) and +3 ps of setup slack by its layout estimate after
-repair (-3,072 ps with ideal clocks and fan-out wires before repair).
+``make synth`` of the whole design on this RTL gives 450,706 cells, 159.27 KB of
+on-chip RAM, which counts the RAM macros alone, and +3 ps of setup slack by its layout
+estimate after repair (-3,140 ps with ideal clocks and fan-out wires before repair).
 
 Paths from input to output
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -523,30 +517,30 @@ period later than on a path of one cycle. The slack of each, in picoseconds, is:
 ====================  ========  ========  =======  =======
 Output                Setup WC  Setup BC  Hold WC  Hold BC
 ====================  ========  ========  =======  =======
-``o_cqe_aw_ready``    1,868.1   1,960.3   573.3    512.5
-``o_cqe_b_valid``     1,707.2   1,877.9   699.3    576.7
-``o_cqe_w_ready``     1,816.8   1,931.1   621.6    537.8
-``o_mem_arvalid``     1,750.9   1,897.4   679.5    568.6
-``o_mem_awvalid``     1,791.1   1,925.1   648.0    547.3
-``o_mem_bready``      1,701.5   1,877.0   738.3    592.3
-``o_mem_rready``      1,822.8   1,937.4   624.1    536.7
-``o_mem_wvalid``      1,778.4   1,912.4   652.4    555.7
-``o_msi_aw_ready``    1,868.1   1,960.4   573.4    512.5
-``o_msi_b_valid``     1,706.4   1,877.5   697.6    575.8
-``o_msi_w_ready``     1,821.1   1,931.8   621.8    537.9
-``o_pay_ar_ready``    1,848.0   1,947.0   592.8    524.2
-``o_pay_r_valid``     1,804.7   1,922.9   658.3    545.3
-``o_place_aw_ready``  1,868.5   1,960.4   572.8    512.4
-``o_place_b_valid``   1,707.2   1,878.0   698.7    576.5
-``o_place_w_ready``   1,822.1   1,931.8   621.2    537.6
-``o_wqe_ar_ready``    1,848.1   1,947.0   592.4    524.2
-``o_wqe_r_valid``     1,805.7   1,923.3   657.7    545.3
+``o_cqe_aw_ready``    1,859.4   1,957.2   569.5    508.9
+``o_cqe_b_valid``     1,758.1   1,907.1   669.6    555.9
+``o_cqe_w_ready``     1,764.2   1,911.0   629.7    536.2
+``o_mem_arvalid``     1,718.6   1,886.9   694.4    570.4
+``o_mem_awvalid``     1,753.1   1,905.8   661.5    553.5
+``o_mem_bready``      1,813.8   1,934.6   621.7    531.5
+``o_mem_rready``      1,825.3   1,936.8   596.0    524.3
+``o_mem_wvalid``      1,766.4   1,912.6   648.6    547.8
+``o_msi_aw_ready``    1,850.6   1,953.0   575.2    511.5
+``o_msi_b_valid``     1,776.2   1,913.1   666.1    546.2
+``o_msi_w_ready``     1,796.1   1,924.3   636.6    538.6
+``o_pay_ar_ready``    1,847.0   1,949.7   578.2    514.0
+``o_pay_r_valid``     1,686.4   1,862.5   751.9    592.8
+``o_place_aw_ready``  1,848.5   1,951.8   577.4    512.6
+``o_place_b_valid``   1,757.6   1,906.8   670.1    556.1
+``o_place_w_ready``   1,780.1   1,918.5   622.4    533.0
+``o_wqe_ar_ready``    1,848.1   1,950.2   577.0    513.4
+``o_wqe_r_valid``     1,686.7   1,862.8   751.3    592.4
 ====================  ========  ========  =======  =======
 
 In ``tsh_ctx`` it finds 24 pairs, all from ``i_rst_n``, which reach every bit of
 ``o_req_ready``, ``o_wr_ready`` and ``o_rsp_valid``. They are required at 3,107.9 ps as
-well and keep at least 1,528.4 ps of setup slack at WC and 1,785.2 ps at BC, and
-637.9 ps and 508.8 ps of hold slack. The data inputs of the cache no longer reach
+well and keep at least 1,632.6 ps of setup slack at WC and 1,840.6 ps at BC, and
+700.4 ps and 532.7 ps of hold slack. The data inputs of the cache no longer reach
 any output.
 
 Earlier runs
