@@ -527,13 +527,14 @@ module tsh_rx
   // Descriptor lines are freed in frame order. A fetched frame's boundary is
   // the count of payload lines handed out before it, and its descriptor line
   // is free once placement has freed that many, because every line before
-  // it is then free. The counts run modulo 1,024 and never differ by 512.
+  // it is then free. The counts run modulo 2,048 and never differ by more than
+  // 512, which a full buffer of payload lines reaches.
   // A frame whose descriptor took a queue place counts its payload only.
-  logic [RXBUF_BEAT_W:0] paid_r;
-  logic [RXBUF_BEAT_W:0] owed_r;
-  logic [RXBUF_BEAT_W:0] bound_head;
-  logic [RXBUF_BEAT_W:0] paid_past;
-  logic [RXBUF_BEAT_W:0] paid_owed;
+  logic [RXBUF_BEAT_W+1:0] paid_r;
+  logic [RXBUF_BEAT_W+1:0] owed_r;
+  logic [RXBUF_BEAT_W+1:0] bound_head;
+  logic [RXBUF_BEAT_W+1:0] paid_past;
+  logic [RXBUF_BEAT_W+1:0] paid_owed;
   logic                  bound_valid;
   logic [$clog2(BOUND_DEPTH+1)-1:0] bound_count;
 
@@ -542,21 +543,21 @@ module tsh_rx
       paid_r <= '0;
       owed_r <= '0;
     end else begin
-      paid_r <= paid_r + (RXBUF_BEAT_W + 1)'(i_buf_free_beats);
+      paid_r <= paid_r + (RXBUF_BEAT_W + 2)'(i_buf_free_beats);
       if (fetch_r) begin
-        owed_r <= owed_r + (RXBUF_BEAT_W + 1)'(line_fetched.need);
+        owed_r <= owed_r + (RXBUF_BEAT_W + 2)'(line_fetched.need);
       end else if (slot_take) begin
-        owed_r <= owed_r + (RXBUF_BEAT_W + 1)'(d3_need_r);
+        owed_r <= owed_r + (RXBUF_BEAT_W + 2)'(d3_need_r);
       end
     end
   end
 
   assign paid_past = paid_r - bound_head;
   assign paid_owed = owed_r - paid_r;
-  assign line_free = bound_valid && !paid_past[RXBUF_BEAT_W];
+  assign line_free = bound_valid && !paid_past[RXBUF_BEAT_W+1];
 
   tsh_fifo #(
-    .WIDTH(RXBUF_BEAT_W + 1),
+    .WIDTH(RXBUF_BEAT_W + 2),
     .DEPTH(BOUND_DEPTH)
   ) u_bound_fifo (
     .i_clk       (i_clk),
@@ -686,7 +687,7 @@ module tsh_rx
     (32'(frames_r) + 32'(bound_count)) <= 32'(held_r));
 
   a_paid_within_owed : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !paid_owed[RXBUF_BEAT_W]);
+    !paid_owed[RXBUF_BEAT_W+1]);
 
   a_ctrl_slot_reserved : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     good_ctrl |-> ctrl_push_ready);
