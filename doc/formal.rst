@@ -323,11 +323,7 @@ than ``make formal``, because every row is a run of its own, so it is left out o
 run when a harness or its depth changes.
 
 The last ``make formal-bugs`` run, on the RTL as it ships, caught every row, at these
-steps. Rows F11 to F16, F24 and F36 to F39 are from a run after the acknowledgment
-unit's frame credits were added. Rows F17 to F23 and F25 to F33 were run again, one at a time, after the
-held-immediate pool was added, and rows F01 to F10, F34 and F35 after the done queue
-was added, and the steps shown for them are from those runs. F09 now names
-``no_progress_after_error``, because the CQE of its failing case comes after the depth,
+steps. F09 names ``no_progress_after_error``, because the CQE of its failing case comes after the depth,
 so ``no_cqe_after_error`` has no planted bug of its own:
 
 ====  ===========================  ===============================================================  ====
@@ -374,7 +370,7 @@ F38   ``echo_once``                a frame that a mark triggered leaves the mark
 F39   ``frame_room``               a frame is pushed without a credit of its priority               13
 ====  ===========================  ===============================================================  ====
 
-The run took 17 minutes with one row at a time on the shared 8-core machine.
+The run took 11 minutes with one row at a time on the shared 8-core machine.
 
 Simulation
 ----------
