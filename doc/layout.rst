@@ -43,7 +43,7 @@ Layout unit       Modules                                      Cells
 ``tsh_tx``        transmit builder                             116,207
 ``tsh_resp``      responder                                    29,686
 ``tsh_regs``      register and doorbell port                   35,968
-``tsh_rx``        receive parser                               42,566
+``tsh_rx``        48,800   102.7 WC     9.9 BC      0/0         1,773 (3.8 %)  24      408-460
 ================  ===========================================  ========
 
 The transmit builder is laid out whole, with its six submodules (read issue,
@@ -461,7 +461,9 @@ All 15 units were laid out from the RTL as it ships with ``make pnr``, three at 
 on two cores each, in 11 minutes. ``tsh_tx`` was then laid out again alone
 (``make pnr-unit``) with its clock branch aimed 20 ps past the stated latency, because
 in the first run its earliest register saw the clock at 399.7 ps, 0.3 ps outside the
-tolerance, and its row comes from that second run. Cells are counted after layout, without fillers and taps,
+tolerance, and its row comes from that second run. ``tsh_rx`` was laid out again alone
+after its descriptor-line counts were made one bit wider, and its row comes from that
+run. Cells are counted after layout, without fillers and taps,
 so they include the buffers that layout adds. Setup and hold are the worst slack over
 both corners, in picoseconds, with the corner where it occurs. Hold cells are the
 buffers that hold repair added, as a share of the cells before repair. Latency is the
