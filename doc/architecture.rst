@@ -2709,9 +2709,9 @@ The figures below are from ``make synth``.
 =====================================  ==================
 Figure (``make synth``)                Value
 =====================================  ==================
-Layout estimate after repair           +3 ps
-Ideal clocks, before repair            -3,140 ps
-Cells                                  450,706
+Layout estimate after repair           +21 ps
+Ideal clocks, before repair            -3,177 ps
+Cells                                  451,941
 On-chip RAM (macros)                   159.27 KB
 =====================================  ==================
 
@@ -2720,12 +2720,9 @@ The latest paths are:
 ==========================================  ======================================  ========
 Start                                       End                                     Slack
 ==========================================  ======================================  ========
-``u_sched.u_job.c_sched``                   ``u_sched.u_ahead.walk_slot_r``         3
-``u_path.pending_data_r``                   ``u_tx.u_slots.page_free_r``            6
-``u_ctx.s3_fwd_r`` (forward select)         ``u_sched.u_job.c_win_used``            6
-``u_regs.u_mr.u_table`` (region RAM read)   ``u_resp.u_decide.mr_off_r``            7
-``u_place.ready_r``                         ``o_axil_wready``, ``o_axil_awready``   41
-``i_tx_tready``                             ``u_tx.u_out.out_data_r``               146
+``u_path.pending_data_r``                   ``u_tx.u_slots.page_free_r``            21
+``u_place.ready_r``                         ``o_axil_wready``, ``o_axil_arready``   38
+``u_mem_mux.u_r_skid.skid_valid_r``         ``o_mem_rready``                        130
 ==========================================  ======================================  ========
 
 Slacks are in picoseconds. The paths above are under 208 ps (a tenth of the

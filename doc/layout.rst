@@ -504,9 +504,9 @@ flags, unused struct members), so some registers of the RTL have no flip-flop of
 same name, and the check goes straight to a proof with every register free. Each
 unit's ``equiv/free.txt`` lists every register and every x left free with its reason.
 
-``make synth`` of the whole design on this RTL gives 450,706 cells, 159.27 KB of
-on-chip RAM, which counts the RAM macros alone, and +3 ps of setup slack by its layout
-estimate after repair (-3,140 ps with ideal clocks and fan-out wires before repair).
+``make synth`` of the whole design on this RTL gives 451,941 cells, 159.27 KB of
+on-chip RAM, which counts the RAM macros alone, and +21 ps of setup slack by its layout
+estimate after repair (-3,177 ps with ideal clocks and fan-out wires before repair).
 
 Paths from input to output
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
