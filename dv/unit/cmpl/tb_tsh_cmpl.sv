@@ -372,11 +372,14 @@ module tb_tsh_cmpl;
   int      peak_outstanding;
   int      cqes_on [NUM_CQ];
 
-  // CQEs of each QP formed and still without a write response, and the QP of
-  // every entry of each burst in flight
+  // CQEs of each QP formed and still without a write response, the QP of
+  // every entry of each burst in flight, and the QPs and entry count of the
+  // burst whose write response is on the bus
   typedef logic [QP_W-1:0] burst_qps_t [BURST_ENTRIES];
   burst_qps_t issued_qps [$];
   burst_qps_t entry_qps;
+  burst_qps_t b_qps;
+  int         b_count;
   int         cqe_open [NUM_QP];
   int         done_checked;
   logic       done_full_seen;
@@ -483,18 +486,26 @@ module tb_tsh_cmpl;
         cqe_b_valid <= 1'b1;
         cqe_b_resp <= bresp_val.pop_front();
         answered.push_back(issued.pop_front());
-        entry_qps = issued_qps.pop_front();
-        for (int i = 0; i < answered[$].count; i++) cqe_open[entry_qps[i]]--;
+        // Copy the head, then drop it: an array assignment from pop_front()
+        // may pop once per element
+        b_qps <= issued_qps[0];
+        b_count <= answered[$].count;
+        void'(issued_qps.pop_front());
         outstanding--;
       end
     end
   end
 
-  // A flush is done only once every CQE of its QP has had its write response
+  // A flush is done only once every CQE of its QP has had its write response.
+  // All counts of CQEs in flight change here, on the edge where the unit
+  // takes the CQE or its write response, before the write-back is checked.
   always @(posedge clk) begin
     if (rst_n) begin
       if (u_dut.push_cqe_r) begin
         cqe_open[u_dut.push_cqe_entry_r[80+:QP_W]]++;
+      end
+      if (cqe_b_valid) begin
+        for (int i = 0; i < b_count; i++) cqe_open[b_qps[i]]--;
       end
       if (ctx_wr_valid && ctx_wr_ready && ctx_wr.mask[CTX_CMPL_LO] && ctx_wr.data.cmpl.flush_done) begin
         done_checked++;
