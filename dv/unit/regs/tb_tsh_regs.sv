@@ -841,12 +841,28 @@ module tb_tsh_regs;
     msi_w_log.delete();
   endtask
 
+  // Completed CQEs: the tests queue them, and one driver presents one a cycle
+  // from the falling edge, so each cycle's valid and data come from a single
+  // assignment and completions back to back stay one a cycle
+  cqe_done_t cqe_done_q [$];
+
+  always @(negedge i_clk) begin
+    if (cqe_done_q.size() > 0) begin
+      cqe_done_valid <= 1'b1;
+      cqe_done <= cqe_done_q.pop_front();
+    end else begin
+      cqe_done_valid <= 1'b0;
+    end
+  end
+
+  // One completion, presented at the next rising edge
   task automatic cqe_completed(input int c, input bit error);
-    cqe_done_valid <= 1'b1;
-    cqe_done.cq <= CQ_W'(c);
-    cqe_done.error <= error;
+    cqe_done_t d;
+    d = '0;
+    d.cq = CQ_W'(c);
+    d.error = error;
+    cqe_done_q.push_back(d);
     @(posedge i_clk);
-    cqe_done_valid <= 1'b0;
   endtask
 
   // Reset, with an access in the first cycle after it
