@@ -853,6 +853,7 @@ module tb_tx;
   endtask
 
   int reset_edges;
+  bit prev_active;
 
   always @(posedge i_clk) begin
     // Pause age as sampled at this edge, checked before the update
@@ -924,8 +925,12 @@ module tb_tx;
       prev_keep = tx_tkeep;
       prev_last = tx_tlast;
       tx_tready <= ($urandom_range(0, 99) < tready_pct);
+    end
 
-      // Counters
+    // Counters: each strobe is registered at the edge of its event and sampled
+    // at the next, so the strobes of the last edge before a reset are sampled
+    // at the first edge in reset, which is summed too
+    if (i_rst_n || prev_active) begin
       cnt_frames += int'(cnt[CNT_TX_FRAMES]);
       cnt_retx += int'(cnt[CNT_TX_RETX_PKTS]);
       cnt_loss += int'(cnt[CNT_TX_LOCAL_LOSS]);
@@ -933,6 +938,7 @@ module tb_tx;
       cnt_nak += int'(cnt[CNT_NAK_SENT]);
       cnt_covered += int'(cnt[CNT_TX_RETX_COVERED]);
     end
+    prev_active = i_rst_n;
   end
 
   // Loss and error reports
