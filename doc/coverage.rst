@@ -262,11 +262,11 @@ holds their QP's line. The three exclusions of code removed 97 lines and 50 bran
      - Lines hit
      - Branches hit
    * - ack
-     - 198 of 208 (95.2%)
-     - 52 of 54 (96.3%)
+     - 213 of 224 (95.1%)
+     - 58 of 60 (96.7%)
    * - cmpl
-     - 295 of 296 (99.7%)
-     - 101 of 102 (99.0%)
+     - 314 of 315 (99.7%)
+     - 107 of 108 (99.1%)
    * - common
      - 158 of 159 (99.4%)
      - 59 of 60 (98.3%)
@@ -274,41 +274,41 @@ holds their QP's line. The three exclusions of code removed 97 lines and 50 bran
      - 330 of 332 (99.4%)
      - 136 of 138 (98.6%)
    * - inflight
-     - 425 of 428 (99.3%)
-     - 185 of 188 (98.4%)
+     - 436 of 439 (99.3%)
+     - 189 of 192 (98.4%)
    * - mem
-     - 110 of 110 (100.0%)
-     - 46 of 46 (100.0%)
+     - 116 of 116 (100.0%)
+     - 48 of 48 (100.0%)
    * - path
-     - 202 of 203 (99.5%)
-     - 75 of 76 (98.7%)
+     - 222 of 223 (99.6%)
+     - 81 of 82 (98.8%)
    * - place
      - 159 of 161 (98.8%)
      - 71 of 72 (98.6%)
    * - regs
-     - 767 of 768 (99.9%)
-     - 235 of 240 (97.9%)
+     - 776 of 777 (99.9%)
+     - 237 of 242 (97.9%)
    * - resp
-     - 459 of 462 (99.4%)
-     - 149 of 154 (96.8%)
+     - 464 of 467 (99.4%)
+     - 151 of 156 (96.8%)
    * - retx
-     - 938 of 947 (99.0%)
-     - 270 of 276 (97.8%)
+     - 1,027 of 1,036 (99.1%)
+     - 312 of 318 (98.1%)
    * - rx
-     - 349 of 349 (100.0%)
-     - 109 of 110 (99.1%)
+     - 414 of 414 (100.0%)
+     - 133 of 134 (99.3%)
    * - sched
-     - 1,168 of 1,297 (90.1%)
-     - 357 of 362 (98.6%)
+     - 1,186 of 1,315 (90.2%)
+     - 367 of 372 (98.7%)
    * - tx
-     - 846 of 850 (99.5%)
-     - 284 of 286 (99.3%)
+     - 860 of 864 (99.5%)
+     - 290 of 292 (99.3%)
    * - wqe
-     - 127 of 127 (100.0%)
-     - 44 of 44 (100.0%)
+     - 132 of 132 (100.0%)
+     - 46 of 46 (100.0%)
    * - total
-     - 6,531 of 6,697 (97.5%)
-     - 2,173 of 2,208 (98.4%)
+     - 6,807 of 6,974 (97.6%)
+     - 2,285 of 2,320 (98.5%)
 
 The low line figure of ``sched`` comes mostly from ``tsh_sched_recip``, a case table of
 constants of which the tests use a few entries.
