@@ -1089,15 +1089,16 @@ cycles, and the other 45 and the EV_PROGRESS wait in the responder. When the bur
 returns, one write latency later, the runs take the events at 0.55 a cycle, so the last
 receive CQE is formed about 190 cycles (0.4 us) after the B. The writer gathers the
 runs into about 17 bursts, and the last beat is on the memory port a few cycles later.
-The responder is busy for *L* + 85 cycles, 1.18 us at 1 us of write latency, which the
-receive buffer covers even at full line rate, and 1.68 us at 1.5 us, which it covers
-only below about 155 Gb/s of arrivals.
+The responder is busy for *L* + 85 cycles, 1.18 us at 1 us of write latency and 1.68 us
+at 1.5 us.
 
 The target for the time from the resend's last beat at the receive port to the beat of
 the last receive CQE on the memory port is *L* plus 0.75 us (1.75 us at 1 us of write
 latency, 2.25 us at 1.5 us), which leaves about 0.25 us over the figures above for cache
-misses and other units' write-backs. The fill must release all 100 completions in PSN
-order with no drop at the receive buffer.
+misses and other units' write-backs. The fill releases all 100 completions in PSN
+order with no drop when nothing arrives behind the filling packet. With 4 KB writes
+arriving behind it at line rate the receive buffer drops 1 or 2 frames, which the
+sender resends.
 
 Larger fills are not covered. 1 KB write-with-immediates at 22 million a second hold
 about 250 completions over one gap, and a fill of 250 keeps the responder busy for about

@@ -1384,7 +1384,9 @@ Acknowledgment
 ackPSN advances as writes complete in order. The responder sends an ACK after every
 8 packets (ACK_COUNT), at once when a packet opens a new gap, for a duplicate, for a
 probe and for the first ECN-marked packet since the last ACK, and otherwise within
-ACK_TIMER (2 us) of the last packet, out-of-order packets included. That ACK's bitmap
+ACK_TIMER (2 us) of the last packet, out-of-order packets included. These bounds count
+from when the responder takes the packet, which can wait in the receive buffer behind
+the frames ahead of it. That ACK's bitmap
 shows every packet received above ePSN. While the last ackPSN sent is behind ePSN the
 timer keeps running, so a QP whose writes complete after its last packet is
 acknowledged within about 2 us of the last write response. An expiry that finds
