@@ -69,6 +69,7 @@ module tsh_retx
   localparam int OUT_DEPTH = 2;
   localparam int RANGE_DEPTH = 8;
   localparam int LOCK_LIMIT = 8;
+  localparam int WALK_PASS_LIMIT = 3;
   localparam int GROUP_W = 5;
   localparam int GROUPS = NUM_QP >> GROUP_W;
   localparam int FENCE_ACKS = CTRL_FIFO_DEPTH + 2;
@@ -157,6 +158,9 @@ module tsh_retx
   logic              take_roll;
   logic              take_orphan;
   logic              walk_start_ok;
+  logic              walk_want_r;
+  logic              walk_turn;
+  logic [1:0]        walk_passed_r;
   logic              roll_probe_r;
   logic              orphan_valid;
   logic [QP_W-1:0]   orphan_qp;
@@ -214,10 +218,10 @@ module tsh_retx
   assign range_room       = range_push_ready;
   assign space_ok         = (state_r == ST_IDLE) && run_r && !wheel_clearing && wake_push_ready
                             && path_push_ready && err_push_ready;
-  assign take_ctrl        = space_ok && range_room && intake_ready && !(sack_busy && high_any)
+  assign take_ctrl        = space_ok && !walk_turn && range_room && intake_ready && !(sack_busy && high_any)
                             && !(arm_held_r && arm_first_r);
-  assign take_arm         = space_ok && !take_ctrl && arm_valid;
-  assign take_roll        = space_ok && !take_ctrl && !take_arm && aside_valid && aside_drop;
+  assign take_arm         = space_ok && !walk_turn && !take_ctrl && arm_valid;
+  assign take_roll        = space_ok && !walk_turn && !take_ctrl && !take_arm && aside_valid && aside_drop;
   assign take_walk_next   = space_ok && !take_ctrl && !take_arm && !take_roll && wheel_idle && walk_has_cur
                             && !held_valid_r;
 
@@ -236,6 +240,27 @@ module tsh_retx
   assign idle_free        = (state_r == ST_IDLE) && run_r && !wheel_clearing && !take_ctrl && !take_arm
                             && !take_roll && !take_walk_next && !take_walk_bucket && !take_walk_paused
                             && !take_walk_wait && !take_orphan;
+
+  // A wheel step that ACKs, arms or rolls have passed over WALK_PASS_LIMIT
+  // times goes next, so a steady ACK stream cannot hold back expiries and
+  // RNR resends. The wish for a step is registered to keep the wheel's
+  // orphan scan off the ACK port's ready.
+  assign walk_turn = walk_want_r && (walk_passed_r == 2'(WALK_PASS_LIMIT));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      walk_want_r   <= 1'b0;
+      walk_passed_r <= '0;
+    end else begin
+      walk_want_r <= wheel_idle && !held_valid_r
+                     && (walk_has_cur || paused_ready || (wait_valid && range_room) || bucket_due || orphan_valid);
+      if (take_walk_next || take_walk_bucket || take_walk_paused || take_walk_wait || take_orphan) begin
+        walk_passed_r <= '0;
+      end else if ((take_ctrl || take_arm || take_roll) && walk_want_r) begin
+        walk_passed_r <= walk_passed_r + 2'd1;
+      end
+    end
+  end
 
   // Run flag
   always_ff @(posedge i_clk) begin
@@ -875,6 +900,9 @@ module tsh_retx
 
   // The write-back is presented within LOCK_LIMIT of the response; the wait
   // for the cache to take it is the cache's own.
+  a_walk_pass_bound : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((take_ctrl || take_arm || take_roll) && walk_want_r) |-> (walk_passed_r < 2'(WALK_PASS_LIMIT)));
+
   a_lock_returned : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_ctx_wr_valid && !$past(o_ctx_wr_valid)) |-> (lock_age_r <= 4'(LOCK_LIMIT)));
 

@@ -109,7 +109,6 @@ module tsh_retx_decide
   logic [PSN_W-1:0] p_acked_m1;
   logic            p_nak_ok;
   logic            p_nak_ok_adv;
-  logic            p_rnr_now;
   logic            p_job_young;
   logic            p_job_aged;
   logic            p_stale;
@@ -181,7 +180,6 @@ module tsh_retx_decide
       p_nak_ok       <= !psn_lt(i_ctrl.epsn, c_r.retx.acked_psn)
                         && psn_lt(i_ctrl.epsn, c_r.sched.next_psn);
       p_nak_ok_adv   <= !psn_lt(i_ctrl.epsn, i_ctrl.ack_psn) && psn_lt(i_ctrl.epsn, c_r.sched.next_psn);
-      p_rnr_now      <= serial_ge(now_lead_r, now_rnr_r);
       // Half an RTO in ticks is rto_us times 4
       p_aside_held   <= i_aside_held;
       p_job_aged     <= job_aged;
@@ -197,8 +195,10 @@ module tsh_retx_decide
                         && !serial12_lt(c_r.sched.imm_started, i_ctrl.credit_limit[RQ_CNT_W-1:0]);
       // The visit that would migrate comes earlier, to cover the new path's
       // fetch, but never more than a quarter of the RTO early, so the retry
-      // before it still has three quarters of an RTO to be answered
-      p_due          <= (c_r.retx.retry_count == c_r.cfg.retry_limit)
+      // before it still has three quarters of an RTO to be answered. An RNR
+      // wait is a least wait and takes no lead.
+      p_due          <= c_r.retx.rnr_wait ? serial_ge(now_us, c_r.retx.rto_deadline)
+                        : (c_r.retx.retry_count == c_r.cfg.retry_limit)
                         ? (serial_ge(now_migrate_r, c_r.retx.rto_deadline)
                            && serial_ge(now_us + us_t'(c_r.cfg.rto_us[11:2]), c_r.retx.rto_deadline))
                         : serial_ge(now_lead_r, c_r.retx.rto_deadline);
@@ -422,21 +422,9 @@ module tsh_retx_decide
                 mark_rel = {1'b0, outstanding_new};
               end
             end
-            // A wait that ends within RTO_LEAD resends here, as its visit would
             SYN_RNR: begin
-              if (p_rnr_now) begin
-                if (advanced ? p_nak_ok_adv : p_nak_ok) begin
-                  res_range = 1'b1;
-                  res_range_data.go_back = 1'b1;
-                  res_range_data.psn_lo  = i_ctrl.epsn;
-                  res_range_data.psn_hi  = p_next_m1;
-                end
-                new_retx.rnr_wait = 1'b0;
-                deadline = p_now_rto;
-              end else begin
-                new_retx.rnr_wait = 1'b1;
-                deadline = now_rnr_r;
-              end
+              new_retx.rnr_wait = 1'b1;
+              deadline = now_rnr_r;
             end
             SYN_REMOTE_ACCESS: begin
               res_err = 1'b1;
@@ -631,7 +619,7 @@ module tsh_retx_decide
       d_path_data    <= res_path_data;
       d_err_data     <= res_err_data;
       d_deadline     <= res_deadline;
-      d_lead         <= res_migrate_lead ? p_migrate_lead : lead_us;
+      d_lead         <= new_retx.rnr_wait ? '0 : res_migrate_lead ? p_migrate_lead : lead_us;
       d_link_list    <= res_link_list;
       d_link_prio    <= c_r.cfg.prio;
       d_sack_start   <= res_sack_start;

@@ -7,15 +7,13 @@
 // while linking runs here beside its next operation. A linked bit per QP
 // drops a second link of a QP whose old link is still threaded, which
 // happens when a QP is reset and opened again before its link is reached,
-// or gets an RNR NAK while linked. Such a QP is kept in a small orphan table
-// and offered for a visit once a microsecond until the walk reaches its old
-// link.
+// or gets an RNR NAK while linked. Such a QP is kept as an orphan and
+// offered for a visit once a microsecond until the walk reaches its old link.
 module tsh_retx_wheel
   import tsh_pkg::*;
 #(
   parameter int BUCKETS = 256,
-  parameter int BUCKET_W = 8,
-  parameter int ORPHANS = 8
+  parameter int BUCKET_W = 8
 ) (
   input  logic                  i_clk,
   input  logic                  i_rst_n,
@@ -379,61 +377,62 @@ module tsh_retx_wheel
     end
   end
 
-  // Orphans: QPs opened again whose link was dropped. Each is due for a visit
-  // at every wheel step and leaves when the walk reads its old link.
-  logic [ORPHANS-1:0]  orphan_valid_r;
-  logic [ORPHANS-1:0]  orphan_due_r;
-  logic [QP_W-1:0]     orphan_qp_r [ORPHANS];
-  logic [ORPHANS-1:0]  orphan_match;
-  logic [ORPHANS-1:0]  orphan_walked;
-  logic                orphan_add;
-  logic [$clog2(ORPHANS)-1:0] orphan_free_idx;
-  logic [$clog2(ORPHANS)-1:0] orphan_pick;
+  // Orphans: QPs whose link was dropped because their old link is still
+  // threaded, one bit per QP so that any number can wait. Every orphan is due
+  // for a visit at each wheel step, a scan offers the due ones a 32-bit word
+  // at a time, and an orphan leaves when the walk reads its old link.
+  localparam int WORD_W = 32;
+  localparam int WORDS = NUM_QP / WORD_W;
+  localparam int WORD_IDX_W = $clog2(WORDS);
+  localparam int BIT_IDX_W = $clog2(WORD_W);
+
+  typedef logic [WORDS-1:0][WORD_W-1:0] qp_words_t;
+
+  qp_words_t              orphan_r;
+  qp_words_t              orphan_due_r;
+  logic [WORD_IDX_W-1:0]  scan_word_r;
+  logic [WORD_W-1:0]      scan_due;
+  logic [BIT_IDX_W-1:0]   scan_pick;
+  logic                   orphan_add;
+  logic                   orphan_walked;
 
   always_comb begin
-    orphan_free_idx = '0;
-    orphan_pick     = '0;
-    for (int i = 0; i < ORPHANS; i++) begin
-      orphan_match[i]  = orphan_valid_r[i] && (orphan_qp_r[i] == i_link_qp);
-      orphan_walked[i] = orphan_valid_r[i] && (orphan_qp_r[i] == cur_r) && (state_r == W_NEXT_DATA);
-    end
-    for (int i = ORPHANS - 1; i >= 0; i--) begin
-      if (!orphan_valid_r[i]) begin
-        orphan_free_idx = $clog2(ORPHANS)'(i);
-      end
-      if (orphan_valid_r[i] && orphan_due_r[i]) begin
-        orphan_pick = $clog2(ORPHANS)'(i);
+    scan_due  = orphan_r[scan_word_r] & orphan_due_r[scan_word_r];
+    scan_pick = '0;
+    for (int i = WORD_W - 1; i >= 0; i--) begin
+      if (scan_due[i]) begin
+        scan_pick = BIT_IDX_W'(i);
       end
     end
   end
 
-  assign orphan_add     = i_link_valid && (state_r == W_IDLE) && link_threaded && (orphan_match == '0)
-                          && !(&orphan_valid_r);
-  assign o_orphan_valid = ((orphan_valid_r & orphan_due_r) != '0);
-  assign o_orphan_qp    = orphan_qp_r[orphan_pick];
+  assign orphan_add     = i_link_valid && (state_r == W_IDLE) && link_threaded;
+  assign orphan_walked  = (state_r == W_NEXT_DATA);
+  assign o_orphan_valid = (scan_due != '0);
+  assign o_orphan_qp    = {scan_word_r, scan_pick};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      orphan_valid_r <= '0;
-      orphan_due_r   <= '0;
+      orphan_r     <= '0;
+      orphan_due_r <= '0;
+      scan_word_r  <= '0;
     end else begin
-      orphan_valid_r <= orphan_valid_r & ~orphan_walked;
+      if (scan_due == '0) begin
+        scan_word_r <= scan_word_r + WORD_IDX_W'(1);
+      end
       if (i_walk_bucket) begin
-        orphan_due_r <= orphan_valid_r;
+        orphan_due_r <= orphan_r;
       end
       if (i_take_orphan) begin
-        orphan_due_r[orphan_pick] <= 1'b0;
+        orphan_due_r[scan_word_r][scan_pick] <= 1'b0;
+      end
+      if (orphan_walked) begin
+        orphan_r[cur_r[QP_W-1:BIT_IDX_W]][cur_r[BIT_IDX_W-1:0]]     <= 1'b0;
+        orphan_due_r[cur_r[QP_W-1:BIT_IDX_W]][cur_r[BIT_IDX_W-1:0]] <= 1'b0;
       end
       if (orphan_add) begin
-        orphan_valid_r[orphan_free_idx] <= 1'b1;
-        orphan_due_r[orphan_free_idx]   <= 1'b0;
+        orphan_r[i_link_qp[QP_W-1:BIT_IDX_W]][i_link_qp[BIT_IDX_W-1:0]] <= 1'b1;
       end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (orphan_add) begin
-      orphan_qp_r[orphan_free_idx] <= i_link_qp;
     end
   end
 
