@@ -1125,6 +1125,15 @@ these sends nothing. The timer is queued again while any of them is left, and wh
 ackPSN is behind ePSN in a QP that is not in ERROR, because its writes will still
 complete. When the timer queue is full, a due ACK is sent at once instead.
 
+The unit takes completion NAKs first, then reports, credit requests, ackPSN changes and
+expiries. An expiry would otherwise wait as long as the other QPs keep it busy, so a
+counter of the operations taken while the timer queue's head is due gives the head the
+next turn after three of them. A due head therefore waits at most three operations
+(about 30 cycles with cache hits), and k due heads are taken within 4k operations. The
+other inputs keep three turns in four while heads are due, and each waits in its own
+skid buffer with backpressure, so none overflows, and an expiry holds no lock that they
+need.
+
 A QP in ERROR has a frozen ackPSN, and an ACK of it could answer the sender's probe
 and clear its retries, so the unit sends it no ACK at all. An ACK that falls due for
 it, or is owed, is dropped, and its timer is queued again only for an owed NAK. The
@@ -1300,6 +1309,12 @@ piece that acked_psn already covers is skipped when the job is built.
 Expiries
 ~~~~~~~~
 
+The manager takes ACKs and NAKs first, then arms and rolls, then a wheel step (a walk
+of a due bucket or a paused list, one QP of the wait list, or an orphan). A step that
+those operations have passed over three times, by a wish registered the cycle before,
+goes next, so a steady ACK stream delays an expiry by at most three operations per
+visit instead of holding it back for as long as the stream lasts.
+
 An expiry needs the age of what is outstanding. The scheduler keeps the packet count of
 its last new-data job in last_job_npkts, next to token_time, which it writes at every job.
 A job that goes on with its QP's turn within 16 ticks of the one before adds its packets
@@ -1386,16 +1401,14 @@ once and not twice. An ACK taken before such a NAK still resends, and the NAK th
 resends again, as any sequence NAK does.
 
 An RNR NAK sets rnr_wait and moves the deadline to the NAK's tick count plus RNR_DELAY,
-rounded up to a whole microsecond, without counting a retry. Its visit comes RTO_LEAD
-ahead, as an expiry's does, so the resend's WQE fetch and payload read fit before the
-deadline. With the reset values (10 us and 3 us) the resend is queued between 7 and
-9 us after the NAK is taken, plus the wheel's lag. A wait that would end within RTO_LEAD
-is not taken at all: the NAK resends from its ePSN in its own operation and restarts the
-deadline at now plus rto_us, as the visit would. Otherwise the NAK asks for a link even
-when the QP is on the wheel already. Its old link is then still threaded, so the QP goes
-into the orphan table (see Errors and flush) and is visited at every wheel step until
+rounded up to a whole microsecond, without counting a retry. The wait is a least wait,
+so unlike an expiry it takes no lead: the QP is linked in the bucket of the deadline
+itself, and a visit finds it due only once the deadline has passed. The NAK asks for a
+link even when the QP is on the wheel already. Its old link is then still threaded, so
+the QP becomes an orphan (see Errors and flush) and is visited at every wheel step until
 the walk reaches the old link. The visit that ends the wait resends from the partner's
-ePSN and restarts the deadline at now plus rto_us.
+ePSN and restarts the deadline at now plus rto_us. With RNR_DELAY at its reset value of
+10 us the resend is queued 10 to 11 us after the NAK is taken, plus the wheel's lag.
 
 An arm from the scheduler (a send with nothing outstanding) keeps the deadline of the
 last advancing ACK, so the first send after an idle spell does not push it back. This
@@ -1763,14 +1776,15 @@ RTO, and one on a paused list until XON. Instead the wheel keeps a linked bit pe
 set when the QP is linked and cleared when the walk reads its link, and drops a link
 request for a QP whose bit is set. A QP that is reset and opened again while its old
 link is threaded is therefore never linked twice. Its first arm sets on_wheel as usual,
-and its dropped link puts it in an 8-entry orphan table in ``tsh_retx_wheel``, which it
-shares with QPs that wait on an RNR NAK (see Expiries). Each
-orphan is offered for a visit of its own at every wheel step, after the due bucket, so
-its expiries come on time whatever its old link waits for. The walk that reads the old
-link takes the QP out of the table, and that visit links it at its own deadline. A
-visit that finds on_wheel clear drops the link. A ninth QP opened again or RNR-NAKed at
-the same time waits for its old link, which is at most 255 us ahead, or waits for XON of
-the old priority.
+and its dropped link makes it an orphan, as a QP that waits on an RNR NAK does (see
+Expiries). ``tsh_retx_wheel`` keeps an orphan bit and a due bit per QP (2,048 flops),
+so any number of QPs can be orphans at once. At every wheel step each orphan becomes due,
+and a scan offers the due orphans of one 32-bit word at a time for a visit of its own,
+after the due bucket, so its expiries come on time whatever its old link waits for. The
+walk that reads the old link clears the QP's orphan bit, and that visit links it at its
+own deadline. A visit that finds on_wheel clear drops the link. Each orphan costs one
+visit per microsecond, so a storm of RNR NAKs on n linked QPs adds up to n visits a
+microsecond until their waits end.
 
 *Example.* A packet of QP 17 carries an rkey whose tag does not match MR 0x31. The
 partner's responder NAKs it (remote access), emits EV_QP_ERROR and sends an error

@@ -1355,11 +1355,12 @@ NAK. Placement writes the payload to the remote address in the packet.
 
 A write-with-immediate uses one posted receive slot when its last packet is accepted.
 With no slot posted the packet is dropped with an RNR NAK, and the sender resends it
-after RNR_DELAY without counting a retry. The wait ends RNR_DELAY after the NAK, rounded
-up to the sender's timer granularity of 1 us, and its timer fires RTO_LEAD before that,
-as an expiry's does, so the resend reaches the wire about RNR_DELAY after the NAK. This
-holds whether or not the QP's retransmit timer is running (for the limit of 8 QPs at a
-time see Errors).
+after RNR_DELAY without counting a retry. The wait ends RNR_DELAY after the sender takes
+the NAK, rounded up to its timer granularity of 1 us, and the resend is queued at the
+first timer step after that, so it never leaves before RNR_DELAY has passed and leaves
+within about 1 us plus its WQE and payload reads after it. RTO_LEAD does not shorten the
+wait. This holds for any number of QPs at once, whether or not their retransmit timers
+are running.
 
 A last packet of a write-with-immediate accepted out of order holds its completion in
 a pool of 256 held immediates that every QP shares, with no limit per QP, until ePSN
@@ -1698,10 +1699,7 @@ data reached the partner.
 A QP that is opened again while an old timer entry of it is still pending keeps a
 working timer, and so does a QP that gets an RNR NAK while its timer runs. Until the old
 entry is reached, the QP is visited once a microsecond, so its expiries and its RNR
-resend come as they would for any other QP. This holds for up to 8 such QPs at a
-time. A ninth is visited only when its old entry is reached, which is at most 255 us
-later and never after its expiry would have come, or at XON of its old priority when
-the entry waits on a pause. Its RNR resend then counts no retry either.
+resend come as they would for any other QP, however many QPs are in this state.
 
 Where requests meet
 -------------------
