@@ -25,7 +25,9 @@ review of quiesce and STATUS.idle, 107 to 109 from a review of the receive buffe
 descriptor lines, 110 to 112 from a review of ACK intake during flushes, the RNR
 wait of a QP on the RTO wheel and the age of the last job, and 113 to 115 from a
 review of the acknowledgment unit's frame credits per priority, its timer rule and its
-frame counters.
+frame counters. Cases 116 to 118 come from a review of the RNR wait, the orphans of the
+RTO wheel and the turns of timer work in the acknowledgment unit and the retransmit
+manager.
 Each row gives the failing case, its severity, the fix now in the design, and the test
 or run that covers it. "No test yet" means exactly that.
 
@@ -955,11 +957,9 @@ or run that covers it. "No test yet" means exactly that.
        runs resends up to 255 us late, as an RNR storm on a partner that is slow to post
        receives can cause.
      - low
-     - Not fixed. The ninth QP resends at its old link, never later than its expiry would
-       come and with no retry counted. The limit stands in the specification and among
-       the README's known issues.
-     - ``retx`` unit test (RNR resends of QPs on the wheel). No test runs more than 8
-       at once
+     - Fixed by case 117: the orphan table became one orphan bit per QP.
+     - ``retx`` unit test (RNR resends of QPs on the wheel). No top-level test runs more
+       than 8 at once
    * - 112
      - Ordinary path events go on while a flush is held, and the text did not say why a
        migrating event that arrives meanwhile is neither lost nor passed.
@@ -967,9 +967,34 @@ or run that covers it. "No test yet" means exactly that.
      - The architecture states it: the migrating event waits in the one-entry event hold,
        and later events wait behind it in the retransmit manager's path queue.
      - ``path`` unit test (a migration held over a held flush)
+   * - 116
+     - An RNR wait was linked RTO_LEAD ahead of its end, as an expiry is, and a wait that
+       ended within RTO_LEAD resent at once, so the resend could leave before RNR_DELAY
+       had passed.
+     - medium
+     - An RNR wait takes no lead. It is linked in the bucket of its end and found due
+       only once the end has passed.
+     - ``rnr_delay_resend`` and the ``retx`` unit test. No test yet sets RNR_DELAY
+       below RTO_LEAD
+   * - 117
+     - A bit per QP for orphans makes every orphan a visit per microsecond, so an RNR storm
+       on many linked QPs costs one context operation per QP and microsecond.
+     - low
+     - Accepted. The visits run after the due bucket and behind the bounded wheel turn
+       below, and the cost is listed among the README's known issues.
+     - No test yet
+   * - 118
+     - The ACK timer head and the RTO wheel steps were taken only when every other input
+       was idle, so a steady stream of other QPs' reports or ACKs held them back for as
+       long as it lasted.
+     - high
+     - A counter of the operations taken while the timer head is due, or while a wheel
+       step waits, gives it the next turn after three. Both bounds carry assertions.
+     - The ``ack`` and ``retx`` unit tests and the top-level ``ack_*`` tests; no test
+       yet holds a sustained stream against the bound
 
 Every covering test above passes except the mixed WR size test of case 30
-(``sched_drr_mixed``), and cases 39, 66, 103, 105 and 114 have none. Cases 21, 45, 56
-to 60, 94, 111 and 114 are not fixed, cases 36, 70, 72, 74, 75, 82, 97 and 98 are fixed
+(``sched_drr_mixed``), and cases 39, 66, 103, 105, 114 and 117 have none. Cases 21, 45, 56
+to 60, 94 and 114 are not fixed, cases 36, 70, 72, 74, 75, 82, 97 and 98 are fixed
 only in part, and all of them stand among the README's known issues. Cases 24 and 25
 are fixed by cases 48 and 55.
