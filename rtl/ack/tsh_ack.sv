@@ -54,8 +54,6 @@ module tsh_ack
   localparam int DUE_W = 17;
   localparam int FRAME_QUEUE_DEPTH = 2;
   localparam int LOCK_LIMIT = 8;
-  localparam int TIMER_PASS_LIMIT = 3;
-  localparam int PASS_W = 2;
   localparam int CREDIT_W = $clog2(ACK_QUEUE_DEPTH + 1);
 
   typedef enum logic [2:0] {
@@ -129,8 +127,6 @@ module tsh_ack
   logic                           take_credit;
   logic                           take_ackpsn;
   logic                           take_timer;
-  logic                           timer_first;
-  logic [PASS_W-1:0]              timer_passed_r;
   logic                           take_any;
   logic                           req_fire;
   logic                           wr_fire;
@@ -293,27 +289,12 @@ module tsh_ack
 
   // Operation select: completion NAKs, then reports, credits, ackPSN, timer
   assign space_ok = (state_r == ST_IDLE) && i_rst_n && frame_push_ready && !credit_wait;
-  assign take_nak = space_ok && !timer_first && nak_valid;
-  assign take_report = space_ok && !timer_first && !nak_valid && report_valid;
-  assign take_credit = space_ok && !timer_first && !nak_valid && !report_valid && credit_valid;
-  assign take_ackpsn = space_ok && !timer_first && !nak_valid && !report_valid && !credit_valid && ackpsn_valid;
-  assign take_timer  = space_ok && (timer_first || (!nak_valid && !report_valid && !credit_valid && !ackpsn_valid))
+  assign take_nak = space_ok && nak_valid;
+  assign take_report = space_ok && !nak_valid && report_valid;
+  assign take_credit = space_ok && !nak_valid && !report_valid && credit_valid;
+  assign take_ackpsn = space_ok && !nak_valid && !report_valid && !credit_valid && ackpsn_valid;
+  assign take_timer  = space_ok && !nak_valid && !report_valid && !credit_valid && !ackpsn_valid
                        && timer_expired;
-
-  // An expired timer passed over by TIMER_PASS_LIMIT other operations goes
-  // next. Without it a steady stream of other QPs' reports holds the expiry
-  // past ACK_TIMER for as long as the stream lasts.
-  assign timer_first = timer_expired && (timer_passed_r == PASS_W'(TIMER_PASS_LIMIT));
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      timer_passed_r <= '0;
-    end else if (take_timer) begin
-      timer_passed_r <= '0;
-    end else if (take_any && timer_expired) begin
-      timer_passed_r <= timer_passed_r + PASS_W'(1);
-    end
-  end
   assign take_any = take_nak || take_report || take_credit || take_ackpsn || take_timer;
   assign timer_pop = take_timer;
 
@@ -594,10 +575,6 @@ module tsh_ack
   end
 
   // Assertions
-  a_timer_pass_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (take_any && timer_expired && !take_timer) |-> (timer_passed_r < PASS_W'(TIMER_PASS_LIMIT)));
-
   a_lock_returned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) lock_age_r <= 4'(LOCK_LIMIT));
 
