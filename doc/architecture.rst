@@ -1126,13 +1126,7 @@ ackPSN is behind ePSN in a QP that is not in ERROR, because its writes will stil
 complete. When the timer queue is full, a due ACK is sent at once instead.
 
 The unit takes completion NAKs first, then reports, credit requests, ackPSN changes and
-expiries. An expiry would otherwise wait as long as the other QPs keep it busy, so a
-counter of the operations taken while the timer queue's head is due gives the head the
-next turn after three of them. A due head therefore waits at most three operations
-(about 30 cycles with cache hits), and k due heads are taken within 4k operations. The
-other inputs keep three turns in four while heads are due, and each waits in its own
-skid buffer with backpressure, so none overflows, and an expiry holds no lock that they
-need.
+expiries, so an expiry waits while any of the others does.
 
 A QP in ERROR has a frozen ackPSN, and an ACK of it could answer the sender's probe
 and clear its retries, so the unit sends it no ACK at all. An ACK that falls due for

@@ -988,13 +988,15 @@ or run that covers it. "No test yet" means exactly that.
        was idle, so a steady stream of other QPs' reports or ACKs held them back for as
        long as it lasted.
      - high
-     - A counter of the operations taken while the timer head is due, or while a wheel
-       step waits, gives it the next turn after three. Both bounds carry assertions.
-     - The ``ack`` and ``retx`` unit tests and the top-level ``ack_*`` tests; no test
-       yet holds a sustained stream against the bound
+     - Fixed in the retransmit manager: a wheel step that ACKs, arms or rolls have passed
+       over three times goes next, under an assertion. Not fixed in the acknowledgment
+       unit, where the same counter lost two send completions in
+       ``sched_small_wr_mix_settled`` at seed 3.
+     - The ``retx`` unit test and the top-level tests; no test yet holds a sustained
+       stream against the bound
 
 Every covering test above passes except the mixed WR size test of case 30
 (``sched_drr_mixed``), and cases 39, 66, 103, 105, 114 and 117 have none. Cases 21, 45, 56
-to 60, 94 and 114 are not fixed, cases 36, 70, 72, 74, 75, 82, 97 and 98 are fixed
+to 60, 94 and 114 are not fixed, case 118 is fixed in the retransmit manager alone, cases 36, 70, 72, 74, 75, 82, 97 and 98 are fixed
 only in part, and all of them stand among the README's known issues. Cases 24 and 25
 are fixed by cases 48 and 55.
