@@ -4,16 +4,17 @@
 // the QP's priority has no credit left in the builder's ACK queues, the QP goes
 // on the ACK timer queue, and an expiry sends only what is new since the last
 // ACK. The bitmap is read while the lock is held, so it matches the ePSN sent
-// with it.
+// with it. Credit doorbells only set a per-QP bit, so the register port never
+// waits for us, and every input that others pass over three times goes next.
 module tsh_ack
   import tsh_pkg::*;
 (
-    input logic                   i_clk,
-    input logic                   i_rst_n,
-    input port_cfg_t              i_cfg,
-    input logic                   i_tick,
-    input logic      [TIME_W-1:0] i_time,
-    input logic    [NUM_PRIO-1:0] i_xoff,
+    input logic                     i_clk,
+    input logic                     i_rst_n,
+    input port_cfg_t                i_cfg,
+    input logic                     i_tick,
+    input logic      [  TIME_W-1:0] i_time,
+    input logic      [NUM_PRIO-1:0] i_xoff,
 
     input  logic                      i_report_valid,
     output logic                      o_report_ready,
@@ -42,12 +43,12 @@ module tsh_ack
     output logic [BITMAP_IDX_W-1:0] o_bm_rd_idx,
     input  logic [    BITMAP_W-1:0] i_bm_rd_data,
 
-    output logic       o_frame_valid,
-    input  logic       i_frame_ready,
-    output ack_frame_t o_frame,
-    input  logic       i_frame_free_valid,
-    input  logic [2:0] i_frame_free_prio,
-    output cnt_vec_t   o_cnt
+    output logic             o_frame_valid,
+    input  logic             i_frame_ready,
+    output ack_frame_t       o_frame,
+    input  logic             i_frame_free_valid,
+    input  logic       [2:0] i_frame_free_prio,
+    output cnt_vec_t         o_cnt
 );
 
   localparam int TIMER_DEPTH = 256;
@@ -55,6 +56,10 @@ module tsh_ack
   localparam int FRAME_QUEUE_DEPTH = 2;
   localparam int LOCK_LIMIT = 8;
   localparam int CREDIT_W = $clog2(ACK_QUEUE_DEPTH + 1);
+  localparam int PASS_LIMIT = 4;
+  localparam int PASS_W = 3;
+  localparam int GROUP_W = 5;
+  localparam int GROUPS = NUM_QP >> GROUP_W;
 
   typedef enum logic [2:0] {
     ST_IDLE,
@@ -72,6 +77,16 @@ module tsh_ack
     DO_ACKPSN,
     DO_TIMER
   } op_e;
+
+  // Inputs of the operation select, in fixed order
+  typedef enum int {
+    IN_NAK,
+    IN_CREDIT,
+    IN_REPORT,
+    IN_ACKPSN,
+    IN_TIMER,
+    IN_COUNT
+  } input_e;
 
   fsm_e                           state_r;
   fsm_e                           state_nxt;
@@ -107,9 +122,8 @@ module tsh_ack
   logic                           ackpsn_in_ready;
   logic                           ackpsn_valid;
   logic        [        QP_W-1:0] ackpsn_qp;
-  logic                           credit_in_ready;
-  logic                           credit_valid;
-  logic        [        QP_W-1:0] credit_qp;
+  logic                           credit_offer_r;
+  logic        [        QP_W-1:0] credit_qp_r;
   cnt_vec_t                       cnt_nxt;
 
   logic                           frame_push_ready;
@@ -127,6 +141,10 @@ module tsh_ack
   logic                           take_credit;
   logic                           take_ackpsn;
   logic                           take_timer;
+  logic        [    IN_COUNT-1:0] want;
+  logic        [    IN_COUNT-1:0] urgent;
+  logic        [    IN_COUNT-1:0] take;
+  logic        [      PASS_W-1:0] passed_r         [IN_COUNT];
   logic                           take_any;
   logic                           req_fire;
   logic                           wr_fire;
@@ -163,7 +181,8 @@ module tsh_ack
 
   // Due times are one bit wider than ACK_TIMER, so that the serial compare
   // holds for every value the register can take, 0xFFFF included.
-  function automatic logic due_reached(input logic [DUE_W-1:0] now, input logic [DUE_W-1:0] deadline);
+  function automatic logic due_reached(input logic [DUE_W-1:0] now,
+                                       input logic [DUE_W-1:0] deadline);
     logic [DUE_W-1:0] diff;
     diff = now - deadline;
     return !diff[DUE_W-1];
@@ -232,18 +251,105 @@ module tsh_ack
       .o_data (ackpsn_qp)
   );
 
-  tsh_skid #(
-      .WIDTH(QP_W)
-  ) u_credit_skid (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(i_credit_valid && o_credit_ready),
-      .o_ready(credit_in_ready),
-      .i_data (i_credit_qp),
-      .o_valid(credit_valid),
-      .i_ready(take_credit),
-      .o_data (credit_qp)
-  );
+  // Credit requests. One bit per QP stands for every receive post since the
+  // QP's last credit ACK, because that ACK reads rq_posted under its lock. The
+  // picker offers the first QP after the last one picked, in QP order: a group
+  // of 32 first, then a bit in it. It starts only while no offer is out, so a
+  // bit it finds is still set.
+  logic [ NUM_QP-1:0] credit_pending_r;
+  logic [ GROUPS-1:0] group_any;
+  logic [GROUP_W-1:0] group_pick;
+  logic               group_found;
+  logic [       31:0] above_last;
+  logic               same_group;
+  logic [GROUP_W-1:0] bit_pick;
+  logic               pick_busy_r;
+  logic [GROUP_W-1:0] pick_group_r;
+  logic [       31:0] pick_bits_r;
+  logic [GROUP_W-1:0] last_group_r;
+  logic [GROUP_W-1:0] last_bit_r;
+  logic               credit_set;
+
+  assign credit_set = i_credit_valid && o_credit_ready;
+
+  always_comb begin
+    for (int g = 0; g < GROUPS; g++) begin
+      group_any[g] = (credit_pending_r[g*32+:32] != '0);
+    end
+  end
+
+  // The last group's bits after the last pick, then the first group after
+  // it with a bit set, else the first group at all
+  always_comb begin
+    logic               upper_any;
+    logic [GROUP_W-1:0] upper_pick;
+    logic [GROUP_W-1:0] lower_pick;
+    above_last  = credit_pending_r[last_group_r*32+:32] & ((32'hFFFF_FFFF << last_bit_r) << 1);
+    same_group  = (above_last != '0);
+    group_found = 1'b0;
+    upper_any   = 1'b0;
+    upper_pick  = '0;
+    lower_pick  = '0;
+    for (int g = GROUPS - 1; g >= 0; g--) begin
+      if (group_any[g]) begin
+        group_found = 1'b1;
+        lower_pick  = GROUP_W'(g);
+        if (GROUP_W'(g) > last_group_r) begin
+          upper_any  = 1'b1;
+          upper_pick = GROUP_W'(g);
+        end
+      end
+    end
+    group_pick = same_group ? last_group_r : upper_any ? upper_pick : lower_pick;
+  end
+
+  always_comb begin
+    bit_pick = '0;
+    for (int b = 31; b >= 0; b--) begin
+      if (pick_bits_r[b]) begin
+        bit_pick = GROUP_W'(b);
+      end
+    end
+  end
+
+  // A post that lands as its QP's bit is taken keeps the bit set, so that its
+  // total is sent even where our read came first.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      credit_pending_r <= '0;
+      pick_busy_r      <= 1'b0;
+      credit_offer_r   <= 1'b0;
+      last_group_r     <= '1;
+      last_bit_r       <= '1;
+    end else begin
+      if (take_credit) begin
+        credit_pending_r[credit_qp_r] <= 1'b0;
+      end
+      if (credit_set) begin
+        credit_pending_r[i_credit_qp] <= 1'b1;
+      end
+      if (!pick_busy_r && !credit_offer_r && group_found) begin
+        pick_busy_r <= 1'b1;
+      end else if (pick_busy_r) begin
+        pick_busy_r <= 1'b0;
+        credit_offer_r <= 1'b1;
+        last_group_r <= pick_group_r;
+        last_bit_r <= bit_pick;
+      end else if (take_credit) begin
+        credit_offer_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!pick_busy_r && !credit_offer_r) begin
+      pick_group_r <= group_pick;
+      pick_bits_r  <= same_group ? above_last : credit_pending_r[group_pick*32+:32];
+    end
+    if (pick_busy_r) begin
+      credit_qp_r <= {pick_group_r, bit_pick};
+    end
+  end
 
   // The readies rise one cycle after reset ends, so that no input is taken in
   // reset and none depends on i_rst_n within the cycle.
@@ -258,7 +364,7 @@ module tsh_ack
   assign o_report_ready = running_r && report_in_ready;
   assign o_nak_ready = running_r && nak_in_ready;
   assign o_ackpsn_ready = running_r && ackpsn_in_ready;
-  assign o_credit_ready = running_r && credit_in_ready;
+  assign o_credit_ready = running_r;
 
   // Frame credits. A credit per slot of the builder's ACK queue of each
   // priority, returned when the builder starts the frame on MAC transmit.
@@ -287,16 +393,61 @@ module tsh_ack
   // so we wait for them rather than owe its frames. A paused one holds up nothing.
   assign credit_wait = |(~has_credit & ~paused_r);
 
-  // Operation select: completion NAKs, then reports, credits, ackPSN, timer
+  // Operation select. Completion NAKs, credits, reports, ackPSN and expiries
+  // go in that order, except that an input passed over PASS_LIMIT times goes
+  // ahead of those that were not. Without it a steady stream of other QPs'
+  // reports would hold an expiry or a credit ACK for as long as it lasts.
+  // PASS_LIMIT is the number of other inputs, so that no urgent input is
+  // passed twice by the same one.
   assign space_ok = (state_r == ST_IDLE) && i_rst_n && frame_push_ready && !credit_wait;
-  assign take_nak = space_ok && nak_valid;
-  assign take_report = space_ok && !nak_valid && report_valid;
-  assign take_credit = space_ok && !nak_valid && !report_valid && credit_valid;
-  assign take_ackpsn = space_ok && !nak_valid && !report_valid && !credit_valid && ackpsn_valid;
-  assign take_timer  = space_ok && !nak_valid && !report_valid && !credit_valid && !ackpsn_valid
-                       && timer_expired;
-  assign take_any = take_nak || take_report || take_credit || take_ackpsn || take_timer;
-  assign timer_pop = take_timer;
+
+  always_comb begin
+    want            = '0;
+    want[IN_NAK]    = nak_valid;
+    want[IN_CREDIT] = credit_offer_r;
+    want[IN_REPORT] = report_valid;
+    want[IN_ACKPSN] = ackpsn_valid;
+    want[IN_TIMER]  = timer_expired;
+    for (int i = 0; i < IN_COUNT; i++) begin
+      urgent[i] = want[i] && (passed_r[i] == PASS_W'(PASS_LIMIT));
+    end
+  end
+
+  always_comb begin
+    logic [IN_COUNT-1:0] pool;
+    pool = (urgent != '0) ? urgent : want;
+    take = '0;
+    for (int i = IN_COUNT - 1; i >= 0; i--) begin
+      if (pool[i]) begin
+        take    = '0;
+        take[i] = space_ok;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int i = 0; i < IN_COUNT; i++) begin
+        passed_r[i] <= '0;
+      end
+    end else begin
+      for (int i = 0; i < IN_COUNT; i++) begin
+        if (take[i] || !want[i]) begin
+          passed_r[i] <= '0;
+        end else if (take_any && (passed_r[i] != PASS_W'(PASS_LIMIT))) begin
+          passed_r[i] <= passed_r[i] + PASS_W'(1);
+        end
+      end
+    end
+  end
+
+  assign take_nak    = take[IN_NAK];
+  assign take_credit = take[IN_CREDIT];
+  assign take_report = take[IN_REPORT];
+  assign take_ackpsn = take[IN_ACKPSN];
+  assign take_timer  = take[IN_TIMER];
+  assign take_any    = (take != '0);
+  assign timer_pop   = take_timer;
 
   always_ff @(posedge i_clk) begin
     if (take_nak) begin
@@ -310,7 +461,7 @@ module tsh_ack
     end else if (take_credit) begin
       op_r        <= DO_CREDIT;
       op_report_r <= '0;
-      op_qp_r     <= credit_qp;
+      op_qp_r     <= credit_qp_r;
     end else if (take_ackpsn) begin
       op_r        <= DO_ACKPSN;
       op_report_r <= '0;
@@ -575,6 +726,49 @@ module tsh_ack
   end
 
   // Assertions
+  a_take_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(take));
+
+  a_take_wanted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (take & ~want) == '0);
+
+  a_credit_offer_set :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    credit_offer_r |-> credit_pending_r[credit_qp_r]);
+
+  for (genvar i = 0; i < IN_COUNT; i++) begin : g_pass
+    a_urgent_first :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (take_any && urgent[i] && !take[i]) |-> ((take & urgent) != '0));
+
+  end
+
+  // Every waiting input is taken within PASS_LIMIT + IN_COUNT - 1 operations of
+  // others: once urgent, it waits only for the other urgent inputs, once each.
+  logic [3:0] waited_r[IN_COUNT];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int i = 0; i < IN_COUNT; i++) begin
+        waited_r[i] <= '0;
+      end
+    end else begin
+      for (int i = 0; i < IN_COUNT; i++) begin
+        if (take[i] || !want[i]) begin
+          waited_r[i] <= '0;
+        end else if (take_any && (waited_r[i] != '1)) begin
+          waited_r[i] <= waited_r[i] + 4'd1;
+        end
+      end
+    end
+  end
+
+  for (genvar i = 0; i < IN_COUNT; i++) begin : g_wait
+    a_wait_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      waited_r[i] <= 4'(PASS_LIMIT + IN_COUNT - 1));
+  end
+
   a_lock_returned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) lock_age_r <= 4'(LOCK_LIMIT));
 
@@ -604,8 +798,7 @@ module tsh_ack
     i_ctx_rsp_valid |-> (state_r == ST_WAIT));
 
   a_push_has_credit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    frame_push |-> has_credit[frame_r.prio]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) frame_push |-> has_credit[frame_r.prio]);
 
   a_ecn_only_owed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
