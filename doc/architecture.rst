@@ -1125,8 +1125,21 @@ these sends nothing. The timer is queued again while any of them is left, and wh
 ackPSN is behind ePSN in a QP that is not in ERROR, because its writes will still
 complete. When the timer queue is full, a due ACK is sent at once instead.
 
-The unit takes completion NAKs first, then reports, credit requests, ackPSN changes and
-expiries, so an expiry waits while any of the others does.
+The unit takes one operation at a time from five inputs, in the order completion NAK,
+credit request, report, ackPSN change and expiry. An input that the others have passed
+over four times goes ahead of those that have not, in the same order. Four is the
+number of other inputs, so no input passes an urgent one twice, and every waiting input
+is taken within eight operations of others. For example, while reports of seven busy QPs
+and their ackPSN changes keep both inputs full, an expired timer of an eighth QP waits
+four operations to become urgent and at most four more, where a fixed order would hold
+it for as long as the reports kept coming.
+
+Credit requests do not queue in the unit. A receive post sets its QP's bit in a
+1,024-bit vector, and a picker offers the first set bit after the last one picked, in
+QP order, a group of 32 first and then a bit in it. The credit ACK reads rq_posted
+under its lock, so one bit stands for every post since the QP's last credit ACK. The
+register port's credit queue therefore drains one entry a cycle, and a receive doorbell
+never waits for this unit.
 
 A QP in ERROR has a frozen ackPSN, and an ACK of it could answer the sender's probe
 and clear its retries, so the unit sends it no ACK at all. An ACK that falls due for

@@ -967,6 +967,28 @@ or run that covers it. "No test yet" means exactly that.
      - The architecture states it: the migrating event waits in the one-entry event hold,
        and later events wait behind it in the retransmit manager's path queue.
      - ``path`` unit test (a migration held over a held flush)
+   * - 113
+     - A responder QP in ERROR whose one NAK is lost answers the sender's probes with
+       ACKs at its frozen ackPSN, each of which clears the sender's retries, so the
+       sender's QP never reaches its retry limit.
+     - medium
+     - A QP in ERROR sends no ACK. The responder drops its probes and data packets, and
+       the acknowledgment unit drops every ACK that falls due for it, so only its NAKs
+       leave.
+     - ``ack`` unit test (a QP in ERROR)
+   * - 114
+     - With the ACK timer queue full during a pause, an owed frame gets no timer entry
+       and waits for the QP's next packet, up to an RTO after XON.
+     - low
+     - Not fixed. The bound is stated beside the XON rule and among the README's known
+       issues.
+     - No test yet
+   * - 115
+     - Counter 23 counts RNR NAKs as they are queued while counter 14 counts NAK frames
+       as they leave, so the two disagree while frames wait for XON.
+     - low
+     - The counter table says what each counts.
+     - None needed
    * - 116
      - An RNR wait was linked RTO_LEAD ahead of its end, as an expiry is, and a wait that
        ended within RTO_LEAD resent at once, so the resend could leave before RNR_DELAY

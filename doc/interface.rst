@@ -782,7 +782,8 @@ completions.
 
 A receive post is taken in INIT, RTR and RTS. It reserves one receive CQE per slot,
 adds the count to the QP's posted total, and makes the engine send an ACK carrying the
-new total (a credit ACK). It is refused with SLVERR when the CQ cannot cover it or
+new total (a credit ACK). Posts to one QP that come before its credit ACK is formed
+share that ACK, which carries the latest total. It is refused with SLVERR when the CQ cannot cover it or
 when the slots posted and not yet used would exceed 2,047. The limit is half the range
 of the 12-bit credit limit, because the sender compares its count of write-with-immediates
 started with the credit limit modulo 4,096 in serial order, and a larger gap would read
@@ -1797,4 +1798,4 @@ Numbers
    * - Set-aside resends
      - 16, over all priorities
    * - QPs opened again with an old timer entry pending
-     - 4 visited once a microsecond
+     - Any number, each visited once a microsecond
