@@ -1958,9 +1958,12 @@ and issues no job or fetch. A QP that gives its slots back (window or credit sho
 parked, flushed, or out of RTS) frees its whole chain through a free queue that hands
 ``tsh_wqe`` one slot a cycle. If a read-ahead is still in flight the chain is only
 marked for release, slot_valid stays set, and the last landing frees every slot and
-clears slot_valid. A landing that finds the QP out of RTS frees the chain in any case.
-A wake of a QP in RTS whose chain is marked for release cancels the release. A QP on
-the ready list holds at most four new-data slots.
+clears slot_valid. The landings before the last one are still linked. A wake of a QP
+in RTS whose chain is marked for release cancels the release, and it must find the
+chain whole, because a landing freed before the wake would leave a gap. Every later
+landing would then miss the index expected next, and the QP would wait off the lists
+for a WQE that never lands. A landing that finds the QP out of RTS frees the chain in
+any case. A QP on the ready list holds at most four new-data slots.
 
 A paused pick issues one read-ahead when none is issued yet and no job has been sent
 for 256 cycles (0.53 us), under the same conditions as a pick that sends. The QP then

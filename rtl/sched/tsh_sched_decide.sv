@@ -231,9 +231,13 @@ module tsh_sched_decide
       OP_FETCHED: begin
         dec_slot_free_slot = fetched_r.slot;
         if (fetched_r.ahead) begin
-          // A read-ahead landing belongs to the chain behind the head slot
-          if (fetched_r.status == ST_OK && c_rts && c_sched.slot_valid && !i_chain.releasing
-              && fetched_r.sq_idx == expected_idx) begin
+          // A read-ahead landing belongs to the chain behind the head slot.
+          // It is linked even while the chain is marked for release, and only
+          // the last landing frees the chain. A wake can cancel the release
+          // at any landing, and a landing freed before it would leave a gap
+          // that every later landing misses, so the QP would wait for good.
+          if (fetched_r.status == ST_OK && c_rts && c_sched.slot_valid
+              && !(i_chain.releasing && last_in_flight) && fetched_r.sq_idx == expected_idx) begin
             if (i_chain.done) begin
               dec_chain.land_head = 1'b1;
               dec_mask = CTX_MASK_SCHED;
