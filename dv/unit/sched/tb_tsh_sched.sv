@@ -30,6 +30,7 @@ module tb_tsh_sched;
   localparam int PAUSE_AHEAD_QP = 940;
   localparam int ONE_QP = 950;
   localparam int ONE_WRS = 24;
+  localparam int RELEASE_QP = 960;
   localparam int READ_CYCLES = 480;
   localparam int PACED_RUN = 8;
   localparam int AHEAD_RESERVE = 16;
@@ -1129,6 +1130,16 @@ module tb_tsh_sched;
     wake_q.push_back(QP_W'(qp));
   endtask
 
+  // Lets exactly one held WQE read land, the QP's next one
+  task automatic land_one(input int qp);
+    @(negedge i_clk);
+    result_hold = 1'b0;
+    wait (fetched_valid && int'(fetched.qp) == qp || cycle > 900000);
+    @(negedge i_clk);
+    result_hold = 1'b1;
+    wait (!fetched_valid || cycle > 900000);
+  endtask
+
   task automatic wait_directed_idle(input int qp, input int limit);
     int waited;
     waited = 0;
@@ -1897,6 +1908,59 @@ module tb_tsh_sched;
       check(held_slots == 0, $sformatf("%0d slots held after the flush", held_slots));
       check(directed_jobs[AHEAD_QP].size() == 1, "no job for the flushed QP");
       directed_jobs[AHEAD_QP].delete();
+    end
+
+    // A QP blocked on credit gives its slots back while two WQEs read ahead
+    // are in flight, and one of them lands before credit comes back. The wake
+    // cancels the release, so the QP goes on from the chain it kept and must
+    // still send every WR once the last read lands.
+    begin
+      int held_slots;
+      int waited;
+      start_directed(RELEASE_QP, 0, 16'hFFFF, 1);
+      ctx_mem[RELEASE_QP].retx.credit_limit = '0;
+      for (int w = 0; w < 4; w++) begin
+        post_directed(RELEASE_QP, 512);
+        directed_ring[RELEASE_QP][w].opcode = (w == 1) ? WR_WRITE_IMM : WR_WRITE;
+      end
+
+      // The first WR is sent and the next three are read ahead, all held
+      wait (job_valid && int'(job.qp) == RELEASE_QP || cycle > 900000);
+      result_hold = 1'b1;
+      repeat (200) @(posedge i_clk);
+      check(fetch_q.size() == 3 && fetch_q[0].done.ahead && fetch_q[2].done.sq_idx == 3,
+            $sformatf("%0d WQE reads held after the first WR, three read ahead expected", fetch_q.size()));
+
+      // The second WR lands and its pick finds no credit
+      land_one(RELEASE_QP);
+      waited = 0;
+      while (waited < 2000 && !(ctx_mem[RELEASE_QP].sched_ext.credit_wait && ctx_mem[RELEASE_QP].sched.list == 2'd0
+                                && !locked[RELEASE_QP])) begin
+        @(posedge i_clk);
+        waited++;
+      end
+      check(ctx_mem[RELEASE_QP].sched_ext.credit_wait && ctx_mem[RELEASE_QP].sched.slot_valid
+            && directed_jobs[RELEASE_QP].size() == 1,
+            "QP blocked on credit, its slots kept while two reads are in flight");
+
+      // One read lands during the release, then credit comes back
+      land_one(RELEASE_QP);
+      repeat (100) @(posedge i_clk);
+      wait_unlocked(RELEASE_QP);
+      ctx_mem[RELEASE_QP].retx.credit_limit = 12'd1;
+      ack_wake_q.push_back(QP_W'(RELEASE_QP));
+      waited = 0;
+      while (waited < 2000 && directed_jobs[RELEASE_QP].size() < 2) begin
+        @(posedge i_clk);
+        waited++;
+      end
+      @(negedge i_clk);
+      result_hold = 1'b0;
+      wait_directed_idle(RELEASE_QP, 20000);
+      held_slots = 0;
+      for (int s = 0; s < WQE_SLOTS; s++) held_slots += int'(slot_used[s]);
+      check(held_slots == 0, $sformatf("%0d slots held after the QP sent its WRs", held_slots));
+      expect_jobs(RELEASE_QP, '{1, 1, 1, 1}, "credit back while a released chain still reads");
     end
 
     // One unpaced QP with one-packet WRs and reads of 1 us keeps three WQE
