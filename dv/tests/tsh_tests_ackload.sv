@@ -435,8 +435,9 @@ package tsh_tests_ackload_pkg;
                                   tb_env::engine_name(engine), qp, count, qp_count_us, AT_ONCE_US));
         end
       end
-      $display("ack_timer_bidir_6qp: ACK_COUNT %0d, %0d stretches, worst timer ACK %0.3f us after the last packet's placement write (%s), bound %0.3f us",
-               count, stretches, worst_timer_us, worst_timer_at, timer_bound_us);
+      $display("ack_timer_bidir_6qp: ACK_COUNT %0d, %0d stretches, worst timer ACK %0.3f us after the last packet's placement write (%s), bound %0.3f us, %0d cycles past ACK_TIMER",
+               count, stretches, worst_timer_us, worst_timer_at, timer_bound_us,
+               int'((worst_timer_us - ACK_TIMER_US) * tsh_ref_tests::CYCLES_PER_US));
       $display("ack_timer_bidir_6qp: %0d windows of ACK_COUNT packets, worst ACK %0.3f us after the placement write of the packet that filled the count (%s), bound %0.3f us",
                windows, worst_count_us, worst_count_at, AT_ONCE_US);
       tb_env::check(uncovered == 0, $sformatf("%0d stretches and windows of ACK_COUNT packets were never acknowledged",
