@@ -13,15 +13,10 @@ package tsh_tests_ackload_pkg;
   // never sent those PSNs and its own QPs must not see them acknowledged.
   class tsh_ackload_filter extends tb_frame_filter;
     bit played[int];
-    int dropped;
 
     virtual function bit drop(int direction, tb_frame item);
-      if (direction != 0 || !item.has_transport() || !item.is_ack_or_nak() ||
-          !played.exists(item.dest_qp())) begin
-        return 0;
-      end
-      dropped++;
-      return 1;
+      return direction == 0 && item.has_transport() && item.is_ack_or_nak() &&
+             played.exists(item.dest_qp());
     endfunction
   endclass
 
