@@ -176,6 +176,7 @@ package tb_pkg;
   `include "tb_frame_filter.svh"
   `include "tb_fabric.svh"
   `include "tb_sys.svh"
+  `include "tb_axil_monitor.svh"
   `include "tb_fw.svh"
   `include "tb_env.svh"
 endpackage
