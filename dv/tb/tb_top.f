@@ -23,5 +23,6 @@ dv/tests/tsh_tests_imm.sv
 dv/tests/tsh_tests_flow.sv
 dv/tests/tsh_tests_ports.sv
 dv/tests/tsh_tests_rnr.sv
+dv/tests/tsh_tests_dbload.sv
 dv/tests/tsh_tests.sv
 dv/tb/tb_top.sv

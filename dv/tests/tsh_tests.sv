@@ -1237,6 +1237,7 @@ module tsh_tests
         tsh_tests_flow_pkg::tsh_flow_tests::run(tb_env::test_name, known);
         tsh_tests_ports_pkg::tsh_port_tests::run(tb_env::test_name, known);
         tsh_tests_rnr_pkg::tsh_rnr_tests::run(tb_env::test_name, known);
+        tsh_tests_dbload_pkg::tsh_dbload_tests::run(tb_env::test_name, known);
         if (!known) begin
           tb_env::error($sformatf("unknown test '%s'", tb_env::test_name));
         end
