@@ -72,6 +72,7 @@ package tsh_tests_dbload_pkg;
       tsh_ref_tests::start();
       rng = new(tb_env::seed ^ 64'hDB10_AD01);
       test = name;
+      // Eight QPs of 297-byte writes, or 40 to 64 QPs with mixed traffic
       if (name == "regs_db_answer_under_load") begin
         qps = 8;
         credit = 1000;
@@ -84,6 +85,9 @@ package tsh_tests_dbload_pkg;
         tx_ready_pct = 100;
       end else begin
         qps = int'(rng.range(40, 64));
+
+        // Fewer slots per QP, so that the reservations of 64 QPs fit the receive CQ of
+        // 16,384 entries
         credit = 200;
         stream_min_bytes = 64;
         stream_max_bytes = 1500;
