@@ -129,7 +129,7 @@ package tsh_tests_dbload_pkg;
       stream_total = 0;
       stream_bytes = 0;
       stream_wrs.delete();
-      while (elapsed < STREAM_US * US) begin
+      while (elapsed < STREAM_US * US && stream_total < qps * STREAM_RING_WRS) begin
         int qp = qp_list[rng.range(0, qps - 1)];
         int length = int'(rng.range(stream_min_bytes, stream_max_bytes));
         bit imm = rng.chance_pct(stream_imm_pct);
@@ -181,18 +181,18 @@ package tsh_tests_dbload_pkg;
     // ----------------------------------------------------------------------------------------
     // Receive doorbells while engine B takes a stream of small writes and sends at line rate
 
-    // Engine B has the QPs in RTS with ACK_COUNT 1, CREDIT receive slots posted on each and
-    // a backlog of plain writes to engine A. Engine A is then given single-packet writes
-    // on the same QPs, as many as would fill 29 us back to back at line rate, and sends
-    // them as fast as it can, so engine B sends one ACK per packet beside its own data.
-    // We play no frames into engine B here, because it drops some of them with its
-    // receive buffer full and only engine A's own resends keep memory and completions
-    // predictable. From 2 to 3 us into the stream, and every 2 to 3 us after that for
-    // 29 us, firmware of engine B writes 5 to 8 receive doorbells of 1 to 16 slots to
-    // distinct QPs. Every access at engine B's register port from the end of its set-up
+    // Engine B has the QPs in RTS with ACK_COUNT 1, 1,000 receive slots posted on each (200
+    // in the mixed run) and a backlog of plain writes to engine A. Engine A is then given
+    // single-packet writes on the same QPs, as many as would fill 29 us back to back at
+    // line rate, and sends them as fast as it can, so engine B sends one ACK per packet
+    // beside its own data. We play no frames into engine B here, because it drops some of
+    // them with its receive buffer full and only engine A's own resends keep memory and
+    // completions predictable. From 2 to 3 us into the stream, and every 2 to 3 us after
+    // that for 29 us, firmware of engine B writes 5 to 8 receive doorbells of 1 to 16 slots
+    // to distinct QPs. Every access at engine B's register port from the end of its set-up
     // on must be answered within 256 cycles of its address. Engine A closes with two
-    // write-with-immediates on every QP, and the last ACK of each QP to reach engine A
-    // must carry every slot posted.
+    // write-with-immediates on every QP, and the last ACK of each QP to reach engine A must
+    // carry every slot posted.
     static task test_answer_under_load();
       int late = 0;
       int unheld = 0;
