@@ -4,8 +4,9 @@
 // the QP's priority has no credit left in the builder's ACK queues, the QP goes
 // on the ACK timer queue, and an expiry sends only what is new since the last
 // ACK. The bitmap is read while the lock is held, so it matches the ePSN sent
-// with it. Credit doorbells only set a per-QP bit, so the register port never
-// waits for us, and every input that others pass over three times goes next.
+// with it. Credit doorbells and ackPSN advances only set a per-QP bit, so the
+// register port never waits for us, and an input that the others keep passing
+// over goes ahead of them.
 module tsh_ack
   import tsh_pkg::*;
 (
@@ -57,9 +58,9 @@ module tsh_ack
   localparam int LOCK_LIMIT = 8;
   localparam int CREDIT_W = $clog2(ACK_QUEUE_DEPTH + 1);
   localparam int PASS_LIMIT = 4;
+  localparam int TIMER_PASS_LIMIT = 1;
   localparam int PASS_W = 3;
-  localparam int GROUP_W = 5;
-  localparam int GROUPS = NUM_QP >> GROUP_W;
+  localparam int WAIT_BOUND = 7;
 
   typedef enum logic [2:0] {
     ST_IDLE,
@@ -81,8 +82,8 @@ module tsh_ack
   // Inputs of the operation select, in fixed order
   typedef enum int {
     IN_NAK,
-    IN_CREDIT,
     IN_REPORT,
+    IN_CREDIT,
     IN_ACKPSN,
     IN_TIMER,
     IN_COUNT
@@ -119,11 +120,10 @@ module tsh_ack
   logic                           nak_in_ready;
   logic                           nak_valid;
   ack_report_t                    nak;
-  logic                           ackpsn_in_ready;
   logic                           ackpsn_valid;
   logic        [        QP_W-1:0] ackpsn_qp;
-  logic                           credit_offer_r;
-  logic        [        QP_W-1:0] credit_qp_r;
+  logic                           credit_valid;
+  logic        [        QP_W-1:0] credit_qp;
   cnt_vec_t                       cnt_nxt;
 
   logic                           frame_push_ready;
@@ -146,6 +146,8 @@ module tsh_ack
   logic        [    IN_COUNT-1:0] take;
   logic        [      PASS_W-1:0] passed_r         [IN_COUNT];
   logic                           take_any;
+  op_e                            take_op;
+  logic        [        QP_W-1:0] take_qp;
   logic                           req_fire;
   logic                           wr_fire;
   logic                           bm_fire;
@@ -177,6 +179,10 @@ module tsh_ack
       OWED_NAK_REMOTE_OP: return SYN_REMOTE_OP;
       default:            return SYN_NONE;
     endcase
+  endfunction
+
+  function automatic logic [PASS_W-1:0] pass_limit(input int in);
+    return (in == IN_TIMER) ? PASS_W'(TIMER_PASS_LIMIT) : PASS_W'(PASS_LIMIT);
   endfunction
 
   // Due times are one bit wider than ACK_TIMER, so that the serial compare
@@ -238,118 +244,34 @@ module tsh_ack
       .o_data (nak)
   );
 
-  tsh_skid #(
-      .WIDTH(QP_W)
-  ) u_ackpsn_skid (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(i_ackpsn_valid && o_ackpsn_ready),
-      .o_ready(ackpsn_in_ready),
-      .i_data (i_ackpsn.qp),
-      .o_valid(ackpsn_valid),
-      .i_ready(take_ackpsn),
-      .o_data (ackpsn_qp)
+  // Credit requests and ackPSN advances. A bit per QP stands for every request
+  // since the QP's last operation of that kind, because the operation reads
+  // rq_posted and ackPSN under its lock. Every operation queues the timer for
+  // an ackPSN advance as the ackPSN operation does, so any other operation of
+  // the QP drops its ackPSN bit.
+  tsh_ack_pick u_credit_pick (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_set_valid (i_credit_valid && o_credit_ready),
+      .i_set_qp    (i_credit_qp),
+      .i_drop_valid(1'b0),
+      .i_drop_qp   ('0),
+      .o_valid     (credit_valid),
+      .o_qp        (credit_qp),
+      .i_take      (take_credit)
   );
 
-  // Credit requests. One bit per QP stands for every receive post since the
-  // QP's last credit ACK, because that ACK reads rq_posted under its lock. The
-  // picker offers the first QP after the last one picked, in QP order: a group
-  // of 32 first, then a bit in it. It starts only while no offer is out, so a
-  // bit it finds is still set.
-  logic [ NUM_QP-1:0] credit_pending_r;
-  logic [ GROUPS-1:0] group_any;
-  logic [GROUP_W-1:0] group_pick;
-  logic               group_found;
-  logic [       31:0] above_last;
-  logic               same_group;
-  logic [GROUP_W-1:0] bit_pick;
-  logic               pick_busy_r;
-  logic [GROUP_W-1:0] pick_group_r;
-  logic [       31:0] pick_bits_r;
-  logic [GROUP_W-1:0] last_group_r;
-  logic [GROUP_W-1:0] last_bit_r;
-  logic               credit_set;
-
-  assign credit_set = i_credit_valid && o_credit_ready;
-
-  always_comb begin
-    for (int g = 0; g < GROUPS; g++) begin
-      group_any[g] = (credit_pending_r[g*32+:32] != '0);
-    end
-  end
-
-  // The last group's bits after the last pick, then the first group after
-  // it with a bit set, else the first group at all
-  always_comb begin
-    logic               upper_any;
-    logic [GROUP_W-1:0] upper_pick;
-    logic [GROUP_W-1:0] lower_pick;
-    above_last  = credit_pending_r[last_group_r*32+:32] & ((32'hFFFF_FFFF << last_bit_r) << 1);
-    same_group  = (above_last != '0);
-    group_found = 1'b0;
-    upper_any   = 1'b0;
-    upper_pick  = '0;
-    lower_pick  = '0;
-    for (int g = GROUPS - 1; g >= 0; g--) begin
-      if (group_any[g]) begin
-        group_found = 1'b1;
-        lower_pick  = GROUP_W'(g);
-        if (GROUP_W'(g) > last_group_r) begin
-          upper_any  = 1'b1;
-          upper_pick = GROUP_W'(g);
-        end
-      end
-    end
-    group_pick = same_group ? last_group_r : upper_any ? upper_pick : lower_pick;
-  end
-
-  always_comb begin
-    bit_pick = '0;
-    for (int b = 31; b >= 0; b--) begin
-      if (pick_bits_r[b]) begin
-        bit_pick = GROUP_W'(b);
-      end
-    end
-  end
-
-  // A post that lands as its QP's bit is taken keeps the bit set, so that its
-  // total is sent even where our read came first.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      credit_pending_r <= '0;
-      pick_busy_r      <= 1'b0;
-      credit_offer_r   <= 1'b0;
-      last_group_r     <= '1;
-      last_bit_r       <= '1;
-    end else begin
-      if (take_credit) begin
-        credit_pending_r[credit_qp_r] <= 1'b0;
-      end
-      if (credit_set) begin
-        credit_pending_r[i_credit_qp] <= 1'b1;
-      end
-      if (!pick_busy_r && !credit_offer_r && group_found) begin
-        pick_busy_r <= 1'b1;
-      end else if (pick_busy_r) begin
-        pick_busy_r <= 1'b0;
-        credit_offer_r <= 1'b1;
-        last_group_r <= pick_group_r;
-        last_bit_r <= bit_pick;
-      end else if (take_credit) begin
-        credit_offer_r <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!pick_busy_r && !credit_offer_r) begin
-      pick_group_r <= group_pick;
-      pick_bits_r  <= same_group ? above_last : credit_pending_r[group_pick*32+:32];
-    end
-    if (pick_busy_r) begin
-      credit_qp_r <= {pick_group_r, bit_pick};
-    end
-  end
+  tsh_ack_pick u_ackpsn_pick (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_set_valid (i_ackpsn_valid && o_ackpsn_ready),
+      .i_set_qp    (i_ackpsn.qp),
+      .i_drop_valid(take_any && !take_ackpsn),
+      .i_drop_qp   (take_qp),
+      .o_valid     (ackpsn_valid),
+      .o_qp        (ackpsn_qp),
+      .i_take      (take_ackpsn)
+  );
 
   // The readies rise one cycle after reset ends, so that no input is taken in
   // reset and none depends on i_rst_n within the cycle.
@@ -363,7 +285,7 @@ module tsh_ack
 
   assign o_report_ready = running_r && report_in_ready;
   assign o_nak_ready = running_r && nak_in_ready;
-  assign o_ackpsn_ready = running_r && ackpsn_in_ready;
+  assign o_ackpsn_ready = running_r;
   assign o_credit_ready = running_r;
 
   // Frame credits. A credit per slot of the builder's ACK queue of each
@@ -393,23 +315,24 @@ module tsh_ack
   // so we wait for them rather than owe its frames. A paused one holds up nothing.
   assign credit_wait = |(~has_credit & ~paused_r);
 
-  // Operation select. Completion NAKs, credits, reports, ackPSN and expiries
-  // go in that order, except that an input passed over PASS_LIMIT times goes
-  // ahead of those that were not. Without it a steady stream of other QPs'
-  // reports would hold an expiry or a credit ACK for as long as it lasts.
-  // PASS_LIMIT is the number of other inputs, so that no urgent input is
-  // passed twice by the same one.
+  // Operation select. Completion NAKs, reports, credits, ackPSN and expiries
+  // go in that order, except that an input passed over its limit goes ahead of
+  // those that were not. Without it a steady stream of other QPs' reports would
+  // hold an expiry for as long as it lasts. The limit is the number of other
+  // inputs, so that no urgent input is passed twice by the same one, except for
+  // expiries, which are urgent after one pass: every due QP waits for all the
+  // heads ahead of it, and only expiries have a deadline.
   assign space_ok = (state_r == ST_IDLE) && i_rst_n && frame_push_ready && !credit_wait;
 
   always_comb begin
     want            = '0;
     want[IN_NAK]    = nak_valid;
-    want[IN_CREDIT] = credit_offer_r;
+    want[IN_CREDIT] = credit_valid;
     want[IN_REPORT] = report_valid;
     want[IN_ACKPSN] = ackpsn_valid;
     want[IN_TIMER]  = timer_expired;
     for (int i = 0; i < IN_COUNT; i++) begin
-      urgent[i] = want[i] && (passed_r[i] == PASS_W'(PASS_LIMIT));
+      urgent[i] = want[i] && (passed_r[i] == pass_limit(i));
     end
   end
 
@@ -434,7 +357,7 @@ module tsh_ack
       for (int i = 0; i < IN_COUNT; i++) begin
         if (take[i] || !want[i]) begin
           passed_r[i] <= '0;
-        end else if (take_any && (passed_r[i] != PASS_W'(PASS_LIMIT))) begin
+        end else if (take_any && (passed_r[i] != pass_limit(i))) begin
           passed_r[i] <= passed_r[i] + PASS_W'(1);
         end
       end
@@ -449,27 +372,29 @@ module tsh_ack
   assign take_any    = (take != '0);
   assign timer_pop   = take_timer;
 
-  always_ff @(posedge i_clk) begin
+  always_comb begin
+    take_op = DO_TIMER;
+    take_qp = timer_head_qp;
     if (take_nak) begin
-      op_r        <= DO_NAK;
-      op_report_r <= nak;
-      op_qp_r     <= nak.qp;
+      take_op = DO_NAK;
+      take_qp = nak.qp;
     end else if (take_report) begin
-      op_r        <= DO_REPORT;
-      op_report_r <= report;
-      op_qp_r     <= report.qp;
+      take_op = DO_REPORT;
+      take_qp = report.qp;
     end else if (take_credit) begin
-      op_r        <= DO_CREDIT;
-      op_report_r <= '0;
-      op_qp_r     <= credit_qp_r;
+      take_op = DO_CREDIT;
+      take_qp = credit_qp;
     end else if (take_ackpsn) begin
-      op_r        <= DO_ACKPSN;
-      op_report_r <= '0;
-      op_qp_r     <= ackpsn_qp;
-    end else if (take_timer) begin
-      op_r        <= DO_TIMER;
-      op_report_r <= '0;
-      op_qp_r     <= timer_head_qp;
+      take_op = DO_ACKPSN;
+      take_qp = ackpsn_qp;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (take_any) begin
+      op_r        <= take_op;
+      op_report_r <= take_nak ? nak : take_report ? report : '0;
+      op_qp_r     <= take_qp;
     end
   end
 
@@ -732,10 +657,6 @@ module tsh_ack
   a_take_wanted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (take & ~want) == '0);
 
-  a_credit_offer_set :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    credit_offer_r |-> credit_pending_r[credit_qp_r]);
-
   for (genvar i = 0; i < IN_COUNT; i++) begin : g_pass
     a_urgent_first :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -743,8 +664,8 @@ module tsh_ack
 
   end
 
-  // Every waiting input is taken within PASS_LIMIT + IN_COUNT - 1 operations of
-  // others: once urgent, it waits only for the other urgent inputs, once each.
+  // Every waiting input is taken within WAIT_BOUND operations of others. Once
+  // urgent, it waits only for the urgent inputs ahead of it, once each.
   logic [3:0] waited_r[IN_COUNT];
 
   always_ff @(posedge i_clk) begin
@@ -765,8 +686,7 @@ module tsh_ack
 
   for (genvar i = 0; i < IN_COUNT; i++) begin : g_wait
     a_wait_bound :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      waited_r[i] <= 4'(PASS_LIMIT + IN_COUNT - 1));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) waited_r[i] <= 4'(WAIT_BOUND));
   end
 
   a_lock_returned :
