@@ -1,6 +1,7 @@
 // Acknowledgment unit test: ACK every 8 packets, timer ACKs on the ACK path,
 // immediate NAKs and ACKs, ECN echo, credit ACKs, bitmap reads, the ackPSN
-// advance after the last packet, and frames of a paused priority.
+// advance after the last packet, frames of a paused priority, and a unit kept
+// busy by other QPs' reports.
 module tb_tsh_ack;
   import tsh_pkg::*;
 
@@ -363,10 +364,210 @@ module tb_tsh_ack;
 
   localparam int TIMER_CYCLES = ACK_TIMER_TICKS * TICK_CYCLES;
 
+  // Busy unit. The select takes a waiting input after at most this many
+  // operations of other inputs (PASS_LIMIT of 4 plus one of each other input),
+  // and a locked operation without a bitmap read takes OP_CYCLES under the
+  // context model's fixed timing.
+  localparam int WAIT_OPS = 8;
+  localparam int OP_CYCLES = 6;
+  localparam int STREAM_BASE = 512;
+  localparam int STREAM_COUNT = 16;
+  localparam int STREAM_CYCLES = 3000;
+  localparam int BUSY_CYCLES = (WAIT_OPS + 1) * OP_CYCLES;
+  localparam int CREDIT_GROUPS[6] = '{2, 3, 9, 17, 30, 31};
+
+  // Write-backs seen on the context port, and the operations of other QPs
+  // between a start and the next write-back of the watched QP
+  int              wb_count [NUM_QP];
+  int              wb_cycle [NUM_QP];
+  logic [TIME_W-1:0] wb_now [NUM_QP];
+  logic            watch_on;
+  logic [QP_W-1:0] watch_qp;
+  int              watch_others;
+
+  initial begin
+    watch_on = 1'b0;
+    for (int q = 0; q < NUM_QP; q++) begin
+      wb_count[q] = 0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && ctx_wr_valid && ctx_wr_ready) begin
+      wb_count[ctx_wr.qp]++;
+      wb_cycle[ctx_wr.qp] = cycle;
+      wb_now[ctx_wr.qp]   = now;
+      if (watch_on && ctx_wr.qp == watch_qp) begin
+        watch_on = 1'b0;
+      end else if (watch_on) begin
+        watch_others++;
+      end
+    end
+  end
+
+  task automatic watch_start(input logic [QP_W-1:0] qp);
+    watch_qp = qp;
+    watch_others = 0;
+    watch_on = 1'b1;
+  endtask
+
+  task automatic watch_end(input string what, input int allowed, input int within_cycles);
+    int waited;
+    waited = 0;
+    while (watch_on && waited < within_cycles) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(!watch_on, $sformatf("%s: QP %0d not operated on within %0d cycles", what, watch_qp, within_cycles));
+    check(watch_others <= allowed,
+          $sformatf("%s: %0d operations of other QPs ahead, %0d allowed", what, watch_others, allowed));
+    $display("  %s: %0d operations of other QPs ahead", what, watch_others);
+    watch_on = 1'b0;
+  endtask
+
+  // Wait until the time base reaches a due tick
+  task automatic wait_due(input logic [TIME_W-1:0] due);
+    while ($signed(now - due) < 0) begin
+      @(posedge clk);
+    end
+  endtask
+
+  // Credit ready stays high while the unit runs
+  logic credit_watch;
+  int   credit_low;
+
+  initial begin
+    credit_watch = 1'b0;
+    credit_low = 0;
+  end
+
+  always @(posedge clk) begin
+    if (credit_watch && !credit_ready) begin
+      credit_low++;
+    end
+  end
+
+  // Take the first frame of one QP, wherever it is in the capture
+  task automatic take_frame_of(input logic [QP_W-1:0] qp, input int within_cycles, output logic found,
+                               output ack_frame_t f, output int at_cycle);
+    int waited;
+    waited = 0;
+    found = 1'b0;
+    at_cycle = -1;
+    forever begin
+      foreach (frames[i]) begin
+        if (frames[i].qp == qp) begin
+          f = frames[i];
+          at_cycle = frame_cycle[i];
+          frames.delete(i);
+          frame_cycle.delete(i);
+          found = 1'b1;
+          return;
+        end
+      end
+      if (waited >= within_cycles) begin
+        return;
+      end
+      @(posedge clk);
+      waited++;
+    end
+  endtask
+
+  // Fields that follow from the QP as set up and the ACK's path
+  task automatic check_ack(input string what, input ack_frame_t f, input logic [QP_W-1:0] qp,
+                           input logic [PATH_W-1:0] path, input logic [15:0] credit_limit);
+    ctx_t c;
+    c = u_ctx.mem[qp];
+    check(f.qp == qp && f.opcode == OP_ACK && f.syndrome == SYN_NONE,
+          $sformatf("%s: frame qp %0d opcode %h syndrome %h", what, f.qp, f.opcode, f.syndrome));
+    check(f.ack_psn == c.cmpl.ack_psn && f.epsn == c.resp.epsn,
+          $sformatf("%s: ackPSN %0d ePSN %0d, expected %0d %0d", what, f.ack_psn, f.epsn, c.cmpl.ack_psn,
+                    c.resp.epsn));
+    check(f.path_idx == path && f.route == 4'(path + 4) && f.sport == 16'hC100 + 16'(path) + (16'(qp) << 4),
+          $sformatf("%s: path %0d, expected %0d", what, f.path_idx, path));
+    check(f.credit_limit == credit_limit && f.dest_qp == 16'h0100 + 16'(qp) && f.prio == qp[2:0],
+          $sformatf("%s: credit limit %0d, expected %0d", what, f.credit_limit, credit_limit));
+    check(!f.ecn_echo && f.bitmap == '0, $sformatf("%s: echo or bitmap", what));
+  endtask
+
+  // Report stream. Duplicates of 16 QPs go back to back, each on the next of
+  // the four paths in turn, and each must come back as one ACK on its path.
+  logic              stream_idle;
+  int                stream_sent;
+  logic [PATH_W-1:0] stream_paths [STREAM_COUNT][$];
+
+  initial begin
+    stream_idle = 1'b1;
+  end
+
+  task automatic stream_setup();
+    for (int i = 0; i < STREAM_COUNT; i++) begin
+      set_qp(QP_W'(STREAM_BASE + i), QPS_RTS, 24'(5000 + 16 * i), 24'(5000 + 16 * i), 2'(i));
+      stream_paths[i].delete();
+    end
+    stream_sent = 0;
+  endtask
+
+  task automatic stream_start(input int cycles);
+    int stop_cycle;
+    stop_cycle = cycle + cycles;
+    stream_idle = 1'b0;
+    fork
+      begin
+        int i;
+        i = 0;
+        while (cycle < stop_cycle) begin
+          send_report(QP_W'(STREAM_BASE + i % STREAM_COUNT), RPT_DUPLICATE, 2'(i / STREAM_COUNT), 1'b0);
+          stream_paths[i % STREAM_COUNT].push_back(2'(i / STREAM_COUNT));
+          i++;
+        end
+        stream_sent = i;
+        stream_idle = 1'b1;
+      end
+    join_none
+  endtask
+
+  task automatic stream_wait_end(input string what);
+    wait (stream_idle);
+    check(stream_sent >= STREAM_CYCLES / (2 * OP_CYCLES),
+          $sformatf("%s: only %0d reports taken in %0d cycles", what, stream_sent, STREAM_CYCLES));
+  endtask
+
+  // Every duplicate of the stream was acknowledged once, in order, on its path
+  task automatic stream_check(input string what);
+    repeat (PROMPT_CYCLES) @(posedge clk);
+    for (int i = 0; i < STREAM_COUNT; i++) begin
+      logic [QP_W-1:0] qp;
+      logic found;
+      ack_frame_t f;
+      int at;
+      qp = QP_W'(STREAM_BASE + i);
+      while (stream_paths[i].size() > 0) begin
+        logic [PATH_W-1:0] path;
+        path = stream_paths[i].pop_front();
+        take_frame_of(qp, 0, found, f, at);
+        check(found, $sformatf("%s: duplicate of QP %0d on path %0d has no ACK", what, qp, path));
+        if (!found) begin
+          break;
+        end
+        check_ack($sformatf("%s, QP %0d", what, qp), f, qp, path, 16'(12'd40 + 12'(qp)));
+      end
+      take_frame_of(qp, 0, found, f, at);
+      check(!found, $sformatf("%s: QP %0d has more ACKs than duplicates", what, qp));
+    end
+  endtask
+
+
   initial begin
     int t0;
     int t1;
     ctx_t c;
+    ack_frame_t f;
+    logic found;
+    logic [TIME_W-1:0] due;
+    logic [QP_W-1:0] credit_qps [$];
+    logic [QP_W-1:0] posts [$];
+    logic [11:0] credit_totals [int][$];
     rng = 32'h0BAD_F00D;
     cycle = 0;
     errors = 0;
@@ -598,6 +799,151 @@ module tb_tsh_ack;
     expect_frame("long ACK_TIMER", 10'd16, OP_ACK, SYN_NONE, 24'd701, 24'd701, 2'd1, 1'b0, 1'b0, '0,
                  TIMER_CYCLES + 4 * TICK_CYCLES + PROMPT_CYCLES, t0);
     cfg.ack_timer_ticks = 16'(ACK_TIMER_TICKS);
+
+    // Busy unit: other QPs' duplicates are offered back to back, and the
+    // context model answers with its fixed timing
+    u_ctx.fixed_timing = 1'b1;
+
+    // A timer expiry under the stream. QP 40 has one packet to acknowledge,
+    // and its timer, queued with that packet, expires while the stream runs.
+    stream_setup();
+    set_qp(10'd40, QPS_RTS, 24'd900, 24'd900, 2'd3);
+    set_progress(10'd40, 24'd901, 24'd901);
+    send_report(10'd40, RPT_ACCEPT, 2'd1, 1'b0);
+    wait (wb_count[40] == 1);
+    t0 = wb_cycle[40];
+    due = wb_now[40] + TIME_W'(ACK_TIMER_TICKS);
+    stream_start(STREAM_CYCLES);
+    wait_due(due);
+    watch_start(10'd40);
+    watch_end("expiry under reports", WAIT_OPS + 1, STREAM_CYCLES);
+    take_frame_of(10'd40, STREAM_CYCLES, found, f, t1);
+    check(found, "expiry under reports: no timer ACK");
+    if (found) begin
+      check_ack("expiry under reports", f, 10'd40, 2'd3, 16'd80);
+      check(t1 - t0 <= TIMER_CYCLES + TICK_CYCLES + BUSY_CYCLES + PROMPT_CYCLES,
+            $sformatf("expiry under reports: timer ACK after %0d cycles", t1 - t0));
+      $display("  expiry under reports: timer ACK after %0d cycles, at most %0d", t1 - t0, TIMER_CYCLES + TICK_CYCLES + BUSY_CYCLES + PROMPT_CYCLES);
+    end
+    stream_wait_end("expiry under reports");
+    stream_check("expiry under reports");
+
+    // A credit request under the stream. The post waits for the select in the
+    // credit picker for up to two cycles, so one more operation can start first.
+    stream_setup();
+    set_qp(10'd41, QPS_RTS, 24'd910, 24'd910, 2'd2);
+    c = u_ctx.mem[10'd41];
+    c.db.rq_posted = 12'd300;
+    u_ctx.mem[10'd41] = c;
+    stream_start(STREAM_CYCLES);
+    repeat (200) @(posedge clk);
+    send_credit(10'd41);
+    t0 = cycle;
+    watch_start(10'd41);
+    watch_end("credit under reports", WAIT_OPS + 2, STREAM_CYCLES);
+    take_frame_of(10'd41, STREAM_CYCLES, found, f, t1);
+    check(found, "credit under reports: no credit ACK");
+    if (found) begin
+      check_ack("credit under reports", f, 10'd41, 2'd2, 16'd300);
+      check(t1 - t0 <= BUSY_CYCLES + OP_CYCLES + PROMPT_CYCLES,
+            $sformatf("credit under reports: credit ACK after %0d cycles", t1 - t0));
+      $display("  credit under reports: credit ACK after %0d cycles, at most %0d", t1 - t0, BUSY_CYCLES + OP_CYCLES + PROMPT_CYCLES);
+    end
+    stream_wait_end("credit under reports");
+    stream_check("credit under reports");
+
+    // Receive posts of 40 QPs in six groups of 32, in random order and back to
+    // back under the stream, 12 of them posted twice. The latest total of
+    // every QP must reach the wire, and no post may wait for credit ready.
+    stream_setup();
+    credit_qps.delete();
+    posts.delete();
+    while (credit_qps.size() < 40) begin
+      int group;
+      logic [QP_W-1:0] qp;
+      group = CREDIT_GROUPS[$urandom % 6];
+      qp = QP_W'(group * 32 + $urandom % 32);
+      if (!(qp inside {credit_qps})) begin
+        credit_qps.push_back(qp);
+        set_qp(qp, QPS_RTS, 24'(2000 + qp), 24'(2000 + qp), 2'($urandom % 4));
+        credit_totals[qp] = {12'(100 + qp % 50)};
+        posts.push_back(qp);
+      end
+    end
+    for (int i = 0; i < 12; i++) begin
+      posts.push_back(credit_qps[$urandom % 40]);
+    end
+    posts.shuffle();
+    credit_low = 0;
+    credit_watch = 1'b1;
+    stream_start(STREAM_CYCLES);
+    repeat (100) @(posedge clk);
+    foreach (posts[i]) begin
+      logic [11:0] total;
+      total = credit_totals[posts[i]][$] + 12'(1 + $urandom % 8);
+      credit_totals[posts[i]].push_back(total);
+      c = u_ctx.mem[posts[i]];
+      c.db.rq_posted = total;
+      u_ctx.mem[posts[i]] = c;
+      send_credit(posts[i]);
+    end
+    stream_wait_end("posts of 40 QPs");
+    repeat (posts.size() * OP_CYCLES + PROMPT_CYCLES) @(posedge clk);
+    credit_watch = 1'b0;
+    check(credit_low == 0, $sformatf("posts of 40 QPs: credit ready low for %0d cycles", credit_low));
+    foreach (credit_qps[k]) begin
+      logic [QP_W-1:0] qp;
+      logic [15:0] last;
+      int acks;
+      qp = credit_qps[k];
+      last = '0;
+      acks = 0;
+      forever begin
+        take_frame_of(qp, 0, found, f, t1);
+        if (!found) begin
+          break;
+        end
+        acks++;
+        check(f.credit_limit[11:0] inside {credit_totals[qp]} && f.credit_limit >= last,
+              $sformatf("posts of 40 QPs: QP %0d credit limit %0d after %0d", qp, f.credit_limit, last));
+        check_ack($sformatf("posts of 40 QPs, QP %0d", qp), f, qp, u_ctx.mem[qp].resp.ack_path, f.credit_limit);
+        last = f.credit_limit;
+      end
+      check(acks >= 1 && acks < credit_totals[qp].size(),
+            $sformatf("posts of 40 QPs: QP %0d has %0d credit ACKs for %0d posts", qp, acks,
+                      credit_totals[qp].size() - 1));
+      check(last == 16'(credit_totals[qp][$]),
+            $sformatf("posts of 40 QPs: QP %0d last credit limit %0d, latest total %0d", qp, last,
+                      credit_totals[qp][$]));
+    end
+    stream_check("posts of 40 QPs");
+
+    // An ackPSN advance under the stream. QP 42's writes complete after its
+    // last packet, and the advance starts the timer whose expiry sends the ACK.
+    stream_setup();
+    set_qp(10'd42, QPS_RTS, 24'd950, 24'd940, 2'd1);
+    stream_start(STREAM_CYCLES);
+    repeat (200) @(posedge clk);
+    set_progress(10'd42, 24'd950, 24'd950);
+    send_ackpsn(10'd42, 24'd950);
+    t0 = cycle;
+    watch_start(10'd42);
+    watch_end("ackPSN under reports", WAIT_OPS + 1, STREAM_CYCLES);
+    due = wb_now[42] + TIME_W'(ACK_TIMER_TICKS);
+    wait_due(due);
+    watch_start(10'd42);
+    watch_end("ackPSN expiry under reports", WAIT_OPS + 1, STREAM_CYCLES);
+    take_frame_of(10'd42, STREAM_CYCLES, found, f, t1);
+    check(found, "ackPSN under reports: no ACK");
+    if (found) begin
+      check_ack("ackPSN under reports", f, 10'd42, 2'd1, 16'd82);
+      check(t1 - t0 <= 2 * BUSY_CYCLES + TIMER_CYCLES + TICK_CYCLES + PROMPT_CYCLES,
+            $sformatf("ackPSN under reports: ACK after %0d cycles", t1 - t0));
+      $display("  ackPSN under reports: ACK after %0d cycles, at most %0d", t1 - t0, 2 * BUSY_CYCLES + TIMER_CYCLES + TICK_CYCLES + PROMPT_CYCLES);
+    end
+    stream_wait_end("ackPSN under reports");
+    stream_check("ackPSN under reports");
+    u_ctx.fixed_timing = 1'b0;
 
     // Totals. The builder counts ACK and NAK frames as they leave, so the unit
     // raises only the RNR NAK counter.
