@@ -45,7 +45,7 @@ when a cover is not reached, and when a task ends in an error, a time-out
 Formal sizes
 ------------
 
-The copy of the RTL is changed in nine places, all of them sizes:
+The copy of the RTL is changed in ten places, nine of them sizes:
 
 ==========================  ========  ======  =====================================================
 Constant                    Product   Proofs  Reason
@@ -66,12 +66,20 @@ ACK timer macro rows        256       8       the 256 x 32 macro model of the AC
                                               so they never fill
 ``CQE_BURSTS``              80        4       the CQE writer keeps 4 bursts outstanding
 ``GATHER_DEPTH``            16        4       the CQE writer's gather queue keeps 4 entries
+credit picker start         group 31  group 1 the picker of ``tsh_ack`` starts after the last
+                                              group of the copy, as it does at full size
 ==========================  ========  ======  =====================================================
 
 The harness of ``tsh_ack`` asserts ``timer_rows``, that the queue's read and write
 pointers stay below 8, so the smaller macro can never hide a fault: a run that needs more
 rows fails. With two QPs and at most one timer entry each, the pointers move by one per
 entry that has to wait behind the head.
+
+The ``ack`` job maps the select's five pass counters to flops and reads a variable
+part-select out of range as zero before the proof, because the AIG step refuses the
+undefined words of a five-entry array and the undefined bits of the credit picker's
+group select at 64 QPs. Neither is reached. The counters are read at fixed indices,
+and the picker's group stays below 2 once it starts at group 1.
 
 Harnesses
 ---------

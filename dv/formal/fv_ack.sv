@@ -382,7 +382,7 @@ module fv_ack
   logic waiting;
 
   assign waiting = !u_dut.credit_wait && !report_r && !nak_r && !ackpsn_r && !credit_r
-                   && ((u_dut.state_r == 3'd0) || op_timer);
+                   && (u_dut.credit_pending_r == '0) && ((u_dut.state_r == 3'd0) || op_timer);
 
   // Per QP: reports counted since the last frame or owed frame, reports and
   // ackPSN advances not yet on the wire and their idle cycles since the last

@@ -17,6 +17,8 @@ out=$(mkdir -p "$BUILD_DIR/formal" && cd "$BUILD_DIR/formal" && pwd)
 # writer keeps 4 bursts outstanding and 4 entries in the gather queue.
 # The held-immediate pool keeps four entries, in two groups of two. One ACK
 # queue slot per priority lets the ack harness owe a frame within its depth.
+# The ACK unit's credit picker starts after its last group, which is group 31
+# only at full size, so the copy starts it after the last of its two groups.
 SIZES=("rtl/tsh_pkg.sv|localparam int NUM_QP = 1024;|localparam int NUM_QP = 64;"
        "rtl/tsh_pkg.sv|localparam int NUM_BITMAPS = 64;|localparam int NUM_BITMAPS = 2;"
        "rtl/tsh_pkg.sv|localparam int HELD_ENTRIES = 256;|localparam int HELD_ENTRIES = 4;"
@@ -28,7 +30,8 @@ SIZES=("rtl/tsh_pkg.sv|localparam int NUM_QP = 1024;|localparam int NUM_QP = 64;
        "rtl/cmpl/tsh_cmpl_events.sv|localparam int PAYLOAD_DEPTH = 56;|localparam int PAYLOAD_DEPTH = 8;"
        "rtl/cmpl/tsh_cmpl_events.sv|localparam int FAIL_PENDING_DEPTH = 148;|localparam int FAIL_PENDING_DEPTH = 8;"
        "rtl/tsh_pkg.sv|localparam int CQE_BURSTS = 80;|localparam int CQE_BURSTS = 4;"
-       "rtl/cmpl/tsh_cmpl_cqe.sv|GATHER_DEPTH = 16|GATHER_DEPTH = 4")
+       "rtl/cmpl/tsh_cmpl_cqe.sv|GATHER_DEPTH = 16|GATHER_DEPTH = 4"
+       "rtl/ack/tsh_ack.sv|last_group_r     <= '1;|last_group_r     <= GROUP_W'(GROUPS - 1);")
 
 # Copy of the RTL in DIR with concurrent assertions blanked (the front end does not
 # read them), the package at formal sizes and, for a planted bug, FILE LINE OLD NEW applied
