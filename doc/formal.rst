@@ -45,7 +45,7 @@ when a cover is not reached, and when a task ends in an error, a time-out
 Formal sizes
 ------------
 
-The copy of the RTL is changed in ten places, nine of them sizes:
+The copy of the RTL is changed in eleven places, nine of them sizes:
 
 ==========================  ========  ======  =====================================================
 Constant                    Product   Proofs  Reason
@@ -66,6 +66,8 @@ ACK timer macro rows        256       8       the 256 x 32 macro model of the AC
                                               so they never fill
 ``CQE_BURSTS``              80        4       the CQE writer keeps 4 bursts outstanding
 ``GATHER_DEPTH``            16        4       the CQE writer's gather queue keeps 4 entries
+``PASS_LIMIT``              4         1       an input of the ACK unit's select turns urgent after
+                                              one pass, within the ``ack`` depth
 credit picker start         group 31  group 1 the picker of ``tsh_ack`` starts after the last
                                               group of the copy, as it does at full size
 ==========================  ========  ======  =====================================================
@@ -74,6 +76,13 @@ The harness of ``tsh_ack`` asserts ``timer_rows``, that the queue's read and wri
 pointers stay below 8, so the smaller macro can never hide a fault: a run that needs more
 rows fails. With two QPs and at most one timer entry each, the pointers move by one per
 entry that has to wait behind the head.
+
+An operation of ``tsh_ack`` takes 4 steps, so the ``ack`` depth holds four of them, and
+at the product's ``PASS_LIMIT`` no input could turn urgent within it. At 1 the select's
+order is checked with urgent inputs, but the bound of ``PASS_LIMIT`` + 4 operations then
+holds only within the depth. The bound rests on ``PASS_LIMIT`` being at least the number
+of other inputs: with 1, completion NAKs and credit requests that keep coming could
+take turns ahead of the rest. The full bound is checked in simulation (see Simulation).
 
 The ``ack`` job maps the select's five pass counters to flops and reads a variable
 part-select out of range as zero before the proof, because the AIG step refuses the
@@ -239,7 +248,19 @@ Property                   Meaning
                            with its ACKs
 ``frame_room``             the unit never pushes a frame beyond its priority's queue slots
 ``timer_rows``             the timer queue stays within the 8 rows of the formal macro
+``credit_ready_high``      a receive post is taken in every cycle once the unit runs
+``select_order``           the select takes the first input in fixed order (completion
+                           NAK, credit request, report, ackPSN advance, expired timer head)
+                           of those that waited ``PASS_LIMIT`` operations of others, or
+                           of all waiting inputs when none did
+``select_wait``            every waiting input, the expired timer head included, is taken
+                           within ``PASS_LIMIT`` + 4 operations of other inputs
 =========================  ==============================================================
+
+The harness counts the wait of each select input in operations taken for other inputs,
+from the unit's own view of what waits (the skid outputs, the credit picker's offer and
+the expired timer head). A credit request held in the unit's per-QP bits counts as work
+for ``report_in_time`` and ``news_in_time``, as one still offered does.
 
 Responder bitmap
 ----------------
@@ -303,7 +324,7 @@ heavier load took about twice as long.
 Job        Depth  Proofs (``abc bmc3``)        Covers (``smtbmc``)             Proof, s  Covers, s
 =========  =====  ===========================  ==============================  ========  =========
 cmpl       17     all 17 hold                  all 13 reached, steps 6 to 14   76        79
-ack        17     all 7 hold                   all 7 reached, steps 5 to 13    69        64
+ack        17     all 14 hold                  all 14 reached, steps 5 to 15   20        244
 resp       20     all 9 hold                   all 9 reached, steps 9 to 19    190       1,497
 resp_held  17     all 7 hold                   all 7 reached, steps 8 to 16    78        31
 =========  =====  ===========================  ==============================  ========  =========
@@ -311,8 +332,9 @@ resp_held  17     all 7 hold                   all 7 reached, steps 8 to 16    7
 The ``resp`` and ``resp_held`` rows are from runs of these two jobs alone, after the
 held-immediate pool was added, two tasks at a time while other proofs shared the
 machine, which is why the ``resp`` covers took almost three times as long as before. The
-``ack`` row is from the earlier full run, and the ``cmpl`` row from a run of that job
-alone after the done queue was added, on the shared machine.
+``ack`` row is from a run of that job alone on a 2-core machine, after the select's pass
+counters and the per-QP credit bits were added, and the ``cmpl`` row from a run of that
+job alone after the done queue was added, on the shared machine.
 
 One more step costs about two and a half times as much, so the depths are the shortest
 that reach every failing sequence above.
@@ -376,9 +398,17 @@ F36   ``report_in_time``           an expiry does not take counted packets for n
 F37   ``timer_news``               an expiry sends while ackPSN is behind ePSN                      11
 F38   ``echo_once``                a frame that a mark triggered leaves the mark pending            12
 F39   ``frame_room``               a frame is pushed without a credit of its priority               13
+F40   ``select_order``             the select drops its urgent inputs and keeps the fixed order     8
+F41   ``credit_ready_high``        credit ready drops while the picker offers a request             6
 ====  ===========================  ===============================================================  ====
 
-The run took 11 minutes with one row at a time on the shared 8-core machine.
+The run took 11 minutes with one row at a time on the shared 8-core machine. F40 and
+F41 came later with the select's pass counters and the per-QP credit bits, and were run
+with the other ``ack`` rows, one row at a time through the script's single-row mode
+(``run_formal.sh --bugs --one``), in 97 seconds on a 2-core machine. Every ``ack`` row
+was caught at the step shown.
+``select_wait`` has no planted bug of its own, because at the formal size no input can
+pass its bound within the depth. F40 is the fault that would let an input wait longer.
 
 Simulation
 ----------
@@ -397,13 +427,18 @@ CQEs of every CQ are written in the order they were formed
 frames never outnumber NAK inputs (``a_fv_nak_not_duplicated``), which has no proof.
 ``timer_rows`` guards the formal macro and has no checker. ``fv_resp_held_sva`` runs in
 ``fv_resp`` under the responder's testbench, with the full pool of 256 entries.
+``fv_ack_sva`` is bound with the unit's own ``PASS_LIMIT`` of 4, so ``a_fv_select_wait``
+checks the bound of 8 operations, which the formal copy cannot reach. The busy-unit
+cases of the ACK unit test keep other QPs' reports coming back to back while a timer
+expires, a credit request or an ackPSN advance waits.
 
 What is left out
 ----------------
 
 The proofs are bounded. They show that no violation exists within the depth from reset,
 not for every reachable state, and the covers show which cases fit in that depth. The
-latency bounds hold to the depth only (9 cycles for a receive CQE, 12 for a NAK), and
+latency bounds hold to the depth only (9 cycles for a receive CQE, 12 for a NAK, and
+the ACK unit's select bound at its formal ``PASS_LIMIT``), and
 a second placement of a PSN that was received within the run would leave the
 responder one step after the depth. No
 induction step closes, because the harness reference models (the event tags of ``cmpl``,

@@ -545,6 +545,47 @@ module fv_ack
     end
   end
 
+  // Operation select. The inputs in their fixed order are completion NAKs,
+  // credit requests, reports, ackPSN advances and the expired timer head. Each
+  // input's wait is counted in operations taken for other inputs.
+  localparam int SELECT_INPUTS = 5;
+
+  logic [SELECT_INPUTS-1:0] select_want;
+  logic [SELECT_INPUTS-1:0] select_take;
+  logic [3:0]               select_waits [SELECT_INPUTS];
+  logic [SELECT_INPUTS-1:0] select_urgent;
+  logic [SELECT_INPUTS-1:0] select_first;
+  logic [3:0]               pass_limit;
+  logic                     running;
+
+  assign select_want = {u_dut.timer_expired, u_dut.ackpsn_valid, u_dut.report_valid, u_dut.credit_offer_r,
+                        u_dut.nak_valid};
+  assign select_take = {u_dut.take_timer, u_dut.take_ackpsn, u_dut.take_report, u_dut.take_credit,
+                        u_dut.take_nak};
+  assign pass_limit  = 4'(u_dut.PASS_LIMIT);
+
+  // The input the select must take: the first in fixed order of those that
+  // waited PASS_LIMIT operations, or of all waiting inputs if none did
+  always_comb begin
+    logic [SELECT_INPUTS-1:0] pool;
+    for (int i = 0; i < SELECT_INPUTS; i++) begin
+      select_urgent[i] = select_want[i] && (select_waits[i] >= pass_limit);
+    end
+    pool = (select_urgent != '0) ? select_urgent : select_want;
+    select_first = pool & (~pool + SELECT_INPUTS'(1));
+  end
+
+  always_ff @(posedge i_clk) begin
+    running <= rst_n;
+    for (int i = 0; i < SELECT_INPUTS; i++) begin
+      if (!rst_n || select_take[i] || !select_want[i]) begin
+        select_waits[i] <= '0;
+      end else if ((select_take != '0) && (select_waits[i] != '1)) begin
+        select_waits[i] <= select_waits[i] + 4'd1;
+      end
+    end
+  end
+
   // Properties, each with a cover of the case that can break it
   always_ff @(posedge i_clk) begin
     if (rst_n) begin
@@ -600,6 +641,28 @@ module fv_ack
         nak_sent : assert (watch_age < 6'(NAK_BOUND));
       end
       nak_sent_c : cover (watch_open && frame_fire && (frame.opcode == OP_NAK) && (frame.qp[0] == watch_qp));
+
+      // A receive post is never held off once the unit runs
+      if (running) begin
+        credit_ready_high : assert (credit_ready);
+      end
+      credit_ready_high_c : cover (credit_valid && credit_ready && (u_dut.state_r != 3'd0));
+
+      // The select takes the first urgent input in fixed order, or the first
+      // waiting one when none is urgent
+      if (select_take != '0) begin
+        select_order : assert (select_take == select_first);
+      end
+      select_order_c : cover ((select_take != '0) && (select_take != (select_want & (~select_want + 5'd1))));
+
+      // Every waiting input, the expired timer head included, is taken within
+      // PASS_LIMIT operations of others plus one of each other input
+      select_wait : assert ((select_waits[0] <= pass_limit + 4'(SELECT_INPUTS - 1))
+                            && (select_waits[1] <= pass_limit + 4'(SELECT_INPUTS - 1))
+                            && (select_waits[2] <= pass_limit + 4'(SELECT_INPUTS - 1))
+                            && (select_waits[3] <= pass_limit + 4'(SELECT_INPUTS - 1))
+                            && (select_waits[4] <= pass_limit + 4'(SELECT_INPUTS - 1)));
+      select_wait_c : cover (select_take[4] && (select_waits[4] != '0));
 
       // The timer macro of the formal copy has 8 rows, which the queue must not pass
       timer_rows : assert ((u_dut.u_timer.wr_ptr_r < 8'd8) && (u_dut.u_timer.rd_ptr_r < 8'd8));

@@ -1,7 +1,9 @@
 // ACK coalescing properties as concurrent SVA, bound into tsh_ack
 module fv_ack_sva
   import tsh_pkg::*;
-(
+#(
+  parameter int PASS_LIMIT = 4
+) (
   input logic            i_clk,
   input logic            i_rst_n,
   input port_cfg_t       i_cfg,
@@ -10,6 +12,7 @@ module fv_ack_sva
   input logic            i_report_valid,
   input logic            i_nak_valid,
   input logic            i_credit_valid,
+  input logic            o_credit_ready,
   input logic            i_ackpsn_valid,
   input logic            o_ackpsn_ready,
   input ackpsn_update_t  i_ackpsn,
@@ -25,12 +28,16 @@ module fv_ack_sva
   input logic [QP_W-1:0] timer_head_qp,
   input logic            o_frame_valid,
   input logic            i_frame_ready,
-  input ack_frame_t      o_frame
+  input ack_frame_t      o_frame,
+  input logic [4:0]      want,
+  input logic [4:0]      take
 );
 
   localparam logic [2:0] DO_REPORT = 3'd0;
   localparam logic [2:0] DO_NAK = 3'd1;
   localparam logic [2:0] ST_IDLE = 3'd0;
+  localparam int SELECT_INPUTS = 5;
+  localparam int SELECT_BOUND = PASS_LIMIT + SELECT_INPUTS - 1;
 
   logic [3:0] limit;
   logic       live;
@@ -54,6 +61,9 @@ module fv_ack_sva
   int unsigned      news_age [NUM_QP];
   logic             news_late;
   logic             idle;
+  int unsigned      select_waits [SELECT_INPUTS];
+  logic             select_late;
+  logic [4:0]       select_first;
 
   assign limit      = (i_cfg.ack_count == '0) ? 4'd1 : ((i_cfg.ack_count > 4'd8) ? 4'd8 : i_cfg.ack_count);
   assign live       = (wr_r.mask != '0);
@@ -66,6 +76,30 @@ module fv_ack_sva
                                                                            RPT_NAK_RNR, RPT_NAK_REMOTE_OP}));
   assign frame_fire = o_frame_valid && i_frame_ready;
   assign idle       = (state_r == ST_IDLE) && !i_report_valid && !i_nak_valid && !i_credit_valid && !i_ackpsn_valid;
+
+  // The input the select must take: the first in fixed order of those that
+  // waited PASS_LIMIT operations of others, or of all waiting inputs if none did
+  always_comb begin
+    logic [4:0] urgent;
+    logic [4:0] pool;
+    select_late = 1'b0;
+    for (int i = 0; i < SELECT_INPUTS; i++) begin
+      urgent[i]   = want[i] && (select_waits[i] >= PASS_LIMIT);
+      select_late = select_late || (select_waits[i] > SELECT_BOUND);
+    end
+    pool = (urgent != '0) ? urgent : want;
+    select_first = pool & (~pool + 5'd1);
+  end
+
+  always @(posedge i_clk) begin
+    for (int i = 0; i < SELECT_INPUTS; i++) begin
+      if (!i_rst_n || take[i] || !want[i]) begin
+        select_waits[i] <= 0;
+      end else if (take != '0) begin
+        select_waits[i] <= select_waits[i] + 1;
+      end
+    end
+  end
 
   always_comb begin
     timer_missing = 1'b0;
@@ -167,6 +201,22 @@ module fv_ack_sva
   a_fv_news_in_time : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !news_late);
 
+  // A receive post is never held off once the unit runs
+  a_fv_credit_ready_high : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $past(i_rst_n) |-> o_credit_ready);
+
+  // The select takes the first urgent input in fixed order, or the first
+  // waiting one when none is urgent
+  a_fv_select_order : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (take != '0) |-> (take == select_first));
+
+  // Every waiting input, the expired timer head included, is taken within
+  // PASS_LIMIT operations of others plus one of each other input
+  a_fv_select_wait : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !select_late);
+
 endmodule
 
-bind tsh_ack fv_ack_sva u_fv_ack_sva (.*, .op_r({op_r}), .state_r({state_r}));
+bind tsh_ack fv_ack_sva #(
+  .PASS_LIMIT(PASS_LIMIT)
+) u_fv_ack_sva (.*, .op_r({op_r}), .state_r({state_r}));

@@ -19,6 +19,12 @@ out=$(mkdir -p "$BUILD_DIR/formal" && cd "$BUILD_DIR/formal" && pwd)
 # queue slot per priority lets the ack harness owe a frame within its depth.
 # The ACK unit's credit picker starts after its last group, which is group 31
 # only at full size, so the copy starts it after the last of its two groups.
+# An operation takes 4 steps, so the depth of the ack job holds four, which is
+# as many passes as the ACK unit's select makes before an input turns urgent.
+# The copy lowers PASS_LIMIT to 1 so that the select's order is checked with
+# urgent inputs. Note that the bound of PASS_LIMIT + 4 operations then holds
+# only within the depth, because it rests on PASS_LIMIT covering the four other
+# inputs.
 SIZES=("rtl/tsh_pkg.sv|localparam int NUM_QP = 1024;|localparam int NUM_QP = 64;"
        "rtl/tsh_pkg.sv|localparam int NUM_BITMAPS = 64;|localparam int NUM_BITMAPS = 2;"
        "rtl/tsh_pkg.sv|localparam int HELD_ENTRIES = 256;|localparam int HELD_ENTRIES = 4;"
@@ -31,7 +37,8 @@ SIZES=("rtl/tsh_pkg.sv|localparam int NUM_QP = 1024;|localparam int NUM_QP = 64;
        "rtl/cmpl/tsh_cmpl_events.sv|localparam int FAIL_PENDING_DEPTH = 148;|localparam int FAIL_PENDING_DEPTH = 8;"
        "rtl/tsh_pkg.sv|localparam int CQE_BURSTS = 80;|localparam int CQE_BURSTS = 4;"
        "rtl/cmpl/tsh_cmpl_cqe.sv|GATHER_DEPTH = 16|GATHER_DEPTH = 4"
-       "rtl/ack/tsh_ack.sv|last_group_r     <= '1;|last_group_r     <= GROUP_W'(GROUPS - 1);")
+       "rtl/ack/tsh_ack.sv|last_group_r     <= '1;|last_group_r     <= GROUP_W'(GROUPS - 1);"
+       "rtl/ack/tsh_ack.sv|localparam int PASS_LIMIT = 4;|localparam int PASS_LIMIT = 1;")
 
 # Copy of the RTL in DIR with concurrent assertions blanked (the front end does not
 # read them), the package at formal sizes and, for a planted bug, FILE LINE OLD NEW applied
