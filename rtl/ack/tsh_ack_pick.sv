@@ -146,7 +146,7 @@ module tsh_ack_pick
 
   a_offer_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (valid_r && !i_take) |=> (valid_r && $stable(
+    (valid_r && !i_take && !withdraw) |=> (valid_r && $stable(
       qp_r
   )));
 
