@@ -1126,20 +1126,29 @@ ackPSN is behind ePSN in a QP that is not in ERROR, because its writes will stil
 complete. When the timer queue is full, a due ACK is sent at once instead.
 
 The unit takes one operation at a time from five inputs, in the order completion NAK,
-credit request, report, ackPSN change and expiry. An input that the others have passed
-over four times goes ahead of those that have not, in the same order. Four is the
-number of other inputs, so no input passes an urgent one twice, and every waiting input
-is taken within eight operations of others. For example, while reports of seven busy QPs
-and their ackPSN changes keep both inputs full, an expired timer of an eighth QP waits
-four operations to become urgent and at most four more, where a fixed order would hold
-it for as long as the reports kept coming.
+report, credit request, ackPSN change and expiry. An input that the others have passed
+over its limit is urgent and goes ahead of those that are not, in the same order. The
+limit is four, the number of other inputs, so no input passes an urgent one twice.
+Expiries have a limit of one, because every due QP waits for all the heads ahead of it
+in the timer queue and only expiries have a deadline. No input waits for more than seven
+operations of others (an ackPSN change: four passes, then the three urgent inputs ahead
+of it), and under a load that keeps every input full the expiries take every other
+operation. For example, while reports of seven busy QPs keep that input full, an expired
+timer of an eighth QP is taken after at most one report and the urgent inputs ahead of
+it, where a fixed order would hold it for as long as the reports kept coming.
 
-Credit requests do not queue in the unit. A receive post sets its QP's bit in a
-1,024-bit vector, and a picker offers the first set bit after the last one picked, in
-QP order, a group of 32 first and then a bit in it. The credit ACK reads rq_posted
-under its lock, so one bit stands for every post since the QP's last credit ACK. The
-register port's credit queue therefore drains one entry a cycle, and a receive doorbell
-never waits for this unit.
+Credit requests and ackPSN changes do not queue in the unit. Each sets its QP's bit in
+a 1,024-bit vector of its own (``tsh_ack_pick``), and a picker offers the first set
+bit after the last one picked, in QP order, a group of 32 first and then a bit in it.
+The operation reads rq_posted and ackPSN under its lock, so one bit stands for every
+request since the QP's last operation of that kind, and both inputs are ready in every
+cycle. A receive doorbell therefore never waits for this unit. Every operation of a
+QP queues its timer for an ackPSN change as the ackPSN operation does, so any other
+operation of the QP clears its ackPSN bit, and a busy QP's changes cost no operations of
+their own. A request that lands in the cycle its bit is taken or cleared keeps the bit
+set, because the operation may have read the context before the request's write. That
+can cost one more operation, and for a credit request one more credit ACK with the same
+total.
 
 A QP in ERROR has a frozen ackPSN, and an ACK of it could answer the sender's probe
 and clear its retries, so the unit sends it no ACK at all. An ACK that falls due for

@@ -783,7 +783,9 @@ completions.
 A receive post is taken in INIT, RTR and RTS. It reserves one receive CQE per slot,
 adds the count to the QP's posted total, and makes the engine send an ACK carrying the
 new total (a credit ACK). Posts to one QP that come before its credit ACK is formed
-share that ACK, which carries the latest total. It is refused with SLVERR when the CQ cannot cover it or
+share that ACK, which carries the latest total. A post that comes while the ACK is
+formed can be followed by one more credit ACK with the same total. A QP reset and
+opened again before its credit ACK was formed sends it then, with the new total. It is refused with SLVERR when the CQ cannot cover it or
 when the slots posted and not yet used would exceed 2,047. The limit is half the range
 of the 12-bit credit limit, because the sender compares its count of write-with-immediates
 started with the credit limit modulo 4,096 in serial order, and a larger gap would read
@@ -1388,7 +1390,11 @@ ackPSN advances as writes complete in order. The responder sends an ACK after ev
 probe and for the first ECN-marked packet since the last ACK, and otherwise within
 ACK_TIMER (2 us) of the last packet, out-of-order packets included. These bounds count
 from when the responder takes the packet, which can wait in the receive buffer behind
-the frames ahead of it. That ACK's bitmap
+the frames ahead of it, and they allow 0.5 us for the timer's tick, the engine's own
+operations and the transmit path, whatever load other QPs put on the engine. When
+many QPs fall due at once while other QPs keep the engine busy, each QP due ahead of
+one can add up to two of the engine's operations on QP state (about 30 cycles) to its
+ACK. That ACK's bitmap
 shows every packet received above ePSN. While the last ackPSN sent is behind ePSN the
 timer keeps running, so a QP whose writes complete after its last packet is
 acknowledged within about 2 us of the last write response. An expiry that finds
