@@ -784,8 +784,9 @@ A receive post is taken in INIT, RTR and RTS. It reserves one receive CQE per sl
 adds the count to the QP's posted total, and makes the engine send an ACK carrying the
 new total (a credit ACK). Posts to one QP that come before its credit ACK is formed
 share that ACK, which carries the latest total. A post that comes while the ACK is
-formed can be followed by one more credit ACK with the same total. A QP reset and
-opened again before its credit ACK was formed sends it then, with the new total. It is refused with SLVERR when the CQ cannot cover it or
+formed can be followed by one more credit ACK with the same total. A post to a QP
+that is reset before its credit ACK is formed can give the QP one credit ACK after it is
+opened again, carrying the new total. It is refused with SLVERR when the CQ cannot cover it or
 when the slots posted and not yet used would exceed 2,047. The limit is half the range
 of the 12-bit credit limit, because the sender compares its count of write-with-immediates
 started with the credit limit modulo 4,096 in serial order, and a larger gap would read
