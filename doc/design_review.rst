@@ -27,7 +27,8 @@ wait of a QP on the RTO wheel and the age of the last job, and 113 to 115 from a
 review of the acknowledgment unit's frame credits per priority, its timer rule and its
 frame counters. Cases 116 to 118 come from a review of the RNR wait, the orphans of the
 RTO wheel and the turns of timer work in the acknowledgment unit and the retransmit
-manager.
+manager. Cases 119 and 120 are faults seen at the ports of release 1.2, and 121 to 126
+come from a review of the acknowledgment unit's bounded select and its request bits.
 Each row gives the failing case, its severity, the fix now in the design, and the test
 or run that covers it. "No test yet" means exactly that.
 
@@ -1010,15 +1011,79 @@ or run that covers it. "No test yet" means exactly that.
        was idle, so a steady stream of other QPs' reports or ACKs held them back for as
        long as it lasted.
      - high
-     - Fixed in the retransmit manager: a wheel step that ACKs, arms or rolls have passed
-       over three times goes next, under an assertion. Not fixed in the acknowledgment
-       unit, where the same counter lost two send completions in
-       ``sched_small_wr_mix_settled`` at seed 3.
-     - The ``retx`` unit test and the top-level tests; no test yet holds a sustained
-       stream against the bound
+     - Fixed in both units. In the retransmit manager a wheel step that ACKs, arms or
+       rolls have passed over three times goes next. In the acknowledgment unit an
+       input passed over its limit (four, and one for expiries) goes ahead of the
+       others, so none waits more than seven operations. Both bounds are asserted.
+     - The ``retx`` and ``ack`` unit tests, the ACK proof, ``ack_timer_under_load`` and
+       ``ack_timer_bidir_6qp``
+   * - 119
+     - A receive doorbell waited for room in the register port's 4-entry credit queue,
+       which the acknowledgment unit drained only when no report waited, so under a
+       stream of small writes a doorbell and every access behind it were answered
+       1,000 to 2,500 cycles after the address, against 256.
+     - high
+     - A credit request sets a bit per QP in the acknowledgment unit, which is ready in
+       every cycle, so the queue drains one entry a cycle.
+     - ``regs_db_answer_under_load``, ``regs_db_answer_mixed_64qp``, the ``ack`` unit
+       test and the ACK proof (credit ready)
+   * - 120
+     - A WQE landing behind a released read-ahead chain was freed at once, and a wake
+       between two landings (a credit ACK) cancelled the release with a gap in the
+       chain. Every later landing missed the index expected next, and the QP waited for
+       good with WRs not sent, so their send completions were never written.
+     - high
+     - Landings are linked while a release is pending, and only the last one frees the
+       chain, so a cancelled release finds the chain whole.
+     - ``sched`` unit test (a credit back between two landings of a released chain) and
+       ``sched_small_wr_mix_settled``
+   * - 121
+     - Every expiry goes through the one timer input, which got one operation in five
+       with reports and ackPSN changes full, so 48 QPs due at once beside 64 busy QPs
+       were acknowledged up to 8.2 us after their packets.
+     - medium
+     - Expiries turn urgent after one pass, so they take every other operation under
+       full load, and ackPSN changes are a bit per QP that any other operation of the
+       QP clears. The interface states the allowance of the ACK bounds and what each QP
+       due ahead adds.
+     - The ``ack`` unit test and ``ack_timer_under_load``. No top-level test yet has
+       many QPs due at once
+   * - 122
+     - Credit requests ahead of reports let a storm of receive posts cut the report
+       rate below the packet rate of 1 KB writes, so the receive buffer drops.
+     - low
+     - Reports go ahead of credit requests, since the credit bits already free the
+       register port.
+     - No test yet
+   * - 123
+     - A post that lands after its QP's credit operation is taken sets the bit again,
+       so a second credit ACK with the same total follows, where the interface said
+       posts share one.
+     - low
+     - The interface states that one more credit ACK with the same total can follow.
+     - ``ack`` unit test (posts to 40 QPs, some twice)
+   * - 124
+     - A credit bit outlives a reset of its QP, so a QP opened again can send a credit
+       ACK that no post of its new life asked for.
+     - low
+     - Accepted and stated in the interface. The ACK carries the new context's total.
+     - No test yet
+   * - 125
+     - The README, case 118 and a comment still described the old order and a limit of
+       three, and the architecture's bound of eight was loose.
+     - low
+     - The documents and comments give the limits and the bound of seven.
+     - None needed
+   * - 126
+     - The unit test never made an input urgent, and the proof's depth of four
+       operations reached no urgent input at the product's limit.
+     - low
+     - The unit test holds every input busy for thousands of cycles, and the proof's
+       copy lowers the limits so that urgent inputs are reached.
+     - The ``ack`` unit test and the ACK proof
 
 Every covering test above passes except the mixed WR size test of case 30
-(``sched_drr_mixed``), and cases 39, 66, 103, 105, 114 and 117 have none. Cases 21, 45, 56
-to 60, 94 and 114 are not fixed, case 118 is fixed in the retransmit manager alone, cases 36, 70, 72, 74, 75, 82, 97 and 98 are fixed
-only in part, and all of them stand among the README's known issues. Cases 24 and 25
+(``sched_drr_mixed``), and cases 39, 66, 103, 105, 114, 117, 122 and 124 have none.
+Cases 21, 45, 56 to 60, 94 and 114 are not fixed, cases 36, 70, 72, 74, 75, 82, 97 and 98
+are fixed only in part, and all of them stand among the README's known issues. Cases 24 and 25
 are fixed by cases 48 and 55.
