@@ -410,6 +410,56 @@ module tb_tsh_retx;
     repeat (cycles) @(posedge clk);
   endtask
 
+  // Both SACK runs are lost and the probe after them is answered. The next
+  // expiry resends the whole run at ePSN, and after the ACK that this run
+  // brings, the first expiry resends the next run, which SACK recovery does
+  // not send twice.
+  task automatic answered_probe_case();
+    logic [BITMAP_W-1:0] bm;
+    int t_exp;
+
+    // The wheel clears its buckets and catches up with the time after reset
+    while (u_dut.wheel_clearing) begin
+      @(posedge clk);
+    end
+    settle(1000);
+
+    // ePSN 20002: 20002-20004 and 20007-20008 missing, 20005, 20006 and 20009-20012 received
+    set_qp(10'd50, 1'b0, 24'd20000, 24'd20024);
+    send_arm(10'd50);
+    bm = '0;
+    bm[4:3] = 2'b11;
+    bm[10:7] = 4'hF;
+    send_ctrl(10'd50, OP_ACK, SYN_NONE, 24'd20002, 24'd20002, 16'd100, 1'b0, bm);
+    expect_range("answered probe: SACK run 1", 10'd50, 1'b0, 1'b0, 24'd20002, 24'd20004, PROMPT_CYCLES, t_exp);
+    expect_range("answered probe: SACK run 2", 10'd50, 1'b0, 1'b0, 24'd20007, 24'd20008, PROMPT_CYCLES, t_exp);
+
+    // SACK has resent the whole run since the ACK, so the first expiry probes
+    expect_range("answered probe: first expiry", 10'd50, 1'b1, 1'b0, 24'd20024, 24'd20024,
+                 (RTO_US + 4) * US_CYCLES, t_exp);
+    settle(PROMPT_CYCLES);
+    send_ctrl(10'd50, OP_ACK, SYN_NONE, 24'd20002, 24'd20002, 16'd100, 1'b0, bm);
+    settle(PROMPT_CYCLES);
+    check(u_ctx.mem[10'd50].retx.retry_count == 3'd0,
+          $sformatf("answered probe: retry count %0d after the answer", u_ctx.mem[10'd50].retx.retry_count));
+    expect_range("answered probe: expiry after the answer", 10'd50, 1'b0, 1'b0, 24'd20002, 24'd20004,
+                 (RTO_US + 4) * US_CYCLES, t_exp);
+    settle(PROMPT_CYCLES);
+
+    // The run arrives: ePSN 20007 with 20009-20012 received
+    bm = '0;
+    bm[5:2] = 4'hF;
+    send_ctrl(10'd50, OP_ACK, SYN_NONE, 24'd20007, 24'd20007, 16'd100, 1'b0, bm);
+    settle(PROMPT_CYCLES);
+    check(ranges.size() == 0, "answered probe: SACK resent run 2 again after the advance");
+    expect_range("answered probe: first expiry after the advance", 10'd50, 1'b0, 1'b0, 24'd20007, 24'd20008,
+                 (RTO_US + 4) * US_CYCLES, t_exp);
+    settle(PROMPT_CYCLES);
+    send_ctrl(10'd50, OP_ACK, SYN_NONE, 24'd20024, 24'd20024, 16'd100, 1'b0, '0);
+    settle(PROMPT_CYCLES);
+    check(ranges.size() == 0, $sformatf("answered probe: %0d ranges left", ranges.size()));
+  endtask
+
   initial begin
     int t_ack;
     int d_ack;
@@ -452,6 +502,19 @@ module tb_tsh_retx;
     repeat (8) @(posedge clk);
     rst_n = 1'b1;
     settle(300);
+
+    // One case alone, with its own summary line
+    if ($test$plusargs("ANSWERED_PROBE")) begin
+      answered_probe_case();
+      errors += ctx_errors;
+      $display("checks %0d, errors %0d", checks, errors);
+      if (errors == 0) begin
+        $display("TEST PASSED (%0d checks)", checks);
+      end else begin
+        $error("TEST FAILED: %0d errors in %0d checks", errors, checks);
+      end
+      $finish;
+    end
 
     // ACK advance, then expiries every RTO until the retry limit. The first
     // expiry resends every old PSN, the unanswered ones after it the packet
