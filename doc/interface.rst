@@ -1445,7 +1445,15 @@ than the others (2 us before its deadline at RTO 8 us, and at its deadline from 
 1 to 3 us).
 
 On an ACK the sender frees every WR the ackPSN covers and, in selective mode, resends
-once the PSNs that the bitmap shows missing below the highest received PSN.
+the PSNs that the bitmap shows missing below the highest received PSN. This SACK
+recovery resends each PSN once, and not one that an expiry has already resent. A later
+ACK does not resend it again, also one that moves ackPSN forward, because the first
+resend may still be on its way. A SACK resend that is lost is recovered by the expiries
+(rule 1 below). The only exception is a resend dropped under a pause (see Recovery
+under pause), which SACK recovery sends again. For example, PSNs 10 and 20 are missing
+and both have been resent. The ACK that the resend of PSN 10 brings (ackPSN 20) resends
+nothing, and if the resend of PSN 20 was lost as well, the first expiry after that ACK
+resends PSN 20.
 
 A resent packet that a cumulative ACK covers is not sent. A resend is trimmed when the
 scheduler builds its job, and a resend already cut into frames is dropped before its
