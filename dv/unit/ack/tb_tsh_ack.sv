@@ -1,7 +1,7 @@
 // Acknowledgment unit test: ACK every 8 packets, timer ACKs on the ACK path,
 // immediate NAKs and ACKs, ECN echo, credit ACKs, bitmap reads, the ackPSN
-// advance after the last packet, frames of a paused priority, and a unit kept
-// busy by other QPs' reports.
+// advance after the last packet, frames of a paused priority, a unit kept
+// busy by other QPs' reports, and the picker of credit and ackPSN bits.
 module tb_tsh_ack;
   import tsh_pkg::*;
 
@@ -364,17 +364,32 @@ module tb_tsh_ack;
 
   localparam int TIMER_CYCLES = ACK_TIMER_TICKS * TICK_CYCLES;
 
-  // Busy unit. The select takes a waiting input after at most this many
-  // operations of other inputs (PASS_LIMIT of 4 plus one of each other input),
-  // and a locked operation without a bitmap read takes OP_CYCLES under the
-  // context model's fixed timing.
-  localparam int WAIT_OPS = 8;
+  // Busy unit. Under a stream of reports alone, a waiting input is passed over
+  // by as many reports as its limit and then goes next. An expiry's limit is 1
+  // and that of credits and ackPSN advances 4. One operation may already run
+  // when the input arrives, and a request waits two cycles in its picker, so
+  // one more can start first. A locked operation without a bitmap read takes
+  // OP_CYCLES under the context model's fixed timing.
+  localparam int PASS_LIMIT = 4;
+  localparam int TIMER_PASS_LIMIT = 1;
+  localparam int TIMER_WAIT_OPS = TIMER_PASS_LIMIT + 1;
+  localparam int PICKED_WAIT_OPS = PASS_LIMIT + 2;
   localparam int OP_CYCLES = 6;
   localparam int STREAM_BASE = 512;
   localparam int STREAM_COUNT = 16;
   localparam int STREAM_CYCLES = 3000;
-  localparam int BUSY_CYCLES = (WAIT_OPS + 1) * OP_CYCLES;
+  localparam int TIMER_BUSY_CYCLES = (TIMER_WAIT_OPS + 1) * OP_CYCLES;
+  localparam int PICKED_BUSY_CYCLES = (PICKED_WAIT_OPS + 1) * OP_CYCLES;
   localparam int CREDIT_GROUPS[6] = '{2, 3, 9, 17, 30, 31};
+
+  // Picker cases. The first QP is offered alone, and the others are set while
+  // it waits behind the stream, so they follow it in QP order from there on,
+  // across the wrap from QP 1023 to QP 0.
+  localparam int PICK_COUNT = 7;
+  localparam logic [QP_W-1:0] PICK_POSTED[PICK_COUNT] = '{10'd1000, 10'd995, 10'd44, 10'd1023, 10'd0, 10'd700,
+                                                          10'd1010};
+  localparam logic [QP_W-1:0] PICK_ORDER[PICK_COUNT] = '{10'd1000, 10'd1010, 10'd1023, 10'd0, 10'd44, 10'd700,
+                                                         10'd995};
 
   // Write-backs seen on the context port, and the operations of other QPs
   // between a start and the next write-back of the watched QP
@@ -392,17 +407,38 @@ module tb_tsh_ack;
     end
   end
 
+  logic [QP_W-1:0] wb_order [$];
+  logic [2:0]      wb_pkt_count [NUM_QP][$];
+
   always @(posedge clk) begin
     if (rst_n && ctx_wr_valid && ctx_wr_ready) begin
       wb_count[ctx_wr.qp]++;
       wb_cycle[ctx_wr.qp] = cycle;
       wb_now[ctx_wr.qp]   = now;
+      wb_order.push_back(ctx_wr.qp);
+      wb_pkt_count[ctx_wr.qp].push_back(ctx_wr.data.ack.pkt_count);
       if (watch_on && ctx_wr.qp == watch_qp) begin
         watch_on = 1'b0;
       end else if (watch_on) begin
         watch_others++;
       end
     end
+  end
+
+  // Cycle in which each QP's last ackPSN advance was taken, and cycles in which
+  // an operation of each QP started its context request
+  int land_cycle [NUM_QP];
+  int req_cycles [NUM_QP][$];
+  logic req_valid_last;
+
+  always @(posedge clk) begin
+    if (rst_n && ackpsn_valid && ackpsn_ready) begin
+      land_cycle[ackpsn.qp] = cycle;
+    end
+    if (rst_n && ctx_req_valid && !req_valid_last) begin
+      req_cycles[ctx_req.qp].push_back(cycle);
+    end
+    req_valid_last <= rst_n && ctx_req_valid && !ctx_req_ready;
   end
 
   task automatic watch_start(input logic [QP_W-1:0] qp);
@@ -491,16 +527,19 @@ module tb_tsh_ack;
   endtask
 
   // Report stream. Duplicates of 16 QPs go back to back, each on the next of
-  // the four paths in turn, and each must come back as one ACK on its path.
+  // the four paths in turn, and each must come back as one ACK on its path. A
+  // packet report of another QP can be slipped in between them.
   logic              stream_idle;
   int                stream_sent;
   logic [PATH_W-1:0] stream_paths [STREAM_COUNT][$];
+  logic [QP_W-1:0]   stream_extra [$];
 
   initial begin
     stream_idle = 1'b1;
   end
 
   task automatic stream_setup();
+    stream_extra.delete();
     for (int i = 0; i < STREAM_COUNT; i++) begin
       set_qp(QP_W'(STREAM_BASE + i), QPS_RTS, 24'(5000 + 16 * i), 24'(5000 + 16 * i), 2'(i));
       stream_paths[i].delete();
@@ -517,6 +556,10 @@ module tb_tsh_ack;
         int i;
         i = 0;
         while (cycle < stop_cycle) begin
+          if (stream_extra.size() > 0) begin
+            send_report(stream_extra.pop_front(), RPT_ACCEPT, 2'd0, 1'b0);
+            continue;
+          end
           send_report(QP_W'(STREAM_BASE + i % STREAM_COUNT), RPT_DUPLICATE, 2'(i / STREAM_COUNT), 1'b0);
           stream_paths[i % STREAM_COUNT].push_back(2'(i / STREAM_COUNT));
           i++;
@@ -555,6 +598,173 @@ module tb_tsh_ack;
       take_frame_of(qp, 0, found, f, at);
       check(!found, $sformatf("%s: QP %0d has more ACKs than duplicates", what, qp));
     end
+  endtask
+
+  // Credit posts or ackPSN advances of the picker QPs under the stream. The
+  // QPs' first operations come in PICK_ORDER, and each QP gets one ACK. A
+  // credit ACK leaves at once with the new total, and an ackPSN advance starts
+  // the timer whose expiry sends the new ackPSN.
+  task automatic pick_order_case(input string what, input logic advances);
+    logic [QP_W-1:0] seen [$];
+    logic found;
+    ack_frame_t f;
+    int at;
+    int first;
+    int bound;
+
+    stream_setup();
+    foreach (PICK_POSTED[i]) begin
+      logic [QP_W-1:0] qp;
+      ctx_t c;
+      qp = PICK_POSTED[i];
+      if (advances) begin
+        set_qp(qp, QPS_RTS, 24'(3000 + 8 * i + 3), 24'(3000 + 8 * i), 2'(i));
+      end else begin
+        set_qp(qp, QPS_RTS, 24'(3000 + 8 * i), 24'(3000 + 8 * i), 2'(i));
+        c = u_ctx.mem[qp];
+        c.db.rq_posted = 12'(200 + i);
+        u_ctx.mem[qp] = c;
+      end
+    end
+    stream_start(STREAM_CYCLES);
+    repeat (200) @(posedge clk);
+    wb_order.delete();
+    first = cycle;
+    foreach (PICK_POSTED[i]) begin
+      if (advances) begin
+        set_progress(PICK_POSTED[i], 24'(3000 + 8 * i + 3), 24'(3000 + 8 * i + 3));
+        send_ackpsn(PICK_POSTED[i], 24'(3000 + 8 * i + 3));
+      end else begin
+        send_credit(PICK_POSTED[i]);
+      end
+    end
+
+    // Operation order: the first operation of each picker QP
+    bound = PICK_COUNT * PICKED_BUSY_CYCLES + PROMPT_CYCLES;
+    repeat (bound) @(posedge clk);
+    foreach (wb_order[i]) begin
+      if ((wb_order[i] inside {PICK_POSTED}) && !(wb_order[i] inside {seen})) begin
+        seen.push_back(wb_order[i]);
+      end
+    end
+    check(seen.size() == PICK_COUNT, $sformatf("%s: %0d of %0d QPs operated on", what, seen.size(), PICK_COUNT));
+    foreach (seen[i]) begin
+      check(seen[i] == PICK_ORDER[i], $sformatf("%s: operation %0d for QP %0d, expected QP %0d", what, i, seen[i],
+                                                PICK_ORDER[i]));
+    end
+
+    // One ACK each, with the new total or the new ackPSN
+    if (advances) begin
+      repeat (TIMER_CYCLES + TICK_CYCLES + PICK_COUNT * TIMER_BUSY_CYCLES) @(posedge clk);
+    end
+    foreach (PICK_POSTED[i]) begin
+      logic [QP_W-1:0] qp;
+      qp = PICK_POSTED[i];
+      take_frame_of(qp, PROMPT_CYCLES, found, f, at);
+      check(found, $sformatf("%s: no ACK of QP %0d", what, qp));
+      if (found) begin
+        check_ack($sformatf("%s, QP %0d", what, qp), f, qp, 2'(i), advances ? 16'(12'd40 + 12'(qp)) : 16'(200 + i));
+        check(at - first <= bound + (advances ? TIMER_CYCLES + TICK_CYCLES + PICK_COUNT * TIMER_BUSY_CYCLES : 0),
+              $sformatf("%s: ACK of QP %0d after %0d cycles", what, qp, at - first));
+      end
+      take_frame_of(qp, 0, found, f, at);
+      check(!found, $sformatf("%s: QP %0d has a second ACK", what, qp));
+    end
+    stream_wait_end(what);
+    stream_check(what);
+  endtask
+
+
+  // An ackPSN advance of QP 45 is offered behind the stream when a packet
+  // report of QP 45 slips in. The report takes the advance with it, so the QP
+  // gets no ackPSN operation, and the expiry that the report queued sends the
+  // new ackPSN.
+  task automatic withdraw_case();
+    string what;
+    logic found;
+    ack_frame_t f;
+    int t0;
+    int t1;
+    int base;
+    int bound;
+
+    what = "advance taken by a report";
+    stream_setup();
+    set_qp(10'd45, QPS_RTS, 24'd1203, 24'd1200, 2'd3);
+    stream_start(STREAM_CYCLES);
+    repeat (200) @(posedge clk);
+    base = wb_pkt_count[45].size();
+    set_progress(10'd45, 24'd1203, 24'd1203);
+    send_ackpsn(10'd45, 24'd1203);
+    t0 = cycle;
+    repeat (4) @(posedge clk);
+    stream_extra.push_back(10'd45);
+
+    bound = 2 * OP_CYCLES + PICKED_BUSY_CYCLES + TIMER_CYCLES + TICK_CYCLES + TIMER_BUSY_CYCLES + PROMPT_CYCLES;
+    take_frame_of(10'd45, bound, found, f, t1);
+    check(found, $sformatf("%s: no ACK within %0d cycles", what, bound));
+    if (found) begin
+      check_ack(what, f, 10'd45, 2'd3, 16'd85);
+      $display("  %s: ACK after %0d cycles, at most %0d", what, t1 - t0, bound);
+    end
+    repeat (PROMPT_CYCLES) @(posedge clk);
+    check(wb_pkt_count[45].size() - base == 2,
+          $sformatf("%s: %0d operations of QP 45, expected the report and its expiry", what,
+                    wb_pkt_count[45].size() - base));
+    if (wb_pkt_count[45].size() - base == 2) begin
+      check(wb_pkt_count[45][base] == 3'd1 && wb_pkt_count[45][base + 1] == 3'd0,
+            $sformatf("%s: packet counts %0d, %0d after the operations", what, wb_pkt_count[45][base],
+                      wb_pkt_count[45][base + 1]));
+    end
+    take_frame_of(10'd45, 0, found, f, t1);
+    check(!found, $sformatf("%s: a second ACK", what));
+    stream_wait_end(what);
+    stream_check(what);
+  endtask
+
+  // An ackPSN advance of QP 46 lands from two cycles before to four after the
+  // QP's packet report, on an otherwise idle unit. Whatever the operation of
+  // the report read, the advance must be acknowledged by one timer ACK. One of
+  // the offsets lands the advance in the cycle in which the report is taken.
+  task automatic same_cycle_case();
+    string what;
+    logic found;
+    ack_frame_t f;
+    int at;
+    int landed_on_take;
+    logic [PSN_W-1:0] psn;
+
+    landed_on_take = 0;
+    for (int offset = -2; offset <= 4; offset++) begin
+      what = $sformatf("advance %0d cycles after the report", offset);
+      psn = 24'(1300 + 16 * (offset + 2));
+      set_qp(10'd46, QPS_RTS, psn + 24'd1, psn, 2'd1);
+      req_cycles[46].delete();
+      fork
+        begin
+          repeat (offset < 0 ? -offset : 0) @(negedge clk);
+          send_report(10'd46, RPT_ACCEPT, 2'd2, 1'b0);
+        end
+        begin
+          repeat (offset > 0 ? offset : 0) @(negedge clk);
+          set_progress(10'd46, psn + 24'd1, psn + 24'd1);
+          send_ackpsn(10'd46, psn + 24'd1);
+        end
+      join
+      take_frame_of(10'd46, TIMER_CYCLES + 2 * TICK_CYCLES + PICKED_BUSY_CYCLES + PROMPT_CYCLES, found, f, at);
+      check(found, $sformatf("%s: no ACK", what));
+      if (found) begin
+        check_ack(what, f, 10'd46, 2'd1, 16'd86);
+      end
+      for (int i = 0; i < req_cycles[46].size(); i++) begin
+        if (req_cycles[46][i] == land_cycle[46] + 1) begin
+          landed_on_take++;
+        end
+      end
+      expect_no_frame(what, 2 * TIMER_CYCLES);
+    end
+    check(landed_on_take > 0, "no advance landed in the cycle in which an operation of its QP was taken");
+    $display("  advances landing as their QP's operation is taken: %0d", landed_on_take);
   endtask
 
 
@@ -816,20 +1026,20 @@ module tb_tsh_ack;
     stream_start(STREAM_CYCLES);
     wait_due(due);
     watch_start(10'd40);
-    watch_end("expiry under reports", WAIT_OPS + 1, STREAM_CYCLES);
+    watch_end("expiry under reports", TIMER_WAIT_OPS, STREAM_CYCLES);
     take_frame_of(10'd40, STREAM_CYCLES, found, f, t1);
     check(found, "expiry under reports: no timer ACK");
     if (found) begin
       check_ack("expiry under reports", f, 10'd40, 2'd3, 16'd80);
-      check(t1 - t0 <= TIMER_CYCLES + TICK_CYCLES + BUSY_CYCLES + PROMPT_CYCLES,
+      check(t1 - t0 <= TIMER_CYCLES + TICK_CYCLES + TIMER_BUSY_CYCLES + PROMPT_CYCLES,
             $sformatf("expiry under reports: timer ACK after %0d cycles", t1 - t0));
-      $display("  expiry under reports: timer ACK after %0d cycles, at most %0d", t1 - t0, TIMER_CYCLES + TICK_CYCLES + BUSY_CYCLES + PROMPT_CYCLES);
+      $display("  expiry under reports: timer ACK after %0d cycles, at most %0d", t1 - t0,
+               TIMER_CYCLES + TICK_CYCLES + TIMER_BUSY_CYCLES + PROMPT_CYCLES);
     end
     stream_wait_end("expiry under reports");
     stream_check("expiry under reports");
 
-    // A credit request under the stream. The post waits for the select in the
-    // credit picker for up to two cycles, so one more operation can start first.
+    // A credit request under the stream
     stream_setup();
     set_qp(10'd41, QPS_RTS, 24'd910, 24'd910, 2'd2);
     c = u_ctx.mem[10'd41];
@@ -840,14 +1050,15 @@ module tb_tsh_ack;
     send_credit(10'd41);
     t0 = cycle;
     watch_start(10'd41);
-    watch_end("credit under reports", WAIT_OPS + 2, STREAM_CYCLES);
+    watch_end("credit under reports", PICKED_WAIT_OPS, STREAM_CYCLES);
     take_frame_of(10'd41, STREAM_CYCLES, found, f, t1);
     check(found, "credit under reports: no credit ACK");
     if (found) begin
       check_ack("credit under reports", f, 10'd41, 2'd2, 16'd300);
-      check(t1 - t0 <= BUSY_CYCLES + OP_CYCLES + PROMPT_CYCLES,
+      check(t1 - t0 <= PICKED_BUSY_CYCLES + PROMPT_CYCLES,
             $sformatf("credit under reports: credit ACK after %0d cycles", t1 - t0));
-      $display("  credit under reports: credit ACK after %0d cycles, at most %0d", t1 - t0, BUSY_CYCLES + OP_CYCLES + PROMPT_CYCLES);
+      $display("  credit under reports: credit ACK after %0d cycles, at most %0d", t1 - t0,
+               PICKED_BUSY_CYCLES + PROMPT_CYCLES);
     end
     stream_wait_end("credit under reports");
     stream_check("credit under reports");
@@ -928,21 +1139,34 @@ module tb_tsh_ack;
     send_ackpsn(10'd42, 24'd950);
     t0 = cycle;
     watch_start(10'd42);
-    watch_end("ackPSN under reports", WAIT_OPS + 1, STREAM_CYCLES);
+    watch_end("ackPSN under reports", PICKED_WAIT_OPS, STREAM_CYCLES);
     due = wb_now[42] + TIME_W'(ACK_TIMER_TICKS);
     wait_due(due);
     watch_start(10'd42);
-    watch_end("ackPSN expiry under reports", WAIT_OPS + 1, STREAM_CYCLES);
+    watch_end("ackPSN expiry under reports", TIMER_WAIT_OPS, STREAM_CYCLES);
     take_frame_of(10'd42, STREAM_CYCLES, found, f, t1);
     check(found, "ackPSN under reports: no ACK");
     if (found) begin
       check_ack("ackPSN under reports", f, 10'd42, 2'd1, 16'd82);
-      check(t1 - t0 <= 2 * BUSY_CYCLES + TIMER_CYCLES + TICK_CYCLES + PROMPT_CYCLES,
+      check(t1 - t0 <= PICKED_BUSY_CYCLES + TIMER_BUSY_CYCLES + TIMER_CYCLES + TICK_CYCLES + PROMPT_CYCLES,
             $sformatf("ackPSN under reports: ACK after %0d cycles", t1 - t0));
-      $display("  ackPSN under reports: ACK after %0d cycles, at most %0d", t1 - t0, 2 * BUSY_CYCLES + TIMER_CYCLES + TICK_CYCLES + PROMPT_CYCLES);
+      $display("  ackPSN under reports: ACK after %0d cycles, at most %0d", t1 - t0,
+               PICKED_BUSY_CYCLES + TIMER_BUSY_CYCLES + TIMER_CYCLES + TICK_CYCLES + PROMPT_CYCLES);
     end
     stream_wait_end("ackPSN under reports");
     stream_check("ackPSN under reports");
+
+    // Picker order across groups and the wrap
+    pick_order_case("credit posts in QP order", 1'b0);
+    pick_order_case("ackPSN advances in QP order", 1'b1);
+
+    // A withdrawn ackPSN offer, and an advance landing as its QP's report is
+    // taken. They run in a row of their own, because the picker's
+    // a_offer_stable assertion does not allow for the withdrawal.
+    if ($test$plusargs("PICKER_DROP")) begin
+      withdraw_case();
+      same_cycle_case();
+    end
     u_ctx.fixed_timing = 1'b0;
 
     // Totals. The builder counts ACK and NAK frames as they leave, so the unit
@@ -951,6 +1175,7 @@ module tb_tsh_ack;
           $sformatf("counters: %0d ACKs, %0d NAKs, %0d RNR NAKs", ack_pulses, nak_pulses, rnr_pulses));
     check(bm_reads == 4, $sformatf("%0d bitmap reads", bm_reads));
     errors += ctx_errors;
+    $display("checks %0d, errors %0d", checks, errors);
     if (errors == 0 && checks > 50) begin
       $display("TEST PASSED (%0d checks)", checks);
     end else begin
