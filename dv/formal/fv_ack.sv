@@ -159,7 +159,7 @@ module fv_ack
   logic                   advancing;
 
   assign ctx_rsp_valid = rsp_due && i_ctx_rsp_now;
-  assign advancing     = i_advance && !locked && !ackpsn_valid && (inputs < 4'(MAX_INPUTS));
+  assign advancing     = i_advance && !locked && (!ackpsn_valid || ackpsn_ready) && (inputs < 4'(MAX_INPUTS));
 
   always_comb begin
     ctx_rsp_data              = ctx_start[rsp_qp];
@@ -247,12 +247,12 @@ module fv_ack
         credit_r    <= 1'b1;
         credit_qp_r <= i_credit_qp;
       end
-      if (ackpsn_r && ackpsn_ready) begin
-        ackpsn_r <= 1'b0;
-      end else if (advancing) begin
+      if (advancing) begin
         ackpsn_r            <= 1'b1;
         ackpsn_data.qp      <= QP_W'(i_advance_qp);
         ackpsn_data.ack_psn <= ack_psn_of[i_advance_qp] + PSN_W'(i_advance_by) + PSN_W'(1);
+      end else if (ackpsn_r && ackpsn_ready) begin
+        ackpsn_r <= 1'b0;
       end
     end
   end
@@ -382,7 +382,8 @@ module fv_ack
   logic waiting;
 
   assign waiting = !u_dut.credit_wait && !report_r && !nak_r && !ackpsn_r && !credit_r
-                   && (u_dut.credit_pending_r == '0) && ((u_dut.state_r == 3'd0) || op_timer);
+                   && (u_dut.u_credit_pick.pending_r == '0) && (u_dut.u_ackpsn_pick.pending_r == '0)
+                   && ((u_dut.state_r == 3'd0) || op_timer);
 
   // Per QP: reports counted since the last frame or owed frame, reports and
   // ackPSN advances not yet on the wire and their idle cycles since the last
@@ -546,33 +547,67 @@ module fv_ack
   end
 
   // Operation select. The inputs in their fixed order are completion NAKs,
-  // credit requests, reports, ackPSN advances and the expired timer head. Each
-  // input's wait is counted in operations taken for other inputs.
+  // reports, credit requests, ackPSN advances and the expired timer head. Each
+  // input's wait is counted in operations taken for other inputs. An input
+  // turns urgent after its limit, and is then taken within one operation of
+  // each urgent input ahead of it, so its bound is its limit plus its place.
   localparam int SELECT_INPUTS = 5;
+  localparam int TIMER_INPUT = 4;
 
   logic [SELECT_INPUTS-1:0] select_want;
   logic [SELECT_INPUTS-1:0] select_take;
   logic [3:0]               select_waits [SELECT_INPUTS];
   logic [SELECT_INPUTS-1:0] select_urgent;
   logic [SELECT_INPUTS-1:0] select_first;
-  logic [3:0]               pass_limit;
+  logic [3:0]               pass_limit [SELECT_INPUTS];
+  logic [SELECT_INPUTS-1:0] select_late;
   logic                     running;
 
-  assign select_want = {u_dut.timer_expired, u_dut.ackpsn_valid, u_dut.report_valid, u_dut.credit_offer_r,
+  assign select_want = {u_dut.timer_expired, u_dut.ackpsn_valid, u_dut.credit_valid, u_dut.report_valid,
                         u_dut.nak_valid};
-  assign select_take = {u_dut.take_timer, u_dut.take_ackpsn, u_dut.take_report, u_dut.take_credit,
+  assign select_take = {u_dut.take_timer, u_dut.take_ackpsn, u_dut.take_credit, u_dut.take_report,
                         u_dut.take_nak};
-  assign pass_limit  = 4'(u_dut.PASS_LIMIT);
+
+  always_comb begin
+    for (int i = 0; i < SELECT_INPUTS; i++) begin
+      pass_limit[i] = (i == TIMER_INPUT) ? 4'(u_dut.TIMER_PASS_LIMIT) : 4'(u_dut.PASS_LIMIT);
+    end
+  end
 
   // The input the select must take: the first in fixed order of those that
-  // waited PASS_LIMIT operations, or of all waiting inputs if none did
+  // waited their limit of operations, or of all waiting inputs if none did
   always_comb begin
     logic [SELECT_INPUTS-1:0] pool;
     for (int i = 0; i < SELECT_INPUTS; i++) begin
-      select_urgent[i] = select_want[i] && (select_waits[i] >= pass_limit);
+      select_urgent[i] = select_want[i] && (select_waits[i] >= pass_limit[i]);
+      select_late[i]   = (select_waits[i] > pass_limit[i] + 4'(i));
     end
     pool = (select_urgent != '0) ? select_urgent : select_want;
     select_first = pool & (~pool + SELECT_INPUTS'(1));
+  end
+
+  // ackPSN advances not yet taken up. An advance is covered by an operation of
+  // its QP that is taken in a later cycle, and until then its QP's bit must
+  // stay set.
+  logic [1:0] advance_open;
+  logic       advance_in;
+  logic       op_taken;
+
+  assign advance_in = ackpsn_valid && ackpsn_ready;
+  assign op_taken   = u_dut.take_any;
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      advance_open <= '0;
+    end else begin
+      for (int q = 0; q < 2; q++) begin
+        if (advance_in && (ackpsn_data.qp[0] == 1'(q))) begin
+          advance_open[q] <= 1'b1;
+        end else if (op_taken && (u_dut.take_qp[0] == 1'(q))) begin
+          advance_open[q] <= 1'b0;
+        end
+      end
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -642,11 +677,13 @@ module fv_ack
       end
       nak_sent_c : cover (watch_open && frame_fire && (frame.opcode == OP_NAK) && (frame.qp[0] == watch_qp));
 
-      // A receive post is never held off once the unit runs
+      // A receive post and an ackPSN advance are never held off once the unit runs
       if (running) begin
         credit_ready_high : assert (credit_ready);
+        ackpsn_ready_high : assert (ackpsn_ready);
       end
       credit_ready_high_c : cover (credit_valid && credit_ready && (u_dut.state_r != 3'd0));
+      ackpsn_ready_high_c : cover (ackpsn_valid && ackpsn_ready && u_dut.ackpsn_valid);
 
       // The select takes the first urgent input in fixed order, or the first
       // waiting one when none is urgent
@@ -654,15 +691,19 @@ module fv_ack
         select_order : assert (select_take == select_first);
       end
       select_order_c : cover ((select_take != '0) && (select_take != (select_want & (~select_want + 5'd1))));
+      select_timer_first_c : cover (select_take[TIMER_INPUT] && (select_want[TIMER_INPUT-1:0] != '0));
 
       // Every waiting input, the expired timer head included, is taken within
-      // PASS_LIMIT operations of others plus one of each other input
-      select_wait : assert ((select_waits[0] <= pass_limit + 4'(SELECT_INPUTS - 1))
-                            && (select_waits[1] <= pass_limit + 4'(SELECT_INPUTS - 1))
-                            && (select_waits[2] <= pass_limit + 4'(SELECT_INPUTS - 1))
-                            && (select_waits[3] <= pass_limit + 4'(SELECT_INPUTS - 1))
-                            && (select_waits[4] <= pass_limit + 4'(SELECT_INPUTS - 1)));
-      select_wait_c : cover (select_take[4] && (select_waits[4] != '0));
+      // its limit plus one operation of each input ahead of it
+      select_wait : assert (select_late == '0);
+      select_wait_c : cover (select_take[TIMER_INPUT] && (select_waits[TIMER_INPUT] != '0));
+
+      // An ackPSN advance keeps its QP's bit until an operation of the QP is
+      // taken in a later cycle, so none is lost
+      ackpsn_kept : assert ((!advance_open[0] || u_dut.u_ackpsn_pick.pending_r[0])
+                            && (!advance_open[1] || u_dut.u_ackpsn_pick.pending_r[1]));
+      ackpsn_kept_c : cover (advance_in && op_taken && (u_dut.take_qp[0] == ackpsn_data.qp[0])
+                             && !u_dut.take_ackpsn);
 
       // The timer macro of the formal copy has 8 rows, which the queue must not pass
       timer_rows : assert ((u_dut.u_timer.wr_ptr_r < 8'd8) && (u_dut.u_timer.rd_ptr_r < 8'd8));

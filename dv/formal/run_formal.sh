@@ -17,14 +17,14 @@ out=$(mkdir -p "$BUILD_DIR/formal" && cd "$BUILD_DIR/formal" && pwd)
 # writer keeps 4 bursts outstanding and 4 entries in the gather queue.
 # The held-immediate pool keeps four entries, in two groups of two. One ACK
 # queue slot per priority lets the ack harness owe a frame within its depth.
-# The ACK unit's credit picker starts after its last group, which is group 31
-# only at full size, so the copy starts it after the last of its two groups.
 # An operation takes 4 steps, so the depth of the ack job holds four, which is
 # as many passes as the ACK unit's select makes before an input turns urgent.
-# The copy lowers PASS_LIMIT to 1 so that the select's order is checked with
-# urgent inputs. Note that the bound of PASS_LIMIT + 4 operations then holds
-# only within the depth, because it rests on PASS_LIMIT covering the four other
-# inputs.
+# The copy lowers PASS_LIMIT to 2 so that the select's order is checked with
+# urgent inputs. It must stay above TIMER_PASS_LIMIT (1), so that an expiry
+# still turns urgent first and its own limit is checked, and the timer line
+# changes nothing but stops the run if the RTL's value moves. Note that the
+# bound of a limit plus the place in the order then holds only within the
+# depth, because it rests on PASS_LIMIT covering the four other inputs.
 SIZES=("rtl/tsh_pkg.sv|localparam int NUM_QP = 1024;|localparam int NUM_QP = 64;"
        "rtl/tsh_pkg.sv|localparam int NUM_BITMAPS = 64;|localparam int NUM_BITMAPS = 2;"
        "rtl/tsh_pkg.sv|localparam int HELD_ENTRIES = 256;|localparam int HELD_ENTRIES = 4;"
@@ -37,8 +37,8 @@ SIZES=("rtl/tsh_pkg.sv|localparam int NUM_QP = 1024;|localparam int NUM_QP = 64;
        "rtl/cmpl/tsh_cmpl_events.sv|localparam int FAIL_PENDING_DEPTH = 148;|localparam int FAIL_PENDING_DEPTH = 8;"
        "rtl/tsh_pkg.sv|localparam int CQE_BURSTS = 80;|localparam int CQE_BURSTS = 4;"
        "rtl/cmpl/tsh_cmpl_cqe.sv|GATHER_DEPTH = 16|GATHER_DEPTH = 4"
-       "rtl/ack/tsh_ack.sv|last_group_r     <= '1;|last_group_r     <= GROUP_W'(GROUPS - 1);"
-       "rtl/ack/tsh_ack.sv|localparam int PASS_LIMIT = 4;|localparam int PASS_LIMIT = 1;")
+       "rtl/ack/tsh_ack.sv|localparam int PASS_LIMIT = 4;|localparam int PASS_LIMIT = 2;"
+       "rtl/ack/tsh_ack.sv|localparam int TIMER_PASS_LIMIT = 1;|localparam int TIMER_PASS_LIMIT = 1;")
 
 # Copy of the RTL in DIR with concurrent assertions blanked (the front end does not
 # read them), the package at formal sizes and, for a planted bug, FILE LINE OLD NEW applied
