@@ -2,7 +2,8 @@
 module fv_ack_sva
   import tsh_pkg::*;
 #(
-  parameter int PASS_LIMIT = 4
+  parameter int PASS_LIMIT = 4,
+  parameter int TIMER_PASS_LIMIT = 1
 ) (
   input logic            i_clk,
   input logic            i_rst_n,
@@ -30,14 +31,17 @@ module fv_ack_sva
   input logic            i_frame_ready,
   input ack_frame_t      o_frame,
   input logic [4:0]      want,
-  input logic [4:0]      take
+  input logic [4:0]      take,
+  input logic            take_any,
+  input logic [QP_W-1:0] take_qp,
+  input logic [NUM_QP-1:0] ackpsn_pending
 );
 
   localparam logic [2:0] DO_REPORT = 3'd0;
   localparam logic [2:0] DO_NAK = 3'd1;
   localparam logic [2:0] ST_IDLE = 3'd0;
   localparam int SELECT_INPUTS = 5;
-  localparam int SELECT_BOUND = PASS_LIMIT + SELECT_INPUTS - 1;
+  localparam int TIMER_INPUT = 4;
 
   logic [3:0] limit;
   logic       live;
@@ -64,6 +68,8 @@ module fv_ack_sva
   int unsigned      select_waits [SELECT_INPUTS];
   logic             select_late;
   logic [4:0]       select_first;
+  logic             advance_open [NUM_QP];
+  logic             advance_lost;
 
   assign limit      = (i_cfg.ack_count == '0) ? 4'd1 : ((i_cfg.ack_count > 4'd8) ? 4'd8 : i_cfg.ack_count);
   assign live       = (wr_r.mask != '0);
@@ -77,15 +83,21 @@ module fv_ack_sva
   assign frame_fire = o_frame_valid && i_frame_ready;
   assign idle       = (state_r == ST_IDLE) && !i_report_valid && !i_nak_valid && !i_credit_valid && !i_ackpsn_valid;
 
+  function automatic int unsigned limit_of(input int i);
+    return (i == TIMER_INPUT) ? TIMER_PASS_LIMIT : PASS_LIMIT;
+  endfunction
+
   // The input the select must take: the first in fixed order of those that
-  // waited PASS_LIMIT operations of others, or of all waiting inputs if none did
+  // waited their limit of operations of others, or of all waiting inputs if
+  // none did. An urgent input waits for at most one operation of each urgent
+  // input ahead of it, so its bound is its limit plus its place in the order.
   always_comb begin
     logic [4:0] urgent;
     logic [4:0] pool;
     select_late = 1'b0;
     for (int i = 0; i < SELECT_INPUTS; i++) begin
-      urgent[i]   = want[i] && (select_waits[i] >= PASS_LIMIT);
-      select_late = select_late || (select_waits[i] > SELECT_BOUND);
+      urgent[i]   = want[i] && (select_waits[i] >= limit_of(i));
+      select_late = select_late || (select_waits[i] > limit_of(i) + i);
     end
     pool = (urgent != '0) ? urgent : want;
     select_first = pool & (~pool + 5'd1);
@@ -101,11 +113,27 @@ module fv_ack_sva
     end
   end
 
+  // An ackPSN advance is covered by an operation of its QP taken in a later
+  // cycle, and keeps the QP's bit set until then
+  always @(posedge i_clk) begin
+    for (int q = 0; q < NUM_QP; q++) begin
+      if (!i_rst_n) begin
+        advance_open[q] <= 1'b0;
+      end else if (i_ackpsn_valid && o_ackpsn_ready && (i_ackpsn.qp == QP_W'(q))) begin
+        advance_open[q] <= 1'b1;
+      end else if (take_any && (take_qp == QP_W'(q))) begin
+        advance_open[q] <= 1'b0;
+      end
+    end
+  end
+
   always_comb begin
     timer_missing = 1'b0;
     timer_twice   = 1'b0;
     news_late     = 1'b0;
+    advance_lost  = 1'b0;
     for (int q = 0; q < NUM_QP; q++) begin
+      advance_lost  = advance_lost || (advance_open[q] && !ackpsn_pending[q]);
       news_late     = news_late || (news_age[q] > 32'(i_cfg.ack_timer_ticks) + 4);
       timer_missing = timer_missing || (uncovered[q] && (timers[q] == 0));
       timer_twice   = timer_twice || (timers[q] > 1);
@@ -201,22 +229,30 @@ module fv_ack_sva
   a_fv_news_in_time : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !news_late);
 
-  // A receive post is never held off once the unit runs
+  // A receive post and an ackPSN advance are never held off once the unit runs
   a_fv_credit_ready_high : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     $past(i_rst_n) |-> o_credit_ready);
+
+  a_fv_ackpsn_ready_high : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $past(i_rst_n) |-> o_ackpsn_ready);
+
+  // An ackPSN advance is never lost before an operation of its QP takes it up
+  a_fv_ackpsn_kept : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !advance_lost);
 
   // The select takes the first urgent input in fixed order, or the first
   // waiting one when none is urgent
   a_fv_select_order : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (take != '0) |-> (take == select_first));
 
-  // Every waiting input, the expired timer head included, is taken within
-  // PASS_LIMIT operations of others plus one of each other input
+  // Every waiting input, the expired timer head included, is taken within its
+  // limit plus one operation of each input ahead of it
   a_fv_select_wait : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !select_late);
 
 endmodule
 
 bind tsh_ack fv_ack_sva #(
-  .PASS_LIMIT(PASS_LIMIT)
-) u_fv_ack_sva (.*, .op_r({op_r}), .state_r({state_r}));
+  .PASS_LIMIT(PASS_LIMIT),
+  .TIMER_PASS_LIMIT(TIMER_PASS_LIMIT)
+) u_fv_ack_sva (.*, .op_r({op_r}), .state_r({state_r}), .ackpsn_pending(u_ackpsn_pick.pending_r));
