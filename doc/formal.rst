@@ -45,7 +45,7 @@ when a cover is not reached, and when a task ends in an error, a time-out
 Formal sizes
 ------------
 
-The copy of the RTL is changed in eleven places, nine of them sizes:
+The copy of the RTL is changed in eleven places, ten of them sizes:
 
 ==========================  ========  ======  =====================================================
 Constant                    Product   Proofs  Reason
@@ -66,10 +66,9 @@ ACK timer macro rows        256       8       the 256 x 32 macro model of the AC
                                               so they never fill
 ``CQE_BURSTS``              80        4       the CQE writer keeps 4 bursts outstanding
 ``GATHER_DEPTH``            16        4       the CQE writer's gather queue keeps 4 entries
-``PASS_LIMIT``              4         1       an input of the ACK unit's select turns urgent after
-                                              one pass, within the ``ack`` depth
-credit picker start         group 31  group 1 the picker of ``tsh_ack`` starts after the last
-                                              group of the copy, as it does at full size
+``PASS_LIMIT``              4         2       an input of the ACK unit's select turns urgent after
+                                              two passes, within the ``ack`` depth, and still
+                                              after the expiry's ``TIMER_PASS_LIMIT`` of 1
 ==========================  ========  ======  =====================================================
 
 The harness of ``tsh_ack`` asserts ``timer_rows``, that the queue's read and write
@@ -78,17 +77,23 @@ rows fails. With two QPs and at most one timer entry each, the pointers move by 
 entry that has to wait behind the head.
 
 An operation of ``tsh_ack`` takes 4 steps, so the ``ack`` depth holds four of them, and
-at the product's ``PASS_LIMIT`` no input could turn urgent within it. At 1 the select's
-order is checked with urgent inputs, but the bound of ``PASS_LIMIT`` + 4 operations then
-holds only within the depth. The bound rests on ``PASS_LIMIT`` being at least the number
-of other inputs: with 1, completion NAKs and credit requests that keep coming could
-take turns ahead of the rest. The full bound is checked in simulation (see Simulation).
+at the product's ``PASS_LIMIT`` no input could turn urgent within it. At 2 the select's
+order is checked with urgent inputs, and the expiry, whose limit stays 1, turns urgent
+before the others, as it does in the product. The script also checks that the RTL's
+``TIMER_PASS_LIMIT`` is still 1, and stops if it is not. Within the depth the only
+urgent input that goes ahead of an earlier waiting one is the expired timer head,
+because an input passed over twice and an earlier one still waiting take more inputs
+than the harness offers. The other inputs' turn to go first is checked in simulation.
+Each input's bound is its limit plus its place in the order (see ACK coalescing). It
+rests on ``PASS_LIMIT`` being at least the number of other inputs, so at 2 it holds
+only within the depth, because completion NAKs and reports that keep coming could take
+turns ahead of the rest. The product's bounds are checked in simulation (see Simulation).
 
 The ``ack`` job maps the select's five pass counters to flops and reads a variable
 part-select out of range as zero before the proof, because the AIG step refuses the
-undefined words of a five-entry array and the undefined bits of the credit picker's
-group select at 64 QPs. Neither is reached. The counters are read at fixed indices,
-and the picker's group stays below 2 once it starts at group 1.
+undefined words of a five-entry array. The counters are read at fixed indices, so none
+is reached. The credit and ackPSN pickers (``tsh_ack_pick``) are sized from ``NUM_QP``,
+so at 64 QPs their group index has one bit and always names one of the two groups.
 
 Harnesses
 ---------
@@ -211,7 +216,8 @@ ACK coalescing
 --------------
 
 The harness plays the completion unit between the ACK unit's locks: it advances the
-ackPSN of a QP by 1 to 4 and sends the ackPSN update. ePSN starts 0 to 3 PSNs ahead of
+ackPSN of a QP by 1 to 4 and sends the ackPSN update, which the unit takes in every
+cycle, so a QP can advance again before its first advance is taken up. ePSN starts 0 to 3 PSNs ahead of
 ackPSN and is then left alone, so a QP can have writes outstanding. Each QP is in RTR,
 RTS or ERROR and has priority 0 or 1. The harness also plays the builder's ACK queues
 of these two priorities, one slot each at the formal size, and each priority can be
@@ -249,18 +255,36 @@ Property                   Meaning
 ``frame_room``             the unit never pushes a frame beyond its priority's queue slots
 ``timer_rows``             the timer queue stays within the 8 rows of the formal macro
 ``credit_ready_high``      a receive post is taken in every cycle once the unit runs
+``ackpsn_ready_high``      an ackPSN update is taken in every cycle once the unit runs
 ``select_order``           the select takes the first input in fixed order (completion
-                           NAK, credit request, report, ackPSN advance, expired timer head)
-                           of those that waited ``PASS_LIMIT`` operations of others, or
-                           of all waiting inputs when none did
-``select_wait``            every waiting input, the expired timer head included, is taken
-                           within ``PASS_LIMIT`` + 4 operations of other inputs
+                           NAK, report, credit request, ackPSN advance, expired timer head)
+                           of those that waited their limit of operations of others
+                           (``TIMER_PASS_LIMIT`` for the timer head, ``PASS_LIMIT`` for the
+                           rest), or of all waiting inputs when none did
+``select_wait``            every waiting input is taken within its limit plus its place in
+                           the order (0 for a completion NAK, 4 for the timer head), in
+                           operations of other inputs
+``ackpsn_kept``            an ackPSN advance keeps its QP's bit set until an operation of
+                           the QP is taken in a later cycle
 =========================  ==============================================================
 
 The harness counts the wait of each select input in operations taken for other inputs,
-from the unit's own view of what waits (the skid outputs, the credit picker's offer and
-the expired timer head). A credit request held in the unit's per-QP bits counts as work
-for ``report_in_time`` and ``news_in_time``, as one still offered does.
+from the unit's own view of what waits (the skid outputs, the pickers' offers and the
+expired timer head). An input that turns urgent waits only for the urgent inputs ahead
+of it, once each, so at the product's limits a completion NAK waits for at most 4
+operations of others, a report 5, a credit request 6, an ackPSN advance 7
+(``WAIT_BOUND``) and the expired timer head 5. For example, a completion NAK that
+arrives as a report, a credit request, an ackPSN advance and the timer head are all
+urgent goes after all four of them, and then ahead of everything else.
+
+Any operation of a QP queues the ACK timer for its ackPSN advance as the ackPSN
+operation does, so the unit drops the QP's ackPSN bit when it takes another operation
+of the QP. ``ackpsn_kept`` checks that no advance is lost that way: an operation taken
+in the same cycle as the advance lands does not count, because the unit keeps the bit
+then. That the advance then reaches the wire is ``news_in_time``, which counts the idle
+ticks of an advance that no frame has carried. Credit requests and ackPSN advances held
+in the per-QP bits count as work for ``report_in_time`` and ``news_in_time``, as inputs
+still offered do.
 
 Responder bitmap
 ----------------
@@ -324,7 +348,7 @@ heavier load took about twice as long.
 Job        Depth  Proofs (``abc bmc3``)        Covers (``smtbmc``)             Proof, s  Covers, s
 =========  =====  ===========================  ==============================  ========  =========
 cmpl       17     all 17 hold                  all 13 reached, steps 6 to 14   76        79
-ack        17     all 14 hold                  all 14 reached, steps 5 to 15   20        244
+ack        17     all 16 hold                  all 17 reached, steps 4 to 15   45        229
 resp       20     all 9 hold                   all 9 reached, steps 9 to 19    190       1,497
 resp_held  17     all 7 hold                   all 7 reached, steps 8 to 16    78        31
 =========  =====  ===========================  ==============================  ========  =========
@@ -332,8 +356,8 @@ resp_held  17     all 7 hold                   all 7 reached, steps 8 to 16    7
 The ``resp`` and ``resp_held`` rows are from runs of these two jobs alone, after the
 held-immediate pool was added, two tasks at a time while other proofs shared the
 machine, which is why the ``resp`` covers took almost three times as long as before. The
-``ack`` row is from a run of that job alone on a 2-core machine, after the select's pass
-counters and the per-QP credit bits were added, and the ``cmpl`` row from a run of that
+``ack`` row is from a run of that job alone on a 2-core machine, after the ackPSN
+advances became per-QP bits and the select took its per-input limits, and the ``cmpl`` row from a run of that
 job alone after the done queue was added, on the shared machine.
 
 One more step costs about two and a half times as much, so the depths are the shortest
@@ -352,8 +376,8 @@ fails the target. The product RTL never carries these changes. The target takes 
 than ``make formal``, because every row is a run of its own, so it is left out of CI and
 run when a harness or its depth changes.
 
-The last ``make formal-bugs`` run, on the RTL as it ships, caught every row, at these
-steps. F09 names ``no_progress_after_error``, because the CQE of its failing case comes after the depth,
+The last ``make formal-bugs`` run, on the RTL as it ships, caught every row but F14, at
+these steps. F09 names ``no_progress_after_error``, because the CQE of its failing case comes after the depth,
 so ``no_cqe_after_error`` has no planted bug of its own:
 
 ====  ===========================  ===============================================================  ====
@@ -372,7 +396,7 @@ F10   ``no_progress_after_error``  a SLVERR is charged to the event after the ri
 F11   ``ack_within_count``         the count compares with ``>`` instead of ``>=``                  8
 F12   ``timer_once``               a QP is queued on the timer even when already queued             12
 F13   ``uncovered_has_timer``      the timer push is dropped when no frame is sent                  8
-F14   ``news_in_time``             an expiry does not take an unsent ackPSN for news                16
+F14   ``news_in_time``             an expiry does not take an unsent ackPSN for news                21
 F15   ``ackpsn_monotonic``         the frame takes the report PSN as its ackPSN                     13
 F16   ``nak_sent``                 an RNR NAK is sent with the sequence syndrome                    16
 F17   ``epsn_advance``             ePSN advances by one whatever the bitmap holds                   18
@@ -398,15 +422,26 @@ F36   ``report_in_time``           an expiry does not take counted packets for n
 F37   ``timer_news``               an expiry sends while ackPSN is behind ePSN                      11
 F38   ``echo_once``                a frame that a mark triggered leaves the mark pending            12
 F39   ``frame_room``               a frame is pushed without a credit of its priority               13
-F40   ``select_order``             the select drops its urgent inputs and keeps the fixed order     8
-F41   ``credit_ready_high``        credit ready drops while the picker offers a request             6
+F40   ``select_order``             the select drops its urgent inputs and keeps the fixed order     12
+F41   ``credit_ready_high``        credit ready drops while the credit picker offers a request      6
+F42   ``ackpsn_kept``              an advance landing as its QP's bit is dropped is lost            5
+F43   ``ackpsn_kept``              an operation drops the offered QP's ackPSN bit, not its own      7
+F44   ``ackpsn_ready_high``        ackPSN ready drops while the ackPSN picker offers an advance     6
 ====  ===========================  ===============================================================  ====
 
-The run took 11 minutes with one row at a time on the shared 8-core machine. F40 and
-F41 came later with the select's pass counters and the per-QP credit bits, and were run
-with the other ``ack`` rows, one row at a time through the script's single-row mode
-(``run_formal.sh --bugs --one``), in 97 seconds on a 2-core machine. Every ``ack`` row
-was caught at the step shown.
+The run took 11 minutes with one row at a time on the shared 8-core machine. Since the
+ackPSN advances became per-QP bits, the ``ack`` rows have been run one row at a time
+through the script's single-row mode (``run_formal.sh --bugs --one``), in 66 seconds on
+a 2-core machine, and F42 to F44 were added.
+
+F14 is missed at the job's depth and fails ``make formal-bugs``. An advance now waits
+two cycles in its picker before its operation can start, so the expiry that should
+send it comes later, and ``news_in_time`` first breaks at step 21 (the step shown, from
+a run at depth 22). A bound tight enough to catch it within the depth
+(``ack_timer_ticks`` + 5) is also broken by the RTL as it ships. At depth 22,
+``nak_sent`` breaks its 12-cycle bound at step 17 on the unchanged RTL, so a deeper job
+needs that bound reviewed first.
+
 ``select_wait`` has no planted bug of its own, because at the formal size no input can
 pass its bound within the depth. F40 is the fault that would let an input wait longer.
 
@@ -427,10 +462,18 @@ CQEs of every CQ are written in the order they were formed
 frames never outnumber NAK inputs (``a_fv_nak_not_duplicated``), which has no proof.
 ``timer_rows`` guards the formal macro and has no checker. ``fv_resp_held_sva`` runs in
 ``fv_resp`` under the responder's testbench, with the full pool of 256 entries.
-``fv_ack_sva`` is bound with the unit's own ``PASS_LIMIT`` of 4, so ``a_fv_select_wait``
-checks the bound of 8 operations, which the formal copy cannot reach. The busy-unit
-cases of the ACK unit test keep other QPs' reports coming back to back while a timer
-expires, a credit request or an ackPSN advance waits.
+``fv_ack_sva`` is bound with the unit's own limits (``PASS_LIMIT`` of 4 and
+``TIMER_PASS_LIMIT`` of 1), so ``a_fv_select_wait`` checks the bounds of 4 to 7
+operations, which the formal copy cannot reach. The busy-unit cases of the ACK unit
+test keep other QPs' reports coming back to back while a timer expires, a credit
+request or an ackPSN advance waits, and there a credit request or an ackPSN advance
+turns urgent and goes ahead of the reports. The picker cases set credit and ackPSN
+bits in several groups under the same stream and check the order of their operations
+across the wrap from QP 1023 to QP 0. The test rows ``ack_pick_drop`` and
+``fv_ack_pick_drop`` add an ackPSN offer withdrawn by a report of its QP, and advances
+landing from two cycles before to four cycles after their QP's report. Both rows are
+known to fail, because ``a_offer_stable`` of ``tsh_ack_pick`` does not allow for the
+withdrawal, and every other check in them passes.
 
 What is left out
 ----------------
@@ -438,7 +481,7 @@ What is left out
 The proofs are bounded. They show that no violation exists within the depth from reset,
 not for every reachable state, and the covers show which cases fit in that depth. The
 latency bounds hold to the depth only (9 cycles for a receive CQE, 12 for a NAK, and
-the ACK unit's select bound at its formal ``PASS_LIMIT``), and
+the ACK unit's select bounds at its formal ``PASS_LIMIT``), and
 a second placement of a PSN that was received within the run would leave the
 responder one step after the depth. No
 induction step closes, because the harness reference models (the event tags of ``cmpl``,
