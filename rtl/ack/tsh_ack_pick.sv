@@ -1,8 +1,9 @@
 // Per-QP request bits and their picker. A request sets its QP's bit, and the
 // picker offers the first QP after the last one picked, in QP order: a group of
 // 32 first, then a bit in it, one cycle each. It starts only while no offer is
-// out, so a bit it finds is still set when offered. A bit can also be dropped
-// when another operation of its QP has done its work.
+// out, so a bit it finds is still set when offered. A request to an idle
+// picker, with no bit set, is offered in the next cycle. A bit can also be
+// dropped when another operation of its QP has done its work.
 module tsh_ack_pick
   import tsh_pkg::*;
 (
@@ -39,6 +40,7 @@ module tsh_ack_pick
   logic [    GROUP_W-1:0] last_bit_r;
   logic [       QP_W-1:0] qp_r;
   logic                   start;
+  logic                   direct;
   logic                   drop;
   logic                   withdraw;
 
@@ -88,6 +90,7 @@ module tsh_ack_pick
   // its QP is taken or dropped keeps the bit set, because the operation may
   // have read the context before the request's change.
   assign start    = !busy_r && !valid_r && group_found;
+  assign direct   = !busy_r && !valid_r && !group_found && i_set_valid;
   assign drop     = i_drop_valid && !busy_r && !start;
   assign withdraw = drop && valid_r && (qp_r == i_drop_qp);
 
@@ -108,7 +111,11 @@ module tsh_ack_pick
       if (i_set_valid) begin
         pending_r[i_set_qp] <= 1'b1;
       end
-      if (start) begin
+      if (direct) begin
+        valid_r      <= 1'b1;
+        last_group_r <= i_set_qp[QP_W-1:GROUP_W];
+        last_bit_r   <= i_set_qp[GROUP_W-1:0];
+      end else if (start) begin
         busy_r <= 1'b1;
       end else if (busy_r) begin
         busy_r       <= 1'b0;
@@ -126,7 +133,9 @@ module tsh_ack_pick
       pick_group_r <= group_pick;
       pick_bits_r  <= same_group ? above_last : pending_r[group_pick*GROUP_BITS+:GROUP_BITS];
     end
-    if (busy_r) begin
+    if (direct) begin
+      qp_r <= i_set_qp;
+    end else if (busy_r) begin
       qp_r <= {pick_group_r, bit_pick};
     end
   end
