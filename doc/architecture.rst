@@ -1139,8 +1139,9 @@ it, where a fixed order would hold it for as long as the reports kept coming.
 
 Credit requests and ackPSN changes do not queue in the unit. Each sets its QP's bit in
 a 1,024-bit vector of its own (``tsh_ack_pick``), and a picker offers the first set
-bit after the last one picked, in QP order, a group of 32 first and then a bit in it.
-The operation reads rq_posted and ackPSN under its lock, so one bit stands for every
+bit after the last one picked, in QP order, a group of 32 first and then a bit in it,
+one cycle each. A request that finds no bit set is offered in the next cycle. The
+operation reads rq_posted and ackPSN under its lock, so one bit stands for every
 request since the QP's last operation of that kind, and both inputs are ready in every
 cycle. A receive doorbell therefore never waits for this unit. Every operation of a
 QP queues its timer for an ackPSN change as the ackPSN operation does, so any other
