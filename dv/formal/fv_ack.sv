@@ -24,10 +24,30 @@ module fv_ack
 
   localparam int MAX_INPUTS = 3;
   localparam int MAX_TIMER_TICKS = 2;
-  localparam int NAK_BOUND = 12;
   localparam int PAUSE_LIMIT = 10;
+
+  // Latency bounds, in cycles that we count. A pause restarts the count, and
+  // cycles of a harness stall (never two in a row) or of a wait for frame
+  // credit are left out, so an operation takes 4 counted cycles from its take
+  // to its write-back, and its frame leaves in the next one.
+  //
+  // An unsent report or ackPSN advance is covered by its QP's expiry. The
+  // entry is due at most ticks - 1 idle cycles after the write-back that
+  // queued it, and with one entry per QP only the other QP's expiry can go
+  // first. Two expiries of 4 cycles give ticks + 8.
+  //
+  // A NAK is counted from the take of its own input, because select_wait
+  // already bounds its wait in operations, and the other QP's operations are
+  // left out. Before the take only idle cycles count, so that a select that
+  // stops is caught, and with the NAK waiting the select idles only for
+  // credit. Its frame leaves 4 cycles after the take, at age 3. A NAK owed
+  // under a pause goes with its QP's next operation that finds credit. One
+  // taken as XON comes may still find none (4 cycles), its requeued expiry is
+  // due ticks - 1 idle cycles later, and that operation takes 4 more, so the
+  // age is at most 9.
+  localparam int NAK_BOUND = 8 + MAX_TIMER_TICKS;
   localparam int XON_SLACK = 8;
-  localparam int REPORT_SLACK = 7;
+  localparam int REPORT_SLACK = 8;
 
   // Reset for one cycle, then free running
   logic rst_n = 1'b0;
@@ -302,6 +322,12 @@ module fv_ack
   logic bm_stall_r;
   logic frame_stall_r;
 
+  logic stall;
+
+  assign stall = (ctx_req_valid && !i_ctx_req_ready) || (rsp_due && !i_ctx_rsp_now)
+                 || (ctx_wr_valid && !i_ctx_wr_ready) || (bm_rd_valid && !i_bm_rd_ready)
+                 || (frame_valid && !i_frame_ready);
+
   always_ff @(posedge i_clk) begin
     ctx_req_stall_r <= ctx_req_valid && !i_ctx_req_ready;
     ctx_rsp_stall_r <= rsp_due && !i_ctx_rsp_now;
@@ -381,7 +407,8 @@ module fv_ack
   // the harness's other stalls, is not counted.
   logic waiting;
 
-  assign waiting = !u_dut.credit_wait && !report_r && !nak_r && !ackpsn_r && !credit_r
+  assign waiting = !u_dut.credit_wait && !stall && !report_r && !nak_r && !ackpsn_r && !credit_r
+                   && !u_dut.report_valid && !u_dut.nak_valid
                    && (u_dut.u_credit_pick.pending_r == '0) && (u_dut.u_ackpsn_pick.pending_r == '0)
                    && ((u_dut.state_r == 3'd0) || op_timer);
 
@@ -503,6 +530,16 @@ module fv_ack
   logic       nak_in;
   logic       nak_in_qp;
   syndrome_e  nak_in_syndrome;
+  logic       nak_turn;
+  logic       watch_report;
+  logic       watch_ahead;
+  logic       watch_taken;
+  logic       watch_take;
+
+  // Cycles of the watched QP, with no stall and no wait for credit
+  assign nak_turn = !stall && !u_dut.credit_wait
+                    && !((u_dut.state_r != 3'd0) && (op_qp != watch_qp))
+                    && !(u_dut.take_any && (u_dut.take_qp[0] != watch_qp));
 
   always_comb begin
     nak_in          = 1'b0;
@@ -524,19 +561,33 @@ module fv_ack
     end
   end
 
+  // The watched input is taken from its skid buffer after the entry, if any,
+  // that was ahead of it there
+  assign watch_take = watch_report ? u_dut.take_report : u_dut.take_nak;
+
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
-      watch_open <= 1'b0;
-      watch_age  <= '0;
+      watch_open  <= 1'b0;
+      watch_age   <= '0;
+      watch_taken <= 1'b0;
     end else if (!watch_open && nak_in && i_watch) begin
       watch_open     <= 1'b1;
       watch_qp       <= nak_in_qp;
       watch_syndrome <= nak_in_syndrome;
       watch_age      <= '0;
+      watch_report   <= !(nak_valid && nak_ready);
+      watch_ahead    <= (nak_valid && nak_ready) ? (u_dut.nak_valid && !u_dut.take_nak)
+                                                 : (u_dut.report_valid && !u_dut.take_report);
+      watch_taken    <= 1'b0;
     end else if (watch_open) begin
+      if (watch_take && watch_ahead) begin
+        watch_ahead <= 1'b0;
+      end else if (watch_take) begin
+        watch_taken <= 1'b1;
+      end
       if (i_pause != '0) begin
         watch_age <= '0;
-      end else begin
+      end else if (nak_turn && (watch_taken || ((u_dut.state_r == 3'd0) && !u_dut.take_any))) begin
         watch_age <= watch_age + 6'd1;
       end
       if (frame_fire && (frame.opcode == OP_NAK) && (frame.qp[0] == watch_qp)
@@ -671,7 +722,7 @@ module fv_ack
       ackpsn_monotonic_c : cover (frame_fire && sent_any[frame.qp[0]] && (frame.ack_psn != last_ack_psn[frame.qp[0]]));
 
       // A NAK report leaves as a NAK frame of its syndrome or a more serious
-      // one, counted from its report or the end of the last pause
+      // one, counted in its QP's cycles from its take or the end of the last pause
       if (watch_open) begin
         nak_sent : assert (watch_age < 6'(NAK_BOUND));
       end
