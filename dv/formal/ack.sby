@@ -5,7 +5,8 @@ cover
 [options]
 bmc: mode bmc
 cover: mode cover
-depth 17
+bmc: depth 22
+cover: depth 17
 multiclock off
 
 [engines]

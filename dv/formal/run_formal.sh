@@ -17,10 +17,10 @@ out=$(mkdir -p "$BUILD_DIR/formal" && cd "$BUILD_DIR/formal" && pwd)
 # writer keeps 4 bursts outstanding and 4 entries in the gather queue.
 # The held-immediate pool keeps four entries, in two groups of two. One ACK
 # queue slot per priority lets the ack harness owe a frame within its depth.
-# An operation takes 4 steps, so the depth of the ack job holds four, which is
-# as many passes as the ACK unit's select makes before an input turns urgent.
-# The copy lowers PASS_LIMIT to 2 so that the select's order is checked with
-# urgent inputs. It must stay above TIMER_PASS_LIMIT (1), so that an expiry
+# An operation takes 4 steps, so the ack proof's depth of 22 holds five and
+# its covers' depth of 17 four, about as many passes as the ACK unit's select
+# makes before an input turns urgent. The copy lowers PASS_LIMIT to 2 so that
+# the select's order is checked with urgent inputs. It must stay above TIMER_PASS_LIMIT (1), so that an expiry
 # still turns urgent first and its own limit is checked, and the timer line
 # changes nothing but stops the run if the RTL's value moves. Note that the
 # bound of a limit plus the place in the order then holds only within the
@@ -128,8 +128,8 @@ done | xargs -P "$PARALLEL" -L 1 bash -c "$(declare -f run_job); TIMEOUT=$TIMEOU
 failed=0
 printf '%-5s %-28s %-6s %-9s %s\n' job property depth result seconds
 for job in $JOBS; do
-  depth=$(sed -n 's/^depth *//p' "dv/formal/$job.sby")
   for task in bmc cover; do
+    depth=$(sed -n "s/^\($task: \)\{0,1\}depth *//p" "dv/formal/$job.sby" | head -1)
     log=$out/run/${job}_$task.log
     status=$(sed -n 's/.*DONE (\([A-Z]*\).*/\1/p' "$log" 2> /dev/null | tail -1)
     seconds=$(sed -n 's/.*Elapsed clock time \[H:MM:SS (secs)\]: .*(\([0-9]*\))/\1/p' "$log" 2> /dev/null | tail -1)
