@@ -76,18 +76,19 @@ pointers stay below 8, so the smaller macro can never hide a fault: a run that n
 rows fails. With two QPs and at most one timer entry each, the pointers move by one per
 entry that has to wait behind the head.
 
-An operation of ``tsh_ack`` takes 4 steps, so the ``ack`` depth holds four of them, and
-at the product's ``PASS_LIMIT`` no input could turn urgent within it. At 2 the select's
-order is checked with urgent inputs, and the expiry, whose limit stays 1, turns urgent
-before the others, as it does in the product. The script also checks that the RTL's
-``TIMER_PASS_LIMIT`` is still 1, and stops if it is not. Within the depth the only
-urgent input that goes ahead of an earlier waiting one is the expired timer head,
-because an input passed over twice and an earlier one still waiting take more inputs
-than the harness offers. The other inputs' turn to go first is checked in simulation.
-Each input's bound is its limit plus its place in the order (see ACK coalescing). It
-rests on ``PASS_LIMIT`` being at least the number of other inputs, so at 2 it holds
-only within the depth, because completion NAKs and reports that keep coming could take
-turns ahead of the rest. The product's bounds are checked in simulation (see Simulation).
+An operation of ``tsh_ack`` takes 4 steps, so the ``ack`` proof's depth holds five of
+them and its covers' depth four, and at the product's ``PASS_LIMIT`` an input could
+hardly turn urgent within them. At 2 the select's order is checked with urgent inputs,
+and the expiry, whose limit stays 1, turns urgent before the others, as it does in the
+product. The script also checks that the RTL's ``TIMER_PASS_LIMIT`` is still 1, and
+stops if it is not. Within the depth the only urgent input that goes ahead of an earlier
+waiting one is the expired timer head, because an input passed over twice and an earlier
+one still waiting take more inputs than the harness offers. The other inputs' turn to go
+first is checked in simulation. Each input's bound is its limit plus its place in the
+order (see ACK coalescing). It rests on ``PASS_LIMIT`` being at least the number of
+other inputs, so at 2 it holds only within the depth, because completion NAKs and
+reports that keep coming could take turns ahead of the rest. The product's bounds are
+checked in simulation (see Simulation).
 
 The ``ack`` job maps the select's five pass counters to flops and reads a variable
 part-select out of range as zero before the proof, because the AIG step refuses the
@@ -133,9 +134,12 @@ by its longest failing sequence:
   ``done_after_written`` only on a flush done too early. Their covers are an error CQE
   of a flushed QP and a flush done, and the order behind released completions is
   checked in simulation (below);
-* ``ack`` (depth 17): a NAK that is never sent breaks its bound of 12 cycles at step 16.
-  A frame owed under pause is sent by an expiry after XON at step 15 at the earliest
-  (``frame_room_c``);
+* ``ack`` (depth 22 for the proof, 17 for the covers): an ackPSN advance waits two
+  cycles in its picker before its operation can start, so an advance that the expiry
+  does not send breaks ``news_in_time`` at step 19 at the earliest, and the proof needs
+  depth 22 to see it. A NAK whose frame never comes breaks its bound at step 18. A frame
+  owed under pause is sent by an expiry after XON at step 15 at the earliest
+  (``frame_room_c``). Every cover is reached by then, so the covers keep depth 17;
 * ``resp`` (depth 20): a second packet of the responder is written back at step 18 at
   the earliest, and the unit has left the write state, with the bitmap that the packet
   emptied back in the pool, at step 19. The placement item of that second packet leaves
@@ -224,11 +228,35 @@ of these two priorities, one slot each at the formal size, and each priority can
 paused once for up to 10 cycles, so frames are owed and sent after XON. We check that
 the report that brings a QP's count to ``ack_count`` sends the ACK or owes it, that the
 count never exceeds 8 and that ``ack_count`` of zero sends on every report. Reports of
-kind accept, duplicate, new gap and probe are counted. The waits of ``report_in_time``,
-``news_in_time`` and ``nak_sent`` are counted from the end of the last pause. The first
-two count the cycles spent on expiries, so an expiry that keeps requeuing a QP without
-sending cannot hide a lost ACK, but not a wait for the credit of an unpaused priority,
-which is a stall of the builder like the harness's other stalls.
+kind accept, duplicate, new gap and probe are counted.
+
+The waits of ``report_in_time``, ``news_in_time`` and ``nak_sent`` are counted in cycles
+from the end of the last pause. We leave out the harness's stalls (a ready or a response
+held back, never for two cycles in a row) and the waits for the credit of an unpaused
+priority, which are stalls of the builder, so an operation takes 4 counted cycles from
+its take to its write-back. The first two properties count the cycles in which the unit
+has nothing to do but expiries (no input waits in the harness, a skid buffer or a
+picker), the expiries themselves included, so an expiry that keeps requeuing a QP
+without sending cannot hide a lost ACK. A QP's entry is due at most
+``ack_timer_ticks`` - 1 idle cycles after the write-back that queued it, and only the
+other QP's expiry can go ahead of it, so two expiries give the bound of
+``ack_timer_ticks`` + 8.
+
+``nak_sent`` counts from the take of the NAK's own input and leaves out the other QP's
+operations. Its wait before the take is bounded in operations by ``select_wait``, and
+there only the cycles in which the unit idles count, so a select that stops taking the
+NAK is still caught (one that never wants a completion NAK fails at step 14). With a
+NAK waiting, the select idles only for credit. A bound from the NAK's arrival would
+have to cover the operation under way and two operations that pass it, each with its
+stalls and the credit of its frame, which is over 40 cycles and far beyond any depth
+the job can afford.
+
+After the take the frame leaves at age 3. A NAK owed under a pause goes with the next
+operation of its QP that finds credit. An operation taken just as XON comes may still
+find none (4 cycles), the expiry it requeues is due up to ``ack_timer_ticks`` - 1 idle
+cycles later, and that expiry takes 4 more, so the bound is 10 cycles with the timer
+at its 2 ticks. Within the depth the largest age reached is 7: a bound of 7 fails at
+step 17 and one of 8 holds.
 
 =========================  ==============================================================
 Property                   Meaning
@@ -237,15 +265,15 @@ Property                   Meaning
                            8)`` counted reports without a frame, sent or owed
 ``ackpsn_monotonic``       the ackPSN of a QP's frames never goes backwards (24-bit serial)
 ``nak_sent``               a NAK report or completion NAK leaves as a NAK frame of its
-                           syndrome, or of a more serious one of its QP, within 12 cycles
+                           syndrome, or of a more serious one of its QP, within 10
+                           counted cycles of its take
 ``timer_once``             a QP is never on the ACK timer queue twice
 ``uncovered_has_timer``    a counted report not yet covered by a frame always has its QP
                            on the timer queue, so nothing is lost
 ``news_in_time``           an ackPSN advance of a QP not in ERROR, not yet sent, never
-                           waits through more than ``ack_timer_ticks`` + 8 ticks in which
-                           the unit has no other work than expiries
-``report_in_time``         the same for a counted report, in order or not, with
-                           ``ack_timer_ticks`` + 7 ticks
+                           waits through more than ``ack_timer_ticks`` + 8 counted
+                           cycles in which the unit has no other work than expiries
+``report_in_time``         the same for a counted report, in order or not
 ``timer_news``             a frame sent by an expiry follows news of its QP since the QP's
                            last frame (a counted report, a NAK, a mark, a credit or an
                            ackPSN advance)
@@ -348,7 +376,7 @@ heavier load took about twice as long.
 Job        Depth  Proofs (``abc bmc3``)        Covers (``smtbmc``)             Proof, s  Covers, s
 =========  =====  ===========================  ==============================  ========  =========
 cmpl       17     all 17 hold                  all 13 reached, steps 6 to 14   76        79
-ack        17     all 16 hold                  all 17 reached, steps 4 to 15   45        229
+ack        22/17  all 16 hold                  all 17 reached, steps 4 to 15   417       288
 resp       20     all 9 hold                   all 9 reached, steps 9 to 19    190       1,497
 resp_held  17     all 7 hold                   all 7 reached, steps 8 to 16    78        31
 =========  =====  ===========================  ==============================  ========  =========
@@ -356,9 +384,9 @@ resp_held  17     all 7 hold                   all 7 reached, steps 8 to 16    7
 The ``resp`` and ``resp_held`` rows are from runs of these two jobs alone, after the
 held-immediate pool was added, two tasks at a time while other proofs shared the
 machine, which is why the ``resp`` covers took almost three times as long as before. The
-``ack`` row is from a run of that job alone on a 2-core machine, after the ackPSN
-advances became per-QP bits and the select took its per-input limits, and the ``cmpl`` row from a run of that
-job alone after the done queue was added, on the shared machine.
+``ack`` row is from a run of that job alone on a 2-core machine, with the proof at depth
+22 and the covers at 17, so the job took 7 minutes. The ``cmpl`` row is from a run of
+that job alone after the done queue was added, on the shared machine.
 
 One more step costs about two and a half times as much, so the depths are the shortest
 that reach every failing sequence above.
@@ -376,8 +404,8 @@ fails the target. The product RTL never carries these changes. The target takes 
 than ``make formal``, because every row is a run of its own, so it is left out of CI and
 run when a harness or its depth changes.
 
-The last ``make formal-bugs`` run, on the RTL as it ships, caught every row but F14, at
-these steps. F09 names ``no_progress_after_error``, because the CQE of its failing case comes after the depth,
+The last ``make formal-bugs`` run and the single-row runs of the ``ack`` rows since
+then (below), on the RTL as it ships, caught every row, at these steps. F09 names ``no_progress_after_error``, because the CQE of its failing case comes after the depth,
 so ``no_cqe_after_error`` has no planted bug of its own:
 
 ====  ===========================  ===============================================================  ====
@@ -396,9 +424,9 @@ F10   ``no_progress_after_error``  a SLVERR is charged to the event after the ri
 F11   ``ack_within_count``         the count compares with ``>`` instead of ``>=``                  8
 F12   ``timer_once``               a QP is queued on the timer even when already queued             12
 F13   ``uncovered_has_timer``      the timer push is dropped when no frame is sent                  8
-F14   ``news_in_time``             an expiry does not take an unsent ackPSN for news                21
+F14   ``news_in_time``             an expiry does not take an unsent ackPSN for news                19
 F15   ``ackpsn_monotonic``         the frame takes the report PSN as its ackPSN                     13
-F16   ``nak_sent``                 an RNR NAK is sent with the sequence syndrome                    16
+F16   ``nak_sent``                 an RNR NAK is sent with the sequence syndrome                    18
 F17   ``epsn_advance``             ePSN advances by one whatever the bitmap holds                   18
 F18   ``accept_in_window``         the window check takes 512 PSNs instead of 256                   9
 F19   ``accept_once``              the bitmap bit of a PSN is ignored                               18
@@ -418,7 +446,7 @@ F32   ``pick_exact``               the pick looks at the first group only       
 F33   ``pool_count``               a flush leaves the count of entries in use unchanged             10
 F34   ``error_after_recv``         the unit's own flush forms the QP error CQE                      12
 F35   ``done_after_written``       flush_done is set as the QP's last CQE is formed                 8
-F36   ``report_in_time``           an expiry does not take counted packets for news                 16
+F36   ``report_in_time``           an expiry does not take counted packets for news                 17
 F37   ``timer_news``               an expiry sends while ackPSN is behind ePSN                      11
 F38   ``echo_once``                a frame that a mark triggered leaves the mark pending            12
 F39   ``frame_room``               a frame is pushed without a credit of its priority               13
@@ -430,17 +458,16 @@ F44   ``ackpsn_ready_high``        ackPSN ready drops while the ackPSN picker of
 ====  ===========================  ===============================================================  ====
 
 The run took 11 minutes with one row at a time on the shared 8-core machine. Since the
-ackPSN advances became per-QP bits, the ``ack`` rows have been run one row at a time
-through the script's single-row mode (``run_formal.sh --bugs --one``), in 66 seconds on
-a 2-core machine, and F42 to F44 were added.
+``ack`` proof went to depth 22, its 15 rows have been run one row at a time through the
+script's single-row mode (``run_formal.sh --bugs --one``), in about 5 seconds each on a
+2-core machine, because a single property at that depth is far cheaper than all of
+them together.
 
-F14 is missed at the job's depth and fails ``make formal-bugs``. An advance now waits
-two cycles in its picker before its operation can start, so the expiry that should
-send it comes later, and ``news_in_time`` first breaks at step 21 (the step shown, from
-a run at depth 22). A bound tight enough to catch it within the depth
-(``ack_timer_ticks`` + 5) is also broken by the RTL as it ships. At depth 22,
-``nak_sent`` breaks its 12-cycle bound at step 17 on the unchanged RTL, so a deeper job
-needs that bound reviewed first.
+F14 sets the depth of the ``ack`` proof. An advance waits two cycles in its picker
+before its operation can start, so the expiry that should send it comes late, and
+``news_in_time`` first breaks at step 19. A bound tight enough to catch it at depth 17
+(``ack_timer_ticks`` + 5) would be shorter than the two expiries that a correct
+advance can wait for.
 
 ``select_wait`` has no planted bug of its own, because at the formal size no input can
 pass its bound within the depth. F40 is the fault that would let an input wait longer.
@@ -480,7 +507,8 @@ What is left out
 
 The proofs are bounded. They show that no violation exists within the depth from reset,
 not for every reachable state, and the covers show which cases fit in that depth. The
-latency bounds hold to the depth only (9 cycles for a receive CQE, 12 for a NAK, and
+latency bounds hold to the depth only (9 cycles for a receive CQE, 10 counted cycles for
+a NAK from its take, and
 the ACK unit's select bounds at its formal ``PASS_LIMIT``), and
 a second placement of a PSN that was received within the run would leave the
 responder one step after the depth. No
