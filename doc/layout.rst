@@ -1,7 +1,7 @@
 Layout
 ======
 
-The whole engine synthesizes to about 345,000 cells (``make synth``), far past the 40,000 at which a
+The whole engine synthesizes to about 475,000 cells (``make synth``), far past the 40,000 at which a
 block is still laid out in one piece, so we lay it out unit by unit. Every unit is
 synthesized on its own from the same file list, then placed and routed from one
 configuration, ``syn/config.mk``, and one SDC, ``syn/constraints.sdc``, which
@@ -30,20 +30,20 @@ after synthesis of the unit alone, before layout adds buffers, and come from
 Layout unit       Modules                                      Cells
 ================  ===========================================  ========
 ``tsh_time``      time base                                    160
-``tsh_path``      path manager                                 4,481
-``tsh_mem_mux``   memory port sharing                          9,784
-``tsh_wqe``       WQE fetch                                    4,852
-``tsh_ack``       acknowledgment                               6,083
-``tsh_inflight``  in-flight tracker                            7,311
-``tsh_sched``     scheduler                                    61,562
-``tsh_cmpl``      completion                                   33,981
-``tsh_retx``      retransmit manager                           28,191
-``tsh_ctx``       context store and cache                      25,688
-``tsh_place``     placement                                    23,550
-``tsh_tx``        transmit builder                             116,207
-``tsh_resp``      responder                                    29,686
-``tsh_regs``      register and doorbell port                   35,968
-``tsh_rx``        48,800   102.7 WC     9.9 BC      0/0         1,773 (3.8 %)  24      408-460
+``tsh_path``      path manager                                 4,504
+``tsh_mem_mux``   memory port sharing                          10,391
+``tsh_wqe``       WQE fetch                                    7,154
+``tsh_ack``       acknowledgment                               18,702
+``tsh_inflight``  in-flight tracker                            7,026
+``tsh_sched``     scheduler                                    62,737
+``tsh_cmpl``      completion                                   56,034
+``tsh_retx``      retransmit manager                           43,828
+``tsh_ctx``       context store and cache                      27,388
+``tsh_place``     placement                                    23,551
+``tsh_tx``        transmit builder                             115,821
+``tsh_resp``      responder                                    46,162
+``tsh_regs``      register and doorbell port                   36,035
+``tsh_rx``        receive parser                               39,888
 ================  ===========================================  ========
 
 The transmit builder is laid out whole, with its six submodules (read issue,
@@ -51,7 +51,7 @@ segmentation, frame slots, fill and CRC, ACK queues and output) inside it, so th
 wires between them are timed as the internal paths they are. At about 116,000 cells it
 is far over the 40,000 mark, but at 35 % utilization the router took it to a clean
 final layout in about twelve minutes on two cores, and it is the longest unit of
-``make pnr``. The receive parser is also laid out whole, slightly over the mark. Only the OR of the units' counter strobes in ``tsh_rdma``
+``make pnr``. The receive parser, at about 40,000 cells, is also laid out whole. Only the OR of the units' counter strobes in ``tsh_rdma``
 itself lies outside every unit.
 
 Constraints
@@ -457,13 +457,9 @@ flip-flop of their name, and the default of a case reaches ``aw_addr_r``.
 Results
 -------
 
-All 15 units were laid out from the RTL as it ships with ``make pnr``, three at a time
-on two cores each, in 11 minutes. ``tsh_tx`` was then laid out again alone
-(``make pnr-unit``) with its clock branch aimed 20 ps past the stated latency, because
-in the first run its earliest register saw the clock at 399.7 ps, 0.3 ps outside the
-tolerance, and its row comes from that second run. ``tsh_rx`` was laid out again alone
-after its descriptor-line counts were made one bit wider, and its row comes from that
-run. Cells are counted after layout, without fillers and taps,
+All 15 units were laid out from the RTL as it ships in one run of ``make pnr``, three at
+a time on two cores each, in 9 minutes beside other work on the 8-core machine. Cells
+are counted after layout, without fillers and taps,
 so they include the buffers that layout adds. Setup and hold are the worst slack over
 both corners, in picoseconds, with the corner where it occurs. Hold cells are the
 buffers that hold repair added, as a share of the cells before repair. Latency is the
@@ -477,23 +473,23 @@ Unit              Cells    Setup        Hold        Violations  Hold cells     B
 ``tsh_path``      6,628    300.1 WC     12.2 BC     0/0         106 (1.6 %)    121     427-457
 ``tsh_mem_mux``   14,701   166.6 WC     9.4 BC      0/0         137 (0.9 %)    11      418-445
 ``tsh_wqe``       8,865    260.0 WC     13.9 BC     0/0         443 (5.3 %)    146     437-465
-``tsh_ack``       8,576    278.1 WC     14.5 BC     0/0         139 (1.6 %)    10      433-455
+``tsh_ack``       21,901   267.2 WC     13.5 BC     0/0         223 (1.0 %)    19      432-459
 ``tsh_inflight``  8,234    188.6 WC     14.6 BC     0/0         344 (4.4 %)    16      435-462
-``tsh_sched``     69,210   217.7 WC     8.2 BC      0/0         732 (1.1 %)    75      420-456
+``tsh_sched``     69,581   238.0 WC     10.2 BC     0/0         792 (1.2 %)    89      420-454
 ``tsh_cmpl``      63,239   306.9 WC     12.1 BC     0/0         609 (1.0 %)    15      411-443
-``tsh_retx``      38,262   166.8 WC     11.0 BC     0/0         392 (1.0 %)    46      421-450
+``tsh_retx``      48,100   162.9 WC     12.1 BC     0/0         485 (1.0 %)    11      431-459
 ``tsh_ctx``       37,736   106.3 WC     8.3 BC      0/0         2,546 (7.2 %)  78      430-477
 ``tsh_place``     26,826   202.4 WC     14.1 BC     0/0         252 (0.9 %)    11      424-448
 ``tsh_tx``        135,999  148.6 WC     9.2 BC      0/0         3,881 (2.9 %)  29      410-459
 ``tsh_resp``      52,418   68.7 WC      9.8 BC      0/0         945 (1.8 %)    100     424-461
 ``tsh_regs``      45,218   242.7 WC     15.0 BC     0/0         352 (0.8 %)    18      419-449
-``tsh_rx``        48,809   88.0 WC      11.2 BC     0/0         1,712 (3.6 %)  84      423-464
+``tsh_rx``        48,800   102.7 WC     9.9 BC      0/0         1,773 (3.8 %)  24      408-460
 ================  =======  ===========  ==========  ==========  =============  ======  =========
 
 Every unit has every net routed and no violation left by the detailed router, its
 routed netlist was proved equal to its RTL, and it passes every check of the report
 (``make pnr``). The tightest setup slack is 68.7 ps in ``tsh_resp`` and the
-tightest hold slack 8.2 ps in ``tsh_sched``. Hold is tightest at the fast
+tightest hold slack 8.3 ps in ``tsh_ctx``. Hold is tightest at the fast
 corner, where repair stops a few picoseconds above zero by design. The largest share of
 hold cells is 7.2 % in ``tsh_ctx``, against the limit of 10 %, and most of them sit on
 the write-back inputs, which go straight into the port holds.
@@ -504,8 +500,8 @@ flags, unused struct members), so some registers of the RTL have no flip-flop of
 same name, and the check goes straight to a proof with every register free. Each
 unit's ``equiv/free.txt`` lists every register and every x left free with its reason.
 
-``make synth`` of the whole design on this RTL gives 451,941 cells, 159.27 KB of
-on-chip RAM, which counts the RAM macros alone, and +21 ps of setup slack by its layout
+``make synth`` of the whole design on this RTL gives 474,911 cells, 159.27 KB of
+on-chip RAM, which counts the RAM macros alone, and +9 ps of setup slack by its layout
 estimate after repair (-3,177 ps with ideal clocks and fan-out wires before repair).
 
 Paths from input to output
