@@ -262,8 +262,8 @@ holds their QP's line. The three exclusions of code removed 97 lines and 50 bran
      - Lines hit
      - Branches hit
    * - ack
-     - 213 of 224 (95.1%)
-     - 58 of 60 (96.7%)
+     - 313 of 324 (96.6%)
+     - 104 of 106 (98.1%)
    * - cmpl
      - 314 of 315 (99.7%)
      - 107 of 108 (99.1%)
@@ -292,14 +292,14 @@ holds their QP's line. The three exclusions of code removed 97 lines and 50 bran
      - 464 of 467 (99.4%)
      - 151 of 156 (96.8%)
    * - retx
-     - 1,027 of 1,036 (99.1%)
-     - 312 of 318 (98.1%)
+     - 1,024 of 1,033 (99.1%)
+     - 316 of 322 (98.1%)
    * - rx
      - 414 of 414 (100.0%)
      - 133 of 134 (99.3%)
    * - sched
-     - 1,186 of 1,315 (90.2%)
-     - 367 of 372 (98.7%)
+     - 1,187 of 1,315 (90.3%)
+     - 368 of 372 (98.9%)
    * - tx
      - 860 of 864 (99.5%)
      - 290 of 292 (99.3%)
@@ -307,8 +307,8 @@ holds their QP's line. The three exclusions of code removed 97 lines and 50 bran
      - 132 of 132 (100.0%)
      - 46 of 46 (100.0%)
    * - total
-     - 6,807 of 6,974 (97.6%)
-     - 2,285 of 2,320 (98.5%)
+     - 6,905 of 7,071 (97.7%)
+     - 2,336 of 2,370 (98.6%)
 
 The low line figure of ``sched`` comes mostly from ``tsh_sched_recip``, a case table of
 constants of which the tests use a few entries.
