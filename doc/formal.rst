@@ -368,25 +368,21 @@ Results
 -------
 
 Every job is a bounded model check, counted in steps from the reset cycle, and no
-property is proved for all time. The figures are from one ``make formal`` run, two tasks
-at a time on the shared 8-core machine, which took 11 minutes. The same run under a
-heavier load took about twice as long.
+property is proved for all time. The figures are from one ``make formal`` run on the RTL
+as it ships, two tasks at a time on the shared 8-core machine beside layout and
+simulation runs, which took 26 minutes.
 
 =========  =====  ===========================  ==============================  ========  =========
 Job        Depth  Proofs (``abc bmc3``)        Covers (``smtbmc``)             Proof, s  Covers, s
 =========  =====  ===========================  ==============================  ========  =========
-cmpl       17     all 17 hold                  all 13 reached, steps 6 to 14   76        79
-ack        22/17  all 16 hold                  all 17 reached, steps 4 to 15   417       288
-resp       20     all 9 hold                   all 9 reached, steps 9 to 19    190       1,497
-resp_held  17     all 7 hold                   all 7 reached, steps 8 to 16    78        31
+cmpl       17     all 17 hold                  all 12 reached, steps 6 to 14   69        92
+ack        22/17  all 16 hold                  all 17 reached, steps 4 to 15   583       389
+resp       20     all 9 hold                   all 9 reached, steps 9 to 19    53        553
+resp_held  17     all 7 hold                   all 7 reached, steps 8 to 16    25        7
 =========  =====  ===========================  ==============================  ========  =========
 
-The ``resp`` and ``resp_held`` rows are from runs of these two jobs alone, after the
-held-immediate pool was added, two tasks at a time while other proofs shared the
-machine, which is why the ``resp`` covers took almost three times as long as before. The
-``ack`` row is from a run of that job alone on a 2-core machine, with the proof at depth
-22 and the covers at 17, so the job took 7 minutes. The ``cmpl`` row is from a run of
-that job alone after the done queue was added, on the shared machine.
+The ``ack`` proof at depth 22 is the longest task, and the covers stay at depth 17,
+where every one is reached.
 
 One more step costs about two and a half times as much, so the depths are the shortest
 that reach every failing sequence above.
@@ -404,8 +400,7 @@ fails the target. The product RTL never carries these changes. The target takes 
 than ``make formal``, because every row is a run of its own, so it is left out of CI and
 run when a harness or its depth changes.
 
-The last ``make formal-bugs`` run and the single-row runs of the ``ack`` rows since
-then (below), on the RTL as it ships, caught every row, at these steps. F09 names ``no_progress_after_error``, because the CQE of its failing case comes after the depth,
+One ``make formal-bugs`` run on the RTL as it ships caught every row, at these steps. F09 names ``no_progress_after_error``, because the CQE of its failing case comes after the depth,
 so ``no_cqe_after_error`` has no planted bug of its own:
 
 ====  ===========================  ===============================================================  ====
@@ -424,7 +419,7 @@ F10   ``no_progress_after_error``  a SLVERR is charged to the event after the ri
 F11   ``ack_within_count``         the count compares with ``>`` instead of ``>=``                  8
 F12   ``timer_once``               a QP is queued on the timer even when already queued             12
 F13   ``uncovered_has_timer``      the timer push is dropped when no frame is sent                  8
-F14   ``news_in_time``             an expiry does not take an unsent ackPSN for news                19
+F14   ``news_in_time``             an expiry does not take an unsent ackPSN for news                17
 F15   ``ackpsn_monotonic``         the frame takes the report PSN as its ackPSN                     13
 F16   ``nak_sent``                 an RNR NAK is sent with the sequence syndrome                    18
 F17   ``epsn_advance``             ePSN advances by one whatever the bitmap holds                   18
@@ -451,23 +446,16 @@ F37   ``timer_news``               an expiry sends while ackPSN is behind ePSN  
 F38   ``echo_once``                a frame that a mark triggered leaves the mark pending            12
 F39   ``frame_room``               a frame is pushed without a credit of its priority               13
 F40   ``select_order``             the select drops its urgent inputs and keeps the fixed order     12
-F41   ``credit_ready_high``        credit ready drops while the credit picker offers a request      6
+F41   ``credit_ready_high``        credit ready drops while the credit picker offers a request      4
 F42   ``ackpsn_kept``              an advance landing as its QP's bit is dropped is lost            5
-F43   ``ackpsn_kept``              an operation drops the offered QP's ackPSN bit, not its own      7
-F44   ``ackpsn_ready_high``        ackPSN ready drops while the ackPSN picker offers an advance     6
+F43   ``ackpsn_kept``              an operation drops the offered QP's ackPSN bit, not its own      5
+F44   ``ackpsn_ready_high``        ackPSN ready drops while the ackPSN picker offers an advance     4
 ====  ===========================  ===============================================================  ====
 
-The run took 11 minutes with one row at a time on the shared 8-core machine. Since the
-``ack`` proof went to depth 22, its 15 rows have been run one row at a time through the
-script's single-row mode (``run_formal.sh --bugs --one``), in about 5 seconds each on a
-2-core machine, because a single property at that depth is far cheaper than all of
-them together.
-
-F14 sets the depth of the ``ack`` proof. An advance waits two cycles in its picker
-before its operation can start, so the expiry that should send it comes late, and
-``news_in_time`` first breaks at step 19. A bound tight enough to catch it at depth 17
-(``ack_timer_ticks`` + 5) would be shorter than the two expiries that a correct
-advance can wait for.
+The run took 3 minutes with one row at a time on the shared 8-core machine. F14 is
+caught at step 17, because an expiry that should send an advance can wait behind two
+others. The ``ack`` proof runs to depth 22, so that it still catches it when the
+select's timing moves by a few cycles.
 
 ``select_wait`` has no planted bug of its own, because at the formal size no input can
 pass its bound within the depth. F40 is the fault that would let an input wait longer.
