@@ -134,10 +134,10 @@ by its longest failing sequence:
   ``done_after_written`` only on a flush done too early. Their covers are an error CQE
   of a flushed QP and a flush done, and the order behind released completions is
   checked in simulation (below);
-* ``ack`` (depth 22 for the proof, 17 for the covers): an ackPSN advance waits two
-  cycles in its picker before its operation can start, so an advance that the expiry
-  does not send breaks ``news_in_time`` at step 19 at the earliest, and the proof needs
-  depth 22 to see it. A NAK whose frame never comes breaks its bound at step 18. A frame
+* ``ack`` (depth 22 for the proof, 17 for the covers): an advance that the expiry does
+  not send breaks ``news_in_time`` at step 17 at the earliest, because the expiry can
+  wait behind two others, and the proof runs to depth 22 to leave room for a few cycles
+  more in the select. A NAK whose frame never comes breaks its bound at step 18. A frame
   owed under pause is sent by an expiry after XON at step 15 at the earliest
   (``frame_room_c``). Every cover is reached by then, so the covers keep depth 17;
 * ``resp`` (depth 20): a second packet of the responder is written back at step 18 at
