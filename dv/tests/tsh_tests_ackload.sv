@@ -56,7 +56,8 @@ package tsh_tests_ackload_pkg;
       known = 1;
       case (name)
         "ack_timer_under_load",
-        "ack_timer_bidir_6qp": begin
+        "ack_timer_bidir_6qp",
+        "ack_timer_many_due": begin
         end
         default: begin
           known = 0;
@@ -79,6 +80,7 @@ package tsh_tests_ackload_pkg;
       case (name)
         "ack_timer_under_load": test_ack_timer_under_load();
         "ack_timer_bidir_6qp": test_ack_timer_bidir_6qp();
+        "ack_timer_many_due": test_ack_timer_many_due();
         default: begin
         end
       endcase
@@ -440,6 +442,193 @@ package tsh_tests_ackload_pkg;
       tb_env::check(unplaced == 0, $sformatf("%0d data packets had no placement write", unplaced));
       tb_env::check(stretches >= 2 * QPS, $sformatf("only %0d stretches ended in silence, expected at least %0d",
                                                     stretches, 2 * QPS));
+    endtask
+
+    // ----------------------------------------------------------------------------------------
+    // Many timers falling due together under load
+
+    // 32 to 48 QPs in RTR at engine A take one 64-byte write each, spread over 1 us, so their
+    // timers fall due together while 8 QPs in RTS get single-packet writes of 256 to 600 bytes
+    // and send 1 KB writes of their own. Each of the many QPs must see its first ACK within
+    // ACK_TIMER plus the slack of its packet's placement write, plus MANY_DUE_CYCLES for
+    // every one of them whose packet arrived ahead of it.
+    //
+    // The stream runs at 70% of the line unless +LOAD_PCT says otherwise. At 80% engine A's
+    // receive buffer dropped about 20 of the played packets around the time the timers fell
+    // due, and those are never resent.
+    static task test_ack_timer_many_due();
+      localparam int FIRST_MANY_QP = 640;
+      localparam int FIRST_LOAD_QP = 560;
+      localparam int LOAD_QPS = 8;
+      localparam int OWN_WR_BYTES = 1024;
+      localparam int MANY_DUE_CYCLES = 30;
+      localparam real LEAD_US = 2.0;
+      localparam real SPREAD_US = 1.0;
+      localparam real TAIL_US = 8.0;
+      int count = int'(rng.range(4, 7));
+      int many = int'(rng.range(32, 48));
+      int load_pct = 70;
+      int order[$];
+      realtime many_start;
+      realtime load_end;
+      realtime when;
+      int next_many = 0;
+      int played_load = 0;
+      int own_wrs;
+      tb_frame packet[int];
+      realtime taken[int];
+      tb_frame first_ack[int];
+      real worst_excess_us = -1.0e9;
+      string worst_at = "none";
+      real least_delay_us = 1.0e9;
+      real most_delay_us = -1.0;
+      realtime first_ack_at = -1;
+      realtime last_ack_at = -1;
+      realtime first_taken_at = -1;
+      realtime last_taken_at = -1;
+      int repeated = 0;
+      int beyond_base = 0;
+      int most_ahead_used = 0;
+      int dropped;
+
+      void'($value$plusargs("LOAD_PCT=%d", load_pct));
+      tsh_ref_tests::setup_pair();
+      set_ack_registers(count);
+
+      // QP numbers apart modulo 64, so no two played QPs share an area of the played region
+      for (int qp = FIRST_MANY_QP; qp < FIRST_MANY_QP + many; qp++) begin
+        tsh_case_tests::connect_one(0, qp, QPS_RTR);
+        played_psn[qp] = tsh_ref_tests::cfgs[0][qp].rq_psn;
+        filter.played[qp] = 1;
+        order.push_back(qp);
+      end
+      for (int qp = FIRST_LOAD_QP; qp < FIRST_LOAD_QP + LOAD_QPS; qp++) begin
+        tsh_ref_tests::connect(qp, MTU_1024, 1'b0, 1);
+        played_psn[qp] = tsh_ref_tests::cfgs[0][qp].rq_psn;
+        filter.played[qp] = 1;
+      end
+
+      // The many QPs arrive in random order
+      for (int i = order.size() - 1; i > 0; i--) begin
+        int pick = int'(rng.range(0, i));
+        int held = order[i];
+        order[i] = order[pick];
+        order[pick] = held;
+      end
+
+      own_wrs = (int'(LEAD_US + SPREAD_US + TAIL_US) * 8 + LOAD_QPS - 1) / LOAD_QPS;
+      for (int qp = FIRST_LOAD_QP; qp < FIRST_LOAD_QP + LOAD_QPS; qp++) begin
+        tb_wqe wqes[$];
+        bit [1:0] resp;
+        for (int i = 0; i < own_wrs; i++) begin
+          wqes.push_back(tsh_ref_tests::make_wr(0, OWN_WR_BYTES, 1'b0, 0));
+        end
+        tsh_ref_tests::post(0, qp, wqes, resp);
+        tb_env::check(resp == RESP_OKAY, $sformatf("QP %0d: doorbell answered %0d", qp, resp));
+      end
+      tsh_ref_tests::wait_us(1.0);
+
+      // The stream, with the many QPs' packets slipped in at even steps over SPREAD_US
+      when = $realtime;
+      many_start = when + LEAD_US * US;
+      load_end = many_start + (SPREAD_US + TAIL_US) * US;
+      while (when < load_end) begin
+        if (next_many < many && when >= many_start + real'(next_many) * SPREAD_US * US / real'(many)) begin
+          when += play(order[next_many], 64, when) * 100.0 / real'(load_pct);
+          next_many++;
+        end else begin
+          int qp = FIRST_LOAD_QP + played_load % LOAD_QPS;
+          when += play(qp, int'(rng.range(256, 600)), when) * 100.0 / real'(load_pct);
+          played_load++;
+        end
+      end
+      $display("ack_timer_many_due: ACK_COUNT %0d, ACK_TIMER %0d ticks, %0d QPs take one 64-byte write each over %0.1f us, among %0d writes to %0d QPs over %0.1f us at %0d%% of the line, with %0d own 1 KB writes per QP",
+               count, ACK_TIMER_TICKS, many, SPREAD_US, played_load, LOAD_QPS,
+               LEAD_US + SPREAD_US + TAIL_US, load_pct, own_wrs);
+      while ($realtime < load_end + 5.0 * US) begin
+        tsh_ref_tests::wait_us(2.0);
+        tsh_case_tests::poll_except();
+      end
+
+      // Arrival, placement and first ACK of each of the many QPs
+      index_writes(0);
+      foreach (order[i]) begin
+        int qp = order[i];
+        tb_frame arrivals[$];
+        tb_frame acks[$];
+        qp_frames(0, qp, arrivals, acks);
+        tb_env::check(arrivals.size() == 1, $sformatf("QP %0d: %0d packets reached engine A, expected 1",
+                                                      qp, arrivals.size()));
+        if (arrivals.size() == 0) begin
+          continue;
+        end
+        packet[qp] = arrivals[0];
+        taken[qp] = placed_at(0, arrivals[0]);
+        first_ack[qp] = first_cover(acks, arrivals[0]);
+        repeated += acks.size() > 1;
+        tb_env::check(taken[qp] >= 0, $sformatf("QP %0d: no placement write of PSN %0d at engine A", qp,
+                                                arrivals[0].psn()));
+        tb_env::check(first_ack[qp] != null, $sformatf("QP %0d: no ACK covers its packet, PSN %0d", qp,
+                                                       arrivals[0].psn()));
+      end
+
+      // Each QP against the bound of its place in arrival order
+      foreach (packet[qp]) begin
+        int ahead = 0;
+        real delay_us;
+        real bound_us;
+        if (taken[qp] < 0 || first_ack[qp] == null) begin
+          continue;
+        end
+        foreach (packet[other]) begin
+          ahead += packet[other].t_end < packet[qp].t_end;
+        end
+        delay_us = to_us(first_ack[qp].t_start - taken[qp]);
+        bound_us = ACK_TIMER_US + ACK_SLACK_US +
+                   real'(ahead * MANY_DUE_CYCLES) / tsh_ref_tests::CYCLES_PER_US;
+        tb_env::check(delay_us <= bound_us,
+                      $sformatf("QP %0d: first ACK %0.3f us after its placement write, bound %0.3f us with %0d QPs ahead",
+                                qp, delay_us, bound_us, ahead));
+        if (delay_us - bound_us > worst_excess_us) begin
+          worst_excess_us = delay_us - bound_us;
+          worst_at = $sformatf("QP %0d, place %0d of %0d, packet at %0.3f us, placement write %0.3f us later, first ACK %0.3f us after that against %0.3f us",
+                               qp, ahead, many, to_us(packet[qp].t_end),
+                               to_us(taken[qp] - packet[qp].t_end), delay_us, bound_us);
+        end
+        if (delay_us > ACK_TIMER_US + ACK_SLACK_US) begin
+          beyond_base++;
+          most_ahead_used = ahead > most_ahead_used ? ahead : most_ahead_used;
+        end
+        least_delay_us = delay_us < least_delay_us ? delay_us : least_delay_us;
+        most_delay_us = delay_us > most_delay_us ? delay_us : most_delay_us;
+        if (first_ack_at < 0 || first_ack[qp].t_start < first_ack_at) begin
+          first_ack_at = first_ack[qp].t_start;
+        end
+        if (first_ack[qp].t_start > last_ack_at) begin
+          last_ack_at = first_ack[qp].t_start;
+        end
+        if (first_taken_at < 0 || taken[qp] < first_taken_at) begin
+          first_taken_at = taken[qp];
+        end
+        if (taken[qp] > last_taken_at) begin
+          last_taken_at = taken[qp];
+        end
+      end
+      $display("ack_timer_many_due: worst %s, %0.3f us to spare", worst_at, -worst_excess_us);
+      $display("ack_timer_many_due: first ACKs %0.3f to %0.3f us after the placement write, over %0.3f us from the first to the last, whose placement writes spread over %0.3f us",
+               least_delay_us, most_delay_us, to_us(last_ack_at - first_ack_at),
+               to_us(last_taken_at - first_taken_at));
+      $display("ack_timer_many_due: %0d QPs took their first ACK past ACK_TIMER plus %0.1f us%s",
+               beyond_base, ACK_SLACK_US,
+               beyond_base == 0 ? "" : $sformatf(", the furthest back in place %0d", most_ahead_used));
+      $display("ack_timer_many_due: %0d of %0d QPs sent more than one ACK", repeated, many);
+      tb_env::check(packet.size() == many, $sformatf("%0d of the %0d QPs got their packet", packet.size(),
+                                                     many));
+
+      tsh_case_tests::counter(0, CNT_RX_DROP_FULL, dropped);
+      tb_env::check(dropped == 0, $sformatf("engine A dropped %0d frames for a full receive buffer",
+                                            dropped));
+      tsh_case_tests::finish(100.0);
     endtask
   endclass
 endpackage
