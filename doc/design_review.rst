@@ -1046,8 +1046,8 @@ or run that covers it. "No test yet" means exactly that.
        full load, and ackPSN changes are a bit per QP that any other operation of the
        QP clears. The interface states the allowance of the ACK bounds and what each QP
        due ahead adds.
-     - The ``ack`` unit test and ``ack_timer_under_load``. No top-level test yet has
-       many QPs due at once
+     - The ``ack`` unit test, ``ack_timer_under_load`` and ``ack_timer_many_due`` (32 to
+       48 QPs due within 1 us beside 8 busy QPs)
    * - 122
      - Credit requests ahead of reports let a storm of receive posts cut the report
        rate below the packet rate of 1 KB writes, so the receive buffer drops.
