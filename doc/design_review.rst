@@ -491,7 +491,7 @@ or run that covers it. "No test yet" means exactly that.
        6 us prepare lead and 16 KB jobs the hold is about 3 us, two frames at most.
      - high
      - The architecture now describes that third design and its costs. It is not built.
-     - ``ref_answer_before_migration`` (known failure)
+     - ``ref_answer_before_migration``
    * - 57
      - The time for new data ahead of a migration resend is 6.7 us in two places and
        7.4 us in the budget table, and the example's total is 8.9 us against 9.6 us.
@@ -582,7 +582,7 @@ or run that covers it. "No test yet" means exactly that.
        pick goes to the ready list. Strict alternation was tried first and left 36 paced
        QPs of ``sched_pace_256`` off their rate.
      - ``sched`` unit test (run of at most 8, a copy without the limit fails),
-       ``sched_pace_256`` (every paced QP within 3%)
+       ``sched_pace_256`` (every paced QP within 3%, a known failure)
    * - 69
      - A paced QP that ends a turn on a write-with-immediate can be served again from the paced
        queue before the partner has completed the immediate, and a slow B response then
@@ -648,7 +648,8 @@ or run that covers it. "No test yet" means exactly that.
      - high
      - A QP whose link request finds its old link threaded goes into a 4-entry table and is
        visited once a microsecond until the walk reaches the old link. Beyond 4 at once
-       the old bound (up to 255 us, or XON of the old priority) stands and is listed.
+       the old bound (up to 255 us, or XON of the old priority) stands and is listed. The
+       table has since given way to a bit per QP with no limit (case 117).
      - ``retx`` unit test, ``edge_flush_under_xoff``. No top-level test reopens a QP on another
        priority
    * - 76
@@ -1052,8 +1053,8 @@ or run that covers it. "No test yet" means exactly that.
      - Credit requests ahead of reports let a storm of receive posts cut the report
        rate below the packet rate of 1 KB writes, so the receive buffer drops.
      - low
-     - Reports go ahead of credit requests, since the credit bits already free the
-       register port.
+     - Reports go ahead of credit requests until a credit request turns urgent, since the
+       credit bits already free the register port.
      - No test yet
    * - 123
      - A post that lands after its QP's credit operation is taken sets the bit again,
@@ -1082,8 +1083,12 @@ or run that covers it. "No test yet" means exactly that.
        copy lowers the limits so that urgent inputs are reached.
      - The ``ack`` unit test and the ACK proof
 
-Every covering test above passes except the mixed WR size test of case 30
-(``sched_drr_mixed``), and cases 39, 66, 103, 105, 114, 117, 122 and 124 have none.
-Cases 21, 45, 56 to 60, 94 and 114 are not fixed, cases 36, 70, 72, 74, 75, 82, 97 and 98
-are fixed only in part, and all of them stand among the README's known issues. Cases 24 and 25
-are fixed by cases 48 and 55.
+Every covering test above passes except those that stand among the README's known
+failures: ``sched_drr_mixed`` (case 30), ``sched_pace_256`` (cases 31, 32 and 68),
+``case_gap_fill_100`` at seed 1 and with the busy phase alone (cases 70, 72, 94, 95 and
+107), ``sched_perf_imm_1k`` and ``sched_perf_write_1k`` (case 108) and
+``ref_loss_imm_4k_1qp`` at seed 1 (cases 72 and 90). Cases 39, 58 to 61, 66, 67, 79,
+103, 105, 114, 117, 122 and 124 have no test, and cases 83 to 88 have none because the
+pipeline they review is not built. Cases 21, 45, 56 to 60, 66, 90, 94 and 114 are not
+fixed, cases 36, 70, 72, 74, 75, 82, 97 and 98 are fixed only in part, and all of them
+stand among the README's known issues. Cases 24 and 25 are fixed by cases 48 and 55.

@@ -370,7 +370,7 @@ Results
 Every job is a bounded model check, counted in steps from the reset cycle, and no
 property is proved for all time. The figures are from one ``make formal`` run on the RTL
 as it ships, two tasks at a time on the shared 8-core machine beside layout and
-simulation runs, which took 26 minutes.
+simulation runs, which took 18 minutes.
 
 =========  =====  ===========================  ==============================  ========  =========
 Job        Depth  Proofs (``abc bmc3``)        Covers (``smtbmc``)             Proof, s  Covers, s

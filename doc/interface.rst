@@ -1392,10 +1392,10 @@ probe and for the first ECN-marked packet since the last ACK, and otherwise with
 ACK_TIMER (2 us) of the last packet, out-of-order packets included. These bounds count
 from when the responder takes the packet, which can wait in the receive buffer behind
 the frames ahead of it, and they allow 0.5 us for the timer's tick, the engine's own
-operations and the transmit path, whatever load other QPs put on the engine. When
-many QPs fall due at once while other QPs keep the engine busy, each QP due ahead of
-one can add up to two of the engine's operations on QP state (about 30 cycles) to its
-ACK. That ACK's bitmap
+operations and the transmit path. That holds whatever load other QPs put on the
+engine, except that when many QPs fall due at once while other QPs keep the engine
+busy, each QP due ahead of one can add up to two of the engine's operations on QP state
+(about 30 cycles) to its ACK. That ACK's bitmap
 shows every packet received above ePSN. While the last ackPSN sent is behind ePSN the
 timer keeps running, so a QP whose writes complete after its last packet is
 acknowledged within about 2 us of the last write response. An expiry that finds

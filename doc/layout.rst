@@ -16,8 +16,8 @@ checked for equivalence in its own folder under ``build/pnr``, and one table fro
 ``syn/layout_report.py`` closes the run. A unit that stops early still gets its row,
 with the missing figures named below the table. ``make pnr-unit PNR_UNIT=tsh_path``
 does the same for one unit. Most steps of a layout run on one core, so on a machine
-with three free cores we run three units at a time on one core each
-(``make pnr PNR_JOBS=3 PNR_CORES=1``). ``tsh_tx`` then sets the length of the run.
+with six free cores we run three units at a time on two cores each
+(``make pnr PNR_JOBS=3 PNR_CORES=2``). ``tsh_tx`` then sets the length of the run.
 
 Units
 -----
@@ -50,7 +50,7 @@ The transmit builder is laid out whole, with its six submodules (read issue,
 segmentation, frame slots, fill and CRC, ACK queues and output) inside it, so the
 wires between them are timed as the internal paths they are. At about 116,000 cells it
 is far over the 40,000 mark, but at 35 % utilization the router took it to a clean
-final layout in about twelve minutes on two cores, and it is the longest unit of
+final layout in about five minutes on two cores, and it is the longest unit of
 ``make pnr``. The receive parser, at about 40,000 cells, is also laid out whole. Only the OR of the units' counter strobes in ``tsh_rdma``
 itself lies outside every unit.
 
@@ -566,5 +566,5 @@ while its valid is high.
 
 On the current RTL both tests pass (``make gls``). In ``e2e_one_qp`` the reference
 model made 878 checks with no error, and the 300 frames captured in each direction
-have clean framing. The whole target took about eight minutes, three of them for
-synthesis.
+have clean framing. The netlist simulation took about seven minutes after a synthesis
+of about ten, beside other runs.
